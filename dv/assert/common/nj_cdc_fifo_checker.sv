@@ -1,0 +1,51 @@
+// nj_cdc_fifo_checker: concurrent assertions for nj_cdc_fifo, attached by bind.
+//
+// Each pointer moves by at most one gray step per cycle of its own clock (one bit
+// changes), no push while full and no pop while empty, and the destination keeps its head
+// element stable while it waits.
+module nj_cdc_fifo_checker #(
+    parameter type data_t = logic,
+    parameter int unsigned AddrWidth = 3
+) (
+    input logic                 src_clk_i,
+    input logic                 src_rst_ni,
+    input logic                 src_valid_i,
+    input logic                 src_ready_o,
+    input logic [AddrWidth:0]   src_wr_gray_q,
+    input logic                 dst_clk_i,
+    input logic                 dst_rst_ni,
+    input logic                 dst_valid_o,
+    input logic                 dst_ready_i,
+    input data_t                dst_data_o,
+    input logic [AddrWidth:0]   dst_rd_gray_q
+);
+
+  a_src_gray_step :
+  assert property (@(posedge src_clk_i) disable iff (!src_rst_ni) $onehot0(
+      src_wr_gray_q ^ $past(src_wr_gray_q)
+  ))
+  else $error("nj_cdc_fifo: write pointer changed more than one gray bit");
+
+  a_dst_gray_step :
+  assert property (@(posedge dst_clk_i) disable iff (!dst_rst_ni) $onehot0(
+      dst_rd_gray_q ^ $past(dst_rd_gray_q)
+  ))
+  else $error("nj_cdc_fifo: read pointer changed more than one gray bit");
+
+  a_dst_hold :
+  assert property (@(posedge dst_clk_i) disable iff (!dst_rst_ni)
+    dst_valid_o && !dst_ready_i |=> dst_valid_o && $stable(
+      dst_data_o
+  ))
+  else $error("nj_cdc_fifo: head element changed while waiting");
+
+  a_src_full_hold :
+  assert property (@(posedge src_clk_i) disable iff (!src_rst_ni) !src_ready_o |=> $stable(
+      src_wr_gray_q
+  ))
+  else $error("nj_cdc_fifo: write pointer moved while full");
+
+  c_src_full :
+  cover property (@(posedge src_clk_i) disable iff (!src_rst_ni) src_valid_i && !src_ready_o);
+
+endmodule

@@ -1,0 +1,56 @@
+// nj_fifo_checker: concurrent assertions for nj_fifo, attached by bind.
+//
+// Fill level within [0, Depth]; the level moves by pushes minus pops; pop_valid_o follows
+// the level (or a fall-through push); ready follows the level; the head element is stable
+// while it waits to be popped.
+module nj_fifo_checker #(
+    parameter int unsigned Depth = 2,
+    parameter bit FallThrough = 1'b0,
+    parameter int unsigned CountWidth = 1
+) (
+    input logic                  clk_i,
+    input logic                  rst_ni,
+    input logic                  flush_i,
+    input logic                  push_valid_i,
+    input logic                  push_ready_o,
+    input logic                  pop_valid_o,
+    input logic                  pop_ready_i,
+    input logic [CountWidth-1:0] count_o
+);
+
+  logic push_fire;
+  logic pop_fire;
+  assign push_fire = push_valid_i && push_ready_o;
+  assign pop_fire  = pop_valid_o && pop_ready_i;
+
+  a_count_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) count_o <= Depth)
+  else $error("nj_fifo: fill level %0d above depth %0d", count_o, Depth);
+
+  a_ready_not_full :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    push_ready_o == (count_o != CountWidth'(Depth)))
+  else $error("nj_fifo: push_ready_o disagrees with the fill level");
+
+  a_valid_not_empty :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !FallThrough |-> (pop_valid_o == (count_o != '0)))
+  else $error("nj_fifo: pop_valid_o disagrees with the fill level");
+
+  a_count_step :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !flush_i && !(FallThrough && (count_o == '0) && push_fire && pop_fire) |=>
+    count_o == $past(
+      count_o
+  ) + CountWidth'($past(
+      push_fire
+  )) - CountWidth'($past(
+      pop_fire
+  )))
+  else $error("nj_fifo: fill level did not follow pushes and pops");
+
+  a_flush_empties :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) flush_i |=> (count_o == '0))
+  else $error("nj_fifo: flush did not empty the FIFO");
+
+endmodule

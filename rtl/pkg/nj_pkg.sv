@@ -1,0 +1,318 @@
+// nj_pkg: types shared between units: the address map, the TCDM port, the narrow AXI4
+// channels, the 32-bit memory port (per-hart peripheral and external paths), the fetch
+// ports, the offload and sync interfaces, and the stream configuration port.
+//
+// The protocols behind these types are specified in the interfaces chapter of the
+// documentation; widths are fixed at the largest shipped configuration so that one type
+// serves every configuration.
+package nj_pkg;
+
+  // ---------------------------------------------------------------------------------------
+  // Address map (offsets inside the 1 MiB cluster window at Cfg.ClusterBase)
+  // ---------------------------------------------------------------------------------------
+  localparam int unsigned WindowBits = 20;
+  localparam logic [19:0] TcdmOffset = 20'h0_0000;
+  localparam logic [19:0] TcdmWindowBytes = 20'h8_0000;  // 512 KiB, the rest errors
+  localparam logic [19:0] CtrlOffset = 20'h8_0000;
+  localparam logic [19:0] DmaOffset = 20'h8_1000;
+  localparam logic [19:0] RegWindowBytes = 20'h0_1000;
+  localparam logic [19:0] ReservedOffset = 20'h8_2000;
+
+  localparam int unsigned XLen = 32;
+  localparam int unsigned HartIdxWidth = 3;  // index of a hart inside the cluster
+
+  // ---------------------------------------------------------------------------------------
+  // TCDM port
+  // ---------------------------------------------------------------------------------------
+  localparam int unsigned TcdmLatency = 2;  // cycles from grant to response
+  localparam int unsigned TcdmDataWidth = 64;
+  localparam int unsigned TcdmBeWidth = TcdmDataWidth / 8;
+  localparam int unsigned TcdmAddrWidth = 16;  // 64-bit word address in the 512 KiB window
+
+  typedef logic [TcdmAddrWidth-1:0] nj_tcdm_addr_t;
+  typedef logic [TcdmDataWidth-1:0] nj_tcdm_data_t;
+  typedef logic [TcdmBeWidth-1:0] nj_tcdm_be_t;
+
+  // Atomic operation of a TCDM request. AMOs, LR and SC act on the 32-bit half of the word
+  // selected by the byte enables (8'h0f low half, 8'hf0 high half).
+  typedef enum logic [3:0] {
+    TcdmAmoNone = 4'd0,
+    TcdmAmoLr   = 4'd1,
+    TcdmAmoSc   = 4'd2,
+    TcdmAmoSwap = 4'd3,
+    TcdmAmoAdd  = 4'd4,
+    TcdmAmoXor  = 4'd5,
+    TcdmAmoAnd  = 4'd6,
+    TcdmAmoOr   = 4'd7,
+    TcdmAmoMin  = 4'd8,
+    TcdmAmoMax  = 4'd9,
+    TcdmAmoMinu = 4'd10,
+    TcdmAmoMaxu = 4'd11
+  } nj_tcdm_amo_e;
+
+  // Request payload; qualified by the master's `req` and accepted by the crossbar's `gnt`
+  // in the same cycle. Stable from the first cycle of `req` until `gnt`.
+  typedef struct packed {
+    nj_tcdm_addr_t addr;  // word address, byte offset [18:3] in the cluster window
+    logic we;  // write (ignored for AMO, LR and SC, whose kind is in amo)
+    nj_tcdm_be_t be;  // byte enables; all ones for a full-word write
+    nj_tcdm_data_t wdata;  // write data or AMO operand (in the selected half)
+    nj_tcdm_amo_e amo;  // atomic operation
+    logic [HartIdxWidth-1:0] hart;  // issuing hart, for LR/SC reservations
+  } nj_tcdm_req_t;
+
+  // Response: valid exactly TcdmLatency cycles after the grant, never back-pressured.
+  typedef struct packed {
+    logic valid;
+    nj_tcdm_data_t rdata;  // read data, or the old value of an AMO or LR
+    logic err;  // uncorrectable ECC or an address beyond the implemented TCDM
+    logic sc_fail;  // SC only: 1 when the store-conditional did not write
+  } nj_tcdm_rsp_t;
+
+  // ---------------------------------------------------------------------------------------
+  // Narrow AXI4 (64-bit data, 32-bit address). One ID width for every internal port; the
+  // host slave's external ID is narrower and zero-extended, interconnect ports prepend the
+  // master index in the upper bits.
+  // ---------------------------------------------------------------------------------------
+  localparam int unsigned AxiAddrWidth = 32;
+  localparam int unsigned AxiDataWidth = 64;
+  localparam int unsigned AxiStrbWidth = AxiDataWidth / 8;
+  localparam int unsigned AxiIdWidth = 8;
+  localparam int unsigned AxiSlvIdWidth = 4;  // host slave port ID width at nj_cluster
+  localparam int unsigned AxiMstIdWidth = AxiIdWidth;  // narrow master port ID width
+
+  typedef enum logic [1:0] {
+    AxiBurstFixed = 2'b00,
+    AxiBurstIncr  = 2'b01,
+    AxiBurstWrap  = 2'b10
+  } nj_axi_burst_e;
+
+  typedef enum logic [1:0] {
+    AxiRespOkay   = 2'b00,
+    AxiRespExokay = 2'b01,
+    AxiRespSlverr = 2'b10,
+    AxiRespDecerr = 2'b11
+  } nj_axi_resp_e;
+
+  typedef struct packed {
+    logic [AxiIdWidth-1:0] id;
+    logic [AxiAddrWidth-1:0] addr;
+    logic [7:0] len;
+    logic [2:0] size;
+    nj_axi_burst_e burst;
+    logic lock;
+    logic [3:0] cache;
+    logic [2:0] prot;
+    logic [3:0] qos;
+  } nj_axi_ax_t;  // AW and AR
+
+  typedef struct packed {
+    logic [AxiDataWidth-1:0] data;
+    logic [AxiStrbWidth-1:0] strb;
+    logic last;
+  } nj_axi_w_t;
+
+  typedef struct packed {
+    logic [AxiIdWidth-1:0] id;
+    nj_axi_resp_e resp;
+  } nj_axi_b_t;
+
+  typedef struct packed {
+    logic [AxiIdWidth-1:0] id;
+    logic [AxiDataWidth-1:0] data;
+    nj_axi_resp_e resp;
+    logic last;
+  } nj_axi_r_t;
+
+  // Manager-to-subordinate half of one AXI4 port.
+  typedef struct packed {
+    nj_axi_ax_t aw;
+    logic aw_valid;
+    nj_axi_w_t w;
+    logic w_valid;
+    logic b_ready;
+    nj_axi_ax_t ar;
+    logic ar_valid;
+    logic r_ready;
+  } nj_axi_req_t;
+
+  // Subordinate-to-manager half of one AXI4 port.
+  typedef struct packed {
+    logic aw_ready;
+    logic w_ready;
+    nj_axi_b_t b;
+    logic b_valid;
+    logic ar_ready;
+    nj_axi_r_t r;
+    logic r_valid;
+  } nj_axi_rsp_t;
+
+  // ---------------------------------------------------------------------------------------
+  // 32-bit memory port: the core's per-hart peripheral port (control block and DMA front
+  // end) and its external path (AXI master). valid/ready request, in-order responses with
+  // a valid and no back-pressure (the requester reserves room before it requests).
+  // ---------------------------------------------------------------------------------------
+  typedef struct packed {
+    logic [XLen-1:0] addr;  // byte address
+    logic we;
+    logic [3:0] be;
+    logic [XLen-1:0] wdata;
+  } nj_mem32_req_t;
+
+  typedef struct packed {
+    logic valid;
+    logic [XLen-1:0] rdata;
+    logic err;
+  } nj_mem32_rsp_t;
+
+  // ---------------------------------------------------------------------------------------
+  // Instruction fetch
+  // ---------------------------------------------------------------------------------------
+  localparam int unsigned LineBytes = 32;
+  localparam int unsigned LineBits = LineBytes * 8;
+  localparam int unsigned LineAddrWidth = XLen - $clog2(LineBytes);  // 27
+
+  typedef logic [LineAddrWidth-1:0] nj_line_addr_t;
+
+  // Core to L0: the fetch stage presents the PC from a register; the L0 answers in the
+  // same cycle (single-cycle hit).
+  typedef struct packed {
+    logic valid;
+    logic [XLen-1:0] addr;
+  } nj_fetch_req_t;
+
+  typedef struct packed {
+    logic valid;  // hit: instr is the word at addr
+    logic [31:0] instr;
+    logic err;  // the line came back with a refill error: access fault if executed
+  } nj_fetch_rsp_t;
+
+  // L0 to L1: line request with valid/ready; responses carry the line address, arrive in
+  // any order and are never back-pressured.
+  typedef struct packed {nj_line_addr_t addr;} nj_l1_req_t;
+
+  typedef struct packed {
+    logic valid;
+    nj_line_addr_t addr;
+    logic [LineBits-1:0] data;
+    logic err;
+  } nj_l1_rsp_t;
+
+  // ---------------------------------------------------------------------------------------
+  // Offload from the integer core to the FP subsystem: in program order, one credit per
+  // input-queue entry (the FP subsystem pulses credit_return when it frees one).
+  // ---------------------------------------------------------------------------------------
+  typedef struct packed {
+    logic [31:0] instr;  // the full instruction word
+    logic [XLen-1:0] op_a;  // rs1 value, or the checked byte address of an FP load/store
+    logic [XLen-1:0] op_b;  // rs2 value
+    logic int_result;  // the instruction writes integer register rd through the sync path
+  } nj_offload_req_t;
+
+  // Sync path back into the core's late-writeback port (valid/ready).
+  typedef struct packed {
+    logic [4:0] rd;  // integer destination
+    logic [XLen-1:0] data;
+    logic discard;  // aborted: release the scoreboard entry without writing rd
+  } nj_sync_rsp_t;
+
+  // ---------------------------------------------------------------------------------------
+  // Stream configuration port from the core (custom-1 stream configuration reads and
+  // writes). valid/ready request, read data one cycle after acceptance.
+  // ---------------------------------------------------------------------------------------
+  localparam int unsigned ScfgRegWidth = 5;
+
+  typedef struct packed {
+    logic write;
+    logic [1:0] stream;  // stream unit index
+    logic [ScfgRegWidth-1:0] reg_idx;  // register inside the unit (stream chapter)
+    logic [XLen-1:0] wdata;
+  } nj_scfg_req_t;
+
+  typedef struct packed {
+    logic valid;
+    logic [XLen-1:0] rdata;
+  } nj_scfg_rsp_t;
+
+  // ---------------------------------------------------------------------------------------
+  // Per-hart events the core complex reports to the control block's counters.
+  // ---------------------------------------------------------------------------------------
+  typedef struct packed {
+    logic cycle_active;  // core clock running (not parked, not gated)
+    logic instr_retired;  // one integer or offloaded instruction retired this cycle
+    logic fpu_busy;  // an FPU operation issued this cycle
+    logic stream_stall;  // FP issue waited on a stream FIFO this cycle
+    logic bank_conflict;  // a TCDM port of this core requested without a grant
+    logic l0_miss;  // the L0 missed this cycle
+    logic offload_stall;  // the core waited for an offload credit
+  } nj_perf_event_t;
+
+  // Hart state the core reports to the control block.
+  typedef struct packed {
+    logic parked;  // in reset park, waiting for wake
+    logic sleeping;  // in WFI
+    logic fp_busy;  // FP subsystem has work
+  } nj_hart_status_t;
+
+  // ---------------------------------------------------------------------------------------
+  // Interrupt lines in mip bit positions. The core complex forms them from ungated
+  // sources; the core's mip reflects them and the clock-gate enable uses them with mie.
+  // ---------------------------------------------------------------------------------------
+  localparam int unsigned IrqMsi = 3;
+  localparam int unsigned IrqMti = 7;
+  localparam int unsigned IrqMei = 11;
+  localparam int unsigned IrqFpIdle = 16;  // FP subsystem idle
+  localparam int unsigned IrqBusErr = 17;  // imprecise memory error
+  localparam int unsigned IrqDma = 18;  // DMA completion
+  localparam int unsigned IrqWake = 19;  // cluster wake of a running hart
+
+  typedef logic [XLen-1:0] nj_irq_t;
+
+  // Control block to one hart. All levels: a parked or sleeping core's clock is gated, so
+  // nothing it must see is a pulse.
+  typedef struct packed {
+    logic run;  // woken: leave the reset park and start at boot_addr (cleared by reset)
+    logic [XLen-1:0] boot_addr;
+    logic msip;
+    logic mtip;
+    logic meip;  // synchronized external interrupt of this hart
+    logic wake_irq;  // wake register written while running; cleared by software
+    logic dma_irq;  // DMA completion for this hart
+  } nj_hart_ctrl_t;
+
+  // ---------------------------------------------------------------------------------------
+  // Commit trace for the testbench (no effect on synthesis: left unconnected there).
+  // Integer: one record per retired instruction, in program order; a result that arrives
+  // later (load, multiply, divide, sync) is reported by a write-back record.
+  // FP: one issue record per FP instruction in FP issue order, and one write-back record
+  // per FP register write.
+  // ---------------------------------------------------------------------------------------
+  typedef struct packed {
+    logic valid;
+    logic [XLen-1:0] pc;
+    logic [31:0] instr;
+    logic trap;  // the instruction raised an exception (not retired)
+    logic rd_we;  // wrote rd at retirement
+    logic rd_late;  // rd is written later, by a write-back record
+    logic [4:0] rd;
+    logic [XLen-1:0] rd_data;
+  } nj_trace_int_t;
+
+  typedef struct packed {
+    logic valid;
+    logic [4:0] rd;
+    logic [XLen-1:0] data;
+  } nj_trace_int_wb_t;
+
+  typedef struct packed {
+    logic valid;
+    logic [31:0] instr;
+  } nj_trace_fp_issue_t;
+
+  typedef struct packed {
+    logic valid;
+    logic [4:0] rd;
+    logic [63:0] data;  // as stored in the FP register file (NaN-boxed FP32)
+  } nj_trace_fp_wb_t;
+
+endpackage

@@ -1,0 +1,1 @@
+nj_tech_sram_sp_asap7.sv
