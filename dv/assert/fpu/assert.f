@@ -1,0 +1,2 @@
+nj_fpu_checker.sv
+nj_fpu_bind.sv
