@@ -179,7 +179,11 @@ module tb_fetch;
         pick = -1;
         // Pick a burst whose data is due; random among them so bursts interleave.
         foreach (bursts[i]) begin
-          if ((bursts[i].ready_at <= cycle) && ((pick < 0) || ($urandom_range(1) == 0))) begin
+          // In the measurement phase bursts are served in order, without interleaving.
+          if ((bursts[i].ready_at <= cycle) &&
+              ((pick < 0) || (!fixed_latency_mode && ($urandom_range(
+                  1
+              ) == 0)))) begin
             pick = i;
           end
         end
