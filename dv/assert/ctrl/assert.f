@@ -1,0 +1,3 @@
+nj_ctrl_checker.sv
+nj_ctrl_reg_arb_checker.sv
+nj_ctrl_bind.sv

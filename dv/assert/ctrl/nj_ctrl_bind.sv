@@ -1,0 +1,34 @@
+// Binds the control block's checkers into nj_ctrl and nj_ctrl_reg_arb.
+module nj_ctrl_bind;
+
+  bind nj_ctrl nj_ctrl_checker #(
+      .Cfg(Cfg)
+  ) u_nj_ctrl_checker (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .axi_req_i         (axi_req_i),
+      .axi_rsp_o         (axi_rsp_o),
+      .periph_req_valid_i(periph_req_valid_i),
+      .periph_req_i      (periph_req_i),
+      .periph_req_ready_o(periph_req_ready_o),
+      .periph_rsp_o      (periph_rsp_o),
+      .hart_ctrl_o       (hart_ctrl_o),
+      .barrier_mask      (barrier_mask),
+      .barrier_arrived   (barrier_arrived),
+      .barrier_release   (barrier_release)
+  );
+
+  bind nj_ctrl_reg_arb nj_ctrl_reg_arb_checker #(
+      .NumReq(NumReq)
+  ) u_nj_ctrl_reg_arb_checker (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .req_valid_i   (req_valid_i),
+      .req_i         (req_i),
+      .gnt_o         (gnt_o),
+      .rsp_valid_o   (rsp_valid_o),
+      .cpuif_rd_ack_i(cpuif_rd_ack_i),
+      .cpuif_wr_ack_i(cpuif_wr_ack_i)
+  );
+
+endmodule

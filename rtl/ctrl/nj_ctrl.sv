@@ -1,0 +1,442 @@
+// nj_ctrl: the cluster control block.
+//
+// The PeakRDL-generated register block nj_ctrl_regs (map in nj_ctrl_regs.rdl) behind a
+// round-robin arbiter fed by the host's AXI4 port and one peripheral port per hart, plus the
+// hand-written state a register block cannot hold: wake and EOC (nj_ctrl_wake), the barrier
+// (nj_ctrl_barrier), mtime and the timer interrupts (nj_ctrl_timer) and the live performance
+// counters (nj_ctrl_perf), which the register block reads through hardware-written fields and
+// snapshot shadow registers. Every output is a register.
+// Latency and handshakes: see nj_ctrl_axi_port, nj_ctrl_hart_port and the registers chapter
+// of the documentation (a hart's register write answers 3 cycles after its handshake, a read
+// 4 cycles; a barrier read waits for the release without blocking other ports).
+module nj_ctrl #(
+    parameter nj_cfg_pkg::nj_cfg_t Cfg = nj_cfg_pkg::NjCfgEdgeMain
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Host AXI4 subordinate port (control window) from the interconnect
+    input  nj_pkg::nj_axi_req_t axi_req_i,
+    output nj_pkg::nj_axi_rsp_t axi_rsp_o,
+
+    // Per-hart peripheral ports
+    input  logic                  [Cfg.NumHarts-1:0] periph_req_valid_i,
+    input  nj_pkg::nj_mem32_req_t [Cfg.NumHarts-1:0] periph_req_i,
+    output logic                  [Cfg.NumHarts-1:0] periph_req_ready_o,
+    output nj_pkg::nj_mem32_rsp_t [Cfg.NumHarts-1:0] periph_rsp_o,
+
+    // Per-hart control and status
+    output nj_pkg::nj_hart_ctrl_t   [Cfg.NumHarts-1:0] hart_ctrl_o,
+    input  nj_pkg::nj_hart_status_t [Cfg.NumHarts-1:0] hart_status_i,
+    input  nj_pkg::nj_perf_event_t  [Cfg.NumHarts-1:0] perf_i,
+
+    // Straps, interrupt sources (already synchronized) and cluster events
+    input logic [31:0]               hart_id_base_i,
+    input logic [Cfg.NumHarts-1:0]   irq_ext_i,
+    input logic                      rtc_i,
+    input nj_ctrl_pkg::nj_ctrl_evt_t evt_i,
+
+    // Host interrupts
+    output logic irq_eoc_o,
+    output logic irq_dma_o,
+    output logic irq_err_o
+);
+
+  localparam int unsigned NumHarts = Cfg.NumHarts;
+  localparam int unsigned MapHarts = nj_ctrl_pkg::MapHarts;
+  localparam int unsigned NumReq = NumHarts + 1;  // harts, then the host
+  localparam int unsigned HostReq = NumHarts;
+
+  if (!nj_cfg_pkg::cfg_check(Cfg)) begin : gen_check_cfg
+    $error("nj_ctrl: invalid configuration record");
+  end
+  if (NumHarts > MapHarts) begin : gen_check_harts
+    $error("nj_ctrl: the register map has entries for at most 8 harts");
+  end
+
+  // Requesters and the register block interface
+  logic                          [NumReq-1:0] req_valid;
+  nj_ctrl_pkg::nj_ctrl_reg_req_t [NumReq-1:0] req;
+  logic                          [NumReq-1:0] req_gnt;
+  logic                          [NumReq-1:0] rsp_valid;
+  nj_ctrl_pkg::nj_ctrl_reg_rsp_t              rsp;
+
+  logic                                 cpuif_req;
+  logic                                 cpuif_req_is_wr;
+  logic [nj_ctrl_pkg::RegAddrWidth-1:0] cpuif_addr;
+  logic [nj_ctrl_pkg::RegDataWidth-1:0] cpuif_wr_data;
+  logic [nj_ctrl_pkg::RegDataWidth-1:0] cpuif_wr_biten;
+  logic                                 cpuif_req_stall_wr;
+  logic                                 cpuif_req_stall_rd;
+  logic                                 cpuif_rd_ack;
+  logic                                 cpuif_rd_err;
+  logic [nj_ctrl_pkg::RegDataWidth-1:0] cpuif_rd_data;
+  logic                                 cpuif_wr_ack;
+  logic                                 cpuif_wr_err;
+
+  nj_ctrl_regs_pkg::nj_ctrl_regs__in_t  hwif_in;
+  nj_ctrl_regs_pkg::nj_ctrl_regs__out_t hwif_out;
+
+  // Hand-written state
+  logic [NumHarts-1:0] barrier_mask;
+  logic [NumHarts-1:0] barrier_arrive;
+  logic [NumHarts-1:0] barrier_arrived;
+  logic [NumHarts-1:0] barrier_release;
+  logic [31:0] barrier_count;
+  logic [31:0] barrier_count_next;
+
+  logic [NumHarts-1:0] wake_mask;
+  logic [NumHarts-1:0] wake_clear_mask;
+  logic [NumHarts-1:0] eoc_write;
+  logic [NumHarts-1:0] run;
+  logic [NumHarts-1:0] wake_irq;
+  logic [NumHarts-1:0] done;
+  logic [nj_ctrl_pkg::NumIrqs-1:0] irq_clear;
+  logic [nj_ctrl_pkg::NumIrqs-1:0] irq_enable;
+  logic [nj_ctrl_pkg::NumIrqs-1:0] irq_status;
+  logic [nj_ctrl_pkg::NumIrqs-1:0] irq;
+
+  logic [NumHarts-1:0][63:0] mtimecmp;
+  logic [63:0] mtime;
+  logic [NumHarts-1:0] mtip;
+  logic [NumHarts-1:0] meip;
+
+  nj_ctrl_pkg::nj_ctrl_evt_t evt_q;
+  nj_pkg::nj_hart_status_t [NumHarts-1:0] hart_status_q;
+  logic [NumHarts-1:0] status_parked;
+  logic [NumHarts-1:0] status_sleeping;
+  logic [NumHarts-1:0] status_fp_busy;
+  logic [NumHarts-1:0][nj_ctrl_pkg::NumCoreCounters-1:0][63:0] core_count;
+  logic [nj_ctrl_pkg::NumClusterCounters-1:0][63:0] cluster_count;
+  logic perf_snapshot;
+  logic boot_init_done_q;
+
+  // ---------------------------------------------------------------------------------------
+  // Ports and arbitration
+  // ---------------------------------------------------------------------------------------
+  for (genvar h = 0; h < NumHarts; h++) begin : gen_hart_port
+    nj_ctrl_hart_port u_hart_port (
+        .clk_i                (clk_i),
+        .rst_ni               (rst_ni),
+        .periph_req_valid_i   (periph_req_valid_i[h]),
+        .periph_req_i         (periph_req_i[h]),
+        .periph_req_ready_o   (periph_req_ready_o[h]),
+        .periph_rsp_o         (periph_rsp_o[h]),
+        .barrier_participant_i(barrier_mask[h]),
+        .barrier_count_i      (barrier_count),
+        .barrier_arrive_o     (barrier_arrive[h]),
+        .barrier_release_i    (barrier_release[h]),
+        .barrier_count_next_i (barrier_count_next),
+        .reg_req_valid_o      (req_valid[h]),
+        .reg_req_o            (req[h]),
+        .reg_gnt_i            (req_gnt[h]),
+        .reg_rsp_valid_i      (rsp_valid[h]),
+        .reg_rsp_i            (rsp)
+    );
+  end
+
+  nj_ctrl_axi_port u_axi_port (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .axi_req_i      (axi_req_i),
+      .axi_rsp_o      (axi_rsp_o),
+      .reg_req_valid_o(req_valid[HostReq]),
+      .reg_req_o      (req[HostReq]),
+      .reg_gnt_i      (req_gnt[HostReq]),
+      .reg_rsp_valid_i(rsp_valid[HostReq]),
+      .reg_rsp_i      (rsp)
+  );
+
+  nj_ctrl_reg_arb #(
+      .NumReq  (NumReq),
+      .NumHarts(NumHarts)
+  ) u_reg_arb (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .req_valid_i         (req_valid),
+      .req_i               (req),
+      .gnt_o               (req_gnt),
+      .rsp_valid_o         (rsp_valid),
+      .rsp_o               (rsp),
+      .cpuif_req_o         (cpuif_req),
+      .cpuif_req_is_wr_o   (cpuif_req_is_wr),
+      .cpuif_addr_o        (cpuif_addr),
+      .cpuif_wr_data_o     (cpuif_wr_data),
+      .cpuif_wr_biten_o    (cpuif_wr_biten),
+      .cpuif_req_stall_wr_i(cpuif_req_stall_wr),
+      .cpuif_req_stall_rd_i(cpuif_req_stall_rd),
+      .cpuif_rd_ack_i      (cpuif_rd_ack),
+      .cpuif_rd_err_i      (cpuif_rd_err),
+      .cpuif_rd_data_i     (cpuif_rd_data),
+      .cpuif_wr_ack_i      (cpuif_wr_ack),
+      .cpuif_wr_err_i      (cpuif_wr_err)
+  );
+
+  nj_ctrl_regs u_regs (
+      .clk                 (clk_i),
+      .arst_n              (rst_ni),
+      .s_cpuif_req         (cpuif_req),
+      .s_cpuif_req_is_wr   (cpuif_req_is_wr),
+      .s_cpuif_addr        (cpuif_addr),
+      .s_cpuif_wr_data     (cpuif_wr_data),
+      .s_cpuif_wr_biten    (cpuif_wr_biten),
+      .s_cpuif_req_stall_wr(cpuif_req_stall_wr),
+      .s_cpuif_req_stall_rd(cpuif_req_stall_rd),
+      .s_cpuif_rd_ack      (cpuif_rd_ack),
+      .s_cpuif_rd_err      (cpuif_rd_err),
+      .s_cpuif_rd_data     (cpuif_rd_data),
+      .s_cpuif_wr_ack      (cpuif_wr_ack),
+      .s_cpuif_wr_err      (cpuif_wr_err),
+      .hwif_in             (hwif_in),
+      .hwif_out            (hwif_out)
+  );
+
+  // ---------------------------------------------------------------------------------------
+  // Hand-written state
+  // ---------------------------------------------------------------------------------------
+  nj_ctrl_barrier #(
+      .NumHarts(NumHarts)
+  ) u_barrier (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .mask_i      (barrier_mask),
+      .arrive_i    (barrier_arrive),
+      .arrived_o   (barrier_arrived),
+      .release_o   (barrier_release),
+      .count_o     (barrier_count),
+      .count_next_o(barrier_count_next)
+  );
+
+  nj_ctrl_wake #(
+      .NumHarts(NumHarts)
+  ) u_wake (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .wake_write_i      (hwif_out.WAKE.mask.swmod),
+      .wake_mask_i       (wake_mask),
+      .wake_clear_write_i(hwif_out.WAKE_IRQ_CLEAR.mask.swmod),
+      .wake_clear_mask_i (wake_clear_mask),
+      .eoc_write_i       (eoc_write),
+      .irq_clear_i       (irq_clear),
+      .irq_enable_i      (irq_enable),
+      .dma_done_i        (evt_q.dma_done),
+      .err_event_i       (evt_q.dma_err || (evt_q.ecc_uncorr != '0)),
+      .run_o             (run),
+      .wake_irq_o        (wake_irq),
+      .done_o            (done),
+      .irq_status_o      (irq_status),
+      .irq_o             (irq)
+  );
+
+  nj_ctrl_timer #(
+      .NumHarts(NumHarts)
+  ) u_timer (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .rtc_i     (rtc_i),
+      .irq_ext_i (irq_ext_i),
+      .mtimecmp_i(mtimecmp),
+      .mtime_o   (mtime),
+      .mtip_o    (mtip),
+      .meip_o    (meip)
+  );
+
+  nj_ctrl_perf #(
+      .NumHarts(NumHarts)
+  ) u_perf (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .enable_i       (hwif_out.PERF_CTRL.enable.value),
+      .clear_i        (hwif_out.PERF_CTRL.clear.value),
+      .perf_i         (perf_i),
+      .evt_i          (evt_q),
+      .core_count_o   (core_count),
+      .cluster_count_o(cluster_count)
+  );
+
+  // Inputs sampled once: cluster events, hart status.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      evt_q <= '0;
+      hart_status_q <= '0;
+    end else begin
+      evt_q <= evt_i;
+      hart_status_q <= hart_status_i;
+    end
+  end
+
+  // BOOT_ADDR takes Cfg.BootAddrReset in the first cycle after reset; the register block's
+  // own reset value is zero because its fields reset asynchronously to constants only.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      boot_init_done_q <= 1'b0;
+    end else begin
+      boot_init_done_q <= 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Register block fields
+  // ---------------------------------------------------------------------------------------
+  always_comb begin
+    barrier_mask = hwif_out.BARRIER_MASK.mask.value[NumHarts-1:0];
+    wake_mask = hwif_out.WAKE.mask.value[NumHarts-1:0];
+    wake_clear_mask = hwif_out.WAKE_IRQ_CLEAR.mask.value[NumHarts-1:0];
+    irq_enable[nj_ctrl_pkg::IrqEoc] = hwif_out.IRQ_ENABLE.eoc.value;
+    irq_enable[nj_ctrl_pkg::IrqDma] = hwif_out.IRQ_ENABLE.dma.value;
+    irq_enable[nj_ctrl_pkg::IrqErr] = hwif_out.IRQ_ENABLE.err.value;
+    irq_clear[nj_ctrl_pkg::IrqEoc] = hwif_out.IRQ_CLEAR.eoc.value;
+    irq_clear[nj_ctrl_pkg::IrqDma] = hwif_out.IRQ_CLEAR.dma.value;
+    irq_clear[nj_ctrl_pkg::IrqErr] = hwif_out.IRQ_CLEAR.err.value;
+    perf_snapshot = hwif_out.PERF_CTRL.snapshot.value;
+    for (int unsigned h = 0; h < NumHarts; h++) begin
+      status_parked[h] = hart_status_q[h].parked;
+      status_sleeping[h] = hart_status_q[h].sleeping;
+      status_fp_busy[h] = hart_status_q[h].fp_busy;
+      eoc_write[h] = hwif_out.EOC[h].code.swmod;
+      mtimecmp[h] = {hwif_out.MTIMECMP[h].HI.value.value, hwif_out.MTIMECMP[h].LO.value.value};
+    end
+  end
+
+  // Identification and configuration
+  assign hwif_in.NUM_HARTS.value.next = Cfg.NumHarts;
+  assign hwif_in.FLEN.value.next = Cfg.Flen;
+  assign hwif_in.NUM_STREAMS.value.next = Cfg.NumStreams;
+  assign hwif_in.TCDM_BYTES.value.next = Cfg.TcdmBytes;
+  assign hwif_in.TCDM_BANKS.value.next = Cfg.TcdmBanks;
+  assign hwif_in.L1_BYTES.value.next = Cfg.L1Bytes;
+  assign hwif_in.HART_ID_BASE.value.next = hart_id_base_i;
+  assign hwif_in.CLUSTER_BASE.value.next = Cfg.ClusterBase;
+  assign hwif_in.BOOT_ADDR.addr.next = Cfg.BootAddrReset[31:2];
+  assign hwif_in.BOOT_ADDR.addr.we = !boot_init_done_q;
+
+  // Hart state, padded to the map's eight harts
+  assign hwif_in.WAKE_IRQ_STATUS.pending.next = MapHarts'(wake_irq);
+  assign hwif_in.RUN.run.next = MapHarts'(run);
+  assign hwif_in.HART_STATUS.done.next = MapHarts'(done);
+  assign hwif_in.HART_STATUS.parked.next = MapHarts'(status_parked);
+  assign hwif_in.HART_STATUS.sleeping.next = MapHarts'(status_sleeping);
+  assign hwif_in.HART_STATUS.fp_busy.next = MapHarts'(status_fp_busy);
+
+  // Interrupts, timer and barrier
+  assign hwif_in.IRQ_STATUS.eoc.next = irq_status[nj_ctrl_pkg::IrqEoc];
+  assign hwif_in.IRQ_STATUS.dma.next = irq_status[nj_ctrl_pkg::IrqDma];
+  assign hwif_in.IRQ_STATUS.err.next = irq_status[nj_ctrl_pkg::IrqErr];
+  assign hwif_in.MTIME_LO.value.next = mtime[31:0];
+  assign hwif_in.MTIME_HI.value.next = mtime[63:32];
+  assign hwif_in.BARRIER_STATUS.arrived.next = MapHarts'(barrier_arrived);
+  assign hwif_in.BARRIER.count.next = barrier_count;
+
+  // Per-hart map entries: existing harts get their state, the others read zero.
+  for (genvar h = 0; h < MapHarts; h++) begin : gen_map_hart
+    if (h < NumHarts) begin : gen_present
+      assign hwif_in.EOC[h].done.next = done[h];
+      assign hwif_in.PERF_CORE[h].CYCLES.LO.value.next = core_count[h][0][31:0];
+      assign hwif_in.PERF_CORE[h].CYCLES.HI.value.next = core_count[h][0][63:32];
+      assign hwif_in.PERF_CORE[h].INSTRET.LO.value.next = core_count[h][1][31:0];
+      assign hwif_in.PERF_CORE[h].INSTRET.HI.value.next = core_count[h][1][63:32];
+      assign hwif_in.PERF_CORE[h].FPU_BUSY.LO.value.next = core_count[h][2][31:0];
+      assign hwif_in.PERF_CORE[h].FPU_BUSY.HI.value.next = core_count[h][2][63:32];
+      assign hwif_in.PERF_CORE[h].STREAM_STALL.LO.value.next = core_count[h][3][31:0];
+      assign hwif_in.PERF_CORE[h].STREAM_STALL.HI.value.next = core_count[h][3][63:32];
+      assign hwif_in.PERF_CORE[h].BANK_CONFLICT.LO.value.next = core_count[h][4][31:0];
+      assign hwif_in.PERF_CORE[h].BANK_CONFLICT.HI.value.next = core_count[h][4][63:32];
+      assign hwif_in.PERF_CORE[h].L0_MISS.LO.value.next = core_count[h][5][31:0];
+      assign hwif_in.PERF_CORE[h].L0_MISS.HI.value.next = core_count[h][5][63:32];
+      assign hwif_in.PERF_CORE[h].OFFLOAD_STALL.LO.value.next = core_count[h][6][31:0];
+      assign hwif_in.PERF_CORE[h].OFFLOAD_STALL.HI.value.next = core_count[h][6][63:32];
+      assign hwif_in.PERF_CORE[h].CYCLES.LO.value.we = perf_snapshot;
+      assign hwif_in.PERF_CORE[h].CYCLES.HI.value.we = perf_snapshot;
+      assign hwif_in.PERF_CORE[h].INSTRET.LO.value.we = perf_snapshot;
+      assign hwif_in.PERF_CORE[h].INSTRET.HI.value.we = perf_snapshot;
+      assign hwif_in.PERF_CORE[h].FPU_BUSY.LO.value.we = perf_snapshot;
+      assign hwif_in.PERF_CORE[h].FPU_BUSY.HI.value.we = perf_snapshot;
+      assign hwif_in.PERF_CORE[h].STREAM_STALL.LO.value.we = perf_snapshot;
+      assign hwif_in.PERF_CORE[h].STREAM_STALL.HI.value.we = perf_snapshot;
+      assign hwif_in.PERF_CORE[h].BANK_CONFLICT.LO.value.we = perf_snapshot;
+      assign hwif_in.PERF_CORE[h].BANK_CONFLICT.HI.value.we = perf_snapshot;
+      assign hwif_in.PERF_CORE[h].L0_MISS.LO.value.we = perf_snapshot;
+      assign hwif_in.PERF_CORE[h].L0_MISS.HI.value.we = perf_snapshot;
+      assign hwif_in.PERF_CORE[h].OFFLOAD_STALL.LO.value.we = perf_snapshot;
+      assign hwif_in.PERF_CORE[h].OFFLOAD_STALL.HI.value.we = perf_snapshot;
+    end else begin : gen_absent
+      assign hwif_in.EOC[h].done.next = 1'b0;
+      assign hwif_in.PERF_CORE[h].CYCLES.LO.value.next = '0;
+      assign hwif_in.PERF_CORE[h].CYCLES.HI.value.next = '0;
+      assign hwif_in.PERF_CORE[h].INSTRET.LO.value.next = '0;
+      assign hwif_in.PERF_CORE[h].INSTRET.HI.value.next = '0;
+      assign hwif_in.PERF_CORE[h].FPU_BUSY.LO.value.next = '0;
+      assign hwif_in.PERF_CORE[h].FPU_BUSY.HI.value.next = '0;
+      assign hwif_in.PERF_CORE[h].STREAM_STALL.LO.value.next = '0;
+      assign hwif_in.PERF_CORE[h].STREAM_STALL.HI.value.next = '0;
+      assign hwif_in.PERF_CORE[h].BANK_CONFLICT.LO.value.next = '0;
+      assign hwif_in.PERF_CORE[h].BANK_CONFLICT.HI.value.next = '0;
+      assign hwif_in.PERF_CORE[h].L0_MISS.LO.value.next = '0;
+      assign hwif_in.PERF_CORE[h].L0_MISS.HI.value.next = '0;
+      assign hwif_in.PERF_CORE[h].OFFLOAD_STALL.LO.value.next = '0;
+      assign hwif_in.PERF_CORE[h].OFFLOAD_STALL.HI.value.next = '0;
+      assign hwif_in.PERF_CORE[h].CYCLES.LO.value.we = 1'b0;
+      assign hwif_in.PERF_CORE[h].CYCLES.HI.value.we = 1'b0;
+      assign hwif_in.PERF_CORE[h].INSTRET.LO.value.we = 1'b0;
+      assign hwif_in.PERF_CORE[h].INSTRET.HI.value.we = 1'b0;
+      assign hwif_in.PERF_CORE[h].FPU_BUSY.LO.value.we = 1'b0;
+      assign hwif_in.PERF_CORE[h].FPU_BUSY.HI.value.we = 1'b0;
+      assign hwif_in.PERF_CORE[h].STREAM_STALL.LO.value.we = 1'b0;
+      assign hwif_in.PERF_CORE[h].STREAM_STALL.HI.value.we = 1'b0;
+      assign hwif_in.PERF_CORE[h].BANK_CONFLICT.LO.value.we = 1'b0;
+      assign hwif_in.PERF_CORE[h].BANK_CONFLICT.HI.value.we = 1'b0;
+      assign hwif_in.PERF_CORE[h].L0_MISS.LO.value.we = 1'b0;
+      assign hwif_in.PERF_CORE[h].L0_MISS.HI.value.we = 1'b0;
+      assign hwif_in.PERF_CORE[h].OFFLOAD_STALL.LO.value.we = 1'b0;
+      assign hwif_in.PERF_CORE[h].OFFLOAD_STALL.HI.value.we = 1'b0;
+    end
+  end
+
+  // Cluster counters
+  assign hwif_in.PERF_CLUSTER.DMA_BEATS.LO.value.next = cluster_count[0][31:0];
+  assign hwif_in.PERF_CLUSTER.DMA_BEATS.HI.value.next = cluster_count[0][63:32];
+  assign hwif_in.PERF_CLUSTER.ECC_CORR.LO.value.next = cluster_count[1][31:0];
+  assign hwif_in.PERF_CLUSTER.ECC_CORR.HI.value.next = cluster_count[1][63:32];
+  assign hwif_in.PERF_CLUSTER.ECC_UNCORR.LO.value.next = cluster_count[2][31:0];
+  assign hwif_in.PERF_CLUSTER.ECC_UNCORR.HI.value.next = cluster_count[2][63:32];
+  assign hwif_in.PERF_CLUSTER.QCH_DENY.LO.value.next = cluster_count[3][31:0];
+  assign hwif_in.PERF_CLUSTER.QCH_DENY.HI.value.next = cluster_count[3][63:32];
+  assign hwif_in.PERF_CLUSTER.L1_MISS.LO.value.next = cluster_count[4][31:0];
+  assign hwif_in.PERF_CLUSTER.L1_MISS.HI.value.next = cluster_count[4][63:32];
+  assign hwif_in.PERF_CLUSTER.DMA_BEATS.LO.value.we = perf_snapshot;
+  assign hwif_in.PERF_CLUSTER.DMA_BEATS.HI.value.we = perf_snapshot;
+  assign hwif_in.PERF_CLUSTER.ECC_CORR.LO.value.we = perf_snapshot;
+  assign hwif_in.PERF_CLUSTER.ECC_CORR.HI.value.we = perf_snapshot;
+  assign hwif_in.PERF_CLUSTER.ECC_UNCORR.LO.value.we = perf_snapshot;
+  assign hwif_in.PERF_CLUSTER.ECC_UNCORR.HI.value.we = perf_snapshot;
+  assign hwif_in.PERF_CLUSTER.QCH_DENY.LO.value.we = perf_snapshot;
+  assign hwif_in.PERF_CLUSTER.QCH_DENY.HI.value.we = perf_snapshot;
+  assign hwif_in.PERF_CLUSTER.L1_MISS.LO.value.we = perf_snapshot;
+  assign hwif_in.PERF_CLUSTER.L1_MISS.HI.value.we = perf_snapshot;
+
+  // ---------------------------------------------------------------------------------------
+  // Outputs
+  // ---------------------------------------------------------------------------------------
+  always_comb begin
+    for (int unsigned h = 0; h < NumHarts; h++) begin
+      hart_ctrl_o[h].run = run[h];
+      hart_ctrl_o[h].boot_addr = {hwif_out.BOOT_ADDR.addr.value, 2'b00};
+      hart_ctrl_o[h].msip = hwif_out.MSIP[h].msip.value;
+      hart_ctrl_o[h].mtip = mtip[h];
+      hart_ctrl_o[h].meip = meip[h];
+      hart_ctrl_o[h].wake_irq = wake_irq[h];
+      hart_ctrl_o[h].dma_irq = 1'b0;
+    end
+    irq_eoc_o = irq[nj_ctrl_pkg::IrqEoc];
+    irq_dma_o = irq[nj_ctrl_pkg::IrqDma];
+    irq_err_o = irq[nj_ctrl_pkg::IrqErr];
+  end
+
+  // Register-block outputs of absent harts, and the stored masks' bits above NumHarts, have
+  // no effect.
+  logic unused_hwif_out;
+  assign unused_hwif_out = ^{hwif_out.BARRIER_MASK.mask.value,
+                             hwif_out.WAKE.mask.value,
+                             hwif_out.WAKE_IRQ_CLEAR.mask.value};
+
+endmodule

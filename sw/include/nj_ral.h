@@ -1,0 +1,91 @@
+/*
+ * nj_ral.h: register-access layer of the Nightjar-CC host driver.
+ *
+ * The driver (nj_driver.h) never touches the bus itself: every access goes through an
+ * nj_ral_t, a table of five functions plus an opaque context pointer that the back end owns.
+ * Two back ends exist:
+ *   - memory-mapped (nj_ral_mmio.c): volatile pointer accesses at the cluster's base address,
+ *     interrupts by polling IRQ_STATUS;
+ *   - DPI (written by the verification team): forwards each call to the testbench's host AXI
+ *     agent and waits on the interrupt pins.
+ *
+ * Contract for a back end (all functions are mandatory, none may be NULL):
+ *   - Offsets are byte offsets inside the 1 MiB cluster window (0x0_0000 to 0xF_FFFF); the
+ *     back end adds the cluster base address. The driver checks ranges and alignment before
+ *     it calls the back end, so a back end may assume them.
+ *   - read32/write32: one 32-bit access at a 4-byte aligned offset, issued exactly once and in
+ *     program order (registers have side effects). On the AXI slave: a single-beat burst of
+ *     size 2 (4 bytes), with WSTRB on the lanes of the offset (offset bit 2 selects the upper
+ *     half of the 64-bit bus).
+ *   - read_block/write_block: len bytes at any offset (TCDM contents, never registers); the
+ *     back end may use any access sizes and bursts that cover exactly those bytes.
+ *   - wait_irq(line, timeout): return NJ_OK once the host interrupt `line` is pending, or
+ *     NJ_ERR_TIMEOUT after `timeout` steps. A step is one poll of IRQ_STATUS for the MMIO back
+ *     end and one cluster clock cycle for the DPI back end. timeout 0 checks once without
+ *     waiting; NJ_WAIT_FOREVER never times out. "Pending" is IRQ_STATUS bit `line` (which is
+ *     also the level of the pin irq_<line>_o, because the driver enables the line in
+ *     IRQ_ENABLE before it waits). wait_irq does not clear anything.
+ *   - Return NJ_OK, or NJ_ERR_BUS when the bus answered with an error (AXI SLVERR/DECERR),
+ *     or NJ_ERR_TIMEOUT (wait_irq only). A failed read leaves *value / dst unspecified.
+ */
+#ifndef NJ_RAL_H
+#define NJ_RAL_H
+
+#include <stddef.h>
+#include <stdint.h>
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/* Status codes of the driver and of the back ends. */
+typedef enum {
+    NJ_OK = 0,
+    NJ_ERR_ARG = -1,           /* bad argument: NULL pointer, misaligned or out-of-window offset,
+                                  unknown interrupt line, malformed image */
+    NJ_ERR_IMAGE_RANGE = -2,   /* an image section lies (partly) outside the implemented TCDM */
+    NJ_ERR_EMPTY_MASK = -3,    /* a hart mask with no bit set */
+    NJ_ERR_NO_SUCH_HART = -4,  /* a hart mask naming a hart index >= the cluster's NUM_HARTS */
+    NJ_ERR_TIMEOUT = -5,       /* wait_irq timed out */
+    NJ_ERR_NOT_SUPPORTED = -6, /* the function is not implemented by this cluster release */
+    NJ_ERR_BUS = -7,           /* the bus answered an access with an error response */
+    NJ_ERR_VERSION = -8        /* the control block's VERSION is not one this driver knows */
+} nj_status_t;
+
+/* Host interrupt lines: bit positions in IRQ_STATUS, IRQ_ENABLE and IRQ_CLEAR. */
+typedef enum {
+    NJ_IRQ_EOC = 0, /* every woken hart has written its EOC register */
+    NJ_IRQ_DMA = 1, /* a DMA transfer completed */
+    NJ_IRQ_ERR = 2  /* uncorrectable ECC error or failed DMA transfer */
+} nj_irq_t;
+
+#define NJ_NUM_IRQS 3u
+
+/* wait_irq timeout meaning "no limit". */
+#define NJ_WAIT_FOREVER UINT64_MAX
+
+/* One register-access back end. `ctx` is passed unchanged as the first argument of every
+ * function; the back end owns what it points to. */
+typedef struct nj_ral {
+    void *ctx;
+    nj_status_t (*read32)(void *ctx, uint32_t offset, uint32_t *value);
+    nj_status_t (*write32)(void *ctx, uint32_t offset, uint32_t value);
+    nj_status_t (*read_block)(void *ctx, uint32_t offset, void *dst, size_t len);
+    nj_status_t (*write_block)(void *ctx, uint32_t offset, const void *src, size_t len);
+    nj_status_t (*wait_irq)(void *ctx, nj_irq_t line, uint64_t timeout);
+} nj_ral_t;
+
+/* Memory-mapped back end (nj_ral_mmio.c). */
+typedef struct {
+    uintptr_t base; /* byte address of the cluster window (NJ_BASE, Cfg.ClusterBase) */
+} nj_ral_mmio_ctx_t;
+
+/* Fills `ral` with the memory-mapped back end using `ctx`, which must outlive `ral`.
+ * Returns NJ_ERR_ARG for NULL pointers or a base not aligned to 1 MiB. */
+nj_status_t nj_ral_mmio_init(nj_ral_t *ral, nj_ral_mmio_ctx_t *ctx, uintptr_t base);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif /* NJ_RAL_H */
