@@ -1,0 +1,384 @@
+Narrow AXI4 infrastructure
+==========================
+
+This chapter specifies the cluster's 64-bit AXI4 infrastructure in ``rtl/axi``: the clock
+domain crossing bridge, the narrow interconnect with its internal error subordinate, the
+AXI-to-TCDM adapter and the converter from the harts' 32-bit external ports to an AXI4
+manager. Types are ``nj_axi_req_t`` and ``nj_axi_rsp_t`` from ``nj_pkg`` (interfaces
+chapter): 32-bit address, 64-bit data, 8-bit IDs, ``len``/``size``/``burst``, ``lock``,
+``cache``, ``prot``, ``qos``. It is the reference for the unit test benches.
+
+.. code-block:: text
+
+   s_axi --> cdc_bridge --> mgr 0 +------------------+ sub 0 --> axi_to_tcdm --> TCDM port
+   L1 refill -------------> mgr 1 | axi_interconnect | sub 1 --> control block
+   axi_from_mem32 --------> mgr 2 |   (+ err_sub)    | sub 2 --> DMA front end
+                                  +------------------+ sub 3 --> cdc_bridge --> m_axi
+
+Common rules
+------------
+
+* All modules follow the AXI4 handshake rules: a ``valid`` never waits for ``ready``; the
+  payload is stable while ``valid`` is high and ``ready`` low; ``ready`` may wait for
+  ``valid``. Write data may arrive before, with or after its address. The interconnect
+  and the adapter hold early W beats in their two-entry input slice (then ``w_ready``
+  falls) until the burst's AW arrives; the error subordinate takes W beats only after the
+  AW. AXI4 allows a subordinate to wait for the AW.
+* Every output port of every module leaves a register: a flop, a skid-buffer output, or a
+  FIFO's flop storage read through the mux of its registered read pointer. Every
+  ``ready`` leaves a register, apart from ``w_ready`` of the error subordinate (an AND of
+  two flops, inside the interconnect) and the constant ``b_ready``/``r_ready`` of the
+  hart converter.
+* ``lock``, ``cache``, ``prot`` and ``qos`` pass through unchanged and are not
+  interpreted. Exclusive accesses are not supported: an exclusive access is performed as a
+  normal access and answered ``OKAY`` (never ``EXOKAY``), which tells the manager that the
+  exclusive failed, as AXI4 specifies for subordinates without exclusive monitors.
+* ``size`` above 3 is illegal on this 64-bit bus; the adapter treats it as 3 and the
+  checker flags it.
+* Reset: ``rst_ni`` (asynchronous assert) clears every valid, counter and pointer. Data
+  registers have enables and no reset.
+
+nj_axi_cdc_bridge
+-----------------
+
+Parameters ``Depth`` (default 8) for AW, W, B and AR, ``RDepth`` (default 8, at least 8)
+for R; both powers of two, checked at elaboration.
+
+Ports: ``src_clk_i``, ``src_rst_ni``, ``src_req_i``, ``src_rsp_o`` (the subordinate face: an
+external or internal manager drives it), ``dst_clk_i``, ``dst_rst_ni``, ``dst_req_o``,
+``dst_rsp_i`` (the manager face: drives the next subordinate).
+
+Function: five ``nj_cdc_fifo`` instances, one per channel, carrying the channel payload
+(``nj_axi_ax_t``, ``nj_axi_w_t``, ``nj_axi_b_t``, ``nj_axi_r_t``) unchanged:
+
+=============  ==================  ====================  ===================  ========
+instance       written in          from                  to                   depth
+=============  ==================  ====================  ===================  ========
+``u_aw_fifo``  ``src_clk_i``       ``src_req_i.aw``      ``dst_req_o.aw``     Depth
+``u_w_fifo``   ``src_clk_i``       ``src_req_i.w``       ``dst_req_o.w``      Depth
+``u_ar_fifo``  ``src_clk_i``       ``src_req_i.ar``      ``dst_req_o.ar``     Depth
+``u_b_fifo``   ``dst_clk_i``       ``dst_rsp_i.b``       ``src_rsp_o.b``      Depth
+``u_r_fifo``   ``dst_clk_i``       ``dst_rsp_i.r``       ``src_rsp_o.r``      RDepth
+=============  ==================  ====================  ===================  ========
+
+``valid`` and ``ready`` of each channel map onto the FIFO's push and pop handshakes, so
+every ready and valid of the bridge is a register output of the FIFO (full and empty flags
+from registered and synchronized pointers). IDs, bursts and all fields pass unchanged; the
+bridge does not reorder anything (each channel is a FIFO, channels are independent as AXI
+allows). Outstanding transactions are limited only by the managers and subordinates on
+either side. Error responses pass through unchanged; the bridge creates none.
+
+Uses: the host slave (``src`` = SoC clock, ``dst`` = cluster clock, manager 0 of the
+interconnect) and the narrow master (``src`` = cluster clock, from subordinate 3 of the
+interconnect, ``dst`` = SoC clock, ``m_axi``). The host's 4-bit ID is zero-extended to 8 bits
+by the top level before the bridge.
+
+Latency: a beat pushed on one side is visible on the other two to three destination cycles
+later (two-flop pointer synchronizer plus the pointer register).
+
+Why depth 8: a FIFO entry is free again for the writer only after the write pointer has
+crossed (pointer register, two or three reader cycles), the reader has popped (one reader
+cycle to update its gray read pointer) and the read pointer has crossed back (two or three
+writer cycles). That round trip is at most 4 writer plus 4 reader cycles: 10 ns + 8 ns =
+18 ns, about 7 SoC cycles at 400 MHz and 9 cluster cycles at 500 MHz. Sustained one beat per
+cycle of the slower clock needs more entries than round trip expressed in slower cycles
+(7 at 400 MHz), hence 8, the next power of two. In the direction from the 500 MHz side to
+the 400 MHz side the reader is the slower side and the FIFO simply fills. The R FIFO
+carries the long read bursts of the host and the refill; it is never below 8.
+
+Reset: both resets must be asserted together (each is the output of its domain's reset
+synchronizer from the same cluster reset). Resetting one side alone while the other holds
+pointers is not supported.
+
+Constraints the SDC must state for every ``nj_cdc_fifo`` instance in both bridges
+(``u_aw_fifo``, ``u_w_fifo``, ``u_ar_fifo``, ``u_b_fifo``, ``u_r_fifo``):
+
+* gray write pointer (``src_wr_gray_q``) to the first flop of each
+  ``gen_wr_ptr_sync[*].u_sync`` chain, and gray read pointer (``dst_rd_gray_q``) to the first
+  flop of each ``gen_rd_ptr_sync[*].u_sync`` chain: ``set_max_delay -datapath_only 2.0``
+  (ns; the shorter of the two clock periods, 500 MHz), so that the skew between the bits of
+  one gray pointer stays under one period of either clock and the reader sees at most one
+  changing bit;
+* storage flops (``mem_q``) to every flop in the reader's clock domain fed through
+  ``dst_data_o``: ``set_max_delay -datapath_only 2.0``; an entry is written at least two
+  reader cycles before the pointer exposing it is synchronized, so one period is enough
+  margin;
+* no other path crosses; ``set_false_path`` is not used on these paths (it would drop the
+  skew bound). The synchronizer flops are kept together (no retiming, ``dont_touch``).
+
+nj_axi_interconnect
+-------------------
+
+Parameter ``Cfg`` (``nj_cfg_pkg::nj_cfg_t``; uses ``Cfg.ClusterBase``, whose low 20 bits
+must be 0, checked at elaboration). Ports ``clk_i``, ``rst_ni``, ``mgr_req_i[3]``,
+``mgr_rsp_o[3]`` (packed arrays), ``sub_req_o[4]``, ``sub_rsp_i[4]``.
+
+Managers: 0 host (from the slave bridge), 1 L1 refill, 2 core external accesses
+(``nj_axi_from_mem32``). Subordinates: 0 AXI-to-TCDM, 1 control block, 2 DMA window,
+3 external master (slave side of the narrow master bridge), and internally 4, an
+``nj_axi_err_sub``.
+
+Address decode (on ``addr`` of AW or AR; ``offset = addr[19:0]``, in window when
+``addr[31:20] == Cfg.ClusterBase[31:20]``):
+
+==============================================  ====================================
+address                                         subordinate
+==============================================  ====================================
+in window, offset ``0x0_0000`` to ``0x7_ffff``  0 AXI-to-TCDM
+in window, offset ``0x8_0000`` to ``0x8_0fff``  1 control block
+in window, offset ``0x8_1000`` to ``0x8_1fff``  2 DMA window
+in window, offset ``0x8_2000`` to ``0xf_ffff``  4 error subordinate (DECERR)
+outside the window, manager 1 or 2              3 external master
+outside the window, manager 0 (host)            4 error subordinate (DECERR)
+==============================================  ====================================
+
+A burst is routed by its first address. AXI4 bursts do not cross 4 KiB and every region
+above is 4 KiB aligned, so a burst never spans two subordinates. The TCDM region beyond
+``Cfg.TcdmBytes`` is still routed to the adapter, which answers ``SLVERR`` (the TCDM answers
+such addresses with ``err``).
+
+ID handling: managers use ID bits ``[4:0]`` only (bits ``[7:5]`` must be 0; the checker
+flags a violation, the interconnect overwrites them). Towards every subordinate the ID is
+``{manager index[2:0], id[4:0]}`` (bits ``[7:5]`` = 0, 1 or 2). B and R are routed to the
+manager named by ``id[7:5]`` and return with ``id[7:5]`` cleared. Subordinates must return
+the ID unchanged. The external master therefore sees IDs 0x20-0x3f (L1 refill) and
+0x40-0x5f (cores).
+
+Structure, per manager: input register slices (``nj_skid_buffer``) on AW, W and AR, output
+register slices on B and R. Per subordinate (including the error subordinate): output
+register slices on AW, W and AR, input register slices on B and R. The return path (B and
+R input slices, per-manager arbiters, output slices) is the submodule
+``nj_axi_rsp_mux``. Every ready and valid at a port is a register output; no
+combinational path joins a subordinate's ready to a manager's valid or ready, or the
+reverse.
+
+Ordering and outstanding limits: each manager has, per direction (reads, writes), a
+counter of outstanding transactions (AR granted, last R beat not yet returned; AW granted,
+B not yet returned) and the index of the subordinate they went to. A new AR (AW) of that
+manager may be granted only if its counter is 0 or its target is the recorded subordinate,
+and the counter is below ``MaxTxn`` = 16. So at any time all outstanding reads (writes) of a
+manager are at one subordinate, and responses of one ID come back in issue order, because
+every subordinate keeps per-ID order. A manager switching subordinates waits until its
+previous ones have completed. The counter decrements when the last R beat (the B) enters
+the manager's output slice.
+
+Arbitration: per subordinate, one round-robin arbiter (``nj_rr_arbiter``) for AW and one
+for AR among the managers whose request targets it and passes the ordering gate. The
+priority moves past the winner only when the grant is taken (the subordinate's output
+slice and, for AW, its W-routing FIFO have room).
+
+Write data: per subordinate a W-routing FIFO (``nj_fifo``, ``WRouteDepth`` = 8 entries)
+records the manager index of each granted AW in grant order; the subordinate takes W beats
+only from the manager at the FIFO head and pops it on the beat with ``last``. A manager's
+W beats go to the subordinate of its outstanding writes (the recorded index), and pass
+when that subordinate's FIFO head names the manager. W beats therefore follow AW order per
+subordinate and are never interleaved. An AW is granted only while the W-routing FIFO has
+room. W before AW is held in the manager's input slice until the AW is granted.
+
+Responses: per manager, one round-robin arbiter among the subordinates presenting a B
+(an R) whose ``id[7:5]`` names the manager; an R grant is held until the beat with
+``last`` so that a burst is not interleaved with another subordinate's beats (by the
+ordering rule only one subordinate ever holds responses for a manager; the checker asserts
+it). A subordinate's B or R with ``id[7:5]`` above 2 is an error caught by the checker; the
+RTL drops nothing and routes it nowhere (it would stall: the ID is outside the protocol).
+
+Throughput and latency: one beat per cycle on every path (AW, W, AR, B, R) from any manager
+to any subordinate, when neither side stalls and no other manager competes. Latency is two
+cycles in each direction (input slice, output slice): AW/AR handshaken at a manager port
+in cycle t is valid at the subordinate port in cycle t+2; likewise B and R. A W beat moves
+once its route is visible: the route is written when the AW is granted (cycle t+1) and
+read from the cycle after, so a first W beat that arrives together with its AW on an idle
+path reaches the subordinate in cycle t+3, and a 16-beat burst then takes 17 cycles at the
+manager port (measured); following bursts, whose AW is granted ahead of their data, see
+no gap.
+
+Errors: DECERR from the error subordinate as listed above; all other responses pass
+unchanged.
+
+nj_axi_err_sub
+--------------
+
+Ports ``clk_i``, ``rst_ni``, ``axi_req_i``, ``axi_rsp_o``. Answers every burst with DECERR and
+full AXI4 protocol. Write: accepts one AW (``aw_ready`` high while no write is held), then
+the W beats of that burst (``w_ready`` high while an AW is held and no B is pending),
+discarding the data; after the beat with ``last`` it presents B with the AW's ID and
+``resp`` = DECERR, and accepts the next AW once the B has been taken. Read: accepts one AR
+(``ar_ready`` high while no read is active), then returns ``len`` + 1 R beats with the AR's
+ID, ``data`` = 0, ``resp`` = DECERR, ``last`` on the final beat; the next AR is accepted
+after the last beat is taken. Reads and writes are independent. Throughput is not a
+requirement for the error path: one write burst every ``len`` + 3 cycles, one read burst
+every ``len`` + 2 cycles.
+
+nj_axi_to_tcdm
+--------------
+
+Parameter ``Cfg``. Ports ``clk_i``, ``rst_ni``, ``axi_req_i``, ``axi_rsp_o``,
+``tcdm_req_valid_o``, ``tcdm_req_o`` (``nj_tcdm_req_t``), ``tcdm_gnt_i``, ``tcdm_rsp_i``
+(``nj_tcdm_rsp_t``). An AXI4 subordinate on one TCDM port (the last crossbar port).
+
+Pipeline:
+
+1. Input register slices on AW, W and AR (registered ready).
+2. Two burst address generators (``nj_axi_burst_gen``), one for writes, one for reads.
+   Each holds the current burst (ID, beat address, beats left, size, burst type, wrap
+   mask) and presents one beat per cycle: word address, byte-lane mask and ``last``. It
+   loads the next AW (AR) in the cycle its last beat is taken, so bursts follow each other
+   without a gap.
+3. Beat arbitration: a round-robin arbiter between the read beat and the write beat (a
+   write beat needs both the generator's beat and a W beat). Only one beat per cycle enters
+   the TCDM request register, so reads and writes share the port fairly and proceed in
+   parallel. The priority moves only when a beat is taken.
+4. TCDM request register (``nj_skid_buffer``): ``tcdm_req_valid_o`` and ``tcdm_req_o``
+   leave it; it holds the request stable until ``tcdm_gnt_i``. ``gnt`` only pops this
+   register.
+5. Response tag pipeline: two registers carry {read/write, ``last``, ID} of each granted
+   beat alongside the fixed two-cycle TCDM latency, so the tag is aligned with the
+   response. The tag's valid qualifies the response (``tcdm_rsp_i.valid`` is not used by
+   the logic; the checker asserts that both agree). ``sc_fail`` is not used.
+6. Response buffers: the R FIFO (``RDepth`` = 8 entries of {ID, data, resp, last}) and the
+   B FIFO (``BDepth`` = 8 entries of {ID, resp}); their outputs drive R and B.
+
+Address mapping: beat byte address ``a`` is kept as ``addr[18:0]`` of the burst; the TCDM
+word address is ``a[18:3]``. The interconnect delivers only window offsets
+``0x0_0000``-``0x7_ffff``; bits above 18 are ignored.
+
+Bursts (``N`` = ``len`` + 1 beats, ``B`` = 2^``size`` bytes per beat, start address ``A``):
+
+* INCR: beat 0 at ``A``; beat ``n`` > 0 at ``align(A, B) + n*B``. The low 12 bits
+  increment; AXI4 forbids crossing 4 KiB.
+* FIXED: every beat at ``A``.
+* WRAP: ``A`` aligned to ``B``, ``N`` in {2, 4, 8, 16}; the addresses increment by ``B`` and
+  wrap inside the ``N*B``-byte block containing ``A`` (``wrap mask`` = ``N*B - 1``). Other
+  lengths are illegal and flagged by the checker; the generator then behaves as INCR.
+
+Narrow transfers (``size`` < 3): the byte-lane mask of a beat covers the bytes from the
+beat address to the end of its ``B``-aligned container inside the 64-bit word (for
+aligned beats, ``B`` bytes at lane ``a[2:0]``). Write: TCDM ``be`` = ``wstrb`` AND the
+lane mask, ``wdata`` = ``W.data`` unchanged (AXI puts narrow data on its own byte lanes); a
+beat whose ``be`` is 0 is still sent (the TCDM does a partial write with no byte enabled).
+Read: the full 64-bit word is returned as R data, so the addressed lanes carry the right
+bytes; the read request's ``be`` is the lane mask (the TCDM ignores it for reads). TCDM
+``we`` = 1 for writes, ``amo`` = none, ``hart`` = 0. W ``last`` is not used: the AW length
+ends a burst (the checker flags a mismatch).
+
+Credits (responses cannot be back-pressured): a read beat enters the request register only
+while the R credit counter (reset to ``RDepth``) is non-zero; it decrements per read beat
+issued and increments per R beat taken by the interconnect. The last write beat of a burst
+enters only while the B credit counter (reset to ``BDepth``) is non-zero, with the same
+rule for B. So every TCDM response finds a reserved entry. With 8 entries a credit returns
+within five cycles of its use (request register, grant, two cycles of TCDM latency, R
+FIFO), so a stream of reads runs at one beat per cycle.
+
+Errors: a TCDM response with ``err`` (uncorrectable ECC, address beyond
+``Cfg.TcdmBytes``) gives that R beat ``resp`` = SLVERR; other beats of the burst are OKAY.
+The B of a write burst is SLVERR if any of its beats erred, else OKAY.
+
+Ordering: reads are answered in AR order, writes in AW order (one generator each, the TCDM
+answers in grant order). Between a read and a write there is no ordering, as AXI4 allows
+for the two channels; a manager that needs it waits for B.
+
+Throughput and latency: one beat per cycle when the TCDM grants every cycle and R and B
+are not stalled (shared between reads and writes when both are active). AR at the port in
+cycle t gives the first R beat at the port in cycle t+6 without a bank conflict (slice,
+generator load, request register, grant, two cycles TCDM latency, R FIFO). A single-beat
+write: AW and W in cycle t, B in cycle t+6.
+
+nj_axi_from_mem32
+-----------------
+
+Parameter ``Cfg`` (``N`` = ``Cfg.NumHarts``). Ports ``clk_i``, ``rst_ni``,
+``mem_req_valid_i[N]``, ``mem_req_i[N]`` (``nj_mem32_req_t``), ``mem_req_ready_o[N]``,
+``mem_rsp_o[N]`` (``nj_mem32_rsp_t``), ``axi_req_o``, ``axi_rsp_i``.
+
+Function: each hart's 32-bit external request becomes one single-beat AXI4 transaction:
+``id`` = hart index, ``addr`` = ``{req.addr[31:2], 2'b00}``, ``len`` = 0, ``size`` = 2,
+``burst`` = INCR, ``lock`` = 0, ``cache`` = 0, ``prot`` = 3'b001 (privileged data access:
+harts run in M-mode), ``qos`` = 0. A write sends W with ``data`` = ``{wdata, wdata}``,
+``strb`` = ``be`` on lanes 3:0 when ``addr[2]`` = 0 and lanes 7:4 when ``addr[2]`` = 1,
+``last`` = 1; AW and W leave in the same cycle. A read returns ``rdata`` = R data lanes
+31:0 or 63:32 by the request's ``addr[2]``.
+
+Structure: per hart an input register slice (registered ``mem_req_ready_o``); two
+round-robin arbiters among the harts, one for writes (AW and W output slices both with
+room) and one for reads (AR output slice); output register slices on AW, W and AR. A write
+of one hart and a read of another may leave in the same cycle.
+
+Ordering and outstanding limit: per hart a counter of outstanding transactions (at most
+``MaxOutstanding`` = 4) and their direction. A request whose direction differs from the
+outstanding ones waits until they have all completed. So a hart's responses return in its
+request order (AXI keeps order per ID and direction), and a read after a write to the same
+address sees the write. A per-hart FIFO of 4 entries keeps ``addr[2]`` of outstanding reads.
+
+Responses: ``b_ready`` and ``r_ready`` are always 1: every outstanding transaction has its
+response slot reserved by the counter and the hart port never back-pressures. The
+response is registered: ``mem_rsp_o[h].valid`` is high the cycle after a B or R with
+``id`` = h, with ``err`` = 1 for SLVERR or DECERR (``resp[1]``). A B and an R for the same
+hart in one cycle cannot occur (direction rule).
+
+Latency: request at the hart port in cycle t (accepted) is at the AXI port in cycle t+2;
+a response at the AXI port in cycle t is at the hart port in cycle t+1. Throughput: one
+read and one write per cycle across the harts; per hart up to four in flight.
+
+Checkers (``dv/assert/axi``)
+----------------------------
+
+``nj_axi_bind.sv`` (a module holding ``bind`` statements; a bench instantiates it, or
+lists it as a top) attaches one checker to every instance of each module; ``assert.f``
+lists the files. The common cells carry their own checkers (``dv/assert/common``).
+
+* ``nj_axi_protocol_checker`` (used by all of the following, on every AXI port): each
+  channel's ``valid`` held until ``ready`` with a stable payload; AW and AR with ``size``
+  at most 3, a defined burst type, a legal WRAP length and no INCR burst across 4 KiB; the
+  W beat count of each burst equals its AW ``len`` + 1 (W bursts paired with AWs in
+  order, so ``last`` on the wrong beat fails); every B has an outstanding AW of its ID and
+  follows a completed W burst; every R has an outstanding AR of its ID, with ``last``
+  exactly on beat ``len`` + 1 (per ID, in order); optionally ID bits above ``[4:0]`` zero
+  on AW and AR (manager ports of the interconnect, the converter's port).
+* ``nj_axi_interconnect_checker``: protocol on the three manager ports and the five
+  subordinate ports (including the error subordinate); no AW (AR) granted while a
+  manager's counter is at ``MaxTxn``; no B (last R) returned to a manager whose counter is
+  0; a subordinate's B and R ID names a manager (``id[7:5]`` < 3); AW and AR grants one-hot
+  per subordinate; a manager's W beat taken by at most one subordinate, and only by the
+  one its writes are outstanding at; at most one subordinate presents B (R) for a manager
+  at a time.
+* ``nj_axi_to_tcdm_checker``: protocol on the port; TCDM request stable until granted; a
+  TCDM response two cycles after every grant and its valid equal to the tag pipeline's;
+  beat grant one-hot; R and B credit counters at most their depth; modelled R and B FIFO
+  occupancy never pushed past the depth or popped at zero; credits plus occupancy never
+  above the depth.
+* ``nj_axi_from_mem32_checker``: protocol on the port; AW and AR single-beat, size 2, ID a
+  hart index; write and read grants one-hot; per hart at most four transactions
+  outstanding and never of both directions; no B (R) for a hart without outstanding
+  writes (reads); no B and R for one hart in one cycle; no hart response without an
+  accepted request.
+* ``nj_axi_cdc_bridge_checker``: protocol on the subordinate face (source clock) and the
+  manager face (destination clock); a lost or duplicated beat in a crossing shows as a W
+  count, B or R error on one of the faces. The FIFOs' own full/empty checks are in the
+  common cell checker.
+* ``nj_axi_err_sub_checker``: protocol on the port; every B and R beat is DECERR.
+
+What was run
+------------
+
+* Lint: ``verilator --lint-only -Wall`` (with ``lint/axi.vlt``) and ``slang`` with each
+  module as top (``nj_axi_cdc_bridge``, ``nj_axi_err_sub``, ``nj_axi_burst_gen``,
+  ``nj_axi_rsp_mux``, and ``nj_axi_interconnect``, ``nj_axi_to_tcdm``,
+  ``nj_axi_from_mem32`` in edge_main and sensor_node through small wrappers): clean.
+* Elaboration: ``yosys`` ``read_slang``, ``hierarchy``, ``proc``, ``check -assert`` on the
+  same tops: no latch, loop, undriven or multiply driven net.
+* A smoke bench of the designer (not a unit bench): host bursts through bridge,
+  interconnect and adapter to a TCDM model with random grants (INCR, FIXED, WRAP, every
+  size, random strobes, W before AW, random B/R backpressure, concurrent reads and
+  writes), DECERR at ``0x8_2000`` and outside the window, routing of the two register
+  windows, SLVERR on an erring TCDM word and beyond ``Cfg.TcdmBytes``, all harts through
+  the converter (TCDM words and external DECERR), a full-rate burst from manager 1, and a
+  reset of both domains with bursts in flight followed by a fresh write and read; checkers
+  bound, random initial state, both configurations, seeds 1 to 3 (edge_main also 4 to 6):
+  passing. Measured: a 16-beat host read in 16 SoC cycles; manager port AR to first R
+  from the adapter 10 cluster cycles; a 16-beat read in 16 and a 16-beat write in 17
+  cluster cycles at a manager port; 16 single-beat writes (AW and W together) accepted in
+  16 cycles, the last B 9 cycles after the last W.
+* The unit bench ``dv/unit/axi_path`` (written from this chapter by another engineer,
+  with the TCDM unit behind the adapter): both lines of its ``tests.txt`` pass in
+  edge_main and sensor_node.
+* Not run: formal proofs, synthesis timing.

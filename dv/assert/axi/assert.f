@@ -1,0 +1,7 @@
+nj_axi_protocol_checker.sv
+nj_axi_cdc_bridge_checker.sv
+nj_axi_err_sub_checker.sv
+nj_axi_interconnect_checker.sv
+nj_axi_to_tcdm_checker.sv
+nj_axi_from_mem32_checker.sv
+nj_axi_bind.sv

@@ -1,0 +1,89 @@
+// nj_axi_bind: attaches the AXI unit's checkers to every instance of its modules.
+module nj_axi_bind;
+
+  bind nj_axi_cdc_bridge nj_axi_cdc_bridge_checker u_checker (
+      .src_clk_i (src_clk_i),
+      .src_rst_ni(src_rst_ni),
+      .src_req_i (src_req_i),
+      .src_rsp_i (src_rsp_o),
+      .dst_clk_i (dst_clk_i),
+      .dst_rst_ni(dst_rst_ni),
+      .dst_req_i (dst_req_o),
+      .dst_rsp_i (dst_rsp_i)
+  );
+
+  bind nj_axi_err_sub nj_axi_err_sub_checker u_checker (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .axi_req_i(axi_req_i),
+      .axi_rsp_i(axi_rsp_o)
+  );
+
+  bind nj_axi_interconnect nj_axi_interconnect_checker #(
+      .NumMgr     (NumMgr),
+      .NumSubInt  (NumSubInt),
+      .MaxTxn     (MaxTxn),
+      .TxnCntWidth(TxnCntWidth),
+      .SubIdxWidth(SubIdxWidth),
+      .MgrIdxWidth(MgrIdxWidth),
+      .IdLowWidth (MgrIdLowWidth)
+  ) u_checker (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .mgr_req_i        (mgr_req_i),
+      .mgr_rsp_i        (mgr_rsp_o),
+      .sub_req_i        (int_sub_req),
+      .sub_rsp_i        (int_sub_rsp),
+      .wr_cnt_i         (wr_cnt_q),
+      .rd_cnt_i         (rd_cnt_q),
+      .wr_sub_i         (wr_sub_q),
+      .mgr_aw_fire_i    (mgr_aw_fire),
+      .mgr_ar_fire_i    (mgr_ar_fire),
+      .mgr_b_fire_i     (mgr_b_fire),
+      .mgr_r_last_fire_i(mgr_r_last_fire),
+      .aw_gnt_i         (aw_gnt),
+      .ar_gnt_i         (ar_gnt),
+      .sub_w_fire_i     (sub_w_fire),
+      .wroute_mgr_i     (wroute_mgr)
+  );
+
+  bind nj_axi_to_tcdm nj_axi_to_tcdm_checker #(
+      .RDepth   (RDepth),
+      .BDepth   (BDepth),
+      .RCntWidth(RCntWidth),
+      .BCntWidth(BCntWidth)
+  ) u_checker (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .axi_req_i       (axi_req_i),
+      .axi_rsp_i       (axi_rsp_o),
+      .tcdm_req_valid_i(tcdm_req_valid_o),
+      .tcdm_req_i      (tcdm_req_o),
+      .tcdm_gnt_i      (tcdm_gnt_i),
+      .tcdm_rsp_valid_i(tcdm_rsp_i.valid),
+      .r_credit_i      (r_credit_q),
+      .b_credit_i      (b_credit_q),
+      .r_push_i        (r_push),
+      .b_push_i        (b_push),
+      .r_fire_i        (r_fire),
+      .b_fire_i        (b_fire),
+      .tag_valid_s2_i  (tag_valid_s2_q),
+      .beat_gnt_i      (beat_gnt)
+  );
+
+  bind nj_axi_from_mem32 nj_axi_from_mem32_checker #(
+      .NumHarts      (NumHarts),
+      .MaxOutstanding(MaxOutstanding)
+  ) u_checker (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .mem_req_valid_i(mem_req_valid_i),
+      .mem_req_ready_i(mem_req_ready_o),
+      .mem_rsp_i      (mem_rsp_o),
+      .axi_req_i      (axi_req_o),
+      .axi_rsp_i      (axi_rsp_i),
+      .wr_gnt_i       (wr_gnt),
+      .rd_gnt_i       (rd_gnt)
+  );
+
+endmodule

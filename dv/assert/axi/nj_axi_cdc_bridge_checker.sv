@@ -1,0 +1,36 @@
+// nj_axi_cdc_bridge_checker: assertions bound into nj_axi_cdc_bridge.
+//
+// AXI4 protocol on the subordinate face (source clock) and on the manager face
+// (destination clock): handshakes held, bursts legal, W counts, B and R IDs known and R
+// last placed. The crossing FIFOs only push when not full and pop when not empty by
+// construction; a lost or duplicated beat shows as a W count, B or R error on one face.
+module nj_axi_cdc_bridge_checker (
+    input logic                src_clk_i,
+    input logic                src_rst_ni,
+    input nj_pkg::nj_axi_req_t src_req_i,
+    input nj_pkg::nj_axi_rsp_t src_rsp_i,
+    input logic                dst_clk_i,
+    input logic                dst_rst_ni,
+    input nj_pkg::nj_axi_req_t dst_req_i,
+    input nj_pkg::nj_axi_rsp_t dst_rsp_i
+);
+
+  nj_axi_protocol_checker #(
+      .CheckIdLow(1'b0)
+  ) u_src (
+      .clk_i (src_clk_i),
+      .rst_ni(src_rst_ni),
+      .req_i (src_req_i),
+      .rsp_i (src_rsp_i)
+  );
+
+  nj_axi_protocol_checker #(
+      .CheckIdLow(1'b0)
+  ) u_dst (
+      .clk_i (dst_clk_i),
+      .rst_ni(dst_rst_ni),
+      .req_i (dst_req_i),
+      .rsp_i (dst_rsp_i)
+  );
+
+endmodule
