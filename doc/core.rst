@@ -1,0 +1,445 @@
+Integer core (``nj_core``)
+==========================
+
+``nj_core`` is the integer core of a core complex: RV32IMA with Zicsr, machine mode only,
+single issue, in order, three stages. It decodes every instruction, executes the integer
+ones and offloads FP instructions, FP CSR accesses, the stream-semantics enable and abort
+CSRs and ``frep`` to the FP subsystem. Custom encodings and CSRs are in the chapter
+"Custom instructions and CSRs"; the protocols of its ports are in "Unit interfaces".
+
+Files (``rtl/core/core.f``):
+
+===============================  ==========================================================
+file                             content
+===============================  ==========================================================
+``nj_core_pkg.sv``               core-internal types: decoded instruction, enums, CSR
+                                 numbers
+``nj_core.sv``                   top: decode/execute register, execute muxes, status and
+                                 trace registers, wiring
+``nj_core_fetch.sv``             fetch stage: PC, park, redirects, fetch/decode register
+``nj_core_decoder.sv``           instruction decoder (combinational)
+``nj_core_decode.sv``            decode stage: bypass, hazards, interrupt insertion,
+                                 static prediction
+``nj_core_regfile.sv``           31 x 32 flop register file, two read and two write ports
+``nj_core_scoreboard.sv``        busy bit per register and count of outstanding entries
+``nj_core_alu.sv``               ALU and branch comparator
+``nj_core_exec_ctrl.sv``         execute-stage control: exceptions, stalls, commit, fence,
+                                 WFI, ``frep`` body window
+``nj_core_csr.sv``               CSR file, trap entry and return, interrupts, counters
+``nj_core_lsu.sv``               data-port request queue, target demux, responses
+``nj_core_caq.sv``               consistency address queue of offloaded FP memory accesses
+``nj_core_mul.sv``               two-stage multiplier
+``nj_core_div.sv``               iterative radix-2 divider
+``nj_core_wb.sv``                late write-back arbiter
+``nj_core_offload.sv``           offload register, credits, synthetic abort
+``nj_core_scfg.sv``              stream configuration request and read-data registers
+``nj_core_status.sv``            registered sleep, status, performance and trace outputs
+===============================  ==========================================================
+
+Pipeline
+--------
+
+::
+
+   F (fetch)            D (decode)                         E (execute)
+  +-----------+  IF/ID  +------------------------------+   D/E   +-------------------------+
+  | pc_f reg  |-------->| decoder, regfile read,       |-------->| ALU, branch resolution, |
+  | L0 lookup |  reg    | bypass (E result, late wb),  |  reg    | address generation and  |
+  | (same     |         | scoreboard check, static     |         | check, CSR, mul stage 1,|
+  |  cycle)   |         | prediction (target adder),   |         | div start, offload,     |
+  +-----------+         | offload classification       |         | memory request push,    |
+       ^                +------------------------------+         | exceptions, commit      |
+       |  predicted-taken / jal redirect (1 bubble)              +-------------------------+
+       +---------------------------------------------------------------- E redirect:
+                         mispredict, jalr, trap, mret, fence.i (2 bubbles)
+
+  late write-back (own regfile write port):
+    load/AMO/LR/SC response reg ---+
+    multiplier stage 2 result  ----+--> fixed-priority arbiter --> regfile write, D bypass,
+    divider result ----------------+                               scoreboard release
+    stream configuration read -----+
+    sync response (skid buffer) ---+
+
+* **Fetch.** ``pc_f`` leaves a register as ``fetch_req_o.addr``; the L0 answers in the same
+  cycle. A hit is written into the fetch/decode register when that register is empty or
+  its instruction moves to execute, and ``pc_f`` advances by 4. On a miss the core holds
+  ``pc_f`` and retries. ``fetch_req_o.valid`` (a register output) is low while parked and while
+  ``fence.i`` flushes the instruction caches; a hit that cannot be taken is simply
+  presented again.
+* **Decode.** The decoder produces a registered record: operation, operand selects,
+  immediate, register fields, whether ``rd`` is written in execute ("early") or by the
+  late write-back ("late": loads, AMO, LR, SC, multiply, divide, ``scfgr``, offloads with
+  integer result), and the offload class. Operands are read from the register file with
+  bypasses; the predicted target (``pc_d + imm``) is computed here.
+* **Execute.** One instruction at a time. An instruction commits in execute when none of its
+  stall conditions hold: early results write the register file at the end of the cycle,
+  late ones set their scoreboard bit; memory requests are pushed into the data-port queue,
+  offloads into the offload register, stream configuration accesses into the stream
+  configuration register. All stall conditions of execute come from registers of the core.
+
+Static prediction and branch penalty
+------------------------------------
+
+=======================================  ==================================================
+case                                     bubbles
+=======================================  ==================================================
+not-taken forward branch (predicted      0
+not taken, correct)
+taken backward branch (predicted taken   1 (redirect from decode)
+in decode, correct)
+``jal``                                  1 (redirect from decode)
+mispredicted branch (either direction)   2 (redirect from execute)
+``jalr``                                 2 (target computed in execute)
+trap entry, ``mret``, ``fence.i``        2 plus the wait of the instruction
+=======================================  ==================================================
+
+A conditional branch is predicted taken when its immediate is negative. A predicted target
+or a ``jal`` target that is not 4-byte aligned is not followed in decode; execute raises the
+instruction-address-misaligned exception (``mtval`` = target) when the jump is taken.
+
+Hazards, bypasses and latencies
+-------------------------------
+
+Bypass sources of a decode-stage operand, highest priority first:
+
+1. the early result of the instruction in execute that commits in this cycle (ALU,
+   ``lui``, ``auipc``, ``jal``/``jalr`` link address, CSR read);
+2. the late write-back port's write of this cycle;
+3. the register file.
+
+Decode stalls (a bubble enters execute) when:
+
+* a source register (``rs1``, ``rs2`` as used) has its scoreboard bit set and the late
+  write-back does not write it in this cycle;
+* a source register is the late destination of the instruction in execute;
+* WAW: the instruction writes ``rd`` (early or late) and ``rd`` is busy in the scoreboard,
+  or is the late destination of the instruction in execute (a late result must never
+  overwrite a younger value);
+* execute is stalled.
+
+Latencies (cycles from the producer in execute to the earliest dependent instruction in
+execute; 1 means back to back):
+
+============================================  ==========================================
+producer                                      latency
+============================================  ==========================================
+ALU, CSR read, link address                   1
+multiply (``mul``, ``mulh``, ``mulhsu``,      3 (stage 1: four 16x16 partial products;
+``mulhu``)                                    stage 2: sum; then the write-back port)
+divide, remainder                             35 (1 start, 32 iterations, 1 sign fix,
+                                              1 write-back)
+TCDM load, AMO, LR, SC (no bank conflict)     5: request register (+1), grant (+1),
+                                              response two cycles after grant, input
+                                              register, write-back
+peripheral or external load                   3 plus the port's response time
+offloaded instruction with integer result     when the sync response is written
+============================================  ==========================================
+
+The multiplier accepts one operation per cycle. The divider holds one operation; a second
+divide waits in execute until the first has written back.
+
+Scoreboard
+----------
+
+A busy bit per integer register and a counter of outstanding entries. An entry is allocated
+when an instruction with a late result commits in execute (loads, AMOs, LR, SC, multiply,
+divide, ``scfgr``, offloaded instructions with ``int_result``) and released when the late
+write-back writes its register, or when a sync response with ``discard`` names it. An
+instruction with a late result stalls in execute while ``Cfg.ScoreboardDepth`` entries are
+outstanding. Because of the WAW rule at most one entry per register exists, so the
+register number identifies the entry.
+
+Late write-back arbiter
+-----------------------
+
+Fixed priority: memory response (it cannot wait: the response is captured into an input
+register every cycle), multiplier, divider, stream configuration read, sync. Each of the
+lower sources holds its result in a register until granted; the sync path enters through a
+two-entry skid buffer whose registered ``ready`` is ``sync_ready_o``. A write-back writes
+the register file, feeds the decode bypass, releases the scoreboard bit and emits a
+``trace_int_wb_o`` record in the same cycle.
+
+Data port
+---------
+
+Execute computes ``rs1 + imm``, checks alignment and the address map, and pushes the
+request into a two-entry queue whose head register drives the port (``tcdm_req_o``,
+``periph_req_o`` or ``ext_req_o`` by target). ``gnt``/``ready`` only pop the queue;
+execute stalls on the queue's registered full flag. A metadata queue of four entries
+(``MemOutstanding``) holds destination, size, sign, address and target of every access from
+push to response; execute also stalls when it is full.
+
+Targets, by byte address ``a`` and ``Cfg.ClusterBase`` (window = ``a[31:20]`` equals the
+base's bits ``[31:20]``, ``off`` = ``a[19:0]``):
+
+============================================  ==============================================
+address                                       target
+============================================  ==============================================
+window, ``off < Cfg.TcdmBytes``               TCDM: word address ``off[18:3]``, byte enables
+                                              and write data on the half selected by
+                                              ``off[2]`` (write data is replicated in both)
+window, ``Cfg.TcdmBytes <= off < 0x8_0000``   access fault
+window, ``0x8_0000 <= off < 0x8_2000``        peripheral port (byte address)
+window, ``off >= 0x8_2000``                   access fault
+outside the window                            external path (byte address)
+============================================  ==============================================
+
+AMO, LR and SC are legal only for TCDM addresses (access fault otherwise); FP loads and
+stores likewise (checked in the core, then offloaded with the checked address).
+
+Demux ordering: the head request is presented only when its target equals the target of the
+outstanding requests, or nothing is outstanding; the peripheral port has at most one request
+outstanding. Responses therefore return in request order. Every response is captured in the
+core's input register, aligned (byte, half, word extraction and sign extension; AMO and LR
+take the addressed half; SC writes ``sc_fail``) and written back.
+
+TCDM requests carry ``hart`` = ``hart_id_i[2:0]`` (the hart index when the hart-ID base is
+a multiple of 8; the core complex may override the field with its own index).
+
+Consistency address queue: ``CaqDepth`` = 8 entries of TCDM word addresses, pushed when an
+FP load or store is offloaded, popped by ``caq_pop_i`` in order. Each data-port queue entry
+carries a "blocked" flag, registered every cycle from the comparison of its word address
+with all valid CAQ entries; a blocked head is not presented. An FP load or store offload
+stalls in execute while the CAQ is full or while the data-port queue holds any request
+(so an older core store reaches the TCDM before a younger FP access). The FP subsystem
+pulses ``caq_pop_i`` once for every offloaded FP load or store it completes; entries of
+accesses an abort discards (or pops lost while the core clock was gated) are removed by the
+idle resynchronization described under Offload.
+
+An ``err`` response on a core load, store or AMO is imprecise: the load still writes its
+(undefined) data; the error is logged in ``nj_memerr``/``nj_memerr_addr`` and sets the
+core's bus-error pending bit (``mip`` bit 17, OR-ed with ``irq_i[17]``).
+
+Offload
+-------
+
+The offload register (``offload_valid_o``, ``offload_req_o``) is loaded when an offloaded
+instruction commits in execute, which needs a free credit (``Cfg.OffloadDepth`` credits at
+reset; one consumed per offload, one returned per ``offload_credit_i`` pulse) and an empty
+offload register or one being sent. ``op_a``: the value of ``rs1``, the checked address for
+FP loads and stores, the write operand for CSR instructions (``rs1`` value or ``uimm``);
+``op_b``: 0 (no offloaded instruction reads an integer ``rs2``: FP stores take their data
+from the FP register file and the ``rs2`` field of ``frep`` is the body length). ``int_result`` as in the custom chapter; it allocates the
+scoreboard entry of ``rd``. ``perf_o.offload_stall`` is high in each cycle an offload waits
+for a credit. ``mstatus.FS`` becomes Dirty when any offload other than an FP store or an FP
+CSR read without write commits (conservative, as the privileged specification permits).
+
+Gated clock and pulses: the core clock may stop in WFI while the FP subsystem still works,
+so ``offload_credit_i`` and ``caq_pop_i`` pulses can be lost. A lost pulse only
+under-counts (fewer credits, a stale CAQ entry), which is safe. Whenever ``fpss_idle_i``
+has been high for two consecutive cycles and nothing was offloaded in the last three, the
+core sets its credits to ``Cfg.OffloadDepth`` and empties the CAQ, which is exact then; the
+credit counter also saturates at ``Cfg.OffloadDepth``. This relies on the FP subsystem
+giving the credit and CAQ pulses of its last operation no later than the cycle in which
+``fpss_idle`` rises, and on ``fpss_idle`` being low from at most two cycles after an
+offload until that offload and its memory access are complete.
+
+The ``frep`` body window: after ``frep`` commits, the next ``blen + 1`` committed
+instructions must be body instructions; interrupts are not taken while the window is open
+(or while ``frep`` is in execute). A non-body instruction in the window traps as illegal;
+the core then sends the synthetic abort offload before any later offload.
+
+Stream configuration
+--------------------
+
+``scfgw`` and ``scfgr`` load the stream configuration register in execute (address from
+``rs2``, stream index ``rs2[6:5]``, register ``rs2[4:0]``; write data ``rs1``). The
+register drives ``scfg_valid_o`` until ``scfg_ready_i``. A read's data (``scfg_rsp_i``, one
+cycle after acceptance) is held for the late write-back. One read is outstanding at a time;
+execute stalls a further ``scfgr``/``scfgw`` while the register is full or a read is
+outstanding. A stream index at or beyond ``Cfg.NumStreams`` completes in execute (read
+returns 0 as an early result).
+
+Fences and WFI
+--------------
+
+* ``fence`` waits in execute until the data-port queue and metadata queue are empty, the
+  offload register is empty, all credits are back, and ``fpss_idle_i`` and
+  ``streams_drained_i`` (registered in the core on arrival) have both been high for two
+  consecutive cycles (covering the FP subsystem's registered status after the last
+  offload).
+* ``fence.i`` waits until the data-port accesses have completed, then holds
+  ``fetch_flush_o`` high until ``fetch_flush_done_i`` pulses, and refetches from the next
+  instruction.
+* ``wfi`` commits in execute and sets the WFI state: nothing moves from decode to execute
+  until ``(mip & mie) != 0`` (independent of ``mstatus.MIE``). With ``mstatus.MIE`` set
+  the wake interrupt is then taken on the next instruction (``mepc`` = ``wfi`` + 4).
+  ``sleep_o`` (a register) is high in the WFI state while no enabled interrupt is pending,
+  the scoreboard is empty, the data-port queues are empty, the divider and multiplier are
+  idle, no stream configuration access is pending and execute is empty. Offloaded FP work may continue while the core sleeps.
+* Wake latency (clock running): ``irq_i`` rising at cycle 0 is registered at edge 1;
+  the instruction after ``wfi`` enters execute as an interrupt at edge 2; the handler's
+  first instruction is fetched at cycle 3 and enters execute at edge 5 on an L0 hit.
+
+Park
+----
+
+After reset the core is parked: ``status_o.parked`` is high and fetch is off. When it sees
+``hart_ctrl_i.run`` it loads ``pc_f`` with ``hart_ctrl_i.boot_addr`` and starts. The clock
+may be gated while parked or sleeping; no state depends on a pulse in those states.
+
+Exceptions
+----------
+
+Decided in execute, before the instruction changes any state and before any younger
+instruction executes. The trap writes ``mepc`` (the instruction's PC), ``mcause``,
+``mtval``, ``mstatus`` (``MPIE`` = ``MIE``, ``MIE`` = 0, ``MPP`` = M), kills decode and
+fetch and redirects to ``mtvec``. Priority within one instruction, highest first:
+
+=====  ==================================  ============================  ==================
+code   exception                           condition                     ``mtval``
+=====  ==================================  ============================  ==================
+1      instruction access fault            fetch response ``err``        PC
+2      illegal instruction                 unknown or malformed          instruction word
+                                           encoding, CSR rules, FP with
+                                           ``FS`` = Off, invalid
+                                           rounding mode, non-body
+                                           instruction in an ``frep``
+                                           window
+0      instruction address misaligned      taken jump or branch to a     target
+                                           target not 4-byte aligned
+3      breakpoint                          ``ebreak``                    PC
+11     environment call from M             ``ecall``                     0
+4, 6   load, store/AMO address misaligned  address not aligned to the    address
+                                           access size (FP too; AMO,
+                                           LR, SC need 4)
+5, 7   load, store/AMO access fault        address map above             address
+=====  ==================================  ============================  ==================
+
+CSR rules for illegal instruction: unimplemented address; a write (``csrrw*`` always,
+``csrrs*``/``csrrc*`` with non-zero ``rs1``/``uimm``) to a read-only address (bits
+``[11:10]`` = ``11``); FP CSRs, ``nj_ssr`` and ``nj_fpstat`` with ``FS`` = Off.
+
+Rounding mode: the core keeps an exact copy of ``frm`` (see the custom chapter); a static
+mode of 5 or 6, or the dynamic mode while the copy holds 5, 6 or 7, is illegal.
+
+Interrupts
+----------
+
+``mip`` = registered ``irq_i`` with bit 17 OR-ed with the core's memory-error pending bit.
+An interrupt is taken when ``mstatus.MIE`` and ``(mip & mie) != 0``, on the next valid
+instruction that moves into execute; that instruction does not execute and ``mepc`` is its
+PC. No interrupt is inserted inside an ``frep`` window, or behind a CSR instruction,
+``mret`` or ``frep`` in execute (their effect on the enables is seen first); ``mip`` is
+``irq_i`` registered once. Priority, highest first: MEI (11), MSI (3), MTI (7), then
+the local interrupts 19 (cluster wake), 18 (DMA), 17 (bus error), 16 (FP idle). ``mcause``
+= ``0x8000_0000 | code``. ``mtvec`` mode 0 (direct) and 1 (vectored: interrupts jump to
+``base + 4 * code``, exceptions to ``base``); mode bit 1 reads 0.
+
+CSRs
+----
+
+=========  ==================  ======  ==================================================
+address    name                access  notes
+=========  ==================  ======  ==================================================
+0x001      fflags              RW      offloaded
+0x002      frm                 RW      offloaded (copy kept in the core)
+0x003      fcsr                RW      offloaded (copy of bits 7:5 kept)
+0x300      mstatus             RW      MIE (3), MPIE (7), MPP (12:11) reads 11, FS
+                                       (14:13) writable, SD (31) = FS is Dirty
+0x301      misa                RW      writes ignored; MXL = 1, A, F, I, M, X, and D
+                                       when ``Cfg.Flen`` = 64
+0x304      mie                 RW      bits 3, 7, 11, 16..19 writable
+0x305      mtvec               RW      base (31:2), mode bit 0
+0x310      mstatush            RW      reads 0, writes ignored
+0x340      mscratch            RW
+0x341      mepc                RW      bits 1:0 read 0
+0x342      mcause              RW      interrupt bit 31 and code 4:0
+0x343      mtval               RW
+0x344      mip                 RW      writes ignored (all bits are levels)
+0x7C0      nj_ssr              RW      offloaded
+0x7C1      nj_fpstat           RW      offloaded
+0x7C2      nj_memerr_addr      RW      writes ignored
+0x7C3      nj_memerr           RW      any write clears the log
+0xB00      mcycle              RW      low half of the 64-bit cycle counter
+0xB02      minstret            RW      low half of the 64-bit retired-instruction counter
+0xB80      mcycleh             RW
+0xB82      minstreth           RW
+0xC00      cycle               RO      alias of mcycle
+0xC02      instret             RO      alias of minstret
+0xC80      cycleh              RO
+0xC82      instreth            RO
+0xF11      mvendorid           RO      0
+0xF12      marchid             RO      0
+0xF13      mimpid              RO      1
+0xF14      mhartid             RO      ``hart_id_i``
+=========  ==================  ======  ==================================================
+
+Reset values: ``mstatus`` 0 (``FS`` Off, ``MIE`` 0), ``mie`` 0, ``mtvec`` 0, ``mcause``
+0, counters 0, the ``frm`` copy 0, the memory-error log clear; ``mepc``, ``mtval`` and
+``mscratch`` are not reset.
+
+Any other address is illegal (``time``, ``mcountinhibit``, PMP and debug CSRs are not
+implemented in this release). ``mcycle`` counts every cycle the core clock runs; ``minstret``
+counts every committed instruction (including offloaded ones, excluding trapping ones). A
+CSR write to a counter takes precedence over that cycle's increment.
+
+Commit trace
+------------
+
+``trace_int_o`` (registered) has one record per instruction that commits or traps in
+execute: PC, instruction, ``trap``, ``rd_we``/``rd``/``rd_data`` for early results and
+``rd_late`` for late ones. ``trace_int_wb_o`` has one record per late write-back. An
+interrupt is reported as a record with ``trap`` set for the instruction it displaced.
+
+Timing
+------
+
+Target 2.0 ns at the ASAP7 slow corner. Long paths by design: execute address adder and
+address-map check into the data-port queue and the trap redirect; the decode scoreboard
+check into the stage enables; the multiplier's 17x17 partial products (stage 1) and their
+sum (stage 2).
+
+Result of ``make -f $FLOW_HOME/Makefile DESIGN_CONFIG=syn/core/config.mk synth`` (Yosys
+with the slang front end, ``-noabc`` as the flow settings require, edge_main
+configuration) timed with OpenSTA (``syn/core/sta_core.tcl``, slow-corner NLDM libraries,
+ideal clock, no wire load, 30 % of the period as delay on every port):
+
+=========================================  =============================================
+item                                       value
+=========================================  =============================================
+cells, area                                31 690 cells, 3 958 um^2 (29 % sequential)
+worst path                                 instruction in execute (commit decision) to
+                                           the ``minstreth`` increment select: +295 ps
+execute redirect (address adder, address   +338 ps
+check, trap or jalr target) into ``pc_f``
+WNS / TNS                                  0 / 0
+=========================================  =============================================
+
+Restructured after the first runs: the address and ``jalr`` target got their own adder
+(no ALU operand mux in front of the address check), each counter half keeps its value plus
+one in a register (the late commit only selects it; before, the commit condition ended up
+in the carry chain and ``minstreth`` missed by 43 ps), and ``fpss_idle_i`` and
+``streams_drained_i`` are registered before the ``fence`` condition.
+
+Placement and routing were not run for the core alone; wire delays will reduce these
+margins.
+
+Verification run by the designer
+--------------------------------
+
+Two smoke benches in ``build/core/smoke`` (not part of the test suite; the unit and ISA
+tests are written by others from this chapter), each from random initial state with the
+bound assertions of ``dv/assert/core``:
+
+* ``run.sh``: arithmetic, a backward-branch loop, store and load, load-use, ``mul``,
+  ``div``, ``rem``, ``mulhu``, ``ecall`` and a misaligned load into the handler and back
+  with ``mret``, byte loads and stores with sign extension, ``jal``/``jalr``, an FP
+  instruction with ``FS`` Off, offload of ``fadd.d`` and ``feq.d`` with a sync result and
+  its dependent, ``scfgw``/``scfgr``, ``mhartid``, WFI woken by MSI (measured: the handler's
+  first instruction is in execute 5 cycles after ``irq_i`` rises), final WFI and sleep.
+* ``run2.sh``: AMO add, swap and min (both word halves), LR/SC success and failure, the
+  peripheral and external ports with random ready and latency, access faults (reserved
+  window, beyond the TCDM, AMO to the peripheral window, FP load outside the TCDM),
+  misaligned ``jalr`` target and store, malformed custom-1, rounding modes 5 and dynamic
+  with ``frm`` = 7 through ``frm`` and ``fcsr`` writes, an illegal instruction in an
+  ``frep`` body (synthetic abort offload checked), CAQ ordering of a core load behind an FP
+  load of the same word, the imprecise memory-error log and ``mip`` bit 17, divide
+  overflow and division by zero, ``mulh``/``mulhsu``, ``ebreak``, ``fence`` against a busy
+  FP subsystem, ``fence.i`` flush handshake, a vectored FP-idle interrupt, nine
+  integer-result offloads (the scoreboard fills; one sync response is a ``discard``), and
+  WFI with FP work in flight under a clock gate as in the core complex (eight credit pulses
+  lost while gated, recovered by the idle resynchronization, then ``fence``).
+
+Both pass on seeds 1 to 12 (``SEED=n``). They live in the build area and are not part of
+the suite.

@@ -1,0 +1,224 @@
+Custom instructions and CSRs
+============================
+
+This chapter fixes the encodings of the cluster's own instructions (major opcode custom-1,
+``0101011``) and the custom machine CSRs (``0x7C0`` to ``0x7FF``). The integer core decodes
+all of them; the FP subsystem and the stream units code against the fields given here.
+Assembler syntax uses ``.insn``; bit ranges are of the 32-bit instruction word.
+
+Custom-1 instruction formats
+----------------------------
+
+``funct3`` (bits ``[14:12]``) selects the instruction. Every field marked "0" must be zero;
+any other value, and any ``funct3`` not listed, is a malformed instruction and raises an
+illegal-instruction exception (``mcause`` 2, ``mtval`` = instruction word) in the core.
+
+=========  ==========  ==================================================================
+funct3     mnemonic    handled by
+=========  ==========  ==================================================================
+``000``    ``scfgr``   core execute stage, stream configuration port (not offloaded)
+``001``    ``scfgw``   core execute stage, stream configuration port (not offloaded)
+``010``    ``frep.o``  offloaded to the FP subsystem (outer repetition)
+``011``    ``frep.i``  offloaded to the FP subsystem (inner repetition)
+``1xx``    reserved    illegal instruction
+=========  ==========  ==================================================================
+
+Stream configuration read and write (R-type)::
+
+   31      25 24  20 19  15 14 12 11   7 6       0
+  +----------+------+------+-----+------+---------+
+  | 0000000  | rs2  |  0   | 000 |  rd  | 0101011 |   scfgr rd, rs2
+  | 0000000  | rs2  | rs1  | 001 |  0   | 0101011 |   scfgw rs1, rs2
+  +----------+------+------+-----+------+---------+
+
+* ``rs2`` holds the configuration address: bits ``[4:0]`` the register index inside the
+  unit, bits ``[6:5]`` the stream unit index. Bits ``[31:7]`` are ignored.
+* ``scfgw`` writes the value of ``rs1`` to the addressed register. ``scfgr`` writes the
+  register's value to ``rd``.
+* A stream index at or beyond ``Cfg.NumStreams`` is completed by the core alone: the write
+  is ignored and the read returns 0.
+* ``scfgr`` with ``rd`` = ``x0`` still performs the read (no side effect in any register).
+* Neither instruction depends on ``mstatus.FS``.
+* ``.insn r 0x2b, 0, 0, rd, x0, rs2`` is ``scfgr``; ``.insn r 0x2b, 1, 0, x0, rs1, rs2`` is
+  ``scfgw``.
+
+Ordering: ``scfgw`` and ``scfgr`` execute in program order with the core's own instructions
+and take effect in the stream unit when the port accepts them. They are not ordered against
+offloaded FP instructions still queued in the FP subsystem: software that reconfigures a
+stream in use waits for it (status polling) or executes ``fence`` first.
+
+FP repetition (``frep.o``, ``frep.i``)::
+
+   31  29 28  25 24  20 19  15 14 12 11   7 6       0
+  +------+------+------+------+-----+------+---------+
+  | scnt | smsk | blen | rs1  | 01o |  0   | 0101011 |
+  +------+------+------+------+-----+------+---------+
+
+========  ===========  =============================================================
+field     bits         meaning
+========  ===========  =============================================================
+``scnt``  ``[31:29]``  stagger count minus 1 (stagger count 1 to 8)
+``smsk``  ``[28:25]``  stagger mask: bit 25 ``rd``, 26 ``rs1``, 27 ``rs2``, 28 ``rs3``
+``blen``  ``[24:20]``  body length minus 1 (body of 1 to 32 instructions)
+``rs1``   ``[19:15]``  integer register holding the iteration count minus 1
+``o``     ``[12]``     0: ``frep.o`` (repeat the whole body), 1: ``frep.i`` (repeat
+                       each instruction of the body before the next)
+========  ===========  =============================================================
+
+* The body runs ``rs1 + 1`` times (``rs1`` unsigned; 0 runs it once).
+* In repetition ``i`` (from 0), every operand field selected by ``smsk`` is replaced by
+  ``(field + (i mod (scnt + 1))) mod 32``. With ``smsk`` = 0 nothing is staggered.
+* ``blen + 1`` greater than ``Cfg.RepBufEntries`` is malformed (illegal instruction).
+* ``frep`` is an FP instruction: with ``mstatus.FS`` = Off it is illegal.
+* Offload payload: ``instr`` the instruction word, ``op_a`` the value of ``rs1``, ``op_b``
+  0, ``int_result`` 0.
+* The body is the ``blen + 1`` instructions that follow ``frep`` in program order. Each must
+  be an FP computational instruction without integer operand or result (opcodes
+  ``OP-FP``, ``MADD``, ``MSUB``, ``NMSUB``, ``NMADD`` other than compare, classify,
+  ``fmv.x.w``, ``fmv.w.x``, ``fcvt.w*``/``fcvt.wu*`` and ``fcvt.*.w``/``fcvt.*.wu``).
+  Any other instruction in the body (including FP loads and stores, FP CSR accesses,
+  another ``frep``, and an FP instruction with an invalid rounding mode) raises an
+  illegal-instruction exception on that instruction. After any trap inside the body
+  (that one, or an instruction access fault) the core offloads one abort request (``csrrw x0, nj_fpstat, x0`` as
+  ``instr`` with ``op_a`` = ``0x15``, that is ABORT with CAUSE 5, see ``nj_fpstat``)
+  before any later offload, so the FP subsystem discards the partial body.
+* From ``frep`` until its last body instruction has been offloaded the core takes no
+  interrupt; the window is bounded by fetch alone.
+* Example: ``.insn r 0x2b, 2, 0x31, x0, a0, x3`` is ``frep.o a0`` with ``blen`` = 3 (four
+  body instructions; the R-type ``rs2`` field, bits ``[24:20]``, carries ``blen``),
+  ``smsk`` = 1 (``rd`` staggered) and ``scnt`` = 3 (four accumulators): the R-type
+  ``funct7`` (bits ``[31:25]``) is ``scnt << 4 | smsk``.
+
+Stream unit register indices
+----------------------------
+
+Index ``reg_idx`` of ``nj_scfg_req_t`` (five bits). Each stream unit has the same map.
+Dimension ``d`` runs from 0 (innermost) to ``Cfg.StreamDims - 1``; indices of dimensions the
+configuration does not implement read 0 and ignore writes.
+
+=========  ==============  ===========================================================
+index      name            meaning
+=========  ==============  ===========================================================
+0          ``status``      read: bit 0 busy (a job runs), bit 1 shadow full (a launch
+                           would wait), bit 2 done (the last launched job completed,
+                           cleared by a launch), bit 3 error (bad configuration or an
+                           error response, sticky); a write with bit 3 set clears error
+1          ``repeat``      element repeat count minus 1 (each element delivered
+                           ``repeat + 1`` times)
+2 + d      ``bound[d]``    iterations of dimension ``d`` minus 1
+6 + d      ``stride[d]``   signed byte stride of dimension ``d``: element address is
+                           ``base + sum(i[d] * stride[d])`` (absolute, not relative to
+                           the inner dimensions)
+10..23     reserved        read 0, writes ignored (indirect streams next release)
+24 + d     ``rptr[d]``     write: launch a read job with ``d + 1`` dimensions from byte
+                           address ``base`` = value; read: base of the last launch
+28 + d     ``wptr[d]``     write: launch a write job with ``d + 1`` dimensions; read:
+                           base of the last launch
+=========  ==============  ===========================================================
+
+* A launch copies ``repeat``, ``bound`` and ``stride`` into the job, so the next job can be
+  configured while one runs. A launch while the shadow job is full is not accepted
+  (``scfg_ready`` low) until the running job finishes: the core's ``scfgw`` stalls.
+* The element is ``Cfg.Flen`` bits; base and strides must be multiples of ``Flen/8``. A job
+  whose address leaves the TCDM or is misaligned sets ``error`` and accesses nothing past
+  the check; behaviour and error reporting are in the stream chapter.
+
+Custom CSRs
+-----------
+
+==========  ===================  ==========  ================================================
+address     name                 where       meaning
+==========  ===================  ==========  ================================================
+``0x7C0``   ``nj_ssr``           offloaded   bit 0: stream semantics enable (``ft0`` ..
+                                             ``ft<NumStreams-1>`` are streams); other bits
+                                             read 0. Writing 0 discards unconsumed stream
+                                             FIFO entries without fault.
+``0x7C1``   ``nj_fpstat``        offloaded   FP abort and status, below.
+``0x7C2``   ``nj_memerr_addr``   core        byte address of the first logged imprecise
+                                             memory error; read-only (writes ignored).
+``0x7C3``   ``nj_memerr``        core        imprecise memory-error log, below; any write
+                                             clears it.
+==========  ===================  ==========  ================================================
+
+Every other address in ``0x7C0`` to ``0x7FF`` is illegal. ``nj_ssr`` and ``nj_fpstat``
+follow the FP CSR rules: illegal with ``mstatus.FS`` = Off, offloaded in program order,
+``int_result`` = 1 when ``rd`` is not ``x0``.
+
+``nj_fpstat`` (``0x7C1``):
+
+=========  ===========  ==================================================================
+bits       field        meaning
+=========  ===========  ==================================================================
+0          ``ABORT``    write 1: abort the repetition and everything queued behind it;
+                        reads 0
+1          ``ABORTED``  set by any abort; cleared by writing 0 to it
+4:2        ``CAUSE``    cause of the last abort (valid while ``ABORTED``): 1 software
+                        write, 2 stream read error, 3 FP load error, 4 debug halt,
+                        5 illegal instruction in an FREP body. A write with ``ABORT`` = 1
+                        records the written ``CAUSE`` if it is not 0, else 1.
+31:5       0            read 0
+=========  ===========  ==================================================================
+
+``nj_memerr`` (``0x7C3``), the log of errors the memory returned for the core's own
+loads, stores and AMOs (imprecise; the instruction has retired):
+
+=========  =============  ================================================================
+bits       field          meaning
+=========  =============  ================================================================
+0          ``VALID``      an error is logged; while set the core's bus-error interrupt
+                          (``mip`` bit 17) is pending
+1          ``OVERFLOW``   a further error arrived while ``VALID`` (not logged)
+3:2        ``SOURCE``     0 TCDM, 1 peripheral port, 2 external path
+4          ``STORE``      the access was a store or AMO (0: load or LR)
+31:5       0              read 0
+=========  =============  ================================================================
+
+A CSR instruction that writes ``nj_memerr`` (``csrrw`` of any value, ``csrrs``/``csrrc``
+with a non-zero source) clears ``VALID``, ``OVERFLOW`` and ``nj_memerr_addr``.
+
+Offload payload
+---------------
+
+For every offloaded instruction ``instr`` is the instruction word and ``op_b`` is 0 (no
+offloaded instruction has an integer ``rs2``). ``op_a`` is the checked byte address for
+``flw``/``fld``/``fsw``/``fsd``, the value of ``rs1`` for ``fmv.w.x``, ``fcvt.*.w[u]`` and
+``frep``, and 0 otherwise unless stated below.
+
+
+For ``fflags`` (``0x001``), ``frm`` (``0x002``), ``fcsr`` (``0x003``), ``nj_ssr`` and
+``nj_fpstat``: ``instr`` is the instruction word, ``op_a`` is the write operand (the value
+of ``rs1``, or the zero-extended ``uimm`` of the immediate forms), ``op_b`` is 0 and
+``int_result`` is 1 when ``rd`` is not ``x0``. The FP subsystem applies the read-modify-
+write semantics of the ``funct3`` (``csrrs``/``csrrc`` with ``rs1``/``uimm`` = 0 do not
+write) and returns the old value over the sync path when ``int_result`` is 1.
+
+Rounding-mode check
+-------------------
+
+``frm`` changes only through CSR instructions, so the core keeps an exact copy: it applies
+every offloaded write of ``frm`` or ``fcsr`` (bits ``[7:5]``) at offload time, in program
+order, with the same read-modify-write rule. An FP instruction with a rounding-mode field
+raises an illegal-instruction exception when the field is 5 or 6, or when it is 7 (dynamic)
+and the copy of ``frm`` holds 5, 6 or 7. The FP subsystem therefore never sees an invalid
+mode.
+
+Integer results of offloaded instructions
+-----------------------------------------
+
+``int_result`` is 1 for ``feq``, ``flt``, ``fle``, ``fclass``, ``fmv.x.w``, ``fcvt.w``,
+``fcvt.wu`` (every format) and the CSR reads above, when ``rd`` is not ``x0``; the FP
+subsystem returns exactly one sync response (or a ``discard`` after an abort) per
+offload with ``int_result`` = 1, in offload order, and none for the others.
+
+Packed FP32 (2xFP32 SIMD) encoding
+----------------------------------
+
+With ``Cfg.Flen`` = 64 the ``fmt`` field value ``11`` (bits ``[26:25]`` of ``OP-FP`` and of
+the ``MADD``, ``MSUB``, ``NMSUB``, ``NMADD`` opcodes; quad precision in the base ISA, which
+the cluster does not implement) selects two independent FP32 lanes in one 64-bit register
+(``nj_fp_pkg::FpFmtVs``). It is legal for ``fadd``, ``fsub``, ``fmul``, ``fdiv``
+(``funct5`` ``00000`` to ``00011``), ``fsqrt`` (``01011``, ``rs2`` = 0), ``fsgnj``/
+``fsgnjn``/``fsgnjx`` (``00100``), ``fmin``/``fmax`` (``00101``) and the four fused
+multiply-add opcodes, with the usual rounding-mode field. Every other ``funct5`` with
+``fmt`` = ``11`` is illegal, as is ``fmt`` = ``10`` (half precision) and, with
+``Cfg.Flen`` = 32, ``fmt`` = ``01`` (double) and ``11``, ``fld`` and ``fsd``.

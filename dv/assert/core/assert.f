@@ -1,0 +1,2 @@
+nj_core_checker.sv
+nj_core_bind.sv

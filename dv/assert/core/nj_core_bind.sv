@@ -1,0 +1,37 @@
+// Attaches nj_core_checker to every nj_core instance.
+bind nj_core nj_core_checker #(
+    .OffloadDepth(Cfg.OffloadDepth)
+) u_core_checker (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .tcdm_req_valid_i  (tcdm_req_valid_o),
+    .tcdm_req_i        (tcdm_req_o),
+    .tcdm_gnt_i        (tcdm_gnt_i),
+    .periph_req_valid_i(periph_req_valid_o),
+    .periph_req_i      (periph_req_o),
+    .periph_req_ready_i(periph_req_ready_i),
+    .ext_req_valid_i   (ext_req_valid_o),
+    .ext_req_i         (ext_req_o),
+    .ext_req_ready_i   (ext_req_ready_i),
+    .scfg_valid_i      (scfg_valid_o),
+    .scfg_req_i        (scfg_req_o),
+    .scfg_ready_i      (scfg_ready_i),
+    .offload_valid_i   (offload_valid_o),
+    .credits_i         (u_offload.credits_q),
+    .fetch_valid_i     (fetch_req_o.valid),
+    .parked_i          (status_o.parked),
+    .wb_grants_i       ({mul_res_ready, div_res_ready, scfg_wb_ready, sync_out_ready}),
+    .sb_alloc_i        (sb_alloc_e),
+    .sb_alloc_rd_i     (de_e_q.dec.rd),
+    .sb_release_i      (wb_release),
+    .sb_release_rd_i   (wb_release_rd),
+    .sb_busy_i         (sb_busy),
+    .rf_wr0_i          (early_we_e),
+    .rf_wr0_rd_i       (de_e_q.dec.rd),
+    .rf_wr1_i          (wb_we),
+    .rf_wr1_rd_i       (wb_rd),
+    .commit_i          (commit_e),
+    .trap_i            (trap_e),
+    .caq_push_i        (caq_push),
+    .caq_full_i        (caq_full)
+);

@@ -1,0 +1,102 @@
+// nj_core_checker: concurrent assertions on the handshakes, credits, queues and one-hot
+// selects of nj_core. Attached by bind (nj_core_bind.sv); no effect on the design.
+module nj_core_checker #(
+    parameter int unsigned OffloadDepth = 8
+) (
+    input logic                           clk_i,
+    input logic                           rst_ni,
+    // data ports
+    input logic                           tcdm_req_valid_i,
+    input nj_pkg::nj_tcdm_req_t           tcdm_req_i,
+    input logic                           tcdm_gnt_i,
+    input logic                           periph_req_valid_i,
+    input nj_pkg::nj_mem32_req_t          periph_req_i,
+    input logic                           periph_req_ready_i,
+    input logic                           ext_req_valid_i,
+    input nj_pkg::nj_mem32_req_t          ext_req_i,
+    input logic                           ext_req_ready_i,
+    // stream configuration
+    input logic                           scfg_valid_i,
+    input nj_pkg::nj_scfg_req_t           scfg_req_i,
+    input logic                           scfg_ready_i,
+    // offload credits
+    input logic                           offload_valid_i,
+    input logic [$clog2(OffloadDepth+1)-1:0] credits_i,
+    // fetch
+    input logic                           fetch_valid_i,
+    input logic                           parked_i,
+    // late write-back grants and scoreboard
+    input logic [3:0]                     wb_grants_i,
+    input logic                           sb_alloc_i,
+    input logic [4:0]                     sb_alloc_rd_i,
+    input logic                           sb_release_i,
+    input logic [4:0]                     sb_release_rd_i,
+    input logic [31:0]                    sb_busy_i,
+    // register file ports
+    input logic                           rf_wr0_i,
+    input logic [4:0]                     rf_wr0_rd_i,
+    input logic                           rf_wr1_i,
+    input logic [4:0]                     rf_wr1_rd_i,
+    // execute outcome
+    input logic                           commit_i,
+    input logic                           trap_i,
+    // consistency address queue
+    input logic                           caq_push_i,
+    input logic                           caq_full_i
+);
+
+  default clocking cb @(posedge clk_i);
+  endclocking
+  default disable iff (!rst_ni);
+
+  // Requests stay valid and stable until accepted.
+  a_tcdm_stable :
+  assert property (tcdm_req_valid_i && !tcdm_gnt_i |=> tcdm_req_valid_i && $stable(tcdm_req_i));
+  a_periph_stable :
+  assert property (periph_req_valid_i && !periph_req_ready_i |=> periph_req_valid_i && $stable(
+      periph_req_i
+  ));
+  a_ext_stable :
+  assert property (ext_req_valid_i && !ext_req_ready_i |=> ext_req_valid_i && $stable(ext_req_i));
+  a_scfg_stable :
+  assert property (scfg_valid_i && !scfg_ready_i |=> scfg_valid_i && $stable(scfg_req_i));
+
+  // One data-port target at a time.
+  a_port_onehot :
+  assert property ($onehot0({tcdm_req_valid_i, periph_req_valid_i, ext_req_valid_i}));
+
+  // Offload only with a credit; credits never exceed the queue depth.
+  a_offload_credit :
+  assert property (offload_valid_i |-> $past(credits_i) != '0);
+  a_credit_bound :
+  assert property (credits_i <= ($clog2(OffloadDepth + 1))'(OffloadDepth));
+
+  // No fetch while parked.
+  a_parked_no_fetch :
+  assert property (parked_i |-> !fetch_valid_i);
+
+  // Late write-back: at most one waiting source granted.
+  a_wb_onehot :
+  assert property ($onehot0(wb_grants_i));
+
+  // Scoreboard: one entry per register (WAW rule), releases only of busy registers.
+  a_sb_alloc_free :
+  assert property (sb_alloc_i && (sb_alloc_rd_i != 5'd0) |->
+                                     !sb_busy_i[sb_alloc_rd_i] ||
+                                     (sb_release_i && (sb_release_rd_i == sb_alloc_rd_i)));
+  a_sb_release_busy :
+  assert property (sb_release_i && (sb_release_rd_i != 5'd0) |-> sb_busy_i[sb_release_rd_i]);
+
+  // The two register-file write ports never hit the same register.
+  a_rf_ports :
+  assert property (rf_wr0_i && rf_wr1_i && (rf_wr0_rd_i != 5'd0) |-> rf_wr0_rd_i != rf_wr1_rd_i);
+
+  // An instruction either commits or traps.
+  a_commit_trap :
+  assert property (!(commit_i && trap_i));
+
+  // The consistency address queue never overflows.
+  a_caq_overflow :
+  assert property (caq_push_i |-> !caq_full_i);
+
+endmodule

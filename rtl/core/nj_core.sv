@@ -1,0 +1,628 @@
+// nj_core: RV32IMA/Zicsr machine-mode integer core, single issue, in order, three stages
+// (fetch, decode, execute), with FP offload, stream configuration port and late write-back.
+//
+// This file holds the decode/execute register, the execute operand and result muxes, the
+// registered status, performance and trace outputs, and the instances of the stages and
+// units. Latencies and hazards are described in
+// the core chapter: ALU back to back, multiply 3, TCDM load 5, branch penalties 0/1/2.
+// Handshakes: fetch (same-cycle L0 hit), TCDM (req/gnt, fixed-latency response), 32-bit
+// ports (valid/ready, in-order responses), offload (credits), sync (valid/ready through a
+// skid buffer), stream configuration (valid/ready, read data one cycle after acceptance).
+module nj_core #(
+    parameter nj_cfg_pkg::nj_cfg_t Cfg = nj_cfg_pkg::NjCfgEdgeMain
+) (
+    input  logic                           clk_i,               // gated core clock
+    input  logic                           rst_ni,
+    input  logic                    [31:0] hart_id_i,
+    // control block
+    input  nj_pkg::nj_hart_ctrl_t          hart_ctrl_i,
+    input  nj_pkg::nj_irq_t                irq_i,
+    output nj_pkg::nj_irq_t                irq_enable_o,
+    output logic                           sleep_o,
+    output nj_pkg::nj_hart_status_t        status_o,
+    // instruction fetch (L0)
+    output nj_pkg::nj_fetch_req_t          fetch_req_o,
+    input  nj_pkg::nj_fetch_rsp_t          fetch_rsp_i,
+    output logic                           fetch_flush_o,
+    input  logic                           fetch_flush_done_i,
+    // TCDM data port
+    output logic                           tcdm_req_valid_o,
+    output nj_pkg::nj_tcdm_req_t           tcdm_req_o,
+    input  logic                           tcdm_gnt_i,
+    input  nj_pkg::nj_tcdm_rsp_t           tcdm_rsp_i,
+    // peripheral port
+    output logic                           periph_req_valid_o,
+    output nj_pkg::nj_mem32_req_t          periph_req_o,
+    input  logic                           periph_req_ready_i,
+    input  nj_pkg::nj_mem32_rsp_t          periph_rsp_i,
+    // external path
+    output logic                           ext_req_valid_o,
+    output nj_pkg::nj_mem32_req_t          ext_req_o,
+    input  logic                           ext_req_ready_i,
+    input  nj_pkg::nj_mem32_rsp_t          ext_rsp_i,
+    // offload to the FP subsystem
+    output logic                           offload_valid_o,
+    output nj_pkg::nj_offload_req_t        offload_req_o,
+    input  logic                           offload_credit_i,
+    // sync path and FP subsystem status
+    input  logic                           sync_valid_i,
+    input  nj_pkg::nj_sync_rsp_t           sync_rsp_i,
+    output logic                           sync_ready_o,
+    input  logic                           fpss_idle_i,
+    input  logic                           streams_drained_i,
+    input  logic                           caq_pop_i,
+    // stream configuration
+    output logic                           scfg_valid_o,
+    output nj_pkg::nj_scfg_req_t           scfg_req_o,
+    input  logic                           scfg_ready_i,
+    input  nj_pkg::nj_scfg_rsp_t           scfg_rsp_i,
+    // performance events and trace
+    output nj_pkg::nj_perf_event_t         perf_o,
+    output nj_pkg::nj_trace_int_t          trace_int_o,
+    output nj_pkg::nj_trace_int_wb_t       trace_int_wb_o
+);
+
+  import nj_core_pkg::*;
+
+  localparam int unsigned MemOutstanding = 4;
+  localparam int unsigned CaqDepth = 8;
+
+  if (!nj_cfg_pkg::cfg_check(Cfg)) begin : gen_cfg_check
+    $error("nj_core: invalid configuration");
+  end
+  if (Cfg.NumStreams > 4) begin : gen_streams_check
+    $error("nj_core: the stream configuration port addresses at most 4 streams");
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Signals between the stages
+  // ---------------------------------------------------------------------------------------
+  logic             id_valid;
+  logic      [31:0] id_pc;
+  logic      [31:0] id_instr;
+  logic             id_err;
+  logic             id_ready;
+  logic             parked;
+
+  logic      [ 4:0] rf_rs1_addr;
+  logic      [ 4:0] rf_rs2_addr;
+  logic      [31:0] rf_rs1;
+  logic      [31:0] rf_rs2;
+  logic      [31:0] target_d;
+  logic             advance_d;
+  logic             redirect_d;
+
+  logic             valid_e_q;
+  nj_core_de_t      de_e_q;
+  nj_core_de_t      de_d;
+  logic      [31:0] op_a_e;
+  logic      [31:0] op_b_e;
+  logic      [31:0] alu_result_e;
+  logic      [31:0] alu_sum_e;
+  logic             br_taken_e;
+  logic      [31:0] result_e;
+  logic             stall_e;
+  logic             commit_e;
+  logic             trap_e;
+  logic             trap_irq_e;
+  logic      [ 4:0] trap_code_e;
+  logic      [31:0] trap_tval_e;
+  logic             redirect_e;
+  logic      [31:0] redirect_target_e;
+  logic             early_we_e;
+  logic             sb_alloc_e;
+  logic             scfg_zero_e;
+
+  // late write-back
+  logic             wb_we;
+  logic      [ 4:0] wb_rd;
+  logic      [31:0] wb_data;
+  logic             wb_release;
+  logic      [ 4:0] wb_release_rd;
+
+  // scoreboard
+  logic      [31:0] sb_busy;
+  logic             sb_full;
+  logic             sb_empty;
+
+  // CSR
+  logic      [31:0] csr_rdata;
+  logic      [ 1:0] fs;
+  logic      [ 2:0] frm;
+  logic      [31:0] trap_target;
+  logic      [31:0] mepc;
+  logic             irq_pending;
+  logic             irq_wake;
+  logic      [ 4:0] irq_code;
+  logic             csr_en;
+  logic      [31:0] csr_operand;
+  logic             mret_e;
+  logic             fs_dirty;
+  logic             frm_write;
+  logic             fcsr_write;
+  nj_core_memerr_t  memerr;
+
+  // units
+  logic             lsu_push;
+  nj_core_lsu_req_t lsu_req;
+  logic             lsu_push_ready;
+  logic             lsu_queue_empty;
+  logic             lsu_idle;
+  logic             lsu_wb_valid;
+  logic      [ 4:0] lsu_wb_rd;
+  logic      [31:0] lsu_wb_data;
+  logic             mul_start;
+  logic             mul_ready;
+  logic             mul_res_valid;
+  logic             mul_res_ready;
+  logic      [ 4:0] mul_res_rd;
+  logic      [31:0] mul_res_data;
+  logic             mul_busy;
+  logic             div_start;
+  logic             div_ready;
+  logic             div_res_valid;
+  logic             div_res_ready;
+  logic      [ 4:0] div_res_rd;
+  logic      [31:0] div_res_data;
+  logic             div_busy;
+  logic             off_push;
+  nj_pkg::nj_offload_req_t off_req;
+  logic             off_can_push;
+  logic             off_abort;
+  logic             off_abort_pending;
+  logic             off_credits_all;
+  logic             off_resync;
+  logic             caq_push;
+  nj_pkg::nj_tcdm_addr_t caq_addr;
+  logic [CaqDepth-1:0] caq_valid;
+  nj_pkg::nj_tcdm_addr_t [CaqDepth-1:0] caq_entries;
+  logic             caq_full;
+  logic             caq_empty;
+  logic             scfg_push;
+  nj_pkg::nj_scfg_req_t scfg_push_req;
+  logic             scfg_can_push;
+  logic             scfg_wb_valid;
+  logic             scfg_wb_ready;
+  logic      [ 4:0] scfg_wb_rd;
+  logic      [31:0] scfg_wb_data;
+  logic             scfg_busy;
+  logic             sync_out_valid;
+  logic             sync_out_ready;
+  nj_pkg::nj_sync_rsp_t sync_out;
+  logic             wfi;
+  logic             frep_window;
+  logic             offload_stall;
+
+  // ---------------------------------------------------------------------------------------
+  // Fetch
+  // ---------------------------------------------------------------------------------------
+  assign id_ready = !id_valid || advance_d;
+
+  nj_core_fetch u_fetch (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .run_i       (hart_ctrl_i.run),
+      .boot_addr_i (hart_ctrl_i.boot_addr),
+      .parked_o    (parked),
+      .fetch_req_o (fetch_req_o),
+      .fetch_rsp_i (fetch_rsp_i),
+      .hold_i      (fetch_flush_o),
+      .e_redirect_i(redirect_e),
+      .e_target_i  (redirect_target_e),
+      .d_redirect_i(redirect_d),
+      .d_target_i  (target_d),
+      .id_ready_i  (id_ready),
+      .id_valid_o  (id_valid),
+      .id_pc_o     (id_pc),
+      .id_instr_o  (id_instr),
+      .id_err_o    (id_err)
+  );
+
+  // ---------------------------------------------------------------------------------------
+  // Decode
+  // ---------------------------------------------------------------------------------------
+  nj_core_decode #(
+      .Cfg(Cfg)
+  ) u_decode (
+      .id_valid_i     (id_valid),
+      .id_pc_i        (id_pc),
+      .id_instr_i     (id_instr),
+      .id_err_i       (id_err),
+      .rf_rs1_addr_o  (rf_rs1_addr),
+      .rf_rs2_addr_o  (rf_rs2_addr),
+      .rf_rs1_i       (rf_rs1),
+      .rf_rs2_i       (rf_rs2),
+      .e_valid_i      (valid_e_q),
+      .e_de_i         (de_e_q),
+      .e_result_i     (result_e),
+      .e_stall_i      (stall_e),
+      .wb_we_i        (wb_we),
+      .wb_rd_i        (wb_rd),
+      .wb_data_i      (wb_data),
+      .wb_release_i   (wb_release),
+      .wb_release_rd_i(wb_release_rd),
+      .sb_busy_i      (sb_busy),
+      .irq_pending_i  (irq_pending),
+      .irq_code_i     (irq_code),
+      .irq_wake_i     (irq_wake),
+      .frep_window_i  (frep_window),
+      .wfi_i          (wfi),
+      .advance_o      (advance_d),
+      .redirect_o     (redirect_d),
+      .target_o       (target_d),
+      .de_o           (de_d)
+  );
+
+  nj_core_regfile u_regfile (
+      .clk_i     (clk_i),
+      .rs1_addr_i(rf_rs1_addr),
+      .rs1_data_o(rf_rs1),
+      .rs2_addr_i(rf_rs2_addr),
+      .rs2_data_o(rf_rs2),
+      .wr0_en_i  (early_we_e),
+      .wr0_addr_i(de_e_q.dec.rd),
+      .wr0_data_i(result_e),
+      .wr1_en_i  (wb_we),
+      .wr1_addr_i(wb_rd),
+      .wr1_data_i(wb_data)
+  );
+
+  // ---------------------------------------------------------------------------------------
+  // Decode/execute register
+  // ---------------------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin : proc_de_valid
+    if (!rst_ni) begin
+      valid_e_q <= 1'b0;
+    end else if (redirect_e) begin
+      valid_e_q <= 1'b0;
+    end else if (!stall_e) begin
+      valid_e_q <= advance_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin : proc_de_data
+    if (advance_d) begin
+      de_e_q <= de_d;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Execute
+  // ---------------------------------------------------------------------------------------
+  always_comb begin : proc_operands_e
+    unique case (de_e_q.dec.op_a_sel)
+      OpASelPc: op_a_e = de_e_q.pc;
+      OpASelZero: op_a_e = '0;
+      default: op_a_e = de_e_q.rs1_val;
+    endcase
+    op_b_e = de_e_q.dec.op_b_imm ? de_e_q.dec.imm : de_e_q.rs2_val;
+  end
+
+  nj_core_alu u_alu (
+      .alu_op_i   (de_e_q.dec.alu_op),
+      .op_a_i     (op_a_e),
+      .op_b_i     (op_b_e),
+      .result_o   (alu_result_e),
+      .br_funct3_i(de_e_q.dec.funct3),
+      .br_a_i     (de_e_q.rs1_val),
+      .br_b_i     (de_e_q.rs2_val),
+      .br_taken_o (br_taken_e)
+  );
+
+  // Memory address and jalr target: a dedicated adder on the operand registers, without the
+  // ALU operand muxes in front of it (the address check and the trap redirect follow it).
+  assign alu_sum_e = de_e_q.rs1_val + de_e_q.dec.imm;
+
+  always_comb begin : proc_result_e
+    unique case (de_e_q.dec.fu)
+      FuJal, FuJalr: result_e = de_e_q.pc4;
+      FuCsr: result_e = csr_rdata;
+      FuScfg: result_e = '0;
+      default: result_e = alu_result_e;
+    endcase
+  end
+
+  nj_core_exec_ctrl #(
+      .Cfg(Cfg)
+  ) u_exec_ctrl (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .valid_i            (valid_e_q),
+      .de_i               (de_e_q),
+      .alu_sum_i          (alu_sum_e),
+      .br_taken_i         (br_taken_e),
+      .fs_i               (fs),
+      .frm_i              (frm),
+      .trap_target_i      (trap_target),
+      .mepc_i             (mepc),
+      .irq_wake_i         (irq_wake),
+      .lsu_push_ready_i   (lsu_push_ready),
+      .lsu_queue_empty_i  (lsu_queue_empty),
+      .lsu_idle_i         (lsu_idle),
+      .mul_ready_i        (mul_ready),
+      .div_ready_i        (div_ready),
+      .sb_full_i          (sb_full),
+      .off_can_push_i     (off_can_push),
+      .off_abort_pending_i(off_abort_pending),
+      .off_credits_all_i  (off_credits_all),
+      .caq_full_i         (caq_full),
+      .scfg_can_push_i    (scfg_can_push),
+      .fpss_idle_i        (fpss_idle_i),
+      .streams_drained_i  (streams_drained_i),
+      .fetch_flush_done_i (fetch_flush_done_i),
+      .stall_o            (stall_e),
+      .commit_o           (commit_e),
+      .trap_o             (trap_e),
+      .trap_irq_o         (trap_irq_e),
+      .trap_code_o        (trap_code_e),
+      .trap_tval_o        (trap_tval_e),
+      .redirect_o         (redirect_e),
+      .redirect_target_o  (redirect_target_e),
+      .early_we_o         (early_we_e),
+      .sb_alloc_o         (sb_alloc_e),
+      .scfg_zero_o        (scfg_zero_e),
+      .lsu_push_o         (lsu_push),
+      .lsu_req_o          (lsu_req),
+      .off_push_o         (off_push),
+      .off_req_o          (off_req),
+      .off_abort_o        (off_abort),
+      .caq_push_o         (caq_push),
+      .caq_addr_o         (caq_addr),
+      .scfg_push_o        (scfg_push),
+      .scfg_req_o         (scfg_push_req),
+      .mul_start_o        (mul_start),
+      .div_start_o        (div_start),
+      .csr_en_o           (csr_en),
+      .csr_operand_o      (csr_operand),
+      .mret_o             (mret_e),
+      .fs_dirty_o         (fs_dirty),
+      .frm_write_o        (frm_write),
+      .fcsr_write_o       (fcsr_write),
+      .wfi_o              (wfi),
+      .frep_window_o      (frep_window),
+      .fetch_flush_o      (fetch_flush_o),
+      .offload_stall_o    (offload_stall)
+  );
+
+  nj_core_csr #(
+      .Cfg(Cfg)
+  ) u_csr (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .hart_id_i    (hart_id_i),
+      .irq_i        (irq_i),
+      .csr_en_i     (csr_en),
+      .csr_addr_i   (de_e_q.dec.csr_addr),
+      .csr_op_i     (de_e_q.dec.funct3[1:0]),
+      .csr_write_i  (de_e_q.dec.csr_write),
+      .csr_wdata_i  (csr_operand),
+      .csr_rdata_o  (csr_rdata),
+      .frm_write_i  (frm_write),
+      .fcsr_write_i (fcsr_write),
+      .fs_dirty_i   (fs_dirty),
+      .fs_o         (fs),
+      .frm_o        (frm),
+      .trap_i       (trap_e),
+      .trap_irq_i   (trap_irq_e),
+      .trap_code_i  (trap_code_e),
+      .trap_pc_i    (de_e_q.pc),
+      .trap_tval_i  (trap_tval_e),
+      .trap_target_o(trap_target),
+      .mret_i       (mret_e),
+      .mepc_o       (mepc),
+      .retire_i     (commit_e),
+      .memerr_i     (memerr),
+      .mie_o        (irq_enable_o),
+      .irq_pending_o(irq_pending),
+      .irq_wake_o   (irq_wake),
+      .irq_code_o   (irq_code)
+  );
+
+  nj_core_scoreboard #(
+      .Depth(Cfg.ScoreboardDepth)
+  ) u_scoreboard (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .alloc_i     (sb_alloc_e),
+      .alloc_rd_i  (de_e_q.dec.rd),
+      .release_i   (wb_release),
+      .release_rd_i(wb_release_rd),
+      .busy_o      (sb_busy),
+      .full_o      (sb_full),
+      .empty_o     (sb_empty)
+  );
+
+  // ---------------------------------------------------------------------------------------
+  // Execute units
+  // ---------------------------------------------------------------------------------------
+  nj_core_lsu #(
+      .MemOutstanding(MemOutstanding),
+      .CaqDepth      (CaqDepth)
+  ) u_lsu (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .hart_idx_i        (hart_id_i[nj_pkg::HartIdxWidth-1:0]),
+      .push_valid_i      (lsu_push),
+      .push_ready_o      (lsu_push_ready),
+      .push_req_i        (lsu_req),
+      .caq_valid_i       (caq_valid),
+      .caq_addr_i        (caq_entries),
+      .tcdm_req_valid_o  (tcdm_req_valid_o),
+      .tcdm_req_o        (tcdm_req_o),
+      .tcdm_gnt_i        (tcdm_gnt_i),
+      .tcdm_rsp_i        (tcdm_rsp_i),
+      .periph_req_valid_o(periph_req_valid_o),
+      .periph_req_o      (periph_req_o),
+      .periph_req_ready_i(periph_req_ready_i),
+      .periph_rsp_i      (periph_rsp_i),
+      .ext_req_valid_o   (ext_req_valid_o),
+      .ext_req_o         (ext_req_o),
+      .ext_req_ready_i   (ext_req_ready_i),
+      .ext_rsp_i         (ext_rsp_i),
+      .wb_valid_o        (lsu_wb_valid),
+      .wb_rd_o           (lsu_wb_rd),
+      .wb_data_o         (lsu_wb_data),
+      .memerr_o          (memerr),
+      .queue_empty_o     (lsu_queue_empty),
+      .idle_o            (lsu_idle)
+  );
+
+  nj_core_caq #(
+      .Depth(CaqDepth)
+  ) u_caq (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .push_i     (caq_push),
+      .push_addr_i(caq_addr),
+      .pop_i      (caq_pop_i),
+      .flush_i    (off_resync),
+      .valid_o    (caq_valid),
+      .addr_o     (caq_entries),
+      .full_o     (caq_full),
+      .empty_o    (caq_empty)
+  );
+
+  nj_core_mul u_mul (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .start_i       (mul_start),
+      .start_ready_o (mul_ready),
+      .op_i          (de_e_q.dec.funct3[1:0]),
+      .op_a_i        (de_e_q.rs1_val),
+      .op_b_i        (de_e_q.rs2_val),
+      .rd_i          (de_e_q.dec.rd),
+      .result_valid_o(mul_res_valid),
+      .result_ready_i(mul_res_ready),
+      .result_rd_o   (mul_res_rd),
+      .result_data_o (mul_res_data),
+      .busy_o        (mul_busy)
+  );
+
+  nj_core_div u_div (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .start_i       (div_start),
+      .start_ready_o (div_ready),
+      .op_i          (de_e_q.dec.funct3[1:0]),
+      .op_a_i        (de_e_q.rs1_val),
+      .op_b_i        (de_e_q.rs2_val),
+      .rd_i          (de_e_q.dec.rd),
+      .result_valid_o(div_res_valid),
+      .result_ready_i(div_res_ready),
+      .result_rd_o   (div_res_rd),
+      .result_data_o (div_res_data),
+      .busy_o        (div_busy)
+  );
+
+  nj_core_offload #(
+      .Depth(Cfg.OffloadDepth)
+  ) u_offload (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .push_i         (off_push),
+      .push_req_i     (off_req),
+      .can_push_o     (off_can_push),
+      .abort_req_i    (off_abort),
+      .abort_pending_o(off_abort_pending),
+      .offload_valid_o(offload_valid_o),
+      .offload_req_o  (offload_req_o),
+      .credit_return_i(offload_credit_i),
+      .fpss_idle_i    (fpss_idle_i),
+      .credits_all_o  (off_credits_all),
+      .resync_o       (off_resync)
+  );
+
+  nj_core_scfg u_scfg (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_i      (scfg_push),
+      .push_req_i  (scfg_push_req),
+      .push_rd_i   (de_e_q.dec.rd),
+      .can_push_o  (scfg_can_push),
+      .scfg_valid_o(scfg_valid_o),
+      .scfg_req_o  (scfg_req_o),
+      .scfg_ready_i(scfg_ready_i),
+      .scfg_rsp_i  (scfg_rsp_i),
+      .wb_valid_o  (scfg_wb_valid),
+      .wb_ready_i  (scfg_wb_ready),
+      .wb_rd_o     (scfg_wb_rd),
+      .wb_data_o   (scfg_wb_data),
+      .busy_o      (scfg_busy)
+  );
+
+  nj_skid_buffer #(
+      .data_t(nj_pkg::nj_sync_rsp_t)
+  ) u_sync_skid (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (sync_valid_i),
+      .in_ready_o (sync_ready_o),
+      .in_data_i  (sync_rsp_i),
+      .out_valid_o(sync_out_valid),
+      .out_ready_i(sync_out_ready),
+      .out_data_o (sync_out)
+  );
+
+  nj_core_wb u_wb (
+      .lsu_valid_i   (lsu_wb_valid),
+      .lsu_rd_i      (lsu_wb_rd),
+      .lsu_data_i    (lsu_wb_data),
+      .mul_valid_i   (mul_res_valid),
+      .mul_ready_o   (mul_res_ready),
+      .mul_rd_i      (mul_res_rd),
+      .mul_data_i    (mul_res_data),
+      .div_valid_i   (div_res_valid),
+      .div_ready_o   (div_res_ready),
+      .div_rd_i      (div_res_rd),
+      .div_data_i    (div_res_data),
+      .scfg_valid_i  (scfg_wb_valid),
+      .scfg_ready_o  (scfg_wb_ready),
+      .scfg_rd_i     (scfg_wb_rd),
+      .scfg_data_i   (scfg_wb_data),
+      .sync_valid_i  (sync_out_valid),
+      .sync_ready_o  (sync_out_ready),
+      .sync_rd_i     (sync_out.rd),
+      .sync_data_i   (sync_out.data),
+      .sync_discard_i(sync_out.discard),
+      .rf_we_o       (wb_we),
+      .rf_rd_o       (wb_rd),
+      .rf_data_o     (wb_data),
+      .release_o     (wb_release),
+      .release_rd_o  (wb_release_rd)
+  );
+
+  // ---------------------------------------------------------------------------------------
+  // Status, sleep, performance events and trace (all registered)
+  // ---------------------------------------------------------------------------------------
+  nj_core_status u_status (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .wfi_i         (wfi),
+      .irq_wake_i    (irq_wake),
+      .quiet_i       (sb_empty && lsu_idle && !mul_busy && !div_busy && !scfg_busy && !valid_e_q),
+      .parked_i      (parked),
+      .commit_i      (commit_e),
+      .trap_i        (trap_e),
+      .offload_stall_i(offload_stall),
+      .pc_i          (de_e_q.pc),
+      .instr_i       (de_e_q.instr),
+      .rd_i          (de_e_q.dec.rd),
+      .rd_we_i       (early_we_e),
+      .rd_late_i     (sb_alloc_e),
+      .rd_data_i     (result_e),
+      .wb_we_i       (wb_we),
+      .wb_rd_i       (wb_rd),
+      .wb_data_i     (wb_data),
+      .sleep_o       (sleep_o),
+      .status_o      (status_o),
+      .perf_o        (perf_o),
+      .trace_int_o   (trace_int_o),
+      .trace_int_wb_o(trace_int_wb_o)
+  );
+
+  // Inputs the core does not use.
+  logic unused_inputs;
+  assign unused_inputs = caq_empty ^ scfg_zero_e ^ ^hart_ctrl_i.msip ^ ^hart_ctrl_i.mtip ^
+      hart_ctrl_i.meip ^ hart_ctrl_i.wake_irq ^ hart_ctrl_i.dma_irq ^ ^hart_id_i[31:3];
+
+endmodule
