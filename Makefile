@@ -1,0 +1,80 @@
+# Nightjar-CC: build, lint, test and elaboration entry points.
+#
+#   make sim CFG=edge_main TEST=dot_fp64 SEED=7   one top-level test
+#   make lint test elab                           what CI runs
+#   make regs                                     regenerate the register block and header
+
+CFG   ?= edge_main
+TEST  ?= dot_fp64
+SEED  ?= 1
+BUILD ?= build
+JOBS  ?= 4
+
+# Shipped configurations as name:CfgSel pairs.
+CONFIGS   := edge_main:0 sensor_node:1
+
+RTL_F     := rtl/nj_cluster.f
+TOP       := nj_cluster
+VLT_FILES := $(sort $(wildcard lint/*.vlt))
+SV_FILES   = $(shell find rtl dv -name '*.sv' -not -path '*/gen/*' | sort)
+FMT_FLAGS := --flagfile=lint/verible_format.flags
+
+export OBJCACHE ?= $(shell command -v ccache 2>/dev/null)
+
+.PHONY: all sim test lint lint-verilator lint-slang lint-format elab regs clean help
+
+all: lint test elab
+
+help:
+	@sed -n '3,6p' Makefile
+
+sim:
+	python3 dv/run.py sim --cfg $(CFG) --test $(TEST) --seed $(SEED) --build $(BUILD) --jobs $(JOBS)
+
+test:
+	python3 dv/run.py test --build $(BUILD) --jobs $(JOBS)
+
+lint: lint-verilator lint-slang lint-format
+
+lint-verilator:
+	@for c in $(CONFIGS); do \
+	  echo "lint: verilator -Wall $${c%:*}"; \
+	  verilator --lint-only -Wall $(VLT_FILES) -F $(RTL_F) --top-module $(TOP) \
+	    -GCfgSel=$${c#*:} || exit 1; \
+	done
+
+# The PeakRDL-generated register block is not ours to edit: its warnings are suppressed.
+lint-slang:
+	@for c in $(CONFIGS); do \
+	  echo "lint: slang $${c%:*}"; \
+	  slang -q -F $(RTL_F) --top $(TOP) -G CfgSel=$${c#*:} \
+	    --suppress-warnings rtl/ctrl/gen || exit 1; \
+	done
+
+lint-format:
+	@echo "lint: verible format check"
+	@fail=0; for f in $(SV_FILES); do \
+	  verible-verilog-format $(FMT_FLAGS) --verify $$f >/dev/null 2>&1 || \
+	    { echo "format: $$f"; fail=1; }; \
+	done; exit $$fail
+
+# Yosys reads the whole design per configuration (read_slang flattens it). The only
+# latches allowed are the behavioural clock-gate latches of nj_tech_clk_gate, whose
+# outputs are the nets named en_latched.
+elab:
+	@mkdir -p $(BUILD)/elab
+	@for c in $(CONFIGS); do \
+	  echo "elab: yosys read_slang $${c%:*}"; \
+	  yosys -q -l $(BUILD)/elab/$${c%:*}.log -p "read_slang -D SYNTHESIS -F $(RTL_F) \
+	    --top $(TOP) -G CfgSel=$${c#*:} --suppress-warnings rtl/ctrl/gen; hierarchy -check -top $(TOP); proc; opt_clean; \
+	    check -assert; \
+	    select -assert-none t:\$$dlatch t:\$$adlatch %u t:\$$dlatchsr %u \
+	      w:*en_latched %ci1 %d" \
+	    || exit 1; \
+	done
+
+regs:
+	rtl/ctrl/regen.sh
+
+clean:
+	rm -rf $(BUILD)

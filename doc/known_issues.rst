@@ -1,0 +1,61 @@
+Known issues
+============
+
+Features not yet built, failing tests and missed targets, one line and a reason each. The
+test runner reads the test names listed in ``dv/tests/known_failures.txt`` and reports them
+as expected failures.
+
+Units not in this release
+-------------------------
+
+* DMA engine: not built; ``d_axi_*`` is idle, the DMA window answers DECERR, the DMA TCDM
+  lanes never request, ``irq_dma_o`` stays low.
+* Power controller and Q-channel: not built; ``qacceptn_o`` = 1, ``qdeny_o`` = 0,
+  ``qactive_o`` = 1, so the SoC must not gate the cluster clock. Core clock gating on WFI
+  and park is built (inside each core complex).
+* Debug module: not built; ``dmi_req_ready_o`` and ``dmi_rsp_valid_o`` stay low.
+* MBIST port, background scrubber, ECC error log registers: not built; ``mbist_rdata_o``
+  and ``mbist_rvalid_o`` are 0. Corrected and uncorrectable events are counted.
+* FP repetition (FREP): the sequencer's ring buffer passes instructions through; ``frep``
+  is not executed (see the FP subsystem chapter).
+
+Departures and limitations of built units
+-----------------------------------------
+
+* FPU: FP32 and 2xFP32 SIMD run on FP32 FMA lanes beside the FP64 lane rather than on a
+  split FP64 array (about 40% more FMA area; the reason is in the FPU chapter).
+* FPU: the non-computational unit has the pipelined units' latency of four cycles, so
+  results never collide at the output; compare results reach the core two to three cycles
+  later than a one-cycle unit would give.
+* FPU: compare, classify and conversions are defined for FP32 and FP64 only; 2xFP32 SIMD
+  requests for them are not issued by the FP subsystem.
+* FPU: a second division behind a busy divider holds FPU issue until the divider takes it.
+* Fetch: loops of four or more lines miss in the L0 every iteration and are served by L1
+  hits (four cycles each); the L0 holds loops of up to three lines.
+* Fetch: an L1 response is not forwarded to the core in its arrival cycle (one cycle of
+  every L0 miss).
+* Fetch: both prefetchers stop at a 4 KiB boundary; straight-line code crossing it takes a
+  demand miss.
+* Fetch: parity detects one error per 32-bit word or tag, not two.
+* AXI: the first W beat of a burst arriving with its AW on an idle interconnect path waits
+  one cycle for its route (an isolated 16-beat write takes 17 cycles).
+* AXI: exclusive accesses are performed as normal accesses and answered OKAY (the
+  exclusive fails, as AXI4 allows for subordinates without monitors).
+* AXI: a manager's outstanding reads (and writes) go to one subordinate at a time, so the
+  harts' shared external manager serializes when harts switch targets.
+* Control block: L1 misses are counted for the cluster, not per core (the L1 is shared).
+* Control block: ``nj_quiesce`` returns ``NJ_ERR_NOT_SUPPORTED`` (no Q-channel yet).
+* Control block: the per-hart register arrays have eight entries in every configuration;
+  the storage of absent harts is not removed by synthesis in sensor_node.
+* Core: debug mode (halt, step, ``dcsr``/``dpc``, ``ebreak`` into debug mode) is not built,
+  with the debug module.
+* Core: the CSRs ``time``, ``mcountinhibit`` and PMP are not implemented and trap as
+  illegal; ``mstatus.FS`` becomes Dirty on any FP state change.
+* Timing figures of single units are from synthesis only (ideal clocks, no wires).
+
+Verification and sign-off not yet run
+-------------------------------------
+
+* Coverage, formal and mutation targets of the requirements are not set up yet.
+* ``make pnr`` and ``make synth`` are not part of this release; single-unit synthesis
+  figures are in the README.

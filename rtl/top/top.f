@@ -1,0 +1,1 @@
+nj_cluster.sv

@@ -1,0 +1,43 @@
+# nj_cluster timing constraints (ASAP7, units ps).
+#
+# Two asynchronous clocks. Every crossing goes through nj_cdc_fifo (gray pointers and flop
+# storage) or nj_tech_sync; those paths are bounded to one destination period and otherwise
+# not timed as synchronous paths.
+
+set clk_period     2000
+set soc_clk_period 2500
+set io_delay_frac  0.3
+
+create_clock -name clk     -period $clk_period     [get_ports clk_i]
+create_clock -name soc_clk -period $soc_clk_period [get_ports soc_clk_i]
+set_clock_groups -asynchronous -group [get_clocks clk] -group [get_clocks soc_clk]
+
+# Gray pointers into the synchronizers and the CDC FIFO storage read by the other domain:
+# bounded to the shorter clock period in both directions, so the bits of one gray pointer
+# arrive within one period of either clock. No set_false_path on these paths.
+set_max_delay -datapath_only $clk_period \
+  -from [get_clocks soc_clk] -to [get_clocks clk]
+set_max_delay -datapath_only $clk_period \
+  -from [get_clocks clk] -to [get_clocks soc_clk]
+
+# Asynchronous level inputs go straight into two-flop synchronizers.
+set_false_path -from [get_ports {irq_ext_i[*] rtc_i rst_ni soc_rst_ni test_mode_i}]
+set_false_path -from [get_ports {hart_id_base_i[*]}]
+
+# SoC-side ports: delays on every port, a fraction of the SoC period.
+set soc_inputs  [get_ports {s_axi_aw* s_axi_w* s_axi_bready s_axi_ar* s_axi_rready \
+                            m_axi_awready m_axi_wready m_axi_b* m_axi_arready m_axi_r* \
+                            d_axi_awready d_axi_wready d_axi_b* d_axi_arready d_axi_r* \
+                            qreqn_i dmi_req_* dmi_rsp_ready_i}]
+set soc_outputs [get_ports {s_axi_awready s_axi_wready s_axi_b* s_axi_arready s_axi_r* \
+                            m_axi_aw* m_axi_w* m_axi_bready m_axi_ar* m_axi_rready \
+                            d_axi_aw* d_axi_w* d_axi_bready d_axi_ar* d_axi_rready \
+                            qacceptn_o qdeny_o qactive_o dmi_req_ready_o dmi_rsp_*}]
+set_input_delay  [expr $soc_clk_period * $io_delay_frac] -clock soc_clk $soc_inputs
+set_output_delay [expr $soc_clk_period * $io_delay_frac] -clock soc_clk $soc_outputs
+
+# Cluster-side ports.
+set clk_inputs  [get_ports {mbist_*_i}]
+set clk_outputs [get_ports {irq_eoc_o irq_dma_o irq_err_o mbist_rdata_o[*] mbist_rvalid_o}]
+set_input_delay  [expr $clk_period * $io_delay_frac] -clock clk $clk_inputs
+set_output_delay [expr $clk_period * $io_delay_frac] -clock clk $clk_outputs
