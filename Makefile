@@ -21,7 +21,7 @@ FMT_FLAGS := --flagfile=lint/verible_format.flags
 
 export OBJCACHE ?= $(shell command -v ccache 2>/dev/null)
 
-.PHONY: all sim test lint lint-verilator lint-slang lint-format elab regs clean help
+.PHONY: all sim test lint lint-verilator lint-slang lint-format elab formal regs clean help
 
 all: lint test elab
 
@@ -71,6 +71,13 @@ elab:
 	    select -assert-none t:\$$dlatch t:\$$adlatch %u t:\$$dlatchsr %u \
 	      w:*en_latched %ci1 %d" \
 	    || exit 1; \
+	done
+
+# SymbiYosys proofs of the small control cells (FIFO, arbiter).
+formal:
+	@for f in dv/formal/*.sby; do \
+	  n=$$(basename $$f .sby); echo "formal: $$n"; \
+	  sby -f $$f -d $(BUILD)/formal/$$n > /dev/null || { echo "formal: $$n FAILED"; exit 1; }; \
 	done
 
 regs:

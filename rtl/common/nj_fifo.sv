@@ -4,7 +4,8 @@
 // pop_valid_o/pop_ready_i (valid while not empty). With FallThrough set, a push into an
 // empty FIFO is visible at the pop side in the same cycle (zero latency); otherwise data
 // written in cycle t is poppable in cycle t+1. flush_i empties the FIFO in one cycle and
-// takes precedence over a push in the same cycle. count_o is the registered fill level.
+// takes precedence over a push or a pop in the same cycle (a pop in a flush cycle still
+// sees the head element). count_o is the registered fill level.
 // Depth need not be a power of two: the pointers wrap by comparison, not by modulo.
 module nj_fifo #(
     parameter type data_t = logic,

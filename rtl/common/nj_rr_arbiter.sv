@@ -3,7 +3,8 @@
 // Combinational one-hot grant among req_i; the lowest-numbered request at or above the
 // priority pointer wins, wrapping to the lowest-numbered request. The priority register
 // moves past the winner only when advance_i is high (the grant was used), so a grant that
-// is not taken keeps its priority. gnt_valid_o is high when any request is present.
+// is not taken keeps its priority. After reset requester 0 has the highest priority.
+// gnt_valid_o is high when any request is present.
 // Latency: zero (grant in the request cycle).
 module nj_rr_arbiter #(
     parameter int unsigned NumReq = 2,

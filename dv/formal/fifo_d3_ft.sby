@@ -1,0 +1,18 @@
+# nj_fifo, Depth 3 (not a power of two), FallThrough on: level bound and shadow level,
+# no overflow or underflow, pop order by a tracked element. Paths are relative to the
+# repository root, where it runs:
+#   sby -f dv/formal/fifo_d3_ft.sby -d build/formal/fifo_d3_ft
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang -D FORMAL nj_fifo.sv nj_fifo_formal.sv --top nj_fifo_formal -G Depth=3 -G FallThrough=1
+prep -top nj_fifo_formal
+memory_map
+
+[files]
+rtl/common/nj_fifo.sv
+dv/formal/nj_fifo_formal.sv

@@ -1,0 +1,18 @@
+# nj_fifo, Depth 4, FallThrough off: level bound and shadow level,
+# no overflow or underflow, pop order by a tracked element. Paths are relative to the
+# repository root, where it runs:
+#   sby -f dv/formal/fifo_d4.sby -d build/formal/fifo_d4
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang -D FORMAL nj_fifo.sv nj_fifo_formal.sv --top nj_fifo_formal -G Depth=4 -G FallThrough=0
+prep -top nj_fifo_formal
+memory_map
+
+[files]
+rtl/common/nj_fifo.sv
+dv/formal/nj_fifo_formal.sv
