@@ -51,6 +51,10 @@ Departures and limitations of built units
   with the debug module.
 * Core: the CSRs ``time``, ``mcountinhibit`` and PMP are not implemented and trap as
   illegal; ``mstatus.FS`` becomes Dirty on any FP state change.
+* TCDM: the crossbar grant path missed 2.0 ns in the one synthesis run (-326 ps, an
+  unbuffered 223-load age flag before placement); the flag has since been registered but
+  the crossbar was not synthesized again.
+* TCDM: the background scrubber and the MBIST port are not built.
 * Timing figures of single units are from synthesis only (ideal clocks, no wires).
 
 Verification and sign-off not yet run

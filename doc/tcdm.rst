@@ -1,0 +1,295 @@
+Tightly coupled data memory
+===========================
+
+The TCDM unit (``rtl/tcdm``) is the shared, word-interleaved, ECC-protected data memory of
+the cluster: a crossbar from every TCDM port to ``Cfg.TcdmBanks`` banks of 512 x 72 bits.
+It implements the TCDM port protocol of the interfaces chapter without change and adds
+nothing to it; this chapter fixes the timing, the arbitration, the bank pipeline, the
+atomic operations and the error code precisely enough to write a reference model from it.
+
+========================  ==========================================================
+module                    function
+========================  ==========================================================
+``nj_tcdm``               top: crossbar, banks, reservation-clear broadcast
+``nj_tcdm_xbar``          per-bank arbitration, request mux, response mux, range check
+``nj_tcdm_arbiter``       round-robin arbiter of one bank with an aging priority class
+``nj_tcdm_xbar_req_mux``  one-hot request mux of one bank
+``nj_tcdm_xbar_rsp_mux``  one-hot response mux of one port (with its out-of-range answer)
+``nj_tcdm_bank``          bank adapter: SRAM, SECDED, read-modify-write, AMO, LR/SC
+``nj_tcdm_amo_alu``       merge of a partial write and the RV32A operations
+``nj_ecc_secded_enc``     (72,64) Hsiao encoder (``rtl/common``)
+``nj_ecc_secded_dec``     (72,64) Hsiao decoder and corrector (``rtl/common``)
+========================  ==========================================================
+
+Configurations
+--------------
+
+===================================  ==============  ===============
+quantity                             edge_main       sensor_node
+===================================  ==============  ===============
+ports ``P`` (``tcdm_ports(Cfg)``)    41              9
+banks ``B`` (``Cfg.TcdmBanks``)      32              8
+words per bank                       512             512
+implemented words ``W``              16384           4096
+implemented bytes                    131072          32768
+===================================  ==============  ===============
+
+Ports of ``nj_tcdm``
+--------------------
+
+=====================  ====  =============================================================
+port                   dir   meaning
+=====================  ====  =============================================================
+``clk_i``, ``rst_ni``  in    cluster clock, active-low asynchronous reset
+``port_req_valid_i``   in    ``[P]`` request valid
+``port_req_i``         in    ``[P]`` ``nj_tcdm_req_t``
+``port_gnt_o``         out   ``[P]`` grant, same cycle, combinational from the requests
+``port_rsp_o``         out   ``[P]`` ``nj_tcdm_rsp_t``, ``valid`` two cycles after ``gnt``
+``ecc_corr_o``         out   ``[B]`` one-cycle pulse: a read found and corrected one bit
+``ecc_uncorr_o``       out   ``[B]`` one-cycle pulse: a read found an uncorrectable word
+``ecc_addr_o``         out   ``[B][9]`` row of the event (valid with either pulse)
+``ecc_syndrome_o``     out   ``[B][8]`` syndrome of the event (valid with either pulse)
+=====================  ====  =============================================================
+
+The event outputs leave registers. ``ecc_addr_o`` and ``ecc_syndrome_o`` are datapath
+registers: they change only with a pulse and are undefined before the first one. The word
+address of an event in bank ``b`` is ``row * B + b``. Counters and the first-error log are
+kept by the control block from these pulses.
+
+Port protocol
+-------------
+
+Word address ``a = req.addr`` (16 bits, byte offset ``[18:3]`` of the cluster window).
+Bank ``b = a[log2(B)-1:0]``, row ``r = a[log2(B)+8:log2(B)]``.
+
+* ``port_req_valid_i[p]`` with a stable ``port_req_i[p]`` until ``port_gnt_o[p]``.
+  ``port_gnt_o[p]`` is high only in a cycle where ``port_req_valid_i[p]`` is high.
+* Out of range: ``a >= W``. Such a request is granted in its first cycle, touches no bank,
+  and its response has ``err = 1``, ``rdata = 0``, and ``sc_fail = 1`` if it is an SC,
+  else 0. It takes part in no arbitration and clears no reservation.
+* In range: granted when it wins its bank's arbitration (below).
+* Response: ``port_rsp_o[p].valid`` is high in exactly the cycle ``g + 2`` for a grant in
+  cycle ``g``, for every kind of request, and at no other time. A port granted in
+  consecutive cycles gets responses in consecutive cycles, in grant order.
+* Response fields by request kind (``amo``; ``we`` is ignored when ``amo != None``):
+
+  ==========================  =========================================  =====  =========
+  kind                        ``rdata``                                  err    sc_fail
+  ==========================  =========================================  =====  =========
+  read (None, ``we = 0``)     corrected word                             U      0
+  full write (``be = ff``)    undefined                                  0      0
+  partial write (``be!=ff``)  undefined                                  U      0
+  LR                          corrected old word (both halves)           U      0
+  SC                          corrected old word (both halves)           U      F
+  AMO (Swap .. Maxu)          corrected old word (both halves)           U      0
+  ==========================  =========================================  =====  =========
+
+  ``U``: 1 when the read of the word found an uncorrectable error (then ``rdata`` is the
+  stored data bits, uncorrected). ``F``: 1 when the SC did not write (no reservation, or
+  ``U``). A write never reads the old word when ``be = 8'hff`` and so never reports ``U``.
+* ``be`` of LR, SC and AMOs is ``8'h0f`` (low half) or ``8'hf0`` (high half); the bank uses
+  ``be[4]`` to select the high half. Other values are not allowed for these kinds.
+
+Arbitration
+-----------
+
+Each bank has one ``nj_tcdm_arbiter`` over all ``P`` ports. A port's request enters the
+arbitration of bank ``b`` when it is valid, in range, addresses bank ``b``, and bank ``b``
+is not held (below). Exactly one request is granted per bank in every cycle in which at
+least one is eligible; out-of-range requests are granted besides, without limit.
+
+* Aging: each port has an age counter, 0 in the first cycle of a request, incremented in
+  every cycle the request waits (valid and not granted), saturating at the threshold
+  ``AgeThreshold`` (parameter, default 8), and cleared on a grant or while the port is not
+  requesting. A request whose counter equals the threshold is *old*.
+* If any eligible request of the bank is old, only the old ones compete; otherwise all
+  eligible ones do.
+* Round robin among the competitors: the bank keeps a priority mask of the ports numbered
+  above its last winner (reset: port 0 has highest priority). The winner is the
+  lowest-numbered competitor above the last winner, or, if there is none, the
+  lowest-numbered competitor. The mask is updated only when the bank grants.
+
+Starvation bound: a request waits at most ``AgeThreshold + 2 + 3 * (P - 1)`` cycles from
+its first cycle to its grant (130 cycles at edge_main, 34 at sensor_node). Once it is old
+every grant of its bank goes to an old request; round robin among old requests serves each
+other port at most once before it, each grant costs the bank at most three cycles (one plus
+a hold of two), and a hold in progress when it became old costs at most two. Round robin
+alone would give ``2 + 3 * (P - 1)``; aging adds at most ``AgeThreshold`` to that and in
+exchange lets a request that has waited ``AgeThreshold`` cycles take precedence over requests
+that have just arrived. The crossbar checker asserts the bound.
+
+Bank pipeline
+-------------
+
+For a grant in cycle ``g`` (stage names are the RTL suffixes):
+
+=========  =======  ========================================================================
+cycle      stage    action
+=========  =======  ========================================================================
+``g``      ``s0``   arbitration, grant, request mux; the bank input register loads
+``g+1``    ``s1``   SRAM access from the input register: a full write encodes and writes;
+                    every other kind reads. Reservation check and update. Bank held if the
+                    request merges.
+``g+2``    ``s2``   SRAM read data (the macro's output register) through SECDED correction
+                    and the response mux to the master's input register. A merging request
+                    loads the corrected word into the merge register. ECC event registered.
+``g+3``    ``s3``   merging requests only: merge or AMO result, encode, SRAM write.
+=========  =======  ========================================================================
+
+The two combinational paths that cross to the masters are the grant (``s0``) and the
+response mux (``s2``), the two exceptions of the interfaces chapter.
+
+Bank hold. A request *merges* when it is a partial write (``we = 1``, ``amo = None``,
+``be != 8'hff``, including ``be = 0``), an SC or an AMO. The bank raises its busy output in
+``g+1`` and ``g+2``; requests to it are not eligible in those cycles and wait at the
+arbiter (their age grows). The next grant to the bank is in ``g+3`` at the earliest, so
+the SRAM write of ``s3`` never meets another access, and a request behind a merge sees its
+result. Reads, LR and full writes do not hold: one of them per bank per cycle. A read in
+the cycle after a full write to the same word returns the new data.
+
+Merge in ``s3`` (``nj_tcdm_amo_alu``), with the old word ``o`` (corrected) and the request's
+``wdata`` ``w``:
+
+* partial write: byte ``k`` is ``w`` where ``be[k]``, else ``o``.
+* SC: the selected half is ``w``'s selected half; the other half is ``o``'s.
+* AMO on the selected 32-bit halves ``x`` (of ``o``) and ``y`` (of ``w``): Swap ``y``;
+  Add ``x + y`` (mod 2^32); Xor, And, Or bitwise; Min, Max signed; Minu, Maxu unsigned.
+  The result replaces the selected half; the other half keeps ``o``.
+
+The write of ``s3`` is skipped when the read found an uncorrectable word (``U``) and when
+an SC failed. A merge of a word with a corrected single-bit error writes the corrected
+merged word back (the error is still reported).
+
+LR/SC reservations
+------------------
+
+Each bank holds one reservation per hart: a valid bit and a row. All are invalid after
+reset. Reservations are word (64-bit) granular; a reservation on either half covers the
+word. Updates take effect at the end of ``s1``, in this order of priority:
+
+1. An LR of hart ``h`` in ``s1`` of bank ``b`` sets hart ``h``'s reservation in bank ``b``
+   to its row.
+2. Every LR and SC in ``s1`` of any bank broadcasts a clear for its hart (``nj_tcdm`` ORs
+   the banks' clear vectors and feeds the result to every bank in the same cycle). It
+   clears that hart's reservation in every bank except where rule 1 sets it.
+3. A request in ``s1`` that writes or may write a word (full write, partial write, AMO,
+   and an SC whose reservation matches) clears every hart's reservation on that row of that
+   bank, even if the write is later skipped for an uncorrectable word.
+
+An LR sets its reservation even when its read is uncorrectable (the response carries
+``err``). An SC of hart ``h`` succeeds when, at ``s1``, hart ``h``'s reservation in the bank
+is valid for the SC's row, and the read finds no uncorrectable error. Requests from masters other
+than harts carry ``hart = 0`` and never issue LR or SC; their writes clear reservations
+like any other. Because the bank is held during a merge, no LR can land on a row between
+the reservation clear of a merge (``s1``) and its write (``s3``).
+
+SECDED code
+-----------
+
+A (72,64) Hsiao code: ``code[63:0]`` is the data, ``code[71:64]`` the check bits. The
+parity-check matrix ``H`` has 72 distinct odd-weight columns of 8 bits:
+
+* check bit ``j`` (code bit ``64 + j``): the unit column ``1 << j``;
+* data bits 0 to 55: the 56 weight-3 columns in increasing numeric order
+  (``8'h07, 8'h0b, 8'h0d, 8'h0e, 8'h13, 8'h15, 8'h16, 8'h19, ...``, last ``8'he0``);
+* data bits 56 to 63: the weight-5 column ``8'h1f`` rotated left by 0 to 7
+  (``8'h1f, 8'h3e, 8'h7c, 8'hf8, 8'hf1, 8'he3, 8'hc7, 8'h8f``).
+
+This is the minimal-weight choice (all weight-3 columns first, then the fewest weight-5
+ones), and every row of ``H`` has 27 ones, so each check bit is an XOR of 26 data bits.
+The constant table ``DataColumns`` in both modules is this list.
+
+* Encoder: ``code[64 + j] = XOR of data[i] over all i with DataColumns[i][j] = 1``.
+* Decoder: ``syndrome = recomputed check bits XOR code[71:64]``.
+
+  * syndrome 0: no error, ``single_err = double_err = 0``;
+  * syndrome equal to a column of ``H``: that bit is flipped (a check-bit error leaves the
+    data unchanged), ``single_err = 1``;
+  * any other syndrome (even weight: two errors; odd weight not in ``H``: three or more):
+    ``double_err = 1``, data returned uncorrected.
+
+Error reporting
+---------------
+
+Every SRAM read of ``s1`` (all kinds but full writes) is checked in ``s2``. A correctable
+word gives ``ecc_corr_o[b]``, an uncorrectable one ``ecc_uncorr_o[b]`` and ``err`` in the
+response, each in cycle ``g + 3`` with ``ecc_addr_o[b]`` the row and ``ecc_syndrome_o[b]``
+the syndrome. A corrected read does not write the word back (only merges do); the
+background scrubber rewrites it.
+
+Internal interfaces
+-------------------
+
+``nj_tcdm_xbar #(NumPorts, NumBanks, NumWords, AgeThreshold = 8)``: the master ports of
+``nj_tcdm`` plus, per bank, ``bank_req_valid_o`` and ``bank_req_o`` (``nj_tcdm_req_t``, the
+granted port's request unchanged, combinational in ``s0``), ``bank_busy_i`` (hold) and
+``bank_rsp_i`` (``nj_tcdm_rsp_t`` in ``s2``; its ``valid`` must equal the crossbar's own
+``s2`` valid, which alone drives ``port_rsp_o.valid``). The crossbar keeps, per bank, the
+granted port index for ``s1`` and ``s2`` and, per port, the out-of-range response.
+
+``nj_tcdm_bank #(NumBanks, Words, NumHarts)``: ``req_valid_i``/``req_i`` (accepted
+unconditionally; the crossbar never drives ``req_valid_i`` while ``busy_o``), ``busy_o``
+(registered), ``rsp_o`` (``s2``; ``valid`` two cycles after ``req_valid_i``),
+``res_clear_o[NumHarts]`` (one-hot hart of an LR or SC in ``s1``, else 0),
+``res_clear_i[NumHarts]`` (the OR of all banks' ``res_clear_o``, same cycle), and the four
+ECC event outputs. The bank uses address bits ``[log2(NumBanks) +: log2(Words)]`` as the
+row and ignores the rest.
+
+``nj_tcdm_arbiter #(NumReq)``: ``req_i``, ``old_i``, one-hot ``gnt_o``, ``gnt_idx_o``,
+``gnt_valid_o = |req_i``; the priority mask is the only state.
+
+Timing
+------
+
+``syn/tcdm`` synthesizes ``nj_tcdm_syn_top``: the edge_main crossbar (41 ports, 32 banks,
+all arbiters, request and response muxes) with bank 0 built and the other banks' request,
+hold and response signals as ports, constrained as register boundaries (requests in at
+100 ps, the other banks' responses in at 900 ps, grant out with 500 ps left to the master,
+everything else out with 100 ps). The OpenROAD flow's synthesis (slang front end,
+``-noabc``, hierarchical, ASAP7 slow corner) and OpenSTA at 2.0 ns gave:
+
+============================================================  ===========  =========
+path                                                          arrival      slack
+============================================================  ===========  =========
+age register, old flag (fanout 223, unbuffered), arbiter,     1826 ps      -326 ps
+grant to ``port_gnt_o`` (worst path of the netlist)
+request inputs, arbiter, grant to ``port_gnt_o``              1034 ps      +466 ps
+SRAM output, correction, response mux to ``port_rsp_o``       1141 ps      +759 ps
+merge register, AMO ALU, encoder, SRAM write data             1090 ps      +860 ps
+============================================================  ===========  =========
+
+191,310 cells, 24,521 um2 (one bank's macros included). The only failing paths are the
+grant outputs behind the old flag, whose net of 223 loads has no buffer tree in the
+synthesized netlist (820 ps on one gate at 1.7 ns slew); placement buffers it. The old
+flag was made a register of its own after this run (the decode gate in front of the fanout
+is gone); the run was not repeated. Synthesis took 31 minutes on a loaded machine; a flat
+run did not finish technology mapping within 25 minutes.
+
+Verification hooks
+------------------
+
+Checkers in ``dv/assert/tcdm`` (bound to ``nj_tcdm_xbar`` and ``nj_tcdm_bank``): request
+stable until grant; grant only with a request; at most one grant per bank per cycle and
+one-hot arbiter grants; no grant to a held bank; a response exactly two cycles after each
+grant and no response without one; one-hot response selects; the bank's SRAM never gets a
+request in ``s1`` and a write in ``s3`` together. A bench injects errors with the SRAM
+model's ``inject_flip`` through the hierarchy
+``u_tcdm.gen_bank[b].u_bank.u_sram.inject_flip(row, mask)``.
+
+What was run
+------------
+
+Verilator ``-Wall`` and slang lint of ``nj_tcdm`` at edge_main and sensor_node, Yosys
+elaboration (``proc; check -assert``) at both, and the designer's own smoke simulation (not
+a unit bench): directed reads, full and partial writes, AMOs on both halves, LR/SC success,
+failure and loss of the reservation to a write and to an LR elsewhere, out-of-range
+requests, single-bit (data and check bit) and double-bit injected errors, then random
+traffic on all ports against a grant-order model and a phase with every port on one bank,
+with the checkers bound. Longest wait seen: 72 cycles at edge_main (bound 130), 22 at
+sensor_node (bound 34). The unit benches are still to be written.
+
+Not in this unit
+----------------
+
+The background scrubber and the MBIST port of the architecture are not built; ``nj_tcdm``
+has no ports for them yet.

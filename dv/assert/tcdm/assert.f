@@ -1,0 +1,3 @@
+nj_tcdm_xbar_checker.sv
+nj_tcdm_bank_checker.sv
+nj_tcdm_bind.sv

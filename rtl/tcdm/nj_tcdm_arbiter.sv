@@ -1,0 +1,99 @@
+// nj_tcdm_arbiter: round-robin arbiter of one TCDM bank with an aging priority class.
+//
+// Combinational grant in the cycle of the requests; the round-robin state is registered.
+// When any request is marked old (old_i), only old requests compete; otherwise all do.
+// Among the competitors the winner is the lowest index above the last winner, or the
+// lowest index when none is above it. The priority mask (indices above the last winner)
+// moves only when a grant is given; after reset index 0 has the highest priority.
+// gnt_o is one-hot or zero; gnt_valid_o is high when any request is present.
+module nj_tcdm_arbiter #(
+    parameter int unsigned NumReq = 41,
+    localparam int unsigned IdxWidth = (NumReq > 1) ? $clog2(NumReq) : 1
+) (
+    input  logic                clk_i,
+    input  logic                rst_ni,
+    // Requests and their age class
+    input  logic [  NumReq-1:0] req_i,
+    input  logic [  NumReq-1:0] old_i,
+    // Grant
+    output logic [  NumReq-1:0] gnt_o,
+    output logic [IdxWidth-1:0] gnt_idx_o,
+    output logic                gnt_valid_o
+);
+
+  if (NumReq < 2) begin : gen_num_req_check
+    $error("nj_tcdm_arbiter: NumReq must be at least 2");
+  end
+
+  typedef logic [NumReq-1:0] vec_t;
+
+  // Bit i is the OR of bits 0 to i-1 (log-depth prefix).
+  function automatic vec_t prefix_or_below(vec_t value);
+    vec_t acc;
+    acc = value;
+    for (int unsigned shift = 1; shift < NumReq; shift = shift * 2) begin
+      acc = acc | (acc << shift);
+    end
+    return acc << 1;
+  endfunction
+
+  // Lowest set bit, one-hot.
+  function automatic vec_t lowest_one(vec_t value);
+    return value & ~prefix_or_below(value);
+  endfunction
+
+  // Index of a one-hot vector (OR of the indices whose bit is set).
+  function automatic logic [IdxWidth-1:0] onehot_index(vec_t value);
+    logic [IdxWidth-1:0] idx;
+    idx = '0;
+    for (int unsigned i = 0; i < NumReq; i++) begin
+      idx = idx | ({IdxWidth{value[i]}} & IdxWidth'(i));
+    end
+    return idx;
+  endfunction
+
+  vec_t prio_mask_q;
+  vec_t prio_mask_d;
+  vec_t req_old;
+  vec_t req_old_above;
+  vec_t req_above;
+  vec_t gnt;
+
+  assign req_old = req_i & old_i;
+  assign req_old_above = req_old & prio_mask_q;
+  assign req_above = req_i & prio_mask_q;
+
+  // The four candidates are computed in parallel; the class and wrap choice selects one.
+  always_comb begin : proc_select
+    if (|req_old_above) begin
+      gnt = lowest_one(req_old_above);
+    end else if (|req_old) begin
+      gnt = lowest_one(req_old);
+    end else if (|req_above) begin
+      gnt = lowest_one(req_above);
+    end else begin
+      gnt = lowest_one(req_i);
+    end
+  end
+
+  // Indices above the winner get priority next; without a grant the mask holds.
+  always_comb begin : proc_prio_mask_d
+    prio_mask_d = prio_mask_q;
+    if (|req_i) begin
+      prio_mask_d = prefix_or_below(gnt);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : proc_prio_mask_q
+    if (!rst_ni) begin
+      prio_mask_q <= '0;
+    end else begin
+      prio_mask_q <= prio_mask_d;
+    end
+  end
+
+  assign gnt_o = gnt;
+  assign gnt_idx_o = onehot_index(gnt);
+  assign gnt_valid_o = |req_i;
+
+endmodule

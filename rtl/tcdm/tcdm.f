@@ -1,0 +1,7 @@
+nj_tcdm_arbiter.sv
+nj_tcdm_xbar_req_mux.sv
+nj_tcdm_xbar_rsp_mux.sv
+nj_tcdm_xbar.sv
+nj_tcdm_amo_alu.sv
+nj_tcdm_bank.sv
+nj_tcdm.sv
