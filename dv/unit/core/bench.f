@@ -1,0 +1,16 @@
+-F ../../../rtl/pkg/pkg.f
+-F ../../../rtl/common/common.f
+-F ../../../rtl/tech/tech.f
+-F ../../../rtl/core/core.f
+-F ../../../dv/assert/common/assert.f
+-F ../../../dv/assert/core/assert.f
++incdir+.
+nj_core_tb_imem.sv
+nj_core_tb_tcdm.sv
+nj_core_tb_mem32.sv
+nj_core_tb_offload.sv
+nj_core_tb_scfg.sv
+nj_core_tb_trace_sb.sv
+nj_core_tb_perf.sv
+tb_core.sv
+--top-module tb_core
