@@ -1,0 +1,2 @@
+nj_fpss_checker.sv
+nj_fpss_bind.sv

@@ -1,0 +1,141 @@
+// nj_fpss_checker: bound assertions of the FP subsystem (attached by nj_fpss_bind).
+//
+// Offload credits (a model of the core's credit count stays within 0 and the queue depth,
+// no push into a full queue), sync handshake stability and slot accounting, FP LSU request
+// stability and one response per granted request, late forwarding hitting the FPU output,
+// register-file write ports never colliding, stream pops and reservations only when the
+// stream allows them, one-hot stream strobes, FPU request stability.
+module nj_fpss_checker #(
+    parameter nj_cfg_pkg::nj_cfg_t Cfg = nj_cfg_pkg::NjCfgEdgeMain,
+    localparam int unsigned S = Cfg.NumStreams,
+    localparam int unsigned QCntWidth = $clog2(Cfg.OffloadDepth + 1)
+) (
+    input logic                   clk_i,
+    input logic                   rst_ni,
+    // offload and input queue
+    input logic                   offload_valid_i,
+    input logic                   offload_credit_o,
+    input logic [QCntWidth-1:0]   q_count,
+    input logic                   q_pop,
+    input logic                   q_valid,
+    // sync path
+    input logic                   sync_valid_o,
+    input logic                   sync_ready_i,
+    input nj_pkg::nj_sync_rsp_t   sync_rsp_o,
+    input logic                   sync_in_valid,
+    input logic                   sync_in_ready,
+    input logic                   wb_int_valid,
+    input logic                   issue_sync_push,
+    input logic [1:0]             sync_used,
+    input logic [1:0]             int_inflight,
+    input logic                   int_rd_push,
+    input logic                   int_rd_ready,
+    input logic                   int_rd_valid,
+    // FP LSU TCDM master
+    input logic                   tcdm_req_valid_o,
+    input nj_pkg::nj_tcdm_req_t   tcdm_req_o,
+    input logic                   tcdm_gnt_i,
+    input nj_pkg::nj_tcdm_rsp_t   tcdm_rsp_i,
+    input logic                   lsu_rsp_expected,
+    // FPU
+    input logic                   fpu_in_valid,
+    input logic                   fpu_in_ready,
+    input nj_fp_pkg::nj_fpu_req_t fpu_in_req,
+    input logic                   fpu_out_valid,
+    input nj_fp_pkg::nj_fpu_rsp_t fpu_out_rsp,
+    input logic [2:0]             s1_fwd,
+    input logic [3:0]             fpu_inflight,
+    // register file write ports
+    input logic                   wb_a_we,
+    input logic [4:0]             wb_a_rd,
+    input logic                   wb_b_we,
+    input logic [4:0]             wb_b_rd,
+    input logic                   trace_overflow,
+    // streams
+    input logic [S-1:0]           strm_rd_valid_i,
+    input logic [S-1:0]           strm_rd_pop_o,
+    input logic [S-1:0]           strm_wr_ready_i,
+    input logic [S-1:0]           strm_wr_reserve_o,
+    input logic [S-1:0]           strm_wr_push_o
+);
+
+  import nj_fpss_pkg::*;
+
+  default clocking cb @(posedge clk_i);
+  endclocking
+  default disable iff (!rst_ni);
+
+  // Model of the core's credits.
+  int core_credits;
+  always_ff @(posedge clk_i or negedge rst_ni) begin : proc_credit_model
+    if (!rst_ni) begin
+      core_credits <= int'(Cfg.OffloadDepth);
+    end else begin
+      core_credits <= core_credits + int'(offload_credit_o) - int'(offload_valid_i);
+    end
+  end
+
+  a_credit_range :
+  assert property (core_credits >= 0 && core_credits <= int'(Cfg.OffloadDepth))
+  else $error("offload credits out of range: %0d", core_credits);
+  a_offload_with_credit :
+  assert property (offload_valid_i |-> core_credits > 0);
+  a_queue_no_overflow :
+  assert property (offload_valid_i |-> q_count < QCntWidth'(Cfg.OffloadDepth));
+  a_queue_no_underflow :
+  assert property (q_pop |-> q_valid);
+  a_credit_per_pop :
+  assert property (offload_credit_o |-> $past(q_pop && q_valid));
+
+  // Sync path.
+  a_sync_stable :
+  assert property (sync_valid_o && !sync_ready_i |=> sync_valid_o && $stable(sync_rsp_o));
+  a_sync_room :
+  assert property (sync_in_valid |-> sync_in_ready);
+  a_sync_one_source :
+  assert property (!(wb_int_valid && issue_sync_push));
+  a_int_rd_room :
+  assert property (int_rd_push |-> int_rd_ready);
+  a_int_rd_known :
+  assert property (wb_int_valid |-> int_rd_valid);
+  a_sync_slots :
+  assert property (sync_used <= 2'd2 && int_inflight <= 2'd2);
+
+  // FP LSU TCDM master: stable until granted, one response per grant.
+  a_tcdm_stable :
+  assert property (tcdm_req_valid_o && !tcdm_gnt_i |=> tcdm_req_valid_o && $stable(tcdm_req_o));
+  a_tcdm_one_rsp :
+  assert property (tcdm_rsp_i.valid == lsu_rsp_expected);
+
+  // FPU request held until accepted; late forwarding finds the result on the FPU output.
+  a_fpu_req_stable :
+  assert property (fpu_in_valid && !fpu_in_ready |=> fpu_in_valid && $stable(
+      fpu_in_req.op
+  ) && $stable(
+      fpu_in_req.tag
+  ));
+  a_fwd_hit :
+  assert property (fpu_in_valid && (s1_fwd != 3'b000) |-> fpu_out_valid &&
+                               (fpu_out_rsp.tag[6:5] == DestFp));
+  a_fpu_inflight :
+  assert property (fpu_out_valid |-> fpu_inflight != 4'd0);
+  a_int_result_counted :
+  assert property (fpu_out_valid && (fpu_out_rsp.tag[6:5] == DestInt) |-> int_inflight != 2'd0);
+
+  // Register file and trace.
+  a_wb_ports_distinct :
+  assert property (!(wb_a_we && wb_b_we && (wb_a_rd == wb_b_rd)));
+  a_trace_room :
+  assert property (!trace_overflow);
+
+  // Streams: pops and reservations only when allowed, one-hot strobes.
+  a_pop_valid :
+  assert property ((strm_rd_pop_o & ~strm_rd_valid_i) == '0);
+  a_reserve_ready :
+  assert property ((strm_wr_reserve_o & ~strm_wr_ready_i) == '0);
+  a_reserve_onehot :
+  assert property ($onehot0(strm_wr_reserve_o));
+  a_push_onehot :
+  assert property ($onehot0(strm_wr_push_o));
+
+endmodule

@@ -1,0 +1,2 @@
+nj_stream_checker.sv
+nj_stream_bind.sv

@@ -1,0 +1,31 @@
+`verilator_config
+// The input queue has no ready towards the core: the core's credits guarantee room, and the
+// bound checker observes push_ready_o.
+lint_off -rule PINCONNECTEMPTY -file "*rtl/fpss/nj_fpss.sv" -match "*push_ready_o*"
+// Room in the sync skid buffer is reserved at issue (slot counter), so its in_ready is only
+// observed by the bound checker; likewise the trace queue's overflow flag.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/fpss/nj_fpss.sv" -match "*sync_in_ready*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/fpss/nj_fpss.sv" -match "*trace_overflow*"
+// FP loads and stores address the TCDM only: the word address is op_a[18:3] and the half
+// op_a[2]; the core has checked the rest of the address and the alignment.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/fpss/nj_fpss_lsu.sv" -match "*addr_i*"
+// TCDM responses are qualified by the unit's own grant record (fixed latency; the bound
+// checker compares it with the response valid); the unit issues no SC, so sc_fail is unused.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/fpss/nj_fpss_lsu.sv" -match "*tcdm_rsp_i*"
+// The CSR read-modify-write is computed at 32 bits; the FP CSRs keep only their low bits.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/fpss/nj_fpss_csr.sv" -match "*new_val*"
+// The sequencer does not use op_b of the offload (0 for every offloaded FP instruction).
+lint_off -rule UNUSEDSIGNAL -file "*rtl/fpss/nj_fpss_seq.sv" -match "*q_data_i*"
+// Values are formed at 64 bits; at Flen 32 (sensor_node) only the low half is stored.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/fpss/nj_fpss_lsu.sv" -match "*'value'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/fpss/nj_fpss_wb.sv" -match "*'value'*"
+// Checkers take whole interface buses and use only some fields.
+lint_off -rule UNUSEDSIGNAL -file "*dv/assert/fpss/*.sv"
+// Package constants of the FP subsystem; a top that compiles the list without nj_fpss
+// (a stream bench) leaves them unused.
+lint_off -rule UNUSEDPARAM -file "*rtl/fpss/nj_fpss_pkg.sv"
+// The integer-destination queue has room by the sync slot accounting (at most two integer
+// results in flight); its flags are observed by the bound checker only.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/fpss/nj_fpss.sv" -match "*int_rd_ready*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/fpss/nj_fpss.sv" -match "*int_rd_valid*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/fpss/nj_fpss.sv" -match "*int_rd_count*"

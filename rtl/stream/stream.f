@@ -1,0 +1,3 @@
+nj_stream_fifo.sv
+nj_stream_agen.sv
+nj_stream.sv
