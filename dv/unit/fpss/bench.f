@@ -1,0 +1,11 @@
++define+NJ_CFG_SEL=0
+-F ../../../rtl/pkg/pkg.f
+-F ../../../rtl/common/common.f
+-F ../../../rtl/tech/tech.f
+-F ../../../rtl/fpss/fpss.f
+-F ../../../dv/assert/common/assert.f
+-F ../../../dv/assert/fpu/assert.f
+-F ../../../dv/assert/fpss/assert.f
+../stream/nj_stream_tb_mem.sv
+tb_fpss.sv
+--top-module tb_fpss

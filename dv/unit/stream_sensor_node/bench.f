@@ -1,0 +1,11 @@
++define+NJ_CFG_SEL=1
++incdir+../stream
+-F ../../../rtl/pkg/pkg.f
+-F ../../../rtl/common/common.f
+-F ../../../rtl/tech/tech.f
+-F ../../../rtl/stream/stream.f
+-F ../../../dv/assert/common/assert.f
+-F ../../../dv/assert/stream/assert.f
+../stream/nj_stream_tb_mem.sv
+../stream/tb_stream.sv
+--top-module tb_stream
