@@ -37,20 +37,38 @@ module nj_fifo_checker #(
     !FallThrough |-> (pop_valid_o == (count_o != '0)))
   else $error("nj_fifo: pop_valid_o disagrees with the fill level");
 
+  // past_ok is cleared asynchronously by reset and set at the first clock edge after it,
+  // so checks over two cycles never span a reset on a gated clock that had no edge in it.
+  logic past_ok_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin : proc_past_ok
+    if (!rst_ni) begin
+      past_ok_q <= 1'b0;
+    end else begin
+      past_ok_q <= 1'b1;
+    end
+  end
+
+  logic push_fire_q;
+  logic pop_fire_q;
+  logic bypass_pop_q;
+  logic flush_q;
+  logic [CountWidth-1:0] count_q;
+  always_ff @(posedge clk_i) begin : proc_past
+    push_fire_q  <= push_fire;
+    pop_fire_q   <= pop_fire;
+    bypass_pop_q <= FallThrough && (count_o == '0) && push_fire && pop_fire;
+    flush_q      <= flush_i;
+    count_q      <= count_o;
+  end
+
   a_count_step :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !flush_i && !(FallThrough && (count_o == '0) && push_fire && pop_fire) |=>
-    count_o == $past(
-      count_o
-  ) + CountWidth'($past(
-      push_fire
-  )) - CountWidth'($past(
-      pop_fire
-  )))
+    past_ok_q && !flush_q && !bypass_pop_q |->
+    count_o == count_q + CountWidth'(push_fire_q) - CountWidth'(pop_fire_q))
   else $error("nj_fifo: fill level did not follow pushes and pops");
 
   a_flush_empties :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) flush_i |=> (count_o == '0))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) past_ok_q && flush_q |-> (count_o == '0))
   else $error("nj_fifo: flush did not empty the FIFO");
 
 endmodule
