@@ -16,8 +16,6 @@ Units not in this release
 * Debug module: not built; ``dmi_req_ready_o`` and ``dmi_rsp_valid_o`` stay low.
 * MBIST port, background scrubber, ECC error log registers: not built; ``mbist_rdata_o``
   and ``mbist_rvalid_o`` are 0. Corrected and uncorrectable events are counted.
-* FP repetition (FREP): the sequencer's ring buffer passes instructions through; ``frep``
-  is not executed (see the FP subsystem chapter).
 
 Departures and limitations of built units
 -----------------------------------------
@@ -51,10 +49,14 @@ Departures and limitations of built units
   with the debug module.
 * Core: the CSRs ``time``, ``mcountinhibit`` and PMP are not implemented and trap as
   illegal; ``mstatus.FS`` becomes Dirty on any FP state change.
-* TCDM: the crossbar grant path missed 2.0 ns in the one synthesis run (-326 ps, an
-  unbuffered 223-load age flag before placement); the flag has since been registered but
-  the crossbar was not synthesized again.
 * TCDM: the background scrubber and the MBIST port are not built.
+* FP subsystem: the debug-halt abort input is tied low (no debug module, and the core has
+  no halt-request output yet).
+* FP subsystem: 2xFP32 SIMD is implemented in the FPU but not reachable: there is no
+  custom encoding for it yet.
+* FP subsystem and core complex: not synthesized; two paths to watch are the late-forward
+  mux in front of FPU stage 1 and the stream pop feeding the stream request enable.
+* Core complex: the data-port mux's one-hot select has no bound checker.
 * Timing figures of single units are from synthesis only (ideal clocks, no wires).
 
 Verification and sign-off not yet run

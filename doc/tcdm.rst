@@ -235,8 +235,10 @@ unconditionally; the crossbar never drives ``req_valid_i`` while ``busy_o``), ``
 ECC event outputs. The bank uses address bits ``[log2(NumBanks) +: log2(Words)]`` as the
 row and ignores the rest.
 
-``nj_tcdm_arbiter #(NumReq)``: ``req_i``, ``old_i``, one-hot ``gnt_o``, ``gnt_idx_o``,
-``gnt_valid_o = |req_i``; the priority mask is the only state.
+``nj_tcdm_arbiter #(NumReq)``: ``req_i``, ``old_next_i`` (the crossbar's next-state old
+flags), one-hot ``gnt_o``, ``gnt_idx_o``, ``gnt_valid_o = |req_i``. Its state is the
+priority mask and a registered copy of the old flags, loaded every cycle, so each bank's
+arbiter reads its own copy and no flag drives the arbiters of all banks.
 
 Timing
 ------
@@ -251,19 +253,18 @@ everything else out with 100 ps). The OpenROAD flow's synthesis (slang front end
 ============================================================  ===========  =========
 path                                                          arrival      slack
 ============================================================  ===========  =========
-age register, old flag (fanout 223, unbuffered), arbiter,     1826 ps      -326 ps
-grant to ``port_gnt_o`` (worst path of the netlist)
-request inputs, arbiter, grant to ``port_gnt_o``              1034 ps      +466 ps
+request inputs, arbiter, grant to ``port_gnt_o`` (worst)      1026 ps      +474 ps
 SRAM output, correction, response mux to ``port_rsp_o``       1141 ps      +759 ps
 merge register, AMO ALU, encoder, SRAM write data             1090 ps      +860 ps
+register endpoints (worst, ``merge_s1_q``)                                 +766 ps
 ============================================================  ===========  =========
 
-191,310 cells, 24,521 um2 (one bank's macros included). The only failing paths are the
-grant outputs behind the old flag, whose net of 223 loads has no buffer tree in the
-synthesized netlist (820 ps on one gate at 1.7 ns slew); placement buffers it. The old
-flag was made a register of its own after this run (the decode gate in front of the fanout
-is gone); the run was not repeated. Synthesis took 31 minutes on a loaded machine; a flat
-run did not finish technology mapping within 25 minutes.
+191,334 cells, 24,818 um2 (one bank's macros included); no negative slack. A first run,
+with a single set of old flags shared by all 32 arbiters, failed by 260 ps: one inverter
+drove the 226-load flag net unbuffered into every bank's arbiter. Giving each arbiter its
+own registered copy of the flags closed it. The flow's floorplan step on the second
+netlist reports no setup violation (+474 ps). Each synthesis took about 17 minutes
+(hierarchical; a flat run did not finish technology mapping within 25 minutes).
 
 Verification hooks
 ------------------

@@ -1,7 +1,10 @@
 // nj_tcdm_arbiter: round-robin arbiter of one TCDM bank with an aging priority class.
 //
 // Combinational grant in the cycle of the requests; the round-robin state is registered.
-// When any request is marked old (old_i), only old requests compete; otherwise all do.
+// When any request is marked old, only old requests compete; otherwise all do. The old
+// flags come in as next-state values (old_next_i) and are registered here, so every bank
+// starts its grant path from its own copy of the flags instead of one register that fans
+// out to all banks (the grant leaves the crossbar combinationally, with little slack).
 // Among the competitors the winner is the lowest index above the last winner, or the
 // lowest index when none is above it. The priority mask (indices above the last winner)
 // moves only when a grant is given; after reset index 0 has the highest priority.
@@ -14,7 +17,7 @@ module nj_tcdm_arbiter #(
     input  logic                rst_ni,
     // Requests and their age class
     input  logic [  NumReq-1:0] req_i,
-    input  logic [  NumReq-1:0] old_i,
+    input  logic [  NumReq-1:0] old_next_i,
     // Grant
     output logic [  NumReq-1:0] gnt_o,
     output logic [IdxWidth-1:0] gnt_idx_o,
@@ -54,12 +57,13 @@ module nj_tcdm_arbiter #(
 
   vec_t prio_mask_q;
   vec_t prio_mask_d;
+  vec_t old_q;
   vec_t req_old;
   vec_t req_old_above;
   vec_t req_above;
   vec_t gnt;
 
-  assign req_old = req_i & old_i;
+  assign req_old = req_i & old_q;
   assign req_old_above = req_old & prio_mask_q;
   assign req_above = req_i & prio_mask_q;
 
@@ -89,6 +93,15 @@ module nj_tcdm_arbiter #(
       prio_mask_q <= '0;
     end else begin
       prio_mask_q <= prio_mask_d;
+    end
+  end
+
+  // This bank's copy of the crossbar's old flags (equal to them in every cycle).
+  always_ff @(posedge clk_i or negedge rst_ni) begin : proc_old_q
+    if (!rst_ni) begin
+      old_q <= '0;
+    end else begin
+      old_q <= old_next_i;
     end
   end
 

@@ -81,8 +81,9 @@ module nj_tcdm_xbar #(
   // ---------------------------------------------------------------------------------------
   logic [NumPorts-1:0][AgeWidth-1:0] port_age_q;
   logic [NumPorts-1:0][AgeWidth-1:0] port_age_d;
-  // The old flag is a register of its own: it fans out to every bank's arbiter, so it
-  // starts the grant path without a decode in front of the buffer tree.
+  // The old flag is a register of its own, used here only for the saturation. Each bank's
+  // arbiter keeps its own copy of it (from port_old_d), so no single register drives the
+  // grant logic of all banks.
   logic [NumPorts-1:0] port_old_q;
   logic [NumPorts-1:0] port_old_d;
   logic [NumPorts-1:0] port_gnt;
@@ -124,7 +125,7 @@ module nj_tcdm_xbar #(
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
         .req_i      (bank_port_req[b]),
-        .old_i      (port_old_q),
+        .old_next_i (port_old_d),
         .gnt_o      (bank_gnt[b]),
         .gnt_idx_o  (bank_gnt_idx[b]),
         .gnt_valid_o(bank_gnt_valid[b])
