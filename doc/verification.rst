@@ -1,0 +1,315 @@
+Verification environment
+=========================
+
+This chapter describes how the cluster is verified at the top level: the test bench around
+``nj_cluster``, the C++ cluster model that gives expected values, the independent checks
+(Spike, NumPy, SoftFloat), the kernel build and the test runner. Unit test benches
+(``dv/unit/<bench>/``) and bound assertion checkers (``dv/assert/<unit>/``) follow the
+conventions of the requirements and are listed per unit in the test plan.
+
+Principles
+----------
+
+* Expected values never come from the design. They come from the C++ cluster model (written
+  from the specification chapters), from Spike (an independent RISC-V instruction-set
+  simulator), from NumPy (kernel results) and from Berkeley SoftFloat (FP arithmetic).
+* The host side of every top-level test is C code calling the cluster's own C driver
+  (``sw/``) unchanged. Only the driver's register-access layer has a test-bench back end.
+* Every top-level test runs from random initial state (``+verilator+rand+reset+2``) on a
+  fixed seed, with the AXI memory agents applying random backpressure on every channel.
+* A check that cannot run fails. A test that depends on a unit that is not yet in the design
+  fails and is listed in ``dv/tests/known_failures.txt`` (reported as ``XFAIL``) and in the
+  known-issues chapter.
+
+Layout
+------
+
+==========================  ==============================================================
+path                        content
+==========================  ==============================================================
+``dv/tb/``                  ``tb_top`` (clocks, resets, ``nj_cluster``, interfaces),
+                            the test-bench package, the environment, scoreboards, the
+                            DPI glue in C (``dv/tb/dpi/``)
+``dv/agents/``              AXI interface and agents (host, memory), interrupt monitor,
+                            covergroups; one class per file
+``dv/model/``               C++ instruction-level cluster model, its DPI entry points and
+                            the stand-alone model runner ``nj_model_run``
+``dv/sw/``                  kernel start-up file, linker script, ``nj_custom.h``
+                            (``.insn`` macros of the custom-1 instructions), kernel helpers
+``dv/tests/cases/``         kernels, host programs and NumPy generators written by the
+                            project (one folder per test)
+``dv/tests/fixtures/``      files taken from elsewhere (none so far)
+``dv/tests/top.list``       top-level regression list: test, configuration, seed
+``dv/tests/known_failures.txt``  expected failures of the regression, one per line
+``dv/run.py``               the test runner (called by the Makefile)
+``build/dv/``               every build product and log of the top-level flow
+==========================  ==============================================================
+
+Test bench structure
+--------------------
+
+::
+
+   host program (C, per test)            kernel (RV32IMAFD + custom-1, per test)
+        |  nj_driver (sw/, unchanged)        |  loaded into TCDM by the host program
+        |  nj_ral_dpi.c back end             |
+        v  (host thread, mailbox)            v
+   +------------------------------------------------------------------------------+
+   | tb_top                                                                       |
+   |   clk 500 MHz, soc_clk 400 MHz, rst_n, soc_rst_n                             |
+   |   host AXI agent  ---- s_axi_* (64 b, ID 4) ---->  nj_cluster #(CfgSel)      |
+   |   mem agent (narrow) <- m_axi_* (64 b, ID 8) ----                            |
+   |   mem agent (DMA)    <- d_axi_* (DmaDataWidth) --                            |
+   |   interrupt monitor  <- irq_eoc_o, irq_dma_o, irq_err_o                      |
+   |   trace scoreboard   <- gen_hart[h].u_core_complex.trace_*  <--> C++ model   |
+   |   memory scoreboard  (final TCDM contents, read over s_axi, against model)   |
+   |   covergroups: AXI channels, bursts, responses, backpressure, interrupts     |
+   +------------------------------------------------------------------------------+
+
+Clocks and resets
+~~~~~~~~~~~~~~~~~
+
+``tb_top`` drives ``clk_i`` at 500 MHz (period 2.0 ns) and ``soc_clk_i`` at 400 MHz
+(period 2.5 ns) with an unrelated phase offset chosen from the seed, so the crossings see a
+varying phase. ``rst_ni`` and ``soc_rst_ni`` start high and fall at 1 ps (every
+asynchronously reset flop sees a falling edge, which clears its random initial state before
+the first clock edge) and are released in their own domain after 20 cycles of each clock.
+``rtc_i`` toggles at 1 MHz.
+
+The simulator applies an asynchronous reset only on an edge of the reset or of the clock. The
+cluster's reset synchronizers start from random state, so their outputs may be low at time 0
+and never fall, and flops behind a closed clock gate (parked cores) would then keep random
+state through reset, which silicon would not. The bench therefore holds ``test_mode_i`` high
+for the first 5 cycles of reset: the synchronizers pass the bench's reset (with its falling
+edge) straight through and every clock gate is open; ``test_mode_i`` falls while reset is
+still asserted, when the synchronizers already hold their reset value. After that
+``test_mode_i``, ``mbist_en_i`` and the DMI and Q-channel inputs are held inactive unless a
+test's agent drives them. The configuration is
+chosen at build time by the macro ``NJ_CFG_SEL`` (0 edge_main, 1 sensor_node), passed to
+``nj_cluster`` as ``.CfgSel(`NJ_CFG_SEL)``.
+
+Host agent and the driver's DPI back end
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The host program is a C function ``int nj_host_main(const nj_host_env_t *env)`` compiled per
+test into a shared object together with the unchanged driver sources (``sw/src/*.c``) and the
+DPI back end of the register-access layer (``dv/tb/dpi/nj_ral_dpi.c``, which implements the
+five functions of ``nj_ral_t``: ``read32``, ``write32``, ``read_block``, ``write_block``,
+``wait_irq``). The host program opens the driver with ``nj_ral_dpi_init`` and
+``nj_open_ral``. The simulation loads the shared object with ``dlopen`` at run time
+(``+host=<file.so>``, entry ``nj_host_entry``), so one Verilator build per configuration
+serves every test. The kernel image is passed as ``+image=<file>`` in the driver's image
+format (``NJI1`` header, one section at TCDM offset 0).
+
+Verilator cannot suspend C code inside an exported task, so the host program runs in its own
+POSIX thread and time advances only on the SystemVerilog side:
+
+1. A register access of the driver (``read32``/``write32``; blocks as 8-byte accesses where
+   aligned, else 4, 2 or 1 bytes) or a wait for an interrupt (``wait_irq``, a timeout in
+   cluster cycles) posts a request in a one-entry mailbox (mutex and condition variable,
+   ``dv/tb/dpi/nj_host_harness.cc``) and blocks.
+2. The host agent polls the mailbox every SoC clock cycle with the DPI import function
+   ``nj_host_poll``. When it finds a request it runs the AXI transaction on ``s_axi_*``
+   (single-beat INCR of the access size with the strobes of the addressed bytes, 4-bit ID
+   chosen at random, random valid delays), or waits for the interrupt line, and completes
+   it with ``nj_host_complete`` (read data and response). A write is reported to the model
+   at its W handshake, so the model sees a wake before the design's hart commits anything.
+3. The completion wakes the host thread, which continues to its next access. Only one access
+   is in flight; the driver's ordering is therefore the AXI ordering.
+4. When ``nj_host_main`` returns, its return code and any ``nj_tb_fail`` reason are posted
+   as a final request; the environment then runs its end-of-test checks and ends with
+   ``TEST PASSED`` or ``TEST FAILED: <reason>``.
+
+Bulk image loads (``nj_load``) go through the same path word by word, as on a real SoC; the
+host agent also offers AXI burst reads of its own for the final-memory scoreboard.
+
+The host program reaches the test bench through a small harness API
+(``dv/tb/dpi/nj_host_env.h``): the kernel image, the kernel's symbol addresses (a generated
+header), the model's memory (for the model's value of a result), ``PERF`` reporting and the
+failure reason. The same host program runs unchanged against the stand-alone model, where
+the register-access layer is served by the model's control block and memory.
+
+AXI memory agents
+~~~~~~~~~~~~~~~~~
+
+One agent class serves the narrow master (``m_axi_*``, 64 bits, 8-bit ID) and the DMA master
+(``d_axi_*``, ``Cfg.DmaDataWidth`` bits, 4-bit ID) through a parameterized interface. Each is
+an AXI4 subordinate over a sparse byte memory (shared with the model for the external address
+range) with:
+
+* configurable latency from the address handshake to the first R beat or the B response
+  (``+axi_m_lat=<cycles>``, ``+axi_d_lat=<cycles>``, default 4),
+* random backpressure on AW, W and AR (ready low) and random valid gaps on R and B
+  (``+axi_m_bp=<percent>``, ``+axi_d_bp=<percent>``, default 20; 0 for a zero-wait memory),
+* several bursts outstanding per direction (``+axi_m_max_out=<n>``, default 16), R bursts
+  returned in acceptance order and B responses in W completion order (legal for any ID mix),
+* injected errors by address range (``+axi_m_slverr=<lo>:<hi>``, ``+axi_m_decerr=<lo>:<hi>``,
+  hexadecimal byte addresses, likewise ``axi_d``): every beat of a burst touching the range
+  gets the response, writes to it are dropped,
+* protocol checks (payload stable while valid waits for ready, no 4 KiB crossing of INCR
+  bursts, ``wlast`` on the last beat only, legal WRAP lengths, size within the bus) counted as
+  errors that fail the test.
+
+The host agent itself applies random delays before valid (``+host_delay=<cycles>``) and random
+``rready`` gaps during the final-memory bursts.
+
+Interrupt monitor
+~~~~~~~~~~~~~~~~~
+
+The monitor samples ``irq_eoc_o``, ``irq_dma_o`` and ``irq_err_o`` every cluster cycle, counts
+rising edges, serves the driver's interrupt waits, and flags an error interrupt the test did
+not expect (``+expect_err_irq`` allows it).
+
+Scoreboards
+~~~~~~~~~~~
+
+Trace scoreboard, per hart ``h``, connected to
+``u_cluster.gen_hart[h].u_core_complex.trace_int_o``, ``trace_int_wb_o``,
+``trace_fp_issue_o`` and ``trace_fp_wb_o`` (types ``nj_trace_*`` of ``nj_pkg``). The model runs
+in lock step with the design at commit granularity:
+
+* Each integer commit record steps the model's hart by one instruction and compares PC,
+  instruction word, trap, and the destination and its value. A result written later
+  (``rd_late``) is queued per destination register and compared with the oldest matching
+  write-back record.
+* Each FP instruction the model executes queues its expected FP issue record (the instruction
+  word, after register staggering when repeated) and, where it writes an FP register, its
+  expected write-back (register and 64-bit value, NaN-boxed for FP32). FP issue records are
+  compared in FP issue order; FP write-back records are compared with the oldest expected
+  write of the same register (different FPU units complete out of order).
+* Values the model cannot know are taken from the design: reads of ``mcycle``, ``cycle``,
+  ``time`` and the performance-counter CSRs, and loads from the control block's counter and
+  timer registers.
+* An interrupt shows as a commit at the trap vector without a trap record; the scoreboard then
+  makes the model take its highest-priority pending and enabled interrupt and checks that the
+  model's vector matches.
+* At the end every queue must be empty.
+
+The SystemVerilog side (``nj_trace_monitor``, one per hart) samples the registered trace
+ports at the falling edge of ``clk_i`` and forwards each record to the C++ comparison
+(``dv/model/nj_model_dpi.cc``, functions ``nj_sb_*``): within a cycle the integer
+write-back first, then the integer commit, the FP issue and the FP write-back. FP issue
+records are compared for FP opcodes (``LOAD-FP``, ``STORE-FP``, ``MADD`` to ``NMADD``,
+``OP-FP``) only. For ``Cfg.Flen`` = 32 only the low 32 bits of FP write-backs are compared.
+A record must be valid for exactly one ungated ``clk_i`` cycle.
+
+Memory scoreboard: at the end of the test the host agent reads every run of TCDM words that
+hold bytes the model has defined (loaded or written) through the host slave with INCR bursts
+and compares every defined byte with the model's value; an error response inside a run is an
+error. Words outside the runs were never written and may hold uncorrectable random contents.
+
+Covergroups
+~~~~~~~~~~~
+
+Built with Verilator's ``--coverage-user``. Covergroups (``nj_axi_cov``) sample on the AXI
+handshakes of each port (burst type, length classes, size, response, cycles of backpressure
+before a handshake per channel, outstanding-burst classes, bursts ending at a 4 KiB boundary);
+the interrupt monitor counts each line's rising and falling edges; the trace scoreboard counts
+out-of-order FP write-backs, late integer write-backs, interrupts and stream accesses.
+Verilator computes plain crosses but ``get_coverage()`` returns 0, so the environment dumps
+the hit count of every cover point at the end of the test into ``cover_counts.txt`` in the
+run folder (Verilator writes ``coverage.dat`` beside it); the test plan's cover points are
+named after these counts. Merging the counts of a regression and checking them against the
+plan is not implemented yet.
+
+C++ cluster model
+-----------------
+
+``dv/model`` is an instruction-level model of the cluster written from the specification
+chapters (ISA extensions, stream units, registers). It holds:
+
+* harts with RV32IMAFD, Zicsr and M-mode traps (``mstatus``, ``mie``, ``mip``, ``mtvec``,
+  ``mepc``, ``mcause``, ``mtval``, ``mscratch``, ``mcycle``, ``minstret``), WFI, and the
+  project's stream extension (custom-1 stream configuration reads and writes, the stream
+  semantics enable CSR, affine address generation over up to four dimensions, element repeat,
+  read and write streams mapped on ``ft0`` .. ``ft<NumStreams-1>``); the decoder keeps room
+  for ``frep`` (repetition with staggering is executed by expanding the body);
+* the TCDM as a flat memory with a defined-byte map, LR/SC reservations per hart, AMOs;
+* the control block's behaviour: ``BOOT_ADDR``, wake, hart status, EOC with codes and the EOC
+  interrupt, MSIP, ``mtime``/``mtimecmp``, the hardware barrier and the performance-counter
+  registers (as values supplied by the design);
+* FP arithmetic in IEEE 754 in all five rounding modes with all five flags through Berkeley
+  SoftFloat 3 with its RISC-V specialization (canonical NaN, RISC-V ``fmin``/``fmax`` and
+  saturating conversions), linked from the library shipped inside the PyPI package ``spike``
+  (Spike's own build of SoftFloat, ``libriscv.so`` with ``softfloat.h``). NaN-boxing of
+  FP32 values, the dynamic rounding mode and the rounding-mode legality are written in the
+  model.
+
+The model runs in two ways: in lock step under the trace scoreboard (DPI, ``nj_model_*``
+functions), and stand-alone (``nj_model_run``), where the harts run round-robin one
+instruction at a time and the host program talks to the model's control block directly. The
+stand-alone run is how kernels and host programs are debugged before the RTL exists.
+
+Independent checks
+------------------
+
+* **Spike.** ISA tests (``dv/tests/cases/isa_*``) use no custom opcodes. They run on Spike
+  (``spike --isa=rv32imafd --priv=m --log-commits``) and on the cluster model, and the commit
+  logs (PC, instruction, integer and FP register writes, memory addresses) are compared up
+  to the program's store to ``tohost``; values read from counter CSRs are not compared.
+  Spike is the real Spike, packaged for Python as the PyPI package ``spike``. Spike places a
+  UART at ``0x1000_0000``, the cluster base, so the runner takes Spike's own device tree
+  (``--dump-dts``), removes the UART, declares the TCDM and the register windows as memory and
+  compiles it with ``dtc`` (Debian ``device-tree-compiler``) for ``--dtb``. On the design the same
+  programs run as top-level tests: the host wakes hart 0, and the trace scoreboard compares the
+  design's commits with the model, which agrees with Spike.
+* **NumPy.** Each kernel's generator script writes the inputs and the expected result; for
+  reductions it computes the reference in the kernel's summation order (for example four
+  partial sums for the dot product), so the tolerance only covers fused versus unfused
+  rounding.
+* **SoftFloat.** Random FPU vectors in every rounding mode come from ``softfloatpy`` in the
+  FPU unit bench; the model uses SoftFloat through Spike's build.
+
+Kernel build
+------------
+
+Kernels are compiled with ``riscv64-unknown-elf-gcc -march=rv32imafd -mabi=ilp32d -O2
+-nostdlib -ffreestanding`` with ``dv/sw/crt0.S`` and ``dv/sw/link.ld``: code, data and stacks
+resident in TCDM from ``ClusterBase`` (``0x1000_0000``), one stack per hart at the top of the
+TCDM, ``mtvec`` set to a trap handler that ends the hart with code ``0x100 | mcause``. The
+start-up code sets ``mstatus.FS``, clears the registers, calls ``main(hart index)`` and
+reports ``main``'s return value to ``tohost`` (Spike's exit) and to the hart's EOC register,
+then waits in ``wfi``. ``dv/sw/nj_custom.h`` gives ``.insn`` macros (C and assembly) for
+``scfgr``, ``scfgw``, ``frep.o`` and ``frep.i`` of the ISA chapter and the stream register
+indices; ``dv/sw/nj_kernel_regs.h`` the control-block addresses and custom CSRs.
+
+The TCDM's SECDED words start from random contents, and a partial (32-bit) store into a word
+that was never written whole finds an uncorrectable word and is dropped (TCDM chapter). Every
+word a kernel touches is therefore written whole by the host first: ``.bss`` is part of the
+image (zero bytes), and the driver image (``kernel.nji``, format ``NJI1``) has two sections,
+the image from ``ClusterBase`` padded to 8 bytes and the zero-filled stacks of every hart at
+the top of the TCDM; the DPI back end writes them with 64-bit accesses. The runner also
+writes the ELF, a raw binary (Spike, model boot runs), a disassembly and ``kernel_syms.h``
+(``NJ_SYM_<name>`` addresses of global symbols) for the host program.
+
+Test runner
+-----------
+
+``dv/run.py`` (Python 3, standard library only) is called by the Makefile:
+
+* ``python3 dv/run.py sim --cfg <cfg> --test <test> --seed <n>`` runs one top-level test;
+* ``python3 dv/run.py test`` runs every unit bench (each ``dv/unit/<bench>/tests.txt``, built
+  from ``dv/unit/<bench>/bench.f`` into ``build/unit/<bench>/``) and every line of
+  ``dv/tests/top.list``, printing ``PASS``, ``FAIL`` or ``XFAIL`` per test and a closing
+  ``N passed, N failed`` line; the exit code is non-zero when a test not listed in
+  ``dv/tests/known_failures.txt`` failed;
+* ``python3 dv/run.py model --cfg <cfg> --test <test>`` runs a test on the stand-alone model;
+* ``python3 dv/run.py spike --cfg <cfg> --test <isa_test>`` compares model and Spike commit
+  logs;
+* ``python3 dv/run.py build --cfg <cfg>`` only builds the simulation.
+
+For debugging the bench while the integration is incomplete, ``NJ_DV_RTL=<dir>`` makes the
+runner take the RTL file lists from a copy of ``rtl/`` (for example under
+``build/dv/standin/``); CI never sets it.
+
+One Verilator build per configuration (``build/dv/<cfg>/``) is reused by every test; it is
+rebuilt only when a source file changed. The C++ compile uses ``-j 4`` and ``ccache`` when it
+is installed. A test passes when the simulation prints ``TEST PASSED``, exits with 0 and no
+``TEST FAILED``, ``%Error`` or assertion failure appears in its log. Logs are in
+``build/dv/<cfg>/<test>_<seed>/``.
+
+What was run
+------------
+
+The section "Status" of the test plan records which tests were run, on what, and with what
+result; it is updated with every run of the regression that changes it.

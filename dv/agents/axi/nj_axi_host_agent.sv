@@ -1,0 +1,252 @@
+// nj_axi_host_agent: AXI4 manager on the cluster's host slave (s_axi_*, 64 bits, 4-bit ID),
+// driven by the host program through the host mailbox.
+//
+// Every SoC clock cycle the agent polls the mailbox (nj_host_poll). A read or write of 1, 2,
+// 4 or 8 bytes becomes a single-beat INCR transaction with a random ID and a random delay before
+// valid; a write is reported to the model (nj_sb_host_write) at its W handshake, in host
+// order, so the model sees a wake before the design's hart can commit anything. Interrupt
+// waits poll the interrupt monitor's lines; delays count SoC cycles. The completion
+// (nj_host_complete) wakes the host thread. burst_read serves the final-memory scoreboard.
+//
+// Timing convention as the memory agent: handshakes are evaluated at the falling edge and
+// take effect at the next rising edge.
+class nj_axi_host_agent;
+  virtual nj_axi_if #(.DW(64), .IW(4)) vif;
+  nj_irq_monitor irq;
+  nj_axi_cov cov;
+  int unsigned max_delay = 3;
+  int unsigned timeout = 200000;
+  int unsigned rready_bp = 10;
+  int unsigned errors = 0;
+  int unsigned accesses = 0;
+  bit done = 0;
+  longint host_rc = 0;
+
+  function new(
+  virtual nj_axi_if #(
+      .DW(64),
+      .IW(4)
+  ) vif,
+  nj_irq_monitor irq);
+    int unsigned v;
+    this.vif = vif;
+    this.irq = irq;
+    cov = new("axi_s");
+    if ($value$plusargs("host_delay=%d", v)) max_delay = v;
+    if ($value$plusargs("host_timeout=%d", v)) timeout = v;
+  endfunction
+
+  function void error(string msg);
+    errors++;
+    if (errors <= 10) $display("HOST AGENT ERROR: %s", msg);
+  endfunction
+
+  task automatic idle();
+    vif.awvalid <= 1'b0;
+    vif.wvalid <= 1'b0;
+    vif.arvalid <= 1'b0;
+    vif.bready <= 1'b1;
+    vif.rready <= 1'b1;
+    vif.awid <= '0;
+    vif.awaddr <= '0;
+    vif.awlen <= '0;
+    vif.awsize <= 3'd3;
+    vif.awburst <= 2'b01;
+    vif.awlock <= 1'b0;
+    vif.awcache <= '0;
+    vif.awprot <= '0;
+    vif.awqos <= '0;
+    vif.wdata <= '0;
+    vif.wstrb <= '0;
+    vif.wlast <= 1'b0;
+    vif.arid <= '0;
+    vif.araddr <= '0;
+    vif.arlen <= '0;
+    vif.arsize <= 3'd3;
+    vif.arburst <= 2'b01;
+    vif.arlock <= 1'b0;
+    vif.arcache <= '0;
+    vif.arprot <= '0;
+    vif.arqos <= '0;
+  endtask
+
+  // AXI size code of an access of 1, 2, 4 or 8 bytes.
+  function bit [2:0] size_code(int unsigned size);
+    return (size >= 8) ? 3'd3 : (size >= 4) ? 3'd2 : (size >= 2) ? 3'd1 : 3'd0;
+  endfunction
+
+  task automatic random_delay();
+    repeat ($urandom_range(max_delay)) @(posedge vif.clk);
+  endtask
+
+  task automatic write(bit [31:0] addr, int unsigned size, bit [63:0] data, output bit [1:0] resp);
+    bit [7:0] strb;
+    bit [63:0] wd;
+    int unsigned aw_waited = 0;
+    int unsigned w_waited = 0;
+    int unsigned n = 0;
+    random_delay();
+    strb = 8'((16'(1) << size) - 1) << addr[2:0];
+    wd = data << (8 * addr[2:0]);
+    @(posedge vif.clk);
+    vif.awid <= 4'($urandom);
+    vif.awaddr <= addr;
+    vif.awlen <= 8'd0;
+    vif.awsize <= size_code(size);
+    vif.awburst <= 2'b01;
+    vif.awvalid <= 1'b1;
+    vif.wdata <= wd;
+    vif.wstrb <= strb;
+    vif.wlast <= 1'b1;
+    vif.wvalid <= 1'b1;
+    fork
+      begin
+        do begin
+          @(negedge vif.clk);
+          if (!vif.awready) aw_waited++;
+        end while (!vif.awready && aw_waited < timeout);
+        @(posedge vif.clk);
+        vif.awvalid <= 1'b0;
+      end
+      begin
+        do begin
+          @(negedge vif.clk);
+          if (!vif.wready) w_waited++;
+        end while (!vif.wready && w_waited < timeout);
+        // The write reaches the design at this edge: the model sees it now.
+        nj_tb_pkg::nj_sb_host_write(int'(addr), int'(size), longint'(data));
+        @(posedge vif.clk);
+        vif.wvalid <= 1'b0;
+      end
+    join
+    if (aw_waited >= timeout || w_waited >= timeout) error($sformatf("write 0x%08h timeout", addr));
+    cov.burst(1, 0, size_code(size), 1);
+    cov.stall(0, aw_waited);
+    cov.stall(1, w_waited);
+    do begin
+      @(negedge vif.clk);
+      n++;
+    end while (!(vif.bvalid && vif.bready) && n < timeout);
+    if (n >= timeout) error($sformatf("B timeout for write 0x%08h", addr));
+    resp = vif.bresp;
+    cov.resp(1, resp);
+    @(posedge vif.clk);
+  endtask
+
+  task automatic read(bit [31:0] addr, int unsigned size, output bit [63:0] data,
+                      output bit [1:0] resp);
+    int unsigned waited = 0;
+    int unsigned n = 0;
+    random_delay();
+    @(posedge vif.clk);
+    vif.arid <= 4'($urandom);
+    vif.araddr <= addr;
+    vif.arlen <= 8'd0;
+    vif.arsize <= size_code(size);
+    vif.arburst <= 2'b01;
+    vif.arvalid <= 1'b1;
+    do begin
+      @(negedge vif.clk);
+      if (!vif.arready) waited++;
+    end while (!vif.arready && waited < timeout);
+    @(posedge vif.clk);
+    vif.arvalid <= 1'b0;
+    cov.burst(0, 0, size_code(size), 1);
+    cov.stall(2, waited);
+    do begin
+      @(negedge vif.clk);
+      n++;
+    end while (!(vif.rvalid && vif.rready) && n < timeout);
+    if (n >= timeout || waited >= timeout) error($sformatf("read 0x%08h timeout", addr));
+    data = vif.rdata >> (8 * addr[2:0]);
+    if (size < 8) data = data & ((64'(1) << (8 * size)) - 1);
+    resp = vif.rresp;
+    if (!vif.rlast) error("single-beat read without rlast");
+    cov.resp(0, resp);
+    @(posedge vif.clk);
+  endtask
+
+  // INCR read of beats 64-bit words (at most 256, not crossing 4 KiB).
+  task automatic burst_read(bit [31:0] addr, int unsigned beats, ref bit [63:0] data[$],
+                            output bit [1:0] resp);
+    int unsigned n = 0;
+    int unsigned got = 0;
+    resp = 2'b00;
+    @(posedge vif.clk);
+    vif.arid <= 4'($urandom);
+    vif.araddr <= addr;
+    vif.arlen <= 8'(beats - 1);
+    vif.arsize <= 3'd3;
+    vif.arburst <= 2'b01;
+    vif.arvalid <= 1'b1;
+    do begin
+      @(negedge vif.clk);
+      n++;
+    end while (!vif.arready && n < timeout);
+    @(posedge vif.clk);
+    vif.arvalid <= 1'b0;
+    cov.burst(0, beats - 1, 3, 1);
+    n = 0;
+    while (got < beats && n < timeout) begin
+      @(negedge vif.clk);
+      n++;
+      if (vif.rvalid && vif.rready) begin
+        data.push_back(vif.rdata);
+        if (vif.rresp != 2'b00) resp = vif.rresp;
+        if (vif.rlast != (got == beats - 1)) error("rlast on the wrong beat");
+        got++;
+        n = 0;
+      end
+      @(posedge vif.clk);
+      vif.rready <= ($urandom_range(99) >= rready_bp);
+    end
+    vif.rready <= 1'b1;
+    if (got < beats) error($sformatf("burst read 0x%08h: %0d of %0d beats", addr, got, beats));
+  endtask
+
+  // Serves the host mailbox until the host program returns.
+  task automatic run();
+    int kind;
+    int unsigned addr;
+    int size;
+    longint unsigned wdata;
+    bit [63:0] rdata;
+    bit [1:0] resp;
+    int unsigned n;
+    idle();
+    forever begin
+      @(posedge vif.clk);
+      if (!vif.rst_n) continue;
+      if (nj_tb_pkg::nj_host_poll(kind, addr, size, wdata) == 0) continue;
+      rdata = '0;
+      resp = 2'b00;
+      accesses++;
+      case (kind)
+        nj_tb_pkg::HostRead: read(addr, size, rdata, resp);
+        nj_tb_pkg::HostWrite: write(addr, size, wdata, resp);
+        nj_tb_pkg::HostWaitIrq: begin
+          // wdata: timeout in cluster cycles (all ones: none; the watchdog ends a hang).
+          longint unsigned waited = 0;
+          while ((irq.lines() & addr[2:0]) == 0) begin
+            @(posedge irq.vif.clk);
+            waited++;
+            if (wdata != '1 && waited > wdata) break;
+          end
+          if ((irq.lines() & addr[2:0]) == 0) begin
+            nj_tb_pkg::nj_host_complete(64'h0, 4);
+            continue;
+          end
+        end
+        nj_tb_pkg::HostDelay: repeat (addr) @(posedge vif.clk);
+        nj_tb_pkg::HostDone: begin
+          host_rc = longint'(wdata);
+          done = 1;
+          nj_tb_pkg::nj_host_complete(64'h0, 0);
+          return;
+        end
+        default: error($sformatf("unknown host request %0d", kind));
+      endcase
+      nj_tb_pkg::nj_host_complete(rdata, int'(resp));
+    end
+  endtask
+endclass

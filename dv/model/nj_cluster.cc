@@ -1,0 +1,95 @@
+// Cluster model: memory map for host accesses, wake, the stand-alone round-robin scheduler
+// and the commit log in Spike's --log-commits format.
+#include <cinttypes>
+#include <cstdio>
+
+#include "nj_model.h"
+
+namespace nj {
+
+Cluster::Cluster(const Cfg &cfg) : cfg_(cfg), mem_(cfg), ctrl_(*this) {
+  for (unsigned h = 0; h < cfg.num_harts; h++) harts_.push_back(std::make_unique<Hart>(*this, h));
+}
+
+unsigned Cluster::host_read(uint32_t addr, unsigned size, uint64_t &data) {
+  data = 0;
+  const bool in_window = (addr >> 20) == (cfg_.cluster_base >> 20);
+  const uint32_t off = addr & (kWindowBytes - 1);
+  if (!in_window || off >= kReservedOffset) return 3;
+  if (off < kCtrlOffset) {
+    if (off + size > cfg_.tcdm_bytes) return 2;
+    data = mem_.read_tcdm(addr, size);
+    return 0;
+  }
+  if (off >= kDmaOffset) return 2;
+  uint64_t v = 0;
+  for (unsigned i = 0; i < size; i += 4) {
+    uint32_t d = 0;
+    if (ctrl_.read(-1, (off - kCtrlOffset + i) & ~3u, d) != Access::Ok) return 2;
+    v |= static_cast<uint64_t>(d) << (8 * i);
+  }
+  data = v;
+  return 0;
+}
+
+unsigned Cluster::host_write(uint32_t addr, unsigned size, uint64_t data) {
+  const bool in_window = (addr >> 20) == (cfg_.cluster_base >> 20);
+  const uint32_t off = addr & (kWindowBytes - 1);
+  if (!in_window || off >= kReservedOffset) return 3;
+  if (off < kCtrlOffset) {
+    if (off + size > cfg_.tcdm_bytes) return 2;
+    mem_.write_tcdm(addr, size, data);
+    return 0;
+  }
+  if (off >= kDmaOffset) return 2;
+  for (unsigned i = 0; i < size; i += 4) {
+    const uint32_t d = static_cast<uint32_t>(data >> (8 * i));
+    if (ctrl_.write(-1, (off - kCtrlOffset + i) & ~3u, d, 0xf) != Access::Ok) return 2;
+  }
+  return 0;
+}
+
+void Cluster::wake(uint32_t mask) { ctrl_.write(-1, 0x044, mask, 0xf); }
+
+bool Cluster::step_all() {
+  bool progress = false;
+  for (unsigned n = 0; n < cfg_.num_harts; n++) {
+    const unsigned h = (rr_ + n) % cfg_.num_harts;
+    Hart &ht = *harts_[h];
+    if (!ht.running()) continue;
+    Step st;
+    ht.step(st);
+    if (st.valid) {
+      progress = true;
+      log_step(st, h);
+    } else if (!ht.sleeping()) {
+      progress = true;  // waiting on a barrier or a full stream shadow: time moves on
+    }
+  }
+  rr_ = (rr_ + 1) % cfg_.num_harts;
+  steps_++;
+  // mtime counts rtc_i edges; the model advances it once per 64 steps.
+  if ((steps_ & 63u) == 0) ctrl_.tick(1);
+  return progress;
+}
+
+void Cluster::log_step(const Step &st, unsigned h) {
+  if (!log_file) return;
+  // Spike logs no record for an instruction that traps or an interrupt entry.
+  if (st.irq || st.trap) return;
+  std::fprintf(log_file, "core %3u: 3 0x%08" PRIx32 " (0x%08" PRIx32 ")", h, st.pc, st.insn);
+  if (st.rd_we) std::fprintf(log_file, " x%-2u 0x%08" PRIx32, st.rd, st.rd_val);
+  for (const FpWrite &w : st.fp_wb) {
+    std::fprintf(log_file, " f%-2u 0x%016" PRIx64, w.rd, w.data);
+  }
+  if (st.mem_valid) {
+    std::fprintf(log_file, " mem 0x%08" PRIx32, st.mem_addr);
+    if (st.mem_store) {
+      const unsigned digits = 2 * st.mem_size;
+      std::fprintf(log_file, " 0x%0*" PRIx64, static_cast<int>(digits), st.mem_data);
+    }
+  }
+  std::fprintf(log_file, "\n");
+}
+
+}  // namespace nj

@@ -1,0 +1,444 @@
+// FP side of a hart: F and D instructions, FP CSRs (fflags, frm, fcsr), nj_ssr and
+// nj_fpstat, stream semantics on ft0 .. ft<NumStreams-1>, and frep (outer and inner
+// repetition with register staggering).
+//
+// Arithmetic: Berkeley SoftFloat 3, RISC-V specialization (canonical NaN, saturating
+// conversions, RISC-V fmin/fmax), linked from the build inside Spike's Python package.
+// Rounding-mode and flag encodings of SoftFloat equal the RISC-V ones. NaN-boxing of FP32
+// values in 64-bit registers is done here.
+//
+// frep in the model: the body is executed as it arrives in program order (repetition 0);
+// in outer mode the remaining repetitions replay the captured body after its last
+// instruction, in inner mode each instruction is repeated before the next arrives. Each
+// executed repetition produces one FP issue record with the staggered register fields.
+#include <softfloat.h>
+
+#include "nj_model.h"
+
+namespace nj {
+
+namespace {
+
+constexpr uint32_t kIllegal = 2;
+constexpr uint32_t kLoadMisaligned = 4;
+constexpr uint32_t kLoadFault = 5;
+constexpr uint32_t kStoreMisaligned = 6;
+constexpr uint32_t kStoreFault = 7;
+
+inline uint32_t bits(uint32_t v, unsigned hi, unsigned lo) {
+  return (v >> lo) & ((1u << (hi - lo + 1)) - 1u);
+}
+
+inline float32_t f32(uint32_t v) {
+  float32_t r;
+  r.v = v;
+  return r;
+}
+inline float64_t f64(uint64_t v) {
+  float64_t r;
+  r.v = v;
+  return r;
+}
+
+// Instruction classes of OP-FP by funct7 (format bit cleared).
+enum FpOp : uint32_t {
+  kFadd = 0x00,
+  kFsub = 0x04,
+  kFmul = 0x08,
+  kFdiv = 0x0c,
+  kFsgnj = 0x10,
+  kFminmax = 0x14,
+  kFcvtFF = 0x20,
+  kFsqrt = 0x2c,
+  kFcmp = 0x50,
+  kFcvtIF = 0x60,  // FP to integer
+  kFcvtFI = 0x68,  // integer to FP
+  kFmvXF = 0x70,  // fmv.x.w, fclass
+  kFmvFX = 0x78,
+};
+
+bool has_rm(uint32_t insn) {
+  const uint32_t opc = insn & 0x7f;
+  if (opc == 0x43 || opc == 0x47 || opc == 0x4b || opc == 0x4f) return true;
+  if (opc != 0x53) return false;
+  const uint32_t f7 = bits(insn, 31, 25) & ~1u;
+  return f7 == kFadd || f7 == kFsub || f7 == kFmul || f7 == kFdiv || f7 == kFsqrt ||
+         f7 == kFcvtFF || f7 == kFcvtIF || f7 == kFcvtFI;
+}
+
+// Which fields of an FP instruction name FP registers: bit 0 rd, 1 rs1, 2 rs2, 3 rs3.
+unsigned fp_fields(uint32_t insn) {
+  const uint32_t opc = insn & 0x7f;
+  if (opc == 0x07) return 1u;
+  if (opc == 0x27) return 4u;
+  if (opc == 0x43 || opc == 0x47 || opc == 0x4b || opc == 0x4f) return 0xfu;
+  const uint32_t f7 = bits(insn, 31, 25) & ~1u;
+  switch (f7) {
+    case kFadd: case kFsub: case kFmul: case kFdiv: case kFsgnj: case kFminmax: return 7u;
+    case kFsqrt: case kFcvtFF: return 3u;
+    case kFcmp: return 6u;
+    case kFcvtIF: case kFmvXF: return 2u;
+    case kFcvtFI: case kFmvFX: return 1u;
+    default: return 0u;
+  }
+}
+
+}  // namespace
+
+uint32_t Hart::unbox_s(uint64_t v) const {
+  if (cl_.cfg().flen == 64 && (v >> 32) != 0xffffffffu) return 0x7fc00000u;
+  return static_cast<uint32_t>(v);
+}
+
+uint64_t Hart::box_s(uint32_t v) const { return 0xffffffff00000000ull | v; }
+
+bool Hart::is_frep_body_legal(uint32_t insn) const {
+  const uint32_t opc = insn & 0x7f;
+  if (opc == 0x43 || opc == 0x47 || opc == 0x4b || opc == 0x4f) return true;
+  if (opc != 0x53) return false;
+  const uint32_t f7 = bits(insn, 31, 25) & ~1u;
+  return !(f7 == kFcmp || f7 == kFcvtIF || f7 == kFmvXF);
+}
+
+// Reads FP source register r; a stream register with stream semantics on pops one element.
+uint64_t Hart::fp_src(unsigned r, bool &err) {
+  if ((ssr_ & 1u) && r < streams_.size()) {
+    Stream &s = *streams_[r];
+    uint32_t addr = 0;
+    bool write = false, first = false;
+    if (!s.next_addr(addr, write, first) || write) {
+      err = true;
+      return 0;
+    }
+    stream_accesses++;
+    if (first) {
+      const unsigned esize = cl_.cfg().flen / 8;
+      uint64_t v = cl_.mem().in_tcdm(addr, esize) ? cl_.mem().read_tcdm(addr, esize) : 0;
+      if (esize == 4) v = box_s(static_cast<uint32_t>(v));
+      s.read_buffer = v;
+    }
+    s.advance();
+    return s.read_buffer;
+  }
+  return f_[r];
+}
+
+// Writes FP destination r; a stream register with stream semantics on pushes one element.
+void Hart::fp_dst(unsigned r, uint64_t v, Step &st) {
+  fp_dirty();
+  if ((ssr_ & 1u) && r < streams_.size()) {
+    Stream &s = *streams_[r];
+    uint32_t addr = 0;
+    bool write = false, first = false;
+    if (s.next_addr(addr, write, first) && write) {
+      stream_accesses++;
+      const unsigned esize = cl_.cfg().flen / 8;
+      if (cl_.mem().in_tcdm(addr, esize)) cl_.mem().write_tcdm(addr, esize, v);
+      s.advance();
+    }
+    return;
+  }
+  f_[r] = v;
+  st.fp_wb.push_back(FpWrite{r, v});
+}
+
+bool Hart::fp_legal(uint32_t insn, int &rm) {
+  if (!fp_enabled()) return false;
+  const uint32_t opc = insn & 0x7f;
+  const bool dbl = (opc == 0x07 || opc == 0x27) ? bits(insn, 14, 12) == 3
+                                                  : (bits(insn, 26, 25) == 1);
+  if (cl_.cfg().flen == 32 && dbl && opc != 0x53) return false;
+  if (opc == 0x53) {
+    const uint32_t fmt = bits(insn, 26, 25);
+    if (fmt > 1 || (fmt == 1 && cl_.cfg().flen == 32)) return false;
+    // fcvt.s.d carries D in rs2, its fmt field says S.
+    if ((bits(insn, 31, 25) & ~1u) == kFcvtFF && cl_.cfg().flen == 32) return false;
+  }
+  if ((opc == 0x43 || opc == 0x47 || opc == 0x4b || opc == 0x4f) && bits(insn, 26, 25) > 1) {
+    return false;
+  }
+  rm = static_cast<int>(bits(insn, 14, 12));
+  if (has_rm(insn)) {
+    if (rm == 5 || rm == 6) return false;
+    if (rm == 7) {
+      if (frm_ >= 5) return false;
+      rm = static_cast<int>(frm_);
+    }
+  }
+  return true;
+}
+
+void Hart::exec_fp(uint32_t insn, Step &st) {
+  const uint32_t opc = insn & 0x7f;
+  st.offloaded = true;
+  // FP CSRs and the offloaded custom CSRs.
+  if (opc == 0x73) {
+    if (!fp_enabled()) {
+      trap(kIllegal, insn, st);
+      return;
+    }
+    const uint32_t csr = insn >> 20;
+    const unsigned rs1 = bits(insn, 19, 15);
+    const uint32_t f3 = bits(insn, 14, 12);
+    const uint32_t src = (f3 >= 5) ? rs1 : x_[rs1];
+    const bool writes = ((f3 & 3u) == 1) || rs1 != 0;
+    uint32_t old = 0;
+    switch (csr) {
+      case 0x001: old = fflags_; break;
+      case 0x002: old = frm_; break;
+      case 0x003: old = (frm_ << 5) | fflags_; break;
+      case 0x7c0: old = ssr_; break;
+      default: old = fpstat_ & ~1u; break;
+    }
+    uint32_t nv = old;
+    if ((f3 & 3u) == 1) nv = src;
+    if ((f3 & 3u) == 2) nv = old | src;
+    if ((f3 & 3u) == 3) nv = old & ~src;
+    if (writes) {
+      switch (csr) {
+        case 0x001: fflags_ = nv & 0x1f; break;
+        case 0x002: frm_ = nv & 7u; break;
+        case 0x003: fflags_ = nv & 0x1f; frm_ = (nv >> 5) & 7u; break;
+        case 0x7c0:
+          // Disabling stream semantics cancels every job (stream chapter).
+          if ((ssr_ & 1u) && !(nv & 1u)) {
+            for (auto &s : streams_) s->discard();
+          }
+          ssr_ = nv & 1u;
+          break;
+        default:
+          if (nv & 1u) {
+            const uint32_t cause = (nv >> 2) & 7u;
+            fpstat_ = 0x2u | ((cause ? cause : 1u) << 2);
+            frep_ = Frep();
+            for (auto &s : streams_) s->discard();
+          } else {
+            fpstat_ = nv & 0x1eu;
+          }
+          break;
+      }
+      if (csr != 0x7c1) fp_dirty();
+    }
+    write_rd(bits(insn, 11, 7), old, st);
+    pc_ += 4;
+    return;
+  }
+  int rm = 0;
+  // frep.o / frep.i
+  if (opc == 0x2b) {
+    const unsigned blen = bits(insn, 24, 20) + 1;
+    if (!fp_enabled() || bits(insn, 11, 7) != 0 || blen > cl_.cfg().rep_buf_entries) {
+      trap(kIllegal, insn, st);
+      return;
+    }
+    frep_ = Frep();
+    frep_.active = true;
+    frep_.inner = bits(insn, 12, 12) != 0;
+    frep_.count = x_[bits(insn, 19, 15)] + 1;
+    frep_.blen = blen;
+    frep_.smsk = bits(insn, 28, 25);
+    frep_.scnt = bits(insn, 31, 29) + 1;
+    pc_ += 4;
+    return;
+  }
+  if (!fp_legal(insn, rm)) {
+    trap(kIllegal, insn, st);
+    return;
+  }
+  // FP loads and stores: address checked here (TCDM only), then offloaded.
+  if (opc == 0x07 || opc == 0x27) {
+    const bool is_store = opc == 0x27;
+    const uint32_t f3 = bits(insn, 14, 12);
+    if (f3 != 2 && f3 != 3) {
+      trap(kIllegal, insn, st);
+      return;
+    }
+    const unsigned size = (f3 == 3) ? 8 : 4;
+    const uint32_t imm = is_store ? sext((bits(insn, 31, 25) << 5) | bits(insn, 11, 7), 12)
+                                  : sext(insn >> 20, 12);
+    const uint32_t addr = x_[bits(insn, 19, 15)] + imm;
+    if (addr & (size - 1)) {
+      trap(is_store ? kStoreMisaligned : kLoadMisaligned, addr, st);
+      return;
+    }
+    if (!cl_.mem().in_tcdm(addr, size)) {
+      trap(is_store ? kStoreFault : kLoadFault, addr, st);
+      return;
+    }
+    st.fp_issue.push_back(insn);
+    st.mem_valid = true;
+    st.mem_addr = addr;
+    st.mem_size = size;
+    st.mem_store = is_store;
+    fp_ops_++;
+    if (is_store) {
+      bool err = false;
+      const uint64_t v = fp_src(bits(insn, 24, 20), err);
+      const uint64_t d = (size == 8) ? v : static_cast<uint32_t>(v);
+      st.mem_data = d;
+      cl_.mem().write_tcdm(addr, size, d);
+    } else {
+      const uint64_t d = cl_.mem().read_tcdm(addr, size);
+      fp_dst(bits(insn, 11, 7), (size == 8) ? d : box_s(static_cast<uint32_t>(d)), st);
+    }
+    pc_ += 4;
+    return;
+  }
+  if (frep_.active) {
+    // Body instruction: repetition 0 now, the others as frep specifies.
+    frep_.body.push_back(insn);
+    const Frep f = frep_;
+    const unsigned reps_now = f.inner ? f.count : 1;
+    for (unsigned i = 0; i < reps_now; i++) {
+      uint32_t w = insn;
+      const unsigned k = i % f.scnt;
+      if (f.smsk & 1u) w = (w & ~(31u << 7)) | (((bits(w, 11, 7) + k) & 31u) << 7);
+      if (f.smsk & 2u) w = (w & ~(31u << 15)) | (((bits(w, 19, 15) + k) & 31u) << 15);
+      if (f.smsk & 4u) w = (w & ~(31u << 20)) | (((bits(w, 24, 20) + k) & 31u) << 20);
+      if (f.smsk & 8u) w = (w & ~(31u << 27)) | (((bits(w, 31, 27) + k) & 31u) << 27);
+      exec_fp_body(w, st);
+    }
+    if (frep_.body.size() == frep_.blen) {
+      if (!frep_.inner) frep_replay(st);
+      frep_ = Frep();
+    }
+    pc_ += 4;
+    return;
+  }
+  exec_fp_body(insn, st);
+  pc_ += 4;
+}
+
+void Hart::frep_replay(Step &st) {
+  const Frep f = frep_;
+  for (uint32_t i = 1; i < f.count; i++) {
+    const unsigned k = i % f.scnt;
+    for (uint32_t insn : f.body) {
+      uint32_t w = insn;
+      if (f.smsk & 1u) w = (w & ~(31u << 7)) | (((bits(w, 11, 7) + k) & 31u) << 7);
+      if (f.smsk & 2u) w = (w & ~(31u << 15)) | (((bits(w, 19, 15) + k) & 31u) << 15);
+      if (f.smsk & 4u) w = (w & ~(31u << 20)) | (((bits(w, 24, 20) + k) & 31u) << 20);
+      if (f.smsk & 8u) w = (w & ~(31u << 27)) | (((bits(w, 31, 27) + k) & 31u) << 27);
+      exec_fp_body(w, st);
+    }
+  }
+}
+
+// One FP computational instruction (already checked legal). Integer results go to rd.
+void Hart::exec_fp_body(uint32_t insn, Step &st) {
+  const uint32_t opc = insn & 0x7f;
+  const unsigned rd = bits(insn, 11, 7);
+  const unsigned r1 = bits(insn, 19, 15);
+  const unsigned r2 = bits(insn, 24, 20);
+  const unsigned r3 = bits(insn, 31, 27);
+  const bool dbl = bits(insn, 26, 25) == 1;
+  int rm = static_cast<int>(bits(insn, 14, 12));
+  if (rm == 7) rm = static_cast<int>(frm_);
+  st.fp_issue.push_back(insn);
+  fp_ops_++;
+  softfloat_roundingMode = static_cast<uint_fast8_t>(rm);
+  softfloat_exceptionFlags = 0;
+  const unsigned fields = fp_fields(insn);
+  bool serr = false;
+  // Sources in field order rs1, rs2, rs3 (stream pops follow that order).
+  const uint64_t a = (fields & 2u) ? fp_src(r1, serr) : 0;
+  const uint64_t b = (fields & 4u) ? fp_src(r2, serr) : 0;
+  const uint64_t c = (fields & 8u) ? fp_src(r3, serr) : 0;
+  uint64_t res = 0;
+  bool int_res = false;
+  uint32_t ires = 0;
+  if (opc != 0x53) {
+    // Fused multiply-add family: fmsub = a*b-c, fnmsub = -(a*b)+c, fnmadd = -(a*b)-c.
+    const bool neg_prod = (opc == 0x4b || opc == 0x4f);
+    const bool neg_add = (opc == 0x47 || opc == 0x4f);
+    if (dbl) {
+      const uint64_t s = 1ull << 63;
+      res = f64_mulAdd(f64(a ^ (neg_prod ? s : 0)), f64(b), f64(c ^ (neg_add ? s : 0))).v;
+    } else {
+      const uint32_t s = 1u << 31;
+      res = box_s(f32_mulAdd(f32(unbox_s(a) ^ (neg_prod ? s : 0)), f32(unbox_s(b)),
+                             f32(unbox_s(c) ^ (neg_add ? s : 0)))
+                      .v);
+    }
+  } else {
+    const uint32_t f7 = bits(insn, 31, 25) & ~1u;
+    const uint32_t f3 = bits(insn, 14, 12);
+    const uint32_t sa = unbox_s(a), sb = unbox_s(b);
+    switch (f7) {
+      case kFadd: res = dbl ? f64_add(f64(a), f64(b)).v : box_s(f32_add(f32(sa), f32(sb)).v); break;
+      case kFsub: res = dbl ? f64_sub(f64(a), f64(b)).v : box_s(f32_sub(f32(sa), f32(sb)).v); break;
+      case kFmul: res = dbl ? f64_mul(f64(a), f64(b)).v : box_s(f32_mul(f32(sa), f32(sb)).v); break;
+      case kFdiv: res = dbl ? f64_div(f64(a), f64(b)).v : box_s(f32_div(f32(sa), f32(sb)).v); break;
+      case kFsqrt: res = dbl ? f64_sqrt(f64(a)).v : box_s(f32_sqrt(f32(sa)).v); break;
+      case kFsgnj:
+        if (dbl) {
+          const uint64_t s = 1ull << 63;
+          const uint64_t sign = (f3 == 0) ? (b & s) : (f3 == 1) ? (~b & s) : ((a ^ b) & s);
+          res = (a & ~s) | sign;
+        } else {
+          const uint32_t s = 1u << 31;
+          const uint32_t sign = (f3 == 0) ? (sb & s) : (f3 == 1) ? (~sb & s) : ((sa ^ sb) & s);
+          res = box_s((sa & ~s) | sign);
+        }
+        break;
+      case kFminmax:
+        if (dbl) res = (f3 == 0) ? f64_min(f64(a), f64(b)).v : f64_max(f64(a), f64(b)).v;
+        else res = box_s((f3 == 0) ? f32_min(f32(sa), f32(sb)).v : f32_max(f32(sa), f32(sb)).v);
+        break;
+      case kFcvtFF:
+        if (dbl) res = f32_to_f64(f32(sa)).v;  // fcvt.d.s
+        else res = box_s(f64_to_f32(f64(a)).v);  // fcvt.s.d
+        break;
+      case kFcmp:
+        int_res = true;
+        if (dbl) {
+          ires = (f3 == 2) ? f64_eq(f64(a), f64(b)) : (f3 == 1) ? f64_lt(f64(a), f64(b))
+                                                                 : f64_le(f64(a), f64(b));
+        } else {
+          ires = (f3 == 2) ? f32_eq(f32(sa), f32(sb)) : (f3 == 1) ? f32_lt(f32(sa), f32(sb))
+                                                                   : f32_le(f32(sa), f32(sb));
+        }
+        break;
+      case kFcvtIF: {
+        int_res = true;
+        const bool uns = r2 == 1;
+        const auto m = static_cast<uint_fast8_t>(rm);
+        if (dbl) {
+          ires = uns ? static_cast<uint32_t>(f64_to_ui32(f64(a), m, true))
+                     : static_cast<uint32_t>(f64_to_i32(f64(a), m, true));
+        } else {
+          ires = uns ? static_cast<uint32_t>(f32_to_ui32(f32(sa), m, true))
+                     : static_cast<uint32_t>(f32_to_i32(f32(sa), m, true));
+        }
+        break;
+      }
+      case kFcvtFI: {
+        const uint32_t v = x_[r1];
+        const bool uns = r2 == 1;
+        if (dbl) res = uns ? ui32_to_f64(v).v : i32_to_f64(static_cast<int32_t>(v)).v;
+        else res = box_s(uns ? ui32_to_f32(v).v : i32_to_f32(static_cast<int32_t>(v)).v);
+        break;
+      }
+      case kFmvXF:
+        int_res = true;
+        if (f3 == 0) ires = static_cast<uint32_t>(a);  // fmv.x.w: raw low bits
+        else ires = dbl ? f64_classify(f64(a)) : f32_classify(f32(sa));
+        break;
+      case kFmvFX:
+        res = box_s(x_[r1]);
+        break;
+      default:
+        break;
+    }
+  }
+  fflags_ |= softfloat_exceptionFlags & 0x1fu;
+  if (softfloat_exceptionFlags) fp_dirty();
+  (void)serr;
+  if (int_res) {
+    write_rd(rd, ires, st);
+  } else {
+    fp_dst(rd, res, st);
+  }
+}
+
+}  // namespace nj

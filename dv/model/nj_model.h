@@ -1,0 +1,315 @@
+// Instruction-level model of the Nightjar-CC cluster.
+//
+// Harts (RV32IMAFD, Zicsr, M-mode traps, the stream extension and frep of the ISA chapter),
+// the TCDM as a flat memory with a map of defined bytes, an external memory behind the
+// narrow master, and the control block's behaviour (boot address, wake, EOC and its host
+// interrupt, MSIP, mtime/mtimecmp, barrier, counters). FP arithmetic is Berkeley SoftFloat 3
+// with its RISC-V specialization (the build shipped inside Spike's Python package).
+//
+// The model runs stand-alone (harts round-robin, one instruction per step) or in lock step
+// with the design, where the trace scoreboard steps a hart once per commit of the design.
+#ifndef NJ_MODEL_H
+#define NJ_MODEL_H
+
+#include <array>
+#include <cstdint>
+#include <deque>
+#include <memory>
+#include <string>
+#include <unordered_map>
+#include <vector>
+
+namespace nj {
+
+// Configuration: the fields of nj_cfg_pkg the model needs.
+struct Cfg {
+  unsigned num_harts;
+  unsigned flen;
+  unsigned num_streams;
+  unsigned stream_dims;
+  unsigned rep_buf_entries;
+  uint32_t tcdm_bytes;
+  unsigned tcdm_banks;
+  uint32_t cluster_base;
+  uint32_t boot_addr_reset;
+  uint32_t hart_id_base;
+  static Cfg select(unsigned sel);  // 0 edge_main, 1 sensor_node
+};
+
+// Offsets of the cluster window (address map of the architecture).
+constexpr uint32_t kCtrlOffset = 0x80000;
+constexpr uint32_t kDmaOffset = 0x81000;
+constexpr uint32_t kReservedOffset = 0x82000;
+constexpr uint32_t kWindowBytes = 0x100000;
+
+// Outcome of one memory access.
+enum class Access { Ok, Fault, BusError, Wait };
+
+// One FP register write expected in the design's FP write-back trace.
+struct FpWrite {
+  uint32_t rd;
+  uint64_t data;
+};
+
+// Everything one step of a hart did, for the commit log and the trace scoreboard.
+struct Step {
+  bool valid = false;  // an instruction committed or trapped
+  uint32_t pc = 0;
+  uint32_t insn = 0;
+  bool trap = false;
+  uint32_t cause = 0;
+  bool irq = false;  // an interrupt was taken before this instruction
+  bool rd_we = false;
+  uint32_t rd = 0;
+  uint32_t rd_val = 0;
+  bool rd_volatile = false;  // value the model cannot know (counters, timer)
+  bool offloaded = false;  // offloaded to the FP subsystem
+  std::vector<uint32_t> fp_issue;  // FP issue records (instruction words after staggering)
+  std::vector<FpWrite> fp_wb;  // FP register writes
+  bool mem_valid = false;
+  uint32_t mem_addr = 0;
+  bool mem_store = false;
+  uint64_t mem_data = 0;
+  unsigned mem_size = 0;
+};
+
+// TCDM, external memory and defined-byte tracking.
+class Memory {
+ public:
+  explicit Memory(const Cfg &cfg);
+  bool in_tcdm(uint32_t addr, unsigned size) const;
+  uint64_t read_tcdm(uint32_t addr, unsigned size) const;
+  void write_tcdm(uint32_t addr, unsigned size, uint64_t data);
+  bool tcdm_defined(uint32_t addr) const;
+  uint64_t read_ext(uint32_t addr, unsigned size) const;
+  void write_ext(uint32_t addr, unsigned size, uint64_t data);
+  uint32_t tcdm_bytes() const { return static_cast<uint32_t>(tcdm_.size()); }
+
+ private:
+  Cfg cfg_;
+  std::vector<uint8_t> tcdm_;
+  std::vector<uint8_t> defined_;
+  std::unordered_map<uint32_t, uint8_t> ext_;
+};
+
+class Cluster;
+
+// Control block behaviour (registers chapter).
+class Ctrl {
+ public:
+  explicit Ctrl(Cluster &cl);
+  // Host or hart access; hart < 0 for the host. Returns Wait for a barrier read that has
+  // to wait (the hart retries the instruction).
+  Access read(int hart, uint32_t off, uint32_t &data);
+  Access write(int hart, uint32_t off, uint32_t data, uint8_t be);
+  bool irq_eoc() const { return (irq_status_ & irq_enable_ & 1u) != 0; }
+  bool irq_dma() const { return (irq_status_ & irq_enable_ & 2u) != 0; }
+  bool irq_err() const { return (irq_status_ & irq_enable_ & 4u) != 0; }
+  bool msip(unsigned h) const { return msip_[h] & 1u; }
+  bool mtip(unsigned h) const { return mtime_ >= mtimecmp_[h]; }
+  bool wake_irq(unsigned h) const { return (wake_irq_ >> h) & 1u; }
+  void tick(uint64_t n) { mtime_ += n; }
+  void eoc_event();
+  uint32_t boot_addr() const { return boot_addr_; }
+  bool barrier_waiting(unsigned h) const { return (barrier_arrived_ >> h) & 1u; }
+
+ private:
+  Cluster &cl_;
+  uint32_t boot_addr_;
+  uint32_t run_ = 0;
+  uint32_t wake_irq_ = 0;
+  uint32_t eoc_[8] = {};
+  uint32_t eoc_done_ = 0;
+  uint32_t irq_status_ = 0;
+  uint32_t irq_enable_ = 0;
+  uint32_t msip_[8] = {};
+  uint64_t mtime_ = 0;
+  uint64_t mtimecmp_[8];
+  uint32_t barrier_mask_ = 0xff;
+  uint32_t barrier_arrived_ = 0;
+  uint32_t barrier_count_ = 0;
+  uint32_t barrier_release_ = 0;  // harts whose barrier read may complete
+  uint32_t perf_ctrl_ = 1;
+  std::array<std::array<uint64_t, 7>, 8> perf_shadow_ = {};
+};
+
+// One stream unit (stream chapter): configuration registers, a running and a shadow job.
+class Stream {
+ public:
+  struct Job {
+    bool write = false;
+    unsigned dims = 1;
+    uint32_t base = 0;
+    uint32_t repeat = 0;
+    uint32_t bound[4] = {};
+    int32_t stride[4] = {};
+    uint32_t idx[4] = {};
+    uint32_t rep = 0;
+    bool err = false;
+  };
+  Stream(const Cfg &cfg, unsigned index) : cfg_(cfg), index_(index) {}
+  uint32_t cfg_read(unsigned reg) const;
+  // Returns false when the launch must wait (shadow job full).
+  bool cfg_write(unsigned reg, uint32_t value);
+  // Next element address of the running job; false when there is none.
+  bool next_addr(uint32_t &addr, bool &write, bool &first_of_repeat);
+  void advance();
+  void discard() { jobs_.clear(); }
+  bool lockstep = false;  // never refuse a launch: the model consumes jobs architecturally
+  bool idle() const { return jobs_.empty(); }
+  uint64_t read_buffer = 0;  // element delivered for repeats
+
+ private:
+  Cfg cfg_;
+  unsigned index_;
+  uint32_t repeat_ = 0;
+  uint32_t bound_[4] = {};
+  int32_t stride_[4] = {};
+  uint32_t last_rptr_[4] = {};
+  uint32_t last_wptr_[4] = {};
+  bool done_ = false;
+  bool error_ = false;
+  std::deque<Job> jobs_;
+};
+
+// One hart.
+class Hart {
+ public:
+  Hart(Cluster &cl, unsigned index);
+  void reset();
+  void start(uint32_t pc);
+  // Executes one instruction (or takes one interrupt first when take_irq). Fills st.
+  void step(Step &st);
+  // Lock step: the design entered a trap vector for an interrupt.
+  bool take_interrupt(Step &st);
+  uint32_t pending_irqs() const;
+  bool running() const { return running_; }
+  bool sleeping() const { return sleeping_; }
+  void set_sleeping(bool s) { sleeping_ = s; }
+  uint32_t pc() const { return pc_; }
+  uint32_t index() const { return index_; }
+  uint32_t mtvec() const { return mtvec_; }
+  uint64_t instret() const { return minstret_; }
+  uint64_t fp_ops() const { return fp_ops_; }
+  uint32_t x(unsigned r) const { return x_[r]; }
+  // Lock step: adopt a value the model cannot know (counter, timer, status reads).
+  void set_x(unsigned r, uint32_t v) {
+    if (r != 0) x_[r] = v;
+  }
+  bool irq_would_be_taken() const {
+    return ((mstatus_ >> 3) & 1u) && (pending_irqs() & mie_) != 0;
+  }
+  bool in_frep_window() const { return frep_.active; }
+  uint64_t f(unsigned r) const { return f_[r]; }
+  bool lockstep = false;
+  uint64_t stream_accesses = 0;  // stream pops and pushes (cover point)
+  void set_lockstep(bool l) {
+    lockstep = l;
+    for (auto &s : streams_) s->lockstep = l;
+  }
+
+ private:
+  friend class Cluster;
+  // Integer side.
+  void exec(uint32_t insn, Step &st);
+  void exec_op(uint32_t insn, Step &st);
+  void exec_mem(uint32_t insn, Step &st);
+  void exec_amo(uint32_t insn, Step &st);
+  void exec_system(uint32_t insn, Step &st);
+  void exec_custom1(uint32_t insn, Step &st);
+  bool csr_read(uint32_t csr, uint32_t &val, bool &vol);
+  bool csr_write(uint32_t csr, uint32_t val);
+  void trap(uint32_t cause, uint32_t tval, Step &st);
+  void write_rd(unsigned rd, uint32_t val, Step &st, bool vol = false);
+  Access load(uint32_t addr, unsigned size, uint64_t &data, bool &vol);
+  Access store(uint32_t addr, unsigned size, uint64_t data);
+  // FP side.
+  bool fp_enabled() const { return ((mstatus_ >> 13) & 3u) != 0; }
+  void fp_dirty() { mstatus_ |= (3u << 13); }
+  bool fp_legal(uint32_t insn, int &rm);
+  void exec_fp(uint32_t insn, Step &st);
+  void exec_fp_body(uint32_t insn, Step &st);
+  uint64_t fp_src(unsigned r, bool &err);
+  void fp_dst(unsigned r, uint64_t v, Step &st);
+  uint32_t unbox_s(uint64_t v) const;
+  uint64_t box_s(uint32_t v) const;
+  bool is_frep_body_legal(uint32_t insn) const;
+  void frep_replay(Step &st);
+
+  Cluster &cl_;
+  unsigned index_;
+  bool running_ = false;
+  bool sleeping_ = false;
+  uint32_t pc_ = 0;
+  uint32_t x_[32] = {};
+  uint64_t f_[32] = {};
+  uint32_t fflags_ = 0;
+  uint32_t frm_ = 0;
+  uint32_t mstatus_ = 0;
+  uint32_t mie_ = 0;
+  uint32_t mtvec_ = 0;
+  uint32_t mscratch_ = 0;
+  uint32_t mepc_ = 0;
+  uint32_t mcause_ = 0;
+  uint32_t mtval_ = 0;
+  uint64_t mcycle_ = 0;
+  uint64_t minstret_ = 0;
+  uint64_t fp_ops_ = 0;
+  uint32_t ssr_ = 0;
+  uint32_t fpstat_ = 0;
+  uint32_t memerr_ = 0;
+  uint32_t memerr_addr_ = 0;
+  bool resv_valid_ = false;
+  uint32_t resv_addr_ = 0;
+  // frep capture.
+  struct Frep {
+    bool active = false;
+    bool inner = false;
+    uint32_t count = 0;  // repetitions
+    unsigned blen = 0;  // body instructions
+    unsigned smsk = 0;
+    unsigned scnt = 1;
+    std::vector<uint32_t> body;
+  } frep_;
+  std::vector<std::unique_ptr<Stream>> streams_;
+};
+
+class Cluster {
+ public:
+  explicit Cluster(const Cfg &cfg);
+  const Cfg &cfg() const { return cfg_; }
+  Memory &mem() { return mem_; }
+  Ctrl &ctrl() { return ctrl_; }
+  Hart &hart(unsigned h) { return *harts_[h]; }
+  // Host accesses through the AXI slave (byte address, 4 or 8 bytes). Returns the AXI
+  // response: 0 OKAY, 2 SLVERR, 3 DECERR.
+  unsigned host_read(uint32_t addr, unsigned size, uint64_t &data);
+  unsigned host_write(uint32_t addr, unsigned size, uint64_t data);
+  // Stand-alone: one round-robin step over all runnable harts. Returns false when no hart
+  // can make progress.
+  bool step_all();
+  void wake(uint32_t mask);
+  uint64_t steps() const { return steps_; }
+  std::string log_path;  // commit log in Spike's format (stand-alone runs)
+  void log_step(const Step &st, unsigned h);
+  FILE *log_file = nullptr;
+
+ private:
+  Cfg cfg_;
+  Memory mem_;
+  Ctrl ctrl_;
+  std::vector<std::unique_ptr<Hart>> harts_;
+  uint64_t steps_ = 0;
+  unsigned rr_ = 0;
+};
+
+// Sign extension helper.
+inline uint32_t sext(uint32_t v, unsigned bits) {
+  const uint32_t m = 1u << (bits - 1);
+  v &= (bits == 32) ? 0xffffffffu : ((1u << bits) - 1u);
+  return (v ^ m) - m;
+}
+
+}  // namespace nj
+
+#endif

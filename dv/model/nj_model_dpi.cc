@@ -1,0 +1,347 @@
+// DPI entry points of the cluster model for the test bench: the lock-step trace scoreboard
+// and the final-memory comparison.
+//
+// The SystemVerilog trace monitors forward every record of a hart's four trace ports. An
+// integer commit record steps the model's hart once and compares PC, instruction, trap and
+// the early result; a late result (rd_late) is queued per register and compared with the
+// design's write-back record. FP issue records are compared in FP issue order with the
+// issue records the model produced; FP write-back records are matched with the oldest
+// expected write of the same register (different FPU units complete out of order).
+// Values the model cannot know (counters, timer, stream status, peripheral errors) are
+// taken from the design and written into the model's register.
+//
+// A trap record that the model does not reproduce as an exception is an interrupt (the
+// core reports an interrupt as a trap record for the instruction it displaced); the model
+// then takes its highest-priority pending and enabled interrupt.
+#include <cinttypes>
+#include <cstdarg>
+#include <cstdio>
+#include <deque>
+#include <memory>
+#include <vector>
+
+#include "../tb/dpi/nj_host_harness.h"
+#include "nj_model.h"
+
+namespace {
+
+struct LateWrite {
+  uint32_t rd;
+  uint32_t data;
+  bool vol;
+  uint32_t pc;
+};
+
+struct HartSb {
+  std::deque<LateWrite> late;
+  std::deque<uint32_t> exp_issue;
+  std::deque<uint32_t> got_issue;
+  std::deque<nj::FpWrite> exp_fpwb;
+  std::deque<nj::FpWrite> got_fpwb;
+  uint64_t commits = 0;
+  uint64_t fp_issues = 0;
+  uint64_t fp_writes = 0;
+  uint64_t late_writes = 0;
+  uint64_t irqs = 0;
+  uint64_t stream_pops = 0;
+  uint64_t fp_ooo = 0;
+};
+
+std::unique_ptr<nj::Cluster> g_cl;
+std::vector<HartSb> g_sb;
+int g_errors = 0;
+unsigned g_flen = 64;
+constexpr int kMaxMessages = 20;
+
+void error(unsigned h, const char *fmt, ...) __attribute__((format(printf, 2, 3)));
+
+void error(unsigned h, const char *fmt, ...) {
+  g_errors++;
+  if (g_errors > kMaxMessages) return;
+  char buf[512];
+  va_list ap;
+  va_start(ap, fmt);
+  std::vsnprintf(buf, sizeof(buf), fmt, ap);
+  va_end(ap);
+  std::printf("SB ERROR: hart %u: %s\n", h, buf);
+  if (g_errors == kMaxMessages) std::printf("SB: further mismatches are counted only\n");
+  std::fflush(stdout);
+}
+
+bool is_fp_issue_class(uint32_t insn) {
+  const uint32_t opc = insn & 0x7f;
+  return opc == 0x07 || opc == 0x27 || opc == 0x43 || opc == 0x47 || opc == 0x4b ||
+         opc == 0x4f || opc == 0x53;
+}
+
+uint64_t fp_mask() { return g_flen == 64 ? ~0ull : 0xffffffffull; }
+
+int ref_read(uint32_t addr, unsigned size, uint64_t *data) {
+  if (!g_cl) return -1;
+  uint64_t d = 0;
+  const unsigned r = g_cl->host_read(addr, size, d);
+  *data = d;
+  return r == 0 ? 0 : -1;
+}
+
+void match_issue(unsigned h) {
+  HartSb &s = g_sb[h];
+  while (!s.exp_issue.empty() && !s.got_issue.empty()) {
+    const uint32_t e = s.exp_issue.front();
+    const uint32_t g = s.got_issue.front();
+    s.exp_issue.pop_front();
+    s.got_issue.pop_front();
+    if (e != g) error(h, "FP issue: design 0x%08" PRIx32 ", model 0x%08" PRIx32, g, e);
+  }
+}
+
+void match_fpwb(unsigned h) {
+  HartSb &s = g_sb[h];
+  for (auto g = s.got_fpwb.begin(); g != s.got_fpwb.end();) {
+    bool found = false;
+    for (auto e = s.exp_fpwb.begin(); e != s.exp_fpwb.end(); ++e) {
+      if (e->rd != g->rd) continue;
+      if (e != s.exp_fpwb.begin()) s.fp_ooo++;
+      if ((e->data & fp_mask()) != (g->data & fp_mask())) {
+        error(h, "FP write f%u: design 0x%016" PRIx64 ", model 0x%016" PRIx64, g->rd, g->data,
+              e->data);
+      }
+      s.exp_fpwb.erase(e);
+      found = true;
+      break;
+    }
+    if (found) {
+      g = s.got_fpwb.erase(g);
+    } else {
+      ++g;
+    }
+  }
+}
+
+}  // namespace
+
+extern "C" {
+
+// Creates the model. cfg_sel: 0 edge_main, 1 sensor_node.
+int nj_sb_init(int cfg_sel, int hart_id_base) {
+  nj::Cfg cfg = nj::Cfg::select(static_cast<unsigned>(cfg_sel));
+  cfg.hart_id_base = static_cast<uint32_t>(hart_id_base);
+  g_cl = std::make_unique<nj::Cluster>(cfg);
+  g_flen = cfg.flen;
+  for (unsigned h = 0; h < cfg.num_harts; h++) g_cl->hart(h).set_lockstep(true);
+  g_sb.assign(cfg.num_harts, HartSb());
+  g_errors = 0;
+  nj_host_set_ref_read(ref_read);
+  return static_cast<int>(cfg.num_harts);
+}
+
+// A host write the design accepted (applied at its W handshake, in host order).
+void nj_sb_host_write(int addr, int size, long long data) {
+  if (!g_cl) return;
+  g_cl->host_write(static_cast<uint32_t>(addr), static_cast<unsigned>(size),
+                   static_cast<uint64_t>(data));
+}
+
+// One integer commit or trap record.
+int nj_sb_int(int hart, int pc, int insn, int trap, int rd_we, int rd_late, int rd, int data) {
+  if (!g_cl) return 0;
+  const unsigned h = static_cast<unsigned>(hart);
+  HartSb &s = g_sb[h];
+  nj::Hart &ht = g_cl->hart(h);
+  const int before = g_errors;
+  s.commits++;
+  nj::Step st;
+  if (trap && ht.irq_would_be_taken() && !ht.in_frep_window()) {
+    ht.take_interrupt(st);
+    s.irqs++;
+    if (st.pc != static_cast<uint32_t>(pc)) {
+      error(h, "interrupt at pc 0x%08x, model pc 0x%08" PRIx32, pc, st.pc);
+    }
+    return g_errors - before;
+  }
+  if (!ht.running()) {
+    error(h, "commit at pc 0x%08x while the model's hart is parked", pc);
+    return g_errors - before;
+  }
+  ht.step(st);
+  if (!st.valid) {
+    error(h, "commit at pc 0x%08x where the model's hart waits", pc);
+    return g_errors - before;
+  }
+  if (st.pc != static_cast<uint32_t>(pc) || st.insn != static_cast<uint32_t>(insn)) {
+    error(h, "commit pc 0x%08x insn 0x%08x, model pc 0x%08" PRIx32 " insn 0x%08" PRIx32, pc,
+          insn, st.pc, st.insn);
+  }
+  if (static_cast<bool>(trap) != st.trap) {
+    if (trap && !st.trap) {
+      error(h, "pc 0x%08x: design trapped, model did not", pc);
+    } else {
+      error(h, "pc 0x%08x: model trapped (mcause %" PRIu32 "), design did not", pc, st.cause);
+    }
+  }
+  if (!st.trap) {
+    const bool model_we = st.rd_we;
+    const bool design_we = rd_we || rd_late;
+    if (model_we != design_we || (model_we && st.rd != static_cast<uint32_t>(rd))) {
+      error(h, "pc 0x%08x: rd write design %d x%d, model %d x%" PRIu32, pc, design_we ? 1 : 0,
+            rd, model_we ? 1 : 0, st.rd);
+    } else if (rd_late) {
+      s.late.push_back(LateWrite{st.rd, st.rd_val, st.rd_volatile, st.pc});
+    } else if (rd_we) {
+      if (st.rd_volatile) {
+        ht.set_x(st.rd, static_cast<uint32_t>(data));
+      } else if (st.rd_val != static_cast<uint32_t>(data)) {
+        error(h, "pc 0x%08x: x%d design 0x%08x, model 0x%08" PRIx32, pc, rd, data, st.rd_val);
+      }
+    }
+  }
+  for (uint32_t w : st.fp_issue) s.exp_issue.push_back(w);
+  s.stream_pops = ht.stream_accesses;
+  for (const nj::FpWrite &w : st.fp_wb) s.exp_fpwb.push_back(w);
+  match_issue(h);
+  match_fpwb(h);
+  return g_errors - before;
+}
+
+// One late integer write-back record.
+int nj_sb_int_wb(int hart, int rd, int data) {
+  if (!g_cl) return 0;
+  const unsigned h = static_cast<unsigned>(hart);
+  HartSb &s = g_sb[h];
+  const int before = g_errors;
+  s.late_writes++;
+  for (auto it = s.late.begin(); it != s.late.end(); ++it) {
+    if (it->rd != static_cast<uint32_t>(rd)) continue;
+    if (it->vol) {
+      g_cl->hart(h).set_x(it->rd, static_cast<uint32_t>(data));
+    } else if (it->data != static_cast<uint32_t>(data)) {
+      error(h, "late write x%d (pc 0x%08" PRIx32 "): design 0x%08x, model 0x%08" PRIx32, rd,
+            it->pc, data, it->data);
+    }
+    s.late.erase(it);
+    return g_errors - before;
+  }
+  error(h, "late write x%d = 0x%08x without a pending instruction", rd, data);
+  return g_errors - before;
+}
+
+int nj_sb_fp_issue(int hart, int insn) {
+  if (!g_cl) return 0;
+  const unsigned h = static_cast<unsigned>(hart);
+  const int before = g_errors;
+  if (!is_fp_issue_class(static_cast<uint32_t>(insn))) return 0;
+  g_sb[h].fp_issues++;
+  g_sb[h].got_issue.push_back(static_cast<uint32_t>(insn));
+  match_issue(h);
+  return g_errors - before;
+}
+
+int nj_sb_fp_wb(int hart, int rd, long long data) {
+  if (!g_cl) return 0;
+  const unsigned h = static_cast<unsigned>(hart);
+  const int before = g_errors;
+  g_sb[h].fp_writes++;
+  g_sb[h].got_fpwb.push_back(nj::FpWrite{static_cast<uint32_t>(rd), static_cast<uint64_t>(data)});
+  match_fpwb(h);
+  return g_errors - before;
+}
+
+// End of test: every queue drained. Prints per-hart statistics.
+int nj_sb_final() {
+  if (!g_cl) return 0;
+  for (unsigned h = 0; h < g_sb.size(); h++) {
+    HartSb &s = g_sb[h];
+    match_issue(h);
+    match_fpwb(h);
+    if (!s.late.empty()) {
+      error(h, "%zu late integer write-backs never arrived (first x%" PRIu32
+            ", pc 0x%08" PRIx32 ")",
+            s.late.size(), s.late.front().rd, s.late.front().pc);
+    }
+    if (!s.exp_issue.empty()) {
+      error(h, "%zu FP issue records expected but not seen (first 0x%08" PRIx32 ")",
+            s.exp_issue.size(), s.exp_issue.front());
+    }
+    if (!s.got_issue.empty()) {
+      error(h, "%zu FP issue records the model did not expect (first 0x%08" PRIx32 ")",
+            s.got_issue.size(), s.got_issue.front());
+    }
+    if (!s.exp_fpwb.empty()) {
+      error(h, "%zu FP writes expected but not seen (first f%" PRIu32 ")", s.exp_fpwb.size(),
+            s.exp_fpwb.front().rd);
+    }
+    if (!s.got_fpwb.empty()) {
+      error(h, "%zu FP writes the model did not expect (first f%" PRIu32 ")", s.got_fpwb.size(),
+            s.got_fpwb.front().rd);
+    }
+    if (s.commits) {
+      std::printf("SB: hart %u: %" PRIu64 " commits, %" PRIu64 " late write-backs, %" PRIu64
+                  " FP issues, %" PRIu64 " FP writes, %" PRIu64 " interrupts\n",
+                  h, s.commits, s.late_writes, s.fp_issues, s.fp_writes, s.irqs);
+    }
+  }
+  return g_errors;
+}
+
+// Cover counts of the trace scoreboard for the test plan's trace.* cover points.
+long long nj_sb_cover(int point) {
+  long long n = 0;
+  for (const HartSb &s : g_sb) {
+    switch (point) {
+      case 0: n += static_cast<long long>(s.fp_ooo); break;
+      case 1: n += static_cast<long long>(s.late_writes); break;
+      case 2: n += static_cast<long long>(s.irqs); break;
+      case 3: n += static_cast<long long>(s.stream_pops); break;
+      default: break;
+    }
+  }
+  return n;
+}
+
+int nj_sb_errors() { return g_errors; }
+
+// Next run of 64-bit TCDM words with at least one byte the model has defined, at or after
+// byte address from: [lo, hi) as byte addresses. Returns 0 when there is none.
+int nj_sb_mem_range(int from, int *lo, int *hi) {
+  if (!g_cl) return 0;
+  const uint32_t base = g_cl->cfg().cluster_base;
+  const uint32_t n = g_cl->mem().tcdm_bytes();
+  auto word_defined = [&](uint32_t w) {
+    for (uint32_t i = 0; i < 8; i++) {
+      if (g_cl->mem().tcdm_defined(base + w + i)) return true;
+    }
+    return false;
+  };
+  const uint32_t f = static_cast<uint32_t>(from);
+  uint32_t w = (f < base) ? 0 : ((f - base) & ~7u);
+  while (w < n && !word_defined(w)) w += 8;
+  if (w >= n) return 0;
+  uint32_t e = w;
+  while (e < n && word_defined(e)) e += 8;
+  *lo = static_cast<int>(base + w);
+  *hi = static_cast<int>(base + e);
+  return 1;
+}
+
+// Compares one 64-bit TCDM word read by the host with the model's defined bytes.
+int nj_sb_mem_check(int addr, long long data) {
+  if (!g_cl) return 0;
+  const uint32_t a = static_cast<uint32_t>(addr) & ~7u;
+  int bad = 0;
+  for (unsigned i = 0; i < 8; i++) {
+    if (!g_cl->mem().in_tcdm(a + i, 1) || !g_cl->mem().tcdm_defined(a + i)) continue;
+    const uint8_t m = static_cast<uint8_t>(g_cl->mem().read_tcdm(a + i, 1));
+    const uint8_t d = static_cast<uint8_t>(static_cast<uint64_t>(data) >> (8 * i));
+    if (m != d) bad++;
+  }
+  if (bad) {
+    g_errors++;
+    if (g_errors <= kMaxMessages) {
+      std::printf("SB ERROR: memory 0x%08" PRIx32 ": design 0x%016llx, model 0x%016" PRIx64 "\n",
+                  a, static_cast<unsigned long long>(data), g_cl->mem().read_tcdm(a, 8));
+    }
+  }
+  return bad ? 1 : 0;
+}
+
+}  // extern "C"

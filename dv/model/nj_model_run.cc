@@ -1,0 +1,171 @@
+// Stand-alone run of the cluster model: the test's host program (shared object, through
+// the driver and its register-access back end) drives the model's control block and
+// memory, or, with --boot, the image is loaded directly and hart 0 is woken (ISA tests,
+// compared with Spike). Writes the commit log in Spike's --log-commits format.
+//
+//   nj_model_run --cfg <edge_main|sensor_node> --image <bin> [--host <so>] [--dir <dir>]
+//                [--log <file>] [--boot] [--max-steps <n>] [--peek <addr>]...
+#include <cinttypes>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <string>
+#include <vector>
+
+#include "../tb/dpi/nj_host_env.h"
+#include "../tb/dpi/nj_host_harness.h"
+#include "nj_model.h"
+
+namespace {
+
+nj::Cluster *g_cl = nullptr;
+
+int model_ref_read(uint32_t addr, unsigned size, uint64_t *data) {
+  if (!g_cl) return -1;
+  uint64_t d = 0;
+  const unsigned r = g_cl->host_read(addr, size, d);
+  *data = d;
+  return r == 0 ? 0 : -1;
+}
+
+unsigned irq_lines(nj::Cluster &cl) {
+  return (cl.ctrl().irq_eoc() ? 1u : 0u) | (cl.ctrl().irq_dma() ? 2u : 0u) |
+         (cl.ctrl().irq_err() ? 4u : 0u);
+}
+
+bool load_image(nj::Cluster &cl, const std::string &path) {
+  FILE *f = std::fopen(path.c_str(), "rb");
+  if (!f) return false;
+  std::vector<uint8_t> buf;
+  int c;
+  while ((c = std::fgetc(f)) != EOF) buf.push_back(static_cast<uint8_t>(c));
+  std::fclose(f);
+  for (size_t i = 0; i < buf.size(); i++) {
+    cl.mem().write_tcdm(cl.cfg().cluster_base + static_cast<uint32_t>(i), 1, buf[i]);
+  }
+  return true;
+}
+
+}  // namespace
+
+int main(int argc, char **argv) {
+  std::string cfg_name = "edge_main", image, host, dir = ".", log;
+  bool boot = false;
+  std::vector<uint32_t> peeks;
+  uint64_t max_steps = 50000000;
+  for (int i = 1; i < argc; i++) {
+    const std::string a = argv[i];
+    auto next = [&]() { return (i + 1 < argc) ? std::string(argv[++i]) : std::string(); };
+    if (a == "--cfg") cfg_name = next();
+    else if (a == "--image") image = next();
+    else if (a == "--host") host = next();
+    else if (a == "--dir") dir = next();
+    else if (a == "--log") log = next();
+    else if (a == "--boot") boot = true;
+    else if (a == "--peek")
+      peeks.push_back(static_cast<uint32_t>(std::strtoul(next().c_str(), nullptr, 0)));
+    else if (a == "--max-steps") max_steps = std::strtoull(next().c_str(), nullptr, 0);
+    else {
+      std::fprintf(stderr, "unknown option %s\n", a.c_str());
+      return 2;
+    }
+  }
+  const unsigned sel = (cfg_name == "sensor_node") ? 1u : 0u;
+  nj::Cluster cl(nj::Cfg::select(sel));
+  g_cl = &cl;
+  if (!log.empty()) cl.log_file = std::fopen(log.c_str(), "w");
+  int failures = 0;
+  std::string reason;
+
+  if (boot) {
+    // ISA tests: image straight into TCDM, hart 0 woken, run until it sleeps after EOC.
+    if (!load_image(cl, image)) {
+      std::printf("TEST FAILED: cannot read image %s\n", image.c_str());
+      return 1;
+    }
+    cl.wake(1);
+    uint64_t n = 0;
+    uint32_t eoc = 0;
+    while (n < max_steps) {
+      cl.step_all();
+      n++;
+      cl.ctrl().read(-1, 0x080, eoc);
+      if ((eoc >> 31) && cl.hart(0).sleeping()) break;
+    }
+    if (!(eoc >> 31)) {
+      reason = "hart 0 did not write its EOC register";
+      failures++;
+    }
+    std::printf("MODEL: hart 0 EOC code 0x%08" PRIx32 " after %" PRIu64 " steps\n",
+                eoc & 0x7fffffffu, n);
+  } else {
+    nj_host_set_ref_read(model_ref_read);
+    if (nj_host_start(host.c_str(), image.c_str(), dir.c_str(), sel, cl.cfg().cluster_base)) {
+      std::printf("TEST FAILED: cannot start host program %s\n", host.c_str());
+      return 1;
+    }
+    bool done = false;
+    while (!done) {
+      int kind = 0, size = 0;
+      uint32_t addr = 0;
+      uint64_t wdata = 0;
+      nj_host_poll_wait(&kind, &addr, &size, &wdata);
+      // Harts run while the host's AXI transaction is in flight.
+      for (int k = 0; k < 8; k++) cl.step_all();
+      uint64_t rdata = 0;
+      int resp = 0;
+      switch (kind) {
+        case NJ_HOST_READ:
+          resp = static_cast<int>(cl.host_read(addr, static_cast<unsigned>(size), rdata));
+          break;
+        case NJ_HOST_WRITE:
+          resp = static_cast<int>(cl.host_write(addr, static_cast<unsigned>(size), wdata));
+          break;
+        case NJ_HOST_WAIT_IRQ: {
+          uint64_t n = 0;
+          // wdata: timeout in cluster cycles; the model takes one step per cycle.
+          const uint64_t limit = (wdata < max_steps) ? wdata : max_steps;
+          while ((irq_lines(cl) & addr) == 0 && n < limit) {
+            if (!cl.step_all()) break;
+            n++;
+          }
+          if ((irq_lines(cl) & addr) == 0) resp = NJ_HOST_TIMEOUT;
+          break;
+        }
+        case NJ_HOST_DELAY:
+          for (uint32_t k = 0; k < addr / 2 + 1; k++) cl.step_all();
+          break;
+        case NJ_HOST_DONE:
+          if (static_cast<int64_t>(wdata) != 0) {
+            failures++;
+            reason = "host program returned " + std::to_string(static_cast<int64_t>(wdata));
+          }
+          done = true;
+          break;
+        default:
+          break;
+      }
+      nj_host_complete(rdata, resp);
+    }
+    nj_host_join();
+    if (nj_host_fail_reason()) {
+      failures++;
+      if (!reason.empty()) reason += "; ";
+      reason += nj_host_fail_reason();
+    }
+  }
+  if (cl.log_file) std::fclose(cl.log_file);
+  for (uint32_t a : peeks) {
+    uint64_t d = 0;
+    cl.host_read(a & ~7u, 8, d);
+    std::printf("MODEL: peek 0x%08" PRIx32 " = 0x%016" PRIx64 "\n", a & ~7u, d);
+  }
+  std::printf("MODEL: %" PRIu64 " steps, hart 0 retired %" PRIu64 " instructions\n", cl.steps(),
+              cl.hart(0).instret());
+  if (failures) {
+    std::printf("TEST FAILED: %s\n", reason.c_str());
+    return 1;
+  }
+  std::printf("TEST PASSED\n");
+  return 0;
+}

@@ -1,0 +1,104 @@
+/* Custom-1 instructions of the cluster (ISA chapter) as .insn macros for
+ * riscv64-unknown-elf-gcc -march=rv32imafd, and the stream register indices.
+ *
+ * C:         nj_scfgw(value, NJ_SCFG_ADDR(stream, reg)); v = nj_scfgr(addr);
+ *            NJ_FREP_O_ASM("%[n]", body_len, stagger_mask, stagger_count) inside an asm
+ *            statement, followed by the body in the same statement.
+ * Assembly:  NJ_SCFGW rs1, rs2 / NJ_SCFGR rd, rs2 / NJ_FREP_O rs1, blen, smsk, scnt.
+ */
+#ifndef NJ_CUSTOM_H
+#define NJ_CUSTOM_H
+
+#include "nj_kernel_regs.h"
+
+/* Stream unit register indices (reg_idx). */
+#define NJ_SCFG_STATUS 0
+#define NJ_SCFG_REPEAT 1
+#define NJ_SCFG_BOUND(d) (2 + (d))
+#define NJ_SCFG_STRIDE(d) (6 + (d))
+#define NJ_SCFG_RPTR(d) (24 + (d))
+#define NJ_SCFG_WPTR(d) (28 + (d))
+
+#define NJ_SCFG_STATUS_BUSY 0x1
+#define NJ_SCFG_STATUS_SHADOW_FULL 0x2
+#define NJ_SCFG_STATUS_DONE 0x4
+#define NJ_SCFG_STATUS_ERROR 0x8
+
+/* Configuration address in rs2: [4:0] register index, [6:5] stream unit. */
+#define NJ_SCFG_ADDR(stream, reg) ((((stream) & 0x3) << 5) | ((reg) & 0x1f))
+
+/* frep funct7: stagger count minus 1 in [6:4], stagger mask in [3:0] (bit 0 rd, 1 rs1,
+ * 2 rs2, 3 rs3). */
+#define NJ_FREP_STAGGER_RD 0x1
+#define NJ_FREP_STAGGER_RS1 0x2
+#define NJ_FREP_STAGGER_RS2 0x4
+#define NJ_FREP_STAGGER_RS3 0x8
+#define NJ_FREP_FUNCT7(smsk, scnt) (((((scnt) - 1) & 0x7) << 4) | ((smsk) & 0xf))
+
+/* The frep fields [31:20] (funct7 and blen) written as the signed 12-bit immediate of an
+ * I-type .insn, since the R-type form would need blen spelled as a register name. */
+#define NJ_FREP_IMM(blen, smsk, scnt) \
+  ((((NJ_FREP_FUNCT7(smsk, scnt) << 5) | (((blen) - 1) & 0x1f)) ^ 0x800) - 0x800)
+
+#ifdef __ASSEMBLER__
+
+  .macro NJ_SCFGW rs1, rs2
+  .insn r 0x2b, 1, 0, x0, \rs1, \rs2
+  .endm
+
+  .macro NJ_SCFGR rd, rs2
+  .insn r 0x2b, 0, 0, \rd, x0, \rs2
+  .endm
+
+  /* Outer repetition of the next blen instructions, rs1 + 1 times. blen is the number of
+   * body instructions (1 to the repetition buffer size), scnt the stagger count (1 to 8). */
+  .macro NJ_FREP_O rs1, blen, smsk, scnt
+  .insn i 0x2b, 2, x0, \rs1, NJ_FREP_IMM(\blen, \smsk, \scnt)
+  .endm
+
+  .macro NJ_FREP_I rs1, blen, smsk, scnt
+  .insn i 0x2b, 3, x0, \rs1, NJ_FREP_IMM(\blen, \smsk, \scnt)
+  .endm
+
+#else
+
+#include <stdint.h>
+
+static inline void nj_scfgw(uint32_t value, uint32_t addr) {
+  __asm__ volatile(".insn r 0x2b, 1, 0, x0, %0, %1" : : "r"(value), "r"(addr) : "memory");
+}
+
+static inline uint32_t nj_scfgr(uint32_t addr) {
+  uint32_t value;
+  __asm__ volatile(".insn r 0x2b, 0, 0, %0, x0, %1" : "=r"(value) : "r"(addr) : "memory");
+  return value;
+}
+
+/* Stream semantics on ft0 .. ft<NumStreams-1> (CSR nj_ssr). The compiler must not keep
+ * values in those registers while streams are enabled: enable, use and disable streams
+ * inside one asm statement that lists them as clobbered, or write the loop in assembly. */
+#define NJ_SSR_ENABLE_ASM "csrsi 0x7c0, 1\n"
+#define NJ_SSR_DISABLE_ASM "csrci 0x7c0, 1\n"
+
+/* frep as a string for use inside an asm statement; count is an asm operand name such as
+ * "%[n]", blen the number of body instructions as a literal. */
+#define NJ_STR2(x) #x
+#define NJ_STR(x) NJ_STR2(x)
+#define NJ_FREP_O_ASM(count, blen, smsk, scnt) \
+  ".insn i 0x2b, 2, x0, " count ", " NJ_STR(NJ_FREP_IMM(blen, smsk, scnt)) "\n"
+#define NJ_FREP_I_ASM(count, blen, smsk, scnt) \
+  ".insn i 0x2b, 3, x0, " count ", " NJ_STR(NJ_FREP_IMM(blen, smsk, scnt)) "\n"
+
+static inline uint32_t nj_read_mcycle(void) {
+  uint32_t value;
+  __asm__ volatile("csrr %0, mcycle" : "=r"(value));
+  return value;
+}
+
+static inline void nj_write_eoc(uint32_t hart, uint32_t code) {
+  *(volatile uint32_t *)(NJ_CTRL_BASE + NJ_CTRL_EOC + 4 * hart) = code;
+}
+
+#endif
+
+#endif

@@ -1,0 +1,62 @@
+/* Harness API between a test's host program and the test bench (or the stand-alone
+ * model). The host program is compiled per test into a shared object, together with the
+ * cluster driver (sw/) and the driver's DPI register-access back end (nj_ral_dpi.c), and
+ * exports
+ *
+ *     int nj_host_main(const nj_host_env_t *env);
+ *
+ * which returns 0 on success. It runs in its own thread; every register access of the
+ * driver goes through env->access, which blocks until the test bench has completed the
+ * AXI transaction (simulation time advances only on the SystemVerilog side). */
+#ifndef NJ_HOST_ENV_H
+#define NJ_HOST_ENV_H
+
+#include <stdint.h>
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/* Request kinds of the host mailbox. */
+enum nj_host_kind {
+  NJ_HOST_READ = 0,     /* read size bytes (4 or 8) at addr */
+  NJ_HOST_WRITE = 1,    /* write size bytes at addr */
+  NJ_HOST_WAIT_IRQ = 2, /* wait until an interrupt line in mask addr is high */
+  NJ_HOST_DELAY = 3,    /* let addr SoC clock cycles pass */
+  NJ_HOST_DONE = 4      /* the host program returned wdata (0 pass) */
+};
+
+/* AXI responses. */
+enum nj_host_resp { NJ_HOST_OKAY = 0, NJ_HOST_SLVERR = 2, NJ_HOST_DECERR = 3, NJ_HOST_TIMEOUT = 4 };
+
+/* Interrupt line mask bits for NJ_HOST_WAIT_IRQ. */
+#define NJ_HOST_IRQ_EOC 0x1u
+#define NJ_HOST_IRQ_DMA 0x2u
+#define NJ_HOST_IRQ_ERR 0x4u
+
+typedef struct nj_host_env {
+  unsigned cfg_sel;          /* 0 edge_main, 1 sensor_node */
+  uint32_t cluster_base;     /* Cfg.ClusterBase */
+  const uint8_t *image;      /* kernel image, loaded at cluster_base */
+  uint32_t image_len;
+  const char *test_dir;      /* build folder of the test (generated files) */
+  /* One register or memory access; returns read data, *resp the AXI response. */
+  uint64_t (*access)(int kind, uint32_t addr, unsigned size, uint64_t wdata, unsigned *resp);
+  /* The model's memory: 0 and *data on success, -1 when no model runs. */
+  int (*ref_read)(uint32_t addr, unsigned size, uint64_t *data);
+  /* Prints "PERF <name> = <value> <unit>". */
+  void (*perf)(const char *name, double value, const char *unit);
+  /* Records a failure reason (the test fails even if nj_host_main returns 0). */
+  void (*fail)(const char *reason);
+} nj_host_env_t;
+
+int nj_host_main(const nj_host_env_t *env);
+
+/* Set by nj_ral_dpi.c when nj_host_main starts: the register-access back end's link. */
+extern const nj_host_env_t *nj_host_env;
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif

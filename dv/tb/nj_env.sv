@@ -1,0 +1,119 @@
+// nj_env: the top-level environment. Builds the agents, the interrupt monitor, the trace
+// monitors and the memory scoreboard, starts the host program (+host=<so>, +image=<bin>,
+// +test_dir=<dir>), serves it until it returns, then drains the traces, compares the final
+// memory, checks every scoreboard and agent, writes the cover counts and ends the test with
+// TEST PASSED or TEST FAILED. A watchdog (+timeout_us=<n>, default 20000) fails a hung test.
+class nj_env #(
+    int unsigned DmaDW = 512,
+    int unsigned NumHarts = 8
+);
+  nj_axi_host_agent host;
+  nj_axi_mem_agent #(.DW(64), .IW(8)) narrow;
+  nj_axi_mem_agent #(.DW(DmaDW), .IW(4)) dma;
+  nj_irq_monitor irq;
+  nj_trace_monitor tmon[NumHarts];
+  nj_mem_sb msb;
+  int unsigned cfg_sel;
+  int unsigned cluster_base;
+
+  function new(
+      virtual nj_axi_if #(
+          .DW(64),
+          .IW(4)
+      ) s_vif,
+      virtual nj_axi_if #(
+          .DW(64),
+          .IW(8)
+      ) m_vif,
+      virtual nj_axi_if #(
+          .DW(DmaDW),
+          .IW(4)
+      ) d_vif,
+      virtual nj_irq_if irq_vif,
+      virtual nj_trace_if trace_vifs[NumHarts], int unsigned cfg_sel, int unsigned cluster_base);
+    this.cfg_sel = cfg_sel;
+    this.cluster_base = cluster_base;
+    irq = new(irq_vif);
+    host = new(s_vif, irq);
+    narrow = new("axi_m", m_vif);
+    dma = new("axi_d", d_vif);
+    for (int h = 0; h < NumHarts; h++) tmon[h] = new(trace_vifs[h], h);
+    msb = new(host);
+  endfunction
+
+  function void fail(string reason);
+    $display("TEST FAILED: %s", reason);
+    $fatal(1, "TEST FAILED: %s", reason);
+  endfunction
+
+  task automatic watchdog(int unsigned us);
+    repeat (us) #1us;
+    fail($sformatf("timeout after %0d us of simulated time (host accesses %0d)", us, host.accesses
+         ));
+  endtask
+
+  function void dump_cover();
+    int fd;
+    fd = $fopen("cover_counts.txt", "w");
+    if (fd == 0) return;
+    host.cov.dump(fd);
+    narrow.cov.dump(fd);
+    dma.cov.dump(fd);
+    irq.dump(fd);
+    $fdisplay(fd, "trace.fp_ooo_wb %0d", nj_sb_cover(0));
+    $fdisplay(fd, "trace.int_late_wb %0d", nj_sb_cover(1));
+    $fdisplay(fd, "trace.irq_taken %0d", nj_sb_cover(2));
+    $fdisplay(fd, "trace.stream_pop %0d", nj_sb_cover(3));
+    $fclose(fd);
+  endfunction
+
+  task automatic run();
+    string so_path;
+    string image;
+    string test_dir;
+    int unsigned timeout_us = 20000;
+    int unsigned errors = 0;
+    string reasons = "";
+    if (!$value$plusargs("host=%s", so_path)) fail("no +host=<shared object>");
+    if (!$value$plusargs("image=%s", image)) fail("no +image=<kernel image>");
+    if (!$value$plusargs("test_dir=%s", test_dir)) test_dir = ".";
+    void'($value$plusargs("timeout_us=%d", timeout_us));
+    void'(nj_sb_init(int'(cfg_sel), 0));
+    if (nj_host_start(so_path, image, test_dir, cfg_sel, cluster_base) != 0) begin
+      fail("cannot start the host program");
+    end
+    fork
+      irq.run();
+      narrow.run();
+      dma.run();
+      watchdog(timeout_us);
+    join_none
+    for (int h = 0; h < NumHarts; h++) begin
+      automatic int hh = h;
+      fork
+        tmon[hh].run();
+      join_none
+    end
+    host.run();
+    nj_host_join();
+    // Let outstanding trace records and write-backs arrive.
+    repeat (500) @(posedge host.vif.clk);
+    msb.run();
+    errors = nj_sb_final();
+    if (errors) reasons = {reasons, $sformatf(" %0d scoreboard mismatches;", errors)};
+    if (host.host_rc != 0)
+      reasons = {reasons, $sformatf(" host program returned %0d;", host.host_rc)};
+    if (nj_host_fail_reason_sv() != "") reasons = {reasons, " ", nj_host_fail_reason_sv(), ";"};
+    if (host.errors) reasons = {reasons, $sformatf(" %0d host agent errors;", host.errors)};
+    if (narrow.errors) reasons = {reasons, $sformatf(" %0d axi_m protocol errors;", narrow.errors)};
+    if (dma.errors) reasons = {reasons, $sformatf(" %0d axi_d protocol errors;", dma.errors)};
+    if (irq.errors) reasons = {reasons, " unexpected error interrupt;"};
+    if (msb.errors) reasons = {reasons, $sformatf(" %0d final-memory read errors;", msb.errors)};
+    dump_cover();
+    $display("ENV: %0d host accesses, axi_m bursts outstanding at end %0d", host.accesses,
+             narrow.busy());
+    if (reasons != "") fail(reasons);
+    $display("TEST PASSED");
+    $finish;
+  endtask
+endclass

@@ -1,0 +1,90 @@
+// nj_tb_pkg: the top-level test bench's DPI imports (host mailbox, model and trace
+// scoreboard) and classes. One class per file, included here in dependency order.
+package nj_tb_pkg;
+
+  // Host mailbox request kinds (nj_host_env.h).
+  typedef enum int {
+    HostRead = 0,
+    HostWrite = 1,
+    HostWaitIrq = 2,
+    HostDelay = 3,
+    HostDone = 4
+  } nj_host_kind_e;
+
+  // Host mailbox (dv/tb/dpi/nj_host_harness.cc).
+  import "DPI-C" function int nj_host_start(
+    input string so_path,
+    input string image_path,
+    input string test_dir,
+    input int unsigned cfg_sel,
+    input int unsigned cluster_base
+  );
+  import "DPI-C" function int nj_host_poll(
+    output int kind,
+    output int unsigned addr,
+    output int size,
+    output longint unsigned wdata
+  );
+  import "DPI-C" function void nj_host_complete(
+    input longint unsigned rdata,
+    input int resp
+  );
+  import "DPI-C" function void nj_host_join();
+  import "DPI-C" function string nj_host_fail_reason_sv();
+
+  // Model and scoreboards (dv/model/nj_model_dpi.cc).
+  import "DPI-C" function int nj_sb_init(
+    input int cfg_sel,
+    input int hart_id_base
+  );
+  import "DPI-C" function void nj_sb_host_write(
+    input int addr,
+    input int size,
+    input longint data
+  );
+  import "DPI-C" function int nj_sb_int(
+    input int hart,
+    input int pc,
+    input int insn,
+    input int trap,
+    input int rd_we,
+    input int rd_late,
+    input int rd,
+    input int data
+  );
+  import "DPI-C" function int nj_sb_int_wb(
+    input int hart,
+    input int rd,
+    input int data
+  );
+  import "DPI-C" function int nj_sb_fp_issue(
+    input int hart,
+    input int insn
+  );
+  import "DPI-C" function int nj_sb_fp_wb(
+    input int hart,
+    input int rd,
+    input longint data
+  );
+  import "DPI-C" function int nj_sb_final();
+  import "DPI-C" function longint nj_sb_cover(input int point);
+  import "DPI-C" function int nj_sb_mem_range(
+    input int from,
+    output int lo,
+    output int hi
+  );
+  import "DPI-C" function int nj_sb_mem_check(
+    input int addr,
+    input longint data
+  );
+
+  `include "nj_axi_mem_cfg.sv"
+  `include "nj_axi_cov.sv"
+  `include "nj_irq_monitor.sv"
+  `include "nj_axi_mem_agent.sv"
+  `include "nj_axi_host_agent.sv"
+  `include "nj_trace_monitor.sv"
+  `include "nj_mem_sb.sv"
+  `include "nj_env.sv"
+
+endpackage

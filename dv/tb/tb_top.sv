@@ -1,0 +1,316 @@
+// tb_top: top-level test bench of nj_cluster.
+//
+// Drives the 500 MHz cluster clock and the 400 MHz SoC clock (phase offset from the seed),
+// both resets (falling at 1 ps, released in their own domain after 20 cycles, test mode
+// for the first 5 cycles of reset), the straps and the idle
+// values of the Q-channel, DMI, MBIST, external interrupt and RTC inputs, and connects the
+// three AXI ports, the interrupt lines and each hart's commit trace
+// (u_cluster.gen_hart[h].u_core_complex.trace_*) to the environment nj_tb_pkg::nj_env.
+// The configuration comes from the macro NJ_CFG_SEL (0 edge_main, 1 sensor_node).
+`ifndef NJ_CFG_SEL
+`define NJ_CFG_SEL 0
+`endif
+
+module tb_top;
+  timeunit 1ps; timeprecision 1ps;
+
+  localparam int unsigned CfgSel = `NJ_CFG_SEL;
+  localparam nj_cfg_pkg::nj_cfg_t Cfg = nj_cfg_pkg::cfg_select(CfgSel);
+  localparam int unsigned NumHarts = Cfg.NumHarts;
+  localparam int unsigned DmaDW = Cfg.DmaDataWidth;
+  localparam int unsigned ClkHalfPs = 1000;  // 500 MHz
+  localparam int unsigned SocClkHalfPs = 1250;  // 400 MHz
+  localparam int unsigned RtcHalfPs = 500_000;  // 1 MHz real-time clock
+  localparam int unsigned ResetCycles = 20;
+
+  logic clk;
+  logic soc_clk;
+  logic rst_n;
+  logic soc_rst_n;
+  logic rtc;
+
+  // ---------------------------------------------------------------------------------------
+  // Clocks and resets
+  // ---------------------------------------------------------------------------------------
+  initial begin
+    clk = 1'b0;
+    forever #(ClkHalfPs) clk = ~clk;
+  end
+
+  initial begin
+    int unsigned phase;
+    soc_clk = 1'b0;
+    phase = $urandom_range(2 * SocClkHalfPs - 1);
+    #(phase);
+    forever #(SocClkHalfPs) soc_clk = ~soc_clk;
+  end
+
+  initial begin
+    rtc = 1'b0;
+    forever #(RtcHalfPs) rtc = ~rtc;
+  end
+
+  // Each reset starts high and falls at 1 ps, so that every asynchronously reset flop sees a
+  // falling edge (its random initial state is cleared before the first clock edge).
+  //
+  // The simulator applies an asynchronous reset only on an edge of the reset or the clock. The
+  // cluster's reset synchronizers start from random state, so their outputs may already be
+  // low at time 0 and never fall, and flops behind a closed clock gate then see no edge
+  // while reset is asserted. test_mode_i is therefore held high for the first cycles of
+  // reset: the synchronizers pass the bench's reset through (with its falling edge) and the
+  // clock gates are open; it falls while reset is still asserted, when the synchronizers
+  // hold their reset value.
+  localparam int unsigned TestModeCycles = 5;
+  logic test_mode;
+
+  initial begin
+    test_mode = 1'b1;
+    repeat (TestModeCycles) @(posedge clk);
+    test_mode <= 1'b0;
+  end
+
+  initial begin
+    rst_n = 1'b1;
+    #1;
+    rst_n = 1'b0;
+    repeat (ResetCycles) @(posedge clk);
+    rst_n <= 1'b1;
+  end
+
+  initial begin
+    soc_rst_n = 1'b1;
+    #1;
+    soc_rst_n = 1'b0;
+    repeat (ResetCycles) @(posedge soc_clk);
+    soc_rst_n <= 1'b1;
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Interfaces
+  // ---------------------------------------------------------------------------------------
+  nj_axi_if #(
+      .DW(64),
+      .IW(4)
+  ) u_s_axi_if (
+      .clk  (soc_clk),
+      .rst_n(soc_rst_n)
+  );
+  nj_axi_if #(
+      .DW(64),
+      .IW(8)
+  ) u_m_axi_if (
+      .clk  (soc_clk),
+      .rst_n(soc_rst_n)
+  );
+  nj_axi_if #(
+      .DW(DmaDW),
+      .IW(4)
+  ) u_d_axi_if (
+      .clk  (soc_clk),
+      .rst_n(soc_rst_n)
+  );
+  nj_irq_if u_irq_if (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  // ---------------------------------------------------------------------------------------
+  // Device under test
+  // ---------------------------------------------------------------------------------------
+  logic qacceptn;
+  logic qdeny;
+  logic qactive;
+  logic dmi_req_ready;
+  logic dmi_rsp_valid;
+  logic [31:0] dmi_rsp_data;
+  logic [1:0] dmi_rsp_resp;
+  logic [71:0] mbist_rdata;
+  logic mbist_rvalid;
+
+  nj_cluster #(
+      .CfgSel(`NJ_CFG_SEL)
+  ) u_cluster (
+      // clocks, resets, straps
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .soc_clk_i(soc_clk),
+      .soc_rst_ni(soc_rst_n),
+      .test_mode_i(test_mode),
+      .hart_id_base_i(32'h0),
+      // host slave, SoC clock
+      .s_axi_awid(u_s_axi_if.awid),
+      .s_axi_awaddr(u_s_axi_if.awaddr),
+      .s_axi_awlen(u_s_axi_if.awlen),
+      .s_axi_awsize(u_s_axi_if.awsize),
+      .s_axi_awburst(u_s_axi_if.awburst),
+      .s_axi_awlock(u_s_axi_if.awlock),
+      .s_axi_awcache(u_s_axi_if.awcache),
+      .s_axi_awprot(u_s_axi_if.awprot),
+      .s_axi_awqos(u_s_axi_if.awqos),
+      .s_axi_awvalid(u_s_axi_if.awvalid),
+      .s_axi_awready(u_s_axi_if.awready),
+      .s_axi_wdata(u_s_axi_if.wdata),
+      .s_axi_wstrb(u_s_axi_if.wstrb),
+      .s_axi_wlast(u_s_axi_if.wlast),
+      .s_axi_wvalid(u_s_axi_if.wvalid),
+      .s_axi_wready(u_s_axi_if.wready),
+      .s_axi_bid(u_s_axi_if.bid),
+      .s_axi_bresp(u_s_axi_if.bresp),
+      .s_axi_bvalid(u_s_axi_if.bvalid),
+      .s_axi_bready(u_s_axi_if.bready),
+      .s_axi_arid(u_s_axi_if.arid),
+      .s_axi_araddr(u_s_axi_if.araddr),
+      .s_axi_arlen(u_s_axi_if.arlen),
+      .s_axi_arsize(u_s_axi_if.arsize),
+      .s_axi_arburst(u_s_axi_if.arburst),
+      .s_axi_arlock(u_s_axi_if.arlock),
+      .s_axi_arcache(u_s_axi_if.arcache),
+      .s_axi_arprot(u_s_axi_if.arprot),
+      .s_axi_arqos(u_s_axi_if.arqos),
+      .s_axi_arvalid(u_s_axi_if.arvalid),
+      .s_axi_arready(u_s_axi_if.arready),
+      .s_axi_rid(u_s_axi_if.rid),
+      .s_axi_rdata(u_s_axi_if.rdata),
+      .s_axi_rresp(u_s_axi_if.rresp),
+      .s_axi_rlast(u_s_axi_if.rlast),
+      .s_axi_rvalid(u_s_axi_if.rvalid),
+      .s_axi_rready(u_s_axi_if.rready),
+      // narrow master, SoC clock
+      .m_axi_awid(u_m_axi_if.awid),
+      .m_axi_awaddr(u_m_axi_if.awaddr),
+      .m_axi_awlen(u_m_axi_if.awlen),
+      .m_axi_awsize(u_m_axi_if.awsize),
+      .m_axi_awburst(u_m_axi_if.awburst),
+      .m_axi_awlock(u_m_axi_if.awlock),
+      .m_axi_awcache(u_m_axi_if.awcache),
+      .m_axi_awprot(u_m_axi_if.awprot),
+      .m_axi_awqos(u_m_axi_if.awqos),
+      .m_axi_awvalid(u_m_axi_if.awvalid),
+      .m_axi_awready(u_m_axi_if.awready),
+      .m_axi_wdata(u_m_axi_if.wdata),
+      .m_axi_wstrb(u_m_axi_if.wstrb),
+      .m_axi_wlast(u_m_axi_if.wlast),
+      .m_axi_wvalid(u_m_axi_if.wvalid),
+      .m_axi_wready(u_m_axi_if.wready),
+      .m_axi_bid(u_m_axi_if.bid),
+      .m_axi_bresp(u_m_axi_if.bresp),
+      .m_axi_bvalid(u_m_axi_if.bvalid),
+      .m_axi_bready(u_m_axi_if.bready),
+      .m_axi_arid(u_m_axi_if.arid),
+      .m_axi_araddr(u_m_axi_if.araddr),
+      .m_axi_arlen(u_m_axi_if.arlen),
+      .m_axi_arsize(u_m_axi_if.arsize),
+      .m_axi_arburst(u_m_axi_if.arburst),
+      .m_axi_arlock(u_m_axi_if.arlock),
+      .m_axi_arcache(u_m_axi_if.arcache),
+      .m_axi_arprot(u_m_axi_if.arprot),
+      .m_axi_arqos(u_m_axi_if.arqos),
+      .m_axi_arvalid(u_m_axi_if.arvalid),
+      .m_axi_arready(u_m_axi_if.arready),
+      .m_axi_rid(u_m_axi_if.rid),
+      .m_axi_rdata(u_m_axi_if.rdata),
+      .m_axi_rresp(u_m_axi_if.rresp),
+      .m_axi_rlast(u_m_axi_if.rlast),
+      .m_axi_rvalid(u_m_axi_if.rvalid),
+      .m_axi_rready(u_m_axi_if.rready),
+      // DMA master, SoC clock
+      .d_axi_awid(u_d_axi_if.awid),
+      .d_axi_awaddr(u_d_axi_if.awaddr),
+      .d_axi_awlen(u_d_axi_if.awlen),
+      .d_axi_awsize(u_d_axi_if.awsize),
+      .d_axi_awburst(u_d_axi_if.awburst),
+      .d_axi_awlock(u_d_axi_if.awlock),
+      .d_axi_awcache(u_d_axi_if.awcache),
+      .d_axi_awprot(u_d_axi_if.awprot),
+      .d_axi_awqos(u_d_axi_if.awqos),
+      .d_axi_awvalid(u_d_axi_if.awvalid),
+      .d_axi_awready(u_d_axi_if.awready),
+      .d_axi_wdata(u_d_axi_if.wdata),
+      .d_axi_wstrb(u_d_axi_if.wstrb),
+      .d_axi_wlast(u_d_axi_if.wlast),
+      .d_axi_wvalid(u_d_axi_if.wvalid),
+      .d_axi_wready(u_d_axi_if.wready),
+      .d_axi_bid(u_d_axi_if.bid),
+      .d_axi_bresp(u_d_axi_if.bresp),
+      .d_axi_bvalid(u_d_axi_if.bvalid),
+      .d_axi_bready(u_d_axi_if.bready),
+      .d_axi_arid(u_d_axi_if.arid),
+      .d_axi_araddr(u_d_axi_if.araddr),
+      .d_axi_arlen(u_d_axi_if.arlen),
+      .d_axi_arsize(u_d_axi_if.arsize),
+      .d_axi_arburst(u_d_axi_if.arburst),
+      .d_axi_arlock(u_d_axi_if.arlock),
+      .d_axi_arcache(u_d_axi_if.arcache),
+      .d_axi_arprot(u_d_axi_if.arprot),
+      .d_axi_arqos(u_d_axi_if.arqos),
+      .d_axi_arvalid(u_d_axi_if.arvalid),
+      .d_axi_arready(u_d_axi_if.arready),
+      .d_axi_rid(u_d_axi_if.rid),
+      .d_axi_rdata(u_d_axi_if.rdata),
+      .d_axi_rresp(u_d_axi_if.rresp),
+      .d_axi_rlast(u_d_axi_if.rlast),
+      .d_axi_rvalid(u_d_axi_if.rvalid),
+      .d_axi_rready(u_d_axi_if.rready),
+      // interrupts and time
+      .irq_ext_i('0),
+      .rtc_i(rtc),
+      .irq_eoc_o(u_irq_if.eoc),
+      .irq_dma_o(u_irq_if.dma),
+      .irq_err_o(u_irq_if.err),
+      // Q-channel: no quiesce request
+      .qreqn_i(1'b1),
+      .qacceptn_o(qacceptn),
+      .qdeny_o(qdeny),
+      .qactive_o(qactive),
+      // debug module interface: idle
+      .dmi_req_valid_i(1'b0),
+      .dmi_req_ready_o(dmi_req_ready),
+      .dmi_req_addr_i(7'h0),
+      .dmi_req_op_i(2'b00),
+      .dmi_req_data_i(32'h0),
+      .dmi_rsp_valid_o(dmi_rsp_valid),
+      .dmi_rsp_ready_i(1'b1),
+      .dmi_rsp_data_o(dmi_rsp_data),
+      .dmi_rsp_resp_o(dmi_rsp_resp),
+      // MBIST: off
+      .mbist_en_i(1'b0),
+      .mbist_req_i(1'b0),
+      .mbist_we_i(1'b0),
+      .mbist_bank_i(8'h0),
+      .mbist_addr_i(9'h0),
+      .mbist_wdata_i(72'h0),
+      .mbist_rdata_o(mbist_rdata),
+      .mbist_rvalid_o(mbist_rvalid)
+  );
+
+  // ---------------------------------------------------------------------------------------
+  // Commit traces
+  // ---------------------------------------------------------------------------------------
+  virtual nj_trace_if trace_vifs[NumHarts];
+
+  for (genvar h = 0; h < NumHarts; h++) begin : gen_trace
+    nj_trace_if u_trace_if (
+        .clk  (clk),
+        .rst_n(rst_n)
+    );
+    assign u_trace_if.int_rec = u_cluster.gen_hart[h].u_core_complex.trace_int_o;
+    assign u_trace_if.int_wb_rec = u_cluster.gen_hart[h].u_core_complex.trace_int_wb_o;
+    assign u_trace_if.fp_issue_rec = u_cluster.gen_hart[h].u_core_complex.trace_fp_issue_o;
+    assign u_trace_if.fp_wb_rec = u_cluster.gen_hart[h].u_core_complex.trace_fp_wb_o;
+    initial trace_vifs[h] = u_trace_if;
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Environment
+  // ---------------------------------------------------------------------------------------
+  nj_tb_pkg::nj_env #(
+      .DmaDW   (DmaDW),
+      .NumHarts(NumHarts)
+  ) env;
+
+  initial begin
+    #2;
+    env = new(u_s_axi_if, u_m_axi_if, u_d_axi_if, u_irq_if, trace_vifs, CfgSel, Cfg.ClusterBase);
+    env.run();
+  end
+endmodule
