@@ -8,7 +8,7 @@ CFG   ?= edge_main
 TEST  ?= dot_fp64
 SEED  ?= 1
 BUILD ?= build
-JOBS  ?= 4
+JOBS  ?= $(shell nproc 2>/dev/null || echo 4)
 
 # Shipped configurations as name:CfgSel pairs.
 CONFIGS   := edge_main:0 sensor_node:1

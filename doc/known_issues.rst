@@ -59,6 +59,28 @@ Departures and limitations of built units
 * Core complex: the data-port mux's one-hot select has no bound checker.
 * Timing figures of single units are from synthesis only (ideal clocks, no wires).
 
+Missed targets
+--------------
+
+* One-core FP64 dot product: 0.819 FPU operations per cycle over the loop at edge_main
+  (5002 cycles for 4096 elements) against the 0.9 target. The kernel is an unrolled
+  ``fmadd.d`` loop without FREP, so the core issues the loop control itself, and the two
+  streams meet bank conflicts (897 cycles) and stream stalls (767 cycles). With FREP the FP
+  subsystem's unit bench reaches 1.000 operations per cycle; a FREP kernel at the top level
+  is not written yet, and the model's FREP has not been compared with the design.
+
+Verification not yet complete
+-----------------------------
+
+* The top-level environment has no Q-channel or DMI agents (those units are not built),
+  no interrupt test under the lock-step scoreboard, and the model has no DMA, ECC or debug.
+* Cover counts are dumped per test but not merged or compared with the test plan.
+* The host driver loads images one 32-bit access at a time (no burst path).
+* TCDM words start with random check bits: software must write every word it uses as a
+  full 64-bit word before partial stores (the image format includes ``.bss`` and stacks).
+* In simulation the testbench holds ``test_mode_i`` high for the first reset cycles so that
+  Verilator applies the asynchronous reset behind closed clock gates.
+
 Verification and sign-off not yet run
 -------------------------------------
 

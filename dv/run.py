@@ -22,6 +22,7 @@ per run and closes with "N passed, N failed"; a failure listed in
 dv/tests/known_failures.txt reports XFAIL and does not fail the run.
 """
 import argparse
+import concurrent.futures
 import glob
 import hashlib
 import os
@@ -544,12 +545,54 @@ class Results:
                 self.failed += 1
 
 
+def read_top_list():
+    entries = []
+    for line in open(os.path.join(DV, "tests", "top.list")):
+        line = line.split("#", 1)[0].strip()
+        if line:
+            t, c, s = line.split()[:3]
+            entries.append((t, c, int(s)))
+    return entries
+
+
+def prebuild(build, benches, cfgs, jobs):
+    """Builds every unit bench and every top-level configuration in parallel, jobs C++
+    compile jobs in all, so the regression waits for the longest build, not their sum.
+    Returns {bench: (exe, out) or Failure}; top-level results stay in verilator_build's
+    cache."""
+    workers = max(1, min(len(benches) + len(cfgs), jobs // 2))
+    per_build = max(1, jobs // workers)
+
+    def unit(bench):
+        try:
+            return unit_build(build, bench, per_build)
+        except Failure as e:
+            return e
+
+    def top(cfg):
+        try:
+            verilator_build(build, cfg, per_build)
+        except Failure:
+            pass
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as ex:
+        # The top-level builds are the longest: start them first.
+        tops = [ex.submit(top, c) for c in cfgs]
+        units = {b: ex.submit(unit, b) for b in benches}
+        concurrent.futures.wait(tops)
+        return {b: f.result() for b, f in units.items()}
+
+
 def cmd_test(args):
     build = os.path.abspath(args.build)
     res = Results(read_known_failures())
-    for bench in unit_benches():
+    benches = unit_benches()
+    built = prebuild(build, benches, sorted({c for _, c, _ in read_top_list()}), args.jobs)
+    for bench in benches:
         try:
-            exe, out = unit_build(build, bench, args.jobs)
+            if isinstance(built[bench], Failure):
+                raise built[bench]
+            exe, out = built[bench]
         except Failure as e:
             err = e
             for name, _ in unit_tests(bench):
@@ -567,13 +610,7 @@ def cmd_test(args):
                     m = re.search(r"TEST FAILED: (.*)", o)
                     raise Failure((m.group(1) if m else f"rc {rc}") + f" (log {log})")
             res.report(f"unit/{bench}/{name}", one)
-    top_list = os.path.join(DV, "tests", "top.list")
-    entries = []
-    for line in open(top_list):
-        line = line.split("#", 1)[0].strip()
-        if line:
-            t, c, s = line.split()[:3]
-            entries.append((t, c, int(s)))
+    entries = read_top_list()
     done_model = set()
     for t, c, s in entries:
         if (t, c) in done_model:

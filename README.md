@@ -47,6 +47,18 @@ results are below; a figure not listed was not measured.
 
 | result | configuration | measured | target |
 |---|---|---|---|
+| one-core FP64 dot product, 4096 elements, two read streams, unrolled `fmadd.d` without FREP (`make sim CFG=edge_main TEST=dot_fp64 SEED=7`) | edge_main | loop 5002 cycles, 0.819 FPU operations per cycle | 0.9 (missed; see known issues) |
+| one-core FP32 dot product, same kernel (`make sim CFG=sensor_node TEST=dot_fp64 SEED=3`) | sensor_node | loop 4089 cycles, 0.501 FPU operations per cycle (2-deep stream FIFOs) | -- |
+| FP subsystem dot product with FREP and two streams, 256 `fmadd.d` (unit bench) | edge_main | 1.000 FPU operations per cycle (285 cycles) | 0.9 |
+| stream elements per cycle without conflicts (unit bench) | edge_main / sensor_node | 1.000 / 0.500 | 1.0 at edge_main |
+| wake latency, interrupt to first instruction after a clock-gated WFI (core bench) | edge_main | 5 cycles | 10 cycles or fewer |
+| core load-use latency, taken-branch penalty, mispredict penalty, CPI on an integer kernel | edge_main | 5, 1, 2 cycles; CPI 1.252 | -- |
+| L1 hit latency, L1 miss latency (memory first beat after 6 cycles), L0 miss with L1 hit | both | 2, 14, 4 stall cycles | -- |
+| FMA latency and throughput; FP64 divide and square root; FP32 divide and square root | edge_main | 4 cycles, 1 per cycle; 62 and 61; 33 and 32 cycles | four-stage FMA |
+| TCDM accepted requests per cycle under uniform random traffic, worst wait | edge_main (41 ports, 32 banks) | 21.2 per cycle, 12 cycles (bound 130) | -- |
+| control block register read / write from a hart | both | 4 / 3 cycles | -- |
+| synthesis at the ASAP7 slow corner, 2.0 ns, before placement: FMA, core, L1, TCDM crossbar with one bank | edge_main | +228, +295, +780, +474 ps worst slack | 0 or more |
+| eight-core GEMM utilization, DMA read beats per cycle, Q-channel idle accept, `make pnr` | -- | not measured (DMA, power controller and GEMM kernel not in this release) | 85%, 0.9, 20 cycles |
 
 ## Package substitutions
 
