@@ -75,6 +75,10 @@ Verification not yet complete
 * The top-level environment has no Q-channel or DMI agents (those units are not built),
   no interrupt test under the lock-step scoreboard, and the model has no DMA, ECC or debug.
 * Cover counts are dumped per test but not merged or compared with the test plan.
+* Planted-bug runs showed two weak spots: a stale TCDM read in ``dot_fp64`` is caught only
+  by the host program's result check (the traces and the final-memory comparison agree,
+  because later accesses refresh the bank's read register), and the final-memory
+  scoreboard stops printing mismatching addresses after its message limit.
 * The host driver loads images one 32-bit access at a time (no burst path).
 * TCDM words start with random check bits: software must write every word it uses as a
   full 64-bit word before partial stores (the image format includes ``.bss`` and stacks).

@@ -38,7 +38,11 @@ make sim CFG=edge_main TEST=dot_fp64 SEED=7   # one top-level test
 make lint test elab                           # what CI runs (.ci/run installs the tools)
 ```
 
-`make regs` regenerates the register block and C header from the SystemRDL source.
+`make regs` regenerates the register block and C header from the SystemRDL source;
+`make formal` runs the SymbiYosys proofs of the FIFO and the arbiter. On an 8-core machine
+`.ci/run` takes about 19 minutes from a clean clone (113 runs: 14 unit benches, the model
+and Spike checks, and 11 top-level simulations); most of it is the two Verilator builds
+of the cluster.
 
 ## Status
 
