@@ -164,7 +164,7 @@ Scoreboards
 ~~~~~~~~~~~
 
 Trace scoreboard, per hart ``h``, connected to
-``u_cluster.gen_hart[h].u_core_complex.trace_int_o``, ``trace_int_wb_o``,
+``u_cluster.u_body.gen_hart[h].u_core_complex.trace_int_o``, ``trace_int_wb_o``,
 ``trace_fp_issue_o`` and ``trace_fp_wb_o`` (types ``nj_trace_*`` of ``nj_pkg``). The model runs
 in lock step with the design at commit granularity:
 

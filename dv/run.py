@@ -31,6 +31,7 @@ import shutil
 import struct
 import subprocess
 import sys
+import threading
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 DV = os.path.join(ROOT, "dv")
@@ -188,7 +189,15 @@ def build_host(out, src, log):
 MODEL_SRCS = sorted(glob.glob(os.path.join(DV, "model", "*.cc")))
 
 
+_MODEL_LOCK = threading.Lock()
+
+
 def build_model(build):
+    with _MODEL_LOCK:
+        return _build_model(build)
+
+
+def _build_model(build):
     out = os.path.join(build, "dv", "model")
     os.makedirs(out, exist_ok=True)
     exe = os.path.join(out, "nj_model_run")
@@ -526,6 +535,7 @@ def read_known_failures():
 
 class Results:
     def __init__(self, known):
+        self.lock = threading.Lock()
         self.known = known
         self.passed = 0
         self.failed = 0
@@ -534,15 +544,17 @@ class Results:
     def report(self, name, fn):
         try:
             fn()
-            print(f"PASS  {name}", flush=True)
-            self.passed += 1
+            with self.lock:
+                print(f"PASS  {name}", flush=True)
+                self.passed += 1
         except Failure as e:
-            if name in self.known:
-                print(f"XFAIL {name}: {e}", flush=True)
-                self.xfail += 1
-            else:
-                print(f"FAIL  {name}: {e}", flush=True)
-                self.failed += 1
+            with self.lock:
+                if name in self.known:
+                    print(f"XFAIL {name}: {e}", flush=True)
+                    self.xfail += 1
+                else:
+                    print(f"FAIL  {name}: {e}", flush=True)
+                    self.failed += 1
 
 
 def read_top_list():
@@ -588,6 +600,7 @@ def cmd_test(args):
     res = Results(read_known_failures())
     benches = unit_benches()
     built = prebuild(build, benches, sorted({c for _, c, _ in read_top_list()}), args.jobs)
+    jobs = []
     for bench in benches:
         try:
             if isinstance(built[bench], Failure):
@@ -598,19 +611,25 @@ def cmd_test(args):
             for name, _ in unit_tests(bench):
                 res.report(f"unit/{bench}/{name}", lambda: (_ for _ in ()).throw(Failure(str(err))))
             continue
+        group = []
         for name, plus in unit_tests(bench):
             log = os.path.join(out, f"{name}.log")
             open(log, "w").close()
 
-            def one(exe=exe, plus=plus, log=log, out=out):
+            def one(exe=exe, plus=plus, log=log, out=out, bench=bench):
                 rc, o = run([exe, "+verilator+rand+reset+2"] + plus +
                             [f"+bench_dir={os.path.join(DV, 'unit', bench)}"],
                             log=log, cwd=out, timeout=SIM_TIMEOUT)
                 if rc or not PASS_RE.search(o) or FAIL_RE.search(o):
                     m = re.search(r"TEST FAILED: (.*)", o)
                     raise Failure((m.group(1) if m else f"rc {rc}") + f" (log {log})")
-            res.report(f"unit/{bench}/{name}", one)
+            group.append((f"unit/{bench}/{name}", one))
+        jobs.append(group)
     entries = read_top_list()
+    # Unit runs, kernel builds, model runs, Spike comparisons and simulations are independent
+    # once the Verilator builds exist: run them in parallel, one single-threaded process per
+    # job. A unit bench's tests run in order (they share its run folder); each (test,
+    # configuration) pair is built once, before its runs, by its model job.
     done_model = set()
     for t, c, s in entries:
         if (t, c) in done_model:
@@ -619,16 +638,26 @@ def cmd_test(args):
         log = os.path.join(build, "dv", c, f"{t}_model.log")
         os.makedirs(os.path.dirname(log), exist_ok=True)
         open(log, "w").close()
-        res.report(f"model/{c}/{t}", lambda t=t, c=c, log=log: run_model(build, c, t, log))
+        group = [(f"model/{c}/{t}", lambda t=t, c=c, log=log: run_model(build, c, t, log))]
         if t.startswith("isa_"):
             log2 = os.path.join(build, "dv", c, f"{t}_spike.log")
             open(log2, "w").close()
-            res.report(f"spike/{c}/{t}", lambda t=t, c=c, log=log2: run_spike(build, c, t, log2))
-    for t, c, s in entries:
-        log = os.path.join(build, "dv", c, f"{t}_{s}.log")
-        open(log, "w").close()
-        res.report(f"sim/{c}/{t}/{s}", lambda t=t, c=c, s=s, log=log:
-                   run_sim(build, c, t, s, args.jobs, log))
+            group.append((f"spike/{c}/{t}",
+                          lambda t=t, c=c, log=log2: run_spike(build, c, t, log2)))
+        for t2, c2, s2 in entries:
+            if (t2, c2) == (t, c):
+                log3 = os.path.join(build, "dv", c, f"{t}_{s2}.log")
+                open(log3, "w").close()
+                group.append((f"sim/{c}/{t}/{s2}", lambda t=t, c=c, s=s2, log=log3:
+                              run_sim(build, c, t, s, 1, log)))
+        jobs.append(group)
+
+    def run_group(group):
+        for name, fn in group:
+            res.report(name, fn)
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as ex:
+        list(ex.map(run_group, jobs))
     if res.xfail:
         print(f"{res.xfail} known failures reported as XFAIL (dv/tests/known_failures.txt)")
     print(f"{res.passed} passed, {res.failed} failed")

@@ -1,5 +1,5 @@
 // nj_trace_if: one hart's commit trace ports (types of nj_pkg), connected by tb_top to
-// u_cluster.gen_hart[h].u_core_complex.trace_*.
+// u_cluster.u_body.gen_hart[h].u_core_complex.trace_*.
 interface nj_trace_if (
     input logic clk,
     input logic rst_n

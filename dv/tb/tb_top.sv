@@ -5,7 +5,7 @@
 // for the first 5 cycles of reset), the straps and the idle
 // values of the Q-channel, DMI, MBIST, external interrupt and RTC inputs, and connects the
 // three AXI ports, the interrupt lines and each hart's commit trace
-// (u_cluster.gen_hart[h].u_core_complex.trace_*) to the environment nj_tb_pkg::nj_env.
+// (u_cluster.u_body.gen_hart[h].u_core_complex.trace_*) to the environment nj_tb_pkg::nj_env.
 // The configuration comes from the macro NJ_CFG_SEL (0 edge_main, 1 sensor_node).
 `ifndef NJ_CFG_SEL
 `define NJ_CFG_SEL 0
@@ -293,10 +293,10 @@ module tb_top;
         .clk  (clk),
         .rst_n(rst_n)
     );
-    assign u_trace_if.int_rec = u_cluster.gen_hart[h].u_core_complex.trace_int_o;
-    assign u_trace_if.int_wb_rec = u_cluster.gen_hart[h].u_core_complex.trace_int_wb_o;
-    assign u_trace_if.fp_issue_rec = u_cluster.gen_hart[h].u_core_complex.trace_fp_issue_o;
-    assign u_trace_if.fp_wb_rec = u_cluster.gen_hart[h].u_core_complex.trace_fp_wb_o;
+    assign u_trace_if.int_rec = u_cluster.u_body.gen_hart[h].u_core_complex.trace_int_o;
+    assign u_trace_if.int_wb_rec = u_cluster.u_body.gen_hart[h].u_core_complex.trace_int_wb_o;
+    assign u_trace_if.fp_issue_rec = u_cluster.u_body.gen_hart[h].u_core_complex.trace_fp_issue_o;
+    assign u_trace_if.fp_wb_rec = u_cluster.u_body.gen_hart[h].u_core_complex.trace_fp_wb_o;
     initial trace_vifs[h] = u_trace_if;
   end
 

@@ -1,1 +1,2 @@
+nj_cluster_body.sv
 nj_cluster.sv
