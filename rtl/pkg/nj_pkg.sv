@@ -245,6 +245,7 @@ package nj_pkg;
     logic bank_conflict;  // a TCDM port of this core requested without a grant
     logic l0_miss;  // the L0 missed this cycle
     logic offload_stall;  // the core waited for an offload credit
+    logic cycle_gated;  // the core's clock gate was closed (parked or asleep in WFI)
   } nj_perf_event_t;
 
   // Hart state the core reports to the control block.

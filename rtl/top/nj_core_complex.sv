@@ -112,7 +112,7 @@ module nj_core_complex #(
   logic [1:0]            dport_sel;
   logic                  unused_hold_overflow;
   logic                  unused_hold_overflow_caq;
-  logic [7:0]            unused_core_bits;
+  logic [8:0]            unused_core_bits;
   // Streams.
   logic [S-1:0]          strm_rd_valid;
   logic [S-1:0][63:0]    strm_rd_data;
@@ -402,6 +402,7 @@ module nj_core_complex #(
       status_q <= '0;
     end else begin
       perf_q.cycle_active <= core_clk_en;
+      perf_q.cycle_gated <= !core_clk_en;
       perf_q.instr_retired <= core_perf.instr_retired && core_clk_en;
       perf_q.offload_stall <= core_perf.offload_stall && core_clk_en;
       perf_q.fpu_busy <= perf_fpu_busy;
@@ -415,7 +416,7 @@ module nj_core_complex #(
   end
 
   // Core events the core complex forms itself, and the mux select (observed by checkers).
-  assign unused_core_bits = {core_perf.cycle_active, core_perf.fpu_busy,
+  assign unused_core_bits = {core_perf.cycle_active, core_perf.cycle_gated, core_perf.fpu_busy,
                              core_perf.stream_stall, core_perf.bank_conflict,
                              core_perf.l0_miss, core_status.fp_busy, dport_sel};
 
