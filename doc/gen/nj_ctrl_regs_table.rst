@@ -151,6 +151,27 @@
      - ro
      - hw
      - Run level per hart: set by WAKE, cleared only by reset.
+   * - 0x058
+     - TCDM_STATUS
+     - [0]
+     - init_done
+     - ro
+     - hw
+     - Memory initialization after power-on reset finished: every row of every bank holds zero with valid check bits and the crossbar grants.
+   * -
+     -
+     - [1]
+     - mbist_active
+     - ro
+     - hw
+     - MBIST port enabled (mbist_en_i and test mode): the crossbar grants nothing.
+   * - 0x060
+     - QCH_TIMEOUT
+     - [15:0]
+     - cycles
+     - rw
+     - 0x100
+     - Q-channel drain timeout (qch_timeout_o to the power controller).
    * - 0x080 + 0x4*h
      - EOC[h]
      - [30:0]
@@ -403,73 +424,318 @@
      - ro
      - 0x0
      - Bits [63:32] at the last snapshot.
+   * - 0x438 + 0x40*h
+     - PERF_CORE[h].GATED.LO
+     - [31:0]
+     - value
+     - ro
+     - 0x0
+     - Bits [31:0] at the last snapshot.
+   * - 0x43c + 0x40*h
+     - PERF_CORE[h].GATED.HI
+     - [31:0]
+     - value
+     - ro
+     - 0x0
+     - Bits [63:32] at the last snapshot.
    * - 0x600
-     - PERF_CLUSTER.DMA_BEATS.LO
+     - PERF_CLUSTER.DMA_RD_BEATS.LO
      - [31:0]
      - value
      - ro
      - 0x0
      - Bits [31:0] at the last snapshot.
    * - 0x604
-     - PERF_CLUSTER.DMA_BEATS.HI
+     - PERF_CLUSTER.DMA_RD_BEATS.HI
      - [31:0]
      - value
      - ro
      - 0x0
      - Bits [63:32] at the last snapshot.
    * - 0x608
-     - PERF_CLUSTER.ECC_CORR.LO
+     - PERF_CLUSTER.DMA_WR_BEATS.LO
      - [31:0]
      - value
      - ro
      - 0x0
      - Bits [31:0] at the last snapshot.
    * - 0x60c
-     - PERF_CLUSTER.ECC_CORR.HI
+     - PERF_CLUSTER.DMA_WR_BEATS.HI
      - [31:0]
      - value
      - ro
      - 0x0
      - Bits [63:32] at the last snapshot.
    * - 0x610
-     - PERF_CLUSTER.ECC_UNCORR.LO
+     - PERF_CLUSTER.DMA_BUSY.LO
      - [31:0]
      - value
      - ro
      - 0x0
      - Bits [31:0] at the last snapshot.
    * - 0x614
-     - PERF_CLUSTER.ECC_UNCORR.HI
+     - PERF_CLUSTER.DMA_BUSY.HI
      - [31:0]
      - value
      - ro
      - 0x0
      - Bits [63:32] at the last snapshot.
    * - 0x618
-     - PERF_CLUSTER.QCH_DENY.LO
+     - PERF_CLUSTER.ECC_CORR.LO
      - [31:0]
      - value
      - ro
      - 0x0
      - Bits [31:0] at the last snapshot.
    * - 0x61c
-     - PERF_CLUSTER.QCH_DENY.HI
+     - PERF_CLUSTER.ECC_CORR.HI
      - [31:0]
      - value
      - ro
      - 0x0
      - Bits [63:32] at the last snapshot.
    * - 0x620
-     - PERF_CLUSTER.L1_MISS.LO
+     - PERF_CLUSTER.ECC_UNCORR.LO
      - [31:0]
      - value
      - ro
      - 0x0
      - Bits [31:0] at the last snapshot.
    * - 0x624
+     - PERF_CLUSTER.ECC_UNCORR.HI
+     - [31:0]
+     - value
+     - ro
+     - 0x0
+     - Bits [63:32] at the last snapshot.
+   * - 0x628
+     - PERF_CLUSTER.QCH_DENY.LO
+     - [31:0]
+     - value
+     - ro
+     - 0x0
+     - Bits [31:0] at the last snapshot.
+   * - 0x62c
+     - PERF_CLUSTER.QCH_DENY.HI
+     - [31:0]
+     - value
+     - ro
+     - 0x0
+     - Bits [63:32] at the last snapshot.
+   * - 0x630
+     - PERF_CLUSTER.L1_MISS.LO
+     - [31:0]
+     - value
+     - ro
+     - 0x0
+     - Bits [31:0] at the last snapshot.
+   * - 0x634
      - PERF_CLUSTER.L1_MISS.HI
      - [31:0]
      - value
      - ro
      - 0x0
      - Bits [63:32] at the last snapshot.
+   * - 0x800
+     - ECC_CORR_COUNT
+     - [31:0]
+     - count
+     - ro
+     - hw
+     - Corrected single-bit errors since the last clear (saturating).
+   * - 0x804
+     - ECC_UNCORR_COUNT
+     - [31:0]
+     - count
+     - ro
+     - hw
+     - Uncorrectable errors since the last clear (saturating).
+   * - 0x808
+     - ECC_STATUS
+     - [0]
+     - valid
+     - ro
+     - hw
+     - At least one uncorrectable error since the last ECC_CLEAR.log: ECC_FIRST_* and ECC_LAST_* are valid.
+   * -
+     -
+     - [1]
+     - multiple
+     - ro
+     - hw
+     - At least two: ECC_LAST_* describe a later error than ECC_FIRST_*.
+   * -
+     -
+     - [2]
+     - overflow
+     - ro
+     - hw
+     - An uncorrectable error is described by neither ECC_FIRST_* nor ECC_LAST_*: a third error replaced ECC_LAST_*, or several banks reported one in the same cycle.
+   * - 0x80c
+     - ECC_CLEAR
+     - [0]
+     - counts
+     - w1 (pulse)
+     - 0x0
+     - Clear ECC_CORR_COUNT and ECC_UNCORR_COUNT.
+   * -
+     -
+     - [1]
+     - log
+     - w1 (pulse)
+     - 0x0
+     - Clear ECC_STATUS (valid, multiple, overflow) and the ECC_FIRST and ECC_LAST registers.
+   * - 0x810
+     - ECC_FIRST_ADDR
+     - [2:0]
+     - zero
+     - ro
+     - 0x0
+     - Reads as zero (64-bit word aligned).
+   * -
+     -
+     - [18:3]
+     - offset
+     - ro
+     - hw
+     - Byte offset [18:3] of the failing 64-bit word in the cluster window.
+   * - 0x814
+     - ECC_FIRST_INFO
+     - [7:0]
+     - syndrome
+     - ro
+     - hw
+     - SECDED syndrome of the failing read.
+   * -
+     -
+     - [10:8]
+     - source
+     - ro
+     - hw
+     - Master class: 0 core, 1 stream, 2 DMA, 3 host, 4 instruction fetch, 5 scrubber.
+   * -
+     -
+     - [20:16]
+     - bank
+     - ro
+     - hw
+     - Bank that reported the error (the low word-address bits).
+   * - 0x818
+     - ECC_LAST_ADDR
+     - [2:0]
+     - zero
+     - ro
+     - 0x0
+     - Reads as zero (64-bit word aligned).
+   * -
+     -
+     - [18:3]
+     - offset
+     - ro
+     - hw
+     - Byte offset [18:3] of the failing 64-bit word in the cluster window.
+   * - 0x81c
+     - ECC_LAST_INFO
+     - [7:0]
+     - syndrome
+     - ro
+     - hw
+     - SECDED syndrome of the failing read.
+   * -
+     -
+     - [10:8]
+     - source
+     - ro
+     - hw
+     - Master class: 0 core, 1 stream, 2 DMA, 3 host, 4 instruction fetch, 5 scrubber.
+   * -
+     -
+     - [20:16]
+     - bank
+     - ro
+     - hw
+     - Bank that reported the error (the low word-address bits).
+   * - 0x900
+     - SCRUB_CTRL
+     - [0]
+     - enable
+     - rw
+     - 0x0
+     - Scrubber control.
+   * - 0x904
+     - SCRUB_INTERVAL
+     - [15:0]
+     - cycles
+     - rw
+     - 0x100
+     - Scrub step interval.
+   * - 0x908
+     - SCRUB_WAIT
+     - [15:0]
+     - cycles
+     - rw
+     - 0x40
+     - Scrub wait bound.
+   * - 0x90c
+     - SCRUB_SWEEPS
+     - [31:0]
+     - count
+     - ro
+     - hw
+     - Completed scrub sweeps.
+   * - 0x910
+     - SCRUB_REPAIRS
+     - [31:0]
+     - count
+     - ro
+     - hw
+     - Scrub write-backs.
+   * - 0xa00
+     - INJ_BANK
+     - [7:0]
+     - bank
+     - rw
+     - 0x0
+     - Bank of the next injection.
+   * - 0xa04
+     - INJ_DATA_LO
+     - [31:0]
+     - mask
+     - rw
+     - 0x0
+     - Data bits [31:0] to flip in the next write.
+   * - 0xa08
+     - INJ_DATA_HI
+     - [31:0]
+     - mask
+     - rw
+     - 0x0
+     - Data bits [63:32] to flip in the next write.
+   * - 0xa0c
+     - INJ_CHECK
+     - [7:0]
+     - mask
+     - rw
+     - 0x0
+     - Check bits to flip in the next write.
+   * - 0xa10
+     - INJ_CTRL
+     - [0]
+     - arm
+     - w1 (pulse)
+     - 0x0
+     - Write 1: arm. The next master write to bank INJ_BANK stores its code word XOR the INJ_* masks, then the injection disarms.
+   * -
+     -
+     - [1]
+     - disarm
+     - w1 (pulse)
+     - 0x0
+     - Write 1: disarm without injecting.
+   * - 0xa14
+     - INJ_STATUS
+     - [0]
+     - armed
+     - ro
+     - hw
+     - Injection state.

@@ -7,13 +7,18 @@
 // beat and a B FIFO entry per write burst before the request, as TCDM responses arrive
 // exactly TcdmLatency cycles after the grant and cannot be held off. A TCDM err gives
 // SLVERR on that R beat; a write burst's B is SLVERR if any of its beats erred.
-// TCDM word address = beat byte address [18:3]; bits above 18 are ignored.
+// TCDM word address = beat byte address [18:3]; bits above 18 are ignored. tcdm_src_o, the
+// master class for the ECC log, is stable with the request: from the interconnect's manager
+// index in ID bits [7:5] (MgrFetch: instruction fetch, MgrCore: core external path, any
+// other: host).
 // Latency: AR to first R six cycles, single-beat AW+W to B six cycles, without conflicts.
 // Throughput: one beat per cycle when granted and not back-pressured.
 // Handshakes: AXI4 valid/ready (readies from slice registers); TCDM req/gnt, response
 // valid without ready.
 module nj_axi_to_tcdm #(
-    parameter nj_cfg_pkg::nj_cfg_t Cfg = nj_cfg_pkg::NjCfgEdgeMain
+    parameter nj_cfg_pkg::nj_cfg_t Cfg = nj_cfg_pkg::NjCfgEdgeMain,
+    parameter int unsigned MgrFetch = 1,  // interconnect manager index of the L1 refill
+    parameter int unsigned MgrCore = 2    // interconnect manager index of the cores
 ) (
     input  logic                 clk_i,
     input  logic                 rst_ni,
@@ -23,6 +28,7 @@ module nj_axi_to_tcdm #(
     // TCDM master port
     output logic                 tcdm_req_valid_o,
     output nj_pkg::nj_tcdm_req_t tcdm_req_o,
+    output nj_pkg::nj_tcdm_src_e tcdm_src_o,
     input  logic                 tcdm_gnt_i,
     input  nj_pkg::nj_tcdm_rsp_t tcdm_rsp_i
 );
@@ -36,6 +42,7 @@ module nj_axi_to_tcdm #(
   localparam int unsigned BCntWidth = $clog2(BDepth + 1);
   localparam int unsigned BeatRead = 0;
   localparam int unsigned BeatWrite = 1;
+  localparam int unsigned MgrIdLowWidth = 5;  // ID bits below the manager index
 
   if (!nj_cfg_pkg::cfg_check(Cfg)) begin : gen_cfg_check
     $error("nj_axi_to_tcdm: invalid configuration");
@@ -72,8 +79,19 @@ module nj_axi_to_tcdm #(
 
   typedef struct packed {
     nj_tcdm_req_t tcdm;
+    nj_tcdm_src_e src;
     beat_tag_t    tag;
   } beat_req_t;
+
+  // Master class from the manager index the interconnect put above the manager's own ID.
+  function automatic nj_tcdm_src_e id_src(logic [AxiIdWidth-MgrIdLowWidth-1:0] mgr);
+    if (32'(mgr) == MgrFetch) begin
+      return TcdmSrcFetch;
+    end else if (32'(mgr) == MgrCore) begin
+      return TcdmSrcCore;
+    end
+    return TcdmSrcHost;
+  endfunction
 
   // ---------------------------------------------------------------------------------------
   // Input register slices
@@ -243,6 +261,8 @@ module nj_axi_to_tcdm #(
     beat_req_data.tcdm.amo   = TcdmAmoNone;
     beat_req_data.tcdm.hart  = '0;
     beat_req_data.tag.write  = beat_gnt_idx;
+    beat_req_data.src        = id_src(beat_gnt_idx == 1'(BeatWrite) ?
+        wr_beat_id[AxiIdWidth-1:MgrIdLowWidth] : rd_beat_id[AxiIdWidth-1:MgrIdLowWidth]);
     if (beat_gnt_idx == 1'(BeatWrite)) begin
       beat_req_data.tcdm.addr  = wr_beat_word;
       beat_req_data.tcdm.we    = 1'b1;
@@ -274,6 +294,7 @@ module nj_axi_to_tcdm #(
   );
 
   assign tcdm_req_o = tcdm_beat.tcdm;
+  assign tcdm_src_o = tcdm_beat.src;
 
   always_comb begin : proc_credit_next
     r_credit_d = r_credit_q;

@@ -8,4 +8,6 @@ nj_ctrl_barrier.sv
 nj_ctrl_wake.sv
 nj_ctrl_timer.sv
 nj_ctrl_perf.sv
+nj_ctrl_hart_regs.sv
+nj_ctrl_ecc.sv
 nj_ctrl.sv

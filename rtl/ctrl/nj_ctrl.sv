@@ -3,9 +3,10 @@
 // The PeakRDL-generated register block nj_ctrl_regs (map in nj_ctrl_regs.rdl) behind a
 // round-robin arbiter fed by the host's AXI4 port and one peripheral port per hart, plus the
 // hand-written state a register block cannot hold: wake and EOC (nj_ctrl_wake), the barrier
-// (nj_ctrl_barrier), mtime and the timer interrupts (nj_ctrl_timer) and the live performance
-// counters (nj_ctrl_perf), which the register block reads through hardware-written fields and
-// snapshot shadow registers. Every output is a register.
+// (nj_ctrl_barrier), mtime and the timer interrupts (nj_ctrl_timer), the live performance
+// counters (nj_ctrl_perf), the per-hart register arrays sized by Cfg.NumHarts
+// (nj_ctrl_hart_regs) and the TCDM ECC log and scrubber counters (nj_ctrl_ecc). Every output
+// is a register.
 // Latency and handshakes: see nj_ctrl_axi_port, nj_ctrl_hart_port and the registers chapter
 // of the documentation (a hart's register write answers 3 cycles after its handshake, a read
 // 4 cycles; a barrier read waits for the release without blocking other ports).
@@ -36,6 +37,15 @@ module nj_ctrl #(
     input logic                      rtc_i,
     input nj_ctrl_pkg::nj_ctrl_evt_t evt_i,
 
+    // TCDM reliability: register values out, ECC events and state in
+    output nj_pkg::nj_tcdm_cfg_t     tcdm_cfg_o,
+    input  nj_pkg::nj_tcdm_ecc_evt_t tcdm_ecc_i,
+    input  nj_pkg::nj_tcdm_status_t  tcdm_status_i,
+
+    // Power controller and cores
+    output logic [15:0] qch_timeout_o,  // QCH_TIMEOUT
+    output logic [63:0] mtime_o,        // mtime, for the time CSRs
+
     // Host interrupts
     output logic irq_eoc_o,
     output logic irq_dma_o,
@@ -46,6 +56,7 @@ module nj_ctrl #(
   localparam int unsigned MapHarts = nj_ctrl_pkg::MapHarts;
   localparam int unsigned NumReq = NumHarts + 1;  // harts, then the host
   localparam int unsigned HostReq = NumHarts;
+  localparam nj_pkg::nj_tcdm_addr_t BankMask = nj_pkg::nj_tcdm_addr_t'(Cfg.TcdmBanks - 1);
 
   if (!nj_cfg_pkg::cfg_check(Cfg)) begin : gen_check_cfg
     $error("nj_ctrl: invalid configuration record");
@@ -97,6 +108,7 @@ module nj_ctrl #(
   logic [nj_ctrl_pkg::NumIrqs-1:0] irq;
 
   logic [NumHarts-1:0][63:0] mtimecmp;
+  logic [NumHarts-1:0] msip;
   logic [63:0] mtime;
   logic [NumHarts-1:0] mtip;
   logic [NumHarts-1:0] meip;
@@ -110,6 +122,24 @@ module nj_ctrl #(
   logic [nj_ctrl_pkg::NumClusterCounters-1:0][63:0] cluster_count;
   logic perf_snapshot;
   logic boot_init_done_q;
+
+  logic [nj_pkg::TcdmEvtCountWidth-1:0] ecc_corr_evt;
+  logic [nj_pkg::TcdmEvtCountWidth-1:0] ecc_uncorr_evt;
+  logic ecc_err_evt;
+  logic [31:0] ecc_corr_count;
+  logic [31:0] ecc_uncorr_count;
+  logic ecc_log_valid;
+  logic ecc_log_multiple;
+  logic ecc_log_overflow;
+  nj_pkg::nj_tcdm_addr_t ecc_first_addr;
+  logic [7:0] ecc_first_syndrome;
+  nj_pkg::nj_tcdm_src_e ecc_first_src;
+  nj_pkg::nj_tcdm_addr_t ecc_last_addr;
+  logic [7:0] ecc_last_syndrome;
+  nj_pkg::nj_tcdm_src_e ecc_last_src;
+  logic [31:0] scrub_sweep_count;
+  logic [31:0] scrub_repair_count;
+  nj_pkg::nj_tcdm_status_t tcdm_status;
 
   // ---------------------------------------------------------------------------------------
   // Ports and arbitration
@@ -220,7 +250,7 @@ module nj_ctrl #(
       .irq_clear_i       (irq_clear),
       .irq_enable_i      (irq_enable),
       .dma_done_i        (evt_q.dma_done),
-      .err_event_i       (evt_q.dma_err || (evt_q.ecc_uncorr != '0)),
+      .err_event_i       (evt_q.dma_err || ecc_err_evt),
       .run_o             (run),
       .wake_irq_o        (wake_irq),
       .done_o            (done),
@@ -250,8 +280,59 @@ module nj_ctrl #(
       .clear_i        (hwif_out.PERF_CTRL.clear.value),
       .perf_i         (perf_i),
       .evt_i          (evt_q),
+      .ecc_corr_i     (ecc_corr_evt),
+      .ecc_uncorr_i   (ecc_uncorr_evt),
       .core_count_o   (core_count),
       .cluster_count_o(cluster_count)
+  );
+
+  nj_ctrl_hart_regs #(
+      .NumHarts(NumHarts)
+  ) u_hart_regs (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .eoc_req_i      (hwif_out.EOC),
+      .eoc_rsp_o      (hwif_in.EOC),
+      .msip_req_i     (hwif_out.MSIP),
+      .msip_rsp_o     (hwif_in.MSIP),
+      .mtimecmp_req_i (hwif_out.MTIMECMP),
+      .mtimecmp_rsp_o (hwif_in.MTIMECMP),
+      .perf_req_i     (hwif_out.PERF_CORE),
+      .perf_rsp_o     (hwif_in.PERF_CORE),
+      .done_i         (done),
+      .perf_snapshot_i(perf_snapshot),
+      .core_count_i   (core_count),
+      .eoc_write_o    (eoc_write),
+      .msip_o         (msip),
+      .mtimecmp_o     (mtimecmp)
+  );
+
+  nj_ctrl_ecc #(
+      .NumBanks(Cfg.TcdmBanks)
+  ) u_ecc (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .ecc_i           (tcdm_ecc_i),
+      .status_i        (tcdm_status_i),
+      .clear_counts_i  (hwif_out.ECC_CLEAR.counts.value),
+      .clear_log_i     (hwif_out.ECC_CLEAR.log.value),
+      .corr_count_o    (ecc_corr_count),
+      .uncorr_count_o  (ecc_uncorr_count),
+      .log_valid_o     (ecc_log_valid),
+      .log_multiple_o  (ecc_log_multiple),
+      .log_overflow_o  (ecc_log_overflow),
+      .first_addr_o    (ecc_first_addr),
+      .first_syndrome_o(ecc_first_syndrome),
+      .first_src_o     (ecc_first_src),
+      .last_addr_o     (ecc_last_addr),
+      .last_syndrome_o (ecc_last_syndrome),
+      .last_src_o      (ecc_last_src),
+      .sweep_count_o   (scrub_sweep_count),
+      .repair_count_o  (scrub_repair_count),
+      .status_o        (tcdm_status),
+      .corr_evt_o      (ecc_corr_evt),
+      .uncorr_evt_o    (ecc_uncorr_evt),
+      .err_evt_o       (ecc_err_evt)
   );
 
   // Inputs sampled once: cluster events, hart status.
@@ -293,8 +374,6 @@ module nj_ctrl #(
       status_parked[h] = hart_status_q[h].parked;
       status_sleeping[h] = hart_status_q[h].sleeping;
       status_fp_busy[h] = hart_status_q[h].fp_busy;
-      eoc_write[h] = hwif_out.EOC[h].code.swmod;
-      mtimecmp[h] = {hwif_out.MTIMECMP[h].HI.value.value, hwif_out.MTIMECMP[h].LO.value.value};
     end
   end
 
@@ -327,84 +406,27 @@ module nj_ctrl #(
   assign hwif_in.BARRIER_STATUS.arrived.next = MapHarts'(barrier_arrived);
   assign hwif_in.BARRIER.count.next = barrier_count;
 
-  // Per-hart map entries: existing harts get their state, the others read zero.
-  for (genvar h = 0; h < MapHarts; h++) begin : gen_map_hart
-    if (h < NumHarts) begin : gen_present
-      assign hwif_in.EOC[h].done.next = done[h];
-      assign hwif_in.PERF_CORE[h].CYCLES.LO.value.next = core_count[h][0][31:0];
-      assign hwif_in.PERF_CORE[h].CYCLES.HI.value.next = core_count[h][0][63:32];
-      assign hwif_in.PERF_CORE[h].INSTRET.LO.value.next = core_count[h][1][31:0];
-      assign hwif_in.PERF_CORE[h].INSTRET.HI.value.next = core_count[h][1][63:32];
-      assign hwif_in.PERF_CORE[h].FPU_BUSY.LO.value.next = core_count[h][2][31:0];
-      assign hwif_in.PERF_CORE[h].FPU_BUSY.HI.value.next = core_count[h][2][63:32];
-      assign hwif_in.PERF_CORE[h].STREAM_STALL.LO.value.next = core_count[h][3][31:0];
-      assign hwif_in.PERF_CORE[h].STREAM_STALL.HI.value.next = core_count[h][3][63:32];
-      assign hwif_in.PERF_CORE[h].BANK_CONFLICT.LO.value.next = core_count[h][4][31:0];
-      assign hwif_in.PERF_CORE[h].BANK_CONFLICT.HI.value.next = core_count[h][4][63:32];
-      assign hwif_in.PERF_CORE[h].L0_MISS.LO.value.next = core_count[h][5][31:0];
-      assign hwif_in.PERF_CORE[h].L0_MISS.HI.value.next = core_count[h][5][63:32];
-      assign hwif_in.PERF_CORE[h].OFFLOAD_STALL.LO.value.next = core_count[h][6][31:0];
-      assign hwif_in.PERF_CORE[h].OFFLOAD_STALL.HI.value.next = core_count[h][6][63:32];
-      assign hwif_in.PERF_CORE[h].CYCLES.LO.value.we = perf_snapshot;
-      assign hwif_in.PERF_CORE[h].CYCLES.HI.value.we = perf_snapshot;
-      assign hwif_in.PERF_CORE[h].INSTRET.LO.value.we = perf_snapshot;
-      assign hwif_in.PERF_CORE[h].INSTRET.HI.value.we = perf_snapshot;
-      assign hwif_in.PERF_CORE[h].FPU_BUSY.LO.value.we = perf_snapshot;
-      assign hwif_in.PERF_CORE[h].FPU_BUSY.HI.value.we = perf_snapshot;
-      assign hwif_in.PERF_CORE[h].STREAM_STALL.LO.value.we = perf_snapshot;
-      assign hwif_in.PERF_CORE[h].STREAM_STALL.HI.value.we = perf_snapshot;
-      assign hwif_in.PERF_CORE[h].BANK_CONFLICT.LO.value.we = perf_snapshot;
-      assign hwif_in.PERF_CORE[h].BANK_CONFLICT.HI.value.we = perf_snapshot;
-      assign hwif_in.PERF_CORE[h].L0_MISS.LO.value.we = perf_snapshot;
-      assign hwif_in.PERF_CORE[h].L0_MISS.HI.value.we = perf_snapshot;
-      assign hwif_in.PERF_CORE[h].OFFLOAD_STALL.LO.value.we = perf_snapshot;
-      assign hwif_in.PERF_CORE[h].OFFLOAD_STALL.HI.value.we = perf_snapshot;
-    end else begin : gen_absent
-      assign hwif_in.EOC[h].done.next = 1'b0;
-      assign hwif_in.PERF_CORE[h].CYCLES.LO.value.next = '0;
-      assign hwif_in.PERF_CORE[h].CYCLES.HI.value.next = '0;
-      assign hwif_in.PERF_CORE[h].INSTRET.LO.value.next = '0;
-      assign hwif_in.PERF_CORE[h].INSTRET.HI.value.next = '0;
-      assign hwif_in.PERF_CORE[h].FPU_BUSY.LO.value.next = '0;
-      assign hwif_in.PERF_CORE[h].FPU_BUSY.HI.value.next = '0;
-      assign hwif_in.PERF_CORE[h].STREAM_STALL.LO.value.next = '0;
-      assign hwif_in.PERF_CORE[h].STREAM_STALL.HI.value.next = '0;
-      assign hwif_in.PERF_CORE[h].BANK_CONFLICT.LO.value.next = '0;
-      assign hwif_in.PERF_CORE[h].BANK_CONFLICT.HI.value.next = '0;
-      assign hwif_in.PERF_CORE[h].L0_MISS.LO.value.next = '0;
-      assign hwif_in.PERF_CORE[h].L0_MISS.HI.value.next = '0;
-      assign hwif_in.PERF_CORE[h].OFFLOAD_STALL.LO.value.next = '0;
-      assign hwif_in.PERF_CORE[h].OFFLOAD_STALL.HI.value.next = '0;
-      assign hwif_in.PERF_CORE[h].CYCLES.LO.value.we = 1'b0;
-      assign hwif_in.PERF_CORE[h].CYCLES.HI.value.we = 1'b0;
-      assign hwif_in.PERF_CORE[h].INSTRET.LO.value.we = 1'b0;
-      assign hwif_in.PERF_CORE[h].INSTRET.HI.value.we = 1'b0;
-      assign hwif_in.PERF_CORE[h].FPU_BUSY.LO.value.we = 1'b0;
-      assign hwif_in.PERF_CORE[h].FPU_BUSY.HI.value.we = 1'b0;
-      assign hwif_in.PERF_CORE[h].STREAM_STALL.LO.value.we = 1'b0;
-      assign hwif_in.PERF_CORE[h].STREAM_STALL.HI.value.we = 1'b0;
-      assign hwif_in.PERF_CORE[h].BANK_CONFLICT.LO.value.we = 1'b0;
-      assign hwif_in.PERF_CORE[h].BANK_CONFLICT.HI.value.we = 1'b0;
-      assign hwif_in.PERF_CORE[h].L0_MISS.LO.value.we = 1'b0;
-      assign hwif_in.PERF_CORE[h].L0_MISS.HI.value.we = 1'b0;
-      assign hwif_in.PERF_CORE[h].OFFLOAD_STALL.LO.value.we = 1'b0;
-      assign hwif_in.PERF_CORE[h].OFFLOAD_STALL.HI.value.we = 1'b0;
-    end
-  end
-
-  // Cluster counters
-  assign hwif_in.PERF_CLUSTER.DMA_BEATS.LO.value.next = cluster_count[0][31:0];
-  assign hwif_in.PERF_CLUSTER.DMA_BEATS.HI.value.next = cluster_count[0][63:32];
-  assign hwif_in.PERF_CLUSTER.ECC_CORR.LO.value.next = cluster_count[1][31:0];
-  assign hwif_in.PERF_CLUSTER.ECC_CORR.HI.value.next = cluster_count[1][63:32];
-  assign hwif_in.PERF_CLUSTER.ECC_UNCORR.LO.value.next = cluster_count[2][31:0];
-  assign hwif_in.PERF_CLUSTER.ECC_UNCORR.HI.value.next = cluster_count[2][63:32];
-  assign hwif_in.PERF_CLUSTER.QCH_DENY.LO.value.next = cluster_count[3][31:0];
-  assign hwif_in.PERF_CLUSTER.QCH_DENY.HI.value.next = cluster_count[3][63:32];
-  assign hwif_in.PERF_CLUSTER.L1_MISS.LO.value.next = cluster_count[4][31:0];
-  assign hwif_in.PERF_CLUSTER.L1_MISS.HI.value.next = cluster_count[4][63:32];
-  assign hwif_in.PERF_CLUSTER.DMA_BEATS.LO.value.we = perf_snapshot;
-  assign hwif_in.PERF_CLUSTER.DMA_BEATS.HI.value.we = perf_snapshot;
+  // Cluster counters, in the order of nj_ctrl_perf
+  assign hwif_in.PERF_CLUSTER.DMA_RD_BEATS.LO.value.next = cluster_count[0][31:0];
+  assign hwif_in.PERF_CLUSTER.DMA_RD_BEATS.HI.value.next = cluster_count[0][63:32];
+  assign hwif_in.PERF_CLUSTER.DMA_WR_BEATS.LO.value.next = cluster_count[1][31:0];
+  assign hwif_in.PERF_CLUSTER.DMA_WR_BEATS.HI.value.next = cluster_count[1][63:32];
+  assign hwif_in.PERF_CLUSTER.DMA_BUSY.LO.value.next = cluster_count[2][31:0];
+  assign hwif_in.PERF_CLUSTER.DMA_BUSY.HI.value.next = cluster_count[2][63:32];
+  assign hwif_in.PERF_CLUSTER.ECC_CORR.LO.value.next = cluster_count[3][31:0];
+  assign hwif_in.PERF_CLUSTER.ECC_CORR.HI.value.next = cluster_count[3][63:32];
+  assign hwif_in.PERF_CLUSTER.ECC_UNCORR.LO.value.next = cluster_count[4][31:0];
+  assign hwif_in.PERF_CLUSTER.ECC_UNCORR.HI.value.next = cluster_count[4][63:32];
+  assign hwif_in.PERF_CLUSTER.QCH_DENY.LO.value.next = cluster_count[5][31:0];
+  assign hwif_in.PERF_CLUSTER.QCH_DENY.HI.value.next = cluster_count[5][63:32];
+  assign hwif_in.PERF_CLUSTER.L1_MISS.LO.value.next = cluster_count[6][31:0];
+  assign hwif_in.PERF_CLUSTER.L1_MISS.HI.value.next = cluster_count[6][63:32];
+  assign hwif_in.PERF_CLUSTER.DMA_RD_BEATS.LO.value.we = perf_snapshot;
+  assign hwif_in.PERF_CLUSTER.DMA_RD_BEATS.HI.value.we = perf_snapshot;
+  assign hwif_in.PERF_CLUSTER.DMA_WR_BEATS.LO.value.we = perf_snapshot;
+  assign hwif_in.PERF_CLUSTER.DMA_WR_BEATS.HI.value.we = perf_snapshot;
+  assign hwif_in.PERF_CLUSTER.DMA_BUSY.LO.value.we = perf_snapshot;
+  assign hwif_in.PERF_CLUSTER.DMA_BUSY.HI.value.we = perf_snapshot;
   assign hwif_in.PERF_CLUSTER.ECC_CORR.LO.value.we = perf_snapshot;
   assign hwif_in.PERF_CLUSTER.ECC_CORR.HI.value.we = perf_snapshot;
   assign hwif_in.PERF_CLUSTER.ECC_UNCORR.LO.value.we = perf_snapshot;
@@ -414,6 +436,26 @@ module nj_ctrl #(
   assign hwif_in.PERF_CLUSTER.L1_MISS.LO.value.we = perf_snapshot;
   assign hwif_in.PERF_CLUSTER.L1_MISS.HI.value.we = perf_snapshot;
 
+  // TCDM status, ECC log and scrubber counters
+  assign hwif_in.TCDM_STATUS.init_done.next = tcdm_status.init_done;
+  assign hwif_in.TCDM_STATUS.mbist_active.next = tcdm_status.mbist_active;
+  assign hwif_in.INJ_STATUS.armed.next = tcdm_status.inj_armed;
+  assign hwif_in.ECC_CORR_COUNT.count.next = ecc_corr_count;
+  assign hwif_in.ECC_UNCORR_COUNT.count.next = ecc_uncorr_count;
+  assign hwif_in.ECC_STATUS.valid.next = ecc_log_valid;
+  assign hwif_in.ECC_STATUS.multiple.next = ecc_log_multiple;
+  assign hwif_in.ECC_STATUS.overflow.next = ecc_log_overflow;
+  assign hwif_in.ECC_FIRST_ADDR.offset.next = ecc_first_addr;
+  assign hwif_in.ECC_FIRST_INFO.syndrome.next = ecc_first_syndrome;
+  assign hwif_in.ECC_FIRST_INFO.source.next = ecc_first_src;
+  assign hwif_in.ECC_FIRST_INFO.bank.next = 5'(ecc_first_addr & BankMask);
+  assign hwif_in.ECC_LAST_ADDR.offset.next = ecc_last_addr;
+  assign hwif_in.ECC_LAST_INFO.syndrome.next = ecc_last_syndrome;
+  assign hwif_in.ECC_LAST_INFO.source.next = ecc_last_src;
+  assign hwif_in.ECC_LAST_INFO.bank.next = 5'(ecc_last_addr & BankMask);
+  assign hwif_in.SCRUB_SWEEPS.count.next = scrub_sweep_count;
+  assign hwif_in.SCRUB_REPAIRS.count.next = scrub_repair_count;
+
   // ---------------------------------------------------------------------------------------
   // Outputs
   // ---------------------------------------------------------------------------------------
@@ -421,7 +463,7 @@ module nj_ctrl #(
     for (int unsigned h = 0; h < NumHarts; h++) begin
       hart_ctrl_o[h].run = run[h];
       hart_ctrl_o[h].boot_addr = {hwif_out.BOOT_ADDR.addr.value, 2'b00};
-      hart_ctrl_o[h].msip = hwif_out.MSIP[h].msip.value;
+      hart_ctrl_o[h].msip = msip[h];
       hart_ctrl_o[h].mtip = mtip[h];
       hart_ctrl_o[h].meip = meip[h];
       hart_ctrl_o[h].wake_irq = wake_irq[h];
@@ -432,8 +474,27 @@ module nj_ctrl #(
     irq_err_o = irq[nj_ctrl_pkg::IrqErr];
   end
 
-  // Register-block outputs of absent harts, and the stored masks' bits above NumHarts, have
-  // no effect.
+  // TCDM control: register-block fields, which are registers.
+  always_comb begin
+    tcdm_cfg_o = '0;
+    tcdm_cfg_o.scrub_enable = hwif_out.SCRUB_CTRL.enable.value;
+    tcdm_cfg_o.scrub_interval = hwif_out.SCRUB_INTERVAL.cycles.value;
+    tcdm_cfg_o.scrub_wait = hwif_out.SCRUB_WAIT.cycles.value;
+    tcdm_cfg_o.inj_arm = hwif_out.INJ_CTRL.arm.value;
+    tcdm_cfg_o.inj_disarm = hwif_out.INJ_CTRL.disarm.value;
+    tcdm_cfg_o.inj_bank = hwif_out.INJ_BANK.bank.value;
+    tcdm_cfg_o.inj_mask = {hwif_out.INJ_CHECK.mask.value, hwif_out.INJ_DATA_HI.mask.value,
+                           hwif_out.INJ_DATA_LO.mask.value};
+  end
+
+  assign qch_timeout_o = hwif_out.QCH_TIMEOUT.cycles.value;
+  assign mtime_o = mtime;
+
+  // The scrubber's events are counted in nj_ctrl_ecc.
+  logic unused_status;
+  assign unused_status = ^{tcdm_status.sweep_done, tcdm_status.repairs};
+
+  // The stored masks' bits above NumHarts have no effect.
   logic unused_hwif_out;
   assign unused_hwif_out = ^{hwif_out.BARRIER_MASK.mask.value,
                              hwif_out.WAKE.mask.value,

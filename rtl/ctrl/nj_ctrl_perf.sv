@@ -1,7 +1,8 @@
 // nj_ctrl_perf: the live 64-bit performance counters.
 //
-// Per hart seven counters fed by nj_perf_event_t, per cluster five fed by the cluster events.
-// The inputs are registered once: an event in cycle t is counted at the end of t+1. While
+// Per hart eight counters fed by nj_perf_event_t, per cluster seven fed by the cluster events
+// and the TCDM's ECC event counts. The per-hart inputs are registered once here, the cluster
+// events once in nj_ctrl: an event in cycle t is counted at the end of t+1. While
 // enable_i is low the counters hold. clear_i zeroes every counter at the end of its cycle
 // (over an increment of that cycle). The counters are read only through the register block's
 // shadow registers, which load core_count_o and cluster_count_o on a snapshot pulse.
@@ -15,6 +16,8 @@ module nj_ctrl_perf #(
     input logic                                 clear_i,   // PERF_CTRL.clear pulse
     input nj_pkg::nj_perf_event_t [NumHarts-1:0] perf_i,
     input nj_ctrl_pkg::nj_ctrl_evt_t            evt_i,     // registered cluster events
+    input logic [nj_pkg::TcdmEvtCountWidth-1:0] ecc_corr_i,    // registered ECC counts
+    input logic [nj_pkg::TcdmEvtCountWidth-1:0] ecc_uncorr_i,
 
     output logic [NumHarts-1:0][nj_ctrl_pkg::NumCoreCounters-1:0][63:0] core_count_o,
     output logic [nj_ctrl_pkg::NumClusterCounters-1:0][63:0]            cluster_count_o
@@ -51,12 +54,15 @@ module nj_ctrl_perf #(
       core_inc[h][4] = perf_q[h].bank_conflict;
       core_inc[h][5] = perf_q[h].l0_miss;
       core_inc[h][6] = perf_q[h].offload_stall;
+      core_inc[h][7] = perf_q[h].cycle_gated;
     end
-    cluster_inc[0] = evt_i.dma_beats;
-    cluster_inc[1] = evt_i.ecc_corr;
-    cluster_inc[2] = evt_i.ecc_uncorr;
-    cluster_inc[3] = IncWidth'(evt_i.qch_deny);
-    cluster_inc[4] = IncWidth'(evt_i.l1_miss);
+    cluster_inc[0] = evt_i.dma_rd_beats;
+    cluster_inc[1] = evt_i.dma_wr_beats;
+    cluster_inc[2] = IncWidth'(evt_i.dma_busy);
+    cluster_inc[3] = IncWidth'(ecc_corr_i);
+    cluster_inc[4] = IncWidth'(ecc_uncorr_i);
+    cluster_inc[5] = IncWidth'(evt_i.qch_deny);
+    cluster_inc[6] = IncWidth'(evt_i.l1_miss);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -50,16 +50,18 @@ package nj_ctrl_pkg;
 
   // Performance counters, in register-map order (offset inside PERF_CORE or PERF_CLUSTER
   // divided by 8).
-  localparam int unsigned NumCoreCounters = 7;  // cycles, instret, FPU busy, stream stall,
-                                                // bank conflict, L0 miss, offload stall
-  localparam int unsigned NumClusterCounters = 5;  // DMA beats, ECC corrected,
-                                                   // ECC uncorrectable, Q-channel deny, L1 miss
+  localparam int unsigned NumCoreCounters = 8;  // cycles, instret, FPU busy, stream stall,
+                                                // bank conflict, L0 miss, offload stall, gated
+  localparam int unsigned NumClusterCounters = 7;  // DMA read beats, DMA write beats, DMA busy,
+                                                   // ECC corrected, ECC uncorrectable,
+                                                   // Q-channel deny, L1 miss
 
-  // Cluster events of one cycle; an absent unit drives zero.
+  // Cluster events of one cycle; an absent unit drives zero. The TCDM's ECC events come
+  // separately (nj_pkg::nj_tcdm_ecc_evt_t).
   typedef struct packed {
-    logic [EvtCountWidth-1:0] dma_beats;  // DMA data beats completed this cycle
-    logic [EvtCountWidth-1:0] ecc_corr;  // banks that corrected a single-bit error
-    logic [EvtCountWidth-1:0] ecc_uncorr;  // banks that found an uncorrectable error
+    logic [EvtCountWidth-1:0] dma_rd_beats;  // DMA read data beats this cycle
+    logic [EvtCountWidth-1:0] dma_wr_beats;  // DMA write data beats this cycle
+    logic dma_busy;  // the DMA has a transfer queued or running
     logic qch_deny;  // the Q-channel denied a quiesce request
     logic l1_miss;  // the shared L1 instruction cache missed
     logic dma_done;  // a DMA transfer completed (host interrupt source)

@@ -69,6 +69,57 @@ package nj_pkg;
     logic sc_fail;  // SC only: 1 when the store-conditional did not write
   } nj_tcdm_rsp_t;
 
+  // Master class of a TCDM access, for the ECC log. The integrator drives one per crossbar
+  // port (nj_tcdm port_src_i); the host port's class comes from the AXI-to-TCDM adapter,
+  // which tells host, instruction-fetch and core-external accesses apart by AXI ID.
+  typedef enum logic [2:0] {
+    TcdmSrcCore   = 3'd0,
+    TcdmSrcStream = 3'd1,
+    TcdmSrcDma    = 3'd2,
+    TcdmSrcHost   = 3'd3,
+    TcdmSrcFetch  = 3'd4,
+    TcdmSrcScrub  = 3'd5
+  } nj_tcdm_src_e;
+
+  // ---------------------------------------------------------------------------------------
+  // TCDM reliability: control from the control block, status and ECC events back
+  // ---------------------------------------------------------------------------------------
+  localparam int unsigned TcdmCodeWidth = 72;  // 64 data bits, 8 check bits
+  localparam int unsigned TcdmBankIdxWidth = 8;  // bank index field (MBIST, injection)
+  localparam int unsigned TcdmRowWidth = 9;  // row index field of a bank (512 rows)
+  localparam int unsigned TcdmEvtCountWidth = 6;  // banks reporting in one cycle, 0 to 32
+
+  // Register values of the control block, all from registers.
+  typedef struct packed {
+    logic scrub_enable;  // SCRUB_CTRL.enable
+    logic [15:0] scrub_interval;  // SCRUB_INTERVAL: cycles between scrub steps
+    logic [15:0] scrub_wait;  // SCRUB_WAIT: cycles before a scrub access takes a cycle
+    logic inj_arm;  // INJ_CTRL.arm pulse
+    logic inj_disarm;  // INJ_CTRL.disarm pulse
+    logic [TcdmBankIdxWidth-1:0] inj_bank;  // INJ_BANK
+    logic [TcdmCodeWidth-1:0] inj_mask;  // {INJ_CHECK, INJ_DATA_HI, INJ_DATA_LO}
+  } nj_tcdm_cfg_t;
+
+  // TCDM state and per-cycle events to the control block, all from registers.
+  typedef struct packed {
+    logic init_done;  // memory initialization after power-on reset finished
+    logic mbist_active;  // the MBIST port owns the banks
+    logic inj_armed;  // an injection waits for its write
+    logic sweep_done;  // pulse: every bank finished a scrub sweep
+    logic [TcdmEvtCountWidth-1:0] repairs;  // rows rewritten with corrected data
+  } nj_tcdm_status_t;
+
+  // ECC events of one cycle, from a register in nj_tcdm: counts over all banks and the
+  // uncorrectable error of the lowest-numbered reporting bank.
+  typedef struct packed {
+    logic [TcdmEvtCountWidth-1:0] corr_count;  // banks that corrected a single-bit error
+    logic [TcdmEvtCountWidth-1:0] uncorr_count;  // banks that found an uncorrectable error
+    logic uncorr_valid;  // the fields below describe one uncorrectable error
+    nj_tcdm_addr_t uncorr_addr;  // word address
+    logic [7:0] uncorr_syndrome;
+    nj_tcdm_src_e uncorr_src;
+  } nj_tcdm_ecc_evt_t;
+
   // ---------------------------------------------------------------------------------------
   // Narrow AXI4 (64-bit data, 32-bit address). One ID width for every internal port; the
   // host slave's external ID is narrower and zero-extended, interconnect ports prepend the

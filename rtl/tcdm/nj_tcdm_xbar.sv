@@ -8,7 +8,8 @@
 // every grant is valid exactly two cycles later: the crossbar keeps the granted port index
 // per bank for two cycles and muxes the bank's s2 response (from the SRAM output register
 // through correction) to that port. A bank that raises bank_busy_i (merge in progress) takes
-// no request; its requesters wait and age. The mux selects are one-hot by construction.
+// no request; its requesters wait and age. While hold_i is high nothing is granted, not even
+// an out-of-range request. The mux selects are one-hot by construction.
 module nj_tcdm_xbar #(
     parameter int unsigned NumPorts = 41,
     parameter int unsigned NumBanks = 32,
@@ -18,6 +19,8 @@ module nj_tcdm_xbar #(
 ) (
     input  logic                                  clk_i,
     input  logic                                  rst_ni,
+    // Grant nothing (memory initialization, MBIST); from a register
+    input  logic                                  hold_i,
     // Master ports
     input  logic                 [NumPorts-1:0]   port_req_valid_i,
     input  nj_pkg::nj_tcdm_req_t [NumPorts-1:0]   port_req_i,
@@ -26,6 +29,7 @@ module nj_tcdm_xbar #(
     // Bank ports: request into the bank input register, hold, s2 response
     output logic                 [NumBanks-1:0]   bank_req_valid_o,
     output nj_pkg::nj_tcdm_req_t [NumBanks-1:0]   bank_req_o,
+    output logic [NumBanks-1:0][PortIdxWidth-1:0] bank_port_o,  // granted port index
     input  logic                 [NumBanks-1:0]   bank_busy_i,
     input  nj_pkg::nj_tcdm_rsp_t [NumBanks-1:0]   bank_rsp_i
 );
@@ -65,13 +69,13 @@ module nj_tcdm_xbar #(
     end
   end
 
-  assign port_oor_gnt = port_req_valid_i & ~port_in_range;
+  assign port_oor_gnt = hold_i ? '0 : (port_req_valid_i & ~port_in_range);
 
   always_comb begin : proc_bank_port_req
     for (int unsigned b = 0; b < NumBanks; b++) begin
       for (int unsigned p = 0; p < NumPorts; p++) begin
         bank_port_req[b][p] = port_req_valid_i[p] && port_in_range[p] &&
-            (port_req_i[p].addr[BankBits-1:0] == BankBits'(b)) && !bank_busy_i[b];
+            (port_req_i[p].addr[BankBits-1:0] == BankBits'(b)) && !bank_busy_i[b] && !hold_i;
       end
     end
   end
@@ -141,6 +145,7 @@ module nj_tcdm_xbar #(
   end
 
   assign bank_req_valid_o = bank_gnt_valid;
+  assign bank_port_o = bank_gnt_idx;
 
   // A port requests one bank at a time, so at most one bank grants it.
   always_comb begin : proc_port_gnt

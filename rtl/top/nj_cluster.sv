@@ -287,7 +287,15 @@ module nj_cluster
       .rtc_i         (rtc_i),
       .irq_eoc_o     (irq_eoc_o),
       .irq_dma_o     (irq_dma_o),
-      .irq_err_o     (irq_err_o)
+      .irq_err_o     (irq_err_o),
+      .mbist_en_i    (mbist_en_i),
+      .mbist_req_i   (mbist_req_i),
+      .mbist_we_i    (mbist_we_i),
+      .mbist_bank_i  (mbist_bank_i),
+      .mbist_addr_i  (mbist_addr_i),
+      .mbist_wdata_i (mbist_wdata_i),
+      .mbist_rdata_o (mbist_rdata_o),
+      .mbist_rvalid_o(mbist_rvalid_o)
   );
 
   // ---------------------------------------------------------------------------------------
@@ -330,18 +338,13 @@ module nj_cluster
   assign dmi_rsp_data_o  = '0;
   assign dmi_rsp_resp_o  = '0;
 
-  assign mbist_rdata_o  = '0;
-  assign mbist_rvalid_o = 1'b0;
-
   // Inputs of the units not in this release.
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_inputs;
   assign unused_inputs = ^{d_axi_awready, d_axi_wready, d_axi_bid, d_axi_bresp, d_axi_bvalid,
                            d_axi_arready, d_axi_rid, d_axi_rdata, d_axi_rresp, d_axi_rlast,
                            d_axi_rvalid, qreqn_i, dmi_req_valid_i, dmi_req_addr_i,
-                           dmi_req_op_i, dmi_req_data_i, dmi_rsp_ready_i, mbist_en_i,
-                           mbist_req_i, mbist_we_i, mbist_bank_i, mbist_addr_i,
-                           mbist_wdata_i};
+                           dmi_req_op_i, dmi_req_data_i, dmi_rsp_ready_i};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

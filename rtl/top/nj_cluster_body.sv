@@ -31,7 +31,16 @@ module nj_cluster_body
     input  logic                rtc_i,
     output logic                irq_eoc_o,
     output logic                irq_dma_o,
-    output logic                irq_err_o
+    output logic                irq_err_o,
+    // memory built-in self-test port (cluster clock, effective in test mode only)
+    input  logic                mbist_en_i,
+    input  logic                mbist_req_i,
+    input  logic                mbist_we_i,
+    input  logic [         7:0] mbist_bank_i,
+    input  logic [         8:0] mbist_addr_i,
+    input  logic [        71:0] mbist_wdata_i,
+    output logic [        71:0] mbist_rdata_o,
+    output logic                mbist_rvalid_o
 );
 
   localparam int unsigned NumStreams = Cfg.NumStreams;
@@ -39,7 +48,6 @@ module nj_cluster_body
   localparam int unsigned NumTcdmPorts = nj_cfg_pkg::tcdm_ports(Cfg);
   localparam int unsigned DmaPortBase = NumHarts * PortsPerHart;
   localparam int unsigned HostTcdmPort = NumTcdmPorts - 1;
-  localparam int unsigned NumBanks = Cfg.TcdmBanks;
 
   localparam int unsigned MgrHost = 0;
   localparam int unsigned MgrRefill = 1;
@@ -131,12 +139,15 @@ module nj_cluster_body
   );
 
   nj_tcdm_req_t [NumTcdmPorts-1:0] tcdm_req;
+  nj_tcdm_src_e [NumTcdmPorts-1:0] tcdm_src;
   logic         [NumTcdmPorts-1:0] tcdm_req_valid;
   logic         [NumTcdmPorts-1:0] tcdm_gnt;
   nj_tcdm_rsp_t [NumTcdmPorts-1:0] tcdm_rsp;
 
   nj_axi_to_tcdm #(
-      .Cfg(Cfg)
+      .Cfg     (Cfg),
+      .MgrFetch(MgrRefill),
+      .MgrCore (MgrCores)
   ) u_axi_to_tcdm (
       .clk_i           (clk_i),
       .rst_ni          (rst_n),
@@ -144,6 +155,7 @@ module nj_cluster_body
       .axi_rsp_o       (sub_rsp[SubTcdm]),
       .tcdm_req_valid_o(tcdm_req_valid[HostTcdmPort]),
       .tcdm_req_o      (tcdm_req[HostTcdmPort]),
+      .tcdm_src_o      (tcdm_src[HostTcdmPort]),
       .tcdm_gnt_i      (tcdm_gnt[HostTcdmPort]),
       .tcdm_rsp_i      (tcdm_rsp[HostTcdmPort])
   );
@@ -179,6 +191,12 @@ module nj_cluster_body
 
   for (genvar h = 0; h < NumHarts; h++) begin : gen_hart
     localparam int unsigned PortBase = h * PortsPerHart;
+
+    // Master classes of the ECC log: the data port, then the stream ports.
+    assign tcdm_src[PortBase] = TcdmSrcCore;
+    for (genvar s = 0; s < NumStreams; s++) begin : gen_stream_src
+      assign tcdm_src[PortBase+1+s] = TcdmSrcStream;
+    end
 
     // Commit trace: read by the testbench through the hierarchy, unused in the design.
     /* verilator lint_off UNUSEDSIGNAL */
@@ -230,6 +248,10 @@ module nj_cluster_body
     assign tcdm_req[DmaPortBase+l]       = '0;
   end
 
+  for (genvar l = 0; l < Cfg.DmaLanes; l++) begin : gen_dma_lane_src
+    assign tcdm_src[DmaPortBase+l] = TcdmSrcDma;
+  end
+
   // ---------------------------------------------------------------------------------------
   // Shared L1 instruction cache and the cores' external accesses
   // ---------------------------------------------------------------------------------------
@@ -267,27 +289,38 @@ module nj_cluster_body
   // ---------------------------------------------------------------------------------------
   // TCDM
   // ---------------------------------------------------------------------------------------
-  logic [NumBanks-1:0] ecc_corr;
-  logic [NumBanks-1:0] ecc_uncorr;
-  // Event address and syndrome feed the ECC log, which is not in this release.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [NumBanks-1:0][8:0] ecc_addr;
-  logic [NumBanks-1:0][7:0] ecc_syndrome;
-  /* verilator lint_on UNUSEDSIGNAL */
+  nj_tcdm_cfg_t     tcdm_cfg;
+  nj_tcdm_status_t  tcdm_status;
+  nj_tcdm_ecc_evt_t tcdm_ecc;
+  logic             mbist_en;
 
+  // The MBIST port acts only in test mode.
+  assign mbist_en = mbist_en_i && test_mode_i;
+
+  // init_rst_ni is the power-on reset alone: a debug-module reset of the cluster must not
+  // rerun the memory initialization.
   nj_tcdm #(
       .Cfg(Cfg)
   ) u_tcdm (
       .clk_i           (clk_i),
       .rst_ni          (rst_n),
+      .init_rst_ni     (rst_n),
       .port_req_valid_i(tcdm_req_valid),
       .port_req_i      (tcdm_req),
+      .port_src_i      (tcdm_src),
       .port_gnt_o      (tcdm_gnt),
       .port_rsp_o      (tcdm_rsp),
-      .ecc_corr_o      (ecc_corr),
-      .ecc_uncorr_o    (ecc_uncorr),
-      .ecc_addr_o      (ecc_addr),
-      .ecc_syndrome_o  (ecc_syndrome)
+      .cfg_i           (tcdm_cfg),
+      .status_o        (tcdm_status),
+      .ecc_o           (tcdm_ecc),
+      .mbist_en_i      (mbist_en),
+      .mbist_req_i     (mbist_req_i),
+      .mbist_we_i      (mbist_we_i),
+      .mbist_bank_i    (mbist_bank_i),
+      .mbist_row_i     (mbist_addr_i),
+      .mbist_wdata_i   (mbist_wdata_i),
+      .mbist_rdata_o   (mbist_rdata_o),
+      .mbist_rvalid_o  (mbist_rvalid_o)
   );
 
   // ---------------------------------------------------------------------------------------
@@ -295,12 +328,16 @@ module nj_cluster_body
   // ---------------------------------------------------------------------------------------
   nj_ctrl_pkg::nj_ctrl_evt_t cluster_event;
 
+  // qch_timeout goes to the power controller, mtime to the cores' time CSRs.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [15:0] qch_timeout;
+  logic [63:0] mtime;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Events of the units not in this release (DMA, Q-channel) are zero.
   always_comb begin : proc_cluster_event
-    cluster_event            = '0;
-    cluster_event.ecc_corr   = 8'($countones(ecc_corr));
-    cluster_event.ecc_uncorr = 8'($countones(ecc_uncorr));
-    cluster_event.l1_miss    = l1_miss;
+    cluster_event         = '0;
+    cluster_event.l1_miss = l1_miss;
   end
 
   nj_ctrl #(
@@ -321,6 +358,11 @@ module nj_cluster_body
       .irq_ext_i         (irq_ext_sync),
       .rtc_i             (rtc_sync),
       .evt_i             (cluster_event),
+      .tcdm_cfg_o        (tcdm_cfg),
+      .tcdm_ecc_i        (tcdm_ecc),
+      .tcdm_status_i     (tcdm_status),
+      .qch_timeout_o     (qch_timeout),
+      .mtime_o           (mtime),
       .irq_eoc_o         (irq_eoc_o),
       .irq_dma_o         (irq_dma_o),
       .irq_err_o         (irq_err_o)

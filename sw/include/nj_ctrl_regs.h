@@ -106,6 +106,20 @@ extern "C" {
 #define NJ_CTRL_REGS__RUN__RUN_bp 0
 #define NJ_CTRL_REGS__RUN__RUN_bw 8
 
+// reg - nj_ctrl_regs.TCDM_STATUS
+#define NJ_CTRL_REGS__TCDM_STATUS__INIT_DONE_bm 0x1
+#define NJ_CTRL_REGS__TCDM_STATUS__INIT_DONE_bp 0
+#define NJ_CTRL_REGS__TCDM_STATUS__INIT_DONE_bw 1
+#define NJ_CTRL_REGS__TCDM_STATUS__MBIST_ACTIVE_bm 0x2
+#define NJ_CTRL_REGS__TCDM_STATUS__MBIST_ACTIVE_bp 1
+#define NJ_CTRL_REGS__TCDM_STATUS__MBIST_ACTIVE_bw 1
+
+// reg - nj_ctrl_regs.QCH_TIMEOUT
+#define NJ_CTRL_REGS__QCH_TIMEOUT__CYCLES_bm 0xffff
+#define NJ_CTRL_REGS__QCH_TIMEOUT__CYCLES_bp 0
+#define NJ_CTRL_REGS__QCH_TIMEOUT__CYCLES_bw 16
+#define NJ_CTRL_REGS__QCH_TIMEOUT__CYCLES_reset 0x100
+
 // reg - nj_ctrl_regs.EOC[]
 #define NJ_CTRL_REGS__EOCX__CODE_bm 0x7fffffff
 #define NJ_CTRL_REGS__EOCX__CODE_bp 0
@@ -344,6 +358,24 @@ typedef struct __attribute__ ((__packed__)) {
     uint32_t HI;
 } nj_ctrl_regs__PERF_COREx__OFFLOAD_STALL_t;
 
+// reg - nj_ctrl_regs.PERF_CORE[].GATED.LO
+#define NJ_CTRL_REGS__PERF_COREX__GATED__LO__VALUE_bm 0xffffffff
+#define NJ_CTRL_REGS__PERF_COREX__GATED__LO__VALUE_bp 0
+#define NJ_CTRL_REGS__PERF_COREX__GATED__LO__VALUE_bw 32
+#define NJ_CTRL_REGS__PERF_COREX__GATED__LO__VALUE_reset 0x0
+
+// reg - nj_ctrl_regs.PERF_CORE[].GATED.HI
+#define NJ_CTRL_REGS__PERF_COREX__GATED__HI__VALUE_bm 0xffffffff
+#define NJ_CTRL_REGS__PERF_COREX__GATED__HI__VALUE_bp 0
+#define NJ_CTRL_REGS__PERF_COREX__GATED__HI__VALUE_bw 32
+#define NJ_CTRL_REGS__PERF_COREX__GATED__HI__VALUE_reset 0x0
+
+// regfile - nj_ctrl_regs.PERF_CORE[].GATED
+typedef struct __attribute__ ((__packed__)) {
+    uint32_t LO;
+    uint32_t HI;
+} nj_ctrl_regs__PERF_COREx__GATED_t;
+
 // regfile - nj_ctrl_regs.PERF_CORE[]
 typedef struct __attribute__ ((__packed__)) {
     nj_ctrl_regs__PERF_COREx__CYCLES_t CYCLES;
@@ -353,26 +385,62 @@ typedef struct __attribute__ ((__packed__)) {
     nj_ctrl_regs__PERF_COREx__BANK_CONFLICT_t BANK_CONFLICT;
     nj_ctrl_regs__PERF_COREx__L0_MISS_t L0_MISS;
     nj_ctrl_regs__PERF_COREx__OFFLOAD_STALL_t OFFLOAD_STALL;
-    uint8_t RESERVED_38_3f[0x8];
-} nj_ctrl_regs__PERF_COREx__stride40_t;
+    nj_ctrl_regs__PERF_COREx__GATED_t GATED;
+} nj_ctrl_regs__PERF_COREx_t;
 
-// reg - nj_ctrl_regs.PERF_CLUSTER.DMA_BEATS.LO
-#define NJ_CTRL_REGS__PERF_CLUSTER__DMA_BEATS__LO__VALUE_bm 0xffffffff
-#define NJ_CTRL_REGS__PERF_CLUSTER__DMA_BEATS__LO__VALUE_bp 0
-#define NJ_CTRL_REGS__PERF_CLUSTER__DMA_BEATS__LO__VALUE_bw 32
-#define NJ_CTRL_REGS__PERF_CLUSTER__DMA_BEATS__LO__VALUE_reset 0x0
+// reg - nj_ctrl_regs.PERF_CLUSTER.DMA_RD_BEATS.LO
+#define NJ_CTRL_REGS__PERF_CLUSTER__DMA_RD_BEATS__LO__VALUE_bm 0xffffffff
+#define NJ_CTRL_REGS__PERF_CLUSTER__DMA_RD_BEATS__LO__VALUE_bp 0
+#define NJ_CTRL_REGS__PERF_CLUSTER__DMA_RD_BEATS__LO__VALUE_bw 32
+#define NJ_CTRL_REGS__PERF_CLUSTER__DMA_RD_BEATS__LO__VALUE_reset 0x0
 
-// reg - nj_ctrl_regs.PERF_CLUSTER.DMA_BEATS.HI
-#define NJ_CTRL_REGS__PERF_CLUSTER__DMA_BEATS__HI__VALUE_bm 0xffffffff
-#define NJ_CTRL_REGS__PERF_CLUSTER__DMA_BEATS__HI__VALUE_bp 0
-#define NJ_CTRL_REGS__PERF_CLUSTER__DMA_BEATS__HI__VALUE_bw 32
-#define NJ_CTRL_REGS__PERF_CLUSTER__DMA_BEATS__HI__VALUE_reset 0x0
+// reg - nj_ctrl_regs.PERF_CLUSTER.DMA_RD_BEATS.HI
+#define NJ_CTRL_REGS__PERF_CLUSTER__DMA_RD_BEATS__HI__VALUE_bm 0xffffffff
+#define NJ_CTRL_REGS__PERF_CLUSTER__DMA_RD_BEATS__HI__VALUE_bp 0
+#define NJ_CTRL_REGS__PERF_CLUSTER__DMA_RD_BEATS__HI__VALUE_bw 32
+#define NJ_CTRL_REGS__PERF_CLUSTER__DMA_RD_BEATS__HI__VALUE_reset 0x0
 
-// regfile - nj_ctrl_regs.PERF_CLUSTER.DMA_BEATS
+// regfile - nj_ctrl_regs.PERF_CLUSTER.DMA_RD_BEATS
 typedef struct __attribute__ ((__packed__)) {
     uint32_t LO;
     uint32_t HI;
-} nj_ctrl_regs__PERF_CLUSTER__DMA_BEATS_t;
+} nj_ctrl_regs__PERF_CLUSTER__DMA_RD_BEATS_t;
+
+// reg - nj_ctrl_regs.PERF_CLUSTER.DMA_WR_BEATS.LO
+#define NJ_CTRL_REGS__PERF_CLUSTER__DMA_WR_BEATS__LO__VALUE_bm 0xffffffff
+#define NJ_CTRL_REGS__PERF_CLUSTER__DMA_WR_BEATS__LO__VALUE_bp 0
+#define NJ_CTRL_REGS__PERF_CLUSTER__DMA_WR_BEATS__LO__VALUE_bw 32
+#define NJ_CTRL_REGS__PERF_CLUSTER__DMA_WR_BEATS__LO__VALUE_reset 0x0
+
+// reg - nj_ctrl_regs.PERF_CLUSTER.DMA_WR_BEATS.HI
+#define NJ_CTRL_REGS__PERF_CLUSTER__DMA_WR_BEATS__HI__VALUE_bm 0xffffffff
+#define NJ_CTRL_REGS__PERF_CLUSTER__DMA_WR_BEATS__HI__VALUE_bp 0
+#define NJ_CTRL_REGS__PERF_CLUSTER__DMA_WR_BEATS__HI__VALUE_bw 32
+#define NJ_CTRL_REGS__PERF_CLUSTER__DMA_WR_BEATS__HI__VALUE_reset 0x0
+
+// regfile - nj_ctrl_regs.PERF_CLUSTER.DMA_WR_BEATS
+typedef struct __attribute__ ((__packed__)) {
+    uint32_t LO;
+    uint32_t HI;
+} nj_ctrl_regs__PERF_CLUSTER__DMA_WR_BEATS_t;
+
+// reg - nj_ctrl_regs.PERF_CLUSTER.DMA_BUSY.LO
+#define NJ_CTRL_REGS__PERF_CLUSTER__DMA_BUSY__LO__VALUE_bm 0xffffffff
+#define NJ_CTRL_REGS__PERF_CLUSTER__DMA_BUSY__LO__VALUE_bp 0
+#define NJ_CTRL_REGS__PERF_CLUSTER__DMA_BUSY__LO__VALUE_bw 32
+#define NJ_CTRL_REGS__PERF_CLUSTER__DMA_BUSY__LO__VALUE_reset 0x0
+
+// reg - nj_ctrl_regs.PERF_CLUSTER.DMA_BUSY.HI
+#define NJ_CTRL_REGS__PERF_CLUSTER__DMA_BUSY__HI__VALUE_bm 0xffffffff
+#define NJ_CTRL_REGS__PERF_CLUSTER__DMA_BUSY__HI__VALUE_bp 0
+#define NJ_CTRL_REGS__PERF_CLUSTER__DMA_BUSY__HI__VALUE_bw 32
+#define NJ_CTRL_REGS__PERF_CLUSTER__DMA_BUSY__HI__VALUE_reset 0x0
+
+// regfile - nj_ctrl_regs.PERF_CLUSTER.DMA_BUSY
+typedef struct __attribute__ ((__packed__)) {
+    uint32_t LO;
+    uint32_t HI;
+} nj_ctrl_regs__PERF_CLUSTER__DMA_BUSY_t;
 
 // reg - nj_ctrl_regs.PERF_CLUSTER.ECC_CORR.LO
 #define NJ_CTRL_REGS__PERF_CLUSTER__ECC_CORR__LO__VALUE_bm 0xffffffff
@@ -448,12 +516,152 @@ typedef struct __attribute__ ((__packed__)) {
 
 // regfile - nj_ctrl_regs.PERF_CLUSTER
 typedef struct __attribute__ ((__packed__)) {
-    nj_ctrl_regs__PERF_CLUSTER__DMA_BEATS_t DMA_BEATS;
+    nj_ctrl_regs__PERF_CLUSTER__DMA_RD_BEATS_t DMA_RD_BEATS;
+    nj_ctrl_regs__PERF_CLUSTER__DMA_WR_BEATS_t DMA_WR_BEATS;
+    nj_ctrl_regs__PERF_CLUSTER__DMA_BUSY_t DMA_BUSY;
     nj_ctrl_regs__PERF_CLUSTER__ECC_CORR_t ECC_CORR;
     nj_ctrl_regs__PERF_CLUSTER__ECC_UNCORR_t ECC_UNCORR;
     nj_ctrl_regs__PERF_CLUSTER__QCH_DENY_t QCH_DENY;
     nj_ctrl_regs__PERF_CLUSTER__L1_MISS_t L1_MISS;
 } nj_ctrl_regs__PERF_CLUSTER_t;
+
+// reg - nj_ctrl_regs.ECC_CORR_COUNT
+#define NJ_CTRL_REGS__ECC_CORR_COUNT__COUNT_bm 0xffffffff
+#define NJ_CTRL_REGS__ECC_CORR_COUNT__COUNT_bp 0
+#define NJ_CTRL_REGS__ECC_CORR_COUNT__COUNT_bw 32
+
+// reg - nj_ctrl_regs.ECC_UNCORR_COUNT
+#define NJ_CTRL_REGS__ECC_UNCORR_COUNT__COUNT_bm 0xffffffff
+#define NJ_CTRL_REGS__ECC_UNCORR_COUNT__COUNT_bp 0
+#define NJ_CTRL_REGS__ECC_UNCORR_COUNT__COUNT_bw 32
+
+// reg - nj_ctrl_regs.ECC_STATUS
+#define NJ_CTRL_REGS__ECC_STATUS__VALID_bm 0x1
+#define NJ_CTRL_REGS__ECC_STATUS__VALID_bp 0
+#define NJ_CTRL_REGS__ECC_STATUS__VALID_bw 1
+#define NJ_CTRL_REGS__ECC_STATUS__MULTIPLE_bm 0x2
+#define NJ_CTRL_REGS__ECC_STATUS__MULTIPLE_bp 1
+#define NJ_CTRL_REGS__ECC_STATUS__MULTIPLE_bw 1
+#define NJ_CTRL_REGS__ECC_STATUS__OVERFLOW_bm 0x4
+#define NJ_CTRL_REGS__ECC_STATUS__OVERFLOW_bp 2
+#define NJ_CTRL_REGS__ECC_STATUS__OVERFLOW_bw 1
+
+// reg - nj_ctrl_regs.ECC_CLEAR
+#define NJ_CTRL_REGS__ECC_CLEAR__COUNTS_bm 0x1
+#define NJ_CTRL_REGS__ECC_CLEAR__COUNTS_bp 0
+#define NJ_CTRL_REGS__ECC_CLEAR__COUNTS_bw 1
+#define NJ_CTRL_REGS__ECC_CLEAR__COUNTS_reset 0x0
+#define NJ_CTRL_REGS__ECC_CLEAR__LOG_bm 0x2
+#define NJ_CTRL_REGS__ECC_CLEAR__LOG_bp 1
+#define NJ_CTRL_REGS__ECC_CLEAR__LOG_bw 1
+#define NJ_CTRL_REGS__ECC_CLEAR__LOG_reset 0x0
+
+// reg - nj_ctrl_regs.ECC_FIRST_ADDR
+#define NJ_CTRL_REGS__ECC_FIRST_ADDR__ZERO_bm 0x7
+#define NJ_CTRL_REGS__ECC_FIRST_ADDR__ZERO_bp 0
+#define NJ_CTRL_REGS__ECC_FIRST_ADDR__ZERO_bw 3
+#define NJ_CTRL_REGS__ECC_FIRST_ADDR__ZERO_reset 0x0
+#define NJ_CTRL_REGS__ECC_FIRST_ADDR__OFFSET_bm 0x7fff8
+#define NJ_CTRL_REGS__ECC_FIRST_ADDR__OFFSET_bp 3
+#define NJ_CTRL_REGS__ECC_FIRST_ADDR__OFFSET_bw 16
+
+// reg - nj_ctrl_regs.ECC_FIRST_INFO
+#define NJ_CTRL_REGS__ECC_FIRST_INFO__SYNDROME_bm 0xff
+#define NJ_CTRL_REGS__ECC_FIRST_INFO__SYNDROME_bp 0
+#define NJ_CTRL_REGS__ECC_FIRST_INFO__SYNDROME_bw 8
+#define NJ_CTRL_REGS__ECC_FIRST_INFO__SOURCE_bm 0x700
+#define NJ_CTRL_REGS__ECC_FIRST_INFO__SOURCE_bp 8
+#define NJ_CTRL_REGS__ECC_FIRST_INFO__SOURCE_bw 3
+#define NJ_CTRL_REGS__ECC_FIRST_INFO__BANK_bm 0x1f0000
+#define NJ_CTRL_REGS__ECC_FIRST_INFO__BANK_bp 16
+#define NJ_CTRL_REGS__ECC_FIRST_INFO__BANK_bw 5
+
+// reg - nj_ctrl_regs.ECC_LAST_ADDR
+#define NJ_CTRL_REGS__ECC_LAST_ADDR__ZERO_bm 0x7
+#define NJ_CTRL_REGS__ECC_LAST_ADDR__ZERO_bp 0
+#define NJ_CTRL_REGS__ECC_LAST_ADDR__ZERO_bw 3
+#define NJ_CTRL_REGS__ECC_LAST_ADDR__ZERO_reset 0x0
+#define NJ_CTRL_REGS__ECC_LAST_ADDR__OFFSET_bm 0x7fff8
+#define NJ_CTRL_REGS__ECC_LAST_ADDR__OFFSET_bp 3
+#define NJ_CTRL_REGS__ECC_LAST_ADDR__OFFSET_bw 16
+
+// reg - nj_ctrl_regs.ECC_LAST_INFO
+#define NJ_CTRL_REGS__ECC_LAST_INFO__SYNDROME_bm 0xff
+#define NJ_CTRL_REGS__ECC_LAST_INFO__SYNDROME_bp 0
+#define NJ_CTRL_REGS__ECC_LAST_INFO__SYNDROME_bw 8
+#define NJ_CTRL_REGS__ECC_LAST_INFO__SOURCE_bm 0x700
+#define NJ_CTRL_REGS__ECC_LAST_INFO__SOURCE_bp 8
+#define NJ_CTRL_REGS__ECC_LAST_INFO__SOURCE_bw 3
+#define NJ_CTRL_REGS__ECC_LAST_INFO__BANK_bm 0x1f0000
+#define NJ_CTRL_REGS__ECC_LAST_INFO__BANK_bp 16
+#define NJ_CTRL_REGS__ECC_LAST_INFO__BANK_bw 5
+
+// reg - nj_ctrl_regs.SCRUB_CTRL
+#define NJ_CTRL_REGS__SCRUB_CTRL__ENABLE_bm 0x1
+#define NJ_CTRL_REGS__SCRUB_CTRL__ENABLE_bp 0
+#define NJ_CTRL_REGS__SCRUB_CTRL__ENABLE_bw 1
+#define NJ_CTRL_REGS__SCRUB_CTRL__ENABLE_reset 0x0
+
+// reg - nj_ctrl_regs.SCRUB_INTERVAL
+#define NJ_CTRL_REGS__SCRUB_INTERVAL__CYCLES_bm 0xffff
+#define NJ_CTRL_REGS__SCRUB_INTERVAL__CYCLES_bp 0
+#define NJ_CTRL_REGS__SCRUB_INTERVAL__CYCLES_bw 16
+#define NJ_CTRL_REGS__SCRUB_INTERVAL__CYCLES_reset 0x100
+
+// reg - nj_ctrl_regs.SCRUB_WAIT
+#define NJ_CTRL_REGS__SCRUB_WAIT__CYCLES_bm 0xffff
+#define NJ_CTRL_REGS__SCRUB_WAIT__CYCLES_bp 0
+#define NJ_CTRL_REGS__SCRUB_WAIT__CYCLES_bw 16
+#define NJ_CTRL_REGS__SCRUB_WAIT__CYCLES_reset 0x40
+
+// reg - nj_ctrl_regs.SCRUB_SWEEPS
+#define NJ_CTRL_REGS__SCRUB_SWEEPS__COUNT_bm 0xffffffff
+#define NJ_CTRL_REGS__SCRUB_SWEEPS__COUNT_bp 0
+#define NJ_CTRL_REGS__SCRUB_SWEEPS__COUNT_bw 32
+
+// reg - nj_ctrl_regs.SCRUB_REPAIRS
+#define NJ_CTRL_REGS__SCRUB_REPAIRS__COUNT_bm 0xffffffff
+#define NJ_CTRL_REGS__SCRUB_REPAIRS__COUNT_bp 0
+#define NJ_CTRL_REGS__SCRUB_REPAIRS__COUNT_bw 32
+
+// reg - nj_ctrl_regs.INJ_BANK
+#define NJ_CTRL_REGS__INJ_BANK__BANK_bm 0xff
+#define NJ_CTRL_REGS__INJ_BANK__BANK_bp 0
+#define NJ_CTRL_REGS__INJ_BANK__BANK_bw 8
+#define NJ_CTRL_REGS__INJ_BANK__BANK_reset 0x0
+
+// reg - nj_ctrl_regs.INJ_DATA_LO
+#define NJ_CTRL_REGS__INJ_DATA_LO__MASK_bm 0xffffffff
+#define NJ_CTRL_REGS__INJ_DATA_LO__MASK_bp 0
+#define NJ_CTRL_REGS__INJ_DATA_LO__MASK_bw 32
+#define NJ_CTRL_REGS__INJ_DATA_LO__MASK_reset 0x0
+
+// reg - nj_ctrl_regs.INJ_DATA_HI
+#define NJ_CTRL_REGS__INJ_DATA_HI__MASK_bm 0xffffffff
+#define NJ_CTRL_REGS__INJ_DATA_HI__MASK_bp 0
+#define NJ_CTRL_REGS__INJ_DATA_HI__MASK_bw 32
+#define NJ_CTRL_REGS__INJ_DATA_HI__MASK_reset 0x0
+
+// reg - nj_ctrl_regs.INJ_CHECK
+#define NJ_CTRL_REGS__INJ_CHECK__MASK_bm 0xff
+#define NJ_CTRL_REGS__INJ_CHECK__MASK_bp 0
+#define NJ_CTRL_REGS__INJ_CHECK__MASK_bw 8
+#define NJ_CTRL_REGS__INJ_CHECK__MASK_reset 0x0
+
+// reg - nj_ctrl_regs.INJ_CTRL
+#define NJ_CTRL_REGS__INJ_CTRL__ARM_bm 0x1
+#define NJ_CTRL_REGS__INJ_CTRL__ARM_bp 0
+#define NJ_CTRL_REGS__INJ_CTRL__ARM_bw 1
+#define NJ_CTRL_REGS__INJ_CTRL__ARM_reset 0x0
+#define NJ_CTRL_REGS__INJ_CTRL__DISARM_bm 0x2
+#define NJ_CTRL_REGS__INJ_CTRL__DISARM_bp 1
+#define NJ_CTRL_REGS__INJ_CTRL__DISARM_bw 1
+#define NJ_CTRL_REGS__INJ_CTRL__DISARM_reset 0x0
+
+// reg - nj_ctrl_regs.INJ_STATUS
+#define NJ_CTRL_REGS__INJ_STATUS__ARMED_bm 0x1
+#define NJ_CTRL_REGS__INJ_STATUS__ARMED_bp 0
+#define NJ_CTRL_REGS__INJ_STATUS__ARMED_bw 1
 
 // addrmap - nj_ctrl_regs
 typedef struct __attribute__ ((__packed__)) {
@@ -473,7 +681,10 @@ typedef struct __attribute__ ((__packed__)) {
     uint32_t WAKE_IRQ_CLEAR;
     uint32_t HART_STATUS;
     uint32_t RUN;
-    uint8_t RESERVED_58_7f[0x28];
+    uint32_t TCDM_STATUS;
+    uint8_t RESERVED_5c_5f[0x4];
+    uint32_t QCH_TIMEOUT;
+    uint8_t RESERVED_64_7f[0x1c];
     uint32_t EOC[8];
     uint8_t RESERVED_a0_bf[0x20];
     uint32_t IRQ_STATUS;
@@ -493,12 +704,34 @@ typedef struct __attribute__ ((__packed__)) {
     uint8_t RESERVED_20c_2ff[0xf4];
     uint32_t PERF_CTRL;
     uint8_t RESERVED_304_3ff[0xfc];
-    nj_ctrl_regs__PERF_COREx__stride40_t PERF_CORE[8];
+    nj_ctrl_regs__PERF_COREx_t PERF_CORE[8];
     nj_ctrl_regs__PERF_CLUSTER_t PERF_CLUSTER;
+    uint8_t RESERVED_638_7ff[0x1c8];
+    uint32_t ECC_CORR_COUNT;
+    uint32_t ECC_UNCORR_COUNT;
+    uint32_t ECC_STATUS;
+    uint32_t ECC_CLEAR;
+    uint32_t ECC_FIRST_ADDR;
+    uint32_t ECC_FIRST_INFO;
+    uint32_t ECC_LAST_ADDR;
+    uint32_t ECC_LAST_INFO;
+    uint8_t RESERVED_820_8ff[0xe0];
+    uint32_t SCRUB_CTRL;
+    uint32_t SCRUB_INTERVAL;
+    uint32_t SCRUB_WAIT;
+    uint32_t SCRUB_SWEEPS;
+    uint32_t SCRUB_REPAIRS;
+    uint8_t RESERVED_914_9ff[0xec];
+    uint32_t INJ_BANK;
+    uint32_t INJ_DATA_LO;
+    uint32_t INJ_DATA_HI;
+    uint32_t INJ_CHECK;
+    uint32_t INJ_CTRL;
+    uint32_t INJ_STATUS;
 } nj_ctrl_regs_t;
 
 
-static_assert(sizeof(nj_ctrl_regs_t) == 0x628, "Packing error");
+static_assert(sizeof(nj_ctrl_regs_t) == 0xa18, "Packing error");
 
 #ifdef __cplusplus
 }

@@ -70,6 +70,11 @@ module tb_ctrl;
   logic            [N-1:0] irq_ext;
   logic                    rtc;
   nj_ctrl_pkg::nj_ctrl_evt_t evt;
+  nj_tcdm_cfg_t tcdm_cfg;
+  nj_tcdm_ecc_evt_t tcdm_ecc;
+  nj_tcdm_status_t tcdm_status;
+  logic [15:0] qch_timeout;
+  logic [63:0] mtime;
   logic irq_eoc;
   logic irq_dma;
   logic irq_err;
@@ -92,6 +97,11 @@ module tb_ctrl;
       .irq_ext_i         (irq_ext),
       .rtc_i             (rtc),
       .evt_i             (evt),
+      .tcdm_cfg_o        (tcdm_cfg),
+      .tcdm_ecc_i        (tcdm_ecc),
+      .tcdm_status_i     (tcdm_status),
+      .qch_timeout_o     (qch_timeout),
+      .mtime_o           (mtime),
       .irq_eoc_o         (irq_eoc),
       .irq_dma_o         (irq_dma),
       .irq_err_o         (irq_err)
@@ -296,12 +306,12 @@ module tb_ctrl;
     logic [31:0] d;
     logic err;
     int unsigned lat;
-    axi_read(12'h628, d, resp);
-    if (resp != AxiRespSlverr) fail("reserved read 0x628 did not answer SLVERR");
-    axi_write(12'h800, 32'h1, resp);
-    if (resp != AxiRespSlverr) fail("reserved write 0x800 did not answer SLVERR");
-    hart_access(1, 1'b0, Win + 32'h900, '0, d, err, lat);
-    if (!err) fail("hart read of the scrubber range did not answer err");
+    axi_read(12'h638, d, resp);
+    if (resp != AxiRespSlverr) fail("reserved read 0x638 did not answer SLVERR");
+    axi_write(12'h700, 32'h1, resp);
+    if (resp != AxiRespSlverr) fail("reserved write 0x700 did not answer SLVERR");
+    hart_access(1, 1'b0, Win + 32'hb00, '0, d, err, lat);
+    if (!err) fail("hart read of reserved offset 0xb00 did not answer err");
     hart_access(1, 1'b0, Cfg.ClusterBase + 32'h8_1000, '0, d, err, lat);
     if (!err || (d != 0)) fail("hart read of the DMA window did not answer err");
     hart_access(2, 1'b0, Win + 32'(RegVersion), '0, d, err, lat);
@@ -483,14 +493,15 @@ module tb_ctrl;
       @(negedge clk);
       perf[2].cycle_active = ($urandom_range(3) != 0);
       perf[2].instr_retired = $urandom_range(1);
-      evt.ecc_corr = 8'($urandom_range(3));
+      tcdm_ecc.corr_count = 6'($urandom_range(3));
       n_cycles += perf[2].cycle_active;
       n_instret += perf[2].instr_retired;
-      n_corr += evt.ecc_corr;
+      n_corr += tcdm_ecc.corr_count;
     end
     @(negedge clk);
     perf[2] = '0;
     evt = '0;
+    tcdm_ecc = '0;
     repeat (10) @(posedge clk);
     hwr(RegPerfCtrl, 32'h5);  // enable and snapshot
     hrd(RegPerfCore + 12'h80 + 12'h00, lo);
@@ -499,7 +510,7 @@ module tb_ctrl;
     expect_eq("PERF_CORE[2].CYCLES hi", hi, 0);
     hrd(RegPerfCore + 12'h80 + 12'h08, lo);
     expect_eq("PERF_CORE[2].INSTRET", lo, n_instret);
-    hrd(RegPerfCluster + 12'h08, lo);
+    hrd(RegPerfCluster + 12'h18, lo);
     expect_eq("PERF_CLUSTER.ECC_CORR", lo, n_corr);
     hrd(RegPerfCore + 12'h00, lo);
     expect_eq("PERF_CORE[0].CYCLES (no events)", lo, 0);
@@ -550,6 +561,8 @@ module tb_ctrl;
     irq_ext = '0;
     rtc = 1'b0;
     evt = '0;
+    tcdm_ecc = '0;
+    tcdm_status = '0;
     rst_n = 1'b0;
     repeat (5) @(posedge clk);
     @(negedge clk);

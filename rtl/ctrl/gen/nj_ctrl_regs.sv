@@ -54,6 +54,7 @@ module nj_ctrl_regs (
     assign s_cpuif_wr_err = cpuif_wr_err;
 
     logic cpuif_req_masked;
+    logic external_pending;
 
     // Read latency > write latency. May need to delay next write that follows a read
     logic [0:0] cpuif_req_stall_sr;
@@ -66,8 +67,8 @@ module nj_ctrl_regs (
             cpuif_req_stall_sr <= (cpuif_req_stall_sr >> 'd1);
         end
     end
-    assign cpuif_req_stall_rd = '0;
-    assign cpuif_req_stall_wr = cpuif_req_stall_sr[0];
+    assign cpuif_req_stall_rd = external_pending;
+    assign cpuif_req_stall_wr = cpuif_req_stall_sr[0] | external_pending;
     assign cpuif_req_masked = cpuif_req
                             & !(!cpuif_req_is_wr & cpuif_req_stall_rd)
                             & !(cpuif_req_is_wr & cpuif_req_stall_wr);
@@ -91,6 +92,8 @@ module nj_ctrl_regs (
         logic WAKE_IRQ_CLEAR;
         logic HART_STATUS;
         logic RUN;
+        logic TCDM_STATUS;
+        logic QCH_TIMEOUT;
         logic EOC[8];
         logic IRQ_STATUS;
         logic IRQ_ENABLE;
@@ -98,49 +101,25 @@ module nj_ctrl_regs (
         logic MSIP[8];
         logic MTIME_LO;
         logic MTIME_HI;
-        struct {
-            logic LO;
-            logic HI;
-        } MTIMECMP[8];
+        logic MTIMECMP[8];
         logic BARRIER_MASK;
         logic BARRIER_STATUS;
         logic BARRIER;
         logic PERF_CTRL;
+        logic PERF_CORE[8];
         struct {
             struct {
                 logic LO;
                 logic HI;
-            } CYCLES;
+            } DMA_RD_BEATS;
             struct {
                 logic LO;
                 logic HI;
-            } INSTRET;
+            } DMA_WR_BEATS;
             struct {
                 logic LO;
                 logic HI;
-            } FPU_BUSY;
-            struct {
-                logic LO;
-                logic HI;
-            } STREAM_STALL;
-            struct {
-                logic LO;
-                logic HI;
-            } BANK_CONFLICT;
-            struct {
-                logic LO;
-                logic HI;
-            } L0_MISS;
-            struct {
-                logic LO;
-                logic HI;
-            } OFFLOAD_STALL;
-        } PERF_CORE[8];
-        struct {
-            struct {
-                logic LO;
-                logic HI;
-            } DMA_BEATS;
+            } DMA_BUSY;
             struct {
                 logic LO;
                 logic HI;
@@ -158,9 +137,30 @@ module nj_ctrl_regs (
                 logic HI;
             } L1_MISS;
         } PERF_CLUSTER;
+        logic ECC_CORR_COUNT;
+        logic ECC_UNCORR_COUNT;
+        logic ECC_STATUS;
+        logic ECC_CLEAR;
+        logic ECC_FIRST_ADDR;
+        logic ECC_FIRST_INFO;
+        logic ECC_LAST_ADDR;
+        logic ECC_LAST_INFO;
+        logic SCRUB_CTRL;
+        logic SCRUB_INTERVAL;
+        logic SCRUB_WAIT;
+        logic SCRUB_SWEEPS;
+        logic SCRUB_REPAIRS;
+        logic INJ_BANK;
+        logic INJ_DATA_LO;
+        logic INJ_DATA_HI;
+        logic INJ_CHECK;
+        logic INJ_CTRL;
+        logic INJ_STATUS;
     } decoded_reg_strb_t;
     decoded_reg_strb_t decoded_reg_strb;
     logic decoded_err;
+    logic decoded_req_is_external;
+
     logic [11:0] decoded_addr;
     logic decoded_req;
     logic decoded_req_is_wr;
@@ -170,6 +170,8 @@ module nj_ctrl_regs (
     always_comb begin
         automatic logic is_valid_addr;
         automatic logic is_valid_rw;
+        automatic logic is_external;
+        is_external = '0;
         is_valid_addr = '0;
         is_valid_rw = '1; // No valid RW check
         decoded_reg_strb.VERSION = cpuif_req_masked & (cpuif_addr == 12'h0) & !cpuif_req_is_wr;
@@ -202,8 +204,13 @@ module nj_ctrl_regs (
         is_valid_addr |= cpuif_req_masked & (cpuif_addr == 12'h50);
         decoded_reg_strb.RUN = cpuif_req_masked & (cpuif_addr == 12'h54) & !cpuif_req_is_wr;
         is_valid_addr |= cpuif_req_masked & (cpuif_addr == 12'h54);
+        decoded_reg_strb.TCDM_STATUS = cpuif_req_masked & (cpuif_addr == 12'h58) & !cpuif_req_is_wr;
+        is_valid_addr |= cpuif_req_masked & (cpuif_addr == 12'h58);
+        decoded_reg_strb.QCH_TIMEOUT = cpuif_req_masked & (cpuif_addr == 12'h60);
+        is_valid_addr |= cpuif_req_masked & (cpuif_addr == 12'h60);
         for(int i0=0; i0<8; i0++) begin
             decoded_reg_strb.EOC[i0] = cpuif_req_masked & (cpuif_addr == 12'h80 + (12)'(i0) * 12'h4);
+            is_external |= cpuif_req_masked & (cpuif_addr == 12'h80 + (12)'(i0) * 12'h4);
             is_valid_addr |= cpuif_req_masked & (cpuif_addr == 12'h80 + (12)'(i0) * 12'h4);
         end
         decoded_reg_strb.IRQ_STATUS = cpuif_req_masked & (cpuif_addr == 12'hc0) & !cpuif_req_is_wr;
@@ -214,6 +221,7 @@ module nj_ctrl_regs (
         is_valid_addr |= cpuif_req_masked & (cpuif_addr == 12'hc8);
         for(int i0=0; i0<8; i0++) begin
             decoded_reg_strb.MSIP[i0] = cpuif_req_masked & (cpuif_addr == 12'h100 + (12)'(i0) * 12'h4);
+            is_external |= cpuif_req_masked & (cpuif_addr == 12'h100 + (12)'(i0) * 12'h4);
             is_valid_addr |= cpuif_req_masked & (cpuif_addr == 12'h100 + (12)'(i0) * 12'h4);
         end
         decoded_reg_strb.MTIME_LO = cpuif_req_masked & (cpuif_addr == 12'h140) & !cpuif_req_is_wr;
@@ -221,10 +229,10 @@ module nj_ctrl_regs (
         decoded_reg_strb.MTIME_HI = cpuif_req_masked & (cpuif_addr == 12'h144) & !cpuif_req_is_wr;
         is_valid_addr |= cpuif_req_masked & (cpuif_addr == 12'h144);
         for(int i0=0; i0<8; i0++) begin
-            decoded_reg_strb.MTIMECMP[i0].LO = cpuif_req_masked & (cpuif_addr == 12'h180 + (12)'(i0) * 12'h8);
-            is_valid_addr |= cpuif_req_masked & (cpuif_addr == 12'h180 + (12)'(i0) * 12'h8);
-            decoded_reg_strb.MTIMECMP[i0].HI = cpuif_req_masked & (cpuif_addr == 12'h184 + (12)'(i0) * 12'h8);
-            is_valid_addr |= cpuif_req_masked & (cpuif_addr == 12'h184 + (12)'(i0) * 12'h8);
+            decoded_reg_strb.MTIMECMP[i0] = cpuif_req_masked & (cpuif_addr >= 12'h180 + (12)'(i0) * 12'h8) & (cpuif_addr <= 12'h180 + (12)'(i0) * 12'h8 + 12'h7);
+            is_external |= cpuif_req_masked & (cpuif_addr >= 12'h180 + (12)'(i0) * 12'h8) & (cpuif_addr <= 12'h180 + (12)'(i0) * 12'h8 + 12'h7);
+            is_valid_addr |= cpuif_req_masked & (cpuif_addr >= 12'h180 + (12)'(i0) * 12'h8) & (cpuif_addr <= 12'h180 + (12)'(i0) * 12'h8 + 12'h7);
+            is_valid_rw |= cpuif_req_masked & (cpuif_addr >= 12'h180 + (12)'(i0) * 12'h8) & (cpuif_addr <= 12'h180 + (12)'(i0) * 12'h8 + 12'h7);
         end
         decoded_reg_strb.BARRIER_MASK = cpuif_req_masked & (cpuif_addr == 12'h200);
         is_valid_addr |= cpuif_req_masked & (cpuif_addr == 12'h200);
@@ -235,56 +243,95 @@ module nj_ctrl_regs (
         decoded_reg_strb.PERF_CTRL = cpuif_req_masked & (cpuif_addr == 12'h300);
         is_valid_addr |= cpuif_req_masked & (cpuif_addr == 12'h300);
         for(int i0=0; i0<8; i0++) begin
-            decoded_reg_strb.PERF_CORE[i0].CYCLES.LO = cpuif_req_masked & (cpuif_addr == 12'h400 + (12)'(i0) * 12'h40) & !cpuif_req_is_wr;
-            is_valid_addr |= cpuif_req_masked & (cpuif_addr == 12'h400 + (12)'(i0) * 12'h40);
-            decoded_reg_strb.PERF_CORE[i0].CYCLES.HI = cpuif_req_masked & (cpuif_addr == 12'h404 + (12)'(i0) * 12'h40) & !cpuif_req_is_wr;
-            is_valid_addr |= cpuif_req_masked & (cpuif_addr == 12'h404 + (12)'(i0) * 12'h40);
-            decoded_reg_strb.PERF_CORE[i0].INSTRET.LO = cpuif_req_masked & (cpuif_addr == 12'h408 + (12)'(i0) * 12'h40) & !cpuif_req_is_wr;
-            is_valid_addr |= cpuif_req_masked & (cpuif_addr == 12'h408 + (12)'(i0) * 12'h40);
-            decoded_reg_strb.PERF_CORE[i0].INSTRET.HI = cpuif_req_masked & (cpuif_addr == 12'h40c + (12)'(i0) * 12'h40) & !cpuif_req_is_wr;
-            is_valid_addr |= cpuif_req_masked & (cpuif_addr == 12'h40c + (12)'(i0) * 12'h40);
-            decoded_reg_strb.PERF_CORE[i0].FPU_BUSY.LO = cpuif_req_masked & (cpuif_addr == 12'h410 + (12)'(i0) * 12'h40) & !cpuif_req_is_wr;
-            is_valid_addr |= cpuif_req_masked & (cpuif_addr == 12'h410 + (12)'(i0) * 12'h40);
-            decoded_reg_strb.PERF_CORE[i0].FPU_BUSY.HI = cpuif_req_masked & (cpuif_addr == 12'h414 + (12)'(i0) * 12'h40) & !cpuif_req_is_wr;
-            is_valid_addr |= cpuif_req_masked & (cpuif_addr == 12'h414 + (12)'(i0) * 12'h40);
-            decoded_reg_strb.PERF_CORE[i0].STREAM_STALL.LO = cpuif_req_masked & (cpuif_addr == 12'h418 + (12)'(i0) * 12'h40) & !cpuif_req_is_wr;
-            is_valid_addr |= cpuif_req_masked & (cpuif_addr == 12'h418 + (12)'(i0) * 12'h40);
-            decoded_reg_strb.PERF_CORE[i0].STREAM_STALL.HI = cpuif_req_masked & (cpuif_addr == 12'h41c + (12)'(i0) * 12'h40) & !cpuif_req_is_wr;
-            is_valid_addr |= cpuif_req_masked & (cpuif_addr == 12'h41c + (12)'(i0) * 12'h40);
-            decoded_reg_strb.PERF_CORE[i0].BANK_CONFLICT.LO = cpuif_req_masked & (cpuif_addr == 12'h420 + (12)'(i0) * 12'h40) & !cpuif_req_is_wr;
-            is_valid_addr |= cpuif_req_masked & (cpuif_addr == 12'h420 + (12)'(i0) * 12'h40);
-            decoded_reg_strb.PERF_CORE[i0].BANK_CONFLICT.HI = cpuif_req_masked & (cpuif_addr == 12'h424 + (12)'(i0) * 12'h40) & !cpuif_req_is_wr;
-            is_valid_addr |= cpuif_req_masked & (cpuif_addr == 12'h424 + (12)'(i0) * 12'h40);
-            decoded_reg_strb.PERF_CORE[i0].L0_MISS.LO = cpuif_req_masked & (cpuif_addr == 12'h428 + (12)'(i0) * 12'h40) & !cpuif_req_is_wr;
-            is_valid_addr |= cpuif_req_masked & (cpuif_addr == 12'h428 + (12)'(i0) * 12'h40);
-            decoded_reg_strb.PERF_CORE[i0].L0_MISS.HI = cpuif_req_masked & (cpuif_addr == 12'h42c + (12)'(i0) * 12'h40) & !cpuif_req_is_wr;
-            is_valid_addr |= cpuif_req_masked & (cpuif_addr == 12'h42c + (12)'(i0) * 12'h40);
-            decoded_reg_strb.PERF_CORE[i0].OFFLOAD_STALL.LO = cpuif_req_masked & (cpuif_addr == 12'h430 + (12)'(i0) * 12'h40) & !cpuif_req_is_wr;
-            is_valid_addr |= cpuif_req_masked & (cpuif_addr == 12'h430 + (12)'(i0) * 12'h40);
-            decoded_reg_strb.PERF_CORE[i0].OFFLOAD_STALL.HI = cpuif_req_masked & (cpuif_addr == 12'h434 + (12)'(i0) * 12'h40) & !cpuif_req_is_wr;
-            is_valid_addr |= cpuif_req_masked & (cpuif_addr == 12'h434 + (12)'(i0) * 12'h40);
+            decoded_reg_strb.PERF_CORE[i0] = cpuif_req_masked & (cpuif_addr >= 12'h400 + (12)'(i0) * 12'h40) & (cpuif_addr <= 12'h400 + (12)'(i0) * 12'h40 + 12'h3f);
+            is_external |= cpuif_req_masked & (cpuif_addr >= 12'h400 + (12)'(i0) * 12'h40) & (cpuif_addr <= 12'h400 + (12)'(i0) * 12'h40 + 12'h3f);
+            is_valid_addr |= cpuif_req_masked & (cpuif_addr >= 12'h400 + (12)'(i0) * 12'h40) & (cpuif_addr <= 12'h400 + (12)'(i0) * 12'h40 + 12'h3f);
+            is_valid_rw |= cpuif_req_masked & (cpuif_addr >= 12'h400 + (12)'(i0) * 12'h40) & (cpuif_addr <= 12'h400 + (12)'(i0) * 12'h40 + 12'h3f);
         end
-        decoded_reg_strb.PERF_CLUSTER.DMA_BEATS.LO = cpuif_req_masked & (cpuif_addr == 12'h600) & !cpuif_req_is_wr;
+        decoded_reg_strb.PERF_CLUSTER.DMA_RD_BEATS.LO = cpuif_req_masked & (cpuif_addr == 12'h600) & !cpuif_req_is_wr;
         is_valid_addr |= cpuif_req_masked & (cpuif_addr == 12'h600);
-        decoded_reg_strb.PERF_CLUSTER.DMA_BEATS.HI = cpuif_req_masked & (cpuif_addr == 12'h604) & !cpuif_req_is_wr;
+        decoded_reg_strb.PERF_CLUSTER.DMA_RD_BEATS.HI = cpuif_req_masked & (cpuif_addr == 12'h604) & !cpuif_req_is_wr;
         is_valid_addr |= cpuif_req_masked & (cpuif_addr == 12'h604);
-        decoded_reg_strb.PERF_CLUSTER.ECC_CORR.LO = cpuif_req_masked & (cpuif_addr == 12'h608) & !cpuif_req_is_wr;
+        decoded_reg_strb.PERF_CLUSTER.DMA_WR_BEATS.LO = cpuif_req_masked & (cpuif_addr == 12'h608) & !cpuif_req_is_wr;
         is_valid_addr |= cpuif_req_masked & (cpuif_addr == 12'h608);
-        decoded_reg_strb.PERF_CLUSTER.ECC_CORR.HI = cpuif_req_masked & (cpuif_addr == 12'h60c) & !cpuif_req_is_wr;
+        decoded_reg_strb.PERF_CLUSTER.DMA_WR_BEATS.HI = cpuif_req_masked & (cpuif_addr == 12'h60c) & !cpuif_req_is_wr;
         is_valid_addr |= cpuif_req_masked & (cpuif_addr == 12'h60c);
-        decoded_reg_strb.PERF_CLUSTER.ECC_UNCORR.LO = cpuif_req_masked & (cpuif_addr == 12'h610) & !cpuif_req_is_wr;
+        decoded_reg_strb.PERF_CLUSTER.DMA_BUSY.LO = cpuif_req_masked & (cpuif_addr == 12'h610) & !cpuif_req_is_wr;
         is_valid_addr |= cpuif_req_masked & (cpuif_addr == 12'h610);
-        decoded_reg_strb.PERF_CLUSTER.ECC_UNCORR.HI = cpuif_req_masked & (cpuif_addr == 12'h614) & !cpuif_req_is_wr;
+        decoded_reg_strb.PERF_CLUSTER.DMA_BUSY.HI = cpuif_req_masked & (cpuif_addr == 12'h614) & !cpuif_req_is_wr;
         is_valid_addr |= cpuif_req_masked & (cpuif_addr == 12'h614);
-        decoded_reg_strb.PERF_CLUSTER.QCH_DENY.LO = cpuif_req_masked & (cpuif_addr == 12'h618) & !cpuif_req_is_wr;
+        decoded_reg_strb.PERF_CLUSTER.ECC_CORR.LO = cpuif_req_masked & (cpuif_addr == 12'h618) & !cpuif_req_is_wr;
         is_valid_addr |= cpuif_req_masked & (cpuif_addr == 12'h618);
-        decoded_reg_strb.PERF_CLUSTER.QCH_DENY.HI = cpuif_req_masked & (cpuif_addr == 12'h61c) & !cpuif_req_is_wr;
+        decoded_reg_strb.PERF_CLUSTER.ECC_CORR.HI = cpuif_req_masked & (cpuif_addr == 12'h61c) & !cpuif_req_is_wr;
         is_valid_addr |= cpuif_req_masked & (cpuif_addr == 12'h61c);
-        decoded_reg_strb.PERF_CLUSTER.L1_MISS.LO = cpuif_req_masked & (cpuif_addr == 12'h620) & !cpuif_req_is_wr;
+        decoded_reg_strb.PERF_CLUSTER.ECC_UNCORR.LO = cpuif_req_masked & (cpuif_addr == 12'h620) & !cpuif_req_is_wr;
         is_valid_addr |= cpuif_req_masked & (cpuif_addr == 12'h620);
-        decoded_reg_strb.PERF_CLUSTER.L1_MISS.HI = cpuif_req_masked & (cpuif_addr == 12'h624) & !cpuif_req_is_wr;
+        decoded_reg_strb.PERF_CLUSTER.ECC_UNCORR.HI = cpuif_req_masked & (cpuif_addr == 12'h624) & !cpuif_req_is_wr;
         is_valid_addr |= cpuif_req_masked & (cpuif_addr == 12'h624);
+        decoded_reg_strb.PERF_CLUSTER.QCH_DENY.LO = cpuif_req_masked & (cpuif_addr == 12'h628) & !cpuif_req_is_wr;
+        is_valid_addr |= cpuif_req_masked & (cpuif_addr == 12'h628);
+        decoded_reg_strb.PERF_CLUSTER.QCH_DENY.HI = cpuif_req_masked & (cpuif_addr == 12'h62c) & !cpuif_req_is_wr;
+        is_valid_addr |= cpuif_req_masked & (cpuif_addr == 12'h62c);
+        decoded_reg_strb.PERF_CLUSTER.L1_MISS.LO = cpuif_req_masked & (cpuif_addr == 12'h630) & !cpuif_req_is_wr;
+        is_valid_addr |= cpuif_req_masked & (cpuif_addr == 12'h630);
+        decoded_reg_strb.PERF_CLUSTER.L1_MISS.HI = cpuif_req_masked & (cpuif_addr == 12'h634) & !cpuif_req_is_wr;
+        is_valid_addr |= cpuif_req_masked & (cpuif_addr == 12'h634);
+        decoded_reg_strb.ECC_CORR_COUNT = cpuif_req_masked & (cpuif_addr == 12'h800) & !cpuif_req_is_wr;
+        is_valid_addr |= cpuif_req_masked & (cpuif_addr == 12'h800);
+        decoded_reg_strb.ECC_UNCORR_COUNT = cpuif_req_masked & (cpuif_addr == 12'h804) & !cpuif_req_is_wr;
+        is_valid_addr |= cpuif_req_masked & (cpuif_addr == 12'h804);
+        decoded_reg_strb.ECC_STATUS = cpuif_req_masked & (cpuif_addr == 12'h808) & !cpuif_req_is_wr;
+        is_valid_addr |= cpuif_req_masked & (cpuif_addr == 12'h808);
+        decoded_reg_strb.ECC_CLEAR = cpuif_req_masked & (cpuif_addr == 12'h80c) & cpuif_req_is_wr;
+        is_valid_addr |= cpuif_req_masked & (cpuif_addr == 12'h80c);
+        decoded_reg_strb.ECC_FIRST_ADDR = cpuif_req_masked & (cpuif_addr == 12'h810) & !cpuif_req_is_wr;
+        is_valid_addr |= cpuif_req_masked & (cpuif_addr == 12'h810);
+        decoded_reg_strb.ECC_FIRST_INFO = cpuif_req_masked & (cpuif_addr == 12'h814) & !cpuif_req_is_wr;
+        is_valid_addr |= cpuif_req_masked & (cpuif_addr == 12'h814);
+        decoded_reg_strb.ECC_LAST_ADDR = cpuif_req_masked & (cpuif_addr == 12'h818) & !cpuif_req_is_wr;
+        is_valid_addr |= cpuif_req_masked & (cpuif_addr == 12'h818);
+        decoded_reg_strb.ECC_LAST_INFO = cpuif_req_masked & (cpuif_addr == 12'h81c) & !cpuif_req_is_wr;
+        is_valid_addr |= cpuif_req_masked & (cpuif_addr == 12'h81c);
+        decoded_reg_strb.SCRUB_CTRL = cpuif_req_masked & (cpuif_addr == 12'h900);
+        is_valid_addr |= cpuif_req_masked & (cpuif_addr == 12'h900);
+        decoded_reg_strb.SCRUB_INTERVAL = cpuif_req_masked & (cpuif_addr == 12'h904);
+        is_valid_addr |= cpuif_req_masked & (cpuif_addr == 12'h904);
+        decoded_reg_strb.SCRUB_WAIT = cpuif_req_masked & (cpuif_addr == 12'h908);
+        is_valid_addr |= cpuif_req_masked & (cpuif_addr == 12'h908);
+        decoded_reg_strb.SCRUB_SWEEPS = cpuif_req_masked & (cpuif_addr == 12'h90c) & !cpuif_req_is_wr;
+        is_valid_addr |= cpuif_req_masked & (cpuif_addr == 12'h90c);
+        decoded_reg_strb.SCRUB_REPAIRS = cpuif_req_masked & (cpuif_addr == 12'h910) & !cpuif_req_is_wr;
+        is_valid_addr |= cpuif_req_masked & (cpuif_addr == 12'h910);
+        decoded_reg_strb.INJ_BANK = cpuif_req_masked & (cpuif_addr == 12'ha00);
+        is_valid_addr |= cpuif_req_masked & (cpuif_addr == 12'ha00);
+        decoded_reg_strb.INJ_DATA_LO = cpuif_req_masked & (cpuif_addr == 12'ha04);
+        is_valid_addr |= cpuif_req_masked & (cpuif_addr == 12'ha04);
+        decoded_reg_strb.INJ_DATA_HI = cpuif_req_masked & (cpuif_addr == 12'ha08);
+        is_valid_addr |= cpuif_req_masked & (cpuif_addr == 12'ha08);
+        decoded_reg_strb.INJ_CHECK = cpuif_req_masked & (cpuif_addr == 12'ha0c);
+        is_valid_addr |= cpuif_req_masked & (cpuif_addr == 12'ha0c);
+        decoded_reg_strb.INJ_CTRL = cpuif_req_masked & (cpuif_addr == 12'ha10) & cpuif_req_is_wr;
+        is_valid_addr |= cpuif_req_masked & (cpuif_addr == 12'ha10);
+        decoded_reg_strb.INJ_STATUS = cpuif_req_masked & (cpuif_addr == 12'ha14) & !cpuif_req_is_wr;
+        is_valid_addr |= cpuif_req_masked & (cpuif_addr == 12'ha14);
         decoded_err = ~is_valid_addr & decoded_req;
+        decoded_req_is_external = is_external;
+    end
+    logic external_wr_ack;
+    logic external_rd_ack;
+    always_ff @(posedge clk or negedge arst_n) begin
+        if(~arst_n) begin
+            external_pending <= '0;
+        end else begin
+            if(decoded_req_is_external & ~external_wr_ack & ~external_rd_ack) external_pending <= '1;
+            else if(external_wr_ack | external_rd_ack) external_pending <= '0;
+            `ifndef SYNTHESIS
+                assert_bad_ext_wr_ack: assert(!external_wr_ack || (external_pending | decoded_req_is_external))
+                    else $error("An external wr_ack strobe was asserted when no external request was active");
+                assert_bad_ext_rd_ack: assert(!external_rd_ack || (external_pending | decoded_req_is_external))
+                    else $error("An external rd_ack strobe was asserted when no external request was active");
+            `endif
+        end
     end
 
     // Pass down signals to next stage
@@ -318,10 +365,10 @@ module nj_ctrl_regs (
         } WAKE_IRQ_CLEAR;
         struct {
             struct {
-                logic [30:0] next;
+                logic [15:0] next;
                 logic load_next;
-            } code;
-        } EOC[8];
+            } cycles;
+        } QCH_TIMEOUT;
         struct {
             struct {
                 logic next;
@@ -350,26 +397,6 @@ module nj_ctrl_regs (
                 logic load_next;
             } err;
         } IRQ_CLEAR;
-        struct {
-            struct {
-                logic next;
-                logic load_next;
-            } msip;
-        } MSIP[8];
-        struct {
-            struct {
-                struct {
-                    logic [31:0] next;
-                    logic load_next;
-                } value;
-            } LO;
-            struct {
-                struct {
-                    logic [31:0] next;
-                    logic load_next;
-                } value;
-            } HI;
-        } MTIMECMP[8];
         struct {
             struct {
                 logic [7:0] next;
@@ -404,7 +431,7 @@ module nj_ctrl_regs (
                         logic load_next;
                     } value;
                 } HI;
-            } CYCLES;
+            } DMA_RD_BEATS;
             struct {
                 struct {
                     struct {
@@ -418,7 +445,7 @@ module nj_ctrl_regs (
                         logic load_next;
                     } value;
                 } HI;
-            } INSTRET;
+            } DMA_WR_BEATS;
             struct {
                 struct {
                     struct {
@@ -432,79 +459,7 @@ module nj_ctrl_regs (
                         logic load_next;
                     } value;
                 } HI;
-            } FPU_BUSY;
-            struct {
-                struct {
-                    struct {
-                        logic [31:0] next;
-                        logic load_next;
-                    } value;
-                } LO;
-                struct {
-                    struct {
-                        logic [31:0] next;
-                        logic load_next;
-                    } value;
-                } HI;
-            } STREAM_STALL;
-            struct {
-                struct {
-                    struct {
-                        logic [31:0] next;
-                        logic load_next;
-                    } value;
-                } LO;
-                struct {
-                    struct {
-                        logic [31:0] next;
-                        logic load_next;
-                    } value;
-                } HI;
-            } BANK_CONFLICT;
-            struct {
-                struct {
-                    struct {
-                        logic [31:0] next;
-                        logic load_next;
-                    } value;
-                } LO;
-                struct {
-                    struct {
-                        logic [31:0] next;
-                        logic load_next;
-                    } value;
-                } HI;
-            } L0_MISS;
-            struct {
-                struct {
-                    struct {
-                        logic [31:0] next;
-                        logic load_next;
-                    } value;
-                } LO;
-                struct {
-                    struct {
-                        logic [31:0] next;
-                        logic load_next;
-                    } value;
-                } HI;
-            } OFFLOAD_STALL;
-        } PERF_CORE[8];
-        struct {
-            struct {
-                struct {
-                    struct {
-                        logic [31:0] next;
-                        logic load_next;
-                    } value;
-                } LO;
-                struct {
-                    struct {
-                        logic [31:0] next;
-                        logic load_next;
-                    } value;
-                } HI;
-            } DMA_BEATS;
+            } DMA_BUSY;
             struct {
                 struct {
                     struct {
@@ -562,6 +517,68 @@ module nj_ctrl_regs (
                 } HI;
             } L1_MISS;
         } PERF_CLUSTER;
+        struct {
+            struct {
+                logic next;
+                logic load_next;
+            } counts;
+            struct {
+                logic next;
+                logic load_next;
+            } log;
+        } ECC_CLEAR;
+        struct {
+            struct {
+                logic next;
+                logic load_next;
+            } enable;
+        } SCRUB_CTRL;
+        struct {
+            struct {
+                logic [15:0] next;
+                logic load_next;
+            } cycles;
+        } SCRUB_INTERVAL;
+        struct {
+            struct {
+                logic [15:0] next;
+                logic load_next;
+            } cycles;
+        } SCRUB_WAIT;
+        struct {
+            struct {
+                logic [7:0] next;
+                logic load_next;
+            } bank;
+        } INJ_BANK;
+        struct {
+            struct {
+                logic [31:0] next;
+                logic load_next;
+            } mask;
+        } INJ_DATA_LO;
+        struct {
+            struct {
+                logic [31:0] next;
+                logic load_next;
+            } mask;
+        } INJ_DATA_HI;
+        struct {
+            struct {
+                logic [7:0] next;
+                logic load_next;
+            } mask;
+        } INJ_CHECK;
+        struct {
+            struct {
+                logic next;
+                logic load_next;
+            } arm;
+            struct {
+                logic next;
+                logic load_next;
+            } disarm;
+        } INJ_CTRL;
     } field_combo_t;
     field_combo_t field_combo;
 
@@ -583,9 +600,9 @@ module nj_ctrl_regs (
         } WAKE_IRQ_CLEAR;
         struct {
             struct {
-                logic [30:0] value;
-            } code;
-        } EOC[8];
+                logic [15:0] value;
+            } cycles;
+        } QCH_TIMEOUT;
         struct {
             struct {
                 logic value;
@@ -608,23 +625,6 @@ module nj_ctrl_regs (
                 logic value;
             } err;
         } IRQ_CLEAR;
-        struct {
-            struct {
-                logic value;
-            } msip;
-        } MSIP[8];
-        struct {
-            struct {
-                struct {
-                    logic [31:0] value;
-                } value;
-            } LO;
-            struct {
-                struct {
-                    logic [31:0] value;
-                } value;
-            } HI;
-        } MTIMECMP[8];
         struct {
             struct {
                 logic [7:0] value;
@@ -653,7 +653,7 @@ module nj_ctrl_regs (
                         logic [31:0] value;
                     } value;
                 } HI;
-            } CYCLES;
+            } DMA_RD_BEATS;
             struct {
                 struct {
                     struct {
@@ -665,7 +665,7 @@ module nj_ctrl_regs (
                         logic [31:0] value;
                     } value;
                 } HI;
-            } INSTRET;
+            } DMA_WR_BEATS;
             struct {
                 struct {
                     struct {
@@ -677,69 +677,7 @@ module nj_ctrl_regs (
                         logic [31:0] value;
                     } value;
                 } HI;
-            } FPU_BUSY;
-            struct {
-                struct {
-                    struct {
-                        logic [31:0] value;
-                    } value;
-                } LO;
-                struct {
-                    struct {
-                        logic [31:0] value;
-                    } value;
-                } HI;
-            } STREAM_STALL;
-            struct {
-                struct {
-                    struct {
-                        logic [31:0] value;
-                    } value;
-                } LO;
-                struct {
-                    struct {
-                        logic [31:0] value;
-                    } value;
-                } HI;
-            } BANK_CONFLICT;
-            struct {
-                struct {
-                    struct {
-                        logic [31:0] value;
-                    } value;
-                } LO;
-                struct {
-                    struct {
-                        logic [31:0] value;
-                    } value;
-                } HI;
-            } L0_MISS;
-            struct {
-                struct {
-                    struct {
-                        logic [31:0] value;
-                    } value;
-                } LO;
-                struct {
-                    struct {
-                        logic [31:0] value;
-                    } value;
-                } HI;
-            } OFFLOAD_STALL;
-        } PERF_CORE[8];
-        struct {
-            struct {
-                struct {
-                    struct {
-                        logic [31:0] value;
-                    } value;
-                } LO;
-                struct {
-                    struct {
-                        logic [31:0] value;
-                    } value;
-                } HI;
-            } DMA_BEATS;
+            } DMA_BUSY;
             struct {
                 struct {
                     struct {
@@ -789,6 +727,57 @@ module nj_ctrl_regs (
                 } HI;
             } L1_MISS;
         } PERF_CLUSTER;
+        struct {
+            struct {
+                logic value;
+            } counts;
+            struct {
+                logic value;
+            } log;
+        } ECC_CLEAR;
+        struct {
+            struct {
+                logic value;
+            } enable;
+        } SCRUB_CTRL;
+        struct {
+            struct {
+                logic [15:0] value;
+            } cycles;
+        } SCRUB_INTERVAL;
+        struct {
+            struct {
+                logic [15:0] value;
+            } cycles;
+        } SCRUB_WAIT;
+        struct {
+            struct {
+                logic [7:0] value;
+            } bank;
+        } INJ_BANK;
+        struct {
+            struct {
+                logic [31:0] value;
+            } mask;
+        } INJ_DATA_LO;
+        struct {
+            struct {
+                logic [31:0] value;
+            } mask;
+        } INJ_DATA_HI;
+        struct {
+            struct {
+                logic [7:0] value;
+            } mask;
+        } INJ_CHECK;
+        struct {
+            struct {
+                logic value;
+            } arm;
+            struct {
+                logic value;
+            } disarm;
+        } INJ_CTRL;
     } field_storage_t;
     field_storage_t field_storage;
 
@@ -866,30 +855,35 @@ module nj_ctrl_regs (
     end
     assign hwif_out.WAKE_IRQ_CLEAR.mask.value = field_storage.WAKE_IRQ_CLEAR.mask.value;
     assign hwif_out.WAKE_IRQ_CLEAR.mask.swmod = decoded_reg_strb.WAKE_IRQ_CLEAR && decoded_req_is_wr && |(decoded_wr_biten[7:0]);
+    // Field: nj_ctrl_regs.QCH_TIMEOUT.cycles
+    always_comb begin
+        automatic logic [15:0] next_c;
+        automatic logic load_next_c;
+        next_c = field_storage.QCH_TIMEOUT.cycles.value;
+        load_next_c = '0;
+        if(decoded_reg_strb.QCH_TIMEOUT && decoded_req_is_wr) begin // SW write
+            next_c = (field_storage.QCH_TIMEOUT.cycles.value & ~decoded_wr_biten[15:0]) | (decoded_wr_data[15:0] & decoded_wr_biten[15:0]);
+            load_next_c = '1;
+        end
+        field_combo.QCH_TIMEOUT.cycles.next = next_c;
+        field_combo.QCH_TIMEOUT.cycles.load_next = load_next_c;
+    end
+    always_ff @(posedge clk or negedge arst_n) begin
+        if(~arst_n) begin
+            field_storage.QCH_TIMEOUT.cycles.value <= 16'h100;
+        end else begin
+            if(field_combo.QCH_TIMEOUT.cycles.load_next) begin
+                field_storage.QCH_TIMEOUT.cycles.value <= field_combo.QCH_TIMEOUT.cycles.next;
+            end
+        end
+    end
+    assign hwif_out.QCH_TIMEOUT.cycles.value = field_storage.QCH_TIMEOUT.cycles.value;
     for(genvar i0=0; i0<8; i0++) begin
-        // Field: nj_ctrl_regs.EOC[].code
-        always_comb begin
-            automatic logic [30:0] next_c;
-            automatic logic load_next_c;
-            next_c = field_storage.EOC[i0].code.value;
-            load_next_c = '0;
-            if(decoded_reg_strb.EOC[i0] && decoded_req_is_wr) begin // SW write
-                next_c = (field_storage.EOC[i0].code.value & ~decoded_wr_biten[30:0]) | (decoded_wr_data[30:0] & decoded_wr_biten[30:0]);
-                load_next_c = '1;
-            end
-            field_combo.EOC[i0].code.next = next_c;
-            field_combo.EOC[i0].code.load_next = load_next_c;
-        end
-        always_ff @(posedge clk or negedge arst_n) begin
-            if(~arst_n) begin
-                field_storage.EOC[i0].code.value <= 31'h0;
-            end else begin
-                if(field_combo.EOC[i0].code.load_next) begin
-                    field_storage.EOC[i0].code.value <= field_combo.EOC[i0].code.next;
-                end
-            end
-        end
-        assign hwif_out.EOC[i0].code.swmod = decoded_reg_strb.EOC[i0] && decoded_req_is_wr && |(decoded_wr_biten[30:0]);
+        // External register: nj_ctrl_regs.EOC[]
+        assign hwif_out.EOC[i0].req = decoded_reg_strb.EOC[i0];
+        assign hwif_out.EOC[i0].req_is_wr = decoded_req_is_wr;
+        assign hwif_out.EOC[i0].wr_data = decoded_wr_data;
+        assign hwif_out.EOC[i0].wr_biten = decoded_wr_biten;
     end
     // Field: nj_ctrl_regs.IRQ_ENABLE.eoc
     always_comb begin
@@ -1039,77 +1033,19 @@ module nj_ctrl_regs (
     end
     assign hwif_out.IRQ_CLEAR.err.value = field_storage.IRQ_CLEAR.err.value;
     for(genvar i0=0; i0<8; i0++) begin
-        // Field: nj_ctrl_regs.MSIP[].msip
-        always_comb begin
-            automatic logic [0:0] next_c;
-            automatic logic load_next_c;
-            next_c = field_storage.MSIP[i0].msip.value;
-            load_next_c = '0;
-            if(decoded_reg_strb.MSIP[i0] && decoded_req_is_wr) begin // SW write
-                next_c = (field_storage.MSIP[i0].msip.value & ~decoded_wr_biten[0:0]) | (decoded_wr_data[0:0] & decoded_wr_biten[0:0]);
-                load_next_c = '1;
-            end
-            field_combo.MSIP[i0].msip.next = next_c;
-            field_combo.MSIP[i0].msip.load_next = load_next_c;
-        end
-        always_ff @(posedge clk or negedge arst_n) begin
-            if(~arst_n) begin
-                field_storage.MSIP[i0].msip.value <= 1'h0;
-            end else begin
-                if(field_combo.MSIP[i0].msip.load_next) begin
-                    field_storage.MSIP[i0].msip.value <= field_combo.MSIP[i0].msip.next;
-                end
-            end
-        end
-        assign hwif_out.MSIP[i0].msip.value = field_storage.MSIP[i0].msip.value;
+        // External register: nj_ctrl_regs.MSIP[]
+        assign hwif_out.MSIP[i0].req = decoded_reg_strb.MSIP[i0];
+        assign hwif_out.MSIP[i0].req_is_wr = decoded_req_is_wr;
+        assign hwif_out.MSIP[i0].wr_data = decoded_wr_data;
+        assign hwif_out.MSIP[i0].wr_biten = decoded_wr_biten;
     end
     for(genvar i0=0; i0<8; i0++) begin
-        // Field: nj_ctrl_regs.MTIMECMP[].LO.value
-        always_comb begin
-            automatic logic [31:0] next_c;
-            automatic logic load_next_c;
-            next_c = field_storage.MTIMECMP[i0].LO.value.value;
-            load_next_c = '0;
-            if(decoded_reg_strb.MTIMECMP[i0].LO && decoded_req_is_wr) begin // SW write
-                next_c = (field_storage.MTIMECMP[i0].LO.value.value & ~decoded_wr_biten[31:0]) | (decoded_wr_data[31:0] & decoded_wr_biten[31:0]);
-                load_next_c = '1;
-            end
-            field_combo.MTIMECMP[i0].LO.value.next = next_c;
-            field_combo.MTIMECMP[i0].LO.value.load_next = load_next_c;
-        end
-        always_ff @(posedge clk or negedge arst_n) begin
-            if(~arst_n) begin
-                field_storage.MTIMECMP[i0].LO.value.value <= 32'hffffffff;
-            end else begin
-                if(field_combo.MTIMECMP[i0].LO.value.load_next) begin
-                    field_storage.MTIMECMP[i0].LO.value.value <= field_combo.MTIMECMP[i0].LO.value.next;
-                end
-            end
-        end
-        assign hwif_out.MTIMECMP[i0].LO.value.value = field_storage.MTIMECMP[i0].LO.value.value;
-        // Field: nj_ctrl_regs.MTIMECMP[].HI.value
-        always_comb begin
-            automatic logic [31:0] next_c;
-            automatic logic load_next_c;
-            next_c = field_storage.MTIMECMP[i0].HI.value.value;
-            load_next_c = '0;
-            if(decoded_reg_strb.MTIMECMP[i0].HI && decoded_req_is_wr) begin // SW write
-                next_c = (field_storage.MTIMECMP[i0].HI.value.value & ~decoded_wr_biten[31:0]) | (decoded_wr_data[31:0] & decoded_wr_biten[31:0]);
-                load_next_c = '1;
-            end
-            field_combo.MTIMECMP[i0].HI.value.next = next_c;
-            field_combo.MTIMECMP[i0].HI.value.load_next = load_next_c;
-        end
-        always_ff @(posedge clk or negedge arst_n) begin
-            if(~arst_n) begin
-                field_storage.MTIMECMP[i0].HI.value.value <= 32'hffffffff;
-            end else begin
-                if(field_combo.MTIMECMP[i0].HI.value.load_next) begin
-                    field_storage.MTIMECMP[i0].HI.value.value <= field_combo.MTIMECMP[i0].HI.value.next;
-                end
-            end
-        end
-        assign hwif_out.MTIMECMP[i0].HI.value.value = field_storage.MTIMECMP[i0].HI.value.value;
+        // External region: nj_ctrl_regs.MTIMECMP[]
+        assign hwif_out.MTIMECMP[i0].req = decoded_reg_strb.MTIMECMP[i0];
+        assign hwif_out.MTIMECMP[i0].addr = decoded_addr[2:0];
+        assign hwif_out.MTIMECMP[i0].req_is_wr = decoded_req_is_wr;
+        assign hwif_out.MTIMECMP[i0].wr_data = decoded_wr_data;
+        assign hwif_out.MTIMECMP[i0].wr_biten = decoded_wr_biten;
     end
     // Field: nj_ctrl_regs.BARRIER_MASK.mask
     always_comb begin
@@ -1210,356 +1146,142 @@ module nj_ctrl_regs (
     end
     assign hwif_out.PERF_CTRL.snapshot.value = field_storage.PERF_CTRL.snapshot.value;
     for(genvar i0=0; i0<8; i0++) begin
-        // Field: nj_ctrl_regs.PERF_CORE[].CYCLES.LO.value
-        always_comb begin
-            automatic logic [31:0] next_c;
-            automatic logic load_next_c;
-            next_c = field_storage.PERF_CORE[i0].CYCLES.LO.value.value;
-            load_next_c = '0;
-            if(hwif_in.PERF_CORE[i0].CYCLES.LO.value.we) begin // HW Write - we
-                next_c = hwif_in.PERF_CORE[i0].CYCLES.LO.value.next;
-                load_next_c = '1;
-            end
-            field_combo.PERF_CORE[i0].CYCLES.LO.value.next = next_c;
-            field_combo.PERF_CORE[i0].CYCLES.LO.value.load_next = load_next_c;
-        end
-        always_ff @(posedge clk or negedge arst_n) begin
-            if(~arst_n) begin
-                field_storage.PERF_CORE[i0].CYCLES.LO.value.value <= 32'h0;
-            end else begin
-                if(field_combo.PERF_CORE[i0].CYCLES.LO.value.load_next) begin
-                    field_storage.PERF_CORE[i0].CYCLES.LO.value.value <= field_combo.PERF_CORE[i0].CYCLES.LO.value.next;
-                end
-            end
-        end
-        // Field: nj_ctrl_regs.PERF_CORE[].CYCLES.HI.value
-        always_comb begin
-            automatic logic [31:0] next_c;
-            automatic logic load_next_c;
-            next_c = field_storage.PERF_CORE[i0].CYCLES.HI.value.value;
-            load_next_c = '0;
-            if(hwif_in.PERF_CORE[i0].CYCLES.HI.value.we) begin // HW Write - we
-                next_c = hwif_in.PERF_CORE[i0].CYCLES.HI.value.next;
-                load_next_c = '1;
-            end
-            field_combo.PERF_CORE[i0].CYCLES.HI.value.next = next_c;
-            field_combo.PERF_CORE[i0].CYCLES.HI.value.load_next = load_next_c;
-        end
-        always_ff @(posedge clk or negedge arst_n) begin
-            if(~arst_n) begin
-                field_storage.PERF_CORE[i0].CYCLES.HI.value.value <= 32'h0;
-            end else begin
-                if(field_combo.PERF_CORE[i0].CYCLES.HI.value.load_next) begin
-                    field_storage.PERF_CORE[i0].CYCLES.HI.value.value <= field_combo.PERF_CORE[i0].CYCLES.HI.value.next;
-                end
-            end
-        end
-        // Field: nj_ctrl_regs.PERF_CORE[].INSTRET.LO.value
-        always_comb begin
-            automatic logic [31:0] next_c;
-            automatic logic load_next_c;
-            next_c = field_storage.PERF_CORE[i0].INSTRET.LO.value.value;
-            load_next_c = '0;
-            if(hwif_in.PERF_CORE[i0].INSTRET.LO.value.we) begin // HW Write - we
-                next_c = hwif_in.PERF_CORE[i0].INSTRET.LO.value.next;
-                load_next_c = '1;
-            end
-            field_combo.PERF_CORE[i0].INSTRET.LO.value.next = next_c;
-            field_combo.PERF_CORE[i0].INSTRET.LO.value.load_next = load_next_c;
-        end
-        always_ff @(posedge clk or negedge arst_n) begin
-            if(~arst_n) begin
-                field_storage.PERF_CORE[i0].INSTRET.LO.value.value <= 32'h0;
-            end else begin
-                if(field_combo.PERF_CORE[i0].INSTRET.LO.value.load_next) begin
-                    field_storage.PERF_CORE[i0].INSTRET.LO.value.value <= field_combo.PERF_CORE[i0].INSTRET.LO.value.next;
-                end
-            end
-        end
-        // Field: nj_ctrl_regs.PERF_CORE[].INSTRET.HI.value
-        always_comb begin
-            automatic logic [31:0] next_c;
-            automatic logic load_next_c;
-            next_c = field_storage.PERF_CORE[i0].INSTRET.HI.value.value;
-            load_next_c = '0;
-            if(hwif_in.PERF_CORE[i0].INSTRET.HI.value.we) begin // HW Write - we
-                next_c = hwif_in.PERF_CORE[i0].INSTRET.HI.value.next;
-                load_next_c = '1;
-            end
-            field_combo.PERF_CORE[i0].INSTRET.HI.value.next = next_c;
-            field_combo.PERF_CORE[i0].INSTRET.HI.value.load_next = load_next_c;
-        end
-        always_ff @(posedge clk or negedge arst_n) begin
-            if(~arst_n) begin
-                field_storage.PERF_CORE[i0].INSTRET.HI.value.value <= 32'h0;
-            end else begin
-                if(field_combo.PERF_CORE[i0].INSTRET.HI.value.load_next) begin
-                    field_storage.PERF_CORE[i0].INSTRET.HI.value.value <= field_combo.PERF_CORE[i0].INSTRET.HI.value.next;
-                end
-            end
-        end
-        // Field: nj_ctrl_regs.PERF_CORE[].FPU_BUSY.LO.value
-        always_comb begin
-            automatic logic [31:0] next_c;
-            automatic logic load_next_c;
-            next_c = field_storage.PERF_CORE[i0].FPU_BUSY.LO.value.value;
-            load_next_c = '0;
-            if(hwif_in.PERF_CORE[i0].FPU_BUSY.LO.value.we) begin // HW Write - we
-                next_c = hwif_in.PERF_CORE[i0].FPU_BUSY.LO.value.next;
-                load_next_c = '1;
-            end
-            field_combo.PERF_CORE[i0].FPU_BUSY.LO.value.next = next_c;
-            field_combo.PERF_CORE[i0].FPU_BUSY.LO.value.load_next = load_next_c;
-        end
-        always_ff @(posedge clk or negedge arst_n) begin
-            if(~arst_n) begin
-                field_storage.PERF_CORE[i0].FPU_BUSY.LO.value.value <= 32'h0;
-            end else begin
-                if(field_combo.PERF_CORE[i0].FPU_BUSY.LO.value.load_next) begin
-                    field_storage.PERF_CORE[i0].FPU_BUSY.LO.value.value <= field_combo.PERF_CORE[i0].FPU_BUSY.LO.value.next;
-                end
-            end
-        end
-        // Field: nj_ctrl_regs.PERF_CORE[].FPU_BUSY.HI.value
-        always_comb begin
-            automatic logic [31:0] next_c;
-            automatic logic load_next_c;
-            next_c = field_storage.PERF_CORE[i0].FPU_BUSY.HI.value.value;
-            load_next_c = '0;
-            if(hwif_in.PERF_CORE[i0].FPU_BUSY.HI.value.we) begin // HW Write - we
-                next_c = hwif_in.PERF_CORE[i0].FPU_BUSY.HI.value.next;
-                load_next_c = '1;
-            end
-            field_combo.PERF_CORE[i0].FPU_BUSY.HI.value.next = next_c;
-            field_combo.PERF_CORE[i0].FPU_BUSY.HI.value.load_next = load_next_c;
-        end
-        always_ff @(posedge clk or negedge arst_n) begin
-            if(~arst_n) begin
-                field_storage.PERF_CORE[i0].FPU_BUSY.HI.value.value <= 32'h0;
-            end else begin
-                if(field_combo.PERF_CORE[i0].FPU_BUSY.HI.value.load_next) begin
-                    field_storage.PERF_CORE[i0].FPU_BUSY.HI.value.value <= field_combo.PERF_CORE[i0].FPU_BUSY.HI.value.next;
-                end
-            end
-        end
-        // Field: nj_ctrl_regs.PERF_CORE[].STREAM_STALL.LO.value
-        always_comb begin
-            automatic logic [31:0] next_c;
-            automatic logic load_next_c;
-            next_c = field_storage.PERF_CORE[i0].STREAM_STALL.LO.value.value;
-            load_next_c = '0;
-            if(hwif_in.PERF_CORE[i0].STREAM_STALL.LO.value.we) begin // HW Write - we
-                next_c = hwif_in.PERF_CORE[i0].STREAM_STALL.LO.value.next;
-                load_next_c = '1;
-            end
-            field_combo.PERF_CORE[i0].STREAM_STALL.LO.value.next = next_c;
-            field_combo.PERF_CORE[i0].STREAM_STALL.LO.value.load_next = load_next_c;
-        end
-        always_ff @(posedge clk or negedge arst_n) begin
-            if(~arst_n) begin
-                field_storage.PERF_CORE[i0].STREAM_STALL.LO.value.value <= 32'h0;
-            end else begin
-                if(field_combo.PERF_CORE[i0].STREAM_STALL.LO.value.load_next) begin
-                    field_storage.PERF_CORE[i0].STREAM_STALL.LO.value.value <= field_combo.PERF_CORE[i0].STREAM_STALL.LO.value.next;
-                end
-            end
-        end
-        // Field: nj_ctrl_regs.PERF_CORE[].STREAM_STALL.HI.value
-        always_comb begin
-            automatic logic [31:0] next_c;
-            automatic logic load_next_c;
-            next_c = field_storage.PERF_CORE[i0].STREAM_STALL.HI.value.value;
-            load_next_c = '0;
-            if(hwif_in.PERF_CORE[i0].STREAM_STALL.HI.value.we) begin // HW Write - we
-                next_c = hwif_in.PERF_CORE[i0].STREAM_STALL.HI.value.next;
-                load_next_c = '1;
-            end
-            field_combo.PERF_CORE[i0].STREAM_STALL.HI.value.next = next_c;
-            field_combo.PERF_CORE[i0].STREAM_STALL.HI.value.load_next = load_next_c;
-        end
-        always_ff @(posedge clk or negedge arst_n) begin
-            if(~arst_n) begin
-                field_storage.PERF_CORE[i0].STREAM_STALL.HI.value.value <= 32'h0;
-            end else begin
-                if(field_combo.PERF_CORE[i0].STREAM_STALL.HI.value.load_next) begin
-                    field_storage.PERF_CORE[i0].STREAM_STALL.HI.value.value <= field_combo.PERF_CORE[i0].STREAM_STALL.HI.value.next;
-                end
-            end
-        end
-        // Field: nj_ctrl_regs.PERF_CORE[].BANK_CONFLICT.LO.value
-        always_comb begin
-            automatic logic [31:0] next_c;
-            automatic logic load_next_c;
-            next_c = field_storage.PERF_CORE[i0].BANK_CONFLICT.LO.value.value;
-            load_next_c = '0;
-            if(hwif_in.PERF_CORE[i0].BANK_CONFLICT.LO.value.we) begin // HW Write - we
-                next_c = hwif_in.PERF_CORE[i0].BANK_CONFLICT.LO.value.next;
-                load_next_c = '1;
-            end
-            field_combo.PERF_CORE[i0].BANK_CONFLICT.LO.value.next = next_c;
-            field_combo.PERF_CORE[i0].BANK_CONFLICT.LO.value.load_next = load_next_c;
-        end
-        always_ff @(posedge clk or negedge arst_n) begin
-            if(~arst_n) begin
-                field_storage.PERF_CORE[i0].BANK_CONFLICT.LO.value.value <= 32'h0;
-            end else begin
-                if(field_combo.PERF_CORE[i0].BANK_CONFLICT.LO.value.load_next) begin
-                    field_storage.PERF_CORE[i0].BANK_CONFLICT.LO.value.value <= field_combo.PERF_CORE[i0].BANK_CONFLICT.LO.value.next;
-                end
-            end
-        end
-        // Field: nj_ctrl_regs.PERF_CORE[].BANK_CONFLICT.HI.value
-        always_comb begin
-            automatic logic [31:0] next_c;
-            automatic logic load_next_c;
-            next_c = field_storage.PERF_CORE[i0].BANK_CONFLICT.HI.value.value;
-            load_next_c = '0;
-            if(hwif_in.PERF_CORE[i0].BANK_CONFLICT.HI.value.we) begin // HW Write - we
-                next_c = hwif_in.PERF_CORE[i0].BANK_CONFLICT.HI.value.next;
-                load_next_c = '1;
-            end
-            field_combo.PERF_CORE[i0].BANK_CONFLICT.HI.value.next = next_c;
-            field_combo.PERF_CORE[i0].BANK_CONFLICT.HI.value.load_next = load_next_c;
-        end
-        always_ff @(posedge clk or negedge arst_n) begin
-            if(~arst_n) begin
-                field_storage.PERF_CORE[i0].BANK_CONFLICT.HI.value.value <= 32'h0;
-            end else begin
-                if(field_combo.PERF_CORE[i0].BANK_CONFLICT.HI.value.load_next) begin
-                    field_storage.PERF_CORE[i0].BANK_CONFLICT.HI.value.value <= field_combo.PERF_CORE[i0].BANK_CONFLICT.HI.value.next;
-                end
-            end
-        end
-        // Field: nj_ctrl_regs.PERF_CORE[].L0_MISS.LO.value
-        always_comb begin
-            automatic logic [31:0] next_c;
-            automatic logic load_next_c;
-            next_c = field_storage.PERF_CORE[i0].L0_MISS.LO.value.value;
-            load_next_c = '0;
-            if(hwif_in.PERF_CORE[i0].L0_MISS.LO.value.we) begin // HW Write - we
-                next_c = hwif_in.PERF_CORE[i0].L0_MISS.LO.value.next;
-                load_next_c = '1;
-            end
-            field_combo.PERF_CORE[i0].L0_MISS.LO.value.next = next_c;
-            field_combo.PERF_CORE[i0].L0_MISS.LO.value.load_next = load_next_c;
-        end
-        always_ff @(posedge clk or negedge arst_n) begin
-            if(~arst_n) begin
-                field_storage.PERF_CORE[i0].L0_MISS.LO.value.value <= 32'h0;
-            end else begin
-                if(field_combo.PERF_CORE[i0].L0_MISS.LO.value.load_next) begin
-                    field_storage.PERF_CORE[i0].L0_MISS.LO.value.value <= field_combo.PERF_CORE[i0].L0_MISS.LO.value.next;
-                end
-            end
-        end
-        // Field: nj_ctrl_regs.PERF_CORE[].L0_MISS.HI.value
-        always_comb begin
-            automatic logic [31:0] next_c;
-            automatic logic load_next_c;
-            next_c = field_storage.PERF_CORE[i0].L0_MISS.HI.value.value;
-            load_next_c = '0;
-            if(hwif_in.PERF_CORE[i0].L0_MISS.HI.value.we) begin // HW Write - we
-                next_c = hwif_in.PERF_CORE[i0].L0_MISS.HI.value.next;
-                load_next_c = '1;
-            end
-            field_combo.PERF_CORE[i0].L0_MISS.HI.value.next = next_c;
-            field_combo.PERF_CORE[i0].L0_MISS.HI.value.load_next = load_next_c;
-        end
-        always_ff @(posedge clk or negedge arst_n) begin
-            if(~arst_n) begin
-                field_storage.PERF_CORE[i0].L0_MISS.HI.value.value <= 32'h0;
-            end else begin
-                if(field_combo.PERF_CORE[i0].L0_MISS.HI.value.load_next) begin
-                    field_storage.PERF_CORE[i0].L0_MISS.HI.value.value <= field_combo.PERF_CORE[i0].L0_MISS.HI.value.next;
-                end
-            end
-        end
-        // Field: nj_ctrl_regs.PERF_CORE[].OFFLOAD_STALL.LO.value
-        always_comb begin
-            automatic logic [31:0] next_c;
-            automatic logic load_next_c;
-            next_c = field_storage.PERF_CORE[i0].OFFLOAD_STALL.LO.value.value;
-            load_next_c = '0;
-            if(hwif_in.PERF_CORE[i0].OFFLOAD_STALL.LO.value.we) begin // HW Write - we
-                next_c = hwif_in.PERF_CORE[i0].OFFLOAD_STALL.LO.value.next;
-                load_next_c = '1;
-            end
-            field_combo.PERF_CORE[i0].OFFLOAD_STALL.LO.value.next = next_c;
-            field_combo.PERF_CORE[i0].OFFLOAD_STALL.LO.value.load_next = load_next_c;
-        end
-        always_ff @(posedge clk or negedge arst_n) begin
-            if(~arst_n) begin
-                field_storage.PERF_CORE[i0].OFFLOAD_STALL.LO.value.value <= 32'h0;
-            end else begin
-                if(field_combo.PERF_CORE[i0].OFFLOAD_STALL.LO.value.load_next) begin
-                    field_storage.PERF_CORE[i0].OFFLOAD_STALL.LO.value.value <= field_combo.PERF_CORE[i0].OFFLOAD_STALL.LO.value.next;
-                end
-            end
-        end
-        // Field: nj_ctrl_regs.PERF_CORE[].OFFLOAD_STALL.HI.value
-        always_comb begin
-            automatic logic [31:0] next_c;
-            automatic logic load_next_c;
-            next_c = field_storage.PERF_CORE[i0].OFFLOAD_STALL.HI.value.value;
-            load_next_c = '0;
-            if(hwif_in.PERF_CORE[i0].OFFLOAD_STALL.HI.value.we) begin // HW Write - we
-                next_c = hwif_in.PERF_CORE[i0].OFFLOAD_STALL.HI.value.next;
-                load_next_c = '1;
-            end
-            field_combo.PERF_CORE[i0].OFFLOAD_STALL.HI.value.next = next_c;
-            field_combo.PERF_CORE[i0].OFFLOAD_STALL.HI.value.load_next = load_next_c;
-        end
-        always_ff @(posedge clk or negedge arst_n) begin
-            if(~arst_n) begin
-                field_storage.PERF_CORE[i0].OFFLOAD_STALL.HI.value.value <= 32'h0;
-            end else begin
-                if(field_combo.PERF_CORE[i0].OFFLOAD_STALL.HI.value.load_next) begin
-                    field_storage.PERF_CORE[i0].OFFLOAD_STALL.HI.value.value <= field_combo.PERF_CORE[i0].OFFLOAD_STALL.HI.value.next;
-                end
-            end
-        end
+        // External region: nj_ctrl_regs.PERF_CORE[]
+        assign hwif_out.PERF_CORE[i0].req = decoded_reg_strb.PERF_CORE[i0];
+        assign hwif_out.PERF_CORE[i0].addr = decoded_addr[5:0];
+        assign hwif_out.PERF_CORE[i0].req_is_wr = decoded_req_is_wr;
+        assign hwif_out.PERF_CORE[i0].wr_data = decoded_wr_data;
+        assign hwif_out.PERF_CORE[i0].wr_biten = decoded_wr_biten;
     end
-    // Field: nj_ctrl_regs.PERF_CLUSTER.DMA_BEATS.LO.value
+    // Field: nj_ctrl_regs.PERF_CLUSTER.DMA_RD_BEATS.LO.value
     always_comb begin
         automatic logic [31:0] next_c;
         automatic logic load_next_c;
-        next_c = field_storage.PERF_CLUSTER.DMA_BEATS.LO.value.value;
+        next_c = field_storage.PERF_CLUSTER.DMA_RD_BEATS.LO.value.value;
         load_next_c = '0;
-        if(hwif_in.PERF_CLUSTER.DMA_BEATS.LO.value.we) begin // HW Write - we
-            next_c = hwif_in.PERF_CLUSTER.DMA_BEATS.LO.value.next;
+        if(hwif_in.PERF_CLUSTER.DMA_RD_BEATS.LO.value.we) begin // HW Write - we
+            next_c = hwif_in.PERF_CLUSTER.DMA_RD_BEATS.LO.value.next;
             load_next_c = '1;
         end
-        field_combo.PERF_CLUSTER.DMA_BEATS.LO.value.next = next_c;
-        field_combo.PERF_CLUSTER.DMA_BEATS.LO.value.load_next = load_next_c;
+        field_combo.PERF_CLUSTER.DMA_RD_BEATS.LO.value.next = next_c;
+        field_combo.PERF_CLUSTER.DMA_RD_BEATS.LO.value.load_next = load_next_c;
     end
     always_ff @(posedge clk or negedge arst_n) begin
         if(~arst_n) begin
-            field_storage.PERF_CLUSTER.DMA_BEATS.LO.value.value <= 32'h0;
+            field_storage.PERF_CLUSTER.DMA_RD_BEATS.LO.value.value <= 32'h0;
         end else begin
-            if(field_combo.PERF_CLUSTER.DMA_BEATS.LO.value.load_next) begin
-                field_storage.PERF_CLUSTER.DMA_BEATS.LO.value.value <= field_combo.PERF_CLUSTER.DMA_BEATS.LO.value.next;
+            if(field_combo.PERF_CLUSTER.DMA_RD_BEATS.LO.value.load_next) begin
+                field_storage.PERF_CLUSTER.DMA_RD_BEATS.LO.value.value <= field_combo.PERF_CLUSTER.DMA_RD_BEATS.LO.value.next;
             end
         end
     end
-    // Field: nj_ctrl_regs.PERF_CLUSTER.DMA_BEATS.HI.value
+    // Field: nj_ctrl_regs.PERF_CLUSTER.DMA_RD_BEATS.HI.value
     always_comb begin
         automatic logic [31:0] next_c;
         automatic logic load_next_c;
-        next_c = field_storage.PERF_CLUSTER.DMA_BEATS.HI.value.value;
+        next_c = field_storage.PERF_CLUSTER.DMA_RD_BEATS.HI.value.value;
         load_next_c = '0;
-        if(hwif_in.PERF_CLUSTER.DMA_BEATS.HI.value.we) begin // HW Write - we
-            next_c = hwif_in.PERF_CLUSTER.DMA_BEATS.HI.value.next;
+        if(hwif_in.PERF_CLUSTER.DMA_RD_BEATS.HI.value.we) begin // HW Write - we
+            next_c = hwif_in.PERF_CLUSTER.DMA_RD_BEATS.HI.value.next;
             load_next_c = '1;
         end
-        field_combo.PERF_CLUSTER.DMA_BEATS.HI.value.next = next_c;
-        field_combo.PERF_CLUSTER.DMA_BEATS.HI.value.load_next = load_next_c;
+        field_combo.PERF_CLUSTER.DMA_RD_BEATS.HI.value.next = next_c;
+        field_combo.PERF_CLUSTER.DMA_RD_BEATS.HI.value.load_next = load_next_c;
     end
     always_ff @(posedge clk or negedge arst_n) begin
         if(~arst_n) begin
-            field_storage.PERF_CLUSTER.DMA_BEATS.HI.value.value <= 32'h0;
+            field_storage.PERF_CLUSTER.DMA_RD_BEATS.HI.value.value <= 32'h0;
         end else begin
-            if(field_combo.PERF_CLUSTER.DMA_BEATS.HI.value.load_next) begin
-                field_storage.PERF_CLUSTER.DMA_BEATS.HI.value.value <= field_combo.PERF_CLUSTER.DMA_BEATS.HI.value.next;
+            if(field_combo.PERF_CLUSTER.DMA_RD_BEATS.HI.value.load_next) begin
+                field_storage.PERF_CLUSTER.DMA_RD_BEATS.HI.value.value <= field_combo.PERF_CLUSTER.DMA_RD_BEATS.HI.value.next;
+            end
+        end
+    end
+    // Field: nj_ctrl_regs.PERF_CLUSTER.DMA_WR_BEATS.LO.value
+    always_comb begin
+        automatic logic [31:0] next_c;
+        automatic logic load_next_c;
+        next_c = field_storage.PERF_CLUSTER.DMA_WR_BEATS.LO.value.value;
+        load_next_c = '0;
+        if(hwif_in.PERF_CLUSTER.DMA_WR_BEATS.LO.value.we) begin // HW Write - we
+            next_c = hwif_in.PERF_CLUSTER.DMA_WR_BEATS.LO.value.next;
+            load_next_c = '1;
+        end
+        field_combo.PERF_CLUSTER.DMA_WR_BEATS.LO.value.next = next_c;
+        field_combo.PERF_CLUSTER.DMA_WR_BEATS.LO.value.load_next = load_next_c;
+    end
+    always_ff @(posedge clk or negedge arst_n) begin
+        if(~arst_n) begin
+            field_storage.PERF_CLUSTER.DMA_WR_BEATS.LO.value.value <= 32'h0;
+        end else begin
+            if(field_combo.PERF_CLUSTER.DMA_WR_BEATS.LO.value.load_next) begin
+                field_storage.PERF_CLUSTER.DMA_WR_BEATS.LO.value.value <= field_combo.PERF_CLUSTER.DMA_WR_BEATS.LO.value.next;
+            end
+        end
+    end
+    // Field: nj_ctrl_regs.PERF_CLUSTER.DMA_WR_BEATS.HI.value
+    always_comb begin
+        automatic logic [31:0] next_c;
+        automatic logic load_next_c;
+        next_c = field_storage.PERF_CLUSTER.DMA_WR_BEATS.HI.value.value;
+        load_next_c = '0;
+        if(hwif_in.PERF_CLUSTER.DMA_WR_BEATS.HI.value.we) begin // HW Write - we
+            next_c = hwif_in.PERF_CLUSTER.DMA_WR_BEATS.HI.value.next;
+            load_next_c = '1;
+        end
+        field_combo.PERF_CLUSTER.DMA_WR_BEATS.HI.value.next = next_c;
+        field_combo.PERF_CLUSTER.DMA_WR_BEATS.HI.value.load_next = load_next_c;
+    end
+    always_ff @(posedge clk or negedge arst_n) begin
+        if(~arst_n) begin
+            field_storage.PERF_CLUSTER.DMA_WR_BEATS.HI.value.value <= 32'h0;
+        end else begin
+            if(field_combo.PERF_CLUSTER.DMA_WR_BEATS.HI.value.load_next) begin
+                field_storage.PERF_CLUSTER.DMA_WR_BEATS.HI.value.value <= field_combo.PERF_CLUSTER.DMA_WR_BEATS.HI.value.next;
+            end
+        end
+    end
+    // Field: nj_ctrl_regs.PERF_CLUSTER.DMA_BUSY.LO.value
+    always_comb begin
+        automatic logic [31:0] next_c;
+        automatic logic load_next_c;
+        next_c = field_storage.PERF_CLUSTER.DMA_BUSY.LO.value.value;
+        load_next_c = '0;
+        if(hwif_in.PERF_CLUSTER.DMA_BUSY.LO.value.we) begin // HW Write - we
+            next_c = hwif_in.PERF_CLUSTER.DMA_BUSY.LO.value.next;
+            load_next_c = '1;
+        end
+        field_combo.PERF_CLUSTER.DMA_BUSY.LO.value.next = next_c;
+        field_combo.PERF_CLUSTER.DMA_BUSY.LO.value.load_next = load_next_c;
+    end
+    always_ff @(posedge clk or negedge arst_n) begin
+        if(~arst_n) begin
+            field_storage.PERF_CLUSTER.DMA_BUSY.LO.value.value <= 32'h0;
+        end else begin
+            if(field_combo.PERF_CLUSTER.DMA_BUSY.LO.value.load_next) begin
+                field_storage.PERF_CLUSTER.DMA_BUSY.LO.value.value <= field_combo.PERF_CLUSTER.DMA_BUSY.LO.value.next;
+            end
+        end
+    end
+    // Field: nj_ctrl_regs.PERF_CLUSTER.DMA_BUSY.HI.value
+    always_comb begin
+        automatic logic [31:0] next_c;
+        automatic logic load_next_c;
+        next_c = field_storage.PERF_CLUSTER.DMA_BUSY.HI.value.value;
+        load_next_c = '0;
+        if(hwif_in.PERF_CLUSTER.DMA_BUSY.HI.value.we) begin // HW Write - we
+            next_c = hwif_in.PERF_CLUSTER.DMA_BUSY.HI.value.next;
+            load_next_c = '1;
+        end
+        field_combo.PERF_CLUSTER.DMA_BUSY.HI.value.next = next_c;
+        field_combo.PERF_CLUSTER.DMA_BUSY.HI.value.load_next = load_next_c;
+    end
+    always_ff @(posedge clk or negedge arst_n) begin
+        if(~arst_n) begin
+            field_storage.PERF_CLUSTER.DMA_BUSY.HI.value.value <= 32'h0;
+        end else begin
+            if(field_combo.PERF_CLUSTER.DMA_BUSY.HI.value.load_next) begin
+                field_storage.PERF_CLUSTER.DMA_BUSY.HI.value.value <= field_combo.PERF_CLUSTER.DMA_BUSY.HI.value.next;
             end
         end
     end
@@ -1739,20 +1461,338 @@ module nj_ctrl_regs (
             end
         end
     end
+    // Field: nj_ctrl_regs.ECC_CLEAR.counts
+    always_comb begin
+        automatic logic [0:0] next_c;
+        automatic logic load_next_c;
+        next_c = field_storage.ECC_CLEAR.counts.value;
+        load_next_c = '0;
+        if(decoded_reg_strb.ECC_CLEAR && decoded_req_is_wr) begin // SW write
+            next_c = (field_storage.ECC_CLEAR.counts.value & ~decoded_wr_biten[0:0]) | (decoded_wr_data[0:0] & decoded_wr_biten[0:0]);
+            load_next_c = '1;
+        end else begin // singlepulse clears back to 0
+            next_c = '0;
+            load_next_c = '1;
+        end
+        field_combo.ECC_CLEAR.counts.next = next_c;
+        field_combo.ECC_CLEAR.counts.load_next = load_next_c;
+    end
+    always_ff @(posedge clk or negedge arst_n) begin
+        if(~arst_n) begin
+            field_storage.ECC_CLEAR.counts.value <= 1'h0;
+        end else begin
+            if(field_combo.ECC_CLEAR.counts.load_next) begin
+                field_storage.ECC_CLEAR.counts.value <= field_combo.ECC_CLEAR.counts.next;
+            end
+        end
+    end
+    assign hwif_out.ECC_CLEAR.counts.value = field_storage.ECC_CLEAR.counts.value;
+    // Field: nj_ctrl_regs.ECC_CLEAR.log
+    always_comb begin
+        automatic logic [0:0] next_c;
+        automatic logic load_next_c;
+        next_c = field_storage.ECC_CLEAR.log.value;
+        load_next_c = '0;
+        if(decoded_reg_strb.ECC_CLEAR && decoded_req_is_wr) begin // SW write
+            next_c = (field_storage.ECC_CLEAR.log.value & ~decoded_wr_biten[1:1]) | (decoded_wr_data[1:1] & decoded_wr_biten[1:1]);
+            load_next_c = '1;
+        end else begin // singlepulse clears back to 0
+            next_c = '0;
+            load_next_c = '1;
+        end
+        field_combo.ECC_CLEAR.log.next = next_c;
+        field_combo.ECC_CLEAR.log.load_next = load_next_c;
+    end
+    always_ff @(posedge clk or negedge arst_n) begin
+        if(~arst_n) begin
+            field_storage.ECC_CLEAR.log.value <= 1'h0;
+        end else begin
+            if(field_combo.ECC_CLEAR.log.load_next) begin
+                field_storage.ECC_CLEAR.log.value <= field_combo.ECC_CLEAR.log.next;
+            end
+        end
+    end
+    assign hwif_out.ECC_CLEAR.log.value = field_storage.ECC_CLEAR.log.value;
+    // Field: nj_ctrl_regs.SCRUB_CTRL.enable
+    always_comb begin
+        automatic logic [0:0] next_c;
+        automatic logic load_next_c;
+        next_c = field_storage.SCRUB_CTRL.enable.value;
+        load_next_c = '0;
+        if(decoded_reg_strb.SCRUB_CTRL && decoded_req_is_wr) begin // SW write
+            next_c = (field_storage.SCRUB_CTRL.enable.value & ~decoded_wr_biten[0:0]) | (decoded_wr_data[0:0] & decoded_wr_biten[0:0]);
+            load_next_c = '1;
+        end
+        field_combo.SCRUB_CTRL.enable.next = next_c;
+        field_combo.SCRUB_CTRL.enable.load_next = load_next_c;
+    end
+    always_ff @(posedge clk or negedge arst_n) begin
+        if(~arst_n) begin
+            field_storage.SCRUB_CTRL.enable.value <= 1'h0;
+        end else begin
+            if(field_combo.SCRUB_CTRL.enable.load_next) begin
+                field_storage.SCRUB_CTRL.enable.value <= field_combo.SCRUB_CTRL.enable.next;
+            end
+        end
+    end
+    assign hwif_out.SCRUB_CTRL.enable.value = field_storage.SCRUB_CTRL.enable.value;
+    // Field: nj_ctrl_regs.SCRUB_INTERVAL.cycles
+    always_comb begin
+        automatic logic [15:0] next_c;
+        automatic logic load_next_c;
+        next_c = field_storage.SCRUB_INTERVAL.cycles.value;
+        load_next_c = '0;
+        if(decoded_reg_strb.SCRUB_INTERVAL && decoded_req_is_wr) begin // SW write
+            next_c = (field_storage.SCRUB_INTERVAL.cycles.value & ~decoded_wr_biten[15:0]) | (decoded_wr_data[15:0] & decoded_wr_biten[15:0]);
+            load_next_c = '1;
+        end
+        field_combo.SCRUB_INTERVAL.cycles.next = next_c;
+        field_combo.SCRUB_INTERVAL.cycles.load_next = load_next_c;
+    end
+    always_ff @(posedge clk or negedge arst_n) begin
+        if(~arst_n) begin
+            field_storage.SCRUB_INTERVAL.cycles.value <= 16'h100;
+        end else begin
+            if(field_combo.SCRUB_INTERVAL.cycles.load_next) begin
+                field_storage.SCRUB_INTERVAL.cycles.value <= field_combo.SCRUB_INTERVAL.cycles.next;
+            end
+        end
+    end
+    assign hwif_out.SCRUB_INTERVAL.cycles.value = field_storage.SCRUB_INTERVAL.cycles.value;
+    // Field: nj_ctrl_regs.SCRUB_WAIT.cycles
+    always_comb begin
+        automatic logic [15:0] next_c;
+        automatic logic load_next_c;
+        next_c = field_storage.SCRUB_WAIT.cycles.value;
+        load_next_c = '0;
+        if(decoded_reg_strb.SCRUB_WAIT && decoded_req_is_wr) begin // SW write
+            next_c = (field_storage.SCRUB_WAIT.cycles.value & ~decoded_wr_biten[15:0]) | (decoded_wr_data[15:0] & decoded_wr_biten[15:0]);
+            load_next_c = '1;
+        end
+        field_combo.SCRUB_WAIT.cycles.next = next_c;
+        field_combo.SCRUB_WAIT.cycles.load_next = load_next_c;
+    end
+    always_ff @(posedge clk or negedge arst_n) begin
+        if(~arst_n) begin
+            field_storage.SCRUB_WAIT.cycles.value <= 16'h40;
+        end else begin
+            if(field_combo.SCRUB_WAIT.cycles.load_next) begin
+                field_storage.SCRUB_WAIT.cycles.value <= field_combo.SCRUB_WAIT.cycles.next;
+            end
+        end
+    end
+    assign hwif_out.SCRUB_WAIT.cycles.value = field_storage.SCRUB_WAIT.cycles.value;
+    // Field: nj_ctrl_regs.INJ_BANK.bank
+    always_comb begin
+        automatic logic [7:0] next_c;
+        automatic logic load_next_c;
+        next_c = field_storage.INJ_BANK.bank.value;
+        load_next_c = '0;
+        if(decoded_reg_strb.INJ_BANK && decoded_req_is_wr) begin // SW write
+            next_c = (field_storage.INJ_BANK.bank.value & ~decoded_wr_biten[7:0]) | (decoded_wr_data[7:0] & decoded_wr_biten[7:0]);
+            load_next_c = '1;
+        end
+        field_combo.INJ_BANK.bank.next = next_c;
+        field_combo.INJ_BANK.bank.load_next = load_next_c;
+    end
+    always_ff @(posedge clk or negedge arst_n) begin
+        if(~arst_n) begin
+            field_storage.INJ_BANK.bank.value <= 8'h0;
+        end else begin
+            if(field_combo.INJ_BANK.bank.load_next) begin
+                field_storage.INJ_BANK.bank.value <= field_combo.INJ_BANK.bank.next;
+            end
+        end
+    end
+    assign hwif_out.INJ_BANK.bank.value = field_storage.INJ_BANK.bank.value;
+    // Field: nj_ctrl_regs.INJ_DATA_LO.mask
+    always_comb begin
+        automatic logic [31:0] next_c;
+        automatic logic load_next_c;
+        next_c = field_storage.INJ_DATA_LO.mask.value;
+        load_next_c = '0;
+        if(decoded_reg_strb.INJ_DATA_LO && decoded_req_is_wr) begin // SW write
+            next_c = (field_storage.INJ_DATA_LO.mask.value & ~decoded_wr_biten[31:0]) | (decoded_wr_data[31:0] & decoded_wr_biten[31:0]);
+            load_next_c = '1;
+        end
+        field_combo.INJ_DATA_LO.mask.next = next_c;
+        field_combo.INJ_DATA_LO.mask.load_next = load_next_c;
+    end
+    always_ff @(posedge clk or negedge arst_n) begin
+        if(~arst_n) begin
+            field_storage.INJ_DATA_LO.mask.value <= 32'h0;
+        end else begin
+            if(field_combo.INJ_DATA_LO.mask.load_next) begin
+                field_storage.INJ_DATA_LO.mask.value <= field_combo.INJ_DATA_LO.mask.next;
+            end
+        end
+    end
+    assign hwif_out.INJ_DATA_LO.mask.value = field_storage.INJ_DATA_LO.mask.value;
+    // Field: nj_ctrl_regs.INJ_DATA_HI.mask
+    always_comb begin
+        automatic logic [31:0] next_c;
+        automatic logic load_next_c;
+        next_c = field_storage.INJ_DATA_HI.mask.value;
+        load_next_c = '0;
+        if(decoded_reg_strb.INJ_DATA_HI && decoded_req_is_wr) begin // SW write
+            next_c = (field_storage.INJ_DATA_HI.mask.value & ~decoded_wr_biten[31:0]) | (decoded_wr_data[31:0] & decoded_wr_biten[31:0]);
+            load_next_c = '1;
+        end
+        field_combo.INJ_DATA_HI.mask.next = next_c;
+        field_combo.INJ_DATA_HI.mask.load_next = load_next_c;
+    end
+    always_ff @(posedge clk or negedge arst_n) begin
+        if(~arst_n) begin
+            field_storage.INJ_DATA_HI.mask.value <= 32'h0;
+        end else begin
+            if(field_combo.INJ_DATA_HI.mask.load_next) begin
+                field_storage.INJ_DATA_HI.mask.value <= field_combo.INJ_DATA_HI.mask.next;
+            end
+        end
+    end
+    assign hwif_out.INJ_DATA_HI.mask.value = field_storage.INJ_DATA_HI.mask.value;
+    // Field: nj_ctrl_regs.INJ_CHECK.mask
+    always_comb begin
+        automatic logic [7:0] next_c;
+        automatic logic load_next_c;
+        next_c = field_storage.INJ_CHECK.mask.value;
+        load_next_c = '0;
+        if(decoded_reg_strb.INJ_CHECK && decoded_req_is_wr) begin // SW write
+            next_c = (field_storage.INJ_CHECK.mask.value & ~decoded_wr_biten[7:0]) | (decoded_wr_data[7:0] & decoded_wr_biten[7:0]);
+            load_next_c = '1;
+        end
+        field_combo.INJ_CHECK.mask.next = next_c;
+        field_combo.INJ_CHECK.mask.load_next = load_next_c;
+    end
+    always_ff @(posedge clk or negedge arst_n) begin
+        if(~arst_n) begin
+            field_storage.INJ_CHECK.mask.value <= 8'h0;
+        end else begin
+            if(field_combo.INJ_CHECK.mask.load_next) begin
+                field_storage.INJ_CHECK.mask.value <= field_combo.INJ_CHECK.mask.next;
+            end
+        end
+    end
+    assign hwif_out.INJ_CHECK.mask.value = field_storage.INJ_CHECK.mask.value;
+    // Field: nj_ctrl_regs.INJ_CTRL.arm
+    always_comb begin
+        automatic logic [0:0] next_c;
+        automatic logic load_next_c;
+        next_c = field_storage.INJ_CTRL.arm.value;
+        load_next_c = '0;
+        if(decoded_reg_strb.INJ_CTRL && decoded_req_is_wr) begin // SW write
+            next_c = (field_storage.INJ_CTRL.arm.value & ~decoded_wr_biten[0:0]) | (decoded_wr_data[0:0] & decoded_wr_biten[0:0]);
+            load_next_c = '1;
+        end else begin // singlepulse clears back to 0
+            next_c = '0;
+            load_next_c = '1;
+        end
+        field_combo.INJ_CTRL.arm.next = next_c;
+        field_combo.INJ_CTRL.arm.load_next = load_next_c;
+    end
+    always_ff @(posedge clk or negedge arst_n) begin
+        if(~arst_n) begin
+            field_storage.INJ_CTRL.arm.value <= 1'h0;
+        end else begin
+            if(field_combo.INJ_CTRL.arm.load_next) begin
+                field_storage.INJ_CTRL.arm.value <= field_combo.INJ_CTRL.arm.next;
+            end
+        end
+    end
+    assign hwif_out.INJ_CTRL.arm.value = field_storage.INJ_CTRL.arm.value;
+    // Field: nj_ctrl_regs.INJ_CTRL.disarm
+    always_comb begin
+        automatic logic [0:0] next_c;
+        automatic logic load_next_c;
+        next_c = field_storage.INJ_CTRL.disarm.value;
+        load_next_c = '0;
+        if(decoded_reg_strb.INJ_CTRL && decoded_req_is_wr) begin // SW write
+            next_c = (field_storage.INJ_CTRL.disarm.value & ~decoded_wr_biten[1:1]) | (decoded_wr_data[1:1] & decoded_wr_biten[1:1]);
+            load_next_c = '1;
+        end else begin // singlepulse clears back to 0
+            next_c = '0;
+            load_next_c = '1;
+        end
+        field_combo.INJ_CTRL.disarm.next = next_c;
+        field_combo.INJ_CTRL.disarm.load_next = load_next_c;
+    end
+    always_ff @(posedge clk or negedge arst_n) begin
+        if(~arst_n) begin
+            field_storage.INJ_CTRL.disarm.value <= 1'h0;
+        end else begin
+            if(field_combo.INJ_CTRL.disarm.load_next) begin
+                field_storage.INJ_CTRL.disarm.value <= field_combo.INJ_CTRL.disarm.next;
+            end
+        end
+    end
+    assign hwif_out.INJ_CTRL.disarm.value = field_storage.INJ_CTRL.disarm.value;
 
     //--------------------------------------------------------------------------
     // Write response
     //--------------------------------------------------------------------------
-    assign cpuif_wr_ack = decoded_req & decoded_req_is_wr;
+    always_comb begin
+        automatic logic wr_ack;
+        wr_ack = '0;
+        for(int i0=0; i0<8; i0++) begin
+            wr_ack |= hwif_in.EOC[i0].wr_ack;
+        end
+        for(int i0=0; i0<8; i0++) begin
+            wr_ack |= hwif_in.MSIP[i0].wr_ack;
+        end
+        for(int i0=0; i0<8; i0++) begin
+            wr_ack |= hwif_in.MTIMECMP[i0].wr_ack;
+        end
+        for(int i0=0; i0<8; i0++) begin
+            wr_ack |= hwif_in.PERF_CORE[i0].wr_ack;
+        end
+        external_wr_ack = wr_ack;
+    end
+    assign cpuif_wr_ack = external_wr_ack | (decoded_req & decoded_req_is_wr & ~decoded_req_is_external);
     // Writes are always granted with no error response
     assign cpuif_wr_err = decoded_err;
 
     //--------------------------------------------------------------------------
     // Readback
     //--------------------------------------------------------------------------
+    logic readback_external_rd_ack_c;
+    always_comb begin
+        automatic logic rd_ack;
+        rd_ack = '0;
+        for(int i0=0; i0<8; i0++) begin
+            rd_ack |= hwif_in.EOC[i0].rd_ack;
+        end
+        for(int i0=0; i0<8; i0++) begin
+            rd_ack |= hwif_in.MSIP[i0].rd_ack;
+        end
+        for(int i0=0; i0<8; i0++) begin
+            rd_ack |= hwif_in.MTIMECMP[i0].rd_ack;
+        end
+        for(int i0=0; i0<8; i0++) begin
+            rd_ack |= hwif_in.PERF_CORE[i0].rd_ack;
+        end
+        readback_external_rd_ack_c = rd_ack;
+    end
+
+    logic readback_external_rd_ack;
+    always_ff @(posedge clk or negedge arst_n) begin
+        if(~arst_n) begin
+            readback_external_rd_ack <= '0;
+        end else begin
+            readback_external_rd_ack <= readback_external_rd_ack_c;
+        end
+    end
 
     logic [11:0] rd_mux_addr;
-    assign rd_mux_addr = decoded_addr;
+    logic [11:0] pending_rd_addr;
+    // Hold read mux address to guarantee it is stable throughout any external accesses
+    always_ff @(posedge clk or negedge arst_n) begin
+        if(~arst_n) begin
+            pending_rd_addr <= '0;
+        end else begin
+            if(decoded_req) pending_rd_addr <= decoded_addr;
+        end
+    end
+    assign rd_mux_addr = decoded_req ? decoded_addr : pending_rd_addr;
 
     logic readback_err;
     logic readback_done;
@@ -1813,10 +1853,16 @@ module nj_ctrl_regs (
         if(ad_low(rd_mux_addr) == ad_low(12'h54)) begin
             readback_data_var[ad_hi(12'h54)][7:0] = hwif_in.RUN.run.next;
         end
+        if(ad_low(rd_mux_addr) == ad_low(12'h58)) begin
+            readback_data_var[ad_hi(12'h58)][0] = hwif_in.TCDM_STATUS.init_done.next;
+            readback_data_var[ad_hi(12'h58)][1] = hwif_in.TCDM_STATUS.mbist_active.next;
+        end
+        if(ad_low(rd_mux_addr) == ad_low(12'h60)) begin
+            readback_data_var[ad_hi(12'h60)][15:0] = field_storage.QCH_TIMEOUT.cycles.value;
+        end
         for(int i0=0; i0<8; i0++) begin
             if(ad_low(rd_mux_addr) == ad_low(12'h80 + (12)'(i0) * 12'h4)) begin
-                readback_data_var[ad_hi(12'h80 + (12)'(i0) * 12'h4)][30:0] = field_storage.EOC[i0].code.value;
-                readback_data_var[ad_hi(12'h80 + (12)'(i0) * 12'h4)][31] = hwif_in.EOC[i0].done.next;
+                readback_data_var[ad_hi(12'h80 + (12)'(i0) * 12'h4)] = hwif_in.EOC[i0].rd_data;
             end
         end
         if(ad_low(rd_mux_addr) == ad_low(12'hc0)) begin
@@ -1831,7 +1877,7 @@ module nj_ctrl_regs (
         end
         for(int i0=0; i0<8; i0++) begin
             if(ad_low(rd_mux_addr) == ad_low(12'h100 + (12)'(i0) * 12'h4)) begin
-                readback_data_var[ad_hi(12'h100 + (12)'(i0) * 12'h4)][0] = field_storage.MSIP[i0].msip.value;
+                readback_data_var[ad_hi(12'h100 + (12)'(i0) * 12'h4)] = hwif_in.MSIP[i0].rd_data;
             end
         end
         if(ad_low(rd_mux_addr) == ad_low(12'h140)) begin
@@ -1839,14 +1885,6 @@ module nj_ctrl_regs (
         end
         if(ad_low(rd_mux_addr) == ad_low(12'h144)) begin
             readback_data_var[ad_hi(12'h144)][31:0] = hwif_in.MTIME_HI.value.next;
-        end
-        for(int i0=0; i0<8; i0++) begin
-            if(ad_low(rd_mux_addr) == ad_low(12'h180 + (12)'(i0) * 12'h8)) begin
-                readback_data_var[ad_hi(12'h180 + (12)'(i0) * 12'h8)][31:0] = field_storage.MTIMECMP[i0].LO.value.value;
-            end
-            if(ad_low(rd_mux_addr) == ad_low(12'h184 + (12)'(i0) * 12'h8)) begin
-                readback_data_var[ad_hi(12'h184 + (12)'(i0) * 12'h8)][31:0] = field_storage.MTIMECMP[i0].HI.value.value;
-            end
         end
         if(ad_low(rd_mux_addr) == ad_low(12'h200)) begin
             readback_data_var[ad_hi(12'h200)][7:0] = field_storage.BARRIER_MASK.mask.value;
@@ -1860,79 +1898,106 @@ module nj_ctrl_regs (
         if(ad_low(rd_mux_addr) == ad_low(12'h300)) begin
             readback_data_var[ad_hi(12'h300)][0] = field_storage.PERF_CTRL.enable.value;
         end
-        for(int i0=0; i0<8; i0++) begin
-            if(ad_low(rd_mux_addr) == ad_low(12'h400 + (12)'(i0) * 12'h40)) begin
-                readback_data_var[ad_hi(12'h400 + (12)'(i0) * 12'h40)][31:0] = field_storage.PERF_CORE[i0].CYCLES.LO.value.value;
-            end
-            if(ad_low(rd_mux_addr) == ad_low(12'h404 + (12)'(i0) * 12'h40)) begin
-                readback_data_var[ad_hi(12'h404 + (12)'(i0) * 12'h40)][31:0] = field_storage.PERF_CORE[i0].CYCLES.HI.value.value;
-            end
-            if(ad_low(rd_mux_addr) == ad_low(12'h408 + (12)'(i0) * 12'h40)) begin
-                readback_data_var[ad_hi(12'h408 + (12)'(i0) * 12'h40)][31:0] = field_storage.PERF_CORE[i0].INSTRET.LO.value.value;
-            end
-            if(ad_low(rd_mux_addr) == ad_low(12'h40c + (12)'(i0) * 12'h40)) begin
-                readback_data_var[ad_hi(12'h40c + (12)'(i0) * 12'h40)][31:0] = field_storage.PERF_CORE[i0].INSTRET.HI.value.value;
-            end
-            if(ad_low(rd_mux_addr) == ad_low(12'h410 + (12)'(i0) * 12'h40)) begin
-                readback_data_var[ad_hi(12'h410 + (12)'(i0) * 12'h40)][31:0] = field_storage.PERF_CORE[i0].FPU_BUSY.LO.value.value;
-            end
-            if(ad_low(rd_mux_addr) == ad_low(12'h414 + (12)'(i0) * 12'h40)) begin
-                readback_data_var[ad_hi(12'h414 + (12)'(i0) * 12'h40)][31:0] = field_storage.PERF_CORE[i0].FPU_BUSY.HI.value.value;
-            end
-            if(ad_low(rd_mux_addr) == ad_low(12'h418 + (12)'(i0) * 12'h40)) begin
-                readback_data_var[ad_hi(12'h418 + (12)'(i0) * 12'h40)][31:0] = field_storage.PERF_CORE[i0].STREAM_STALL.LO.value.value;
-            end
-            if(ad_low(rd_mux_addr) == ad_low(12'h41c + (12)'(i0) * 12'h40)) begin
-                readback_data_var[ad_hi(12'h41c + (12)'(i0) * 12'h40)][31:0] = field_storage.PERF_CORE[i0].STREAM_STALL.HI.value.value;
-            end
-            if(ad_low(rd_mux_addr) == ad_low(12'h420 + (12)'(i0) * 12'h40)) begin
-                readback_data_var[ad_hi(12'h420 + (12)'(i0) * 12'h40)][31:0] = field_storage.PERF_CORE[i0].BANK_CONFLICT.LO.value.value;
-            end
-            if(ad_low(rd_mux_addr) == ad_low(12'h424 + (12)'(i0) * 12'h40)) begin
-                readback_data_var[ad_hi(12'h424 + (12)'(i0) * 12'h40)][31:0] = field_storage.PERF_CORE[i0].BANK_CONFLICT.HI.value.value;
-            end
-            if(ad_low(rd_mux_addr) == ad_low(12'h428 + (12)'(i0) * 12'h40)) begin
-                readback_data_var[ad_hi(12'h428 + (12)'(i0) * 12'h40)][31:0] = field_storage.PERF_CORE[i0].L0_MISS.LO.value.value;
-            end
-            if(ad_low(rd_mux_addr) == ad_low(12'h42c + (12)'(i0) * 12'h40)) begin
-                readback_data_var[ad_hi(12'h42c + (12)'(i0) * 12'h40)][31:0] = field_storage.PERF_CORE[i0].L0_MISS.HI.value.value;
-            end
-            if(ad_low(rd_mux_addr) == ad_low(12'h430 + (12)'(i0) * 12'h40)) begin
-                readback_data_var[ad_hi(12'h430 + (12)'(i0) * 12'h40)][31:0] = field_storage.PERF_CORE[i0].OFFLOAD_STALL.LO.value.value;
-            end
-            if(ad_low(rd_mux_addr) == ad_low(12'h434 + (12)'(i0) * 12'h40)) begin
-                readback_data_var[ad_hi(12'h434 + (12)'(i0) * 12'h40)][31:0] = field_storage.PERF_CORE[i0].OFFLOAD_STALL.HI.value.value;
-            end
-        end
         if(ad_low(rd_mux_addr) == ad_low(12'h600)) begin
-            readback_data_var[ad_hi(12'h600)][31:0] = field_storage.PERF_CLUSTER.DMA_BEATS.LO.value.value;
+            readback_data_var[ad_hi(12'h600)][31:0] = field_storage.PERF_CLUSTER.DMA_RD_BEATS.LO.value.value;
         end
         if(ad_low(rd_mux_addr) == ad_low(12'h604)) begin
-            readback_data_var[ad_hi(12'h604)][31:0] = field_storage.PERF_CLUSTER.DMA_BEATS.HI.value.value;
+            readback_data_var[ad_hi(12'h604)][31:0] = field_storage.PERF_CLUSTER.DMA_RD_BEATS.HI.value.value;
         end
         if(ad_low(rd_mux_addr) == ad_low(12'h608)) begin
-            readback_data_var[ad_hi(12'h608)][31:0] = field_storage.PERF_CLUSTER.ECC_CORR.LO.value.value;
+            readback_data_var[ad_hi(12'h608)][31:0] = field_storage.PERF_CLUSTER.DMA_WR_BEATS.LO.value.value;
         end
         if(ad_low(rd_mux_addr) == ad_low(12'h60c)) begin
-            readback_data_var[ad_hi(12'h60c)][31:0] = field_storage.PERF_CLUSTER.ECC_CORR.HI.value.value;
+            readback_data_var[ad_hi(12'h60c)][31:0] = field_storage.PERF_CLUSTER.DMA_WR_BEATS.HI.value.value;
         end
         if(ad_low(rd_mux_addr) == ad_low(12'h610)) begin
-            readback_data_var[ad_hi(12'h610)][31:0] = field_storage.PERF_CLUSTER.ECC_UNCORR.LO.value.value;
+            readback_data_var[ad_hi(12'h610)][31:0] = field_storage.PERF_CLUSTER.DMA_BUSY.LO.value.value;
         end
         if(ad_low(rd_mux_addr) == ad_low(12'h614)) begin
-            readback_data_var[ad_hi(12'h614)][31:0] = field_storage.PERF_CLUSTER.ECC_UNCORR.HI.value.value;
+            readback_data_var[ad_hi(12'h614)][31:0] = field_storage.PERF_CLUSTER.DMA_BUSY.HI.value.value;
         end
         if(ad_low(rd_mux_addr) == ad_low(12'h618)) begin
-            readback_data_var[ad_hi(12'h618)][31:0] = field_storage.PERF_CLUSTER.QCH_DENY.LO.value.value;
+            readback_data_var[ad_hi(12'h618)][31:0] = field_storage.PERF_CLUSTER.ECC_CORR.LO.value.value;
         end
         if(ad_low(rd_mux_addr) == ad_low(12'h61c)) begin
-            readback_data_var[ad_hi(12'h61c)][31:0] = field_storage.PERF_CLUSTER.QCH_DENY.HI.value.value;
+            readback_data_var[ad_hi(12'h61c)][31:0] = field_storage.PERF_CLUSTER.ECC_CORR.HI.value.value;
         end
         if(ad_low(rd_mux_addr) == ad_low(12'h620)) begin
-            readback_data_var[ad_hi(12'h620)][31:0] = field_storage.PERF_CLUSTER.L1_MISS.LO.value.value;
+            readback_data_var[ad_hi(12'h620)][31:0] = field_storage.PERF_CLUSTER.ECC_UNCORR.LO.value.value;
         end
         if(ad_low(rd_mux_addr) == ad_low(12'h624)) begin
-            readback_data_var[ad_hi(12'h624)][31:0] = field_storage.PERF_CLUSTER.L1_MISS.HI.value.value;
+            readback_data_var[ad_hi(12'h624)][31:0] = field_storage.PERF_CLUSTER.ECC_UNCORR.HI.value.value;
+        end
+        if(ad_low(rd_mux_addr) == ad_low(12'h628)) begin
+            readback_data_var[ad_hi(12'h628)][31:0] = field_storage.PERF_CLUSTER.QCH_DENY.LO.value.value;
+        end
+        if(ad_low(rd_mux_addr) == ad_low(12'h62c)) begin
+            readback_data_var[ad_hi(12'h62c)][31:0] = field_storage.PERF_CLUSTER.QCH_DENY.HI.value.value;
+        end
+        if(ad_low(rd_mux_addr) == ad_low(12'h630)) begin
+            readback_data_var[ad_hi(12'h630)][31:0] = field_storage.PERF_CLUSTER.L1_MISS.LO.value.value;
+        end
+        if(ad_low(rd_mux_addr) == ad_low(12'h634)) begin
+            readback_data_var[ad_hi(12'h634)][31:0] = field_storage.PERF_CLUSTER.L1_MISS.HI.value.value;
+        end
+        if(ad_low(rd_mux_addr) == ad_low(12'h800)) begin
+            readback_data_var[ad_hi(12'h800)][31:0] = hwif_in.ECC_CORR_COUNT.count.next;
+        end
+        if(ad_low(rd_mux_addr) == ad_low(12'h804)) begin
+            readback_data_var[ad_hi(12'h804)][31:0] = hwif_in.ECC_UNCORR_COUNT.count.next;
+        end
+        if(ad_low(rd_mux_addr) == ad_low(12'h808)) begin
+            readback_data_var[ad_hi(12'h808)][0] = hwif_in.ECC_STATUS.valid.next;
+            readback_data_var[ad_hi(12'h808)][1] = hwif_in.ECC_STATUS.multiple.next;
+            readback_data_var[ad_hi(12'h808)][2] = hwif_in.ECC_STATUS.overflow.next;
+        end
+        if(ad_low(rd_mux_addr) == ad_low(12'h810)) begin
+            readback_data_var[ad_hi(12'h810)][2:0] = 3'h0;
+            readback_data_var[ad_hi(12'h810)][18:3] = hwif_in.ECC_FIRST_ADDR.offset.next;
+        end
+        if(ad_low(rd_mux_addr) == ad_low(12'h814)) begin
+            readback_data_var[ad_hi(12'h814)][7:0] = hwif_in.ECC_FIRST_INFO.syndrome.next;
+            readback_data_var[ad_hi(12'h814)][10:8] = hwif_in.ECC_FIRST_INFO.source.next;
+            readback_data_var[ad_hi(12'h814)][20:16] = hwif_in.ECC_FIRST_INFO.bank.next;
+        end
+        if(ad_low(rd_mux_addr) == ad_low(12'h818)) begin
+            readback_data_var[ad_hi(12'h818)][2:0] = 3'h0;
+            readback_data_var[ad_hi(12'h818)][18:3] = hwif_in.ECC_LAST_ADDR.offset.next;
+        end
+        if(ad_low(rd_mux_addr) == ad_low(12'h81c)) begin
+            readback_data_var[ad_hi(12'h81c)][7:0] = hwif_in.ECC_LAST_INFO.syndrome.next;
+            readback_data_var[ad_hi(12'h81c)][10:8] = hwif_in.ECC_LAST_INFO.source.next;
+            readback_data_var[ad_hi(12'h81c)][20:16] = hwif_in.ECC_LAST_INFO.bank.next;
+        end
+        if(ad_low(rd_mux_addr) == ad_low(12'h900)) begin
+            readback_data_var[ad_hi(12'h900)][0] = field_storage.SCRUB_CTRL.enable.value;
+        end
+        if(ad_low(rd_mux_addr) == ad_low(12'h904)) begin
+            readback_data_var[ad_hi(12'h904)][15:0] = field_storage.SCRUB_INTERVAL.cycles.value;
+        end
+        if(ad_low(rd_mux_addr) == ad_low(12'h908)) begin
+            readback_data_var[ad_hi(12'h908)][15:0] = field_storage.SCRUB_WAIT.cycles.value;
+        end
+        if(ad_low(rd_mux_addr) == ad_low(12'h90c)) begin
+            readback_data_var[ad_hi(12'h90c)][31:0] = hwif_in.SCRUB_SWEEPS.count.next;
+        end
+        if(ad_low(rd_mux_addr) == ad_low(12'h910)) begin
+            readback_data_var[ad_hi(12'h910)][31:0] = hwif_in.SCRUB_REPAIRS.count.next;
+        end
+        if(ad_low(rd_mux_addr) == ad_low(12'ha00)) begin
+            readback_data_var[ad_hi(12'ha00)][7:0] = field_storage.INJ_BANK.bank.value;
+        end
+        if(ad_low(rd_mux_addr) == ad_low(12'ha04)) begin
+            readback_data_var[ad_hi(12'ha04)][31:0] = field_storage.INJ_DATA_LO.mask.value;
+        end
+        if(ad_low(rd_mux_addr) == ad_low(12'ha08)) begin
+            readback_data_var[ad_hi(12'ha08)][31:0] = field_storage.INJ_DATA_HI.mask.value;
+        end
+        if(ad_low(rd_mux_addr) == ad_low(12'ha0c)) begin
+            readback_data_var[ad_hi(12'ha0c)][7:0] = field_storage.INJ_CHECK.mask.value;
+        end
+        if(ad_low(rd_mux_addr) == ad_low(12'ha14)) begin
+            readback_data_var[ad_hi(12'ha14)][0] = hwif_in.INJ_STATUS.armed.next;
         end
         readback_data_rt_c = readback_data_var;
     end
@@ -1950,21 +2015,61 @@ module nj_ctrl_regs (
         end else begin
             readback_data_rt <= readback_data_rt_c;
             readback_err_rt <= decoded_err;
-            readback_done_rt <= decoded_req & ~decoded_req_is_wr;
+            readback_done_rt <= decoded_req & ~decoded_req_is_wr & ~decoded_req_is_external;
             readback_addr_rt <= rd_mux_addr;
         end
     end
 
 
+    logic [31:0] readback_ext_block_data_rt_c;
+    logic readback_is_ext_block_c;
+    always_comb begin
+        automatic logic [31:0] readback_data_var;
+        automatic logic is_external_block_var;
+        readback_data_var = '0;
+        is_external_block_var = '0;
+        for(int i0=0; i0<8; i0++) begin
+            if((rd_mux_addr >= 12'h180 + (12)'(i0) * 12'h8) && (rd_mux_addr <= 12'h180 + (12)'(i0) * 12'h8 + 12'h7)) begin
+                readback_data_var = hwif_in.MTIMECMP[i0].rd_data;
+                is_external_block_var = 1'b1;
+            end
+        end
+        for(int i0=0; i0<8; i0++) begin
+            if((rd_mux_addr >= 12'h400 + (12)'(i0) * 12'h40) && (rd_mux_addr <= 12'h400 + (12)'(i0) * 12'h40 + 12'h3f)) begin
+                readback_data_var = hwif_in.PERF_CORE[i0].rd_data;
+                is_external_block_var = 1'b1;
+            end
+        end
+        readback_ext_block_data_rt_c = readback_data_var;
+        readback_is_ext_block_c = is_external_block_var;
+    end
+
+    logic [31:0] readback_ext_block_data_rt;
+    logic readback_is_ext_block;
+    always_ff @(posedge clk or negedge arst_n) begin
+        if(~arst_n) begin
+            readback_ext_block_data_rt <= '0;
+            readback_is_ext_block <= '0;
+        end else begin
+            readback_ext_block_data_rt <= readback_ext_block_data_rt_c;
+            readback_is_ext_block <= readback_is_ext_block_c;
+        end
+    end
+
 
     // readback stage 2
     always_comb begin
-        readback_data = readback_data_rt[readback_addr_rt[11:7]];
+        if(readback_is_ext_block) begin
+            readback_data = readback_ext_block_data_rt;
+        end else begin
+            readback_data = readback_data_rt[readback_addr_rt[11:7]];
+        end
         readback_done = readback_done_rt;
         readback_err = readback_err_rt;
     end
 
-    assign cpuif_rd_ack = readback_done;
+    assign external_rd_ack = readback_external_rd_ack;
+    assign cpuif_rd_ack = readback_done | readback_external_rd_ack;
     assign cpuif_rd_data = readback_data;
     assign cpuif_rd_err = readback_err;
 endmodule

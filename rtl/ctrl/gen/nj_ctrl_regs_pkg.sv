@@ -5,7 +5,7 @@ package nj_ctrl_regs_pkg;
 
     localparam NJ_CTRL_REGS_DATA_WIDTH = 32;
     localparam NJ_CTRL_REGS_MIN_ADDR_WIDTH = 12;
-    localparam NJ_CTRL_REGS_SIZE = 'h628;
+    localparam NJ_CTRL_REGS_SIZE = 'ha18;
 
     typedef struct {
         logic [31:0] next;
@@ -121,10 +121,26 @@ package nj_ctrl_regs_pkg;
 
     typedef struct {
         logic next;
-    } nj_ctrl_regs__EOCx__done__in_t;
+    } nj_ctrl_regs__TCDM_STATUS__init_done__in_t;
 
     typedef struct {
-        nj_ctrl_regs__EOCx__done__in_t done;
+        logic next;
+    } nj_ctrl_regs__TCDM_STATUS__mbist_active__in_t;
+
+    typedef struct {
+        nj_ctrl_regs__TCDM_STATUS__init_done__in_t init_done;
+        nj_ctrl_regs__TCDM_STATUS__mbist_active__in_t mbist_active;
+    } nj_ctrl_regs__TCDM_STATUS__in_t;
+
+    typedef struct packed {
+        logic done;
+        logic [30:0] code;
+    } nj_ctrl_regs__EOCx__fields__in_t;
+
+    typedef struct {
+        logic rd_ack;
+        nj_ctrl_regs__EOCx__fields__in_t rd_data;
+        logic wr_ack;
     } nj_ctrl_regs__EOCx__in_t;
 
     typedef struct {
@@ -145,6 +161,17 @@ package nj_ctrl_regs_pkg;
         nj_ctrl_regs__IRQ_STATUS__err__in_t err;
     } nj_ctrl_regs__IRQ_STATUS__in_t;
 
+    typedef struct packed {
+        logic [30:0] _reserved_31_1;
+        logic msip;
+    } nj_ctrl_regs__MSIPx__fields__in_t;
+
+    typedef struct {
+        logic rd_ack;
+        nj_ctrl_regs__MSIPx__fields__in_t rd_data;
+        logic wr_ack;
+    } nj_ctrl_regs__MSIPx__in_t;
+
     typedef struct {
         logic [31:0] next;
     } nj_ctrl_regs__MTIME_LO__value__in_t;
@@ -160,6 +187,12 @@ package nj_ctrl_regs_pkg;
     typedef struct {
         nj_ctrl_regs__MTIME_HI__value__in_t value;
     } nj_ctrl_regs__MTIME_HI__in_t;
+
+    typedef struct {
+        logic rd_ack;
+        logic [31:0] rd_data;
+        logic wr_ack;
+    } nj_ctrl_regs__MTIMECMPx__in_t;
 
     typedef struct {
         logic [7:0] next;
@@ -178,198 +211,79 @@ package nj_ctrl_regs_pkg;
     } nj_ctrl_regs__BARRIER__in_t;
 
     typedef struct {
-        logic [31:0] next;
-        logic we;
-    } nj_ctrl_regs__PERF_COREx__CYCLES__LO__value__in_t;
-
-    typedef struct {
-        nj_ctrl_regs__PERF_COREx__CYCLES__LO__value__in_t value;
-    } nj_ctrl_regs__PERF_COREx__CYCLES__LO__in_t;
-
-    typedef struct {
-        logic [31:0] next;
-        logic we;
-    } nj_ctrl_regs__PERF_COREx__CYCLES__HI__value__in_t;
-
-    typedef struct {
-        nj_ctrl_regs__PERF_COREx__CYCLES__HI__value__in_t value;
-    } nj_ctrl_regs__PERF_COREx__CYCLES__HI__in_t;
-
-    typedef struct {
-        nj_ctrl_regs__PERF_COREx__CYCLES__LO__in_t LO;
-        nj_ctrl_regs__PERF_COREx__CYCLES__HI__in_t HI;
-    } nj_ctrl_regs__PERF_COREx__CYCLES__in_t;
-
-    typedef struct {
-        logic [31:0] next;
-        logic we;
-    } nj_ctrl_regs__PERF_COREx__INSTRET__LO__value__in_t;
-
-    typedef struct {
-        nj_ctrl_regs__PERF_COREx__INSTRET__LO__value__in_t value;
-    } nj_ctrl_regs__PERF_COREx__INSTRET__LO__in_t;
-
-    typedef struct {
-        logic [31:0] next;
-        logic we;
-    } nj_ctrl_regs__PERF_COREx__INSTRET__HI__value__in_t;
-
-    typedef struct {
-        nj_ctrl_regs__PERF_COREx__INSTRET__HI__value__in_t value;
-    } nj_ctrl_regs__PERF_COREx__INSTRET__HI__in_t;
-
-    typedef struct {
-        nj_ctrl_regs__PERF_COREx__INSTRET__LO__in_t LO;
-        nj_ctrl_regs__PERF_COREx__INSTRET__HI__in_t HI;
-    } nj_ctrl_regs__PERF_COREx__INSTRET__in_t;
-
-    typedef struct {
-        logic [31:0] next;
-        logic we;
-    } nj_ctrl_regs__PERF_COREx__FPU_BUSY__LO__value__in_t;
-
-    typedef struct {
-        nj_ctrl_regs__PERF_COREx__FPU_BUSY__LO__value__in_t value;
-    } nj_ctrl_regs__PERF_COREx__FPU_BUSY__LO__in_t;
-
-    typedef struct {
-        logic [31:0] next;
-        logic we;
-    } nj_ctrl_regs__PERF_COREx__FPU_BUSY__HI__value__in_t;
-
-    typedef struct {
-        nj_ctrl_regs__PERF_COREx__FPU_BUSY__HI__value__in_t value;
-    } nj_ctrl_regs__PERF_COREx__FPU_BUSY__HI__in_t;
-
-    typedef struct {
-        nj_ctrl_regs__PERF_COREx__FPU_BUSY__LO__in_t LO;
-        nj_ctrl_regs__PERF_COREx__FPU_BUSY__HI__in_t HI;
-    } nj_ctrl_regs__PERF_COREx__FPU_BUSY__in_t;
-
-    typedef struct {
-        logic [31:0] next;
-        logic we;
-    } nj_ctrl_regs__PERF_COREx__STREAM_STALL__LO__value__in_t;
-
-    typedef struct {
-        nj_ctrl_regs__PERF_COREx__STREAM_STALL__LO__value__in_t value;
-    } nj_ctrl_regs__PERF_COREx__STREAM_STALL__LO__in_t;
-
-    typedef struct {
-        logic [31:0] next;
-        logic we;
-    } nj_ctrl_regs__PERF_COREx__STREAM_STALL__HI__value__in_t;
-
-    typedef struct {
-        nj_ctrl_regs__PERF_COREx__STREAM_STALL__HI__value__in_t value;
-    } nj_ctrl_regs__PERF_COREx__STREAM_STALL__HI__in_t;
-
-    typedef struct {
-        nj_ctrl_regs__PERF_COREx__STREAM_STALL__LO__in_t LO;
-        nj_ctrl_regs__PERF_COREx__STREAM_STALL__HI__in_t HI;
-    } nj_ctrl_regs__PERF_COREx__STREAM_STALL__in_t;
-
-    typedef struct {
-        logic [31:0] next;
-        logic we;
-    } nj_ctrl_regs__PERF_COREx__BANK_CONFLICT__LO__value__in_t;
-
-    typedef struct {
-        nj_ctrl_regs__PERF_COREx__BANK_CONFLICT__LO__value__in_t value;
-    } nj_ctrl_regs__PERF_COREx__BANK_CONFLICT__LO__in_t;
-
-    typedef struct {
-        logic [31:0] next;
-        logic we;
-    } nj_ctrl_regs__PERF_COREx__BANK_CONFLICT__HI__value__in_t;
-
-    typedef struct {
-        nj_ctrl_regs__PERF_COREx__BANK_CONFLICT__HI__value__in_t value;
-    } nj_ctrl_regs__PERF_COREx__BANK_CONFLICT__HI__in_t;
-
-    typedef struct {
-        nj_ctrl_regs__PERF_COREx__BANK_CONFLICT__LO__in_t LO;
-        nj_ctrl_regs__PERF_COREx__BANK_CONFLICT__HI__in_t HI;
-    } nj_ctrl_regs__PERF_COREx__BANK_CONFLICT__in_t;
-
-    typedef struct {
-        logic [31:0] next;
-        logic we;
-    } nj_ctrl_regs__PERF_COREx__L0_MISS__LO__value__in_t;
-
-    typedef struct {
-        nj_ctrl_regs__PERF_COREx__L0_MISS__LO__value__in_t value;
-    } nj_ctrl_regs__PERF_COREx__L0_MISS__LO__in_t;
-
-    typedef struct {
-        logic [31:0] next;
-        logic we;
-    } nj_ctrl_regs__PERF_COREx__L0_MISS__HI__value__in_t;
-
-    typedef struct {
-        nj_ctrl_regs__PERF_COREx__L0_MISS__HI__value__in_t value;
-    } nj_ctrl_regs__PERF_COREx__L0_MISS__HI__in_t;
-
-    typedef struct {
-        nj_ctrl_regs__PERF_COREx__L0_MISS__LO__in_t LO;
-        nj_ctrl_regs__PERF_COREx__L0_MISS__HI__in_t HI;
-    } nj_ctrl_regs__PERF_COREx__L0_MISS__in_t;
-
-    typedef struct {
-        logic [31:0] next;
-        logic we;
-    } nj_ctrl_regs__PERF_COREx__OFFLOAD_STALL__LO__value__in_t;
-
-    typedef struct {
-        nj_ctrl_regs__PERF_COREx__OFFLOAD_STALL__LO__value__in_t value;
-    } nj_ctrl_regs__PERF_COREx__OFFLOAD_STALL__LO__in_t;
-
-    typedef struct {
-        logic [31:0] next;
-        logic we;
-    } nj_ctrl_regs__PERF_COREx__OFFLOAD_STALL__HI__value__in_t;
-
-    typedef struct {
-        nj_ctrl_regs__PERF_COREx__OFFLOAD_STALL__HI__value__in_t value;
-    } nj_ctrl_regs__PERF_COREx__OFFLOAD_STALL__HI__in_t;
-
-    typedef struct {
-        nj_ctrl_regs__PERF_COREx__OFFLOAD_STALL__LO__in_t LO;
-        nj_ctrl_regs__PERF_COREx__OFFLOAD_STALL__HI__in_t HI;
-    } nj_ctrl_regs__PERF_COREx__OFFLOAD_STALL__in_t;
-
-    typedef struct {
-        nj_ctrl_regs__PERF_COREx__CYCLES__in_t CYCLES;
-        nj_ctrl_regs__PERF_COREx__INSTRET__in_t INSTRET;
-        nj_ctrl_regs__PERF_COREx__FPU_BUSY__in_t FPU_BUSY;
-        nj_ctrl_regs__PERF_COREx__STREAM_STALL__in_t STREAM_STALL;
-        nj_ctrl_regs__PERF_COREx__BANK_CONFLICT__in_t BANK_CONFLICT;
-        nj_ctrl_regs__PERF_COREx__L0_MISS__in_t L0_MISS;
-        nj_ctrl_regs__PERF_COREx__OFFLOAD_STALL__in_t OFFLOAD_STALL;
+        logic rd_ack;
+        logic [31:0] rd_data;
+        logic wr_ack;
     } nj_ctrl_regs__PERF_COREx__in_t;
 
     typedef struct {
         logic [31:0] next;
         logic we;
-    } nj_ctrl_regs__PERF_CLUSTER__DMA_BEATS__LO__value__in_t;
+    } nj_ctrl_regs__PERF_CLUSTER__DMA_RD_BEATS__LO__value__in_t;
 
     typedef struct {
-        nj_ctrl_regs__PERF_CLUSTER__DMA_BEATS__LO__value__in_t value;
-    } nj_ctrl_regs__PERF_CLUSTER__DMA_BEATS__LO__in_t;
+        nj_ctrl_regs__PERF_CLUSTER__DMA_RD_BEATS__LO__value__in_t value;
+    } nj_ctrl_regs__PERF_CLUSTER__DMA_RD_BEATS__LO__in_t;
 
     typedef struct {
         logic [31:0] next;
         logic we;
-    } nj_ctrl_regs__PERF_CLUSTER__DMA_BEATS__HI__value__in_t;
+    } nj_ctrl_regs__PERF_CLUSTER__DMA_RD_BEATS__HI__value__in_t;
 
     typedef struct {
-        nj_ctrl_regs__PERF_CLUSTER__DMA_BEATS__HI__value__in_t value;
-    } nj_ctrl_regs__PERF_CLUSTER__DMA_BEATS__HI__in_t;
+        nj_ctrl_regs__PERF_CLUSTER__DMA_RD_BEATS__HI__value__in_t value;
+    } nj_ctrl_regs__PERF_CLUSTER__DMA_RD_BEATS__HI__in_t;
 
     typedef struct {
-        nj_ctrl_regs__PERF_CLUSTER__DMA_BEATS__LO__in_t LO;
-        nj_ctrl_regs__PERF_CLUSTER__DMA_BEATS__HI__in_t HI;
-    } nj_ctrl_regs__PERF_CLUSTER__DMA_BEATS__in_t;
+        nj_ctrl_regs__PERF_CLUSTER__DMA_RD_BEATS__LO__in_t LO;
+        nj_ctrl_regs__PERF_CLUSTER__DMA_RD_BEATS__HI__in_t HI;
+    } nj_ctrl_regs__PERF_CLUSTER__DMA_RD_BEATS__in_t;
+
+    typedef struct {
+        logic [31:0] next;
+        logic we;
+    } nj_ctrl_regs__PERF_CLUSTER__DMA_WR_BEATS__LO__value__in_t;
+
+    typedef struct {
+        nj_ctrl_regs__PERF_CLUSTER__DMA_WR_BEATS__LO__value__in_t value;
+    } nj_ctrl_regs__PERF_CLUSTER__DMA_WR_BEATS__LO__in_t;
+
+    typedef struct {
+        logic [31:0] next;
+        logic we;
+    } nj_ctrl_regs__PERF_CLUSTER__DMA_WR_BEATS__HI__value__in_t;
+
+    typedef struct {
+        nj_ctrl_regs__PERF_CLUSTER__DMA_WR_BEATS__HI__value__in_t value;
+    } nj_ctrl_regs__PERF_CLUSTER__DMA_WR_BEATS__HI__in_t;
+
+    typedef struct {
+        nj_ctrl_regs__PERF_CLUSTER__DMA_WR_BEATS__LO__in_t LO;
+        nj_ctrl_regs__PERF_CLUSTER__DMA_WR_BEATS__HI__in_t HI;
+    } nj_ctrl_regs__PERF_CLUSTER__DMA_WR_BEATS__in_t;
+
+    typedef struct {
+        logic [31:0] next;
+        logic we;
+    } nj_ctrl_regs__PERF_CLUSTER__DMA_BUSY__LO__value__in_t;
+
+    typedef struct {
+        nj_ctrl_regs__PERF_CLUSTER__DMA_BUSY__LO__value__in_t value;
+    } nj_ctrl_regs__PERF_CLUSTER__DMA_BUSY__LO__in_t;
+
+    typedef struct {
+        logic [31:0] next;
+        logic we;
+    } nj_ctrl_regs__PERF_CLUSTER__DMA_BUSY__HI__value__in_t;
+
+    typedef struct {
+        nj_ctrl_regs__PERF_CLUSTER__DMA_BUSY__HI__value__in_t value;
+    } nj_ctrl_regs__PERF_CLUSTER__DMA_BUSY__HI__in_t;
+
+    typedef struct {
+        nj_ctrl_regs__PERF_CLUSTER__DMA_BUSY__LO__in_t LO;
+        nj_ctrl_regs__PERF_CLUSTER__DMA_BUSY__HI__in_t HI;
+    } nj_ctrl_regs__PERF_CLUSTER__DMA_BUSY__in_t;
 
     typedef struct {
         logic [31:0] next;
@@ -464,12 +378,124 @@ package nj_ctrl_regs_pkg;
     } nj_ctrl_regs__PERF_CLUSTER__L1_MISS__in_t;
 
     typedef struct {
-        nj_ctrl_regs__PERF_CLUSTER__DMA_BEATS__in_t DMA_BEATS;
+        nj_ctrl_regs__PERF_CLUSTER__DMA_RD_BEATS__in_t DMA_RD_BEATS;
+        nj_ctrl_regs__PERF_CLUSTER__DMA_WR_BEATS__in_t DMA_WR_BEATS;
+        nj_ctrl_regs__PERF_CLUSTER__DMA_BUSY__in_t DMA_BUSY;
         nj_ctrl_regs__PERF_CLUSTER__ECC_CORR__in_t ECC_CORR;
         nj_ctrl_regs__PERF_CLUSTER__ECC_UNCORR__in_t ECC_UNCORR;
         nj_ctrl_regs__PERF_CLUSTER__QCH_DENY__in_t QCH_DENY;
         nj_ctrl_regs__PERF_CLUSTER__L1_MISS__in_t L1_MISS;
     } nj_ctrl_regs__PERF_CLUSTER__in_t;
+
+    typedef struct {
+        logic [31:0] next;
+    } nj_ctrl_regs__ECC_CORR_COUNT__count__in_t;
+
+    typedef struct {
+        nj_ctrl_regs__ECC_CORR_COUNT__count__in_t count;
+    } nj_ctrl_regs__ECC_CORR_COUNT__in_t;
+
+    typedef struct {
+        logic [31:0] next;
+    } nj_ctrl_regs__ECC_UNCORR_COUNT__count__in_t;
+
+    typedef struct {
+        nj_ctrl_regs__ECC_UNCORR_COUNT__count__in_t count;
+    } nj_ctrl_regs__ECC_UNCORR_COUNT__in_t;
+
+    typedef struct {
+        logic next;
+    } nj_ctrl_regs__ECC_STATUS__valid__in_t;
+
+    typedef struct {
+        logic next;
+    } nj_ctrl_regs__ECC_STATUS__multiple__in_t;
+
+    typedef struct {
+        logic next;
+    } nj_ctrl_regs__ECC_STATUS__overflow__in_t;
+
+    typedef struct {
+        nj_ctrl_regs__ECC_STATUS__valid__in_t valid;
+        nj_ctrl_regs__ECC_STATUS__multiple__in_t multiple;
+        nj_ctrl_regs__ECC_STATUS__overflow__in_t overflow;
+    } nj_ctrl_regs__ECC_STATUS__in_t;
+
+    typedef struct {
+        logic [15:0] next;
+    } nj_ctrl_regs__ECC_FIRST_ADDR__offset__in_t;
+
+    typedef struct {
+        nj_ctrl_regs__ECC_FIRST_ADDR__offset__in_t offset;
+    } nj_ctrl_regs__ECC_FIRST_ADDR__in_t;
+
+    typedef struct {
+        logic [7:0] next;
+    } nj_ctrl_regs__ECC_FIRST_INFO__syndrome__in_t;
+
+    typedef struct {
+        logic [2:0] next;
+    } nj_ctrl_regs__ECC_FIRST_INFO__source__in_t;
+
+    typedef struct {
+        logic [4:0] next;
+    } nj_ctrl_regs__ECC_FIRST_INFO__bank__in_t;
+
+    typedef struct {
+        nj_ctrl_regs__ECC_FIRST_INFO__syndrome__in_t syndrome;
+        nj_ctrl_regs__ECC_FIRST_INFO__source__in_t source;
+        nj_ctrl_regs__ECC_FIRST_INFO__bank__in_t bank;
+    } nj_ctrl_regs__ECC_FIRST_INFO__in_t;
+
+    typedef struct {
+        logic [15:0] next;
+    } nj_ctrl_regs__ECC_LAST_ADDR__offset__in_t;
+
+    typedef struct {
+        nj_ctrl_regs__ECC_LAST_ADDR__offset__in_t offset;
+    } nj_ctrl_regs__ECC_LAST_ADDR__in_t;
+
+    typedef struct {
+        logic [7:0] next;
+    } nj_ctrl_regs__ECC_LAST_INFO__syndrome__in_t;
+
+    typedef struct {
+        logic [2:0] next;
+    } nj_ctrl_regs__ECC_LAST_INFO__source__in_t;
+
+    typedef struct {
+        logic [4:0] next;
+    } nj_ctrl_regs__ECC_LAST_INFO__bank__in_t;
+
+    typedef struct {
+        nj_ctrl_regs__ECC_LAST_INFO__syndrome__in_t syndrome;
+        nj_ctrl_regs__ECC_LAST_INFO__source__in_t source;
+        nj_ctrl_regs__ECC_LAST_INFO__bank__in_t bank;
+    } nj_ctrl_regs__ECC_LAST_INFO__in_t;
+
+    typedef struct {
+        logic [31:0] next;
+    } nj_ctrl_regs__SCRUB_SWEEPS__count__in_t;
+
+    typedef struct {
+        nj_ctrl_regs__SCRUB_SWEEPS__count__in_t count;
+    } nj_ctrl_regs__SCRUB_SWEEPS__in_t;
+
+    typedef struct {
+        logic [31:0] next;
+    } nj_ctrl_regs__SCRUB_REPAIRS__count__in_t;
+
+    typedef struct {
+        nj_ctrl_regs__SCRUB_REPAIRS__count__in_t count;
+    } nj_ctrl_regs__SCRUB_REPAIRS__in_t;
+
+    typedef struct {
+        logic next;
+    } nj_ctrl_regs__INJ_STATUS__armed__in_t;
+
+    typedef struct {
+        nj_ctrl_regs__INJ_STATUS__armed__in_t armed;
+    } nj_ctrl_regs__INJ_STATUS__in_t;
 
     typedef struct {
         nj_ctrl_regs__NUM_HARTS__in_t NUM_HARTS;
@@ -484,14 +510,27 @@ package nj_ctrl_regs_pkg;
         nj_ctrl_regs__WAKE_IRQ_STATUS__in_t WAKE_IRQ_STATUS;
         nj_ctrl_regs__HART_STATUS__in_t HART_STATUS;
         nj_ctrl_regs__RUN__in_t RUN;
+        nj_ctrl_regs__TCDM_STATUS__in_t TCDM_STATUS;
         nj_ctrl_regs__EOCx__in_t EOC[8];
         nj_ctrl_regs__IRQ_STATUS__in_t IRQ_STATUS;
+        nj_ctrl_regs__MSIPx__in_t MSIP[8];
         nj_ctrl_regs__MTIME_LO__in_t MTIME_LO;
         nj_ctrl_regs__MTIME_HI__in_t MTIME_HI;
+        nj_ctrl_regs__MTIMECMPx__in_t MTIMECMP[8];
         nj_ctrl_regs__BARRIER_STATUS__in_t BARRIER_STATUS;
         nj_ctrl_regs__BARRIER__in_t BARRIER;
         nj_ctrl_regs__PERF_COREx__in_t PERF_CORE[8];
         nj_ctrl_regs__PERF_CLUSTER__in_t PERF_CLUSTER;
+        nj_ctrl_regs__ECC_CORR_COUNT__in_t ECC_CORR_COUNT;
+        nj_ctrl_regs__ECC_UNCORR_COUNT__in_t ECC_UNCORR_COUNT;
+        nj_ctrl_regs__ECC_STATUS__in_t ECC_STATUS;
+        nj_ctrl_regs__ECC_FIRST_ADDR__in_t ECC_FIRST_ADDR;
+        nj_ctrl_regs__ECC_FIRST_INFO__in_t ECC_FIRST_INFO;
+        nj_ctrl_regs__ECC_LAST_ADDR__in_t ECC_LAST_ADDR;
+        nj_ctrl_regs__ECC_LAST_INFO__in_t ECC_LAST_INFO;
+        nj_ctrl_regs__SCRUB_SWEEPS__in_t SCRUB_SWEEPS;
+        nj_ctrl_regs__SCRUB_REPAIRS__in_t SCRUB_REPAIRS;
+        nj_ctrl_regs__INJ_STATUS__in_t INJ_STATUS;
     } nj_ctrl_regs__in_t;
 
     typedef struct {
@@ -521,11 +560,23 @@ package nj_ctrl_regs_pkg;
     } nj_ctrl_regs__WAKE_IRQ_CLEAR__out_t;
 
     typedef struct {
-        logic swmod;
-    } nj_ctrl_regs__EOCx__code__out_t;
+        logic [15:0] value;
+    } nj_ctrl_regs__QCH_TIMEOUT__cycles__out_t;
 
     typedef struct {
-        nj_ctrl_regs__EOCx__code__out_t code;
+        nj_ctrl_regs__QCH_TIMEOUT__cycles__out_t cycles;
+    } nj_ctrl_regs__QCH_TIMEOUT__out_t;
+
+    typedef struct packed {
+        logic _reserved_31_31;
+        logic [30:0] code;
+    } nj_ctrl_regs__EOCx__fields__out_t;
+
+    typedef struct {
+        logic req;
+        logic req_is_wr;
+        nj_ctrl_regs__EOCx__fields__out_t wr_data;
+        nj_ctrl_regs__EOCx__fields__out_t wr_biten;
     } nj_ctrl_regs__EOCx__out_t;
 
     typedef struct {
@@ -564,33 +615,24 @@ package nj_ctrl_regs_pkg;
         nj_ctrl_regs__IRQ_CLEAR__err__out_t err;
     } nj_ctrl_regs__IRQ_CLEAR__out_t;
 
-    typedef struct {
-        logic value;
-    } nj_ctrl_regs__MSIPx__msip__out_t;
+    typedef struct packed {
+        logic [30:0] _reserved_31_1;
+        logic msip;
+    } nj_ctrl_regs__MSIPx__fields__out_t;
 
     typedef struct {
-        nj_ctrl_regs__MSIPx__msip__out_t msip;
+        logic req;
+        logic req_is_wr;
+        nj_ctrl_regs__MSIPx__fields__out_t wr_data;
+        nj_ctrl_regs__MSIPx__fields__out_t wr_biten;
     } nj_ctrl_regs__MSIPx__out_t;
 
     typedef struct {
-        logic [31:0] value;
-    } nj_ctrl_regs__MTIMECMPx__LO__value__out_t;
-
-    typedef struct {
-        nj_ctrl_regs__MTIMECMPx__LO__value__out_t value;
-    } nj_ctrl_regs__MTIMECMPx__LO__out_t;
-
-    typedef struct {
-        logic [31:0] value;
-    } nj_ctrl_regs__MTIMECMPx__HI__value__out_t;
-
-    typedef struct {
-        nj_ctrl_regs__MTIMECMPx__HI__value__out_t value;
-    } nj_ctrl_regs__MTIMECMPx__HI__out_t;
-
-    typedef struct {
-        nj_ctrl_regs__MTIMECMPx__LO__out_t LO;
-        nj_ctrl_regs__MTIMECMPx__HI__out_t HI;
+        logic req;
+        logic [2:0] addr;
+        logic req_is_wr;
+        logic [31:0] wr_data;
+        logic [31:0] wr_biten;
     } nj_ctrl_regs__MTIMECMPx__out_t;
 
     typedef struct {
@@ -620,9 +662,100 @@ package nj_ctrl_regs_pkg;
     } nj_ctrl_regs__PERF_CTRL__out_t;
 
     typedef struct {
+        logic req;
+        logic [5:0] addr;
+        logic req_is_wr;
+        logic [31:0] wr_data;
+        logic [31:0] wr_biten;
+    } nj_ctrl_regs__PERF_COREx__out_t;
+
+    typedef struct {
+        logic value;
+    } nj_ctrl_regs__ECC_CLEAR__counts__out_t;
+
+    typedef struct {
+        logic value;
+    } nj_ctrl_regs__ECC_CLEAR__log__out_t;
+
+    typedef struct {
+        nj_ctrl_regs__ECC_CLEAR__counts__out_t counts;
+        nj_ctrl_regs__ECC_CLEAR__log__out_t log;
+    } nj_ctrl_regs__ECC_CLEAR__out_t;
+
+    typedef struct {
+        logic value;
+    } nj_ctrl_regs__SCRUB_CTRL__enable__out_t;
+
+    typedef struct {
+        nj_ctrl_regs__SCRUB_CTRL__enable__out_t enable;
+    } nj_ctrl_regs__SCRUB_CTRL__out_t;
+
+    typedef struct {
+        logic [15:0] value;
+    } nj_ctrl_regs__SCRUB_INTERVAL__cycles__out_t;
+
+    typedef struct {
+        nj_ctrl_regs__SCRUB_INTERVAL__cycles__out_t cycles;
+    } nj_ctrl_regs__SCRUB_INTERVAL__out_t;
+
+    typedef struct {
+        logic [15:0] value;
+    } nj_ctrl_regs__SCRUB_WAIT__cycles__out_t;
+
+    typedef struct {
+        nj_ctrl_regs__SCRUB_WAIT__cycles__out_t cycles;
+    } nj_ctrl_regs__SCRUB_WAIT__out_t;
+
+    typedef struct {
+        logic [7:0] value;
+    } nj_ctrl_regs__INJ_BANK__bank__out_t;
+
+    typedef struct {
+        nj_ctrl_regs__INJ_BANK__bank__out_t bank;
+    } nj_ctrl_regs__INJ_BANK__out_t;
+
+    typedef struct {
+        logic [31:0] value;
+    } nj_ctrl_regs__INJ_DATA_LO__mask__out_t;
+
+    typedef struct {
+        nj_ctrl_regs__INJ_DATA_LO__mask__out_t mask;
+    } nj_ctrl_regs__INJ_DATA_LO__out_t;
+
+    typedef struct {
+        logic [31:0] value;
+    } nj_ctrl_regs__INJ_DATA_HI__mask__out_t;
+
+    typedef struct {
+        nj_ctrl_regs__INJ_DATA_HI__mask__out_t mask;
+    } nj_ctrl_regs__INJ_DATA_HI__out_t;
+
+    typedef struct {
+        logic [7:0] value;
+    } nj_ctrl_regs__INJ_CHECK__mask__out_t;
+
+    typedef struct {
+        nj_ctrl_regs__INJ_CHECK__mask__out_t mask;
+    } nj_ctrl_regs__INJ_CHECK__out_t;
+
+    typedef struct {
+        logic value;
+    } nj_ctrl_regs__INJ_CTRL__arm__out_t;
+
+    typedef struct {
+        logic value;
+    } nj_ctrl_regs__INJ_CTRL__disarm__out_t;
+
+    typedef struct {
+        nj_ctrl_regs__INJ_CTRL__arm__out_t arm;
+        nj_ctrl_regs__INJ_CTRL__disarm__out_t disarm;
+    } nj_ctrl_regs__INJ_CTRL__out_t;
+
+    typedef struct {
         nj_ctrl_regs__BOOT_ADDR__out_t BOOT_ADDR;
         nj_ctrl_regs__WAKE__out_t WAKE;
         nj_ctrl_regs__WAKE_IRQ_CLEAR__out_t WAKE_IRQ_CLEAR;
+        nj_ctrl_regs__QCH_TIMEOUT__out_t QCH_TIMEOUT;
         nj_ctrl_regs__EOCx__out_t EOC[8];
         nj_ctrl_regs__IRQ_ENABLE__out_t IRQ_ENABLE;
         nj_ctrl_regs__IRQ_CLEAR__out_t IRQ_CLEAR;
@@ -630,5 +763,15 @@ package nj_ctrl_regs_pkg;
         nj_ctrl_regs__MTIMECMPx__out_t MTIMECMP[8];
         nj_ctrl_regs__BARRIER_MASK__out_t BARRIER_MASK;
         nj_ctrl_regs__PERF_CTRL__out_t PERF_CTRL;
+        nj_ctrl_regs__PERF_COREx__out_t PERF_CORE[8];
+        nj_ctrl_regs__ECC_CLEAR__out_t ECC_CLEAR;
+        nj_ctrl_regs__SCRUB_CTRL__out_t SCRUB_CTRL;
+        nj_ctrl_regs__SCRUB_INTERVAL__out_t SCRUB_INTERVAL;
+        nj_ctrl_regs__SCRUB_WAIT__out_t SCRUB_WAIT;
+        nj_ctrl_regs__INJ_BANK__out_t INJ_BANK;
+        nj_ctrl_regs__INJ_DATA_LO__out_t INJ_DATA_LO;
+        nj_ctrl_regs__INJ_DATA_HI__out_t INJ_DATA_HI;
+        nj_ctrl_regs__INJ_CHECK__out_t INJ_CHECK;
+        nj_ctrl_regs__INJ_CTRL__out_t INJ_CTRL;
     } nj_ctrl_regs__out_t;
 endpackage
