@@ -350,7 +350,7 @@ address    name                access  notes
 0x7C0      nj_ssr              RW      offloaded
 0x7C1      nj_fpstat           RW      offloaded
 0x7C2      nj_memerr_addr      RW      writes ignored
-0x7C3      nj_memerr           RW      any write clears the log
+0x7C3      nj_memerr           RW      any write clears every field (custom chapter)
 0xB00      mcycle              RW      low half of the 64-bit cycle counter
 0xB02      minstret            RW      low half of the 64-bit retired-instruction counter
 0xB80      mcycleh             RW

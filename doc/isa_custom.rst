@@ -173,8 +173,16 @@ bits       field          meaning
 31:5       0              read 0
 =========  =============  ================================================================
 
-A CSR instruction that writes ``nj_memerr`` (``csrrw`` of any value, ``csrrs``/``csrrc``
-with a non-zero source) clears ``VALID``, ``OVERFLOW`` and ``nj_memerr_addr``.
+A CSR instruction that writes ``nj_memerr`` (``csrrw``/``csrrwi`` of any value,
+``csrrs``/``csrrc``/``csrrsi``/``csrrci`` with a non-zero source) clears the whole log:
+``VALID``, ``OVERFLOW``, ``SOURCE``, ``STORE`` and ``nj_memerr_addr`` become zero, whatever
+the written value (no field is written with data). An error that arrives in the cycle of the
+clearing write is logged after the clear (``VALID`` 1 with its own fields, ``OVERFLOW`` 0).
+So ``csrrw rd, nj_memerr, x0`` reads and clears the log in one instruction without losing an
+error: each error is either in the value read or in the log afterwards. Writes to
+``nj_memerr_addr`` are ignored and clear nothing. The TCDM errors logged here are also
+counted and logged cluster-wide by the control block (registers chapter, TCDM ECC log),
+which a hart's write of ``nj_memerr`` does not clear.
 
 Offload payload
 ---------------

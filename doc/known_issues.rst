@@ -14,8 +14,6 @@ Units not in this release
   ``qactive_o`` = 1, so the SoC must not gate the cluster clock. Core clock gating on WFI
   and park is built (inside each core complex).
 * Debug module: not built; ``dmi_req_ready_o`` and ``dmi_rsp_valid_o`` stay low.
-* MBIST port, background scrubber, ECC error log registers: not built; ``mbist_rdata_o``
-  and ``mbist_rvalid_o`` are 0. Corrected and uncorrectable events are counted.
 
 Departures and limitations of built units
 -----------------------------------------
@@ -43,13 +41,17 @@ Departures and limitations of built units
   harts' shared external manager serializes when harts switch targets.
 * Control block: L1 misses are counted for the cluster, not per core (the L1 is shared).
 * Control block: ``nj_quiesce`` returns ``NJ_ERR_NOT_SUPPORTED`` (no Q-channel yet).
-* Control block: the per-hart register arrays have eight entries in every configuration;
-  the storage of absent harts is not removed by synthesis in sensor_node.
 * Core: debug mode (halt, step, ``dcsr``/``dpc``, ``ebreak`` into debug mode) is not built,
   with the debug module.
 * Core: the CSRs ``time``, ``mcountinhibit`` and PMP are not implemented and trap as
   illegal; ``mstatus.FS`` becomes Dirty on any FP state change.
-* TCDM: the background scrubber and the MBIST port are not built.
+* TCDM: a bank's repair queue has one entry; a row corrected while it is full is repaired
+  by the next sweep only (the scrubber is off after reset).
+* TCDM: the reliability additions (scrub issue mux, injection XOR, SRAM input mux,
+  master-class mux) have not been synthesized yet; the bank's timing figures in the TCDM
+  chapter predate them.
+* TCDM: enabling the MBIST port while TCDM accesses are in flight gives those accesses
+  undefined results (MBIST is for test mode with the cluster idle).
 * FP subsystem: the debug-halt abort input is tied low (no debug module, and the core has
   no halt-request output yet).
 * FP subsystem: 2xFP32 SIMD is implemented in the FPU but not reachable: there is no
@@ -80,8 +82,8 @@ Verification not yet complete
   because later accesses refresh the bank's read register), and the final-memory
   scoreboard stops printing mismatching addresses after its message limit.
 * The host driver loads images one 32-bit access at a time (no burst path).
-* TCDM words start with random check bits: software must write every word it uses as a
-  full 64-bit word before partial stores (the image format includes ``.bss`` and stacks).
+* The model and the final-memory scoreboard still treat never-written TCDM bytes as
+  undefined, although the TCDM now reads zero there after its initialization.
 * In simulation the testbench holds ``test_mode_i`` high for the first reset cycles so that
   Verilator applies the asynchronous reset behind closed clock gates.
 

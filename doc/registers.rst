@@ -3,13 +3,15 @@ Control block registers
 
 The control block (``nj_ctrl``) holds the cluster's identification registers, boot and wake
 control, per-hart end of computation (EOC), the host interrupts, the CLINT-style software and
-timer interrupts, the hardware barrier and the performance counters. Its register map is
+timer interrupts, the hardware barrier, the performance counters, the Q-channel timeout, and
+the TCDM's status, ECC log, scrubber control and error injection (the TCDM functions
+behind them are specified in the TCDM chapter). Its register map is
 written in SystemRDL (``rtl/ctrl/nj_ctrl_regs.rdl``); PeakRDL generates the register block
 (``rtl/ctrl/gen/``), the C header (``sw/include/nj_ctrl_regs.h``) and the register table at the
 end of this chapter. ``rtl/ctrl/regen.sh`` regenerates all three; generated files are never
 edited. The hand-written wrapper ``nj_ctrl`` adds what a register block cannot do: the host AXI
 port, the per-hart peripheral ports and their arbitration, the barrier, wake, the timer, the
-interrupt state and the counters.
+interrupt state, the counters, the storage of the per-hart arrays and the ECC log.
 
 Window and access rules
 -----------------------
@@ -19,17 +21,20 @@ Window and access rules
 * Every register is 32 bits wide and 32-bit aligned. 64-bit quantities (``mtime``,
   ``mtimecmp``, counters) are two registers, ``_LO`` (bits [31:0]) at the lower offset and
   ``_HI`` (bits [63:32]) 4 bytes above.
-* Reserved offsets (every offset not in the table, including the ECC log and scrubber ranges
-  below and everything from ``0x628`` to ``0xFFF``) answer with an error: AXI ``SLVERR`` on
-  the host port, ``err`` on a hart port. A read returns zero data, a write has no effect.
+* Reserved offsets (every offset not in the table, for example ``0x05C``, ``0x638`` to
+  ``0x7FF``, ``0x820`` to ``0x8FF``, ``0x914`` to ``0x9FF`` and ``0xA18`` to ``0xFFF``) answer
+  with an error: AXI ``SLVERR`` on the host port, ``err`` on a hart port. A read returns zero
+  data, a write has no effect.
 * A write to a read-only register is ignored and answers ``OKAY``. A read of a write-only
-  register (``WAKE``, ``WAKE_IRQ_CLEAR``, ``IRQ_CLEAR`` and the pulse fields of
-  ``PERF_CTRL``) returns zero and answers ``OKAY``.
+  register (``WAKE``, ``WAKE_IRQ_CLEAR``, ``IRQ_CLEAR``, ``ECC_CLEAR``, ``INJ_CTRL`` and the
+  pulse fields of ``PERF_CTRL``) returns zero and answers ``OKAY``.
 * Byte enables are honoured per byte lane: a write changes only the bytes whose enable is
   set. A write with no byte enable set has no effect at all (it is not a WAKE, EOC or clear).
   Reads ignore the byte enables and return the whole register.
 * Per-hart arrays (``EOC``, ``MSIP``, ``MTIMECMP``, ``PERF_CORE``) have eight entries,
-  ``MaxHarts``, in every configuration. For a hart index ``h >= Cfg.NumHarts`` a write to
+  ``MaxHarts``, in the map of every configuration; their storage exists for the
+  ``Cfg.NumHarts`` present harts only (external registers of the generated block, held by
+  ``nj_ctrl_hart_regs``). For a hart index ``h >= Cfg.NumHarts`` a write to
   ``EOC[h]``, ``MSIP[h]`` or ``MTIMECMP[h]`` changes nothing and answers ``OKAY``; these
   entries and every ``PERF_CORE[h]`` register read their reset values (``EOC`` and ``MSIP``
   zero, ``MTIMECMP`` all ones, counters zero). Mask bits of absent harts in ``WAKE`` and
@@ -103,6 +108,14 @@ write                              first cycle of the effect
 ``PERF_CTRL.clear``                live counters zero in ``W+2``
 ``PERF_CTRL.snapshot``             shadows readable from ``W+2`` with the live values of
                                    cycle ``W+1``
+``ECC_CLEAR``                      cleared counts or log readable from ``W+2``; an ECC
+                                   event of ``tcdm_ecc_i`` in cycle ``W+1`` is recorded
+                                   after the clear
+``INJ_CTRL.arm``, ``.disarm``      ``INJ_STATUS.armed`` from ``W+3``; a master write to the
+                                   bank in its ``s1`` cycle ``W+2`` or later takes the
+                                   injection
+``SCRUB_CTRL``, ``SCRUB_*``        ``tcdm_cfg_o``: ``W+1``
+``QCH_TIMEOUT``                    ``qch_timeout_o``: ``W+1``
 =================================  ========================================================
 
 Register reference
@@ -139,6 +152,19 @@ Identification: ``VERSION``, ``NUM_HARTS`` .. ``CLUSTER_BASE``
 
 ``RUN`` (``0x054``, read-only)
     Harts woken since reset (``hart_ctrl_o[h].run``).
+
+``TCDM_STATUS`` (``0x058``, read-only)
+    ``init_done`` (bit 0): the TCDM's memory initialization after the power-on reset has
+    finished (every word zero with valid check bits). With cycle 0 the first cycle after the
+    release of the power-on reset, a read performed in cycle 513 or later returns 1 (512
+    initialization cycles, then ``tcdm_status_i`` is registered once). Until then every
+    TCDM access waits. ``mbist_active`` (bit 1): the MBIST
+    port is enabled; the TCDM grants nothing.
+
+``QCH_TIMEOUT`` (``0x060``)
+    ``cycles[15:0]``, reset 256: drives ``qch_timeout_o``, the number of cycles the power
+    controller waits for the cluster to drain after QREQn falls before it denies (power
+    chapter).
 
 ``EOC[h]`` (``0x080 + 4*h``)
     A write (from a hart or the host) with any byte enable set stores ``code[30:0]`` (the
@@ -194,18 +220,110 @@ Identification: ``VERSION``, ``NUM_HARTS`` .. ``CLUSTER_BASE``
     inside ``PERF_CORE[h]``): ``CYCLES`` ``0x00`` (``perf_i.cycle_active``), ``INSTRET``
     ``0x08`` (``instr_retired``), ``FPU_BUSY`` ``0x10`` (``fpu_busy``), ``STREAM_STALL``
     ``0x18`` (``stream_stall``), ``BANK_CONFLICT`` ``0x20`` (``bank_conflict``), ``L0_MISS``
-    ``0x28`` (``l0_miss``), ``OFFLOAD_STALL`` ``0x30`` (``offload_stall``); each adds 1 per
-    cycle in which its event bit is 1. Cluster (offsets inside ``PERF_CLUSTER``):
-    ``DMA_BEATS`` ``0x00`` (adds ``evt_i.dma_beats``), ``ECC_CORR`` ``0x08`` (adds
-    ``evt_i.ecc_corr``), ``ECC_UNCORR`` ``0x10`` (adds ``evt_i.ecc_uncorr``), ``QCH_DENY``
-    ``0x18`` (adds 1 per cycle with ``evt_i.qch_deny``), ``L1_MISS`` ``0x20`` (adds 1 per cycle
-    with ``evt_i.l1_miss``). An event in cycle ``t`` is in the live counter from ``t+2`` (the
-    inputs are registered once). Counters wrap at 2**64.
+    ``0x28`` (``l0_miss``), ``OFFLOAD_STALL`` ``0x30`` (``offload_stall``), ``GATED`` ``0x38``
+    (``cycle_gated``: the core's clock gate was closed); each adds 1 per cycle in which its
+    event bit is 1. Cluster (offsets inside ``PERF_CLUSTER``): ``DMA_RD_BEATS`` ``0x00``
+    (adds ``evt_i.dma_rd_beats``), ``DMA_WR_BEATS`` ``0x08`` (adds ``evt_i.dma_wr_beats``),
+    ``DMA_BUSY`` ``0x10`` (adds 1 per cycle with ``evt_i.dma_busy``), ``ECC_CORR`` ``0x18``
+    (adds ``tcdm_ecc_i.corr_count``), ``ECC_UNCORR`` ``0x20`` (adds
+    ``tcdm_ecc_i.uncorr_count``), ``QCH_DENY`` ``0x28`` (adds 1 per cycle with
+    ``evt_i.qch_deny``), ``L1_MISS`` ``0x30`` (adds 1 per cycle with ``evt_i.l1_miss``). An
+    event in cycle ``t`` is in the live counter from ``t+2`` (the inputs are registered
+    once). Counters wrap at 2**64.
 
-Reserved, not implemented in this release
-    ``0x800``-``0x8FF``: TCDM ECC log (first address, syndrome and counts per bank).
-    ``0x900``-``0x93F``: TCDM scrubber control (enable, interval, progress). Both answer with an
-    error until the TCDM unit provides them.
+TCDM ECC log
+------------
+
+The log covers every checked TCDM read: masters' reads, partial writes, AMOs, LR and SC,
+and the scrubber's sweep reads (TCDM chapter, *Error reporting*). It is fed by
+``tcdm_ecc_i``, registered once: an event of ``tcdm_ecc_i`` in cycle ``t`` is readable from
+``t+2``. For an access granted in TCDM cycle ``g`` that is ``g+6``.
+
+``ECC_CORR_COUNT`` (``0x800``), ``ECC_UNCORR_COUNT`` (``0x804``), read-only
+    Corrected single-bit errors and uncorrectable errors since reset or the last
+    ``ECC_CLEAR.counts``; each adds the number of banks reporting in a cycle and saturates at
+    ``0xFFFF_FFFF`` (it never wraps). The performance counters ``PERF_CLUSTER.ECC_CORR`` and
+    ``ECC_UNCORR`` count the same events but wrap, and follow ``PERF_CTRL``.
+
+``ECC_STATUS`` (``0x808``, read-only)
+    ``valid`` (bit 0): at least one uncorrectable error since reset or the last
+    ``ECC_CLEAR.log``; ``ECC_FIRST_*`` and ``ECC_LAST_*`` are meaningful. ``multiple`` (bit 1):
+    at least two; ``ECC_LAST_*`` describes the latest one and ``ECC_FIRST_*`` the first.
+    ``overflow`` (bit 2): an uncorrectable error is described by neither entry: a third or
+    later error replaced an ``ECC_LAST_*`` entry that differed from ``ECC_FIRST_*``, or two or
+    more banks reported an uncorrectable error in the same cycle (the lowest-numbered bank is
+    logged, the counts include all).
+
+``ECC_CLEAR`` (``0x80C``, write-only, write 1)
+    ``counts`` (bit 0) zeroes ``ECC_CORR_COUNT`` and ``ECC_UNCORR_COUNT``; ``log`` (bit 1)
+    zeroes ``ECC_STATUS`` and the four ``ECC_FIRST_*``/``ECC_LAST_*`` registers. The two are
+    independent. The clear acts before the events of the cycle in which it takes effect: an
+    event in that cycle is counted and logged after the clear (it becomes the new first
+    error), so no event is lost between a read of the log and its clear. Software reads the
+    log, then clears it, then reads ``ECC_STATUS`` again to find errors that arrived in
+    between.
+
+``ECC_FIRST_ADDR`` (``0x810``), ``ECC_LAST_ADDR`` (``0x818``), read-only
+    ``offset[18:3]``: byte offset, in the cluster window, of the 64-bit word whose read was
+    uncorrectable (bits [2:0] read zero); zero while ``ECC_STATUS.valid`` is 0.
+
+``ECC_FIRST_INFO`` (``0x814``), ``ECC_LAST_INFO`` (``0x81C``), read-only
+    ``syndrome[7:0]``: the SECDED syndrome; ``source[10:8]``: the master class of the access
+    (0 core data port or core external access, 1 stream, 2 DMA, 3 host, 4 instruction fetch,
+    5 scrubber); ``bank[20:16]``: the bank (the word address modulo ``Cfg.TcdmBanks``). Zero
+    while ``ECC_STATUS.valid`` is 0.
+
+Interrupts of an uncorrectable error
+    Every cycle with an uncorrectable error sets ``IRQ_STATUS.err`` (host interrupt
+    ``irq_err_o`` when enabled), whatever the master. The hart whose own access failed also
+    gets the error in its response: a core load, store or AMO logs it in the core's
+    ``nj_memerr`` CSR and raises the core's bus-error interrupt (``mip`` bit 17, core
+    chapter); an FP load or a stream raises it through the FP subsystem's status; a host read
+    answers ``SLVERR``; a DMA transfer fails. No other hart is interrupted.
+
+TCDM scrubber
+-------------
+
+``SCRUB_CTRL`` (``0x900``)
+    ``enable`` (bit 0, reset 0): the background sweep runs while 1. Repairs of rows queued by
+    corrected reads run whatever the value.
+
+``SCRUB_INTERVAL`` (``0x904``)
+    ``cycles[15:0]``, reset 256: cycles between two scrub steps; each step reads one row in
+    every bank (0 counts as 1). A full sweep of the TCDM takes ``512 * SCRUB_INTERVAL``
+    cycles (131,072 at the reset value).
+
+``SCRUB_WAIT`` (``0x908``)
+    ``cycles[15:0]``, reset 64: a pending scrub access that found no bank cycle free of
+    master requests for this many cycles (0 counts as 1) takes one from the crossbar. Keep
+    ``SCRUB_INTERVAL > SCRUB_WAIT + 2`` so that a step is never dropped under load.
+
+``SCRUB_SWEEPS`` (``0x90C``, read-only)
+    Completed sweeps (every row of every bank read since the previous sweep completed), since
+    reset; wraps.
+
+``SCRUB_REPAIRS`` (``0x910``, read-only)
+    Rows rewritten with their corrected word (repairs of rows queued by corrected reads of
+    masters or of the sweep), since reset; wraps.
+
+TCDM error injection
+--------------------
+
+``INJ_BANK`` (``0xA00``), ``INJ_DATA_LO`` (``0xA04``), ``INJ_DATA_HI`` (``0xA08``),
+``INJ_CHECK`` (``0xA0C``)
+    The bank (``bank[7:0]``; a value at or above ``Cfg.TcdmBanks`` never matches) and the
+    bits to flip in the code word of the next master write to it: data bits [31:0], data
+    bits [63:32], check bits [7:0]. All reset to zero. The masks are used as they are at the
+    write.
+
+``INJ_CTRL`` (``0xA10``, write-only, write 1)
+    ``arm`` (bit 0): the next master write to bank ``INJ_BANK`` (a full write, or the write
+    back of a partial write, successful SC or AMO) stores its code word XOR the masks, then
+    the injection disarms. ``disarm`` (bit 1): disarm without injecting. ``arm`` wins when
+    both are written.
+
+``INJ_STATUS`` (``0xA14``, read-only)
+    ``armed`` (bit 0): armed and not yet used. A reset disarms.
 
 Barrier
 -------
@@ -236,14 +354,27 @@ Hart control outputs
 ``boot_addr`` (``BOOT_ADDR``), ``msip`` (``MSIP[h]``), ``mtip``, ``meip``, ``wake_irq``
 (``WAKE_IRQ_STATUS[h]``) and ``dma_irq`` (zero while no DMA exists).
 
+Other outputs, all registers: ``mtime_o[63:0]`` (``mtime``, for the cores' ``time`` and
+``timeh`` CSRs), ``qch_timeout_o[15:0]`` (``QCH_TIMEOUT``, to the power controller) and
+``tcdm_cfg_o`` (type ``nj_pkg::nj_tcdm_cfg_t``, to the TCDM): ``scrub_enable``,
+``scrub_interval``, ``scrub_wait``, ``inj_arm`` and ``inj_disarm`` (single-cycle pulses in
+``W+1``), ``inj_bank``, ``inj_mask = {INJ_CHECK, INJ_DATA_HI, INJ_DATA_LO}``.
+
 Cluster events
 --------------
 
-``evt_i`` (type ``nj_ctrl_pkg::nj_ctrl_evt_t``) carries, per cycle, ``dma_beats`` (DMA data
-beats, 0 to 255), ``ecc_corr`` and ``ecc_uncorr`` (banks reporting a corrected or an
-uncorrectable error, 0 to 255), ``qch_deny`` (a Q-channel denial), ``l1_miss`` (an L1 miss),
-``dma_done`` and ``dma_err`` (a DMA transfer completed, or failed). Units that are absent drive
-zero.
+``evt_i`` (type ``nj_ctrl_pkg::nj_ctrl_evt_t``) carries, per cycle, ``dma_rd_beats`` and
+``dma_wr_beats`` (DMA read and write data beats, 0 to 255 each), ``dma_busy`` (the DMA has a
+transfer queued or running), ``qch_deny`` (a Q-channel denial), ``l1_miss`` (an L1 miss),
+``dma_done`` and ``dma_err`` (a DMA transfer completed, or failed; host interrupt sources).
+Units that are absent drive zero.
+
+``tcdm_ecc_i`` (type ``nj_pkg::nj_tcdm_ecc_evt_t``, a register of the TCDM) carries the ECC
+events of one cycle: ``corr_count`` and ``uncorr_count`` (banks, 0 to 32) and the
+uncorrectable error of the lowest reporting bank (``uncorr_valid``, ``uncorr_addr``,
+``uncorr_syndrome``, ``uncorr_src``). ``tcdm_status_i`` (type ``nj_pkg::nj_tcdm_status_t``)
+carries ``init_done``, ``mbist_active``, ``inj_armed``, ``sweep_done`` (pulse) and ``repairs``
+(repair writes in the cycle). Both are registered once on entry.
 
 Microarchitecture
 -----------------
@@ -265,7 +396,12 @@ module                     function
 ``nj_ctrl_wake``           run levels, wake interrupts, EOC done bits, host interrupt events
 ``nj_ctrl_barrier``        barrier arrivals, release, episode count
 ``nj_ctrl_timer``          ``mtime``, two-stage ``mtime >= mtimecmp`` compare, ``meip``
-``nj_ctrl_perf``           live 64-bit counters (the register block holds only the shadows)
+``nj_ctrl_perf``           live 64-bit counters (the register block holds only the cluster
+                           shadows)
+``nj_ctrl_hart_regs``      storage of the per-hart arrays ``EOC``, ``MSIP``, ``MTIMECMP``
+                           and the ``PERF_CORE`` shadows for ``Cfg.NumHarts`` harts
+``nj_ctrl_ecc``            ECC counts and log, clear semantics, scrubber counters, TCDM
+                           status
 =========================  ===============================================================
 
 * One register access enters the register block per cycle. A write is performed and
@@ -285,8 +421,12 @@ module                     function
   and their new value one cycle later; the wrapper delays the strobe by one cycle to use the
   stored mask. Single-bit pulse fields (``IRQ_CLEAR``, ``PERF_CTRL.clear`` and ``snapshot``)
   are high in the cycle after the write.
-* The register map has eight entries per hart array in every configuration; for a smaller
-  cluster the arbiter turns writes to absent entries into writes without byte enables.
+* The register map has eight entries per hart array in every configuration. The arrays are
+  external registers of the generated block: ``nj_ctrl_hart_regs`` answers each access in
+  its request cycle (the block's timing stays that of an internal register, except that a
+  read of an external register stalls the access behind it by one cycle) and holds storage
+  for the present harts only; absent entries answer with their reset values. The arbiter
+  also turns writes to absent entries into writes without byte enables.
 * Every output (``axi_rsp_o``, ``periph_req_ready_o``, ``periph_rsp_o``, ``hart_ctrl_o``,
   ``irq_*_o``) comes from a register.
 

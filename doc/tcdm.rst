@@ -3,19 +3,26 @@ Tightly coupled data memory
 
 The TCDM unit (``rtl/tcdm``) is the shared, word-interleaved, ECC-protected data memory of
 the cluster: a crossbar from every TCDM port to ``Cfg.TcdmBanks`` banks of 512 x 72 bits.
-It implements the TCDM port protocol of the interfaces chapter without change and adds
-nothing to it; this chapter fixes the timing, the arbitration, the bank pipeline, the
-atomic operations and the error code precisely enough to write a reference model from it.
+It implements the TCDM port protocol of the interfaces chapter without change; this chapter
+fixes the timing, the arbitration, the bank pipeline, the atomic operations, the error code
+and the reliability functions (memory initialization, ECC event report, background
+scrubber, error injection, MBIST port) precisely enough to write a reference model from it.
+The registers that control and observe them are in the control block (registers chapter).
 
 ========================  ==========================================================
 module                    function
 ========================  ==========================================================
-``nj_tcdm``               top: crossbar, banks, reservation-clear broadcast
+``nj_tcdm``               top: crossbar, banks, reservation-clear broadcast, master classes
+``nj_tcdm_ctrl``          memory initialization, MBIST port, scrub step timer, sweep
+                          tracking, error-injection state, status
+``nj_tcdm_ecc_report``    per-cycle ECC record of all banks (counts, lowest failing bank)
 ``nj_tcdm_xbar``          per-bank arbitration, request mux, response mux, range check
 ``nj_tcdm_arbiter``       round-robin arbiter of one bank with an aging priority class
 ``nj_tcdm_xbar_req_mux``  one-hot request mux of one bank
 ``nj_tcdm_xbar_rsp_mux``  one-hot response mux of one port (with its out-of-range answer)
-``nj_tcdm_bank``          bank adapter: SRAM, SECDED, read-modify-write, AMO, LR/SC
+``nj_tcdm_bank``          bank adapter: SRAM, SECDED, read-modify-write, AMO, LR/SC,
+                          scrub access, injection, initialization and MBIST muxes
+``nj_tcdm_bank_scrub``    scrub sequencer of one bank: sweep pointer, repair entry, claim
 ``nj_tcdm_amo_alu``       merge of a partial write and the RV32A operations
 ``nj_ecc_secded_enc``     (72,64) Hsiao encoder (``rtl/common``)
 ``nj_ecc_secded_dec``     (72,64) Hsiao decoder and corrector (``rtl/common``)
@@ -37,24 +44,41 @@ implemented bytes                    131072          32768
 Ports of ``nj_tcdm``
 --------------------
 
-=====================  ====  =============================================================
-port                   dir   meaning
-=====================  ====  =============================================================
-``clk_i``, ``rst_ni``  in    cluster clock, active-low asynchronous reset
-``port_req_valid_i``   in    ``[P]`` request valid
-``port_req_i``         in    ``[P]`` ``nj_tcdm_req_t``
-``port_gnt_o``         out   ``[P]`` grant, same cycle, combinational from the requests
-``port_rsp_o``         out   ``[P]`` ``nj_tcdm_rsp_t``, ``valid`` two cycles after ``gnt``
-``ecc_corr_o``         out   ``[B]`` one-cycle pulse: a read found and corrected one bit
-``ecc_uncorr_o``       out   ``[B]`` one-cycle pulse: a read found an uncorrectable word
-``ecc_addr_o``         out   ``[B][9]`` row of the event (valid with either pulse)
-``ecc_syndrome_o``     out   ``[B][8]`` syndrome of the event (valid with either pulse)
-=====================  ====  =============================================================
+=======================  ====  ===========================================================
+port                     dir   meaning
+=======================  ====  ===========================================================
+``clk_i``                in    cluster clock
+``rst_ni``               in    active-low asynchronous reset of everything but the memory
+                               initialization (the cluster reset, including the debug
+                               module's ``ndmreset``)
+``init_rst_ni``          in    active-low asynchronous reset of the memory initialization
+                               (the power-on reset only)
+``port_req_valid_i``     in    ``[P]`` request valid
+``port_req_i``           in    ``[P]`` ``nj_tcdm_req_t``
+``port_src_i``           in    ``[P]`` ``nj_tcdm_src_e``: master class of the port's
+                               request, stable with it (see *ECC event report*)
+``port_gnt_o``           out   ``[P]`` grant, same cycle, combinational from the requests
+``port_rsp_o``           out   ``[P]`` ``nj_tcdm_rsp_t``, ``valid`` two cycles after ``gnt``
+``cfg_i``                in    ``nj_tcdm_cfg_t``: scrubber and injection registers of the
+                               control block
+``status_o``             out   ``nj_tcdm_status_t``: ``init_done``, ``mbist_active``,
+                               ``inj_armed``, ``sweep_done`` (pulse), ``repairs`` (count)
+``ecc_o``                out   ``nj_tcdm_ecc_evt_t``: the ECC events of one cycle
+``mbist_en_i``           in    MBIST enable (``nj_cluster_body`` ANDs it with test mode)
+``mbist_req_i``          in    MBIST access in this cycle
+``mbist_we_i``           in    1: write ``mbist_wdata_i``; 0: read
+``mbist_bank_i``         in    ``[8]`` bank index
+``mbist_row_i``          in    ``[9]`` row
+``mbist_wdata_i``        in    ``[72]`` raw code word (``[63:0]`` data, ``[71:64]`` check)
+``mbist_rdata_o``        out   ``[72]`` raw code word read
+``mbist_rvalid_o``       out   ``mbist_rdata_o`` valid (one cycle)
+=======================  ====  ===========================================================
 
-The event outputs leave registers. ``ecc_addr_o`` and ``ecc_syndrome_o`` are datapath
-registers: they change only with a pulse and are undefined before the first one. The word
-address of an event in bank ``b`` is ``row * B + b``. Counters and the first-error log are
-kept by the control block from these pulses.
+``status_o`` and ``ecc_o`` leave registers. The master classes of the integration: the data
+port of each core complex ``TcdmSrcCore``, its stream ports ``TcdmSrcStream``, the DMA lanes
+``TcdmSrcDma``, and the AXI-to-TCDM adapter its own output ``tcdm_src_o`` (``TcdmSrcHost``,
+``TcdmSrcFetch`` or ``TcdmSrcCore`` by the interconnect's manager index in AXI ID bits
+``[7:5]``: host, L1 refill or the cores' external path).
 
 Port protocol
 -------------
@@ -64,6 +88,8 @@ Bank ``b = a[log2(B)-1:0]``, row ``r = a[log2(B)+8:log2(B)]``.
 
 * ``port_req_valid_i[p]`` with a stable ``port_req_i[p]`` until ``port_gnt_o[p]``.
   ``port_gnt_o[p]`` is high only in a cycle where ``port_req_valid_i[p]`` is high.
+* Nothing is granted, in range or not, before the memory initialization has finished and
+  while the MBIST port is enabled (``hold``, below): requests wait, they are not refused.
 * Out of range: ``a >= W``. Such a request is granted in its first cycle, touches no bank,
   and its response has ``err = 1``, ``rdata = 0``, and ``sc_fail = 1`` if it is an SC,
   else 0. It takes part in no arbitration and clears no reservation.
@@ -110,7 +136,9 @@ least one is eligible; out-of-range requests are granted besides, without limit.
   lowest-numbered competitor. The mask is updated only when the bank grants.
 
 Starvation bound: a request waits at most ``AgeThreshold + 2 + 3 * (P - 1)`` cycles from
-its first cycle to its grant (130 cycles at edge_main, 34 at sensor_node). Once it is old
+its first cycle to its grant (130 cycles at edge_main, 34 at sensor_node), not counting
+cycles under ``hold`` and plus three cycles for each scrub access that its bank performs in
+the meantime (a claimed cycle and a repair's hold, below). Once it is old
 every grant of its bank goes to an old request; round robin among old requests serves each
 other port at most once before it, each grant costs the bank at most three cycles (one plus
 a hold of two), and a hold in progress when it became old costs at most two. Round robin
@@ -211,11 +239,141 @@ The constant table ``DataColumns`` in both modules is this list.
 Error reporting
 ---------------
 
-Every SRAM read of ``s1`` (all kinds but full writes) is checked in ``s2``. A correctable
-word gives ``ecc_corr_o[b]``, an uncorrectable one ``ecc_uncorr_o[b]`` and ``err`` in the
-response, each in cycle ``g + 3`` with ``ecc_addr_o[b]`` the row and ``ecc_syndrome_o[b]``
-the syndrome. A corrected read does not write the word back (only merges do); the
-background scrubber rewrites it.
+Every SRAM read of ``s1`` is checked in ``s2``: master reads, partial writes, LR, SC and
+AMOs, and the scrubber's sweep reads; not full writes, and not the reread of a repair
+(its error was reported by the read that queued it). An uncorrectable word gives ``err``
+in the response (cycle ``g + 2``). Each bank registers its event in ``g + 3`` (corrected or
+uncorrectable, row, syndrome, master class); ``nj_tcdm_ecc_report`` merges the banks into
+``ecc_o`` in ``g + 4``:
+
+====================  =====================================================================
+field                 meaning
+====================  =====================================================================
+``corr_count``        banks that corrected a single-bit error (0 to ``B``)
+``uncorr_count``      banks that found an uncorrectable word (0 to ``B``)
+``uncorr_valid``      ``uncorr_count != 0``; the three fields below describe the
+                      uncorrectable error of the lowest-numbered such bank
+``uncorr_addr``       word address ``row * B + bank`` (byte offset ``[18:3]``)
+``uncorr_syndrome``   SECDED syndrome of that read
+``uncorr_src``        master class of that read
+====================  =====================================================================
+
+Master classes (``nj_tcdm_src_e``): 0 core (a core's loads, stores and AMOs, the FP
+load/store unit, and core external accesses through the host port), 1 stream, 2 DMA, 3 host,
+4 instruction fetch (L1 refill from TCDM), 5 scrubber. A port's class is ``port_src_i``,
+sampled with the grant; a port whose master does not set it is driven 0 (core). The
+control block keeps the counts and the log (registers chapter).
+
+Memory initialization
+---------------------
+
+The words of an SRAM start with arbitrary contents. After the power-on reset (``init_rst_ni``)
+every bank writes the code word zero (64 zero data bits, 8 zero check bits, which is valid:
+every check bit is an XOR of data bits) to every row, all banks in parallel, one row per
+cycle. With cycle 0 the first cycle in which ``init_rst_ni`` is high, rows 0 to 511 are
+written in cycles 0 to 511 and ``status_o.init_done`` is high from cycle 512, the first cycle
+in which the crossbar can grant: **512 cycles** at both configurations (``TCDM_STATUS.init_done``
+readable one cycle later). Until then the crossbar grants nothing: masters keep their
+requests and wait. A host access to the TCDM waits in the AXI-to-TCDM adapter (its AXI
+transaction completes late, never with an error); a hart woken meanwhile waits for its
+first instruction fetch and data accesses.
+
+After the initialization every word reads zero without error, so partial writes, AMOs and
+reads of words never written before behave as on any other word; software need not write
+whole words first.
+
+A reset of ``rst_ni`` alone (the cluster reset: ``ndmreset`` of the debug module) does not
+rerun the initialization and does not touch the contents. It clears the bank pipelines: the
+``s3`` write of a merge cut by the reset is lost (the word keeps its old value), the repair
+entries and the sweep pointers return to empty and row 0, and an armed injection is disarmed.
+
+The initialization pauses while the MBIST port is enabled and continues afterwards.
+
+Background scrubber and repairs
+-------------------------------
+
+Each bank has a scrub sequencer (``nj_tcdm_bank_scrub``) with two kinds of work:
+
+* Repair of a queued row. A checked read that corrects a single-bit error and whose access
+  does not write the word back itself (a read, an LR, a failed SC, a sweep read) queues its
+  row. A bank has one entry; a row that arrives while the entry is full is dropped (the
+  next sweep finds it). Partial writes, successful SCs and AMOs write the corrected, merged
+  word back themselves.
+* Sweep read of the bank's next row, when a scrub step is pending.
+
+A repair goes first. Work is *issued* in a cycle in which the crossbar grants nothing to the
+bank, no merge holds the bank and nothing holds the TCDM (initialization, MBIST): it enters
+the bank's input register like a request. A sweep read is a plain read (one SRAM cycle, no
+hold, no response). A repair is a merge with no byte enabled: it rereads the row, corrects
+it and, in ``s3``, writes the corrected word back, holding the bank in ``s1`` and ``s2``
+exactly like a partial write. Because of that hold no master access to the bank falls
+between the reread and the write, so a scrub write never races a master's write: when a
+master wrote the row after the queuing read, the reread finds no error and the repair
+writes nothing. A repair that finds an uncorrectable word writes nothing either. A repair
+write keeps the LR/SC reservations of the row. ``status_o.repairs`` counts the repair
+writes of the cycle (the control block's ``SCRUB_REPAIRS``).
+
+Sweep. While ``SCRUB_CTRL.enable`` is set, a step timer gives a scrub step to every bank
+every ``max(SCRUB_INTERVAL, 1)`` cycles (it does not run while the TCDM is held and restarts
+when the scrubber is enabled). A step makes one sweep read pending in each bank, for the
+row the bank's sweep pointer names; the pointer then moves to the next row and wraps from
+511 to 0. A step that arrives while the bank's previous one is still pending is dropped.
+When every bank has wrapped its pointer since the last sweep, ``status_o.sweep_done`` pulses
+(the control block's ``SCRUB_SWEEPS``). Sweep errors are reported with class 5, and a
+corrected sweep read queues its row for repair. A full sweep of the TCDM therefore takes
+``512 * SCRUB_INTERVAL`` cycles: **131,072 cycles** (262 us at 500 MHz) at the reset value
+256, at both configurations. Disabling the scrubber drops a pending step and keeps the
+pointers; repairs run whether or not the scrubber is enabled.
+
+Progress under load. Work that has found no idle bank cycle for ``max(SCRUB_WAIT, 1)``
+cycles raises the bank's claim, a register ORed into its hold output: in the next cycle the
+crossbar grants nothing to that bank and the work issues. Pending work thus issues at most
+``SCRUB_WAIT + 2`` cycles after it became pending (the 2 for a merge in progress when the
+claim rose); each claimed access costs the bank's masters one cycle (a repair three). With
+``SCRUB_INTERVAL > SCRUB_WAIT + 2`` no step is ever dropped, so a sweep under any load still
+takes ``512 * SCRUB_INTERVAL`` cycles; the reset values (256, 64) satisfy this.
+
+Error injection
+---------------
+
+For software self-test the control block's injection registers name a bank
+(``INJ_BANK``) and a 72-bit flip mask (``INJ_CHECK``, ``INJ_DATA_HI``, ``INJ_DATA_LO``:
+check bits ``[71:64]``, data ``[63:0]``). ``INJ_CTRL.arm`` arms the injection
+(``INJ_STATUS.armed``). The next *master write* to that bank, that is the ``s1`` write of a
+full write or the ``s3`` write of a partial write, successful SC or AMO, stores its code word
+XOR the mask, and the injection disarms in the same cycle (``INJ_STATUS.armed`` reads 0
+afterwards). Repair writes, the initialization and MBIST writes never take it. The mask is
+read at the write, not at the arm. One mask bit makes a single-bit error (the next read
+corrects it, counts it and queues a repair), two bits an uncorrectable word (error
+response, log, interrupt); the next full write of the word heals it. ``INJ_CTRL.disarm``
+disarms without injecting; a bank index at or beyond ``B`` never matches. An arm written by
+a hart takes effect before any later store of the same hart can reach the bank.
+
+A typical self-test: write the masks and the bank of a scratch word, arm, store the word
+(a full 64-bit store, or a 32-bit store, which merges), read it back and check the data
+and the ECC counts, then repeat with two mask bits and check the error response, the log
+and the interrupt.
+
+MBIST port
+----------
+
+``mbist_en_i`` (effective only when ``test_mode_i`` is high, the AND is in
+``nj_cluster_body``) gives every bank's SRAM to the MBIST port, bypassing the code: 72 raw
+bits in both directions. ``nj_tcdm_ctrl`` registers the enable and the port. While the
+registered enable is high the crossbar grants nothing, the scrubber issues nothing and the
+initialization pauses (``TCDM_STATUS.mbist_active``).
+
+Timing, for an access presented on the port in cycle ``A`` (``mbist_req_i`` high with
+``mbist_we_i``, ``mbist_bank_i``, ``mbist_row_i`` and ``mbist_wdata_i``): the SRAM of the
+selected bank is accessed in ``A + 1``; a read's data is on ``mbist_rdata_o`` with
+``mbist_rvalid_o`` in cycle ``A + 3`` (read latency 3 cycles). One access per cycle, reads
+and writes in any mix, answers in order; a read in the cycle after a write to the same row
+returns the new word. A bank index at or beyond ``B`` writes nothing and reads zero. The
+first access may be presented in the cycle after ``mbist_en_i`` rises (it is registered
+with the access). Enable MBIST only when no TCDM traffic is in flight (after reset, or once
+every master is idle); an access in flight when the enable rises has an undefined result.
+After MBIST the memory holds what MBIST wrote; a word written with inconsistent check bits
+is corrected or reported by the normal path like any other error.
 
 Internal interfaces
 -------------------
@@ -224,16 +382,28 @@ Internal interfaces
 ``nj_tcdm`` plus, per bank, ``bank_req_valid_o`` and ``bank_req_o`` (``nj_tcdm_req_t``, the
 granted port's request unchanged, combinational in ``s0``), ``bank_busy_i`` (hold) and
 ``bank_rsp_i`` (``nj_tcdm_rsp_t`` in ``s2``; its ``valid`` must equal the crossbar's own
-``s2`` valid, which alone drives ``port_rsp_o.valid``). The crossbar keeps, per bank, the
-granted port index for ``s1`` and ``s2`` and, per port, the out-of-range response.
+``s2`` valid, which alone drives ``port_rsp_o.valid``), ``bank_port_o`` (the granted port
+index, for the master-class mux of ``nj_tcdm``) and ``hold_i`` (grant nothing; a register
+of ``nj_tcdm_ctrl``). The crossbar keeps, per bank, the granted port index for ``s1`` and
+``s2`` and, per port, the out-of-range response.
 
 ``nj_tcdm_bank #(NumBanks, Words, NumHarts)``: ``req_valid_i``/``req_i`` (accepted
 unconditionally; the crossbar never drives ``req_valid_i`` while ``busy_o``), ``busy_o``
 (registered), ``rsp_o`` (``s2``; ``valid`` two cycles after ``req_valid_i``),
 ``res_clear_o[NumHarts]`` (one-hot hart of an LR or SC in ``s1``, else 0),
-``res_clear_i[NumHarts]`` (the OR of all banks' ``res_clear_o``, same cycle), and the four
-ECC event outputs. The bank uses address bits ``[log2(NumBanks) +: log2(Words)]`` as the
-row and ignores the rest.
+``res_clear_i[NumHarts]`` (the OR of all banks' ``res_clear_o``, same cycle), the
+initialization and MBIST inputs (registers of ``nj_tcdm_ctrl``; the raw SRAM output goes
+back as ``mbist_rdata_o``), the scrub inputs (enable, step pulse, wait bound) and outputs
+(``sweep_wrap_o`` when the last row's sweep read issues, ``repair_o`` in the cycle of a
+repair write), the injection select and mask with ``inj_used_o`` (the cycle of the injected
+write), and the five registered ECC event outputs (corrected, uncorrectable, row, syndrome,
+class; the last three are datapath registers, valid with a pulse). The bank uses address
+bits ``[log2(NumBanks) +: log2(Words)]`` as the row and ignores the rest.
+
+``nj_tcdm_bank_scrub #(Words)``: ``enable_i``, ``step_i``, ``wait_i``, ``hold_i``, the repair
+push from ``s2`` (``repair_push_i``, ``repair_row_i``), ``idle_i`` (no grant and no merge
+hold in this cycle) and the issue outputs (``issue_o``, ``issue_repair_o``, ``issue_row_o``),
+``claim_o`` (registered) and ``sweep_wrap_o``.
 
 ``nj_tcdm_arbiter #(NumReq)``: ``req_i``, ``old_next_i`` (the crossbar's next-state old
 flags), one-hot ``gnt_o``, ``gnt_idx_o``, ``gnt_valid_o = |req_i``. Its state is the

@@ -273,12 +273,10 @@ then waits in ``wfi``. ``dv/sw/nj_custom.h`` gives ``.insn`` macros (C and assem
 ``scfgr``, ``scfgw``, ``frep.o`` and ``frep.i`` of the ISA chapter and the stream register
 indices; ``dv/sw/nj_kernel_regs.h`` the control-block addresses and custom CSRs.
 
-The TCDM's SECDED words start from random contents, and a partial (32-bit) store into a word
-that was never written whole finds an uncorrectable word and is dropped (TCDM chapter). Every
-word a kernel touches is therefore written whole by the host first: ``.bss`` is part of the
-image (zero bytes), and the driver image (``kernel.nji``, format ``NJI1``) has two sections,
-the image from ``ClusterBase`` padded to 8 bytes and the zero-filled stacks of every hart at
-the top of the TCDM; the DPI back end writes them with 64-bit accesses. The runner also
+The TCDM holds zero with valid check bits after its initialization (TCDM chapter), so
+kernels may use words the host never wrote, stacks included. The driver image
+(``kernel.nji``, format ``NJI1``) has one section, the image from ``ClusterBase`` (``.bss``
+included) padded to 8 bytes; the DPI back end writes it with 64-bit accesses. The runner also
 writes the ELF, a raw binary (Spike, model boot runs), a disassembly and ``kernel_syms.h``
 (``NJ_SYM_<name>`` addresses of global symbols) for the host program.
 

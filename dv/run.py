@@ -42,7 +42,6 @@ CFGS = {
     "sensor_node": {"sel": 1, "tcdm": 0x8000, "flen": 32, "harts": 2},
 }
 CLUSTER_BASE = 0x10000000
-STACK_BYTES = 0x400  # per hart, __stack_size of dv/sw/link.ld
 RISCV_CC = "riscv64-unknown-elf-gcc"
 RISCV_CFLAGS = ["-march=rv32imafd", "-mabi=ilp32d", "-O2", "-nostdlib", "-ffreestanding",
                 "-fno-builtin", "-Wall", "-Wl,--no-warn-rwx-segments"]
@@ -151,18 +150,16 @@ def build_kernel(build, cfg, test, host=True):
 
 
 def write_nji(binary, nji, cfg):
-    """Driver image (NJI1): header (magic, section count); section 1 at TCDM offset 0 with the
-    raw image from Cfg.ClusterBase padded to 8 bytes; section 2 the zero-filled stacks of
-    every hart at the top of the TCDM (so that the host writes every word a kernel uses
-    whole: the TCDM's ECC words start from random contents)."""
+    """Driver image (NJI1): header (magic, section count) and one section at TCDM offset 0
+    with the raw image from Cfg.ClusterBase padded to 8 bytes. The stacks need no section:
+    the TCDM holds zero with valid check bits after its initialization."""
     data = open(binary, "rb").read()
     data += b"\0" * ((-len(data)) % 8)
-    c = CFGS[cfg]
-    stacks = c["harts"] * STACK_BYTES
+    if len(data) > CFGS[cfg]["tcdm"]:
+        raise Failure(f"image of {len(data)} bytes does not fit the TCDM")
     with open(nji, "wb") as f:
-        f.write(struct.pack("<II", 0x31494A4E, 2))
+        f.write(struct.pack("<II", 0x31494A4E, 1))
         f.write(struct.pack("<II", 0, len(data)) + data)
-        f.write(struct.pack("<II", c["tcdm"] - stacks, stacks) + b"\0" * stacks)
 
 
 def build_host(out, src, log):

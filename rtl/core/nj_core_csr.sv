@@ -273,7 +273,9 @@ module nj_core_csr #(
   end
 
   // ---------------------------------------------------------------------------------------
-  // Imprecise memory-error log
+  // Imprecise memory-error log. A write of nj_memerr (any value) clears every field and the
+  // address; an error in the same cycle is logged after the clear, so that a csrrw that
+  // reads and clears the log loses no error.
   // ---------------------------------------------------------------------------------------
   assign memerr_clear = wr && (csr_addr_i == CsrNjMemerr);
 
@@ -288,6 +290,8 @@ module nj_core_csr #(
       if (memerr_clear) begin
         memerr_valid_q    <= 1'b0;
         memerr_overflow_q <= 1'b0;
+        memerr_source_q   <= '0;
+        memerr_store_q    <= 1'b0;
         memerr_addr_q     <= '0;
       end
       if (memerr_i.valid) begin

@@ -55,8 +55,11 @@ typedef struct {
         uint64_t bank_conflict;
         uint64_t l0_miss;
         uint64_t offload_stall;
+        uint64_t gated;
     } core[NJ_MAX_HARTS];
-    uint64_t dma_beats;
+    uint64_t dma_rd_beats;
+    uint64_t dma_wr_beats;
+    uint64_t dma_busy;
     uint64_t ecc_corr;
     uint64_t ecc_uncorr;
     uint64_t qch_deny;

@@ -312,9 +312,18 @@ nj_status_t nj_perf_read(nj_t *c, nj_perf_t *p)
             st = reg_read64(c, base + NJ_REG(PERF_CORE[0].OFFLOAD_STALL),
                             &p->core[h].offload_stall);
         }
+        if (st == NJ_OK) {
+            st = reg_read64(c, base + NJ_REG(PERF_CORE[0].GATED), &p->core[h].gated);
+        }
     }
     if (st == NJ_OK) {
-        st = reg_read64(c, NJ_REG(PERF_CLUSTER.DMA_BEATS), &p->dma_beats);
+        st = reg_read64(c, NJ_REG(PERF_CLUSTER.DMA_RD_BEATS), &p->dma_rd_beats);
+    }
+    if (st == NJ_OK) {
+        st = reg_read64(c, NJ_REG(PERF_CLUSTER.DMA_WR_BEATS), &p->dma_wr_beats);
+    }
+    if (st == NJ_OK) {
+        st = reg_read64(c, NJ_REG(PERF_CLUSTER.DMA_BUSY), &p->dma_busy);
     }
     if (st == NJ_OK) {
         st = reg_read64(c, NJ_REG(PERF_CLUSTER.ECC_CORR), &p->ecc_corr);

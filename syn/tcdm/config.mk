@@ -19,6 +19,7 @@ export VERILOG_FILES = \
 	$(NJ_ROOT)/rtl/tcdm/nj_tcdm_xbar_rsp_mux.sv \
 	$(NJ_ROOT)/rtl/tcdm/nj_tcdm_xbar.sv \
 	$(NJ_ROOT)/rtl/tcdm/nj_tcdm_amo_alu.sv \
+	$(NJ_ROOT)/rtl/tcdm/nj_tcdm_bank_scrub.sv \
 	$(NJ_ROOT)/rtl/tcdm/nj_tcdm_bank.sv \
 	$(NJ_ROOT)/syn/tcdm/nj_tcdm_syn_top.sv
 export VERILOG_DEFINES = -D NJ_TECH_ASAP7

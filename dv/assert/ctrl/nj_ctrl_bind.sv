@@ -1,4 +1,4 @@
-// Binds the control block's checkers into nj_ctrl and nj_ctrl_reg_arb.
+// Binds the control block's checkers into nj_ctrl, nj_ctrl_reg_arb and nj_ctrl_ecc.
 module nj_ctrl_bind;
 
   bind nj_ctrl nj_ctrl_checker #(
@@ -29,6 +29,21 @@ module nj_ctrl_bind;
       .rsp_valid_o   (rsp_valid_o),
       .cpuif_rd_ack_i(cpuif_rd_ack_i),
       .cpuif_wr_ack_i(cpuif_wr_ack_i)
+  );
+
+  bind nj_ctrl_ecc nj_ctrl_ecc_checker u_nj_ctrl_ecc_checker (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .clear_counts_i(clear_counts_i),
+      .clear_log_i   (clear_log_i),
+      .ecc_q         (ecc_q),
+      .corr_count_q  (corr_count_q),
+      .uncorr_count_q(uncorr_count_q),
+      .log_valid_q   (log_valid_q),
+      .log_multiple_q(log_multiple_q),
+      .log_overflow_q(log_overflow_q),
+      .first_q       (32'(first_q)),
+      .last_q        (32'(last_q))
   );
 
 endmodule

@@ -1,3 +1,4 @@
 nj_tcdm_xbar_checker.sv
 nj_tcdm_bank_checker.sv
+nj_tcdm_ctrl_checker.sv
 nj_tcdm_bind.sv

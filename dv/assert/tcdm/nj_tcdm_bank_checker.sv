@@ -3,7 +3,10 @@
 // The crossbar gives no request while the bank is held; a merging request holds the bank
 // for the two cycles after its s1 cycle, so its input register is untouched until its s3
 // write; the s3 write never meets an s1 access; the response comes exactly two cycles
-// after the request; the per-hart selects of the reservation table are one-hot.
+// after the request; the per-hart selects of the reservation table are one-hot. Scrub work
+// issues only in a cycle without grant and merge hold, never during initialization or
+// MBIST, and within two cycles of its claim; a repair write is an s3 write; an injection
+// is taken only while enabled and by a master write.
 module nj_tcdm_bank_checker #(
     parameter int unsigned NumHarts = 8
 ) (
@@ -17,8 +20,45 @@ module nj_tcdm_bank_checker #(
     input logic                      write_s3_q,
     input logic [NumHarts-1:0]       res_hart_s1,
     input logic                      ecc_corr_o,
-    input logic                      ecc_uncorr_o
+    input logic                      ecc_uncorr_o,
+    input logic                      merge_busy,
+    input logic                      scrub_issue,
+    input logic                      scrub_claim,
+    input logic                      init_i,
+    input logic                      mbist_en_i,
+    input logic                      repair_o,
+    input logic                      inj_en_i,
+    input logic                      inj_used_o,
+    input logic                      master_write
 );
+
+  logic [1:0] claim_wait_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : proc_claim_wait
+    if (!rst_ni) begin
+      claim_wait_q <= '0;
+    end else if (!scrub_claim || scrub_issue) begin
+      claim_wait_q <= '0;
+    end else if (claim_wait_q != 2'd3) begin
+      claim_wait_q <= claim_wait_q + 2'd1;
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      scrub_issue |-> !req_valid_i && !merge_busy && !init_i && !mbist_en_i)
+  else $error("TCDM bank: scrub work issued into a granted, held or initializing bank");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (init_i || mbist_en_i) |-> !req_valid_i)
+  else $error("TCDM bank: request during initialization or MBIST");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) claim_wait_q <= 2'd2)
+  else $error("TCDM bank: claimed scrub work did not issue within two cycles");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) repair_o |-> write_s3_q)
+  else $error("TCDM bank: repair without an s3 write");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) inj_used_o |-> inj_en_i && master_write)
+  else $error("TCDM bank: injection taken without enable or master write");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) req_valid_i |-> !busy_o)
   else $error("TCDM bank: request accepted while held");

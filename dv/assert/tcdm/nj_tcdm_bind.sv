@@ -1,4 +1,5 @@
-// nj_tcdm_bind: attaches the TCDM checkers to every nj_tcdm_xbar and nj_tcdm_bank.
+// nj_tcdm_bind: attaches the TCDM checkers to every nj_tcdm_xbar, nj_tcdm_bank and
+// nj_tcdm_ctrl.
 module nj_tcdm_bind;
 
   bind nj_tcdm_xbar nj_tcdm_xbar_checker #(
@@ -8,6 +9,7 @@ module nj_tcdm_bind;
   ) u_xbar_checker (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
+      .hold_i          (hold_i),
       .port_req_valid_i(port_req_valid_i),
       .port_req_i      (port_req_i),
       .port_gnt_o      (port_gnt_o),
@@ -33,7 +35,32 @@ module nj_tcdm_bind;
       .write_s3_q  (write_s3_q),
       .res_hart_s1 (res_hart_s1),
       .ecc_corr_o  (ecc_corr_o),
-      .ecc_uncorr_o(ecc_uncorr_o)
+      .ecc_uncorr_o(ecc_uncorr_o),
+      .merge_busy  (merge_busy),
+      .scrub_issue (scrub_issue),
+      .scrub_claim (scrub_claim),
+      .init_i      (init_i),
+      .mbist_en_i  (mbist_en_i),
+      .repair_o    (repair_o),
+      .inj_en_i    (inj_en_i),
+      .inj_used_o  (inj_used_o),
+      .master_write(master_write)
+  );
+
+  bind nj_tcdm_ctrl nj_tcdm_ctrl_checker #(
+      .NumBanks(NumBanks)
+  ) u_ctrl_checker (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .hold_o          (hold_o),
+      .init_o          (init_o),
+      .init_q          (init_q),
+      .mbist_en_q      (mbist_en_q),
+      .inj_armed_q     (inj_armed_q),
+      .inj_used_i      (inj_used_i),
+      .bank_mbist_req_o(bank_mbist_req_o),
+      .mbist_rd        (mbist_rd),
+      .mbist_rvalid_o  (mbist_rvalid_o)
   );
 
 endmodule

@@ -3,8 +3,10 @@
 // Port protocol: a request stays valid and stable until granted; a grant only answers a
 // request; every grant is answered exactly two cycles later and no response comes without
 // one. Arbitration: at most one grant per bank per cycle, a port granted by at most one
-// bank, no grant to a held bank, one-hot response selects, and no request waits longer
-// than the documented bound AgeThreshold + 2 + 3 * (NumPorts - 1) cycles.
+// bank, no grant to a held bank, one-hot response selects, nothing granted while hold_i
+// (initialization, MBIST), and no request waits longer than the documented bound
+// AgeThreshold + 2 + 3 * (NumPorts - 1) cycles plus 3 cycles for each of up to two scrub
+// accesses to its bank (cycles under hold_i are not counted).
 module nj_tcdm_xbar_checker #(
     parameter int unsigned NumPorts = 41,
     parameter int unsigned NumBanks = 32,
@@ -12,6 +14,7 @@ module nj_tcdm_xbar_checker #(
 ) (
     input logic                                  clk_i,
     input logic                                  rst_ni,
+    input logic                                  hold_i,
     input logic                 [NumPorts-1:0]   port_req_valid_i,
     input nj_pkg::nj_tcdm_req_t [NumPorts-1:0]   port_req_i,
     input logic                 [NumPorts-1:0]   port_gnt_o,
@@ -24,7 +27,8 @@ module nj_tcdm_xbar_checker #(
     input logic [NumPorts-1:0][NumBanks-1:0]     port_rsp_sel
 );
 
-  localparam int unsigned WaitBound = AgeThreshold + 2 + 3 * (NumPorts - 1);
+  localparam int unsigned ScrubSlack = 6;
+  localparam int unsigned WaitBound = AgeThreshold + 2 + 3 * (NumPorts - 1) + ScrubSlack;
   localparam int unsigned WaitWidth = $clog2(WaitBound + 2);
 
   for (genvar p = 0; p < NumPorts; p++) begin : gen_port
@@ -38,7 +42,7 @@ module nj_tcdm_xbar_checker #(
     always_ff @(posedge clk_i or negedge rst_ni) begin : proc_wait_q
       if (!rst_ni) begin
         wait_q <= '0;
-      end else if (!port_req_valid_i[p] || port_gnt_o[p]) begin
+      end else if (!port_req_valid_i[p] || port_gnt_o[p] || hold_i) begin
         wait_q <= '0;
       end else if (wait_q <= WaitWidth'(WaitBound)) begin
         wait_q <= wait_q + WaitWidth'(1);
@@ -73,6 +77,9 @@ module nj_tcdm_xbar_checker #(
     assert property (@(posedge clk_i) disable iff (!rst_ni) wait_q <= WaitWidth'(WaitBound))
     else $error("TCDM port %0d: request waited past the arbitration bound", p);
   end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) hold_i |-> (port_gnt_o == '0))
+  else $error("TCDM crossbar: grant while held (initialization or MBIST)");
 
   for (genvar b = 0; b < NumBanks; b++) begin : gen_bank
     assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(bank_gnt[b]))

@@ -4,5 +4,6 @@
 -F ../../../rtl/ctrl/ctrl.f
 -F ../../../dv/assert/common/assert.f
 -F ../../../dv/assert/ctrl/assert.f
++incdir+.
 tb_ctrl.sv
 --top-module tb_ctrl

@@ -8,7 +8,8 @@
 // is done, interrupt enable and clear, MSIP, mtime from rtc_i edges and mtimecmp/mtip,
 // meip, the barrier with three participants in several orders while other ports keep
 // working, performance counters (enable, clear, snapshot) against event counts of the
-// bench, and concurrent random traffic from every port. Plusargs: +seed=N.
+// bench, concurrent random traffic from every port, and (tb_ctrl_tcdm_tests.svh) the
+// registers of the TCDM, the power controller and the ECC log. Plusargs: +seed=N.
 `timescale 1ns / 1ps
 
 module tb_ctrl;
@@ -546,6 +547,8 @@ module tb_ctrl;
     wait fork;
   endtask
 
+  `include "tb_ctrl_tcdm_tests.svh"
+
   initial begin : proc_main
     int unsigned seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -575,6 +578,9 @@ module tb_ctrl;
     test_barrier();
     test_counters();
     test_concurrent();
+    test_tcdm_regs();
+    test_gated_counter();
+    test_ecc_log();
     // Reset clears run, and BOOT_ADDR returns to its reset value.
     rst_n = 1'b0;
     repeat (3) @(posedge clk);

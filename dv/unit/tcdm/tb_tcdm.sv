@@ -13,7 +13,10 @@
 //   5. saturation: every port requests every cycle with uniform random addresses; the
 //      accepted requests per cycle and the worst wait are printed and checked against the
 //      documented starvation bound.
-// Plusargs: +seed=N, +cycles=N (random phase length).
+// The bench waits for the memory initialization after the power-on reset and checks that a
+// reset of rst_ni alone does not rerun it. Repairs of corrected words (rows queued by a
+// corrected read and rewritten by the scrubber) clear the model's error mask of the row
+// when the bank writes it. Plusargs: +seed=N, +cycles=N (random phase length).
 `timescale 1ns / 1ps
 
 `ifndef NJ_CFG_SEL
@@ -31,13 +34,14 @@ module tb_tcdm;
   localparam int unsigned PortsPerHart = 1 + Cfg.NumStreams;
   localparam int unsigned HartPorts = Cfg.NumHarts * PortsPerHart;
   localparam int unsigned AgeThreshold = 8;
-  localparam int unsigned StarveBound = AgeThreshold + 2 + 3 * (P - 1);
+  localparam int unsigned StarveBound = AgeThreshold + 2 + 3 * (P - 1) + 6;
 
   // ---------------------------------------------------------------------------------------
   // Clock, reset, DUT
   // ---------------------------------------------------------------------------------------
   logic clk;
   logic rst_n;
+  logic init_rst_n;
   initial clk = 1'b0;
   always #1 clk = !clk;
 
@@ -45,25 +49,47 @@ module tb_tcdm;
   nj_tcdm_req_t [P-1:0] req;
   logic         [P-1:0] gnt;
   nj_tcdm_rsp_t [P-1:0] rsp;
-  logic         [B-1:0] ecc_corr;
-  logic         [B-1:0] ecc_uncorr;
-  logic [B-1:0][8:0] ecc_addr;
-  logic [B-1:0][7:0] ecc_syndrome;
+  nj_tcdm_src_e [P-1:0] src;
+  nj_tcdm_cfg_t         tcdm_cfg;
+  nj_tcdm_status_t      tcdm_status;
+  nj_tcdm_ecc_evt_t     ecc;
+  logic [71:0]          mbist_rdata;
+  logic                 mbist_rvalid;
+
+  assign src = '0;
 
   nj_tcdm #(
       .Cfg(Cfg)
   ) u_tcdm (
       .clk_i           (clk),
       .rst_ni          (rst_n),
+      .init_rst_ni     (init_rst_n),
       .port_req_valid_i(req_valid),
       .port_req_i      (req),
+      .port_src_i      (src),
       .port_gnt_o      (gnt),
       .port_rsp_o      (rsp),
-      .ecc_corr_o      (ecc_corr),
-      .ecc_uncorr_o    (ecc_uncorr),
-      .ecc_addr_o      (ecc_addr),
-      .ecc_syndrome_o  (ecc_syndrome)
+      .cfg_i           (tcdm_cfg),
+      .status_o        (tcdm_status),
+      .ecc_o           (ecc),
+      .mbist_en_i      (1'b0),
+      .mbist_req_i     (1'b0),
+      .mbist_we_i      (1'b0),
+      .mbist_bank_i    (8'h0),
+      .mbist_row_i     (9'h0),
+      .mbist_wdata_i   (72'h0),
+      .mbist_rdata_o   (mbist_rdata),
+      .mbist_rvalid_o  (mbist_rvalid)
   );
+
+  // Repair writes of the banks (scrub repair in s3: the input register holds the row).
+  logic [B-1:0]      repair_wr;
+  logic [B-1:0][8:0] repair_row;
+
+  for (genvar b = 0; b < B; b++) begin : gen_repair_probe
+    assign repair_wr[b]  = u_tcdm.gen_bank[b].u_bank.repair_o;
+    assign repair_row[b] = 9'(u_tcdm.gen_bank[b].u_bank.row_s1_q);
+  end
 
   // ---------------------------------------------------------------------------------------
   // Error injection through the SRAM model's hook (generate scopes need constant indices)
@@ -295,8 +321,15 @@ module tb_tcdm;
         void'(exp_q[p].pop_front());
       end
     end
-    corr_seen += $countones(ecc_corr);
-    uncorr_seen += $countones(ecc_uncorr);
+    corr_seen += ecc.corr_count;
+    uncorr_seen += ecc.uncorr_count;
+  endtask
+
+  // A repair write replaces the stored word by its corrected value.
+  task automatic model_repairs();
+    for (int b = 0; b < B; b++) begin
+      if (repair_wr[b]) mem_flip[repair_row[b]*B+b] = '0;
+    end
   endtask
 
   // Request stability and wait measurement are checked here as well as by the bound
@@ -318,6 +351,7 @@ module tb_tcdm;
           wait_cycles[p] = 0;
         end
       end
+      model_repairs();
       model_grants();
       check_responses();
     end
@@ -453,6 +487,21 @@ module tb_tcdm;
       end
     end
     repeat (4) @(posedge clk);
+  endtask
+
+  // After the initialization every word reads zero without error, and a partial write or an
+  // AMO to a word never written before succeeds.
+  task automatic after_init();
+    for (int i = 0; i < 64; i++) begin
+      int unsigned a = $urandom_range(W - 1);
+      issue(i % P, mk(a, 1'b0, 8'hff, '0, TcdmAmoNone, 0));
+    end
+    for (int i = 0; i < 16; i++) begin
+      int unsigned a = $urandom_range(W - 1);
+      issue(0, mk(a, 1'b1, 8'h3c, {$urandom, $urandom}, TcdmAmoNone, 0));
+      issue(0, mk(a + 1 < W ? a + 1 : 0, 1'b0, 8'h0f, 64'h5, TcdmAmoAdd, 0));
+      issue(1, mk(a, 1'b0, 8'hff, '0, TcdmAmoNone, 0));
+    end
   endtask
 
   task automatic directed();
@@ -592,13 +641,24 @@ module tb_tcdm;
       granted_at_edge[p] = 1'b0;
     end
     for (int a = 0; a < W; a++) mem_flip[a] = '0;
+    for (int a = 0; a < W; a++) mem_model[a] = '0;
     clear_model_state();
+    tcdm_cfg = '0;
+    tcdm_cfg.scrub_interval = 16'd256;
+    tcdm_cfg.scrub_wait = 16'd64;
     rst_n = 1'b0;
+    init_rst_n = 1'b0;
     repeat (5) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
+    init_rst_n = 1'b1;
+    sat_start_cycle = cycle;
+    while (!tcdm_status.init_done) @(negedge clk);
+    $display("PERF tcdm_init_cycles = %0d cycles (reset release to init_done)",
+             cycle - sat_start_cycle);
     model_enable = 1'b1;
 
+    after_init();
     fill();
     directed();
     $display("tb_tcdm: directed phase done, %0d responses checked", checked);
@@ -618,6 +678,10 @@ module tb_tcdm;
     for (int a = 0; a < W; a++) mem_flip[a] = '0;
     @(negedge clk);
     rst_n = 1'b1;
+    if (!tcdm_status.init_done) begin
+      $display("ERROR a reset of rst_ni alone restarted the memory initialization");
+      errors++;
+    end
     model_enable = 1'b1;
     // Refill: the SRAM keeps its contents through reset, but merges in flight were cut.
     fill();
