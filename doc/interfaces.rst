@@ -53,6 +53,28 @@ signal              dir    meaning
 * Port order at the crossbar: hart ``h`` owns ports ``h*(1+NumStreams)`` (data port) to
   ``h*(1+NumStreams)+NumStreams`` (stream ``s`` at ``+1+s``); then the DMA lanes; the
   AXI-to-TCDM adapter is the last port. ``nj_cfg_pkg::tcdm_ports`` gives the count.
+* Every port also has a master class (``nj_tcdm_src_e``) for the ECC log, stable with its
+  request; the integration drives it per port (core, stream, DMA), and the AXI-to-TCDM
+  adapter drives its own (``tcdm_src_o``: host, instruction fetch or core, by the manager
+  index in the AXI ID). Masters added later drive ``'0`` (core) unless given a class.
+* After the power-on reset the TCDM grants nothing for 512 cycles (memory initialization),
+  and nothing while its MBIST port is enabled; masters wait, as for any other lost
+  arbitration. The TCDM's ``init_rst_ni`` is the power-on reset alone; its ``rst_ni`` may
+  also carry the debug module's ``ndmreset``, which neither reruns the initialization nor
+  touches the contents.
+
+TCDM and control block
+----------------------
+
+``nj_ctrl`` drives ``tcdm_cfg_o`` (``nj_tcdm_cfg_t``: scrubber and injection registers;
+``inj_arm`` and ``inj_disarm`` are single-cycle pulses) into ``nj_tcdm``'s ``cfg_i`` and
+takes ``nj_tcdm``'s ``status_o`` (``nj_tcdm_status_t``) and ``ecc_o``
+(``nj_tcdm_ecc_evt_t``: per-cycle counts and the lowest bank's uncorrectable error). All
+three leave registers. ``nj_ctrl`` also drives ``mtime_o[63:0]`` (the cores' ``time``
+CSRs) and ``qch_timeout_o[15:0]`` (the power controller's drain timeout), both registers.
+Cluster events (``nj_ctrl_pkg::nj_ctrl_evt_t``: DMA read and write beats, DMA busy, DMA
+done and error, Q-channel denial, L1 miss) come from the units that own them; an absent
+unit drives zero (registers chapter).
 
 Narrow AXI4
 -----------

@@ -432,7 +432,9 @@ module                     function
 
 Size: Yosys ``synth -flatten`` (generic cells, no technology mapping) of the sensor_node
 configuration gives about 16,800 cells of which about 4,200 flip-flops (1,024 of them the
-register block's read-back stage, 1,216 the live counters).
+register block's read-back stage, 1,216 the live counters), measured before the per-hart
+arrays became external and the ECC log, scrubber and injection registers were added; not
+measured again.
 
 Measured latencies
 ~~~~~~~~~~~~~~~~~~
@@ -444,14 +446,22 @@ that completes the barrier 3, host single-beat AXI read 6 (AR handshake to R val
 What was run
 ~~~~~~~~~~~~
 
-Verilator ``-Wall`` and slang lint and Yosys elaboration of ``nj_ctrl`` at both shipped
-configurations; the designer's smoke and stress tests (``build/ctrl/smoke``: identification,
-reserved offsets, oversized beats, wake, EOC interrupt and clear, hart-port error for the DMA
-window, two-hart barrier with the other ports active, wake interrupt, timer interrupt,
-counter snapshot, DMA and error events with their interrupts and counters, all hart ports and the host concurrently with INCR and WRAP bursts and
-random B/R back-pressure, absent-hart entries) with the checkers of ``dv/assert/ctrl`` bound,
-three seeds each. Not run yet: the unit bench written from this chapter, reset under traffic,
-FIXED bursts, counter wrap-around.
+Verilator ``-Wall`` and slang lint and Yosys elaboration of the cluster at both shipped
+configurations. The unit bench ``dv/unit/ctrl`` (edge_main, seeds 1 and 5, checkers of
+``dv/assert/ctrl`` bound): identification, reserved offsets, oversized beats, wake, EOC
+interrupt and clear, hart-port error for the DMA window, barriers with the other ports
+active, wake interrupt, timer interrupt, counter enable, clear and snapshot, all ports
+concurrently, and for the registers of this release's additions: ``QCH_TIMEOUT`` and
+``qch_timeout_o``, ``mtime_o``, ``TCDM_STATUS``, ``INJ_STATUS``, the scrubber counters,
+the scrubber and injection registers on ``tcdm_cfg_o`` (arm and disarm as single pulses),
+``PERF_CORE.GATED``, and the ECC log: counts of corrected errors from several banks per
+cycle, first and last uncorrectable error with class and bank, ``multiple`` and
+``overflow`` (a third error, two banks in one cycle), the independent clears, a clear under
+a stream of one event per cycle (the clear cycle's event becomes the first, the count equals
+the logged range: none lost, none counted twice) and the error interrupt. Not run: reset
+under traffic, FIXED bursts, counter wrap-around, count saturation (2**32 events; the
+checker asserts that a saturated count stays saturated), absent-hart entries at
+sensor_node in a bench (the bench is edge_main).
 
 Register table
 --------------

@@ -436,6 +436,24 @@ own registered copy of the flags closed it. The flow's floorplan step on the sec
 netlist reports no setup violation (+474 ps). Each synthesis took about 17 minutes
 (hierarchical; a flat run did not finish technology mapping within 25 minutes).
 
+These figures predate the reliability functions. With them, one bank was synthesized on its
+own (``syn/tcdm/config_bank.mk``: ``nj_tcdm_bank`` with its scrub sequencer, ASAP7 slow
+corner, flat, ``-noabc``) and timed with OpenSTA at 2.0 ns, with the crossbar's share of the
+cycle as port delays (``syn/tcdm/constraint_bank.sdc``: the granted request in at 1100 ps,
+the response out with 500 ps left for the response mux, the hold out with 1000 ps left):
+
+============================================================  ===========  =========
+path                                                          arrival      slack
+============================================================  ===========  =========
+SRAM output, correction, ``sc_fail``/``rdata`` to ``rsp_o``   1115 ps      +385 ps
+granted request, scrub issue, sweep pointer increment         1442 ps      +524 ps
+granted request, scrub issue, ``sweep_wrap_o``                1404 ps      +496 ps
+============================================================  ===========  =========
+
+2,043 um2 (the three macros included), no negative slack. The crossbar additions (hold
+gating of the request matrix, master-class mux after the arbiter) were not synthesized
+again; the hold is one AND with a register per request bit.
+
 Verification hooks
 ------------------
 
@@ -443,24 +461,42 @@ Checkers in ``dv/assert/tcdm`` (bound to ``nj_tcdm_xbar`` and ``nj_tcdm_bank``):
 stable until grant; grant only with a request; at most one grant per bank per cycle and
 one-hot arbiter grants; no grant to a held bank; a response exactly two cycles after each
 grant and no response without one; one-hot response selects; the bank's SRAM never gets a
-request in ``s1`` and a write in ``s3`` together. A bench injects errors with the SRAM
+request in ``s1`` and a write in ``s3`` together; nothing is granted under ``hold`` (the wait
+bound does not count those cycles); scrub work issues only in an ungranted, unheld cycle and
+never during initialization or MBIST, and within two cycles of its claim; a repair write is
+an ``s3`` write; an injection is taken only while enabled and by a master write, by at most
+one bank, and only while armed; the MBIST bank select is one-hot and every MBIST read
+answers two cycles after its SRAM access (``nj_tcdm_ctrl_checker``). A bench injects errors with the SRAM
 model's ``inject_flip`` through the hierarchy
 ``u_tcdm.gen_bank[b].u_bank.u_sram.inject_flip(row, mask)``.
 
 What was run
 ------------
 
-Verilator ``-Wall`` and slang lint of ``nj_tcdm`` at edge_main and sensor_node, Yosys
-elaboration (``proc; check -assert``) at both, and the designer's own smoke simulation (not
-a unit bench): directed reads, full and partial writes, AMOs on both halves, LR/SC success,
-failure and loss of the reservation to a write and to an LR elsewhere, out-of-range
-requests, single-bit (data and check bit) and double-bit injected errors, then random
-traffic on all ports against a grant-order model and a phase with every port on one bank,
-with the checkers bound. Longest wait seen: 72 cycles at edge_main (bound 130), 22 at
-sensor_node (bound 34). The unit benches are still to be written.
+Verilator ``-Wall`` and slang lint of the cluster at edge_main and sensor_node and Yosys
+elaboration (``make lint elab``). Unit benches with the checkers bound:
+
+* ``dv/unit/tcdm`` (edge_main, seeds 1 and 2) and ``dv/unit/tcdm_sensor_node`` (seed 3):
+  the grant-order reference model of the port protocol, with the initialization waited for
+  and checked (reads of zero, partial writes and AMOs on words never written, no rerun on
+  ``rst_ni``), repairs of rows queued by corrected reads followed in the model. Measured:
+  initialization 512 cycles at both configurations; worst wait 11 and 15 cycles at
+  edge_main, 7 at sensor_node.
+* ``dv/unit/tcdm_rel`` (edge_main, the designer's bench of the reliability functions):
+  initialization time and contents, repair and its race with a master write, one full sweep
+  repairing one injected single-bit error per bank and reporting an uncorrectable word with
+  the scrubber's class, sweep time, a sweep under saturating load from every port, error
+  injection (single, double through a merge, disarm, other bank), MBIST raw write and read
+  and a word with a wrong check bit read through the normal path. Measured: initialization
+  512 cycles; sweep of the whole TCDM at the default interval 131,072 cycles between two
+  sweeps (131,074 from the enable); under load with interval 32 and wait 8 a sweep in
+  16,384 cycles, unchanged; MBIST read latency 3 cycles.
+
+Not run: the unit bench of these functions written from this chapter by another member,
+the top-level error-path tests, synthesis of the whole TCDM with them.
 
 Not in this unit
 ----------------
 
-The background scrubber and the MBIST port of the architecture are not built; ``nj_tcdm``
-has no ports for them yet.
+The ECC counts and log registers, the scrubber's and the injection's registers are in the
+control block (registers chapter).

@@ -1,6 +1,8 @@
 // Control block behaviour (registers chapter): identification, BOOT_ADDR, WAKE, hart status,
 // EOC and the host EOC interrupt, host interrupt status/enable/clear, MSIP, mtime and
-// mtimecmp, the hardware barrier and the performance-counter snapshot registers.
+// mtimecmp, the hardware barrier and the performance-counter snapshot registers. The TCDM
+// status, ECC log, scrubber and injection registers are accessible; their values are the
+// design's (offsets from 0x200 up are read as volatile).
 //
 // Counters are the model's own counts (retired instructions, FP operations); in lock step
 // the scoreboard takes the design's values for every counter and timer read.
@@ -41,11 +43,14 @@ Access Ctrl::read(int hart, uint32_t off, uint32_t &d) {
   if (off >= 0x400 && off < 0x600) {
     const unsigned h = (off - 0x400) / 0x40;
     const unsigned k = ((off - 0x400) % 0x40) / 8;
-    if (k >= 7) return Access::BusError;
     d = static_cast<uint32_t>(perf_shadow_[h][k] >> ((off & 4) ? 32 : 0));
     return Access::Ok;
   }
-  if (off >= 0x600 && off < 0x628) return Access::Ok;  // cluster counters: no DMA, no ECC
+  if (off >= 0x600 && off < 0x638) return Access::Ok;  // cluster counters
+  if ((off >= 0x800 && off < 0x820) || (off >= 0x900 && off < 0x914) ||
+      (off >= 0xa00 && off < 0xa18)) {
+    return Access::Ok;  // ECC log, scrubber and injection: the design's values
+  }
   switch (off) {
     case 0x000: d = kVersion; break;
     case 0x004: d = c.num_harts; break;
@@ -70,6 +75,8 @@ Access Ctrl::read(int hart, uint32_t off, uint32_t &d) {
       break;
     }
     case 0x054: d = run_; break;
+    case 0x058: d = 1; break;  // TCDM initialization done, MBIST off
+    case 0x060: d = qch_timeout_; break;
     case 0x0c0: d = irq_status_; break;
     case 0x0c4: d = irq_enable_; break;
     case 0x0c8: d = 0; break;
@@ -148,6 +155,7 @@ Access Ctrl::write(int hart, uint32_t off, uint32_t d, uint8_t be) {
     case 0x0c4: irq_enable_ = d & 7u; break;
     case 0x0c8: irq_status_ &= ~(d & 7u); break;
     case 0x200: barrier_mask_ = d & 0xff; break;
+    case 0x060: qch_timeout_ = d & 0xffffu; break;
     case 0x300:
       perf_ctrl_ = d & 1u;
       if (d & 4u) {
@@ -161,9 +169,14 @@ Access Ctrl::write(int hart, uint32_t off, uint32_t d, uint8_t be) {
       break;
     case 0x000: case 0x004: case 0x008: case 0x00c: case 0x010: case 0x014: case 0x018:
     case 0x01c: case 0x020: case 0x048: case 0x050: case 0x054: case 0x0c0: case 0x140:
-    case 0x144: case 0x204: case 0x208:
+    case 0x144: case 0x204: case 0x208: case 0x058:
       break;  // read-only: writes ignored
-    default: return Access::BusError;
+    default:
+      if ((off >= 0x800 && off < 0x820) || (off >= 0x900 && off < 0x914) ||
+          (off >= 0xa00 && off < 0xa18) || (off >= 0x400 && off < 0x638)) {
+        break;  // ECC, scrubber, injection (effects are the design's), counter shadows
+      }
+      return Access::BusError;
   }
   return Access::Ok;
 }

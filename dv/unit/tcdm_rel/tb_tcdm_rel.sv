@@ -91,6 +91,8 @@ module tb_tcdm_rel;
   int unsigned sweeps_seen;
   int unsigned scrub_uncorr_seen;
   logic load_on;
+  longint unsigned sweep_cycle;
+  longint unsigned sweep_period;
 
   always @(posedge clk) begin : proc_count
     cycle++;
@@ -98,6 +100,10 @@ module tb_tcdm_rel;
     uncorr_seen += ecc.uncorr_count;
     repairs_seen += status.repairs;
     sweeps_seen += status.sweep_done;
+    if (status.sweep_done) begin
+      sweep_period = cycle - sweep_cycle;
+      sweep_cycle  = cycle;
+    end
     if (ecc.uncorr_valid && (ecc.uncorr_src == TcdmSrcScrub)) scrub_uncorr_seen++;
   end
 
@@ -280,8 +286,10 @@ module tb_tcdm_rel;
     if (repairs_seen - r0 != n) fail($sformatf("sweep repaired %0d of %0d", repairs_seen - r0, n));
     if (scrub_uncorr_seen - u0 != 1) fail("uncorrectable sweep read not reported once");
     wait_sweep(Rows * 256 + 1000, took);
-    $display("PERF tcdm_scrub_sweep_cycles = %0d (interval 256, idle, second sweep)", took);
-    if ((took < Rows * 256) || (took > Rows * 256 + 8)) fail("sweep time off the formula");
+    @(posedge clk);
+    took = sweep_period;
+    $display("PERF tcdm_scrub_sweep_cycles = %0d (interval 256, idle, between two sweeps)", took);
+    if (took != Rows * 256) fail("sweep time off the formula");
     tcfg.scrub_enable = 1'b0;
     write_word(3 * B + 1, 64'h5);
   endtask
@@ -294,9 +302,14 @@ module tb_tcdm_rel;
     load_on = 1'b1;
     wait_sweep(Rows * 64, took);
     wait_sweep(Rows * 64, took);
+    @(posedge clk);
+    took = sweep_period;
     load_on = 1'b0;
     $display("PERF tcdm_scrub_sweep_cycles_loaded = %0d (interval 32, wait 8, every port)", took);
-    if (took > Rows * 32 + 16) fail("the sweep under load missed its bound");
+    // Each bank's last sweep read issues at most SCRUB_WAIT + 2 cycles after its step.
+    if ((took + 10 < Rows * 32) || (took > Rows * 32 + 10)) begin
+      fail("the sweep under load missed its bound");
+    end
     tcfg.scrub_enable = 1'b0;
     tcfg.scrub_interval = 16'd256;
     tcfg.scrub_wait = 16'd64;
@@ -407,6 +420,8 @@ module tb_tcdm_rel;
     repairs_seen = 0;
     sweeps_seen = 0;
     scrub_uncorr_seen = 0;
+    sweep_cycle = 0;
+    sweep_period = 0;
     load_on = 1'b0;
     inj_req = 1'b0;
     req_valid = '0;
