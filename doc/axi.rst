@@ -212,9 +212,14 @@ every ``len`` + 2 cycles.
 nj_axi_to_tcdm
 --------------
 
-Parameter ``Cfg``. Ports ``clk_i``, ``rst_ni``, ``axi_req_i``, ``axi_rsp_o``,
-``tcdm_req_valid_o``, ``tcdm_req_o`` (``nj_tcdm_req_t``), ``tcdm_gnt_i``, ``tcdm_rsp_i``
-(``nj_tcdm_rsp_t``). An AXI4 subordinate on one TCDM port (the last crossbar port).
+Parameters ``Cfg``, ``MgrFetch`` (1) and ``MgrCore`` (2), the interconnect's manager
+indices of the L1 refill and the cores' external path. Ports ``clk_i``, ``rst_ni``,
+``axi_req_i``, ``axi_rsp_o``, ``tcdm_req_valid_o``, ``tcdm_req_o`` (``nj_tcdm_req_t``),
+``tcdm_src_o`` (``nj_tcdm_src_e``), ``tcdm_gnt_i``, ``tcdm_rsp_i`` (``nj_tcdm_rsp_t``). An
+AXI4 subordinate on one TCDM port (the last crossbar port). ``tcdm_src_o`` is the master
+class of the request for the TCDM's ECC log, held in the request register with it: from the
+manager index in ID bits ``[7:5]``, ``TcdmSrcFetch`` for ``MgrFetch``, ``TcdmSrcCore`` for
+``MgrCore``, ``TcdmSrcHost`` otherwise.
 
 Pipeline:
 

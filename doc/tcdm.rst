@@ -346,13 +346,18 @@ afterwards). Repair writes, the initialization and MBIST writes never take it. T
 read at the write, not at the arm. One mask bit makes a single-bit error (the next read
 corrects it, counts it and queues a repair), two bits an uncorrectable word (error
 response, log, interrupt); the next full write of the word heals it. ``INJ_CTRL.disarm``
-disarms without injecting; a bank index at or beyond ``B`` never matches. An arm written by
-a hart takes effect before any later store of the same hart can reach the bank.
+disarms without injecting; a bank index at or beyond ``B`` never matches. The injection acts on
+the first master write after the arm takes effect, whichever master it comes from: a hart
+that arms and then stores orders the two by reading ``INJ_STATUS`` until ``armed`` reads 1
+and branching on the value before the store (a store does not wait for an earlier
+peripheral write), and keeps other masters away from the bank meanwhile.
 
-A typical self-test: write the masks and the bank of a scratch word, arm, store the word
-(a full 64-bit store, or a 32-bit store, which merges), read it back and check the data
-and the ECC counts, then repeat with two mask bits and check the error response, the log
-and the interrupt.
+A typical self-test: write the masks and the bank of a scratch word, arm, wait for
+``INJ_STATUS.armed``, store the word (a 64-bit FP store writes it whole, a 32-bit store
+merges), read it back and check the data and ``ECC_CORR_COUNT``, then repeat with two mask
+bits and check the error response (a core load logs it in ``nj_memerr`` and raises the
+bus-error interrupt), ``ECC_STATUS`` and ``ECC_FIRST_*``, and ``IRQ_STATUS.err``; finally
+rewrite the word whole.
 
 MBIST port
 ----------
@@ -466,9 +471,11 @@ bound does not count those cycles); scrub work issues only in an ungranted, unhe
 never during initialization or MBIST, and within two cycles of its claim; a repair write is
 an ``s3`` write; an injection is taken only while enabled and by a master write, by at most
 one bank, and only while armed; the MBIST bank select is one-hot and every MBIST read
-answers two cycles after its SRAM access (``nj_tcdm_ctrl_checker``). A bench injects errors with the SRAM
-model's ``inject_flip`` through the hierarchy
-``u_tcdm.gen_bank[b].u_bank.u_sram.inject_flip(row, mask)``.
+answers two cycles after its SRAM access (``nj_tcdm_ctrl_checker``). A bench injects errors
+with the SRAM model's ``inject_flip`` through the hierarchy
+``u_tcdm.gen_bank[b].u_bank.u_sram.inject_flip(row, mask)``; a scrub repair rewrites such a
+word, so a model of the errors clears its mask at the repair write (``repair_o`` of the
+bank, row in the bank's input register ``row_s1_q``).
 
 What was run
 ------------

@@ -140,8 +140,10 @@ module nj_ctrl_hart_regs #(
 
       // Write data of the read-only shadows, and the other fields' strobes, have no use.
       logic unused_write;
-      assign unused_write = ^{perf_req_i[h].wr_data, perf_req_i[h].wr_biten,
-                              eoc_req_i[h].wr_data._reserved_31_31, msip_req_i[h].wr_data._reserved_31_1,
+      assign unused_write = ^{perf_req_i[h].wr_data,
+                              perf_req_i[h].wr_biten,
+                              eoc_req_i[h].wr_data._reserved_31_31,
+                              msip_req_i[h].wr_data._reserved_31_1,
                               msip_req_i[h].wr_biten._reserved_31_1};
     end else begin : gen_absent
       assign eoc_rsp_o[h].rd_data = '0;
