@@ -196,7 +196,8 @@ A record must be valid for exactly one ungated ``clk_i`` cycle.
 Memory scoreboard: at the end of the test the host agent reads every run of TCDM words that
 hold bytes the model has defined (loaded or written) through the host slave with INCR bursts
 and compares every defined byte with the model's value; an error response inside a run is an
-error. Words outside the runs were never written and may hold uncorrectable random contents.
+error. Words outside the runs were never written (they read zero after the TCDM's
+initialization; the model does not assume it yet).
 
 Covergroups
 ~~~~~~~~~~~

@@ -177,8 +177,7 @@ tohost:
 fromhost:
   .dword  0
 
-  /* In .data, not .bss: the other harts poll it before hart 0 clears .bss, and the TCDM
-   * starts from random contents. */
+  /* In .data, not .bss: the other harts poll it before hart 0 clears .bss. */
   .section .data, "aw", @progbits
   .align  2
   .globl  nj_bss_ready

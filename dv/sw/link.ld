@@ -4,10 +4,8 @@
  * Per-hart stacks of __stack_size bytes sit at the top of the TCDM, hart 0 highest.
  *
  * .bss is part of the loaded image (zero bytes in the file), and the image ends on an
- * 8-byte boundary: the TCDM's SECDED words start from random contents, a partial (32-bit)
- * store into a word that was never written whole finds an uncorrectable word and is
- * dropped, so every word a kernel touches is first written whole by the host's 64-bit
- * image load (the stacks as a second, zero-filled image section). */
+ * 8-byte boundary for the host's 64-bit image load. The stacks are not loaded: the TCDM
+ * holds zero with valid check bits after its initialization. */
 OUTPUT_ARCH("riscv")
 ENTRY(_start)
 
