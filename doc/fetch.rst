@@ -92,11 +92,24 @@ At most one entry is allocated per cycle, decided from the lookup of the current
    stays set and the prefetch is tried again on the next hit.
 
 Victim: the lowest-numbered Invalid entry, else the least recently used Valid entry other
-than the one hit in this cycle. Queued and Requested entries are never replaced, which is
+than the one hit in this cycle and outside the running loop (below). Queued and Requested
+entries are never replaced, which is
 how an entry is reserved for every response before its request is sent. When there is no
 victim nothing is allocated and the core keeps retrying. Recency is a true LRU order (an
 age matrix); an entry is *used* when it is hit and when it is allocated (allocation makes
 it the most recent).
+
+Running loop. A hit on a line lower than the line of the previous hit records the running
+loop: the lines from the hit line to the previous hit line. A hit outside that range, a
+flush or a reset ends it. Lines of the running loop are never the victim of a prefetch (the
+prefetch waits, its ``pf`` mark stays set). A demand miss takes a line of the running loop
+only when no other line can go and the same line also missed in the previous cycle. The
+core's fetch stage presents the fall-through word after a backward branch for one cycle
+before decode redirects it; without this rule that fetch would replace the loop's first
+line in every iteration. A loop of up to ``Cfg.L0Lines`` lines therefore runs from the L0
+after its first iteration (the fetch bench measures zero misses and zero stall cycles in
+iterations three to six of a four-line loop), and a real exit from a loop that fills the L0
+pays one extra cycle on its first miss.
 
 The request register (``l1_req_valid_o``, ``l1_req_o``) is a flop pair. When it is empty
 or its request is accepted in this cycle (``l1_req_ready_i``), it loads, in this order: a

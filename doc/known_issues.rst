@@ -28,8 +28,8 @@ Departures and limitations of built units
 * FPU: compare, classify and conversions are defined for FP32 and FP64 only; 2xFP32 SIMD
   requests for them are not issued by the FP subsystem.
 * FPU: a second division behind a busy divider holds FPU issue until the divider takes it.
-* Fetch: loops of four or more lines miss in the L0 every iteration and are served by L1
-  hits (four cycles each); the L0 holds loops of up to three lines.
+* Fetch: loops of more than four lines miss in the L0 every iteration and are served by L1
+  hits (four cycles each); loops of up to four lines run from the L0.
 * Fetch: an L1 response is not forwarded to the core in its arrival cycle (one cycle of
   every L0 miss).
 * Fetch: both prefetchers stop at a 4 KiB boundary; straight-line code crossing it takes a

@@ -8,6 +8,12 @@
 // L1 requests leave the request register (valid/ready, stable until accepted); an
 // allocation is sent in the next cycle when the register is free. A response writes its
 // entry and hits from the next cycle on. Error lines return err with the instruction.
+// Loops: a hit on a lower line than the previous hit records the running loop (that line
+// to the previous one); a hit outside it ends it. Its lines are never replaced by a
+// prefetch, and by a demand miss only when no other line can go and the miss is held for a
+// second cycle: the core's one-cycle fetch past the loop's backward branch (redirected at
+// decode) never evicts the loop, so a loop of Cfg.L0Lines lines runs from the L0 after its
+// first iteration. A real loop exit pays one cycle for it.
 // flush_i (level, fence.i): drain outstanding responses, invalidate, raise
 // l1_flush_req_o until the l1_flush_ack_i pulse, then pulse flush_done_o. l0_miss_o
 // pulses once per demand allocation.
@@ -78,6 +84,17 @@ module nj_l0
   nj_line_addr_t                    req_line_q;
   logic                             l0_miss_q;
 
+  // Running loop: the line range of the last backward jump, the last hit line, and the
+  // line of last cycle's demand miss.
+  logic                             loop_valid_q;
+  logic                             loop_valid_d;
+  nj_line_addr_t                    loop_first_q;
+  nj_line_addr_t                    loop_last_q;
+  nj_line_addr_t                    prev_line_q;
+  logic                             prev_valid_q;
+  logic                             miss_valid_q;
+  nj_line_addr_t                    miss_line_q;
+
   // ---------------------------------------------------------------------------------------
   // Lookup of the current PC line and its successor
   // ---------------------------------------------------------------------------------------
@@ -132,14 +149,80 @@ module nj_l0
   end
 
   // ---------------------------------------------------------------------------------------
+  // Running loop
+  // ---------------------------------------------------------------------------------------
+  logic             demand_want;
+  logic             jump_back;
+  logic             loop_leave;
+  logic             miss_held;
+  logic [Lines-1:0] entry_in_loop;
+
+  // A backward jump across lines starts (or replaces) the loop; a hit outside it ends it.
+  assign jump_back = hit && prev_valid_q && (fetch_line < prev_line_q);
+  assign loop_leave = hit && loop_valid_q &&
+                      ((fetch_line < loop_first_q) || (fetch_line > loop_last_q));
+  // The same line missed in the previous cycle too: the core waits for it.
+  assign miss_held = miss_valid_q && (miss_line_q == fetch_line);
+
+  always_comb begin : proc_loop_valid_next
+    loop_valid_d = loop_valid_q;
+    if (loop_leave) begin
+      loop_valid_d = 1'b0;
+    end
+    if (jump_back) begin
+      loop_valid_d = 1'b1;
+    end
+    if (flush_i) begin
+      loop_valid_d = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : proc_loop_ctrl_reg
+    if (!rst_ni) begin
+      loop_valid_q <= 1'b0;
+      prev_valid_q <= 1'b0;
+      miss_valid_q <= 1'b0;
+    end else begin
+      loop_valid_q <= loop_valid_d;
+      miss_valid_q <= demand_want;
+      if (flush_i) begin
+        prev_valid_q <= 1'b0;
+      end else if (hit) begin
+        prev_valid_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin : proc_loop_line_reg
+    if (hit) begin
+      prev_line_q <= fetch_line;
+    end
+    if (demand_want) begin
+      miss_line_q <= fetch_line;
+    end
+    if (jump_back) begin
+      loop_first_q <= fetch_line;
+      loop_last_q  <= prev_line_q;
+    end
+  end
+
+  always_comb begin : proc_entry_in_loop
+    for (int unsigned e = 0; e < Lines; e++) begin
+      entry_in_loop[e] = loop_valid_q && (entry_line_q[e] >= loop_first_q) &&
+                         (entry_line_q[e] <= loop_last_q);
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
   // Allocation: demand first, else prefetch of the next line
   // ---------------------------------------------------------------------------------------
-  logic                demand_want;
   logic                pf_want;
   logic                alloc_want;
   nj_line_addr_t       alloc_line;
   logic    [Lines-1:0] entry_free;
   logic    [Lines-1:0] free_first;
+  logic    [Lines-1:0] replace_cand;
+  logic    [Lines-1:0] outside_cand;
   logic    [Lines-1:0] lru_cand;
   logic    [Lines-1:0] lru_victim;
   logic    [Lines-1:0] alloc_sel;
@@ -159,7 +242,17 @@ module nj_l0
       free_first[e] = entry_free[e] && !seen;
       seen          = seen || entry_free[e];
       // The line hit in this cycle is never replaced by its own prefetch.
-      lru_cand[e]   = (entry_state_q[e] == EntryValid) && !cur_hit[e];
+      replace_cand[e] = (entry_state_q[e] == EntryValid) && !cur_hit[e];
+      outside_cand[e] = replace_cand[e] && !entry_in_loop[e];
+    end
+    // A prefetch replaces only lines outside the running loop; a demand miss prefers them
+    // and takes a loop line only when the miss is held.
+    if (|outside_cand) begin
+      lru_cand = outside_cand;
+    end else if (demand_want && (miss_held || !loop_valid_q)) begin
+      lru_cand = replace_cand;
+    end else begin
+      lru_cand = '0;
     end
   end
 

@@ -417,6 +417,60 @@ module tb_fetch;
     manual_mode = 1'b0;
   endtask
 
+  // A loop of Cfg.L0Lines lines on hart 0 alone, fetched as the core does: at the loop's end
+  // the fall-through word past the backward branch is presented for one cycle before the
+  // redirect. After the first two iterations every fetch must hit in the L0 (neither the
+  // next-line prefetch nor that fall-through fetch may replace a line of the loop). Counts
+  // demand misses and stall cycles of the later iterations.
+  task automatic phase_loop();
+    localparam int unsigned Iterations = 6;
+    localparam int unsigned LoopWords = Cfg.L0Lines * 8;
+    logic [31:0] base = CodeBase + 32'h200;
+    int unsigned misses;
+    int unsigned stalls;
+    int unsigned waited;
+    hart_run = '0;
+    manual_mode = 1'b1;
+    misses = 0;
+    stalls = 0;
+    for (int unsigned it = 0; it < Iterations; it++) begin
+      for (int unsigned w = 0; w < LoopWords; w++) begin
+        @(negedge clk);
+        pc[0] = base + 32'(4 * w);
+        fetch_req[0].addr = pc[0];
+        fetch_req[0].valid = 1'b1;
+        waited = 0;
+        @(posedge clk);
+        while (!fetch_rsp[0].valid && (waited < 1000)) begin
+          if (it >= 2) stalls++;
+          if ((it >= 2) && l0_miss[0]) misses++;
+          waited++;
+          @(posedge clk);
+        end
+        if ((it >= 2) && l0_miss[0]) misses++;
+        if (waited >= 1000) fail($sformatf("loop phase: no hit at %h", pc[0]));
+      end
+      // The fall-through fetch, discarded by the redirect one cycle later.
+      @(negedge clk);
+      fetch_req[0].addr = base + 32'(4 * LoopWords);
+      @(posedge clk);
+    end
+    @(negedge clk);
+    fetch_req[0].valid = 1'b0;
+    $display("PERF l0_loop_%0d_lines_misses_after_first_iterations = %0d (stall cycles %0d)",
+             Cfg.L0Lines, misses, stalls);
+    if ((misses != 0) || (stalls != 0)) begin
+      fail($sformatf(
+           "loop of %0d lines: %0d L0 misses, %0d stall cycles after warm-up",
+           Cfg.L0Lines,
+           misses,
+           stalls
+           ));
+    end
+    repeat (30) @(posedge clk);
+    manual_mode = 1'b0;
+  endtask
+
   // L1 latency monitor on port 0 and 1: handshake to response, first ones after measure.
   int unsigned l1_hit_latency;
   int unsigned l1_miss_latency;
@@ -505,6 +559,7 @@ module tb_fetch;
     repeat (5) @(posedge clk);
 
     phase_measure();
+    phase_loop();
 
     run_traffic(ncycles, 1'b1);
     $display("tb_fetch: random traffic done, %0d parity errors injected", injections);

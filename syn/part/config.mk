@@ -1,0 +1,37 @@
+# OpenROAD flow settings for one partition of the cluster: synthesis (slang front end) and
+# timing at the ASAP7 slow corner. The partition is a module of the cluster, NJ_TOP, built
+# with its default parameters (edge_main) or with NJ_PARAMS (-G name=value ...).
+#   make -f $FLOW_HOME/Makefile DESIGN_CONFIG=syn/part/config.mk NJ_TOP=nj_core_complex synth
+NJ_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
+NJ_TOP ?= nj_core_complex
+NJ_PARAMS ?=
+
+export PLATFORM = asap7
+export DESIGN_NAME = $(NJ_TOP)
+export DESIGN_NICKNAME = $(NJ_TOP)
+
+# The whole cluster file list goes to slang, which elaborates only NJ_TOP's hierarchy; the
+# ASAP7 macro tiling of the SRAM wrapper is the one file outside it.
+export VERILOG_FILES = $(NJ_ROOT)/rtl/tech/nj_tech_sram_sp_asap7.sv
+export SYNTH_SLANG_ARGS = -F $(NJ_ROOT)/rtl/nj_cluster.f $(NJ_PARAMS) \
+	--suppress-warnings $(NJ_ROOT)/rtl/ctrl/gen
+export VERILOG_DEFINES = -D NJ_TECH_ASAP7 -D SYNTHESIS
+export SDC_FILE = $(NJ_ROOT)/syn/part/partition.sdc
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export SYNTH_HIERARCHICAL = 1
+export CORNER = WC
+export CORNERS = WC BC
+
+NJ_MACROS := fakeram_256x64 fakeram_512x8
+export ADDITIONAL_LEFS = $(foreach m,$(NJ_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS = $(foreach m,$(NJ_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export ADDER_MAP_FILE :=
+export MACRO_PLACE_HALO = 2 2
+
+export WORK_HOME ?= $(NJ_ROOT)/build/syn/$(NJ_TOP)
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY = 0.5
