@@ -4,5 +4,3 @@
 lint_off -rule UNUSEDPARAM -file "*rtl/pkg/*.sv"
 // cfg_check and tcdm_ports read only some fields of the configuration record.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/nj_cfg_pkg.sv"
-// With the bound checker, disable iff (!rst_ni) samples the asynchronous reset.
-lint_off -rule SYNCASYNCNET -file "*rtl/core/nj_core.sv"

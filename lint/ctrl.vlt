@@ -10,7 +10,3 @@ lint_off -rule GENUNNAMED -file "*rtl/ctrl/gen/nj_ctrl_regs.sv"
 lint_off -rule MULTIDRIVEN -file "*rtl/ctrl/gen/nj_ctrl_regs.sv"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ctrl/gen/nj_ctrl_regs.sv"
 lint_off -rule UNUSEDPARAM -file "*rtl/ctrl/gen/nj_ctrl_regs_pkg.sv"
-
-// The bound checkers (dv/assert/ctrl) sample rst_ni in `disable iff`, which Verilator counts
-// as a synchronous use; in the RTL rst_ni is only the asynchronous reset.
-lint_off -rule SYNCASYNCNET -file "*rtl/ctrl/nj_ctrl.sv" -match "*'rst_ni'*"

@@ -19,8 +19,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/fpss/nj_fpss_seq.sv" -match "*q_data_i*"
 // Values are formed at 64 bits; at Flen 32 (sensor_node) only the low half is stored.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/fpss/nj_fpss_lsu.sv" -match "*'value'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/fpss/nj_fpss_wb.sv" -match "*'value'*"
-// Checkers take whole interface buses and use only some fields.
-lint_off -rule UNUSEDSIGNAL -file "*dv/assert/fpss/*.sv"
 // Package constants of the FP subsystem; a top that compiles the list without nj_fpss
 // (a stream bench) leaves them unused.
 lint_off -rule UNUSEDPARAM -file "*rtl/fpss/nj_fpss_pkg.sv"

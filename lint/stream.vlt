@@ -5,5 +5,3 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/stream/nj_stream.sv" -match "*scfg_req_i
 // TCDM responses are qualified by the unit's own grant record (fixed latency; the bound
 // checker compares it with the response valid); streams issue no SC, so sc_fail is unused.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/stream/nj_stream.sv" -match "*tcdm_rsp_i*"
-// Checkers take whole interface buses and use only some fields.
-lint_off -rule UNUSEDSIGNAL -file "*dv/assert/stream/*.sv"
