@@ -1,0 +1,198 @@
+Power controller and Q-channel
+==============================
+
+``nj_power`` (``rtl/power``) is the cluster's power controller. It implements the device side
+of the AMBA Q-channel (AMBA Low Power Interface Specification, Q-Channel interface): on a
+quiesce request it stops new work from entering the cluster, waits for the work in flight to
+drain, and then accepts (the SoC may stop the cluster clock) or denies. The per-core clock
+gates of the core complex are not part of this unit: their enables stay in
+``nj_core_complex`` (core complex chapter, "Clock gates"), computed from levels in the
+ungated clock domain; this unit only reads the harts' status.
+
+Files (``rtl/power/power.f``): ``nj_power`` (top: synchronizer, channel state machine, quiet
+condition), ``nj_power_axi_mon`` (outstanding-transaction monitor of one AXI port),
+``nj_power_host_gate`` (holds new AW and AR of the host slave at the cluster side of its CDC
+bridge), ``nj_power_qactive`` (QACTIVE, in the SoC clock domain). Bound checkers:
+``dv/assert/power``.
+
+Ports
+-----
+
+=============================  =====  ==========  =============================================
+port                           dir    clock       function
+=============================  =====  ==========  =============================================
+``qreqn_i``                    in     async       QREQn from the SoC's Q-channel controller
+``qacceptn_o``                 out    clk_i       QACCEPTn, from a register (reset 1)
+``qdeny_o``                    out    clk_i       QDENY, from a register (reset 0)
+``qactive_o``                  out    soc_clk_i   QACTIVE, from a register (reset 0)
+``hart_status_i[N]``           in     clk_i       parked, sleeping, fp_busy per hart
+``dma_idle_i``                 in     clk_i       DMA queue empty, nothing outstanding
+``axi_req_i``/``axi_rsp_i``    in     clk_i       cluster-side AXI ports watched for
+                                                  outstanding transactions (below)
+``host_closed_i``              in     clk_i       host gate holds AW and AR (registered)
+``host_waiting_i``             in     clk_i       a host AW or AR waits at the closed gate
+``soc_host_req_i``/``_rsp_i``  in     soc_clk_i   SoC face of the host slave's bridge
+``irq_ext_i[N]``               in     async       external interrupts (QACTIVE only)
+``dmi_pending_i``              in     clk_i       the debug module has a DMI request waiting
+``timeout_i[15:0]``            in     clk_i       drain timeout in cycles (``QCH_TIMEOUT``)
+``host_stop_o``                out    clk_i       hold new host AW and AR (register)
+``dma_launch_stop_o``          out    clk_i       hold new DMA launches (register)
+``evt_deny_o``                 out    clk_i       one-cycle pulse per denial (counter event)
+=============================  =====  ==========  =============================================
+
+``timeout_i`` comes from the control block's ``QCH_TIMEOUT`` register (reset value 256).
+Until the control block provides it, ``nj_cluster_body`` drives the constant 256.
+``dmi_pending_i`` comes from the debug module; until the debug module is in the cluster it is
+0. ``dma_idle_i`` comes from the DMA engine; until the DMA engine is in the cluster it is 1
+(nothing can be outstanding on the DMA port).
+
+Q-channel states
+----------------
+
+The device side follows the six states of the Q-channel. ``qreqn`` below is QREQn after its
+two-flop synchronizer (``nj_cdc_sync``, reset value 1); every output is a register loaded
+from the next state, so QACCEPTn and QDENY never glitch.
+
+============  =======  ==========  =====  ==================================================
+state         qreqn    QACCEPTn    QDENY  controller action
+============  =======  ==========  =====  ==================================================
+RUN           1        1           0      normal operation; ``qreqn`` = 0 enters REQUEST
+REQUEST       0        1           0      host gate and DMA launches stopped; waits for the
+                                          quiet condition (accept) or a deny reason
+STOPPED       0        0           0      quiesced; ``qreqn`` = 1 enters EXIT
+EXIT          1        0           0      host gate and DMA launches reopened; next cycle
+                                          QACCEPTn = 1 and RUN
+DENIED        0        1           1      host gate and DMA launches reopened; ``qreqn`` =
+                                          1 enters CONTINUE
+CONTINUE      1        1           0      QDENY has fallen; next cycle RUN
+============  =======  ==========  =====  ==================================================
+
+The controller resets into RUN (QACCEPTn = 1, QDENY = 0): QREQn must be high when the
+cluster reset is released. QACCEPTn = 0 together with QDENY = 1 never occurs. The
+controller expects the SoC to follow the protocol: QREQn falls only in RUN and rises only in
+STOPPED or DENIED; the bound checker reports a violation by the SoC.
+
+Quiesce conditions
+------------------
+
+In REQUEST the controller evaluates, every cycle, the quiet condition (registered):
+
+* every hart is parked, or asleep in WFI, and its FP subsystem is idle (``hart_status_i``:
+  ``parked || sleeping``, and ``!fp_busy``);
+* the DMA engine is idle (``dma_idle_i``);
+* nothing is outstanding on the watched AXI ports: at the cluster side of the host slave's
+  bridge (after the gate), the instruction-cache refill manager, the cores' external-access
+  manager, and the narrow master at the cluster side of its bridge. A port is idle when no
+  AW, W or AR is presented and every accepted AW has had its B and every accepted AR its last
+  R (``nj_power_axi_mon``, counters of accepted and completed transactions);
+* the host gate is closed (``host_closed_i``).
+
+A deny reason is either activity or the timeout:
+
+* activity: a host AW or AR is waiting at the closed gate (``host_waiting_i``), or the debug
+  module has a DMI request pending (``dmi_pending_i``);
+* timeout: the quiet condition has not been met ``timeout_i`` cycles after the host gate
+  closed (the count starts when ``host_closed_i`` is first seen in REQUEST; ``timeout_i`` =
+  0 allows exactly one evaluation).
+
+Activity is checked before the quiet condition, so a host that keeps accessing the cluster
+is never stopped behind a closed gate. When the quiet condition holds and there is no
+activity, the controller accepts. A hart that is running, an FP subsystem with work, a DMA
+transfer or an AXI transaction that does not finish within the timeout leads to a denial.
+
+What stops and what waits
+-------------------------
+
+From REQUEST until EXIT or DENIED:
+
+* Host slave: ``host_stop_o`` closes the gate ``nj_power_host_gate`` between the host bridge
+  and the narrow interconnect. The gate closes each of AW and AR only in a cycle in which no
+  request is presented on it or the presented one is accepted, so an AXI valid is never
+  withdrawn; transactions accepted before the gate closed complete normally (their W beats,
+  B and R pass). New AW and AR wait in the bridge's CDC FIFOs; once those are full the SoC
+  sees AWREADY/ARREADY low. A host access arriving while STOPPED therefore waits (and raises
+  QACTIVE) until the SoC raises QREQn; it then completes normally. Nothing is dropped.
+* DMA: ``dma_launch_stop_o`` holds new launches (a hart's or the host's read of a launch
+  register waits); transfers already queued or running continue, and the DMA is not idle
+  until they finish (which, within the timeout, leads to a denial).
+* Harts are not stopped: the controller waits for them to be parked or asleep. An interrupt
+  can still wake a sleeping hart while the cluster is in REQUEST or STOPPED (the core
+  complex's clock-gate enables are levels of the interrupt lines). In REQUEST this makes the
+  quiet condition false (a denial at the timeout unless the hart sleeps again); in STOPPED
+  it raises QACTIVE, and the SoC is expected to leave STOPPED. The Q-channel is for clock
+  gating: no state is lost by stopping the cluster clock, whatever runs.
+* A denial or an exit reopens the gate and the DMA launches in the cycle the state changes
+  (DENIED or EXIT); waiting host requests then proceed in order.
+
+QACTIVE
+-------
+
+``qactive_o`` is a register in the SoC clock domain (it must work while the cluster clock is
+stopped), set while any of these holds:
+
+* a host request is pending at the SoC face of the host bridge: AW, W or AR presented, or
+  transactions accepted by the bridge and not yet answered (``nj_power_qactive`` counts AW
+  and AR handshakes against B and last-R handshakes on ``soc_host_req_i``/``soc_host_rsp_i``);
+* an external interrupt line is high (``irq_ext_i``, each line through ``nj_cdc_sync`` into
+  the SoC domain);
+* the debug module has a DMI request pending (``dmi_pending_i``, through ``nj_cdc_sync``);
+* the cluster is busy: the quiet condition without the host gate term is false (a register
+  in the cluster domain, through ``nj_cdc_sync``). While the cluster clock is stopped this
+  level keeps its last value, which was 0 at the accept.
+
+Latencies
+---------
+
+All figures in cluster cycles (``clk_i``), from the first rising edge of ``clk_i`` at which
+the synchronizer's first flop samples the new QREQn value:
+
+* RUN to REQUEST: 3 (two synchronizer flops, then the state register); ``host_stop_o`` and
+  ``dma_launch_stop_o`` rise with REQUEST.
+* Host gate closed: 1 after REQUEST.
+* Quiet condition registered: 1 after the gate has closed; QACCEPTn falls 1 cycle later.
+  An idle cluster therefore accepts 6 cycles after QREQn is sampled low (target: at most
+  20). The figure measured at the top level is printed as ``PERF qch_accept_cycles``.
+* STOPPED to EXIT: 3 after QREQn is sampled high; QACCEPTn rises 1 cycle later (4), and the
+  gate reopens with EXIT.
+* Denial: QDENY rises 1 cycle after the deny reason is registered; for the timeout that is
+  ``timeout_i`` + 1 cycles after the gate closed. ``evt_deny_o`` pulses in the first cycle of
+  DENIED. DENIED to CONTINUE: 3 after QREQn is sampled high, RUN 1 later.
+* QACTIVE: 1 SoC cycle after a host request appears at the SoC face, 3 SoC cycles after an
+  external interrupt line or a cluster-domain source changes.
+
+The SoC's Q-channel controller adds its own synchronization of QACCEPTn and QDENY.
+
+Clock-gate enables
+------------------
+
+The core complex gates three leaves of ``clk_i`` per hart through ``nj_tech_clk_gate``
+(core complex chapter): the integer core runs while ``run && !(sleep && (irq & mie) == 0)``;
+the FPU while its subsystem has an operation in S1 or in the FPU; the stream units while one
+is active, stream semantics are enabled, a flush is pending or the core presents a
+configuration access. Each enable is also forced on while the core complex's reset is
+asserted, so every flop behind a gate sees clock edges during reset and is reset without
+test mode. The power controller does not change these enables: a quiesced cluster's harts
+are parked or asleep, so their core clocks are already gated, and the SoC stops the root
+clock after the accept. Each hart's gated cycles are counted by the control block's
+per-core ``gated cycles`` counter (``nj_perf_event_t.cycle_gated``); denials by the
+cluster's Q-channel denial counter (``evt_i.qch_deny``).
+
+Software
+--------
+
+In an SoC the power controller, not the host's software, drives the Q-channel. The driver's
+``nj_quiesce`` and ``nj_unquiesce`` (driver chapter) call the register-access layer's
+``qchannel`` hook: the testbench's DPI back end drives QREQn and waits for QACCEPTn or
+QDENY; with the memory-mapped back end, the SoC supplies the hook (integration chapter).
+
+Verification
+------------
+
+Bound checkers (``dv/assert/power``): QACCEPTn and QDENY never both asserted; QACCEPTn falls
+only while the synchronized QREQn is low and the controller is in REQUEST, rises only from
+EXIT; QDENY rises only from REQUEST and falls only while QREQn is high; every denial pulses
+``evt_deny_o`` once; no host AW or AR handshake passes the gate while it is closed; the gate
+never withdraws a presented valid; in STOPPED every watched port is idle; the transaction
+counters neither overflow nor underflow; the SoC changes QREQn only in RUN, STOPPED and
+DENIED. The top-level Q-channel agent and its tests are written from this chapter by the
+verification team (test plan, "Power").
