@@ -8,7 +8,8 @@ package nj_tb_pkg;
     HostWrite = 1,
     HostWaitIrq = 2,
     HostDelay = 3,
-    HostDone = 4
+    HostDone = 4,
+    HostQch = 5
   } nj_host_kind_e;
 
   // Host mailbox (dv/tb/dpi/nj_host_harness.cc).
@@ -82,6 +83,7 @@ package nj_tb_pkg;
   `include "nj_axi_cov.sv"
   `include "nj_irq_monitor.sv"
   `include "nj_axi_mem_agent.sv"
+  `include "nj_qch_driver.sv"
   `include "nj_axi_host_agent.sv"
   `include "nj_trace_monitor.sv"
   `include "nj_mem_sb.sv"

@@ -3,6 +3,7 @@
 +incdir+.
 ../agents/axi/nj_axi_if.sv
 ../agents/irq/nj_irq_if.sv
+nj_qch_if.sv
 nj_trace_if.sv
 nj_tb_pkg.sv
 tb_top.sv

@@ -1,10 +1,10 @@
 // tb_top: top-level test bench of nj_cluster.
 //
 // Drives the 500 MHz cluster clock and the 400 MHz SoC clock (phase offset from the seed),
-// both resets (falling at 1 ps, released in their own domain after 20 cycles, test mode
-// for the first 5 cycles of reset), the straps and the idle
-// values of the Q-channel, DMI, MBIST, external interrupt and RTC inputs, and connects the
-// three AXI ports, the interrupt lines and each hart's commit trace
+// both resets (falling at 1 ps, released in their own domain after 20 cycles; test mode
+// low throughout), the straps and the idle
+// values of the DMI, MBIST, external interrupt and RTC inputs, and connects the
+// three AXI ports, the Q-channel (nj_qch_driver), the interrupt lines and each hart's commit trace
 // (u_cluster.u_body.gen_hart[h].u_core_complex.trace_*) to the environment nj_tb_pkg::nj_env.
 // The configuration comes from the macro NJ_CFG_SEL (0 edge_main, 1 sensor_node).
 `ifndef NJ_CFG_SEL
@@ -51,23 +51,13 @@ module tb_top;
   end
 
   // Each reset starts high and falls at 1 ps, so that every asynchronously reset flop sees a
-  // falling edge (its random initial state is cleared before the first clock edge).
-  //
-  // The simulator applies an asynchronous reset only on an edge of the reset or the clock. The
-  // cluster's reset synchronizers start from random state, so their outputs may already be
-  // low at time 0 and never fall, and flops behind a closed clock gate then see no edge
-  // while reset is asserted. test_mode_i is therefore held high for the first cycles of
-  // reset: the synchronizers pass the bench's reset through (with its falling edge) and the
-  // clock gates are open; it falls while reset is still asserted, when the synchronizers
-  // hold their reset value.
-  localparam int unsigned TestModeCycles = 5;
+  // falling edge (its random initial state is cleared before the first clock edge). test_mode_i
+  // stays low, as in an SoC: the cluster opens its clock gates while reset is asserted, so
+  // flops behind a gate are reset at the clock edges of the reset period.
   logic test_mode;
 
-  initial begin
-    test_mode = 1'b1;
-    repeat (TestModeCycles) @(posedge clk);
-    test_mode <= 1'b0;
-  end
+  initial test_mode = 1'b0;
+  initial u_qch_if.qreqn = 1'b1;
 
   initial begin
     rst_n = 1'b1;
@@ -113,13 +103,15 @@ module tb_top;
       .clk  (clk),
       .rst_n(rst_n)
   );
+  nj_qch_if u_qch_if (
+      .clk    (clk),
+      .soc_clk(soc_clk),
+      .rst_n  (soc_rst_n)
+  );
 
   // ---------------------------------------------------------------------------------------
   // Device under test
   // ---------------------------------------------------------------------------------------
-  logic qacceptn;
-  logic qdeny;
-  logic qactive;
   logic dmi_req_ready;
   logic dmi_rsp_valid;
   logic [31:0] dmi_rsp_data;
@@ -257,11 +249,11 @@ module tb_top;
       .irq_eoc_o(u_irq_if.eoc),
       .irq_dma_o(u_irq_if.dma),
       .irq_err_o(u_irq_if.err),
-      // Q-channel: no quiesce request
-      .qreqn_i(1'b1),
-      .qacceptn_o(qacceptn),
-      .qdeny_o(qdeny),
-      .qactive_o(qactive),
+      // Q-channel: driven by the host program's nj_quiesce/nj_unquiesce (nj_qch_driver)
+      .qreqn_i(u_qch_if.qreqn),
+      .qacceptn_o(u_qch_if.qacceptn),
+      .qdeny_o(u_qch_if.qdeny),
+      .qactive_o(u_qch_if.qactive),
       // debug module interface: idle
       .dmi_req_valid_i(1'b0),
       .dmi_req_ready_o(dmi_req_ready),
@@ -311,6 +303,7 @@ module tb_top;
   initial begin
     #2;
     env = new(u_s_axi_if, u_m_axi_if, u_d_axi_if, u_irq_if, trace_vifs, CfgSel, Cfg.ClusterBase);
+    env.host.qch = new(u_qch_if);
     env.run();
   end
 endmodule

@@ -287,7 +287,11 @@ module nj_cluster
       .rtc_i         (rtc_i),
       .irq_eoc_o     (irq_eoc_o),
       .irq_dma_o     (irq_dma_o),
-      .irq_err_o     (irq_err_o)
+      .irq_err_o     (irq_err_o),
+      .qreqn_i       (qreqn_i),
+      .qacceptn_o    (qacceptn_o),
+      .qdeny_o       (qdeny_o),
+      .qactive_o     (qactive_o)
   );
 
   // ---------------------------------------------------------------------------------------
@@ -320,11 +324,6 @@ module nj_cluster
   assign d_axi_arvalid  = 1'b0;
   assign d_axi_rready   = 1'b1;
 
-  // Q-channel: never accepts a quiesce (QACCEPTn high), never denies, reports activity.
-  assign qacceptn_o     = 1'b1;
-  assign qdeny_o        = 1'b0;
-  assign qactive_o      = 1'b1;
-
   assign dmi_req_ready_o = 1'b0;
   assign dmi_rsp_valid_o = 1'b0;
   assign dmi_rsp_data_o  = '0;
@@ -338,7 +337,7 @@ module nj_cluster
   logic unused_inputs;
   assign unused_inputs = ^{d_axi_awready, d_axi_wready, d_axi_bid, d_axi_bresp, d_axi_bvalid,
                            d_axi_arready, d_axi_rid, d_axi_rdata, d_axi_rresp, d_axi_rlast,
-                           d_axi_rvalid, qreqn_i, dmi_req_valid_i, dmi_req_addr_i,
+                           d_axi_rvalid, dmi_req_valid_i, dmi_req_addr_i,
                            dmi_req_op_i, dmi_req_data_i, dmi_rsp_ready_i, mbist_en_i,
                            mbist_req_i, mbist_we_i, mbist_bank_i, mbist_addr_i,
                            mbist_wdata_i};

@@ -5,7 +5,9 @@
 // adapter, and the control block. SoC domain (soc_clk_i): the SoC faces of the AXI CDC
 // bridges of the 64-bit host slave and the 64-bit narrow master, as nj_axi_req_t and
 // nj_axi_rsp_t. Each domain has its own reset synchronizer; levels (irq_ext_i, rtc_i)
-// cross through two-flop synchronizers. nj_cluster maps the flat SoC ports onto these.
+// cross through two-flop synchronizers. The power controller (nj_power) answers the
+// Q-channel and holds new host requests in nj_power_host_gate. nj_cluster maps the flat SoC
+// ports onto these.
 // Latency: host access to TCDM about 12 cluster cycles plus the two crossings.
 module nj_cluster_body
   import nj_pkg::*;
@@ -31,7 +33,12 @@ module nj_cluster_body
     input  logic                rtc_i,
     output logic                irq_eoc_o,
     output logic                irq_dma_o,
-    output logic                irq_err_o
+    output logic                irq_err_o,
+    // AMBA Q-channel (QREQn asynchronous, QACTIVE on soc_clk_i, the others on clk_i)
+    input  logic                qreqn_i,
+    output logic                qacceptn_o,
+    output logic                qdeny_o,
+    output logic                qactive_o
 );
 
   localparam int unsigned NumStreams = Cfg.NumStreams;
@@ -94,6 +101,12 @@ module nj_cluster_body
   nj_axi_req_t [NumSubs-1:0] sub_req;
   nj_axi_rsp_t [NumSubs-1:0] sub_rsp;
 
+  nj_axi_req_t host_bridge_req;
+  nj_axi_rsp_t host_bridge_rsp;
+  logic        host_stop;
+  logic        host_closed;
+  logic        host_waiting;
+
   nj_axi_cdc_bridge u_host_bridge (
       .src_clk_i (soc_clk_i),
       .src_rst_ni(soc_rst_n),
@@ -101,8 +114,21 @@ module nj_cluster_body
       .src_rsp_o (soc_host_rsp_o),
       .dst_clk_i (clk_i),
       .dst_rst_ni(rst_n),
-      .dst_req_o (mgr_req[MgrHost]),
-      .dst_rsp_i (mgr_rsp[MgrHost])
+      .dst_req_o (host_bridge_req),
+      .dst_rsp_i (host_bridge_rsp)
+  );
+
+  // New host AW and AR wait in the bridge's CDC FIFOs while the power controller stops them.
+  nj_power_host_gate u_host_gate (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_n),
+      .stop_i   (host_stop),
+      .closed_o (host_closed),
+      .waiting_o(host_waiting),
+      .up_req_i (host_bridge_req),
+      .up_rsp_o (host_bridge_rsp),
+      .dn_req_o (mgr_req[MgrHost]),
+      .dn_rsp_i (mgr_rsp[MgrHost])
   );
 
   nj_axi_cdc_bridge u_ext_bridge (
@@ -295,9 +321,12 @@ module nj_cluster_body
   // ---------------------------------------------------------------------------------------
   nj_ctrl_pkg::nj_ctrl_evt_t cluster_event;
 
-  // Events of the units not in this release (DMA, Q-channel) are zero.
+  logic evt_qch_deny;
+
+  // Events of the units not in this release (DMA) are zero.
   always_comb begin : proc_cluster_event
     cluster_event            = '0;
+    cluster_event.qch_deny   = evt_qch_deny;
     cluster_event.ecc_corr   = 8'($countones(ecc_corr));
     cluster_event.ecc_uncorr = 8'($countones(ecc_uncorr));
     cluster_event.l1_miss    = l1_miss;
@@ -324,6 +353,60 @@ module nj_cluster_body
       .irq_eoc_o         (irq_eoc_o),
       .irq_dma_o         (irq_dma_o),
       .irq_err_o         (irq_err_o)
+  );
+
+  // ---------------------------------------------------------------------------------------
+  // Power controller: Q-channel, quiesce of the host slave, the DMA and the AXI ports
+  // ---------------------------------------------------------------------------------------
+  localparam int unsigned NumAxiMon = 4;
+
+  nj_axi_req_t [NumAxiMon-1:0] pwr_axi_req;
+  nj_axi_rsp_t [NumAxiMon-1:0] pwr_axi_rsp;
+  logic                        dma_idle;
+  logic                        dmi_pending;
+  logic        [         15:0] qch_timeout;
+  // Held launches of the DMA engine, which is not in this release.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                        dma_launch_stop;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Watched ports: the host slave after the gate, the refill and core managers, and the
+  // narrow master at the cluster side of its bridge.
+  assign pwr_axi_req = {sub_req[SubExt], mgr_req[MgrCores], mgr_req[MgrRefill], mgr_req[MgrHost]};
+  assign pwr_axi_rsp = {sub_rsp[SubExt], mgr_rsp[MgrCores], mgr_rsp[MgrRefill], mgr_rsp[MgrHost]};
+  // Until the DMA engine is part of the cluster nothing is outstanding on its port.
+  assign dma_idle = 1'b1;
+  // Until the debug module is part of the cluster no DMI request is ever pending.
+  assign dmi_pending = 1'b0;
+  // QCH_TIMEOUT's reset value; the control block's qch_timeout_o replaces this constant.
+  assign qch_timeout = 16'd256;
+
+  nj_power #(
+      .Cfg      (Cfg),
+      .NumAxiMon(NumAxiMon)
+  ) u_power (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_n),
+      .soc_clk_i        (soc_clk_i),
+      .soc_rst_ni       (soc_rst_n),
+      .qreqn_i          (qreqn_i),
+      .qacceptn_o       (qacceptn_o),
+      .qdeny_o          (qdeny_o),
+      .qactive_o        (qactive_o),
+      .hart_status_i    (hart_status),
+      .dma_idle_i       (dma_idle),
+      .axi_req_i        (pwr_axi_req),
+      .axi_rsp_i        (pwr_axi_rsp),
+      .host_closed_i    (host_closed),
+      .host_waiting_i   (host_waiting),
+      .dmi_pending_i    (dmi_pending),
+      .timeout_i        (qch_timeout),
+      .soc_host_req_i   (soc_host_req_i),
+      .soc_host_rsp_i   (soc_host_rsp_o),
+      .irq_ext_i        (irq_ext_i),
+      .host_stop_o      (host_stop),
+      .dma_launch_stop_o(dma_launch_stop),
+      .evt_deny_o       (evt_qch_deny)
   );
 
 endmodule

@@ -67,6 +67,9 @@ module nj_core_complex #(
   logic                  core_clk_en;
   logic                  fpu_clk_en;
   logic                  stream_clk_en;
+  logic                  core_gate_en;
+  logic                  fpu_gate_en;
+  logic                  stream_gate_en;
   // Core.
   nj_irq_t               irq;
   nj_irq_t               irq_enable;
@@ -158,23 +161,31 @@ module nj_core_complex #(
   assign core_clk_en = hart_ctrl_i.run && !(core_sleep && ((irq & irq_enable) == '0));
   assign stream_clk_en = (|strm_active) || fpss_stream_clk_en || scfg_valid;
 
+  // Every gate is open while reset is asserted, so each flop behind it sees clock edges
+  // during reset and is reset without test mode (a flop whose reset input is already low
+  // when simulation starts sees no falling edge of it). The latch of the gate keeps the
+  // gated clock glitch-free when reset changes asynchronously.
+  assign core_gate_en = core_clk_en || !rst_ni;
+  assign fpu_gate_en = fpu_clk_en || !rst_ni;
+  assign stream_gate_en = stream_clk_en || !rst_ni;
+
   nj_tech_clk_gate u_core_clk_gate (
       .clk_i    (clk_i),
-      .en_i     (core_clk_en),
+      .en_i     (core_gate_en),
       .test_en_i(test_en_i),
       .clk_o    (clk_core)
   );
 
   nj_tech_clk_gate u_fpu_clk_gate (
       .clk_i    (clk_i),
-      .en_i     (fpu_clk_en),
+      .en_i     (fpu_gate_en),
       .test_en_i(test_en_i),
       .clk_o    (clk_fpu)
   );
 
   nj_tech_clk_gate u_stream_clk_gate (
       .clk_i    (clk_i),
-      .en_i     (stream_clk_en),
+      .en_i     (stream_gate_en),
       .test_en_i(test_en_i),
       .clk_o    (clk_stream)
   );

@@ -116,9 +116,14 @@ nj_status_t nj_write32(nj_t *c, uint32_t offset, uint32_t value);
 nj_status_t nj_read_block(nj_t *c, uint32_t offset, void *dst, size_t len);
 nj_status_t nj_write_block(nj_t *c, uint32_t offset, const void *src, size_t len);
 
-/* Q-channel quiesce before the SoC gates the cluster clock. Returns NJ_ERR_NOT_SUPPORTED
- * until the power controller's registers exist. */
+/* Q-channel quiesce before the SoC gates the cluster clock, through the back end's qchannel
+ * hook (nj_ral.h; nj_power.c). NJ_OK: accepted, the cluster is stopped until
+ * nj_unquiesce; NJ_ERR_BUSY: denied (work in flight or a new request), the cluster runs;
+ * NJ_ERR_NOT_SUPPORTED: the back end has no Q-channel hook. */
 nj_status_t nj_quiesce(nj_t *c);
+
+/* Ends the stopped state of an accepted nj_quiesce (NJ_OK at once if not stopped). */
+nj_status_t nj_unquiesce(nj_t *c);
 
 /* Short English text of a status code. */
 const char *nj_strerror(nj_status_t status);

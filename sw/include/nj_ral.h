@@ -27,6 +27,15 @@
  *     IRQ_ENABLE before it waits). wait_irq does not clear anything.
  *   - Return NJ_OK, or NJ_ERR_BUS when the bus answered with an error (AXI SLVERR/DECERR),
  *     or NJ_ERR_TIMEOUT (wait_irq only). A failed read leaves *value / dst unspecified.
+ *   - qchannel(op, timeout) (optional, may be NULL: the driver then returns
+ *     NJ_ERR_NOT_SUPPORTED): drives the cluster's AMBA Q-channel as the SoC's Q-channel
+ *     controller would. NJ_QCH_QUIESCE, from RUN: lower QREQn and wait for QACCEPTn low
+ *     (return NJ_OK, the cluster is STOPPED) or QDENY high (raise QREQn, wait for QDENY low,
+ *     return NJ_ERR_BUSY, the cluster runs). NJ_QCH_RESUME, from STOPPED: raise QREQn and
+ *     wait for QACCEPTn high (NJ_OK); in RUN it returns NJ_OK at once. `timeout` counts
+ *     cluster clock cycles (NJ_WAIT_FOREVER: no limit); NJ_ERR_TIMEOUT when it passes.
+ *     The testbench's DPI back end drives its Q-channel driver; an SoC supplies the hook of
+ *     the memory-mapped back end with nj_ral_mmio_set_qchannel().
  */
 #ifndef NJ_RAL_H
 #define NJ_RAL_H
@@ -49,8 +58,18 @@ typedef enum {
     NJ_ERR_TIMEOUT = -5,       /* wait_irq timed out */
     NJ_ERR_NOT_SUPPORTED = -6, /* the function is not implemented by this cluster release */
     NJ_ERR_BUS = -7,           /* the bus answered an access with an error response */
-    NJ_ERR_VERSION = -8        /* the control block's VERSION is not one this driver knows */
+    NJ_ERR_VERSION = -8,       /* the control block's VERSION is not one this driver knows */
+    NJ_ERR_BUSY = -9           /* the cluster denied a quiesce request (Q-channel QDENY) */
 } nj_status_t;
+
+/* Q-channel operations of the qchannel hook. */
+typedef enum {
+    NJ_QCH_QUIESCE = 0, /* request the quiesce (QREQn low) */
+    NJ_QCH_RESUME = 1   /* end the stopped state (QREQn high) */
+} nj_qch_op_t;
+
+/* Q-channel hook: see qchannel in the back-end contract above. */
+typedef nj_status_t (*nj_qch_hook_t)(void *arg, nj_qch_op_t op, uint64_t timeout);
 
 /* Host interrupt lines: bit positions in IRQ_STATUS, IRQ_ENABLE and IRQ_CLEAR. */
 typedef enum {
@@ -73,16 +92,23 @@ typedef struct nj_ral {
     nj_status_t (*read_block)(void *ctx, uint32_t offset, void *dst, size_t len);
     nj_status_t (*write_block)(void *ctx, uint32_t offset, const void *src, size_t len);
     nj_status_t (*wait_irq)(void *ctx, nj_irq_t line, uint64_t timeout);
+    nj_status_t (*qchannel)(void *ctx, nj_qch_op_t op, uint64_t timeout); /* may be NULL */
 } nj_ral_t;
 
 /* Memory-mapped back end (nj_ral_mmio.c). */
 typedef struct {
-    uintptr_t base; /* byte address of the cluster window (NJ_BASE, Cfg.ClusterBase) */
+    uintptr_t base;         /* byte address of the cluster window (NJ_BASE, Cfg.ClusterBase) */
+    nj_qch_hook_t qch_hook; /* the SoC's Q-channel controller, NULL when none */
+    void *qch_arg;          /* passed to qch_hook */
 } nj_ral_mmio_ctx_t;
 
-/* Fills `ral` with the memory-mapped back end using `ctx`, which must outlive `ral`.
- * Returns NJ_ERR_ARG for NULL pointers or a base not aligned to 1 MiB. */
+/* Fills `ral` with the memory-mapped back end using `ctx`, which must outlive `ral`; no
+ * Q-channel hook. Returns NJ_ERR_ARG for NULL pointers or a base not aligned to 1 MiB. */
 nj_status_t nj_ral_mmio_init(nj_ral_t *ral, nj_ral_mmio_ctx_t *ctx, uintptr_t base);
+
+/* Installs the SoC's Q-channel hook (NULL removes it) in a context set up by
+ * nj_ral_mmio_init. Returns NJ_ERR_ARG for a NULL context. */
+nj_status_t nj_ral_mmio_set_qchannel(nj_ral_mmio_ctx_t *ctx, nj_qch_hook_t hook, void *arg);
 
 #ifdef __cplusplus
 }

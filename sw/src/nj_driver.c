@@ -10,6 +10,7 @@
 #include <string.h>
 
 #include "nj_ctrl_regs.h"
+#include "nj_driver_internal.h"
 
 #define NJ_REG(member) (NJ_CTRL_OFFSET + (uint32_t)offsetof(nj_ctrl_regs_t, member))
 #define NJ_PERF_CORE_STRIDE (NJ_REG(PERF_CORE[1]) - NJ_REG(PERF_CORE[0]))
@@ -21,6 +22,11 @@ struct nj {
     uint32_t num_harts;
     uint32_t tcdm_bytes;
 };
+
+const nj_ral_t *nj_handle_ral(const nj_t *c)
+{
+    return &c->ral;
+}
 
 /* Little-endian 32-bit word at p (the image format's byte order on any host). */
 static uint32_t get_le32(const uint8_t *p)
@@ -377,14 +383,6 @@ nj_status_t nj_write_block(nj_t *c, uint32_t offset, const void *src, size_t len
     return c->ral.write_block(c->ral.ctx, offset, src, len);
 }
 
-nj_status_t nj_quiesce(nj_t *c)
-{
-    if (c == NULL) {
-        return NJ_ERR_ARG;
-    }
-    return NJ_ERR_NOT_SUPPORTED;
-}
-
 const char *nj_strerror(nj_status_t status)
 {
     switch (status) {
@@ -406,6 +404,8 @@ const char *nj_strerror(nj_status_t status)
         return "bus error response";
     case NJ_ERR_VERSION:
         return "unknown control block version";
+    case NJ_ERR_BUSY:
+        return "cluster busy: quiesce denied";
     default:
         return "unknown status";
     }

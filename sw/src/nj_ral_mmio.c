@@ -4,7 +4,9 @@
  * Registers are accessed through volatile 32-bit pointers at the cluster base address plus
  * the offset; blocks with 32-bit accesses where offset and length allow and byte accesses for
  * the rest; interrupts by polling IRQ_STATUS, one read per timeout step. A bus error is not
- * visible to a memory-mapped access on most SoCs, so these functions return NJ_OK.
+ * visible to a memory-mapped access on most SoCs, so these functions return NJ_OK. The
+ * Q-channel belongs to the SoC's power controller: qchannel calls the hook the SoC installed
+ * with nj_ral_mmio_set_qchannel, or returns NJ_ERR_NOT_SUPPORTED without one.
  */
 #include <stddef.h>
 #include <stdint.h>
@@ -90,17 +92,39 @@ static nj_status_t mmio_wait_irq(void *ctx, nj_irq_t line, uint64_t timeout)
     }
 }
 
+static nj_status_t mmio_qchannel(void *ctx, nj_qch_op_t op, uint64_t timeout)
+{
+    const nj_ral_mmio_ctx_t *m = ctx;
+    if (m->qch_hook == NULL) {
+        return NJ_ERR_NOT_SUPPORTED;
+    }
+    return m->qch_hook(m->qch_arg, op, timeout);
+}
+
+nj_status_t nj_ral_mmio_set_qchannel(nj_ral_mmio_ctx_t *ctx, nj_qch_hook_t hook, void *arg)
+{
+    if (ctx == NULL) {
+        return NJ_ERR_ARG;
+    }
+    ctx->qch_hook = hook;
+    ctx->qch_arg = arg;
+    return NJ_OK;
+}
+
 nj_status_t nj_ral_mmio_init(nj_ral_t *ral, nj_ral_mmio_ctx_t *ctx, uintptr_t base)
 {
     if (ral == NULL || ctx == NULL || (base & (NJ_WINDOW_BYTES - 1u)) != 0) {
         return NJ_ERR_ARG;
     }
     ctx->base = base;
+    ctx->qch_hook = NULL;
+    ctx->qch_arg = NULL;
     ral->ctx = ctx;
     ral->read32 = mmio_read32;
     ral->write32 = mmio_write32;
     ral->read_block = mmio_read_block;
     ral->write_block = mmio_write_block;
     ral->wait_irq = mmio_wait_irq;
+    ral->qchannel = mmio_qchannel;
     return NJ_OK;
 }

@@ -89,8 +89,22 @@ static nj_status_t fake_wait_irq(void *ctx, nj_irq_t line, uint64_t timeout)
 }
 
 static const nj_ral_t fake_ral = {
-    &fake, fake_read32, fake_write32, fake_read_block, fake_write_block, fake_wait_irq,
+    &fake, fake_read32, fake_write32, fake_read_block, fake_write_block, fake_wait_irq, NULL,
 };
+
+/* Q-channel hook: records the operation and answers with qch_answer. */
+static int qch_calls;
+static nj_qch_op_t qch_last_op;
+static nj_status_t qch_answer;
+
+static nj_status_t fake_qchannel(void *ctx, nj_qch_op_t op, uint64_t timeout)
+{
+    (void)ctx;
+    (void)timeout;
+    qch_calls++;
+    qch_last_op = op;
+    return qch_answer;
+}
 
 static void reset_counts(void)
 {
@@ -229,6 +243,32 @@ static void test_misc(nj_t *c)
     expect(nj_eoc_read(c, 1, &done, &code) == NJ_OK && done == 1 && code == 0x22, "EOC read");
     expect(nj_quiesce(c) == NJ_ERR_NOT_SUPPORTED, "quiesce not supported");
     expect(nj_quiesce(NULL) == NJ_ERR_ARG, "quiesce with NULL handle");
+    expect(nj_unquiesce(c) == NJ_ERR_NOT_SUPPORTED, "unquiesce not supported");
+    expect(strcmp(nj_strerror(NJ_ERR_BUSY), "cluster busy: quiesce denied") == 0,
+           "strerror of a denial");
+}
+
+/* nj_quiesce and nj_unquiesce go to the back end's qchannel hook unchanged. */
+static void test_quiesce(void)
+{
+    nj_status_t st = NJ_ERR_ARG;
+    nj_ral_t ral = fake_ral;
+    nj_t *c;
+    ral.qchannel = fake_qchannel;
+    c = nj_open_ral(&ral, &st);
+    expect(c != NULL && st == NJ_OK, "open with a Q-channel hook");
+    if (c == NULL) {
+        return;
+    }
+    qch_calls = 0;
+    qch_answer = NJ_ERR_BUSY;
+    expect(nj_quiesce(c) == NJ_ERR_BUSY && qch_last_op == NJ_QCH_QUIESCE, "quiesce denied");
+    qch_answer = NJ_OK;
+    expect(nj_quiesce(c) == NJ_OK && qch_last_op == NJ_QCH_QUIESCE, "quiesce accepted");
+    expect(nj_unquiesce(c) == NJ_OK && qch_last_op == NJ_QCH_RESUME, "unquiesce");
+    expect(qch_calls == 3, "one hook call per request");
+    expect(nj_unquiesce(NULL) == NJ_ERR_ARG, "unquiesce with NULL handle");
+    nj_close(c);
     expect(strcmp(nj_strerror(NJ_ERR_EMPTY_MASK), "empty hart mask") == 0, "strerror");
 }
 
@@ -264,6 +304,21 @@ static void test_mmio(void)
         v = 0x2;
         memcpy(win + REG(IRQ_STATUS), &v, 4);
         expect(nj_wait_irq(c, NJ_IRQ_DMA, 3) == NJ_OK, "mmio wait sees IRQ_STATUS");
+        expect(nj_quiesce(c) == NJ_ERR_NOT_SUPPORTED, "mmio quiesce without a hook");
+        nj_close(c);
+    }
+    {
+        nj_ral_t ral;
+        nj_ral_mmio_ctx_t ctx;
+        nj_status_t st = NJ_ERR_ARG;
+        expect(nj_ral_mmio_init(&ral, &ctx, (uintptr_t)win) == NJ_OK, "mmio init");
+        expect(nj_ral_mmio_set_qchannel(NULL, fake_qchannel, NULL) == NJ_ERR_ARG,
+               "mmio hook with NULL context");
+        expect(nj_ral_mmio_set_qchannel(&ctx, fake_qchannel, NULL) == NJ_OK, "mmio hook");
+        c = nj_open_ral(&ral, &st);
+        qch_answer = NJ_OK;
+        qch_calls = 0;
+        expect(c != NULL && nj_quiesce(c) == NJ_OK && qch_calls == 1, "mmio quiesce via hook");
         nj_close(c);
     }
     free(win);
@@ -289,6 +344,7 @@ int main(void)
         test_misc(c);
         nj_close(c);
     }
+    test_quiesce();
     test_mmio();
     if (failures == 0) {
         printf("TEST PASSED\n");

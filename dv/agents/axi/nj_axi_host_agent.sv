@@ -14,6 +14,7 @@ class nj_axi_host_agent;
   virtual nj_axi_if #(.DW(64), .IW(4)) vif;
   nj_irq_monitor irq;
   nj_axi_cov cov;
+  nj_qch_driver qch;  // Q-channel requests of the host program (set by the test bench)
   int unsigned max_delay = 3;
   int unsigned timeout = 200000;
   int unsigned rready_bp = 10;
@@ -238,6 +239,22 @@ class nj_axi_host_agent;
           end
         end
         nj_tb_pkg::HostDelay: repeat (addr) @(posedge vif.clk);
+        nj_tb_pkg::HostQch: begin
+          // addr: 0 request a quiesce, 1 end it; wdata: timeout in cluster cycles.
+          longint cycles;
+          int qresp;
+          if (qch == null) begin
+            error("Q-channel request without a Q-channel driver");
+            qresp = 4;
+            cycles = 0;
+          end else if (addr == 0) begin
+            qch.request(wdata, cycles, qresp);
+          end else begin
+            qch.release_stop(wdata, cycles, qresp);
+          end
+          nj_tb_pkg::nj_host_complete(64'(cycles), qresp);
+          continue;
+        end
         nj_tb_pkg::HostDone: begin
           host_rc = longint'(wdata);
           done = 1;

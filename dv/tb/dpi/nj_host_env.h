@@ -23,11 +23,19 @@ enum nj_host_kind {
   NJ_HOST_WRITE = 1,    /* write size bytes at addr */
   NJ_HOST_WAIT_IRQ = 2, /* wait until an interrupt line in mask addr is high */
   NJ_HOST_DELAY = 3,    /* let addr SoC clock cycles pass */
-  NJ_HOST_DONE = 4      /* the host program returned wdata (0 pass) */
+  NJ_HOST_DONE = 4,     /* the host program returned wdata (0 pass) */
+  NJ_HOST_QCH = 5       /* Q-channel: addr 0 quiesce, 1 resume; wdata timeout in cluster
+                           cycles; read data: cluster cycles to QACCEPTn or QDENY */
 };
 
 /* AXI responses. */
-enum nj_host_resp { NJ_HOST_OKAY = 0, NJ_HOST_SLVERR = 2, NJ_HOST_DECERR = 3, NJ_HOST_TIMEOUT = 4 };
+enum nj_host_resp {
+  NJ_HOST_OKAY = 0,
+  NJ_HOST_SLVERR = 2,
+  NJ_HOST_DECERR = 3,
+  NJ_HOST_TIMEOUT = 4,
+  NJ_HOST_QCH_DENIED = 5 /* the cluster denied a Q-channel quiesce request */
+};
 
 /* Interrupt line mask bits for NJ_HOST_WAIT_IRQ. */
 #define NJ_HOST_IRQ_EOC 0x1u

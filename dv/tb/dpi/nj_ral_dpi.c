@@ -6,7 +6,9 @@
  * bench has completed it: read32/write32 as one 4-byte access; read_block/write_block as
  * 8-byte accesses where offset and length allow, else 4-, 2- and 1-byte accesses (the host
  * agent sets the strobes of the addressed bytes); wait_irq as a wait on the interrupt line
- * for `timeout` cluster cycles. An AXI error response returns NJ_ERR_BUS.
+ * for `timeout` cluster cycles; qchannel as a Q-channel request or release served by the
+ * test bench's Q-channel driver (a denial returns NJ_ERR_BUSY). An AXI error response
+ * returns NJ_ERR_BUS.
  */
 #include <stddef.h>
 #include <stdint.h>
@@ -108,6 +110,18 @@ static nj_status_t dpi_wait_irq(void *ctx, nj_irq_t line, uint64_t timeout)
     return status_of(resp);
 }
 
+/* Q-channel: served by the test bench's Q-channel driver (nj_qch_driver). */
+static nj_status_t dpi_qchannel(void *ctx, nj_qch_op_t op, uint64_t timeout)
+{
+    unsigned resp = 0;
+    (void)ctx;
+    nj_host_env->access(NJ_HOST_QCH, (uint32_t)op, 0, timeout, &resp);
+    if (resp == NJ_HOST_QCH_DENIED) {
+        return NJ_ERR_BUSY;
+    }
+    return status_of(resp);
+}
+
 nj_status_t nj_ral_dpi_init(nj_ral_t *ral)
 {
     if (ral == NULL || nj_host_env == NULL) {
@@ -120,6 +134,7 @@ nj_status_t nj_ral_dpi_init(nj_ral_t *ral)
     ral->read_block = dpi_read_block;
     ral->write_block = dpi_write_block;
     ral->wait_irq = dpi_wait_irq;
+    ral->qchannel = dpi_qchannel;
     return NJ_OK;
 }
 

@@ -1,0 +1,57 @@
+// nj_power_axi_mon: outstanding-transaction monitor of one AXI4 port for the power controller.
+//
+// Observes the port's valid/ready pairs without driving anything. Counts accepted AW (until
+// the B handshake) and accepted AR (until the R handshake with last). idle_o (a register) is
+// high when both counts are zero and no AW, W or AR is presented. Counters are CntWidth
+// bits; the bound checker proves they neither overflow nor underflow. Latency: idle_o
+// follows the port by one cycle.
+module nj_power_axi_mon #(
+    parameter int unsigned CntWidth = 6
+) (
+    input  logic                clk_i,
+    input  logic                rst_ni,
+    // observed port
+    input  nj_pkg::nj_axi_req_t axi_req_i,
+    input  nj_pkg::nj_axi_rsp_t axi_rsp_i,
+    // state
+    output logic                idle_o
+);
+
+  if (CntWidth < 2) begin : gen_width_check
+    $error("nj_power_axi_mon: CntWidth must be at least 2");
+  end
+
+  logic [CntWidth-1:0] wr_cnt_q;
+  logic [CntWidth-1:0] rd_cnt_q;
+  logic                idle_q;
+  logic                aw_fire;
+  logic                b_fire;
+  logic                ar_fire;
+  logic                rlast_fire;
+  logic                idle_d;
+
+  assign aw_fire = axi_req_i.aw_valid && axi_rsp_i.aw_ready;
+  assign b_fire = axi_rsp_i.b_valid && axi_req_i.b_ready;
+  assign ar_fire = axi_req_i.ar_valid && axi_rsp_i.ar_ready;
+  assign rlast_fire = axi_rsp_i.r_valid && axi_req_i.r_ready && axi_rsp_i.r.last;
+
+  // The port is idle in a cycle without presented requests whose counts reach zero.
+  assign idle_d = !axi_req_i.aw_valid && !axi_req_i.w_valid && !axi_req_i.ar_valid &&
+      ((wr_cnt_q == '0) || ((wr_cnt_q == CntWidth'(1)) && b_fire)) &&
+      ((rd_cnt_q == '0) || ((rd_cnt_q == CntWidth'(1)) && rlast_fire));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : proc_cnt_regs
+    if (!rst_ni) begin
+      wr_cnt_q <= '0;
+      rd_cnt_q <= '0;
+      idle_q   <= 1'b0;
+    end else begin
+      wr_cnt_q <= wr_cnt_q + CntWidth'(aw_fire) - CntWidth'(b_fire);
+      rd_cnt_q <= rd_cnt_q + CntWidth'(ar_fire) - CntWidth'(rlast_fire);
+      idle_q   <= idle_d;
+    end
+  end
+
+  assign idle_o = idle_q;
+
+endmodule

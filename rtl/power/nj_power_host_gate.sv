@@ -1,0 +1,62 @@
+// nj_power_host_gate: holds new host AW and AR at the cluster side of the host slave's bridge.
+//
+// Sits between the host bridge's manager face (up_*) and the narrow interconnect (dn_*).
+// While stop_i is high each of AW and AR closes at the first clock edge at which no request
+// is presented on it or the presented one is accepted, so a presented valid is never
+// withdrawn (AXI4 A3.2.1). A closed channel drives valid low downstream and ready low
+// upstream; requests wait in the bridge's CDC FIFOs. W, B and R always pass, so transactions
+// accepted before the gate closed complete. Latency: zero (combinational AND of a register);
+// the gate closes one cycle after stop_i rises at the earliest and opens one cycle after it
+// falls. closed_o and waiting_o are registers.
+module nj_power_host_gate (
+    input  logic                clk_i,
+    input  logic                rst_ni,
+    // control
+    input  logic                stop_i,
+    output logic                closed_o,   // AW and AR both held
+    output logic                waiting_o,  // an AW or AR waits at the closed gate
+    // from the host bridge (manager face)
+    input  nj_pkg::nj_axi_req_t up_req_i,
+    output nj_pkg::nj_axi_rsp_t up_rsp_o,
+    // to the narrow interconnect
+    output nj_pkg::nj_axi_req_t dn_req_o,
+    input  nj_pkg::nj_axi_rsp_t dn_rsp_i
+);
+
+  logic aw_block_q;
+  logic ar_block_q;
+  logic aw_block_d;
+  logic ar_block_d;
+  logic waiting_q;
+
+  // A channel may close when nothing is presented on it or the presentation is accepted now.
+  always_comb begin : proc_block_next
+    aw_block_d = stop_i && (aw_block_q || !dn_req_o.aw_valid || dn_rsp_i.aw_ready);
+    ar_block_d = stop_i && (ar_block_q || !dn_req_o.ar_valid || dn_rsp_i.ar_ready);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : proc_block_regs
+    if (!rst_ni) begin
+      aw_block_q <= 1'b0;
+      ar_block_q <= 1'b0;
+      waiting_q  <= 1'b0;
+    end else begin
+      aw_block_q <= aw_block_d;
+      ar_block_q <= ar_block_d;
+      waiting_q  <= (aw_block_q && up_req_i.aw_valid) || (ar_block_q && up_req_i.ar_valid);
+    end
+  end
+
+  always_comb begin : proc_gate
+    dn_req_o          = up_req_i;
+    dn_req_o.aw_valid = up_req_i.aw_valid && !aw_block_q;
+    dn_req_o.ar_valid = up_req_i.ar_valid && !ar_block_q;
+    up_rsp_o          = dn_rsp_i;
+    up_rsp_o.aw_ready = dn_rsp_i.aw_ready && !aw_block_q;
+    up_rsp_o.ar_ready = dn_rsp_i.ar_ready && !ar_block_q;
+  end
+
+  assign closed_o  = aw_block_q && ar_block_q;
+  assign waiting_o = waiting_q;
+
+endmodule

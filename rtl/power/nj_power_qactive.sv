@@ -1,0 +1,70 @@
+// nj_power_qactive: QACTIVE of the Q-channel, in the SoC clock domain.
+//
+// QACTIVE must follow host requests while the cluster clock is stopped, so it is formed on
+// soc_clk_i: a host request presented at the SoC face of the host bridge (AW, W or AR
+// valid) or accepted there and not yet answered (AW until B, AR until the last R, counted
+// with CntWidth-bit counters); any external interrupt line; and two cluster-domain levels,
+// a pending DMI request and the cluster's busy state. Interrupt lines and cluster levels
+// cross through nj_cdc_sync. Latency: one SoC cycle from the host face, three from the
+// synchronized levels. qactive_o is a register (reset 0).
+module nj_power_qactive #(
+    parameter int unsigned NumIrqs  = 8,
+    parameter int unsigned CntWidth = 6
+) (
+    input  logic                soc_clk_i,
+    input  logic                soc_rst_ni,
+    // SoC face of the host slave's bridge
+    input  nj_pkg::nj_axi_req_t soc_host_req_i,
+    input  nj_pkg::nj_axi_rsp_t soc_host_rsp_i,
+    // asynchronous and cluster-domain levels
+    input  logic [NumIrqs-1:0]  irq_ext_i,
+    input  logic                dmi_pending_i,
+    input  logic                cluster_busy_i,
+    // Q-channel
+    output logic                qactive_o
+);
+
+  localparam int unsigned NumLevels = NumIrqs + 2;
+
+  logic [ NumLevels-1:0] level_sync;
+  logic [  CntWidth-1:0] wr_cnt_q;
+  logic [  CntWidth-1:0] rd_cnt_q;
+  logic                  qactive_q;
+  logic                  aw_fire;
+  logic                  b_fire;
+  logic                  ar_fire;
+  logic                  rlast_fire;
+  logic                  host_pending;
+
+  nj_cdc_sync #(
+      .Width(NumLevels)
+  ) u_level_sync (
+      .clk_i (soc_clk_i),
+      .rst_ni(soc_rst_ni),
+      .d_i   ({cluster_busy_i, dmi_pending_i, irq_ext_i}),
+      .q_o   (level_sync)
+  );
+
+  assign aw_fire = soc_host_req_i.aw_valid && soc_host_rsp_i.aw_ready;
+  assign b_fire = soc_host_rsp_i.b_valid && soc_host_req_i.b_ready;
+  assign ar_fire = soc_host_req_i.ar_valid && soc_host_rsp_i.ar_ready;
+  assign rlast_fire = soc_host_rsp_i.r_valid && soc_host_req_i.r_ready && soc_host_rsp_i.r.last;
+
+  assign host_pending = soc_host_req_i.aw_valid || soc_host_req_i.w_valid ||
+      soc_host_req_i.ar_valid || (wr_cnt_q != '0) || (rd_cnt_q != '0);
+
+  always_ff @(posedge soc_clk_i or negedge soc_rst_ni) begin : proc_regs
+    if (!soc_rst_ni) begin
+      wr_cnt_q  <= '0;
+      rd_cnt_q  <= '0;
+      qactive_q <= 1'b0;
+    end else begin
+      wr_cnt_q  <= wr_cnt_q + CntWidth'(aw_fire) - CntWidth'(b_fire);
+      rd_cnt_q  <= rd_cnt_q + CntWidth'(ar_fire) - CntWidth'(rlast_fire);
+      qactive_q <= host_pending || (|level_sync);
+    end
+  end
+
+  assign qactive_o = qactive_q;
+
+endmodule
