@@ -19,7 +19,8 @@ Block diagram
    AXI4 master 64 b <-[CDC bridge]--- (managers: host, L1       +--> control block       |
                            |           refill, core external)   +--> DMA window (DECERR) |
    AXI4 DMA 512 b   <-- idle (DMA engine not in this release)                            |
-   DMI, Q-channel   <-- idle (debug module, power controller not in this release)        |
+   DMI              <-- idle (debug module not in this release)                          |
+   Q-channel        <-[sync]--> power controller (host gate, drain monitors, QACTIVE)    |
    irq_ext_i, rtc_i --[sync]--> control block: wake, EOC, MSIP, mtime/mtimecmp,          |
                            |    barrier, counters                                        v
                            |  core complex x NumHarts                    TCDM crossbar,

@@ -196,15 +196,18 @@ take the addressed half; SC writes ``sc_fail``) and written back.
 TCDM requests carry ``hart`` = ``hart_id_i[2:0]`` (the hart index when the hart-ID base is
 a multiple of 8; the core complex may override the field with its own index).
 
-Consistency address queue: ``CaqDepth`` = 8 entries of TCDM word addresses, pushed when an
-FP load or store is offloaded, popped by ``caq_pop_i`` in order. Each data-port queue entry
-carries a "blocked" flag, registered every cycle from the comparison of its word address
-with all valid CAQ entries; a blocked head is not presented. An FP load or store offload
-stalls in execute while the CAQ is full or while the data-port queue holds any request
-(so an older core store reaches the TCDM before a younger FP access). The FP subsystem
-pulses ``caq_pop_i`` once for every offloaded FP load or store it completes; entries of
-accesses an abort discards (or pops lost while the core clock was gated) are removed by the
-idle resynchronization described under Offload.
+Consistency address queue: ``CaqDepth`` = 8 entries (``nj_pkg::CaqDepth``) of TCDM word
+addresses, pushed when an FP load or store is offloaded and retired in offload order. Each
+data-port queue entry carries a "blocked" flag, registered every cycle from the comparison of
+its word address with all live CAQ entries; a blocked head is not presented. An FP load or
+store offload stalls in execute while the CAQ is full or while the data-port queue holds any
+request (so an older core store reaches the TCDM before a younger FP access). Retirements
+arrive as a level, ``caq_retire_cnt_i`` (``CaqCntWidth`` = 4 bits, wrapping): the count of
+FP loads and stores the FP subsystem has completed or discarded by an abort, kept by the core
+complex in the ungated clock domain. The CAQ's head is that count and its tail the wrapping
+count of pushes; the entries between them are live. The FP subsystem releases a discard into
+the count only while its LSU is idle, so an entry is never retired before every older access
+has completed.
 
 An ``err`` response on a core load, store or AMO is imprecise: the load still writes its
 (undefined) data; the error is logged in ``nj_memerr``/``nj_memerr_addr`` and sets the
@@ -215,8 +218,8 @@ Offload
 
 The offload register (``offload_valid_o``, ``offload_req_o``) is loaded when an offloaded
 instruction commits in execute, which needs a free credit (``Cfg.OffloadDepth`` credits at
-reset; one consumed per offload, one returned per ``offload_credit_i`` pulse) and an empty
-offload register or one being sent. ``op_a``: the value of ``rs1``, the checked address for
+reset; one consumed per offload, one returned per increment of ``offload_credit_cnt_i``)
+and an empty offload register or one being sent. ``op_a``: the value of ``rs1``, the checked address for
 FP loads and stores, the write operand for CSR instructions (``rs1`` value or ``uimm``);
 ``op_b``: 0 (no offloaded instruction reads an integer ``rs2``: FP stores take their data
 from the FP register file and the ``rs2`` field of ``frep`` is the body length). ``int_result`` as in the custom chapter; it allocates the
@@ -224,15 +227,15 @@ scoreboard entry of ``rd``. ``perf_o.offload_stall`` is high in each cycle an of
 for a credit. ``mstatus.FS`` becomes Dirty when any offload other than an FP store or an FP
 CSR read without write commits (conservative, as the privileged specification permits).
 
-Gated clock and pulses: the core clock may stop in WFI while the FP subsystem still works,
-so ``offload_credit_i`` and ``caq_pop_i`` pulses can be lost. A lost pulse only
-under-counts (fewer credits, a stale CAQ entry), which is safe. Whenever ``fpss_idle_i``
-has been high for two consecutive cycles and nothing was offloaded in the last three, the
-core sets its credits to ``Cfg.OffloadDepth`` and empties the CAQ, which is exact then; the
-credit counter also saturates at ``Cfg.OffloadDepth``. This relies on the FP subsystem
-giving the credit and CAQ pulses of its last operation no later than the cycle in which
-``fpss_idle`` rises, and on ``fpss_idle`` being low from at most two cycles after an
-offload until that offload and its memory access are complete.
+Gated clock and credits: the core clock may stop in WFI while the FP subsystem still works,
+so returned credits and CAQ retirements reach the core as levels, never as pulses.
+``offload_credit_cnt_i`` is the wrapping count (``$clog2(Cfg.OffloadDepth) + 1`` bits) of
+credits the FP subsystem has returned, kept by the core complex in the ungated domain; the
+core counts the offloads it sends, and the difference is the number of instructions the FP
+subsystem holds (never more than ``Cfg.OffloadDepth``, so the wrapping difference is exact).
+A credit is free while that difference is below ``Cfg.OffloadDepth``. Whatever the FP
+subsystem returns while the core clock is stopped is seen at the next enabled edge; no
+resynchronization is needed.
 
 The ``frep`` body window: after ``frep`` commits, the next ``blen + 1`` committed
 instructions must be body instructions; interrupts are not taken while the window is open
@@ -438,8 +441,8 @@ bound assertions of ``dv/assert/core``:
   overflow and division by zero, ``mulh``/``mulhsu``, ``ebreak``, ``fence`` against a busy
   FP subsystem, ``fence.i`` flush handshake, a vectored FP-idle interrupt, nine
   integer-result offloads (the scoreboard fills; one sync response is a ``discard``), and
-  WFI with FP work in flight under a clock gate as in the core complex (eight credit pulses
-  lost while gated, recovered by the idle resynchronization, then ``fence``).
+  WFI with FP work in flight under a clock gate as in the core complex (eight credits
+  returned while gated, counted in the ungated domain, then ``fence``).
 
 Both pass on seeds 1 to 12 (``SEED=n``). They live in the build area and are not part of
 the suite.

@@ -229,6 +229,13 @@ halves); ``fld``/``fsd`` full word. ``hart`` is the hart index; ``amo`` none.
 * Load response: written through write-back port B (FP32 NaN-boxed), pending bit cleared.
 * ``caq_pop_o``: a registered pulse per completed FP load or store, in order (the LSU is in
   order).
+* ``caq_discard_cnt_o``: FP loads and stores discarded by an abort (a queue entry removed in
+  discard mode whose opcode is ``LOAD-FP`` or ``STORE-FP``, or an S0 load or store discarded
+  before it issued) never reach the LSU. They are collected in a pending count that is added
+  to the wrapping count ``caq_discard_cnt_o`` (``nj_pkg::CaqCntWidth`` bits, a register) in
+  cycles where the LSU is idle. Every access in the LSU at an abort is older than the
+  discarded ones, so the core's consistency address queue, which retires entries in offload
+  order by count, never frees the entry of an access still in flight.
 * Error response: a load writes nothing and clears its pending bit; it raises the sticky bus
   error and an abort with CAUSE 3. A store error raises the sticky bus error only.
 
@@ -327,6 +334,7 @@ port                            dir   function
 ``fpss_idle_o``                 out   idle level
 ``streams_drained_o``           out   write streams drained
 ``caq_pop_o``                   out   FP memory operation completed (pulse)
+``caq_discard_cnt_o``           out   FP memory operations discarded (wrapping count)
 ``bus_err_o``                   out   sticky bus error (level)
 ``dbg_abort_i``                 in    debug halt abort request (level)
 ``tcdm_req_valid_o`` ..         out   FP LSU TCDM master (``_req_o``, ``_gnt_i``, ``_rsp_i``)
@@ -376,9 +384,11 @@ Core complex integration
   the core's ``scfg_valid``. All are functions of register outputs.
 * The core's ``offload_valid``, ``scfg_valid`` and ``sync_ready`` count only in cycles where
   the core's clock enable is high, so a register held while the core's clock is stopped is
-  never taken twice. ``offload_credit`` and ``caq_pop`` pulses are counted by
-  ``nj_core_complex_pulse_hold`` and delivered in enabled cycles, so none is lost while the
-  core sleeps with FP work outstanding.
+  never taken twice. ``offload_credit`` and ``caq_pop`` pulses are counted in the ungated
+  domain into wrapping counts that the core reads as levels (``caq_discard_cnt_o`` is added
+  to the CAQ count), so none is lost while the core sleeps with FP work outstanding.
+* Every clock-gate enable is forced on while the core complex's reset is asserted, so the
+  flops behind the gates see clock edges during reset without test mode.
 * ``perf_o`` (registered): ``cycle_active`` = core clock enable, ``instr_retired`` and
   ``offload_stall`` from the core, ``fpu_busy`` and ``stream_stall`` from the FP subsystem,
   ``bank_conflict`` = any of the core complex's TCDM ports requesting without a grant,

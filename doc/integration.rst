@@ -27,7 +27,9 @@ port                       dir    clock         function
 ``rst_ni``                 in     async         cluster reset, active low; synchronized inside
 ``soc_clk_i``              in     --            SoC clock of the AXI faces, 400 MHz
 ``soc_rst_ni``             in     async         SoC-side reset, active low; synchronized inside
-``test_mode_i``            in     static        bypasses reset synchronizers, opens clock gates
+``test_mode_i``            in     static        bypasses reset synchronizers, opens clock gates;
+                                                0 in functional operation (reset reaches
+                                                every flop without it)
 ``hart_id_base_i[31:0]``   in     static        ``mhartid`` of hart 0; hart h reads base + h
 ``s_axi_*``                --     soc_clk_i     AXI4 subordinate, 64-bit data, 32-bit address,
                                                 4-bit ID, INCR/FIXED/WRAP, narrow transfers
@@ -43,15 +45,50 @@ port                       dir    clock         function
 ``irq_eoc_o``              out    clk_i         end of computation (all woken harts done)
 ``irq_dma_o``              out    clk_i         DMA completion (never set in this release)
 ``irq_err_o``              out    clk_i         error summary (uncorrectable ECC)
-``qreqn_i`` ... ``qactive_o``  --  soc_clk_i     AMBA Q-channel; this release never accepts
-                                                (``qacceptn_o`` = 1, ``qdeny_o`` = 0,
-                                                ``qactive_o`` = 1): do not gate the cluster
+``qreqn_i``                 in     async         AMBA Q-channel QREQn (synchronized inside);
+                                                high at reset release
+``qacceptn_o``, ``qdeny_o``  out    clk_i         QACCEPTn (reset 1), QDENY (reset 0), registers
+``qactive_o``              out    soc_clk_i     QACTIVE (register; works with ``clk_i``
+                                                stopped)
 ``dmi_*``                  --     soc_clk_i     debug module interface; idle in this release
 ``mbist_*``                --     clk_i         MBIST access to the banks; idle in this release
 =========================  =====  ============  ==============================================
 
 The three interrupt outputs are levels in the cluster clock domain; synchronize them on the
 SoC side.
+
+Q-channel
+---------
+
+The cluster is a Q-channel device for clock gating (power controller chapter). The SoC's
+Q-channel controller lowers QREQn; the cluster stops new host transactions and DMA launches,
+waits up to ``QCH_TIMEOUT`` cycles for the AXI ports, the DMA and the FP subsystems to drain
+while every hart is parked or in WFI, and then lowers QACCEPTn (the SoC may stop ``clk_i``)
+or raises QDENY. Synchronize QACCEPTn and QDENY into the controller's clock domain. QACTIVE
+rises for host requests at the SoC face of the host slave (also while ``clk_i`` is stopped),
+external interrupts, DMI requests and a busy cluster; the controller should leave STOPPED
+when it sees QACTIVE. A host access while stopped waits in the cluster's CDC FIFOs and
+completes after the exit; keep ``soc_clk_i`` running. An idle cluster accepts within 6
+cluster cycles of QREQn being sampled low.
+
+The driver's ``nj_quiesce`` and ``nj_unquiesce`` do not touch a register: they call the
+register-access layer's ``qchannel`` hook. With the memory-mapped back end the SoC supplies
+that hook, the code that asks its own Q-channel controller (or power-management firmware)
+to request or end the quiesce and reports the outcome::
+
+  static nj_status_t soc_qch(void *arg, nj_qch_op_t op, uint64_t timeout)
+  {
+      /* op == NJ_QCH_QUIESCE: request, wait for accept (return NJ_OK) or denial
+       * (complete the handshake, return NJ_ERR_BUSY); NJ_QCH_RESUME: end the stop. */
+  }
+
+  nj_ral_t ral;
+  nj_ral_mmio_ctx_t ctx;
+  nj_ral_mmio_init(&ral, &ctx, NJ_BASE);
+  nj_ral_mmio_set_qchannel(&ctx, soc_qch, my_controller);
+  nj_t *c = nj_open_ral(&ral, &status);
+
+Without a hook both calls return ``NJ_ERR_NOT_SUPPORTED``.
 
 Clocks, resets and crossings
 ----------------------------

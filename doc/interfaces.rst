@@ -104,7 +104,9 @@ Core to FP subsystem (``nj_offload_req_t``): ``offload_valid`` with the instruct
 integer operands (``op_a`` is rs1's value or, for FP loads and stores, the checked byte
 address; ``op_b`` is rs2's value) and ``int_result``. No ready: the core holds
 ``OffloadDepth`` credits and sends only with a credit; the FP subsystem pulses
-``credit_return`` for each input-queue entry it frees. Offloads are in program order.
+``credit_return`` for each input-queue entry it frees. The core complex counts these pulses
+in the ungated clock domain and gives the core the wrapping count (a level), so no credit is
+lost while the core clock is stopped. Offloads are in program order.
 Offloaded: every FP instruction (opcode ``LOAD-FP``, ``STORE-FP``, ``MADD`` .. ``NMADD``,
 ``OP-FP``), ``csrr*`` on ``fflags``, ``frm``, ``fcsr``, the stream-semantics enable CSR and
 the FP abort CSR, and ``frep``. The core checks legality (``mstatus.FS``, rounding mode,
@@ -116,8 +118,11 @@ destination and value, into the core's late-writeback arbiter. ``discard`` relea
 scoreboard entry of an aborted instruction without writing. The FP subsystem also drives
 ``fpss_idle`` (nothing queued, issued or outstanding, including FP memory operations),
 ``streams_drained`` (write streams empty and every stream write acknowledged) and
-``caq_pop`` (one pulse per completed offloaded FP load or store, in offload order, for the
-core complex's consistency address queue).
+``caq_pop`` (one pulse per completed offloaded FP load or store, in offload order) and
+``caq_discard_cnt`` (the wrapping count of offloaded FP loads and stores an abort discarded,
+advanced only while the FP LSU is idle). The core complex adds the count of ``caq_pop``
+pulses to ``caq_discard_cnt`` and gives the sum to the core's consistency address queue as
+its retirement count (a level).
 
 Stream configuration
 --------------------

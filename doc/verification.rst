@@ -78,13 +78,13 @@ the first clock edge) and are released in their own domain after 20 cycles of ea
 
 The simulator applies an asynchronous reset only on an edge of the reset or of the clock. The
 cluster's reset synchronizers start from random state, so their outputs may be low at time 0
-and never fall, and flops behind a closed clock gate (parked cores) would then keep random
-state through reset, which silicon would not. The bench therefore holds ``test_mode_i`` high
-for the first 5 cycles of reset: the synchronizers pass the bench's reset (with its falling
-edge) straight through and every clock gate is open; ``test_mode_i`` falls while reset is
-still asserted, when the synchronizers already hold their reset value. After that
-``test_mode_i``, ``mbist_en_i`` and the DMI and Q-channel inputs are held inactive unless a
-test's agent drives them. The configuration is
+and never fall; flops behind a closed clock gate (parked cores) would then keep random state
+through reset. The core complex therefore opens every clock gate while its reset is
+asserted, so those flops see clock edges during reset, as the ungated ones do. The bench
+holds ``test_mode_i`` low throughout, as an SoC does; ``mbist_en_i`` and the DMI inputs are
+held inactive unless a test's agent drives them. QREQn is driven by the bench's Q-channel
+driver (``nj_qch_driver``) when the host program calls ``nj_quiesce`` or ``nj_unquiesce``,
+and is high otherwise. The configuration is
 chosen at build time by the macro ``NJ_CFG_SEL`` (0 edge_main, 1 sensor_node), passed to
 ``nj_cluster`` as ``.CfgSel(`NJ_CFG_SEL)``.
 

@@ -43,14 +43,14 @@ module nj_core #(
     // offload to the FP subsystem
     output logic                           offload_valid_o,
     output nj_pkg::nj_offload_req_t        offload_req_o,
-    input  logic                           offload_credit_i,
+    input  logic [$clog2(Cfg.OffloadDepth):0] offload_credit_cnt_i,  // credits returned (wrapping)
     // sync path and FP subsystem status
     input  logic                           sync_valid_i,
     input  nj_pkg::nj_sync_rsp_t           sync_rsp_i,
     output logic                           sync_ready_o,
     input  logic                           fpss_idle_i,
     input  logic                           streams_drained_i,
-    input  logic                           caq_pop_i,
+    input  logic [nj_pkg::CaqCntWidth-1:0] caq_retire_cnt_i,  // CAQ entries retired (wrapping)
     // stream configuration
     output logic                           scfg_valid_o,
     output nj_pkg::nj_scfg_req_t           scfg_req_o,
@@ -65,7 +65,7 @@ module nj_core #(
   import nj_core_pkg::*;
 
   localparam int unsigned MemOutstanding = 4;
-  localparam int unsigned CaqDepth = 8;
+  localparam int unsigned CaqDepth = nj_pkg::CaqDepth;
 
   if (!nj_cfg_pkg::cfg_check(Cfg)) begin : gen_cfg_check
     $error("nj_core: invalid configuration");
@@ -171,7 +171,6 @@ module nj_core #(
   logic             off_abort;
   logic             off_abort_pending;
   logic             off_credits_all;
-  logic             off_resync;
   logic             caq_push;
   nj_pkg::nj_tcdm_addr_t caq_addr;
   logic [CaqDepth-1:0] caq_valid;
@@ -474,8 +473,7 @@ module nj_core #(
       .rst_ni     (rst_ni),
       .push_i     (caq_push),
       .push_addr_i(caq_addr),
-      .pop_i      (caq_pop_i),
-      .flush_i    (off_resync),
+      .retire_cnt_i(caq_retire_cnt_i),
       .valid_o    (caq_valid),
       .addr_o     (caq_entries),
       .full_o     (caq_full),
@@ -526,10 +524,8 @@ module nj_core #(
       .abort_pending_o(off_abort_pending),
       .offload_valid_o(offload_valid_o),
       .offload_req_o  (offload_req_o),
-      .credit_return_i(offload_credit_i),
-      .fpss_idle_i    (fpss_idle_i),
-      .credits_all_o  (off_credits_all),
-      .resync_o       (off_resync)
+      .credit_cnt_i   (offload_credit_cnt_i),
+      .credits_all_o  (off_credits_all)
   );
 
   nj_core_scfg u_scfg (

@@ -31,6 +31,7 @@ module nj_fpss #(
     output logic                             fpss_idle_o,
     output logic                             streams_drained_o,
     output logic                             caq_pop_o,
+    output logic [nj_pkg::CaqCntWidth-1:0]   caq_discard_cnt_o,
     output logic                             bus_err_o,
     input  logic                             dbg_abort_i,
     // TCDM master (FP LSU)
@@ -161,6 +162,10 @@ module nj_fpss #(
   logic                        flags_valid;
   nj_fp_flags_t                flags;
   logic                        stream_err;
+  logic                        s0_mem_discard;
+  logic                        seq_mem_discard;
+  logic [CaqCntWidth-1:0]      mem_disc_pend_q;
+  logic [CaqCntWidth-1:0]      mem_disc_cnt_q;
   logic                        abort;
   logic                        abort_ext;
   logic                        flush_pending;
@@ -292,6 +297,7 @@ module nj_fpss #(
       .abort_ext_i        (abort_ext),
       .flush_pending_i    (flush_pending),
       .stream_err_o       (stream_err),
+      .mem_discard_o      (s0_mem_discard),
       .s0_valid_o         (s0_valid),
       .perf_stream_stall_o(perf_stream_stall_o),
       .trace_issue_o      (trace_fp_issue_o)
@@ -494,6 +500,35 @@ module nj_fpss #(
   );
 
   assign stream_clk_en_o = ssr_en || flush_pending;
+
+  // -------------------------------------------------------------------------------------
+  // FP loads and stores discarded by an abort never reach the LSU, so they never pop the
+  // core's consistency address queue. They are counted here (queue entries dropped in
+  // discard mode, and an S0 instruction discarded before it issued) and added to
+  // caq_discard_cnt_o, a wrapping count, only while the LSU is idle: every access in the LSU
+  // at an abort is older than the discarded ones and pops its own entry first, so the
+  // queue, which retires entries in offload order by count, never frees the entry of an
+  // access still in flight.
+  // -------------------------------------------------------------------------------------
+  assign seq_mem_discard = q_pop && seq_discard &&
+                           ((q_data.instr[6:0] == OpcLoadFp) || (q_data.instr[6:0] == OpcStoreFp));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : proc_mem_discard_regs
+    if (!rst_ni) begin
+      mem_disc_pend_q <= '0;
+      mem_disc_cnt_q <= '0;
+    end else begin
+      if (lsu_idle) begin
+        mem_disc_cnt_q <= mem_disc_cnt_q + mem_disc_pend_q;
+        mem_disc_pend_q <= CaqCntWidth'(seq_mem_discard) + CaqCntWidth'(s0_mem_discard);
+      end else begin
+        mem_disc_pend_q <= mem_disc_pend_q + CaqCntWidth'(seq_mem_discard) +
+                           CaqCntWidth'(s0_mem_discard);
+      end
+    end
+  end
+
+  assign caq_discard_cnt_o = mem_disc_cnt_q;
 
   // -------------------------------------------------------------------------------------
   // Status and performance (registered).

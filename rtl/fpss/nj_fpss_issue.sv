@@ -87,6 +87,7 @@ module nj_fpss_issue #(
     input  logic                                   abort_ext_i,
     input  logic                                   flush_pending_i,
     output logic                                   stream_err_o,
+    output logic                                   mem_discard_o,  // FP load/store discarded
     // status, performance and trace
     output logic                                   s0_valid_o,
     output logic                                   perf_stream_stall_o,
@@ -318,6 +319,7 @@ module nj_fpss_issue #(
   assign s0_leave = issue || disc_done;
   assign s0_ready_o = !s0_valid_q || s0_leave;
   assign stream_err_o = s0_valid_q && !s0_discard_q && take_err;
+  assign mem_discard_o = disc_done && is_mem;
 
   // -------------------------------------------------------------------------------------
   // Outputs per target.

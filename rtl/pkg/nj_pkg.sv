@@ -25,6 +25,10 @@ package nj_pkg;
   // TCDM port
   // ---------------------------------------------------------------------------------------
   localparam int unsigned TcdmLatency = 2;  // cycles from grant to response
+  // Consistency address queue of offloaded FP loads and stores (core), and the width of the
+  // wrapping counts of retired entries between the FP subsystem, the core complex and the core.
+  localparam int unsigned CaqDepth = 8;
+  localparam int unsigned CaqCntWidth = $clog2(CaqDepth) + 1;
   localparam int unsigned TcdmDataWidth = 64;
   localparam int unsigned TcdmBeWidth = TcdmDataWidth / 8;
   localparam int unsigned TcdmAddrWidth = 16;  // 64-bit word address in the 512 KiB window

@@ -3,8 +3,8 @@
 // nj_core (gated core clock), nj_l0, nj_fpss (nj_fpu inside on the gated FPU clock),
 // Cfg.NumStreams x nj_stream (gated stream clock), the data-port mux (core LSU and FP LSU onto
 // TCDM port 0, responses routed by a record of grants), the stream configuration demux,
-// interrupt-line formation, clock-gate enables (levels from ungated logic), pulse holders for
-// the credit and CAQ pulses into the gated core, performance events and hart status.
+// interrupt-line formation, clock-gate enables (levels from ungated logic), the wrapping
+// credit and CAQ-retirement counts read by the gated core, performance events and hart status.
 // TCDM ports: 0 data port, 1 + s stream s. Latency: pass-through except the registered
 // performance events and hart status (one cycle).
 module nj_core_complex #(
@@ -52,6 +52,7 @@ module nj_core_complex #(
   import nj_pkg::*;
 
   localparam logic [2:0] HartIdxBits = 3'(HartIdx);
+  localparam int unsigned CreditCntWidth = $clog2(Cfg.OffloadDepth) + 1;
 
   if (!nj_cfg_pkg::cfg_check(Cfg)) begin : gen_cfg_check
     $error("nj_core_complex: invalid configuration");
@@ -96,14 +97,16 @@ module nj_core_complex #(
   // FP subsystem.
   logic                  offload_valid;
   logic                  fpss_credit;
-  logic                  core_credit;
   logic                  sync_valid;
   nj_sync_rsp_t          sync_rsp;
   logic                  sync_ready;
   logic                  fpss_idle;
   logic                  streams_drained;
   logic                  fpss_caq_pop;
-  logic                  core_caq_pop;
+  logic [CaqCntWidth-1:0] caq_discard_cnt;
+  logic [CaqCntWidth-1:0] caq_pop_cnt_q;
+  logic [CaqCntWidth-1:0] caq_retire_cnt;
+  logic [CreditCntWidth-1:0] credit_cnt_q;
   logic                  fpss_bus_err;
   logic                  fp_dreq_valid;
   nj_tcdm_req_t          fp_dreq;
@@ -113,8 +116,6 @@ module nj_core_complex #(
   logic                  perf_fpu_busy;
   logic                  perf_stream_stall;
   logic [1:0]            dport_sel;
-  logic                  unused_hold_overflow;
-  logic                  unused_hold_overflow_caq;
   logic [8:0]            unused_core_bits;
   // Streams.
   logic [S-1:0]          strm_rd_valid;
@@ -222,13 +223,13 @@ module nj_core_complex #(
       .ext_rsp_i         (ext_rsp_i),
       .offload_valid_o   (core_offload_valid),
       .offload_req_o     (offload_req),
-      .offload_credit_i  (core_credit),
+      .offload_credit_cnt_i(credit_cnt_q),
       .sync_valid_i      (sync_valid),
       .sync_rsp_i        (sync_rsp),
       .sync_ready_o      (core_sync_ready),
       .fpss_idle_i       (fpss_idle),
       .streams_drained_i (streams_drained),
-      .caq_pop_i         (core_caq_pop),
+      .caq_retire_cnt_i  (caq_retire_cnt),
       .scfg_valid_o      (core_scfg_valid),
       .scfg_req_o        (scfg_req),
       .scfg_ready_i      (scfg_ready),
@@ -262,28 +263,21 @@ module nj_core_complex #(
   assign sync_ready = core_sync_ready && core_clk_en;
   assign scfg_valid = core_scfg_valid && core_clk_en;
 
-  // Credit and CAQ pulses are held while the core's clock is stopped.
-  nj_core_complex_pulse_hold #(
-      .MaxCount(Cfg.OffloadDepth)
-  ) u_credit_hold (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .pulse_i   (fpss_credit),
-      .en_i      (core_clk_en),
-      .pulse_o   (core_credit),
-      .overflow_o(unused_hold_overflow)
-  );
+  // Credits and CAQ retirements reach the gated core as levels: wrapping counts kept here in
+  // the ungated domain, advanced by the FP subsystem's pulses (and its count of discarded FP
+  // memory accesses). The core compares them with its own counts of offloads and CAQ pushes
+  // whenever its clock runs, so nothing returned while its clock is stopped is lost.
+  always_ff @(posedge clk_i or negedge rst_ni) begin : proc_count_regs
+    if (!rst_ni) begin
+      credit_cnt_q <= '0;
+      caq_pop_cnt_q <= '0;
+    end else begin
+      credit_cnt_q <= credit_cnt_q + CreditCntWidth'(fpss_credit);
+      caq_pop_cnt_q <= caq_pop_cnt_q + CaqCntWidth'(fpss_caq_pop);
+    end
+  end
 
-  nj_core_complex_pulse_hold #(
-      .MaxCount(Cfg.OffloadDepth + 4)
-  ) u_caq_hold (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .pulse_i   (fpss_caq_pop),
-      .en_i      (core_clk_en),
-      .pulse_o   (core_caq_pop),
-      .overflow_o(unused_hold_overflow_caq)
-  );
+  assign caq_retire_cnt = caq_pop_cnt_q + caq_discard_cnt;
 
   // -------------------------------------------------------------------------------------
   // FP subsystem.
@@ -305,6 +299,7 @@ module nj_core_complex #(
       .fpss_idle_o        (fpss_idle),
       .streams_drained_o  (streams_drained),
       .caq_pop_o          (fpss_caq_pop),
+      .caq_discard_cnt_o  (caq_discard_cnt),
       .bus_err_o          (fpss_bus_err),
       .dbg_abort_i        (1'b0),
       .tcdm_req_valid_o   (fp_dreq_valid),

@@ -17,7 +17,7 @@ bind nj_core nj_core_checker #(
     .scfg_req_i        (scfg_req_o),
     .scfg_ready_i      (scfg_ready_i),
     .offload_valid_i   (offload_valid_o),
-    .credits_i         (u_offload.credits_q),
+    .credits_i         (($clog2(Cfg.OffloadDepth + 1))'(Cfg.OffloadDepth) - u_offload.held),
     .fetch_valid_i     (fetch_req_o.valid),
     .parked_i          (status_o.parked),
     .wb_grants_i       ({mul_res_ready, div_res_ready, scfg_wb_ready, sync_out_ready}),
@@ -33,5 +33,6 @@ bind nj_core nj_core_checker #(
     .commit_i          (commit_e),
     .trap_i            (trap_e),
     .caq_push_i        (caq_push),
-    .caq_full_i        (caq_full)
+    .caq_full_i        (caq_full),
+    .caq_used_i        (u_caq.used)
 );

@@ -42,7 +42,8 @@ module nj_core_checker #(
     input logic                           trap_i,
     // consistency address queue
     input logic                           caq_push_i,
-    input logic                           caq_full_i
+    input logic                           caq_full_i,
+    input logic [nj_pkg::CaqCntWidth-1:0] caq_used_i
 );
 
   default clocking cb @(posedge clk_i);
@@ -96,6 +97,10 @@ module nj_core_checker #(
   assert property (!(commit_i && trap_i));
 
   // The consistency address queue never overflows.
+  // Retirements (FP LSU completions and abort discards, counted in the ungated domain)
+  // never outrun the pushes: the live count stays within the queue.
+  a_caq_retire_bound :
+  assert property (caq_used_i <= nj_pkg::CaqCntWidth'(nj_pkg::CaqDepth));
   a_caq_overflow :
   assert property (caq_push_i |-> !caq_full_i);
 

@@ -72,6 +72,10 @@ module tb_core;
   logic sync_ready;
   logic fpss_idle;
   logic caq_pop;
+  // Credits and CAQ retirements reach the gated core as wrapping counts kept in the ungated
+  // domain, as in nj_core_complex.
+  logic [$clog2(Cfg.OffloadDepth):0] credit_cnt;
+  logic [CaqCntWidth-1:0] caq_retire_cnt;
   logic scfg_valid;
   nj_scfg_req_t scfg_req;
   logic scfg_ready;
@@ -145,13 +149,13 @@ module tb_core;
       .ext_rsp_i         (ext_rsp),
       .offload_valid_o   (offload_valid),
       .offload_req_o     (offload_req),
-      .offload_credit_i  (offload_credit),
+      .offload_credit_cnt_i(credit_cnt),
       .sync_valid_i      (sync_valid),
       .sync_rsp_i        (sync_rsp),
       .sync_ready_o      (sync_ready),
       .fpss_idle_i       (fpss_idle),
       .streams_drained_i (1'b1),
-      .caq_pop_i         (caq_pop),
+      .caq_retire_cnt_i  (caq_retire_cnt),
       .scfg_valid_o      (scfg_valid),
       .scfg_req_o        (scfg_req),
       .scfg_ready_i      (scfg_ready),
@@ -224,6 +228,16 @@ module tb_core;
       .wr_data_o  (e_wr_data),
       .proto_err_o(e_perr)
   );
+
+  always_ff @(posedge clk or negedge rst_n) begin : proc_count_regs
+    if (!rst_n) begin
+      credit_cnt <= '0;
+      caq_retire_cnt <= '0;
+    end else begin
+      credit_cnt <= credit_cnt + ($clog2(Cfg.OffloadDepth) + 1)'(offload_credit);
+      caq_retire_cnt <= caq_retire_cnt + CaqCntWidth'(caq_pop);
+    end
+  end
 
   nj_core_tb_offload #(
       .OffloadDepth(Cfg.OffloadDepth)

@@ -1,0 +1,4 @@
+nj_power_checker.sv
+nj_power_host_gate_checker.sv
+nj_power_axi_mon_checker.sv
+nj_power_bind.sv

@@ -1,0 +1,121 @@
+// nj_power_checker: Q-channel protocol rules of nj_power. Attached by bind
+// (nj_power_bind.sv); no effect on the design.
+//
+// Device side: QACCEPTn and QDENY never both asserted; QACCEPTn falls only from REQUEST with
+// the synchronized QREQn low and rises only from EXIT with it high; QDENY rises only from
+// REQUEST and falls only with QREQn high; every denial pulses evt_deny_o once; the stops
+// are high exactly in REQUEST and STOPPED; in STOPPED the quiet condition held and the host
+// gate is closed. Controller side (the SoC or the bench): QREQn changes only while QACCEPTn
+// equals QREQn and QDENY is low (RUN, STOPPED), or rises while QDENY is high (DENIED).
+module nj_power_checker (
+    input logic       clk_i,
+    input logic       rst_ni,
+    input logic       qreqn_sync_i,
+    input logic       qacceptn_i,
+    input logic       qdeny_i,
+    input logic [2:0] state_i,
+    input logic       quiet_i,
+    input logic       host_closed_i,
+    input logic       stop_i,
+    input logic       evt_deny_i
+);
+
+  localparam logic [2:0] StRun = 3'd0;
+  localparam logic [2:0] StRequest = 3'd1;
+  localparam logic [2:0] StStopped = 3'd2;
+  localparam logic [2:0] StExit = 3'd3;
+  localparam logic [2:0] StDenied = 3'd4;
+  localparam logic [2:0] StContinue = 3'd5;
+
+  a_accept_deny_exclusive :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(!qacceptn_i && qdeny_i))
+  else $error("power: QACCEPTn and QDENY asserted together");
+
+  a_state_legal :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) state_i <= StContinue)
+  else $error("power: illegal Q-channel state");
+
+  a_accept_from_request :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $fell(
+      qacceptn_i
+  ) |-> ($past(
+      state_i
+  ) == StRequest) && !$past(
+      qreqn_sync_i
+  ))
+  else $error("power: QACCEPTn fell outside REQUEST");
+
+  a_accept_rise_from_exit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(
+      qacceptn_i
+  ) |-> ($past(
+      state_i
+  ) == StExit) && $past(
+      qreqn_sync_i
+  ))
+  else $error("power: QACCEPTn rose outside EXIT");
+
+  a_deny_from_request :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(
+      qdeny_i
+  ) |-> ($past(
+      state_i
+  ) == StRequest) && !$past(
+      qreqn_sync_i
+  ) && qacceptn_i)
+  else $error("power: QDENY rose outside REQUEST");
+
+  a_deny_fall_on_qreqn :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $fell(
+      qdeny_i
+  ) |-> $past(
+      qreqn_sync_i
+  ) && ($past(
+      state_i
+  ) == StDenied))
+  else $error("power: QDENY fell while QREQn was low");
+
+  a_deny_event :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) evt_deny_i == $rose(qdeny_i))
+  else $error("power: denial event without a denial, or a denial without an event");
+
+  a_stop_states :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    stop_i == ((state_i == StRequest) || (state_i == StStopped)))
+  else $error("power: stops do not match the state");
+
+  a_stopped_quiet :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (state_i == StStopped) && ($past(
+      state_i
+  ) == StRequest) |-> $past(
+      quiet_i
+  ) && host_closed_i)
+  else $error("power: accepted without the quiet condition");
+
+  a_stopped_closed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (state_i == StStopped) |-> host_closed_i)
+  else $error("power: host gate open while stopped");
+
+  // Controller side, on the synchronized QREQn (a change reaches it two cycles late).
+  a_qreqn_fall_in_run :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $fell(
+      qreqn_sync_i
+  ) |-> qacceptn_i && !qdeny_i && ($past(
+      state_i
+  ) inside {StRun, StContinue}))
+  else $error("power: QREQn fell outside RUN (Q-channel controller violation)");
+
+  a_qreqn_rise_stopped_denied :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(
+      qreqn_sync_i
+  ) |-> ($past(
+      state_i
+  ) inside {StStopped, StDenied}))
+  else $error("power: QREQn rose outside STOPPED or DENIED (Q-channel controller violation)");
+
+  c_accept :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) $fell(qacceptn_i));
+  c_deny :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) $rose(qdeny_i));
+
+endmodule

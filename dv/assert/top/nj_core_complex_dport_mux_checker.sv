@@ -1,0 +1,49 @@
+// nj_core_complex_dport_mux_checker: assertions bound into nj_core_complex_dport_mux.
+//
+// The select is one-hot whenever the shared port requests and zero otherwise; grants and
+// response valids go to at most one master; a presented request that is not granted keeps
+// its master and its payload in the next cycle (the port's request is stable until granted).
+module nj_core_complex_dport_mux_checker (
+    input logic                 clk_i,
+    input logic                 rst_ni,
+    input logic [1:0]           sel_i,
+    input logic                 port_req_valid_i,
+    input nj_pkg::nj_tcdm_req_t port_req_i,
+    input logic                 port_gnt_i,
+    input logic                 core_gnt_i,
+    input logic                 fp_gnt_i,
+    input logic                 core_rsp_valid_i,
+    input logic                 fp_rsp_valid_i
+);
+
+  a_sel_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) port_req_valid_i ? $onehot(
+      sel_i
+  ) : (sel_i == '0))
+  else $error("dport mux: select %b not one-hot for a request", sel_i);
+
+  a_gnt_onehot0 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0({core_gnt_i, fp_gnt_i}))
+  else $error("dport mux: both masters granted");
+
+  a_gnt_follows_sel :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    {fp_gnt_i, core_gnt_i} == (port_gnt_i ? sel_i : 2'b00))
+  else $error("dport mux: grant routed to the unselected master");
+
+  a_rsp_onehot0 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      {core_rsp_valid_i, fp_rsp_valid_i}
+  ))
+  else $error("dport mux: a response routed to both masters");
+
+  a_lock :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    port_req_valid_i && !port_gnt_i |=> port_req_valid_i && (sel_i == $past(
+      sel_i
+  )) && (port_req_i == $past(
+      port_req_i
+  )))
+  else $error("dport mux: an ungranted request changed master or payload");
+
+endmodule
