@@ -20,6 +20,7 @@ into FP operands, and a banked, SECDED-protected TCDM sits behind a crossbar.
    fpu
    stream
    tcdm
+   debug
    axi
    verification
    test_plan

@@ -1,0 +1,449 @@
+Debug module and core debug mode
+================================
+
+The cluster implements a subset of "RISC-V External Debug Support" (version 1.0): a Debug
+Module (DM, ``nj_debug``) on the Debug Module Interface (DMI), and Debug Mode in every
+integer core (the Sdext chapter of that document). Supported: halt, resume, single step
+(``dcsr.step``), ``ebreak`` into Debug Mode (``dcsr.ebreakm``), the halt summary, and the
+Access Register abstract command for GPRs, FPRs and CSRs, executed by the halted hart's
+register ports. Not supported: Program Buffer, System Bus Access, the Access Memory and
+Quick Access commands, triggers, hart array mask, halt and resume groups, halt on reset,
+hart reset, authentication. The cluster's memory is reachable for a debugger through the
+host AXI slave, which stays usable while harts are halted.
+
+This chapter fixes every field the debug specification leaves to the implementation. The
+section names below follow the specification ("Debug Module", "Sdext", "Abstract
+Commands"); register and field names are the specification's.
+
+Files (``rtl/debug/debug.f``):
+
+==============================  ===========================================================
+file                            content
+==============================  ===========================================================
+``nj_debug.sv``                 top: DMI register decode, read mux, instances
+``nj_debug_dmi.sv``             DMI request and response crossings (``nj_cdc_handshake``),
+                                pending indications
+``nj_debug_ctrl.sv``            ``dmcontrol``, ``dmstatus``, ``haltsum0``, per-hart halt,
+                                resume, resume-ack and have-reset state, ``ndmreset``
+``nj_debug_abstract.sv``        ``abstractcs``, ``command``, ``data0``, ``data1``, command
+                                checks and the hart command handshake
+==============================  ===========================================================
+
+Core side: ``rtl/core/nj_core_debug.sv`` (Debug Mode state, ``dcsr``, ``dpc``,
+``dscratch0``, the abstract command executor), with hooks in the decode and execute stages
+and the FP subsystem's debug port.
+
+Debug Module Interface
+----------------------
+
+The DMI is the flat ``dmi_*`` port group of ``nj_cluster``, in the SoC clock domain
+(``soc_clk_i``, ``soc_rst_ni``):
+
+=====================  ====  ==============================================================
+port                   dir   meaning
+=====================  ====  ==============================================================
+``dmi_req_valid_i``    in    request valid
+``dmi_req_ready_o``    out   request accepted on ``valid && ready``
+``dmi_req_addr_i``     in    register address, 7 bits
+``dmi_req_op_i``       in    0 no operation, 1 read, 2 write, 3 reserved (no operation)
+``dmi_req_data_i``     in    write data
+``dmi_rsp_valid_o``    out   response valid, one per request, in order
+``dmi_rsp_ready_i``    in    response taken on ``valid && ready``
+``dmi_rsp_data_o``     out   read data (0 for writes and no operation)
+``dmi_rsp_resp_o``     out   always 0 (success); the DM never answers failed or busy
+=====================  ====  ==============================================================
+
+One request is outstanding at a time: ``dmi_req_ready_o`` is low from an accepted request
+until its response has been taken and the crossing has returned to idle. Both directions
+cross through ``nj_cdc_handshake`` (four-phase, two-flop synchronizers). A request takes
+about 3 SoC cycles plus 3 cluster cycles to reach the DM; the DM answers in the cycle it
+sees the request (one cluster cycle); the response takes about 3 SoC cycles to appear, and
+the crossings need about 6 more cycles of both clocks to return to idle. Measured figures
+are at the end of this chapter.
+
+Pending indications for the power controller:
+
+* ``dmi_pending_o`` (cluster domain, register): a DMI request has arrived at the DM side
+  and has not been answered, or an abstract command is busy.
+* ``soc_dmi_pending_o`` (SoC domain, register): a DMI request is offered on the port or is
+  held in the request crossing. This one is valid while the cluster clock is stopped, for
+  QACTIVE.
+
+Reset and ``ndmreset``
+----------------------
+
+The DM and both sides of its DMI crossing are reset only by the power-on resets
+(``rst_ni`` through its reset synchronizer, ``soc_rst_ni`` through its own) and by
+``dmcontrol.dmactive`` = 0 (below).
+
+``dmcontrol.ndmreset`` = 1 holds the rest of the cluster in reset: every core complex
+(integer core with ``dcsr``, ``dpc``, ``dscratch0``; FP subsystem; stream units; L0), the
+L1 instruction cache, the narrow AXI interconnect, the AXI-to-TCDM adapter, the control
+block (including ``mtime``, ``BOOT_ADDR`` and the counters), the DMA window, and both sides
+of the three AXI CDC bridges. The reset is the DM's ``ndmreset`` register ANDed with the
+power-on reset into a reset synchronizer per domain (``nj_rst_sync``: asserted at once,
+released two cycles of that domain's clock after ``ndmreset`` is written 0).
+Transactions outstanding on the cluster's AXI ports when ``ndmreset`` is written 1 are
+dropped; the SoC must not rely on their responses.
+
+The TCDM contents are not changed by ``ndmreset``. In this release ``nj_tcdm`` (crossbar and
+banks) is reset by the power-on reset only, so a TCDM response to a request granted just
+before ``ndmreset`` still returns (to a master that is in reset and ignores it). When the
+TCDM's memory initialization reset ``init_rst_ni`` is present, it is connected to the
+power-on reset, so the initialization never runs on ``ndmreset``.
+
+After ``ndmreset`` is released every hart is parked as after power-on (it waits for the
+control block's wake). A hart whose halt request bit is set when it leaves reset halts
+before executing any instruction (below: halt of a parked hart); this is how a program is
+debugged from its first instruction.
+
+``dmstatus.ndmresetpending`` is 1 while ``ndmreset`` is 1 and for the two cycles after it
+is written 0 (the synchronizer's release delay).
+
+Debug Module registers
+----------------------
+
+DMI addresses not listed read 0 and ignore writes (this includes ``abstractauto``,
+``progbuf*``, ``authdata``, ``haltsum1`` to ``haltsum3``, ``hawindowsel``, ``hawindow``,
+``sbcs`` and the other system bus registers, ``confstrptr*``, ``nextdm`` and
+``dmcs2``). While ``dmactive`` is 0 every register reads its reset value, writes other
+than to ``dmcontrol.dmactive`` are ignored, and the per-hart halt request and resume
+request bits, ``hartsel``, ``ndmreset``, ``cmderr``, ``data0`` and ``data1`` are cleared.
+The have-reset bits are kept (they describe the harts, not the DM).
+
+``hartsel`` has ``HARTSELLEN`` = 4: ``hartsello[3:0]`` (``dmcontrol[19:16]``) is
+writable, the other ``hartsello`` and ``hartselhi`` bits read 0. The hart index is the
+cluster's hart index ``h`` (0 to ``Cfg.NumHarts - 1``, the core complex index);
+``mhartid`` of that hart is ``hart_id_base_i + h``. Indices ``Cfg.NumHarts`` to 15 are
+nonexistent. ``hasel`` is 0: exactly one hart is selected.
+
+``dmcontrol`` (0x10):
+
+===================  =========  ===========================================================
+field (bits)         access     behaviour
+===================  =========  ===========================================================
+haltreq (31)         WARZ       sets (1) or clears (0) the selected hart's halt request bit;
+                                reads 0. No effect on a nonexistent hart.
+resumereq (30)       W1         if ``haltreq`` is written 0 and the selected hart is
+                                halted: clears its resume ack bit and sends a resume
+                                request. If the hart is not halted, only its resume ack bit
+                                is cleared.
+hartreset (29)       WARL 0     not implemented
+ackhavereset (28)    W1         clears the selected hart's have-reset bit
+ackunavail (27)      W1         no effect (no hart is ever unavailable)
+hasel (26)           WARL 0
+hartsello (25:16)    WARL       bits 19:16 writable
+hartselhi (15:6)     WARL 0
+setkeepalive (5),    W1         no effect
+clrkeepalive (4)
+setresethaltreq (3), W1         no effect (``hasresethaltreq`` = 0)
+clrresethaltreq (2)
+ndmreset (1)         R/W        cluster reset, above
+dmactive (0)         R/W        0 resets the DM state (above); reads back the written value
+                                in the next cycle
+===================  =========  ===========================================================
+
+While ``abstractcs.busy`` is 1 a write of ``dmcontrol`` changes only ``ndmreset`` and
+``dmactive``: ``hartsel`` is kept, and ``haltreq``, ``resumereq`` and ``ackhavereset`` are
+ignored.
+
+``dmstatus`` (0x11, read only), for the selected hart ``h``:
+
+=======================  ==================================================================
+field (bits)             value
+=======================  ==================================================================
+ndmresetpending (24)     above
+stickyunavail (23)       0
+impebreak (22)           0
+allhavereset (19),       have-reset bit of ``h`` (0 if ``h`` is nonexistent); set at
+anyhavereset (18)        power-on and whenever ``ndmreset`` is 1, cleared by
+                         ``ackhavereset``
+allresumeack (17),       resume ack bit of ``h``: set when ``h`` has left the halted state
+anyresumeack (16)        after a resume request; cleared by a ``resumereq`` write; 0 after
+                         DM reset
+allnonexistent (15),     ``h`` >= ``Cfg.NumHarts``
+anynonexistent (14)
+allunavail (13),         0 (a hart in reset reports running)
+anyunavail (12)
+allrunning (11),         ``h`` exists and is not halted
+anyrunning (10)
+allhalted (9),           ``h`` exists and is halted
+anyhalted (8)
+authenticated (7)        1
+authbusy (6)             0
+hasresethaltreq (5)      0
+confstrptrvalid (4)      0
+version (3:0)            3 (version 1.0 of the specification)
+=======================  ==================================================================
+
+``hartinfo`` (0x12): ``nscratch`` = 1 (``dscratch0``), ``dataaccess`` = 0, ``datasize`` =
+0, ``dataaddr`` = 0: the data registers are not shadowed in the hart (there is no Program
+Buffer that could use them). The same value for every hart.
+
+``abstractcs`` (0x16): ``progbufsize`` = 0, ``busy`` (12), ``relaxedpriv`` (11) = 0,
+``cmderr`` (10:8, W1C), ``datacount`` = 2. A write while ``busy`` sets ``cmderr`` to 1 if
+it is 0 and has no other effect.
+
+``command`` (0x17, write only, reads 0): below.
+
+``data0`` (0x04), ``data1`` (0x05): R/W, reset 0. An access while ``busy`` sets ``cmderr``
+to 1 if it is 0; a write while ``busy`` does not change the register, a read returns its
+current value.
+
+``haltsum0`` (0x40): bit ``i`` is 1 when hart ``i`` exists and is halted (``hartsel[19:5]``
+is always 0, so the register always shows harts 0 to 31).
+
+Abstract commands
+-----------------
+
+A write of ``command`` while ``busy`` sets ``cmderr`` to 1 (if 0) and is ignored; while
+``cmderr`` is not 0 it is ignored. Otherwise ``busy`` rises in the next cycle and the
+command is checked in this order; the first failing check ends the command with that
+``cmderr`` and no effect:
+
+==  ==============================================================  ==========================
+#   check                                                           ``cmderr`` on failure
+==  ==============================================================  ==========================
+1   ``cmdtype`` = 0 (Access Register)                               2 (not supported)
+2   bit 23 = 0, ``aarpostincrement`` = 0, ``postexec`` = 0          2
+3   ``transfer`` = 0: the command completes here without effect     (success)
+4   the selected hart exists and is halted                          4 (halt/resume)
+5   ``regno`` names a register of the hart (table below)            3 (exception)
+6   ``aarsize`` is allowed for that register (table below)          2
+7   the hart executes the access; a nonexistent CSR or a write to   3
+    a read-only CSR is refused by the hart
+==  ==============================================================  ==========================
+
+Register numbers and sizes:
+
+=====================  ====================================  ==============================
+``regno``              register                              ``aarsize``
+=====================  ====================================  ==============================
+0x0000 .. 0x0FFF       CSR ``regno`` (table below)           2
+0x1000 .. 0x101F       GPR ``x0`` .. ``x31``                 2
+0x1020 .. 0x103F       FPR ``f0`` .. ``f31``                 2; also 3 when ``Cfg.Flen``
+                                                             = 64
+any other              does not exist                        (check 5)
+=====================  ====================================  ==============================
+
+Data: a 32-bit access uses ``data0``; a 64-bit access uses ``data0`` (bits 31:0) and
+``data1`` (bits 63:32). A read writes only the data registers it uses.
+
+* GPRs: ``x0`` reads 0, a write of ``x0`` is ignored (success).
+* FPRs at ``Cfg.Flen`` = 64: ``aarsize`` 3 reads and writes all 64 bits; ``aarsize`` 2
+  reads bits 31:0 and writes ``{32'hffff_ffff, data0}`` (an FP32 value NaN-boxed, as
+  ``flw`` writes it). At ``Cfg.Flen`` = 32: ``aarsize`` 2 only.
+* FPR and FP CSR accesses work whatever ``mstatus.FS`` is. A successful write of an FPR or
+  FP CSR sets ``mstatus.FS`` to Dirty unless ``FS`` is Off (then it stays Off).
+* CSRs: every CSR the core implements, with the side effects of the same access by an
+  M-mode ``csrrw`` (write) or ``csrrs`` with ``x0`` (read): the core CSRs of the core
+  chapter, ``time`` and ``timeh``, ``mcountinhibit``, the FP CSRs ``fflags``, ``frm``,
+  ``fcsr``, ``nj_ssr`` and ``nj_fpstat`` (executed by the FP subsystem's CSR block, so a
+  write of ``nj_fpstat`` with ``ABORT`` aborts and a write clearing ``nj_ssr`` flushes the
+  streams; a write of ``frm`` or ``fcsr`` also updates the core's copy of ``frm``), and the
+  core debug registers ``dcsr`` (0x7B0), ``dpc`` (0x7B1) and ``dscratch0`` (0x7B2).
+  ``dscratch1`` (0x7B3) and every unimplemented address give ``cmderr`` 3, and so does a
+  write to an address with bits 11:10 = ``11`` (read-only). Writes of ``misa``, ``mip``,
+  ``mstatush``, ``mvendorid``-style read-only values behave as in the core chapter.
+
+Command timing (cluster cycles, DM and hart clocks running): the DM raises ``busy`` in the
+cycle after the ``command`` write, presents the access to the hart in the next, and clears
+``busy`` after the hart's acknowledge and its return to idle: 5 cycles for a GPR or core
+CSR, 7 for an FPR or FP CSR (the FP subsystem answers from a register one cycle later).
+Each access is done before the DMI response of the next DMI access can arrive, so a
+debugger never sees ``busy`` in practice.
+
+Hart command interface
+----------------------
+
+Per hart, in ``nj_pkg``: ``nj_dbg_req_t`` (DM to hart, all registers of the DM) and
+``nj_dbg_rsp_t`` (hart to DM, all registers of the core). Every signal into the core is a
+level, so none is lost while the core's clock is gated; ``haltreq`` opens the core's clock
+gate and a halted core keeps its clock running.
+
+========================  ===================================================================
+field                     meaning
+========================  ===================================================================
+``haltreq``               the hart's halt request bit
+``resumereq``             resume request: set by a ``resumereq`` write for a halted hart,
+                          cleared by the DM when it sees ``halted`` low (the resume ack bit
+                          is set then). The core resumes once per rising level.
+``cmd_valid``             an abstract register access for this hart, held until ``cmd_ack``
+``cmd_kind``              GPR, FPR or CSR
+``cmd_write``             write (else read)
+``cmd_wide``              64-bit FPR access (``aarsize`` 3)
+``cmd_regno``             register number inside its kind (CSR address, or 0 .. 31)
+``cmd_wdata``             ``{data1, data0}``
+``halted`` (rsp)          the hart is in Debug Mode
+``cmd_ack`` (rsp)         the access is done; held until ``cmd_valid`` falls
+``cmd_err`` (rsp)         the hart refused the access (valid with ``cmd_ack``)
+``cmd_rdata`` (rsp)       read data, 64 bits (valid with ``cmd_ack``)
+========================  ===================================================================
+
+Four-phase: the DM raises ``cmd_valid``, the hart executes once and raises ``cmd_ack``, the
+DM takes the result and drops ``cmd_valid``, the hart drops ``cmd_ack``, then the DM clears
+``busy``. If the selected hart stops being halted while the DM waits (``ndmreset``), the
+command ends with ``cmderr`` 4.
+
+Debug Mode in the core
+----------------------
+
+Debug Mode is a stopped state: the core fetches and executes nothing (there is no Program
+Buffer, so no instruction ever executes in Debug Mode, and ``dret`` cannot be executed
+there). The resume request performs what ``dret`` specifies. ``dret`` (``0x7b200073``)
+executed outside Debug Mode is an illegal instruction, as the specification requires, and
+so is any CSR instruction on ``dcsr``, ``dpc`` or ``dscratch0`` (these registers are
+accessible only through abstract commands).
+
+Entry
+~~~~~
+
+The core enters Debug Mode at an instruction boundary, from one of:
+
+* halt request (``cause`` 3): the DM's halt request bit, registered once in the core. The
+  next instruction that moves from decode into execute does not execute; it becomes the
+  halt point and ``dpc`` is its PC. Not inside an ``frep`` window (from ``frep`` to its
+  last body instruction) and never on an instruction with a pending fetch error (the fetch
+  exception is not taken; it is raised when the hart resumes and executes that
+  instruction). A hart in WFI leaves the WFI state (the ``wfi`` completes) and halts on the
+  next instruction.
+* halt request on a parked hart (after reset, before the control block's wake): the hart
+  enters Debug Mode directly with ``dpc`` = ``hart_ctrl.boot_addr``, cause 3, and leaves
+  the park state: after the resume it runs from ``dpc`` although the control block has
+  not woken it.
+* ``ebreak`` with ``dcsr.ebreakm`` = 1 (``cause`` 1): the ``ebreak`` does not trap and does
+  not retire; ``dpc`` is its PC. ``ebreak`` keeps its exception priority (an illegal
+  instruction, e.g. inside an ``frep`` window, traps normally).
+* single step (``cause`` 4): after a resume with ``dcsr.step`` = 1 exactly one instruction
+  enters execute (no interrupt is taken: ``stepie`` = 0); the next instruction that would
+  enter execute becomes the halt point (``dpc`` = the PC that instruction has: ``pc + 4``,
+  a jump or branch target, or the trap handler's first instruction when the stepped
+  instruction trapped). Stepping ``frep`` executes ``frep`` and its whole body (the window
+  rule), and the step completes when the loop has finished. A stepped ``wfi`` completes
+  at once (it acts as ``nop``).
+
+Priority when several causes meet at the same instruction: ``ebreak`` (1) over halt
+request (3) over step (4); the specification's table puts halt request above ``ebreak``,
+but here the ``ebreak`` in execute is always decided before the next instruction, which
+carries the halt request, can enter execute. A pending interrupt is never taken on an
+instruction marked as a halt point: Debug Mode has priority over interrupts, and
+interrupts are masked while halted.
+
+Halting sequence: the halt point waits in execute until the core is quiet: no scoreboard
+entry, data-port queue and responses empty, multiplier, divider and stream configuration
+port idle, the offload register empty with every credit back, and the FP subsystem idle
+(registered, two cycles). Then ``dcsr.cause`` and ``dpc`` are written, fetch is stopped and
+``halted`` rises. Loads, stores and offloaded FP instructions older than the halt point
+complete; nothing younger starts. The halt point produces no commit trace record and does
+not retire.
+
+FP subsystem and FREP on halt
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The FP subsystem runs on its own until it is idle, with one exception: on a halt request
+(cause 3) while the FP sequencer holds an FREP loop (``frep_active``: a loop being captured
+or replayed, or discard mode), the core raises the FP subsystem's debug abort
+(``dbg_abort_i`` of ``nj_fpss``). The abort acts as the FP subsystem chapter describes
+(CAUSE 4): the loop and every offloaded FP instruction queued behind it that has not issued
+are discarded (a discarded instruction with an integer result releases its destination
+without writing it), instructions already issued complete, the stream units are flushed
+(their jobs are cancelled), and ``nj_fpstat`` records ``ABORTED`` = 1, ``CAUSE`` = 4. The
+loop is not resumed: after the resume the hart continues at ``dpc`` (after the loop body);
+FP registers hold the results of the repetitions that issued before the abort.
+
+On ``ebreak`` and step no abort is raised: the FP subsystem completes everything offloaded,
+including an FREP loop, before the hart reports halted. On any cause, if the FP subsystem is
+still not idle 1024 cycles after the halt point reached execute (for example an FP
+instruction waits for a stream element that never arrives), the abort is raised as above,
+so a halt always completes. Without an FREP loop and without this time-out, halting does
+not change the program's results.
+
+For the model: a halt is visible as ``dbg_rsp.halted`` rising and ``dpc``; the FP
+instructions a halt discarded are exactly the offloaded FP instructions that have no FP
+issue trace record (``trace_fp_issue``) when ``halted`` rises; the integer commit trace has
+no record for the halt point.
+
+While halted
+~~~~~~~~~~~~
+
+The core clock runs (the clock-gate enable includes ``halted`` and ``haltreq``). No
+instruction executes, no interrupt is taken (``mip`` still follows its sources), WFI is not
+entered. ``mcycle`` counts unless ``dcsr.stopcount`` = 1 or ``mcountinhibit.CY`` = 1;
+``minstret`` does not count (nothing retires). ``time`` keeps following ``mtime``
+(``stoptime`` = 0: ``mtime`` is shared by all harts). Abstract register accesses are
+executed one at a time by the core's debug unit: GPRs through the register file (read port
+1, write port 0), CSRs through the CSR file's access port, FPRs and FP CSRs through the FP
+subsystem's debug port (``nj_fp_dbg_req_t``: FP register file read port 0 and write port
+B, FP CSR block), which answers from a register in the next cycle.
+
+Resume
+~~~~~~
+
+On the resume request the core leaves Debug Mode: fetch restarts at ``dpc``, ``halted``
+falls (the DM then sets the resume ack bit), and if ``dcsr.step`` is 1 the single step
+begins. Privilege stays M (``dcsr.prv`` is fixed at 3). Nothing else changes: CSRs,
+registers and the FP subsystem are as the debugger left them.
+
+Core debug registers
+~~~~~~~~~~~~~~~~~~~~
+
+``dcsr`` (0x7B0), reset value ``0x4000_0403``:
+
+=================  =======  ==============================================================
+field (bits)       access   behaviour
+=================  =======  ==============================================================
+debugver (31:28)   R        4
+ebreakvs (17),     R 0      no virtualization, S or U mode
+ebreakvu (16),
+ebreaks (13),
+ebreaku (12)
+ebreakm (15)       R/W      reset 0
+stepie (11)        R 0      interrupts are disabled during a step
+stopcount (10)     R/W      reset 1: ``mcycle`` does not count while halted. ``minstret``
+                            never counts in Debug Mode or for an ``ebreak`` that enters it.
+stoptime (9)       R 0      ``time`` is the cluster's shared ``mtime``
+cause (8:6)        R        1 ebreak, 3 halt request, 4 step; reset 0
+v (5)              R 0
+mprven (4)         R 0      no ``mstatus.MPRV``
+nmip (3)           R 0      no NMI
+step (2)           R/W      reset 0
+prv (1:0)          WARL 3   machine mode only; writes ignored
+=================  =======  ==============================================================
+
+``dpc`` (0x7B1): bits 31:2 R/W, bits 1:0 read 0 (IALIGN = 32); written on entry; not
+reset (datapath register; a parked hart's entry writes it). ``dscratch0`` (0x7B2): R/W, not
+reset, no function in the hart.
+
+Reset of the core debug state: ``dcsr`` as above, not halted, no step pending. The core is
+reset by the cluster reset (power-on or ``ndmreset``), never by ``dmactive``. If the DM is
+reset (``dmactive`` = 0) while a hart is halted, the hart stays halted until a new resume
+request (the specification leaves this open).
+
+Latencies
+---------
+
+Design values in cluster cycles with the hart's clock running and the FP subsystem idle
+(from the cycle the DM's register changes; add the DMI crossing for the debugger's view):
+
+============================================  ================================================
+event                                         cycles
+============================================  ================================================
+halt request bit set to ``halted`` (running   6 plus the wait for the next instruction to
+hart, instruction ready in decode)            reach decode: register (1), into execute (1),
+                                              quiet check (2 registered FP idle), entry (1),
+                                              ``halted`` register (1)
+halt request to ``halted``, parked hart       2
+abstract GPR or core CSR access               5 (``busy`` high)
+abstract FPR or FP CSR access                 7
+resume request to ``halted`` low              2; the first instruction enters execute about
+                                              4 cycles later (L0 hit)
+============================================  ================================================
+
+Verification hooks
+------------------
+
+Bound checkers in ``dv/assert/debug`` (``dv/assert/debug/assert.f``): DMI handshakes on both
+sides (payload stable while valid and not ready, one request outstanding), the abstract
+command handshake (``cmd_valid`` held until ``cmd_ack``, ``cmd_ack`` only after
+``cmd_valid``, ``busy`` high while a command is outstanding, ``cmd_valid`` only to a halted
+hart), and the one-hot (or empty) hart select of the command.
