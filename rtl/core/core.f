@@ -15,4 +15,5 @@ nj_core_wb.sv
 nj_core_offload.sv
 nj_core_scfg.sv
 nj_core_status.sv
+nj_core_debug.sv
 nj_core.sv

@@ -7,7 +7,8 @@
 // the core chapter: ALU back to back, multiply 3, TCDM load 5, branch penalties 0/1/2.
 // Handshakes: fetch (same-cycle L0 hit), TCDM (req/gnt, fixed-latency response), 32-bit
 // ports (valid/ready, in-order responses), offload (credits), sync (valid/ready through a
-// skid buffer), stream configuration (valid/ready, read data one cycle after acceptance).
+// skid buffer), stream configuration (valid/ready, read data one cycle after acceptance),
+// debug (levels from the debug module, four-phase abstract access; debug chapter).
 module nj_core #(
     parameter nj_cfg_pkg::nj_cfg_t Cfg = nj_cfg_pkg::NjCfgEdgeMain
 ) (
@@ -18,6 +19,14 @@ module nj_core #(
     input  nj_pkg::nj_hart_ctrl_t          hart_ctrl_i,
     input  nj_pkg::nj_irq_t                irq_i,
     output nj_pkg::nj_irq_t                irq_enable_o,
+    input  logic                    [63:0] mtime_i,             // control block mtime
+    // debug module, and the FP subsystem's debug port
+    input  nj_pkg::nj_dbg_req_t            dbg_req_i,
+    output nj_pkg::nj_dbg_rsp_t            dbg_rsp_o,
+    output nj_pkg::nj_fp_dbg_req_t         fp_dbg_req_o,
+    input  logic                    [63:0] fp_dbg_rdata_i,
+    input  logic                           frep_active_i,
+    output logic                           fpss_dbg_abort_o,
     output logic                           sleep_o,
     output nj_pkg::nj_hart_status_t        status_o,
     // instruction fetch (L0)
@@ -193,6 +202,32 @@ module nj_core #(
   logic             frep_window;
   logic             offload_stall;
 
+  // debug
+  logic             dbg_halted;
+  logic             dbg_unpark;
+  logic             dbg_halt_pending;
+  logic             dbg_step;
+  logic             dbg_entry_wait;
+  logic             dbg_entry_ebreak;
+  logic             dbg_enter;
+  logic             dbg_ebreakm;
+  logic             dbg_resume;
+  logic      [31:0] dbg_dpc;
+  logic             dbg_cycle_stop;
+  logic             dbg_halt_quiet;
+  logic      [ 4:0] dbg_gpr_raddr;
+  logic             dbg_gpr_we;
+  logic      [ 4:0] dbg_gpr_waddr;
+  logic      [31:0] dbg_gpr_wdata;
+  logic             dbg_csr_sel;
+  logic             dbg_csr_we;
+  logic      [11:0] dbg_csr_addr;
+  logic      [31:0] dbg_csr_wdata;
+  logic             dbg_frm_write;
+  logic             dbg_fcsr_write;
+  logic             dbg_fs_dirty;
+  logic             core_quiet;
+
   // ---------------------------------------------------------------------------------------
   // Fetch
   // ---------------------------------------------------------------------------------------
@@ -201,12 +236,12 @@ module nj_core #(
   nj_core_fetch u_fetch (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .run_i       (hart_ctrl_i.run),
+      .run_i       (hart_ctrl_i.run || dbg_unpark),
       .boot_addr_i (hart_ctrl_i.boot_addr),
       .parked_o    (parked),
       .fetch_req_o (fetch_req_o),
       .fetch_rsp_i (fetch_rsp_i),
-      .hold_i      (fetch_flush_o),
+      .hold_i      (fetch_flush_o || dbg_halted),
       .e_redirect_i(redirect_e),
       .e_target_i  (redirect_target_e),
       .d_redirect_i(redirect_d),
@@ -247,6 +282,8 @@ module nj_core #(
       .irq_wake_i     (irq_wake),
       .frep_window_i  (frep_window),
       .wfi_i          (wfi),
+      .dbg_halt_pending_i(dbg_halt_pending),
+      .dbg_step_i     (dbg_step),
       .advance_o      (advance_d),
       .redirect_o     (redirect_d),
       .target_o       (target_d),
@@ -257,11 +294,11 @@ module nj_core #(
       .clk_i     (clk_i),
       .rs1_addr_i(rf_rs1_addr),
       .rs1_data_o(rf_rs1),
-      .rs2_addr_i(rf_rs2_addr),
+      .rs2_addr_i(dbg_halted ? dbg_gpr_raddr : rf_rs2_addr),
       .rs2_data_o(rf_rs2),
-      .wr0_en_i  (early_we_e),
-      .wr0_addr_i(de_e_q.dec.rd),
-      .wr0_data_i(result_e),
+      .wr0_en_i  (early_we_e || dbg_gpr_we),
+      .wr0_addr_i(dbg_halted ? dbg_gpr_waddr : de_e_q.dec.rd),
+      .wr0_data_i(dbg_halted ? dbg_gpr_wdata : result_e),
       .wr1_en_i  (wb_we),
       .wr1_addr_i(wb_rd),
       .wr1_data_i(wb_data)
@@ -336,6 +373,14 @@ module nj_core #(
       .trap_target_i      (trap_target),
       .mepc_i             (mepc),
       .irq_wake_i         (irq_wake),
+      .ebreakm_i          (dbg_ebreakm),
+      .halt_quiet_i       (dbg_halt_quiet),
+      .dbg_wake_i         (dbg_halt_pending),
+      .dbg_resume_i       (dbg_resume),
+      .dpc_i              (dbg_dpc),
+      .dbg_entry_wait_o   (dbg_entry_wait),
+      .dbg_entry_ebreak_o (dbg_entry_ebreak),
+      .dbg_enter_o        (dbg_enter),
       .lsu_push_ready_i   (lsu_push_ready),
       .lsu_queue_empty_i  (lsu_queue_empty),
       .lsu_idle_i         (lsu_idle),
@@ -391,15 +436,17 @@ module nj_core #(
       .rst_ni       (rst_ni),
       .hart_id_i    (hart_id_i),
       .irq_i        (irq_i),
-      .csr_en_i     (csr_en),
-      .csr_addr_i   (de_e_q.dec.csr_addr),
-      .csr_op_i     (de_e_q.dec.funct3[1:0]),
-      .csr_write_i  (de_e_q.dec.csr_write),
-      .csr_wdata_i  (csr_operand),
+      .mtime_i      (mtime_i),
+      .cycle_stop_i (dbg_cycle_stop),
+      .csr_en_i     (dbg_csr_sel ? dbg_csr_we : csr_en),
+      .csr_addr_i   (dbg_csr_sel ? dbg_csr_addr : de_e_q.dec.csr_addr),
+      .csr_op_i     (dbg_csr_sel ? 2'b01 : de_e_q.dec.funct3[1:0]),
+      .csr_write_i  (dbg_csr_sel || de_e_q.dec.csr_write),
+      .csr_wdata_i  (dbg_csr_sel ? dbg_csr_wdata : csr_operand),
       .csr_rdata_o  (csr_rdata),
-      .frm_write_i  (frm_write),
-      .fcsr_write_i (fcsr_write),
-      .fs_dirty_i   (fs_dirty),
+      .frm_write_i  (frm_write || dbg_frm_write),
+      .fcsr_write_i (fcsr_write || dbg_fcsr_write),
+      .fs_dirty_i   (fs_dirty || dbg_fs_dirty),
       .fs_o         (fs),
       .frm_o        (frm),
       .trap_i       (trap_e),
@@ -592,13 +639,65 @@ module nj_core #(
   );
 
   // ---------------------------------------------------------------------------------------
+  // Debug Mode: halt points, dcsr/dpc/dscratch0, abstract register accesses
+  // ---------------------------------------------------------------------------------------
+  assign core_quiet = sb_empty && lsu_idle && !mul_busy && !div_busy && !scfg_busy &&
+      off_credits_all;
+
+  nj_core_debug #(
+      .Cfg(Cfg)
+  ) u_debug (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .dbg_req_i     (dbg_req_i),
+      .dbg_rsp_o     (dbg_rsp_o),
+      .parked_i      (parked),
+      .boot_addr_i   (hart_ctrl_i.boot_addr),
+      .unpark_o      (dbg_unpark),
+      .halted_o      (dbg_halted),
+      .halt_pending_o(dbg_halt_pending),
+      .step_active_o (dbg_step),
+      .mark_i        (advance_d && de_d.dbg),
+      .advance_i     (advance_d),
+      .entry_wait_i  (dbg_entry_wait),
+      .entry_ebreak_i(dbg_entry_ebreak),
+      .enter_i       (dbg_enter),
+      .entry_pc_i    (de_e_q.pc),
+      .core_quiet_i  (core_quiet),
+      .fpss_idle_i   (fpss_idle_i),
+      .halt_quiet_o  (dbg_halt_quiet),
+      .ebreakm_o     (dbg_ebreakm),
+      .resume_o      (dbg_resume),
+      .dpc_o         (dbg_dpc),
+      .cycle_stop_o  (dbg_cycle_stop),
+      .frep_active_i (frep_active_i),
+      .fpss_abort_o  (fpss_dbg_abort_o),
+      .fp_req_o      (fp_dbg_req_o),
+      .fp_rdata_i    (fp_dbg_rdata_i),
+      .gpr_raddr_o   (dbg_gpr_raddr),
+      .gpr_rdata_i   (rf_rs2),
+      .gpr_we_o      (dbg_gpr_we),
+      .gpr_waddr_o   (dbg_gpr_waddr),
+      .gpr_wdata_o   (dbg_gpr_wdata),
+      .csr_sel_o     (dbg_csr_sel),
+      .csr_we_o      (dbg_csr_we),
+      .csr_addr_o    (dbg_csr_addr),
+      .csr_wdata_o   (dbg_csr_wdata),
+      .csr_rdata_i   (csr_rdata),
+      .fs_i          (fs),
+      .frm_write_o   (dbg_frm_write),
+      .fcsr_write_o  (dbg_fcsr_write),
+      .fs_dirty_o    (dbg_fs_dirty)
+  );
+
+  // ---------------------------------------------------------------------------------------
   // Status, sleep, performance events and trace (all registered)
   // ---------------------------------------------------------------------------------------
   nj_core_status u_status (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .wfi_i         (wfi),
-      .irq_wake_i    (irq_wake),
+      .irq_wake_i    (irq_wake || dbg_halt_pending),
       .quiet_i       (sb_empty && lsu_idle && !mul_busy && !div_busy && !scfg_busy && !valid_e_q),
       .parked_i      (parked),
       .commit_i      (commit_e),

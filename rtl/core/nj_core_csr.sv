@@ -5,8 +5,10 @@
 // writes, trap entry (trap_i) and mret (mret_i) take effect at the end of the execute
 // cycle in which the instruction commits or traps. irq_i is registered once; the pending
 // and wake indications are functions of registers only. Interrupt priority: MEI, MSI,
-// MTI, then local 19, 18, 17, 16. Counters: mcycle every cycle, minstret per retire_i; a
-// CSR write to a counter takes precedence over its increment in that cycle.
+// MTI, then local 19, 18, 17, 16. Counters: mcycle every cycle, minstret per retire_i,
+// each unless inhibited by mcountinhibit (CY, IR) or, for mcycle, stopped in Debug Mode
+// (cycle_stop_i); a CSR write to a counter takes precedence over its increment in that
+// cycle. time/timeh read mtime_i (a level from the control block).
 module nj_core_csr #(
     parameter nj_cfg_pkg::nj_cfg_t Cfg = nj_cfg_pkg::NjCfgEdgeMain
 ) (
@@ -14,6 +16,8 @@ module nj_core_csr #(
     input  logic                                rst_ni,
     input  logic                         [31:0] hart_id_i,
     input  nj_pkg::nj_irq_t                     irq_i,            // mip-positioned levels
+    input  logic                         [63:0] mtime_i,          // control block mtime
+    input  logic                                cycle_stop_i,     // halted, dcsr.stopcount
     // CSR access of the instruction in execute
     input  logic                                csr_en_i,         // commits a core CSR op
     input  logic                         [11:0] csr_addr_i,
@@ -71,6 +75,10 @@ module nj_core_csr #(
   logic          minstret_lo_wr;
   logic          minstret_hi_wr;
   logic [31:0]   wdata_plus1;
+  logic          mcycle_inc;
+  logic          minstret_inc;
+  logic          inhibit_cy_q;
+  logic          inhibit_ir_q;
 
   // State
   logic        mie_bit_q;
@@ -115,6 +123,9 @@ module nj_core_csr #(
       CsrMcause: csr_rdata_o = mcause_q;
       CsrMtval: csr_rdata_o = mtval_q;
       CsrMip: csr_rdata_o = mip;
+      CsrMcountinhibit: csr_rdata_o = {29'd0, inhibit_ir_q, 1'b0, inhibit_cy_q};
+      CsrTime: csr_rdata_o = mtime_i[31:0];
+      CsrTimeh: csr_rdata_o = mtime_i[63:32];
       CsrNjMemerrAddr: csr_rdata_o = memerr_addr_q;
       CsrNjMemerr: begin
         csr_rdata_o = {27'd0, memerr_store_q, memerr_source_q, memerr_overflow_q, memerr_valid_q};
@@ -228,6 +239,18 @@ module nj_core_csr #(
   assign minstret_lo_wr = wr && (csr_addr_i == CsrMinstret);
   assign minstret_hi_wr = wr && (csr_addr_i == CsrMinstreth);
   assign wdata_plus1 = wdata + 32'd1;
+  assign mcycle_inc = !inhibit_cy_q && !cycle_stop_i;
+  assign minstret_inc = retire_i && !inhibit_ir_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : proc_inhibit
+    if (!rst_ni) begin
+      inhibit_cy_q <= 1'b0;
+      inhibit_ir_q <= 1'b0;
+    end else if (wr && (csr_addr_i == CsrMcountinhibit)) begin
+      inhibit_cy_q <= wdata[McountinhibitCy];
+      inhibit_ir_q <= wdata[McountinhibitIr];
+    end
+  end
 
   // Next state of one half: written, incremented or held.
   function automatic counter_half_t count_next(counter_half_t cur, logic write, logic [31:0] value,
@@ -253,20 +276,22 @@ module nj_core_csr #(
       mcycle_lo_ones_q   <= 1'b0;
       minstret_lo_ones_q <= 1'b0;
     end else begin
-      mcycle_lo_q <= count_next(mcycle_lo_q, mcycle_lo_wr, wdata, wdata_plus1, 1'b1);
+      mcycle_lo_q <= count_next(mcycle_lo_q, mcycle_lo_wr, wdata, wdata_plus1, mcycle_inc);
       mcycle_hi_q <= count_next(mcycle_hi_q, mcycle_hi_wr, wdata, wdata_plus1,
-                                mcycle_lo_ones_q && !mcycle_lo_wr);
-      minstret_lo_q <= count_next(minstret_lo_q, minstret_lo_wr, wdata, wdata_plus1, retire_i);
+                                mcycle_lo_ones_q && mcycle_inc && !mcycle_lo_wr);
+      minstret_lo_q <= count_next(minstret_lo_q, minstret_lo_wr, wdata, wdata_plus1,
+                                  minstret_inc);
       minstret_hi_q <= count_next(minstret_hi_q, minstret_hi_wr, wdata, wdata_plus1,
-                                  minstret_lo_ones_q && retire_i && !minstret_lo_wr);
+                                  minstret_lo_ones_q && minstret_inc && !minstret_lo_wr);
+      // *_lo_ones_q: the lower half holds all ones (it changes only with the half).
       if (mcycle_lo_wr) begin
         mcycle_lo_ones_q <= &wdata;
-      end else begin
+      end else if (mcycle_inc) begin
         mcycle_lo_ones_q <= &mcycle_lo_q.plus1;
       end
       if (minstret_lo_wr) begin
         minstret_lo_ones_q <= &wdata;
-      end else if (retire_i) begin
+      end else if (minstret_inc) begin
         minstret_lo_ones_q <= &minstret_lo_q.plus1;
       end
     end

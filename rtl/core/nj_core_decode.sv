@@ -5,7 +5,9 @@
 // then the register file), checks the scoreboard (RAW on used sources, WAW on rd, and the
 // late destination of the instruction in execute), inserts a pending interrupt on the
 // instruction entering execute, blocks while WFI waits, and predicts backward branches and
-// jal taken (target adder here; the redirect costs one bubble). Combinational; the
+// jal taken (target adder here; the redirect costs one bubble). A pending debug halt marks
+// the instruction entering execute as a halt point instead (before interrupts; not inside
+// an frep window); while single stepping no interrupt is inserted. Combinational; the
 // decode/execute register is in nj_core. advance_o moves the instruction into execute.
 module nj_core_decode #(
     parameter nj_cfg_pkg::nj_cfg_t Cfg = nj_cfg_pkg::NjCfgEdgeMain
@@ -38,6 +40,8 @@ module nj_core_decode #(
     input  logic                             irq_wake_i,
     input  logic                             frep_window_i,
     input  logic                             wfi_i,
+    input  logic                             dbg_halt_pending_i,
+    input  logic                             dbg_step_i,
     // outcome
     output logic                             advance_o,
     output logic                             redirect_o,
@@ -54,6 +58,8 @@ module nj_core_decode #(
   logic                early_e;
   logic                late_e;
   logic                take_irq_d;
+  logic                take_dbg_d;
+  logic                e_blocks_insert;
   logic                block_d;
   logic                predict_d;
 
@@ -61,7 +67,7 @@ module nj_core_decode #(
   logic unused_e_de;
   assign unused_e_de = ^{e_de_i.pc, e_de_i.pc4, e_de_i.target, e_de_i.instr, e_de_i.rs1_val,
                          e_de_i.rs2_val, e_de_i.pred_taken, e_de_i.fetch_err, e_de_i.irq,
-                         e_de_i.irq_code};
+                         e_de_i.irq_code, e_de_i.dbg};
 
   assign rf_rs1_addr_o = dec_d.rs1;
   assign rf_rs2_addr_o = dec_d.rs2;
@@ -129,27 +135,37 @@ module nj_core_decode #(
   end
 
   // Interrupts are inserted on the instruction entering execute, except while an frep
-  // body is being offloaded and behind an instruction that may change the enables.
+  // body is being offloaded and behind an instruction that may change the enables. Debug
+  // halt points follow the frep rule only and take priority; no interrupt while stepping.
   always_comb begin : proc_irq_insert
-    take_irq_d = irq_pending_i && !frep_window_i;
+    e_blocks_insert = 1'b0;
     if (e_valid_i) begin
-      if ((e_de_i.dec.fu == FuCsr) || (e_de_i.dec.fu == FuMret) ||
-          ((e_de_i.dec.fu == FuOffload) && (e_de_i.dec.off_class == OffFrep))) begin
+      if ((e_de_i.dec.fu == FuOffload) && (e_de_i.dec.off_class == OffFrep)) begin
+        e_blocks_insert = 1'b1;
+      end
+    end
+    take_dbg_d = dbg_halt_pending_i && !frep_window_i && !e_blocks_insert;
+    take_irq_d = irq_pending_i && !frep_window_i && !e_blocks_insert && !take_dbg_d &&
+        !dbg_step_i;
+    if (e_valid_i) begin
+      if ((e_de_i.dec.fu == FuCsr) || (e_de_i.dec.fu == FuMret)) begin
         take_irq_d = 1'b0;
       end
     end
   end
 
-  // WFI: nothing enters execute until an enabled interrupt is pending.
-  assign block_d = (wfi_i || (e_valid_i && (e_de_i.dec.fu == FuWfi))) && !irq_wake_i;
+  // WFI: nothing enters execute until an enabled interrupt or a debug halt is pending.
+  assign block_d = (wfi_i || (e_valid_i && (e_de_i.dec.fu == FuWfi))) && !irq_wake_i &&
+      !dbg_halt_pending_i;
 
-  assign advance_o = id_valid_i && !e_stall_i && !block_d && (take_irq_d || id_err_i || !hazard_d);
+  assign advance_o = id_valid_i && !e_stall_i && !block_d &&
+      (take_irq_d || take_dbg_d || id_err_i || !hazard_d);
 
   // Static prediction: backward branches and jal redirect fetch from decode.
   assign target_o = id_pc_i + dec_d.imm;
   assign predict_d = !dec_d.illegal && (target_o[1:0] == 2'b00) &&
       ((dec_d.fu == FuJal) || ((dec_d.fu == FuBranch) && dec_d.imm[31]));
-  assign redirect_o = advance_o && !take_irq_d && !id_err_i && predict_d;
+  assign redirect_o = advance_o && !take_irq_d && !take_dbg_d && !id_err_i && predict_d;
 
   always_comb begin : proc_de_next
     de_o.pc = id_pc_i;
@@ -163,8 +179,9 @@ module nj_core_decode #(
     de_o.fetch_err = id_err_i;
     de_o.irq = take_irq_d;
     de_o.irq_code = irq_code_i;
+    de_o.dbg = take_dbg_d;
     // An instruction that does not execute has no register effect.
-    if (take_irq_d || id_err_i) begin
+    if (take_irq_d || take_dbg_d || id_err_i) begin
       de_o.dec.rd_early = 1'b0;
       de_o.dec.rd_late = 1'b0;
       de_o.dec.off_int_result = 1'b0;

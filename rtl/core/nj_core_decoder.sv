@@ -58,24 +58,8 @@ module nj_core_decoder #(
   assign rm_static_ok = (funct3 != 3'd5) && (funct3 != 3'd6);
 
   // CSR map: which addresses exist, and which of them the FP subsystem owns.
-  always_comb begin : proc_csr_map
-    csr_offloaded = 1'b0;
-    unique case (instr_i[31:20])
-      CsrFflags, CsrFrm, CsrFcsr, CsrNjSsr, CsrNjFpstat: begin
-        csr_exists = 1'b1;
-        csr_offloaded = 1'b1;
-      end
-      CsrMstatus, CsrMisa, CsrMie, CsrMtvec, CsrMstatush, CsrMscratch, CsrMepc, CsrMcause,
-      CsrMtval, CsrMip, CsrNjMemerrAddr, CsrNjMemerr, CsrMcycle, CsrMinstret, CsrMcycleh,
-      CsrMinstreth, CsrCycle, CsrInstret, CsrCycleh, CsrInstreth, CsrMvendorid, CsrMarchid,
-      CsrMimpid, CsrMhartid: begin
-        csr_exists = 1'b1;
-      end
-      default: begin
-        csr_exists = 1'b0;
-      end
-    endcase
-  end
+  assign csr_offloaded = csr_is_fp(instr_i[31:20]);
+  assign csr_exists = csr_offloaded || csr_is_core(instr_i[31:20]);
 
   always_comb begin : proc_decode
     dec_o = '0;

@@ -5,7 +5,9 @@
 // unit's combinational output), commit, the fetch redirect, and the pushes into the data
 // port, offload register, stream configuration register, multiplier and divider. Holds the
 // fence.i flush state, the WFI state and the frep body window. An instruction either
-// traps (immediately, even if it would stall), commits (no stall) or waits.
+// traps (immediately, even if it would stall), commits (no stall) or waits. A halt point
+// (debug mark, or ebreak with dcsr.ebreakm) neither traps nor commits: it waits for
+// halt_quiet_i and then enters Debug Mode (dbg_enter_o); a resume redirects to dpc_i.
 module nj_core_exec_ctrl #(
     parameter nj_cfg_pkg::nj_cfg_t Cfg = nj_cfg_pkg::NjCfgEdgeMain
 ) (
@@ -22,6 +24,15 @@ module nj_core_exec_ctrl #(
     input  logic                          [31:0] trap_target_i,
     input  logic                          [31:0] mepc_i,
     input  logic                                 irq_wake_i,
+    // debug
+    input  logic                                 ebreakm_i,
+    input  logic                                 halt_quiet_i,      // registered
+    input  logic                                 dbg_wake_i,        // halt pending: leave WFI
+    input  logic                                 dbg_resume_i,
+    input  logic                          [31:0] dpc_i,
+    output logic                                 dbg_entry_wait_o,  // halt point in execute
+    output logic                                 dbg_entry_ebreak_o,
+    output logic                                 dbg_enter_o,
     // unit readiness (registered state)
     input  logic                                 lsu_push_ready_i,
     input  logic                                 lsu_queue_empty_i,
@@ -157,7 +168,9 @@ module nj_core_exec_ctrl #(
     trap_irq_o = 1'b0;
     trap_code_o = 5'(ExcIllegal);
     trap_tval_o = '0;
-    if (de_i.irq) begin
+    if (de_i.dbg) begin
+      exc = 1'b0;
+    end else if (de_i.irq) begin
       trap_irq_o  = 1'b1;
       trap_code_o = de_i.irq_code;
     end else if (de_i.fetch_err) begin
@@ -171,7 +184,7 @@ module nj_core_exec_ctrl #(
       trap_tval_o = jump_target;
     end else if (dec.fu == FuEcall) begin
       trap_code_o = 5'(ExcEcallM);
-    end else if (dec.fu == FuEbreak) begin
+    end else if ((dec.fu == FuEbreak) && !ebreakm_i) begin
       trap_code_o = 5'(ExcBreakpoint);
       trap_tval_o = de_i.pc;
     end else if (is_mem && addr_misaligned) begin
@@ -237,9 +250,16 @@ module nj_core_exec_ctrl #(
     endcase
   end
 
-  assign stall_o = valid_i && !exc && wait_cond;
+  // Halt points wait for the core to be quiet instead of their own conditions.
+  logic dbg_entry;
+
+  assign dbg_entry = de_i.dbg || ((dec.fu == FuEbreak) && ebreakm_i);
+  assign stall_o = valid_i && !exc && (dbg_entry ? !halt_quiet_i : wait_cond);
   assign trap_o = valid_i && exc;
-  assign commit_o = valid_i && !exc && !wait_cond;
+  assign commit_o = valid_i && !exc && !dbg_entry && !wait_cond;
+  assign dbg_entry_wait_o = valid_i && !exc && dbg_entry;
+  assign dbg_entry_ebreak_o = !de_i.dbg;
+  assign dbg_enter_o = valid_i && !exc && dbg_entry && halt_quiet_i;
 
   // fence.i: wait for the data port, then flush the instruction caches.
   always_ff @(posedge clk_i or negedge rst_ni) begin : proc_fencei
@@ -248,7 +268,7 @@ module nj_core_exec_ctrl #(
     end else begin
       unique case (fencei_state_q)
         FenceIIdle: begin
-          if (valid_i && !exc && (dec.fu == FuFenceI) && lsu_idle_i) begin
+          if (valid_i && !exc && !de_i.dbg && (dec.fu == FuFenceI) && lsu_idle_i) begin
             fencei_state_q <= FenceIFlush;
           end
         end
@@ -287,8 +307,16 @@ module nj_core_exec_ctrl #(
   always_comb begin : proc_redirect
     redirect_o = 1'b0;
     redirect_target_o = trap_target_i;
-    if (trap_o) begin
+    if (dbg_resume_i) begin
+      // Leaving Debug Mode (execute is empty then).
       redirect_o = 1'b1;
+      redirect_target_o = dpc_i;
+    end else if (trap_o) begin
+      redirect_o = 1'b1;
+    end else if (dbg_enter_o) begin
+      // Entering Debug Mode: discard what fetch and decode hold.
+      redirect_o = 1'b1;
+      redirect_target_o = de_i.pc;
     end else if (commit_o) begin
       unique case (dec.fu)
         FuJalr: begin
@@ -375,7 +403,8 @@ module nj_core_exec_ctrl #(
   assign fs_dirty_o = off_push_o && dec.fs_dirty;
   assign frm_write_o = off_push_o && dec.frm_write;
   assign fcsr_write_o = off_push_o && dec.fcsr_write;
-  assign offload_stall_o = valid_i && !exc && (dec.fu == FuOffload) && !off_can_push_i;
+  assign offload_stall_o = valid_i && !exc && !dbg_entry && (dec.fu == FuOffload) &&
+      !off_can_push_i;
 
   // ---------------------------------------------------------------------------------------
   // WFI state and frep window
@@ -389,7 +418,7 @@ module nj_core_exec_ctrl #(
     end else begin
       if (commit_o && (dec.fu == FuWfi) && !irq_wake_i) begin
         wfi_q <= 1'b1;
-      end else if (irq_wake_i) begin
+      end else if (irq_wake_i || dbg_wake_i) begin
         wfi_q <= 1'b0;
       end
       if (trap_o) begin

@@ -51,6 +51,10 @@ package nj_core_pkg;
   localparam logic [11:0] CsrMcause = 12'h342;
   localparam logic [11:0] CsrMtval = 12'h343;
   localparam logic [11:0] CsrMip = 12'h344;
+  localparam logic [11:0] CsrMcountinhibit = 12'h320;
+  localparam logic [11:0] CsrDcsr = 12'h7B0;  // debug CSRs: abstract commands only
+  localparam logic [11:0] CsrDpc = 12'h7B1;
+  localparam logic [11:0] CsrDscratch0 = 12'h7B2;
   localparam logic [11:0] CsrNjSsr = 12'h7C0;
   localparam logic [11:0] CsrNjFpstat = 12'h7C1;
   localparam logic [11:0] CsrNjMemerrAddr = 12'h7C2;
@@ -60,6 +64,8 @@ package nj_core_pkg;
   localparam logic [11:0] CsrMcycleh = 12'hB80;
   localparam logic [11:0] CsrMinstreth = 12'hB82;
   localparam logic [11:0] CsrCycle = 12'hC00;
+  localparam logic [11:0] CsrTime = 12'hC01;
+  localparam logic [11:0] CsrTimeh = 12'hC81;
   localparam logic [11:0] CsrInstret = 12'hC02;
   localparam logic [11:0] CsrCycleh = 12'hC80;
   localparam logic [11:0] CsrInstreth = 12'hC82;
@@ -69,6 +75,35 @@ package nj_core_pkg;
   localparam logic [11:0] CsrMhartid = 12'hF14;
 
   localparam logic [31:0] MimpidValue = 32'h0000_0001;
+
+  // CSRs of the FP subsystem (offloaded).
+  function automatic logic csr_is_fp(logic [11:0] addr);
+    return (addr == CsrFflags) || (addr == CsrFrm) || (addr == CsrFcsr) ||
+        (addr == CsrNjSsr) || (addr == CsrNjFpstat);
+  endfunction
+
+  // CSRs the core itself implements for M-mode code (the debug CSRs are not among them:
+  // M-mode access to them is illegal).
+  function automatic logic csr_is_core(logic [11:0] addr);
+    unique case (addr)
+      CsrMstatus, CsrMisa, CsrMie, CsrMtvec, CsrMstatush, CsrMcountinhibit, CsrMscratch,
+      CsrMepc, CsrMcause, CsrMtval, CsrMip, CsrNjMemerrAddr, CsrNjMemerr, CsrMcycle,
+      CsrMinstret, CsrMcycleh, CsrMinstreth, CsrCycle, CsrTime, CsrInstret, CsrCycleh,
+      CsrTimeh, CsrInstreth, CsrMvendorid, CsrMarchid, CsrMimpid, CsrMhartid:
+      return 1'b1;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  // mcountinhibit fields (TM, bit 1, is read-only zero: time is the cluster's mtime).
+  localparam int unsigned McountinhibitCy = 0;
+  localparam int unsigned McountinhibitIr = 2;
+
+  // dcsr fields and fixed values (debug chapter).
+  localparam logic [3:0] DcsrDebugver = 4'd4;
+  localparam logic [2:0] DbgCauseEbreak = 3'd1;
+  localparam logic [2:0] DbgCauseHaltreq = 3'd3;
+  localparam logic [2:0] DbgCauseStep = 3'd4;
 
   // mstatus fields
   localparam int unsigned MstatusMie = 3;
@@ -234,6 +269,7 @@ package nj_core_pkg;
     logic pred_taken;  // decode redirected fetch to target
     logic fetch_err;  // instruction access fault
     logic irq;  // take an interrupt instead of executing
+    logic dbg;  // halt point: enter Debug Mode instead of executing (debug chapter)
     logic [4:0] irq_code;
   } nj_core_de_t;
 

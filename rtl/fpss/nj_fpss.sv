@@ -9,7 +9,9 @@
 // when nothing waits; dependent FMA four cycles after its producer. Handshakes: offload by
 // credits; sync valid/ready; TCDM req/gnt with fixed-latency response; all outputs to other
 // units leave registers except the stream pop/reserve strobes, which are the FIFO handshake
-// of the stream units (stream chapter).
+// of the stream units (stream chapter). Debug (halted core, FP subsystem idle): the core's
+// debug port reads or writes one FP register or FP CSR per valid cycle; read data is in
+// dbg_fp_rdata_o (a register) in the next cycle.
 module nj_fpss #(
     parameter nj_cfg_pkg::nj_cfg_t Cfg = nj_cfg_pkg::NjCfgEdgeMain,
     localparam int unsigned NumStreams = Cfg.NumStreams
@@ -33,6 +35,9 @@ module nj_fpss #(
     output logic                             caq_pop_o,
     output logic                             bus_err_o,
     input  logic                             dbg_abort_i,
+    output logic                             frep_active_o,     // sequencer holds a loop
+    input  nj_pkg::nj_fp_dbg_req_t           dbg_fp_req_i,
+    output logic [63:0]                      dbg_fp_rdata_o,
     // TCDM master (FP LSU)
     output logic                             tcdm_req_valid_o,
     output nj_pkg::nj_tcdm_req_t             tcdm_req_o,
@@ -170,6 +175,21 @@ module nj_fpss #(
   logic                        drained_q;
   logic                        perf_fpu_busy_q;
   logic                        trace_overflow;
+  // Debug port.
+  logic                        dbg_fpr_rd;
+  logic                        dbg_fpr_we;
+  logic                        dbg_csr;
+  logic [2:0][4:0]             rf_raddr_mux;
+  logic                        rf_we_b;
+  logic [4:0]                  rf_waddr_b;
+  logic [Flen-1:0]             rf_wdata_b;
+  logic                        csr_issue_mux;
+  logic [11:0]                 csr_addr_mux;
+  logic [1:0]                  csr_funct3_mux;
+  logic [31:0]                 csr_wdata_mux;
+  logic                        csr_write_mux;
+  logic                        frep_active_q;
+  logic [63:0]                 dbg_rdata_q;
 
   // -------------------------------------------------------------------------------------
   // Input queue and credits.
@@ -297,18 +317,52 @@ module nj_fpss #(
       .trace_issue_o      (trace_fp_issue_o)
   );
 
+  // -------------------------------------------------------------------------------------
+  // Debug port: the core is halted and this subsystem idle, so S0 reads nothing and no
+  // FP load writes port B; the debug access takes read port 0, write port B, and the CSR
+  // block's access port.
+  // -------------------------------------------------------------------------------------
+  assign dbg_fpr_rd = dbg_fp_req_i.valid && !dbg_fp_req_i.csr;
+  assign dbg_fpr_we = dbg_fpr_rd && dbg_fp_req_i.write;
+  assign dbg_csr = dbg_fp_req_i.valid && dbg_fp_req_i.csr;
+
+  always_comb begin : proc_dbg_mux
+    rf_raddr_mux = rf_raddr;
+    if (dbg_fpr_rd) begin
+      rf_raddr_mux[0] = dbg_fp_req_i.addr[4:0];
+    end
+    rf_we_b = wb_b_we || dbg_fpr_we;
+    rf_waddr_b = dbg_fpr_we ? dbg_fp_req_i.addr[4:0] : wb_b_rd;
+    rf_wdata_b = dbg_fpr_we ? dbg_fp_req_i.wdata[Flen-1:0] : wb_b_data;
+    csr_issue_mux = csr_issue || dbg_csr;
+    csr_addr_mux = dbg_csr ? dbg_fp_req_i.addr : csr_addr;
+    csr_funct3_mux = dbg_csr ? 2'b01 : csr_funct3;
+    csr_wdata_mux = dbg_csr ? dbg_fp_req_i.wdata[31:0] : csr_wdata;
+    csr_write_mux = dbg_csr ? dbg_fp_req_i.write : csr_write;
+  end
+
+  always_ff @(posedge clk_i) begin : proc_dbg_rdata
+    if (dbg_fpr_rd) begin
+      dbg_rdata_q <= 64'(rf_rdata[0]);
+    end else if (dbg_csr) begin
+      dbg_rdata_q <= {32'd0, csr_rdata};
+    end
+  end
+
+  assign dbg_fp_rdata_o = dbg_rdata_q;
+
   nj_fpss_regfile #(
       .Flen(Flen)
   ) u_regfile (
       .clk_i    (clk_i),
-      .raddr_i  (rf_raddr),
+      .raddr_i  (rf_raddr_mux),
       .rdata_o  (rf_rdata),
       .we_a_i   (wb_a_we),
       .waddr_a_i(wb_a_rd),
       .wdata_a_i(wb_a_data),
-      .we_b_i   (wb_b_we),
-      .waddr_b_i(wb_b_rd),
-      .wdata_b_i(wb_b_data)
+      .we_b_i   (rf_we_b),
+      .waddr_b_i(rf_waddr_b),
+      .wdata_b_i(rf_wdata_b)
   );
 
   nj_fpss_hazard u_hazard (
@@ -470,11 +524,11 @@ module nj_fpss #(
   nj_fpss_csr u_csr (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .csr_issue_i    (csr_issue),
-      .csr_addr_i     (csr_addr),
-      .csr_funct3_i   (csr_funct3),
-      .csr_wdata_i    (csr_wdata),
-      .csr_write_i    (csr_write),
+      .csr_issue_i    (csr_issue_mux),
+      .csr_addr_i     (csr_addr_mux),
+      .csr_funct3_i   (csr_funct3_mux),
+      .csr_wdata_i    (csr_wdata_mux),
+      .csr_write_i    (csr_write_mux),
       .csr_rdata_o    (csr_rdata),
       .flags_valid_i  (flags_valid),
       .flags_i        (flags),
@@ -507,14 +561,17 @@ module nj_fpss #(
       idle_q <= 1'b1;
       drained_q <= 1'b1;
       perf_fpu_busy_q <= 1'b0;
+      frep_active_q <= 1'b0;
     end else begin
       idle_q <= idle_d;
+      frep_active_q <= !seq_idle;
       drained_q <= &strm_drained_i;
       perf_fpu_busy_q <= s1_accept;
     end
   end
 
   assign fpss_idle_o = idle_q;
+  assign frep_active_o = frep_active_q;
   assign streams_drained_o = drained_q;
   assign perf_fpu_busy_o = perf_fpu_busy_q;
 

@@ -316,4 +316,45 @@ package nj_pkg;
     logic [63:0] data;  // as stored in the FP register file (NaN-boxed FP32)
   } nj_trace_fp_wb_t;
 
+  // ---------------------------------------------------------------------------------------
+  // Debug: the debug module to one hart (all registers of the debug module, all levels, so
+  // none is lost while the core clock is gated; haltreq opens the gate), the hart's answer
+  // (registers of the core), and the core's debug port into its FP subsystem. Protocol in
+  // the debug chapter (four-phase command handshake: cmd_valid held until cmd_ack, cmd_ack
+  // held until cmd_valid falls).
+  // ---------------------------------------------------------------------------------------
+  typedef enum logic [1:0] {
+    DbgRegGpr = 2'd0,
+    DbgRegFpr = 2'd1,
+    DbgRegCsr = 2'd2
+  } nj_dbg_reg_kind_e;
+
+  typedef struct packed {
+    logic haltreq;  // the hart's halt request bit
+    logic resumereq;  // resume once; cleared by the debug module when halted falls
+    logic cmd_valid;  // abstract register access, held until cmd_ack
+    nj_dbg_reg_kind_e cmd_kind;
+    logic cmd_write;  // write the register (else read it)
+    logic cmd_wide;  // 64-bit FPR access (aarsize 3)
+    logic [11:0] cmd_regno;  // CSR address, or register 0..31 in bits 4:0
+    logic [63:0] cmd_wdata;  // {data1, data0}
+  } nj_dbg_req_t;
+
+  typedef struct packed {
+    logic halted;  // the hart is in Debug Mode
+    logic cmd_ack;  // the access is done; held until cmd_valid falls
+    logic cmd_err;  // the hart refused the access (no such CSR, read-only CSR)
+    logic [63:0] cmd_rdata;  // read data, valid with cmd_ack
+  } nj_dbg_rsp_t;
+
+  // Core to FP subsystem while halted: one access per valid cycle (the core's register);
+  // the FP subsystem answers from a register in the next cycle (fp_dbg_rdata).
+  typedef struct packed {
+    logic valid;
+    logic csr;  // FP CSR (else FP register)
+    logic write;
+    logic [11:0] addr;  // CSR address, or FP register in bits 4:0
+    logic [63:0] wdata;
+  } nj_fp_dbg_req_t;
+
 endpackage

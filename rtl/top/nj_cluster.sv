@@ -175,6 +175,8 @@ module nj_cluster
   nj_axi_rsp_t soc_host_rsp;
   nj_axi_req_t soc_ext_req;
   nj_axi_rsp_t soc_ext_rsp;
+  nj_debug_pkg::nj_dmi_req_t dmi_req;
+  nj_debug_pkg::nj_dmi_rsp_t dmi_rsp;
 
   // ---------------------------------------------------------------------------------------
   // Host slave: flat ports to the SoC face of its CDC bridge (in the body)
@@ -268,6 +270,15 @@ module nj_cluster
   end
 
   // ---------------------------------------------------------------------------------------
+  // Debug module interface
+  // ---------------------------------------------------------------------------------------
+  assign dmi_req.addr = dmi_req_addr_i;
+  assign dmi_req.op = nj_debug_pkg::nj_dmi_op_e'(dmi_req_op_i);
+  assign dmi_req.data = dmi_req_data_i;
+  assign dmi_rsp_data_o = dmi_rsp.data;
+  assign dmi_rsp_resp_o = dmi_rsp.resp;
+
+  // ---------------------------------------------------------------------------------------
   // Cluster body
   // ---------------------------------------------------------------------------------------
   nj_cluster_body #(
@@ -287,7 +298,13 @@ module nj_cluster
       .rtc_i         (rtc_i),
       .irq_eoc_o     (irq_eoc_o),
       .irq_dma_o     (irq_dma_o),
-      .irq_err_o     (irq_err_o)
+      .irq_err_o     (irq_err_o),
+      .dmi_req_valid_i(dmi_req_valid_i),
+      .dmi_req_ready_o(dmi_req_ready_o),
+      .dmi_req_i     (dmi_req),
+      .dmi_rsp_valid_o(dmi_rsp_valid_o),
+      .dmi_rsp_ready_i(dmi_rsp_ready_i),
+      .dmi_rsp_o     (dmi_rsp)
   );
 
   // ---------------------------------------------------------------------------------------
@@ -325,11 +342,6 @@ module nj_cluster
   assign qdeny_o        = 1'b0;
   assign qactive_o      = 1'b1;
 
-  assign dmi_req_ready_o = 1'b0;
-  assign dmi_rsp_valid_o = 1'b0;
-  assign dmi_rsp_data_o  = '0;
-  assign dmi_rsp_resp_o  = '0;
-
   assign mbist_rdata_o  = '0;
   assign mbist_rvalid_o = 1'b0;
 
@@ -338,8 +350,7 @@ module nj_cluster
   logic unused_inputs;
   assign unused_inputs = ^{d_axi_awready, d_axi_wready, d_axi_bid, d_axi_bresp, d_axi_bvalid,
                            d_axi_arready, d_axi_rid, d_axi_rdata, d_axi_rresp, d_axi_rlast,
-                           d_axi_rvalid, qreqn_i, dmi_req_valid_i, dmi_req_addr_i,
-                           dmi_req_op_i, dmi_req_data_i, dmi_rsp_ready_i, mbist_en_i,
+                           d_axi_rvalid, qreqn_i, mbist_en_i,
                            mbist_req_i, mbist_we_i, mbist_bank_i, mbist_addr_i,
                            mbist_wdata_i};
   /* verilator lint_on UNUSEDSIGNAL */

@@ -6,6 +6,9 @@
 // bridges of the 64-bit host slave and the 64-bit narrow master, as nj_axi_req_t and
 // nj_axi_rsp_t. Each domain has its own reset synchronizer; levels (irq_ext_i, rtc_i)
 // cross through two-flop synchronizers. nj_cluster maps the flat SoC ports onto these.
+// Debug: the debug module (with its DMI crossing) is reset by the power-on resets only;
+// its ndmreset resets everything else through a second reset synchronizer per domain,
+// except the TCDM (power-on reset, so ndmreset keeps its contents).
 // Latency: host access to TCDM about 12 cluster cycles plus the two crossings.
 module nj_cluster_body
   import nj_pkg::*;
@@ -31,7 +34,14 @@ module nj_cluster_body
     input  logic                rtc_i,
     output logic                irq_eoc_o,
     output logic                irq_dma_o,
-    output logic                irq_err_o
+    output logic                irq_err_o,
+    // debug module interface, SoC domain
+    input  logic                dmi_req_valid_i,
+    output logic                dmi_req_ready_o,
+    input  nj_debug_pkg::nj_dmi_req_t dmi_req_i,
+    output logic                dmi_rsp_valid_o,
+    input  logic                dmi_rsp_ready_i,
+    output nj_debug_pkg::nj_dmi_rsp_t dmi_rsp_o
 );
 
   localparam int unsigned NumStreams = Cfg.NumStreams;
@@ -58,8 +68,13 @@ module nj_cluster_body
   // ---------------------------------------------------------------------------------------
   // Resets and synchronized levels
   // ---------------------------------------------------------------------------------------
+  // rst_n, soc_rst_n: power-on resets (debug module, DMI crossing, TCDM). sys_rst_n,
+  // soc_sys_rst_n: power-on reset or ndmreset (everything else).
   logic                rst_n;
   logic                soc_rst_n;
+  logic                sys_rst_n;
+  logic                soc_sys_rst_n;
+  logic                ndmreset;
   logic [NumHarts-1:0] irq_ext_sync;
   logic                rtc_sync;
 
@@ -77,11 +92,27 @@ module nj_cluster_body
       .rst_no   (soc_rst_n)
   );
 
+  // ndmreset is a register of the debug module (cluster domain): it asserts both system
+  // resets asynchronously; each releases synchronously in its own domain.
+  nj_rst_sync u_sys_rst_sync (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni && !ndmreset),
+      .test_en_i(test_mode_i),
+      .rst_no   (sys_rst_n)
+  );
+
+  nj_rst_sync u_soc_sys_rst_sync (
+      .clk_i    (soc_clk_i),
+      .rst_ni   (soc_rst_ni && !ndmreset),
+      .test_en_i(test_mode_i),
+      .rst_no   (soc_sys_rst_n)
+  );
+
   nj_cdc_sync #(
       .Width(NumHarts + 1)
   ) u_level_sync (
       .clk_i (clk_i),
-      .rst_ni(rst_n),
+      .rst_ni(sys_rst_n),
       .d_i   ({rtc_i, irq_ext_i}),
       .q_o   ({rtc_sync, irq_ext_sync})
   );
@@ -96,22 +127,22 @@ module nj_cluster_body
 
   nj_axi_cdc_bridge u_host_bridge (
       .src_clk_i (soc_clk_i),
-      .src_rst_ni(soc_rst_n),
+      .src_rst_ni(soc_sys_rst_n),
       .src_req_i (soc_host_req_i),
       .src_rsp_o (soc_host_rsp_o),
       .dst_clk_i (clk_i),
-      .dst_rst_ni(rst_n),
+      .dst_rst_ni(sys_rst_n),
       .dst_req_o (mgr_req[MgrHost]),
       .dst_rsp_i (mgr_rsp[MgrHost])
   );
 
   nj_axi_cdc_bridge u_ext_bridge (
       .src_clk_i (clk_i),
-      .src_rst_ni(rst_n),
+      .src_rst_ni(sys_rst_n),
       .src_req_i (sub_req[SubExt]),
       .src_rsp_o (sub_rsp[SubExt]),
       .dst_clk_i (soc_clk_i),
-      .dst_rst_ni(soc_rst_n),
+      .dst_rst_ni(soc_sys_rst_n),
       .dst_req_o (soc_ext_req_o),
       .dst_rsp_i (soc_ext_rsp_i)
   );
@@ -123,7 +154,7 @@ module nj_cluster_body
       .Cfg(Cfg)
   ) u_interconnect (
       .clk_i    (clk_i),
-      .rst_ni   (rst_n),
+      .rst_ni   (sys_rst_n),
       .mgr_req_i(mgr_req),
       .mgr_rsp_o(mgr_rsp),
       .sub_req_o(sub_req),
@@ -139,7 +170,7 @@ module nj_cluster_body
       .Cfg(Cfg)
   ) u_axi_to_tcdm (
       .clk_i           (clk_i),
-      .rst_ni          (rst_n),
+      .rst_ni          (sys_rst_n),
       .axi_req_i       (sub_req[SubTcdm]),
       .axi_rsp_o       (sub_rsp[SubTcdm]),
       .tcdm_req_valid_o(tcdm_req_valid[HostTcdmPort]),
@@ -151,7 +182,7 @@ module nj_cluster_body
   // The DMA window answers DECERR until the DMA engine is part of the cluster.
   nj_axi_err_sub u_dma_window_err (
       .clk_i    (clk_i),
-      .rst_ni   (rst_n),
+      .rst_ni   (sys_rst_n),
       .axi_req_i(sub_req[SubDma]),
       .axi_rsp_o(sub_rsp[SubDma])
   );
@@ -177,6 +208,43 @@ module nj_cluster_body
   logic            [NumHarts-1:0] ext_req_ready;
   nj_mem32_rsp_t   [NumHarts-1:0] ext_rsp;
 
+  // ---------------------------------------------------------------------------------------
+  // Debug module (power-on reset only)
+  // ---------------------------------------------------------------------------------------
+  nj_dbg_req_t [NumHarts-1:0] dbg_req;
+  nj_dbg_rsp_t [NumHarts-1:0] dbg_rsp;
+  // Debug activity for the power controller (cluster and SoC domain levels).
+  logic dmi_pending;
+  logic soc_dmi_pending;
+  // The control block's mtime: zero until the control block exports it.
+  logic [63:0] mtime;
+
+  assign mtime = '0;
+
+  nj_debug #(
+      .Cfg(Cfg)
+  ) u_debug (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_n),
+      .soc_clk_i        (soc_clk_i),
+      .soc_rst_ni       (soc_rst_n),
+      .dmi_req_valid_i  (dmi_req_valid_i),
+      .dmi_req_ready_o  (dmi_req_ready_o),
+      .dmi_req_i        (dmi_req_i),
+      .dmi_rsp_valid_o  (dmi_rsp_valid_o),
+      .dmi_rsp_ready_i  (dmi_rsp_ready_i),
+      .dmi_rsp_o        (dmi_rsp_o),
+      .soc_dmi_pending_o(soc_dmi_pending),
+      .dbg_req_o        (dbg_req),
+      .dbg_rsp_i        (dbg_rsp),
+      .ndmreset_o       (ndmreset),
+      .dmi_pending_o    (dmi_pending)
+  );
+
+  // Consumed by the power controller when it is part of the cluster.
+  logic unused_dmi_pending;
+  assign unused_dmi_pending = dmi_pending ^ soc_dmi_pending;
+
   for (genvar h = 0; h < NumHarts; h++) begin : gen_hart
     localparam int unsigned PortBase = h * PortsPerHart;
 
@@ -193,12 +261,15 @@ module nj_cluster_body
         .HartIdx(h)
     ) u_core_complex (
         .clk_i           (clk_i),
-        .rst_ni          (rst_n),
+        .rst_ni          (sys_rst_n),
         .test_en_i       (test_mode_i),
         .hart_id_i       (hart_id_base_i + XLen'(h)),
         .hart_ctrl_i     (hart_ctrl[h]),
         .hart_status_o   (hart_status[h]),
         .perf_o          (hart_perf[h]),
+        .mtime_i         (mtime),
+        .dbg_req_i       (dbg_req[h]),
+        .dbg_rsp_o       (dbg_rsp[h]),
         .l1_req_valid_o  (l1_req_valid[h]),
         .l1_req_o        (l1_req[h]),
         .l1_req_ready_i  (l1_req_ready[h]),
@@ -239,7 +310,7 @@ module nj_cluster_body
       .Cfg(Cfg)
   ) u_l1_icache (
       .clk_i          (clk_i),
-      .rst_ni         (rst_n),
+      .rst_ni         (sys_rst_n),
       .l0_req_valid_i (l1_req_valid),
       .l0_req_i       (l1_req),
       .l0_req_ready_o (l1_req_ready),
@@ -255,7 +326,7 @@ module nj_cluster_body
       .Cfg(Cfg)
   ) u_core_ext (
       .clk_i          (clk_i),
-      .rst_ni         (rst_n),
+      .rst_ni         (sys_rst_n),
       .mem_req_valid_i(ext_req_valid),
       .mem_req_i      (ext_req),
       .mem_req_ready_o(ext_req_ready),
@@ -279,6 +350,8 @@ module nj_cluster_body
       .Cfg(Cfg)
   ) u_tcdm (
       .clk_i           (clk_i),
+      // Power-on reset only: ndmreset does not touch the TCDM (its memory initialization
+      // must not run on ndmreset; see the debug chapter).
       .rst_ni          (rst_n),
       .port_req_valid_i(tcdm_req_valid),
       .port_req_i      (tcdm_req),
@@ -307,7 +380,7 @@ module nj_cluster_body
       .Cfg(Cfg)
   ) u_ctrl (
       .clk_i             (clk_i),
-      .rst_ni            (rst_n),
+      .rst_ni            (sys_rst_n),
       .axi_req_i         (sub_req[SubCtrl]),
       .axi_rsp_o         (sub_rsp[SubCtrl]),
       .periph_req_valid_i(periph_req_valid),

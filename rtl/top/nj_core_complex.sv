@@ -4,7 +4,8 @@
 // Cfg.NumStreams x nj_stream (gated stream clock), the data-port mux (core LSU and FP LSU onto
 // TCDM port 0, responses routed by a record of grants), the stream configuration demux,
 // interrupt-line formation, clock-gate enables (levels from ungated logic), pulse holders for
-// the credit and CAQ pulses into the gated core, performance events and hart status.
+// the credit and CAQ pulses into the gated core, performance events and hart status, and
+// the hart's debug port (levels from the debug module; a halt request opens the core clock).
 // TCDM ports: 0 data port, 1 + s stream s. Latency: pass-through except the registered
 // performance events and hart status (one cycle).
 module nj_core_complex #(
@@ -20,6 +21,10 @@ module nj_core_complex #(
     input  nj_pkg::nj_hart_ctrl_t           hart_ctrl_i,
     output nj_pkg::nj_hart_status_t         hart_status_o,
     output nj_pkg::nj_perf_event_t          perf_o,
+    input  logic [63:0]                     mtime_i,
+    // debug module
+    input  nj_pkg::nj_dbg_req_t             dbg_req_i,
+    output nj_pkg::nj_dbg_rsp_t             dbg_rsp_o,
     // L1 instruction cache
     output logic                            l1_req_valid_o,
     output nj_pkg::nj_l1_req_t              l1_req_o,
@@ -90,6 +95,11 @@ module nj_core_complex #(
   nj_scfg_rsp_t          scfg_rsp;
   nj_perf_event_t        core_perf;
   logic                  l0_miss;
+  nj_dbg_rsp_t           core_dbg_rsp;
+  nj_fp_dbg_req_t        fp_dbg_req;
+  logic [63:0]           fp_dbg_rdata;
+  logic                  frep_active;
+  logic                  fpss_dbg_abort;
   // FP subsystem.
   logic                  offload_valid;
   logic                  fpss_credit;
@@ -155,7 +165,11 @@ module nj_core_complex #(
   // streams while a unit is active, stream semantics are enabled, a flush is pending, or
   // the core presents a configuration access.
   // -------------------------------------------------------------------------------------
-  assign core_clk_en = hart_ctrl_i.run && !(core_sleep && ((irq & irq_enable) == '0));
+  // Debug: a halt request opens the gate (levels from the debug module's registers) and a
+  // halted core keeps it open; a hart the debugger took out of park runs without run.
+  assign core_clk_en = ((hart_ctrl_i.run || !core_status.parked) &&
+                        !(core_sleep && ((irq & irq_enable) == '0))) ||
+                       dbg_req_i.haltreq || core_dbg_rsp.halted;
   assign stream_clk_en = (|strm_active) || fpss_stream_clk_en || scfg_valid;
 
   nj_tech_clk_gate u_core_clk_gate (
@@ -191,6 +205,13 @@ module nj_core_complex #(
       .hart_ctrl_i       (hart_ctrl_i),
       .irq_i             (irq),
       .irq_enable_o      (irq_enable),
+      .mtime_i           (mtime_i),
+      .dbg_req_i         (dbg_req_i),
+      .dbg_rsp_o         (core_dbg_rsp),
+      .fp_dbg_req_o      (fp_dbg_req),
+      .fp_dbg_rdata_i    (fp_dbg_rdata),
+      .frep_active_i     (frep_active),
+      .fpss_dbg_abort_o  (fpss_dbg_abort),
       .sleep_o           (core_sleep),
       .status_o          (core_status),
       .fetch_req_o       (fetch_req),
@@ -295,7 +316,10 @@ module nj_core_complex #(
       .streams_drained_o  (streams_drained),
       .caq_pop_o          (fpss_caq_pop),
       .bus_err_o          (fpss_bus_err),
-      .dbg_abort_i        (1'b0),
+      .dbg_abort_i        (fpss_dbg_abort),
+      .frep_active_o      (frep_active),
+      .dbg_fp_req_i       (fp_dbg_req),
+      .dbg_fp_rdata_o     (fp_dbg_rdata),
       .tcdm_req_valid_o   (fp_dreq_valid),
       .tcdm_req_o         (fp_dreq),
       .tcdm_gnt_i         (fp_dgnt),
@@ -421,6 +445,7 @@ module nj_core_complex #(
                              core_perf.l0_miss, core_status.fp_busy, dport_sel};
 
   assign perf_o = perf_q;
+  assign dbg_rsp_o = core_dbg_rsp;
   assign hart_status_o = status_q;
 
 endmodule

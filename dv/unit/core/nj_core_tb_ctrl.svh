@@ -366,6 +366,7 @@ initial begin
   if (p_perr) fail("peripheral port protocol error");
   if (e_perr) fail("external port protocol error");
   if (o_perr) fail("offload credits overrun");
+  if (dbg_errors != 0) fail($sformatf("%0d debug sequence errors", dbg_errors));
   if (offload_errors != 0) fail($sformatf("%0d offload order errors", offload_errors));
   if (fp_commit_q.size() != 0)
     fail($sformatf("%0d committed FP instructions never offloaded", fp_commit_q.size()));

@@ -79,6 +79,13 @@ module tb_core;
   nj_perf_event_t perf;
   nj_trace_int_t trace_int;
   nj_trace_int_wb_t trace_int_wb;
+  // Debug port (driven by the debug sequence of nj_core_tb_ctrl.svh) and mtime (the
+  // cycle count divided by 4, as a slow timer).
+  logic [63:0] mtime;
+  nj_dbg_req_t dbg_req;
+  nj_dbg_rsp_t dbg_rsp;
+  nj_fp_dbg_req_t fp_dbg_req;
+  logic fpss_dbg_abort;
 
   logic p_wr_valid, e_wr_valid;
   logic [31:0] p_wr_addr, p_wr_data, e_wr_addr, e_wr_data;
@@ -104,7 +111,9 @@ module tb_core;
   // `disable iff` of the bound assertions at clock edges only, so the clock must run
   // while reset is applied for attempts that straddle the reset to be disabled.
   logic rst_clk_en;
-  assign cg_en = ungated || rst_clk_en || (hart_ctrl.run && !(sleep && ((irq & irq_enable) == '0)));
+  assign cg_en = ungated || rst_clk_en || dbg_req.haltreq || dbg_rsp.halted ||
+      ((hart_ctrl.run || !status.parked) && !(sleep && ((irq & irq_enable) == '0)));
+  assign mtime = {2'b00, cyc[63:2]};
 
   nj_tech_clk_gate u_cg (
       .clk_i    (clk),
@@ -125,6 +134,13 @@ module tb_core;
       .hart_ctrl_i       (hart_ctrl),
       .irq_i             (irq),
       .irq_enable_o      (irq_enable),
+      .mtime_i           (mtime),
+      .dbg_req_i         (dbg_req),
+      .dbg_rsp_o         (dbg_rsp),
+      .fp_dbg_req_o      (fp_dbg_req),
+      .fp_dbg_rdata_i    (64'd0),
+      .frep_active_i     (1'b0),
+      .fpss_dbg_abort_o  (fpss_dbg_abort),
       .sleep_o           (sleep),
       .status_o          (status),
       .fetch_req_o       (fetch_req),
@@ -269,5 +285,6 @@ module tb_core;
   );
 
   `include "nj_core_tb_ctrl.svh"
+  `include "nj_core_tb_dbg.svh"
 
 endmodule

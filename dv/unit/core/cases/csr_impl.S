@@ -1,8 +1,10 @@
 /* bench: no-spike. CSR behaviour the core chapter fixes and Spike does not share: misa,
    identification registers, writable masks of mie, mtvec, mcause, mepc and mstatus,
    mstatush and mip, the custom memory-error CSRs, counters (minstret counts committed
-   instructions; a write takes precedence over that cycle's increment), and illegal
-   addresses (time, mcountinhibit, PMP, reserved custom addresses). */
+   instructions; a write takes precedence over that cycle's increment), mcountinhibit
+   (CY and IR stop mcycle and minstret, TM reads 0), time and timeh (the bench's mtime
+   advances once every four cycles), and illegal addresses (PMP, reserved custom
+   addresses, the debug CSRs). */
 #include "nj_core_tb.h"
   .text
   .globl main
@@ -99,12 +101,38 @@ main:
   /* csrr, then the handler's instructions (csrr, addi, csrr, addi, csrw, mret) */
   CHECK(t0, 7, 24)
   CHECK(t5, 11, 26)
+  /* mcountinhibit: CY stops mcycle, IR stops minstret, TM is read-only zero */
+  li t0, 7
+  csrw mcountinhibit, t0
+  csrr t0, mcountinhibit
+  CHECK(t0, 5, 40)
+  csrr s2, mcycle
+  csrr s3, minstret
+  nop
+  nop
+  csrr t1, mcycle
+  csrr t2, minstret
+  bne s2, t1, fail_inhibit
+  bne s3, t2, fail_inhibit
+  csrw mcountinhibit, x0
+  csrr s2, mcycle
+  csrr t1, mcycle
+  beq s2, t1, fail_inhibit
+  /* time follows mtime: it advances, timeh reads the upper half */
+  csrr s2, time
+  li t0, 40
+2:addi t0, t0, -1
+  bnez t0, 2b
+  csrr t1, time
+  bgeu s2, t1, fail_time
+  csrr t1, timeh
+  CHECK(t1, 0, 41)
   /* illegal CSR addresses */
   li s1, 0
-  csrr t0, time
-  csrr t0, timeh
-  csrr t0, 0x320
   csrr t0, 0x3a0
+  csrr t0, 0x3a1
+  csrr t0, 0x7b1
+  csrr t0, 0x3a2
   csrr t0, 0x7c4
   csrr t0, 0x7c8
   csrr t0, 0x7ff
@@ -116,6 +144,10 @@ main:
   PASS
 fail_cycle:
   FAIL(30)
+fail_inhibit:
+  FAIL(31)
+fail_time:
+  FAIL(32)
 
   .align 2
 handler:
