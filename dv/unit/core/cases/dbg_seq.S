@@ -24,14 +24,14 @@ bp1:
   addi s2, s2, 1
   addi s2, s2, 10
   la t0, bp1
-  beq a0, t0, 1f
+  beq a0, t0, 5f
   FAIL(4)
-1:
+5:
   CHECK(s6, 1, 5)
   la t0, bp1 + 8
-  beq a1, t0, 1f
+  beq a1, t0, 5f
   FAIL(6)
-1:
+5:
   CHECK(s7, 4, 7)
   CHECK(s8, 1, 8)
   CHECK(s2, 11, 9)
@@ -42,8 +42,8 @@ bp1:
   .globl wfi_next
 wfi_next:
   la t0, wfi_next
-  beq a2, t0, 1f
+  beq a2, t0, 5f
   FAIL(10)
-1:
+5:
   CHECK(s9, 3, 11)
   PASS
