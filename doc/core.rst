@@ -34,6 +34,8 @@ file                             content
 ``nj_core_offload.sv``           offload register, credits, synthetic abort
 ``nj_core_scfg.sv``              stream configuration request and read-data registers
 ``nj_core_status.sv``            registered sleep, status, performance and trace outputs
+``nj_core_debug.sv``             Debug Mode: halt points, ``dcsr``, ``dpc``, ``dscratch0``,
+                                 single step, FP debug abort, abstract register accesses
 ===============================  ==========================================================
 
 Pipeline
@@ -275,7 +277,8 @@ Park
 ----
 
 After reset the core is parked: ``status_o.parked`` is high and fetch is off. When it sees
-``hart_ctrl_i.run`` it loads ``pc_f`` with ``hart_ctrl_i.boot_addr`` and starts. The clock
+``hart_ctrl_i.run`` it loads ``pc_f`` with ``hart_ctrl_i.boot_addr`` and starts (a debug
+halt request also ends the park, see Debug Mode). The clock
 may be gated while parked or sleeping; no state depends on a pulse in those states.
 
 Exceptions
@@ -342,6 +345,8 @@ address    name                access  notes
 0x304      mie                 RW      bits 3, 7, 11, 16..19 writable
 0x305      mtvec               RW      base (31:2), mode bit 0
 0x310      mstatush            RW      reads 0, writes ignored
+0x320      mcountinhibit       RW      CY (0) stops ``mcycle``, IR (2) stops ``minstret``;
+                                       TM (1) and the other bits read 0; reset 0
 0x340      mscratch            RW
 0x341      mepc                RW      bits 1:0 read 0
 0x342      mcause              RW      interrupt bit 31 and code 4:0
@@ -356,8 +361,10 @@ address    name                access  notes
 0xB80      mcycleh             RW
 0xB82      minstreth           RW
 0xC00      cycle               RO      alias of mcycle
+0xC01      time                RO      ``mtime_i[31:0]`` (the control block's ``mtime``)
 0xC02      instret             RO      alias of minstret
 0xC80      cycleh              RO
+0xC81      timeh               RO      ``mtime_i[63:32]``
 0xC82      instreth            RO
 0xF11      mvendorid           RO      0
 0xF12      marchid             RO      0
@@ -369,10 +376,44 @@ Reset values: ``mstatus`` 0 (``FS`` Off, ``MIE`` 0), ``mie`` 0, ``mtvec`` 0, ``m
 0, counters 0, the ``frm`` copy 0, the memory-error log clear; ``mepc``, ``mtval`` and
 ``mscratch`` are not reset.
 
-Any other address is illegal (``time``, ``mcountinhibit``, PMP and debug CSRs are not
-implemented in this release). ``mcycle`` counts every cycle the core clock runs; ``minstret``
-counts every committed instruction (including offloaded ones, excluding trapping ones). A
-CSR write to a counter takes precedence over that cycle's increment.
+Any other address is illegal: PMP is not implemented, and the debug CSRs ``dcsr``,
+``dpc`` and ``dscratch0`` (``0x7B0`` to ``0x7B2``) are reachable only through the debug
+module's abstract commands (debug chapter), so an M-mode access to them is illegal, as is
+``dret``. ``mcycle`` counts every cycle the core clock runs, unless ``mcountinhibit.CY`` is
+set or the hart is halted with ``dcsr.stopcount`` set; ``minstret`` counts every committed
+instruction (including offloaded ones, excluding trapping ones and the ``ebreak`` that
+enters Debug Mode) unless ``mcountinhibit.IR`` is set. A CSR write to a counter takes
+precedence over that cycle's increment. ``time``/``timeh`` read ``mtime_i``, a level the
+core complex receives from the control block; the two halves are read by separate
+instructions (software reads ``timeh``, ``time``, ``timeh`` again to detect a carry).
+
+Debug Mode
+----------
+
+Specified in the debug chapter; summary of the core's side. Ports: ``dbg_req_i`` and
+``dbg_rsp_o`` (``nj_dbg_req_t``/``nj_dbg_rsp_t`` to and from the debug module, levels),
+``fp_dbg_req_o``/``fp_dbg_rdata_i`` (the FP subsystem's debug port), ``frep_active_i`` and
+``fpss_dbg_abort_o`` (FP debug abort), ``mtime_i``.
+
+* Halt points: a registered halt request, or the end of a single step, marks the next
+  instruction that moves from decode into execute (``de.dbg``; not inside an ``frep``
+  window, before interrupts, regardless of hazards or a fetch error). ``ebreak`` with
+  ``dcsr.ebreakm`` is a halt point in execute. A halt point neither traps nor commits: it
+  waits in execute until the core is quiet (scoreboard empty, data port idle, multiplier,
+  divider and stream configuration idle, all offload credits back, FP subsystem idle for
+  two registered cycles), then writes ``dpc`` and ``dcsr.cause``, redirects fetch (which
+  discards fetch and decode) and sets the halted state. A halt request also ends WFI.
+  A parked hart with a halt request enters Debug Mode at once with ``dpc`` = the boot
+  address and leaves the park state.
+* Halted: fetch is held (``fetch_req_o.valid`` low), the core clock stays on (the core
+  complex's enable includes ``dbg_rsp_o.halted`` and ``dbg_req_i.haltreq``). The debug unit
+  executes abstract accesses: GPR reads through the second register-file read port and
+  writes through write port 0, CSR accesses through the CSR file's access port (address,
+  operation ``csrrw``, write data muxed from the debug unit while halted), FPRs and FP CSRs
+  through the FP subsystem's debug port.
+* Resume: a rising ``resumereq`` redirects fetch to ``dpc``; with ``dcsr.step`` one
+  instruction enters execute (no interrupt is inserted while stepping) and the next one is
+  marked as a halt point.
 
 Commit trace
 ------------

@@ -276,8 +276,9 @@ Abort
 
 Sources, with CAUSE: write of ``nj_fpstat`` with ``ABORT`` (written CAUSE or 1, including
 the core's synthetic abort with CAUSE 5), a stream element with ``err`` taken by S0 (2), an
-FP load error response (3), ``dbg_abort_i`` (4; a level from the debug logic, tied low until
-the core provides a halt request). In the abort cycle:
+FP load error response (3), ``dbg_abort_i`` (4; a level from the core's Debug Mode unit,
+raised while a halt waits for an FREP loop or for the FP subsystem to drain, see the debug
+chapter; the abort is taken on its rising edge). In the abort cycle:
 
 * the loop table, ring pointers and stagger state are reset (the loop and every captured
   body are discarded);
@@ -299,12 +300,27 @@ by software takes effect when the CSR write reaches S0, so instructions offloade
 that are still queued at that moment are discarded ("everything queued behind it"):
 software reads ``nj_fpstat`` after a ``fence`` (or once ``fpss_idle`` is seen).
 
+Debug port
+----------
+
+Used only while the core is halted, when this subsystem is idle (the core's halt waits for
+``fpss_idle``), so nothing else uses the ports it borrows. One access per cycle with
+``dbg_fp_req_i.valid``: an FP register read takes register-file read port 0 and a write
+takes write port B (``Cfg.Flen`` bits of ``wdata``; the core NaN-boxes 32-bit writes at
+``Flen`` = 64); an FP CSR access goes to the CSR block as ``csrrw`` (write) or a read
+without write, with the same side effects as from S0 (a write of ``nj_fpstat`` with
+``ABORT`` aborts; clearing ``nj_ssr`` flushes the streams). The read value (register,
+zero-extended to 64 bits; the old value for a CSR write) is in ``dbg_fp_rdata_o`` in the
+next cycle.
+
 Status outputs
 --------------
 
 * ``fpss_idle_o`` (register): input queue empty, no loop, S0 and S1 empty, no FPU operation
   or integer result in flight, FP LSU empty, sync buffer empty, no discard or flush pending,
   and no offload arriving this cycle (so it falls in the cycle after an offload arrives).
+* ``frep_active_o`` (register): the sequencer holds a loop (replay or capture) or is in
+  discard mode.
 * ``streams_drained_o`` (register): every stream unit reports drained (write FIFO empty, no
   reservation, every write acknowledged).
 * ``trace_fp_issue_o``: one record per instruction executed by S0 (after staggering; not for
@@ -329,6 +345,9 @@ port                            dir   function
 ``caq_pop_o``                   out   FP memory operation completed (pulse)
 ``bus_err_o``                   out   sticky bus error (level)
 ``dbg_abort_i``                 in    debug halt abort request (level)
+``frep_active_o``               out   the sequencer holds a loop or discards (register)
+``dbg_fp_req_i``                in    debug access (``nj_fp_dbg_req_t``) of the halted core
+``dbg_fp_rdata_o``              out   debug read data (register, cycle after the access)
 ``tcdm_req_valid_o`` ..         out   FP LSU TCDM master (``_req_o``, ``_gnt_i``, ``_rsp_i``)
 ``strm_rd_valid_i``             in    per stream: head element valid
 ``strm_rd_data_i``              in    per stream: head element (64 bits)
@@ -384,8 +403,9 @@ Core complex integration
   ``bank_conflict`` = any of the core complex's TCDM ports requesting without a grant,
   ``l0_miss`` from the L0. ``hart_status_o`` (registered): parked and sleeping from the core,
   ``fp_busy`` = not ``fpss_idle``.
-* ``dbg_abort_i`` of the FP subsystem is tied low: the core's ports carry no debug-halt
-  request yet.
+* Debug: ``dbg_abort_i`` comes from the core's ``fpss_dbg_abort_o``, ``frep_active_o`` goes
+  to the core, and the core's ``fp_dbg_req_o`` drives ``dbg_fp_req_i``. The core clock
+  enable also includes the debug module's halt request and the core's halted state.
 
 What was run
 ------------

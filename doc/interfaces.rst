@@ -137,6 +137,19 @@ of different units may complete out of order; the tag is returned unchanged. The
 accepts one operation per cycle and produces it four cycles later when its output is not
 back-pressured.
 
+Debug
+-----
+
+Debug module to hart (``nj_dbg_req_t``) and back (``nj_dbg_rsp_t``), one pair per hart,
+through ``nj_core_complex`` to ``nj_core``. Every field is a register of its sender and a
+level: ``haltreq`` (halt request bit), ``resumereq`` (held until the hart's ``halted``
+falls), and the abstract access ``cmd_valid`` with its payload (``cmd_kind``, ``cmd_write``,
+``cmd_wide``, ``cmd_regno``, ``cmd_wdata``), held until ``cmd_ack``; the hart holds
+``cmd_ack`` (with ``cmd_err`` and ``cmd_rdata``) until ``cmd_valid`` falls. ``haltreq`` and
+``halted`` keep the core's clock gate open. Inside the core complex the core drives the FP
+subsystem's debug port (``nj_fp_dbg_req_t``, one access per valid cycle, read data from a
+register in the next cycle) and its debug abort level. Details in the debug chapter.
+
 Common cells
 ------------
 

@@ -13,7 +13,6 @@ Units not in this release
 * Power controller and Q-channel: not built; ``qacceptn_o`` = 1, ``qdeny_o`` = 0,
   ``qactive_o`` = 1, so the SoC must not gate the cluster clock. Core clock gating on WFI
   and park is built (inside each core complex).
-* Debug module: not built; ``dmi_req_ready_o`` and ``dmi_rsp_valid_o`` stay low.
 * MBIST port, background scrubber, ECC error log registers: not built; ``mbist_rdata_o``
   and ``mbist_rvalid_o`` are 0. Corrected and uncorrectable events are counted.
 
@@ -45,19 +44,34 @@ Departures and limitations of built units
 * Control block: ``nj_quiesce`` returns ``NJ_ERR_NOT_SUPPORTED`` (no Q-channel yet).
 * Control block: the per-hart register arrays have eight entries in every configuration;
   the storage of absent harts is not removed by synthesis in sensor_node.
-* Core: debug mode (halt, step, ``dcsr``/``dpc``, ``ebreak`` into debug mode) is not built,
-  with the debug module.
-* Core: the CSRs ``time``, ``mcountinhibit`` and PMP are not implemented and trap as
-  illegal; ``mstatus.FS`` becomes Dirty on any FP state change.
+* Core: PMP is not implemented and traps as illegal; ``mstatus.FS`` becomes Dirty on any FP
+  state change.
+* Core: ``time``/``timeh`` read 0 in the cluster: the control block does not export its
+  ``mtime`` yet, so ``nj_cluster_body`` ties the core complexes' ``mtime_i`` to 0 (the
+  core bench drives a counter and checks the CSRs).
+* Core: ``nj_core.sv`` is past the 600-line guideline (about 730 lines with the Debug Mode
+  wiring); the execute units' instances are to move into their own file.
 * TCDM: the background scrubber and the MBIST port are not built.
-* FP subsystem: the debug-halt abort input is tied low (no debug module, and the core has
-  no halt-request output yet).
 * FP subsystem: 2xFP32 SIMD is implemented in the FPU but not reachable: there is no
   custom encoding for it yet.
 * FP subsystem and core complex: not synthesized; two paths to watch are the late-forward
   mux in front of FPU stage 1 and the stream pop feeding the stream request enable.
 * Core complex: the data-port mux's one-hot select has no bound checker.
 * Timing figures of single units are from synthesis only (ideal clocks, no wires).
+
+* Debug: a subset of "RISC-V External Debug Support": no Program Buffer, no System Bus
+  Access and no Access Memory command, so the module does not meet that document's
+  minimum of one memory access mechanism; a debugger reaches memory through the host AXI
+  slave. No triggers, hart array mask, halt groups, halt on reset or hart reset.
+* Debug: ``ebreak`` with ``dcsr.ebreakm`` takes priority over a halt request arriving at
+  the same instruction (the specification's table puts the halt request first).
+* Debug: the TCDM (crossbar and banks) is reset by the power-on reset only, so that
+  ``ndmreset`` keeps its contents; a TCDM response to a request granted just before
+  ``ndmreset`` still arrives at a master in reset. When ``nj_tcdm`` gets its separate
+  memory-initialization reset, its logic can take the system reset and only the
+  initialization the power-on reset.
+* Debug: transactions outstanding on the cluster's AXI ports when ``ndmreset`` rises are
+  dropped (both sides of the AXI CDC bridges are reset).
 
 Missed targets
 --------------
@@ -72,8 +86,13 @@ Missed targets
 Verification not yet complete
 -----------------------------
 
-* The top-level environment has no Q-channel or DMI agents (those units are not built),
-  no interrupt test under the lock-step scoreboard, and the model has no DMA, ECC or debug.
+* The top-level environment has no Q-channel or DMI agents, no interrupt test under the
+  lock-step scoreboard, and the model has no DMA, ECC or debug (it does not follow halts,
+  steps or abstract writes yet). The debug module and Debug Mode are exercised only by the
+  core bench's directed debug sequence (``dbg_seq``: the core's debug port driven as the
+  debug module drives it); no top-level debug test exists yet, so the DMI crossing, the
+  debug module's registers, FPR and FP CSR accesses and the FREP abort on halt have run
+  in no test.
 * Cover counts are dumped per test but not merged or compared with the test plan.
 * Planted-bug runs showed two weak spots: a stale TCDM read in ``dot_fp64`` is caught only
   by the host program's result check (the traces and the final-memory comparison agree,

@@ -4,6 +4,8 @@
 -F ../../../rtl/core/core.f
 -F ../../../dv/assert/common/assert.f
 -F ../../../dv/assert/core/assert.f
+../../../rtl/debug/nj_debug_pkg.sv
+-F ../../../dv/assert/debug/assert.f
 +incdir+.
 nj_core_tb_imem.sv
 nj_core_tb_tcdm.sv

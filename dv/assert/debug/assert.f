@@ -1,0 +1,3 @@
+nj_debug_checker.sv
+nj_core_debug_checker.sv
+nj_debug_bind.sv
