@@ -8,6 +8,9 @@
 // cross through two-flop synchronizers. The power controller (nj_power) answers the
 // Q-channel and holds new host requests in nj_power_host_gate. nj_cluster maps the flat SoC
 // ports onto these.
+// Debug: the debug module (with its DMI crossing) is reset by the power-on resets only;
+// its ndmreset resets everything else through a second reset synchronizer per domain,
+// except the TCDM's memory initialization and contents (power-on reset only).
 // Latency: host access to TCDM about 12 cluster cycles plus the two crossings.
 module nj_cluster_body
   import nj_pkg::*;
@@ -47,7 +50,14 @@ module nj_cluster_body
     input  logic                qreqn_i,
     output logic                qacceptn_o,
     output logic                qdeny_o,
-    output logic                qactive_o
+    output logic                qactive_o,
+    // debug module interface, SoC domain
+    input  logic                dmi_req_valid_i,
+    output logic                dmi_req_ready_o,
+    input  nj_debug_pkg::nj_dmi_req_t dmi_req_i,
+    output logic                dmi_rsp_valid_o,
+    input  logic                dmi_rsp_ready_i,
+    output nj_debug_pkg::nj_dmi_rsp_t dmi_rsp_o
 );
 
   localparam int unsigned NumStreams = Cfg.NumStreams;
@@ -73,8 +83,13 @@ module nj_cluster_body
   // ---------------------------------------------------------------------------------------
   // Resets and synchronized levels
   // ---------------------------------------------------------------------------------------
+  // rst_n, soc_rst_n: power-on resets (debug module, DMI crossing, TCDM). sys_rst_n,
+  // soc_sys_rst_n: power-on reset or ndmreset (everything else).
   logic                rst_n;
   logic                soc_rst_n;
+  logic                sys_rst_n;
+  logic                soc_sys_rst_n;
+  logic                ndmreset;
   logic [NumHarts-1:0] irq_ext_sync;
   logic                rtc_sync;
 
@@ -92,11 +107,27 @@ module nj_cluster_body
       .rst_no   (soc_rst_n)
   );
 
+  // ndmreset is a register of the debug module (cluster domain): it asserts both system
+  // resets asynchronously; each releases synchronously in its own domain.
+  nj_rst_sync u_sys_rst_sync (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni && !ndmreset),
+      .test_en_i(test_mode_i),
+      .rst_no   (sys_rst_n)
+  );
+
+  nj_rst_sync u_soc_sys_rst_sync (
+      .clk_i    (soc_clk_i),
+      .rst_ni   (soc_rst_ni && !ndmreset),
+      .test_en_i(test_mode_i),
+      .rst_no   (soc_sys_rst_n)
+  );
+
   nj_cdc_sync #(
       .Width(NumHarts + 1)
   ) u_level_sync (
       .clk_i (clk_i),
-      .rst_ni(rst_n),
+      .rst_ni(sys_rst_n),
       .d_i   ({rtc_i, irq_ext_i}),
       .q_o   ({rtc_sync, irq_ext_sync})
   );
@@ -117,11 +148,11 @@ module nj_cluster_body
 
   nj_axi_cdc_bridge u_host_bridge (
       .src_clk_i (soc_clk_i),
-      .src_rst_ni(soc_rst_n),
+      .src_rst_ni(soc_sys_rst_n),
       .src_req_i (soc_host_req_i),
       .src_rsp_o (soc_host_rsp_o),
       .dst_clk_i (clk_i),
-      .dst_rst_ni(rst_n),
+      .dst_rst_ni(sys_rst_n),
       .dst_req_o (host_bridge_req),
       .dst_rsp_i (host_bridge_rsp)
   );
@@ -129,7 +160,7 @@ module nj_cluster_body
   // New host AW and AR wait in the bridge's CDC FIFOs while the power controller stops them.
   nj_power_host_gate u_host_gate (
       .clk_i    (clk_i),
-      .rst_ni   (rst_n),
+      .rst_ni   (sys_rst_n),
       .stop_i   (host_stop),
       .closed_o (host_closed),
       .waiting_o(host_waiting),
@@ -141,11 +172,11 @@ module nj_cluster_body
 
   nj_axi_cdc_bridge u_ext_bridge (
       .src_clk_i (clk_i),
-      .src_rst_ni(rst_n),
+      .src_rst_ni(sys_rst_n),
       .src_req_i (sub_req[SubExt]),
       .src_rsp_o (sub_rsp[SubExt]),
       .dst_clk_i (soc_clk_i),
-      .dst_rst_ni(soc_rst_n),
+      .dst_rst_ni(soc_sys_rst_n),
       .dst_req_o (soc_ext_req_o),
       .dst_rsp_i (soc_ext_rsp_i)
   );
@@ -157,7 +188,7 @@ module nj_cluster_body
       .Cfg(Cfg)
   ) u_interconnect (
       .clk_i    (clk_i),
-      .rst_ni   (rst_n),
+      .rst_ni   (sys_rst_n),
       .mgr_req_i(mgr_req),
       .mgr_rsp_o(mgr_rsp),
       .sub_req_o(sub_req),
@@ -176,7 +207,7 @@ module nj_cluster_body
       .MgrCore (MgrCores)
   ) u_axi_to_tcdm (
       .clk_i           (clk_i),
-      .rst_ni          (rst_n),
+      .rst_ni          (sys_rst_n),
       .axi_req_i       (sub_req[SubTcdm]),
       .axi_rsp_o       (sub_rsp[SubTcdm]),
       .tcdm_req_valid_o(tcdm_req_valid[HostTcdmPort]),
@@ -189,7 +220,7 @@ module nj_cluster_body
   // The DMA window answers DECERR until the DMA engine is part of the cluster.
   nj_axi_err_sub u_dma_window_err (
       .clk_i    (clk_i),
-      .rst_ni   (rst_n),
+      .rst_ni   (sys_rst_n),
       .axi_req_i(sub_req[SubDma]),
       .axi_rsp_o(sub_rsp[SubDma])
   );
@@ -215,6 +246,42 @@ module nj_cluster_body
   logic            [NumHarts-1:0] ext_req_ready;
   nj_mem32_rsp_t   [NumHarts-1:0] ext_rsp;
 
+  // ---------------------------------------------------------------------------------------
+  // Debug module (power-on reset only)
+  // ---------------------------------------------------------------------------------------
+  nj_dbg_req_t [NumHarts-1:0] dbg_req;
+  nj_dbg_rsp_t [NumHarts-1:0] dbg_rsp;
+  // Debug activity for the power controller (cluster and SoC domain levels).
+  logic dmi_pending;
+  logic soc_dmi_pending;
+  // The control block's mtime, read by the cores' time and timeh CSRs.
+  logic [63:0] mtime;
+
+  nj_debug #(
+      .Cfg(Cfg)
+  ) u_debug (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_n),
+      .soc_clk_i        (soc_clk_i),
+      .soc_rst_ni       (soc_rst_n),
+      .dmi_req_valid_i  (dmi_req_valid_i),
+      .dmi_req_ready_o  (dmi_req_ready_o),
+      .dmi_req_i        (dmi_req_i),
+      .dmi_rsp_valid_o  (dmi_rsp_valid_o),
+      .dmi_rsp_ready_i  (dmi_rsp_ready_i),
+      .dmi_rsp_o        (dmi_rsp_o),
+      .soc_dmi_pending_o(soc_dmi_pending),
+      .dbg_req_o        (dbg_req),
+      .dbg_rsp_i        (dbg_rsp),
+      .ndmreset_o       (ndmreset),
+      .dmi_pending_o    (dmi_pending)
+  );
+
+  // The SoC-domain copy is for a QACTIVE formed while the cluster clock is stopped; the
+  // power controller forms QACTIVE from the cluster-domain level (known issue).
+  logic unused_soc_dmi_pending;
+  assign unused_soc_dmi_pending = soc_dmi_pending;
+
   for (genvar h = 0; h < NumHarts; h++) begin : gen_hart
     localparam int unsigned PortBase = h * PortsPerHart;
 
@@ -237,12 +304,15 @@ module nj_cluster_body
         .HartIdx(h)
     ) u_core_complex (
         .clk_i           (clk_i),
-        .rst_ni          (rst_n),
+        .rst_ni          (sys_rst_n),
         .test_en_i       (test_mode_i),
         .hart_id_i       (hart_id_base_i + XLen'(h)),
         .hart_ctrl_i     (hart_ctrl[h]),
         .hart_status_o   (hart_status[h]),
         .perf_o          (hart_perf[h]),
+        .mtime_i         (mtime),
+        .dbg_req_i       (dbg_req[h]),
+        .dbg_rsp_o       (dbg_rsp[h]),
         .l1_req_valid_o  (l1_req_valid[h]),
         .l1_req_o        (l1_req[h]),
         .l1_req_ready_i  (l1_req_ready[h]),
@@ -287,7 +357,7 @@ module nj_cluster_body
       .Cfg(Cfg)
   ) u_l1_icache (
       .clk_i          (clk_i),
-      .rst_ni         (rst_n),
+      .rst_ni         (sys_rst_n),
       .l0_req_valid_i (l1_req_valid),
       .l0_req_i       (l1_req),
       .l0_req_ready_o (l1_req_ready),
@@ -303,7 +373,7 @@ module nj_cluster_body
       .Cfg(Cfg)
   ) u_core_ext (
       .clk_i          (clk_i),
-      .rst_ni         (rst_n),
+      .rst_ni         (sys_rst_n),
       .mem_req_valid_i(ext_req_valid),
       .mem_req_i      (ext_req),
       .mem_req_ready_o(ext_req_ready),
@@ -329,7 +399,9 @@ module nj_cluster_body
       .Cfg(Cfg)
   ) u_tcdm (
       .clk_i           (clk_i),
-      .rst_ni          (rst_n),
+      // ndmreset resets the crossbar and the bank pipelines with their masters; the memory
+      // initialization runs after the power-on reset only, so ndmreset keeps the contents.
+      .rst_ni          (sys_rst_n),
       .init_rst_ni     (rst_n),
       .port_req_valid_i(tcdm_req_valid),
       .port_req_i      (tcdm_req),
@@ -354,10 +426,6 @@ module nj_cluster_body
   // ---------------------------------------------------------------------------------------
   nj_ctrl_pkg::nj_ctrl_evt_t cluster_event;
 
-  // mtime goes to the cores' time CSRs.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [63:0] mtime;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic [15:0] qch_timeout;
   logic        evt_qch_deny;
 
@@ -372,7 +440,7 @@ module nj_cluster_body
       .Cfg(Cfg)
   ) u_ctrl (
       .clk_i             (clk_i),
-      .rst_ni            (rst_n),
+      .rst_ni            (sys_rst_n),
       .axi_req_i         (sub_req[SubCtrl]),
       .axi_rsp_o         (sub_rsp[SubCtrl]),
       .periph_req_valid_i(periph_req_valid),
@@ -404,7 +472,6 @@ module nj_cluster_body
   nj_axi_req_t [NumAxiMon-1:0] pwr_axi_req;
   nj_axi_rsp_t [NumAxiMon-1:0] pwr_axi_rsp;
   logic                        dma_idle;
-  logic                        dmi_pending;
   // Held launches of the DMA engine, which is not in this release.
   /* verilator lint_off UNUSEDSIGNAL */
   logic                        dma_launch_stop;
@@ -416,8 +483,6 @@ module nj_cluster_body
   assign pwr_axi_rsp = {sub_rsp[SubExt], mgr_rsp[MgrCores], mgr_rsp[MgrRefill], mgr_rsp[MgrHost]};
   // Until the DMA engine is part of the cluster nothing is outstanding on its port.
   assign dma_idle = 1'b1;
-  // Until the debug module is part of the cluster no DMI request is ever pending.
-  assign dmi_pending = 1'b0;
 
   nj_power #(
       .Cfg      (Cfg),
