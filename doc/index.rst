@@ -20,7 +20,9 @@ into FP operands, and a banked, SECDED-protected TCDM sits behind a crossbar.
    fpu
    stream
    tcdm
+   debug
    axi
+   power
    verification
    test_plan
    known_issues

@@ -13,7 +13,7 @@ Units not in this release
 * Power controller and Q-channel: not built; ``qacceptn_o`` = 1, ``qdeny_o`` = 0,
   ``qactive_o`` = 1, so the SoC must not gate the cluster clock. Core clock gating on WFI
   and park is built (inside each core complex).
-* Debug module: not built; ``dmi_req_ready_o`` and ``dmi_rsp_valid_o`` stay low.
+
 
 Departures and limitations of built units
 -----------------------------------------
@@ -26,8 +26,8 @@ Departures and limitations of built units
 * FPU: compare, classify and conversions are defined for FP32 and FP64 only; 2xFP32 SIMD
   requests for them are not issued by the FP subsystem.
 * FPU: a second division behind a busy divider holds FPU issue until the divider takes it.
-* Fetch: loops of four or more lines miss in the L0 every iteration and are served by L1
-  hits (four cycles each); the L0 holds loops of up to three lines.
+* Fetch: loops of more than four lines miss in the L0 every iteration and are served by L1
+  hits (four cycles each); loops of up to four lines run from the L0.
 * Fetch: an L1 response is not forwarded to the core in its arrival cycle (one cycle of
   every L0 miss).
 * Fetch: both prefetchers stop at a 4 KiB boundary; straight-line code crossing it takes a
@@ -41,10 +41,8 @@ Departures and limitations of built units
   harts' shared external manager serializes when harts switch targets.
 * Control block: L1 misses are counted for the cluster, not per core (the L1 is shared).
 * Control block: ``nj_quiesce`` returns ``NJ_ERR_NOT_SUPPORTED`` (no Q-channel yet).
-* Core: debug mode (halt, step, ``dcsr``/``dpc``, ``ebreak`` into debug mode) is not built,
-  with the debug module.
-* Core: the CSRs ``time``, ``mcountinhibit`` and PMP are not implemented and trap as
-  illegal; ``mstatus.FS`` becomes Dirty on any FP state change.
+* Core: ``nj_core.sv`` is past the 600-line guideline (about 730 lines with the Debug Mode
+  wiring); the execute units' instances are to move into their own file.
 * TCDM: a bank's repair queue has one entry; a row corrected while it is full is repaired
   by the next sweep only (the scrubber is off after reset).
 * TCDM: the reliability additions (scrub issue mux, injection XOR, SRAM input mux,
@@ -52,14 +50,28 @@ Departures and limitations of built units
   chapter predate them.
 * TCDM: enabling the MBIST port while TCDM accesses are in flight gives those accesses
   undefined results (MBIST is for test mode with the cluster idle).
-* FP subsystem: the debug-halt abort input is tied low (no debug module, and the core has
-  no halt-request output yet).
+* Core: PMP is not implemented and traps as illegal; ``mstatus.FS`` becomes Dirty on any FP
+  state change.
 * FP subsystem: 2xFP32 SIMD is implemented in the FPU but not reachable: there is no
   custom encoding for it yet.
 * FP subsystem and core complex: not synthesized; two paths to watch are the late-forward
   mux in front of FPU stage 1 and the stream pop feeding the stream request enable.
 * Core complex: the data-port mux's one-hot select has no bound checker.
 * Timing figures of single units are from synthesis only (ideal clocks, no wires).
+
+* Debug: a subset of "RISC-V External Debug Support": no Program Buffer, no System Bus
+  Access and no Access Memory command, so the module does not meet that document's
+  minimum of one memory access mechanism; a debugger reaches memory through the host AXI
+  slave. No triggers, hart array mask, halt groups, halt on reset or hart reset.
+* Debug: ``ebreak`` with ``dcsr.ebreakm`` takes priority over a halt request arriving at
+  the same instruction (the specification's table puts the halt request first).
+* Debug: the TCDM (crossbar and banks) is reset by the power-on reset only, so that
+  ``ndmreset`` keeps its contents; a TCDM response to a request granted just before
+  ``ndmreset`` still arrives at a master in reset. When ``nj_tcdm`` gets its separate
+  memory-initialization reset, its logic can take the system reset and only the
+  initialization the power-on reset.
+* Debug: transactions outstanding on the cluster's AXI ports when ``ndmreset`` rises are
+  dropped (both sides of the AXI CDC bridges are reset).
 
 Missed targets
 --------------
@@ -74,8 +86,13 @@ Missed targets
 Verification not yet complete
 -----------------------------
 
-* The top-level environment has no Q-channel or DMI agents (those units are not built),
-  no interrupt test under the lock-step scoreboard, and the model has no DMA, ECC or debug.
+* The top-level environment has no Q-channel or DMI agents, no interrupt test under the
+  lock-step scoreboard, and the model has no DMA, ECC or debug (it does not follow halts,
+  steps or abstract writes yet). The debug module and Debug Mode are exercised only by the
+  core bench's directed debug sequence (``dbg_seq``: the core's debug port driven as the
+  debug module drives it); no top-level debug test exists yet, so the DMI crossing, the
+  debug module's registers, FPR and FP CSR accesses and the FREP abort on halt have run
+  in no test.
 * Cover counts are dumped per test but not merged or compared with the test plan.
 * Planted-bug runs showed two weak spots: a stale TCDM read in ``dot_fp64`` is caught only
   by the host program's result check (the traces and the final-memory comparison agree,
