@@ -45,9 +45,8 @@ Departures and limitations of built units
   wiring); the execute units' instances are to move into their own file.
 * TCDM: a bank's repair queue has one entry; a row corrected while it is full is repaired
   by the next sweep only (the scrubber is off after reset).
-* TCDM: the reliability additions (scrub issue mux, injection XOR, SRAM input mux,
-  master-class mux) have not been synthesized yet; the bank's timing figures in the TCDM
-  chapter predate them.
+* TCDM: the crossbar with the reliability additions (hold gating, master-class mux) has
+  not been synthesized again; one bank with them was (+385 ps at 2.0 ns, TCDM chapter).
 * TCDM: enabling the MBIST port while TCDM accesses are in flight gives those accesses
   undefined results (MBIST is for test mode with the cluster idle).
 * Core: PMP is not implemented and traps as illegal; ``mstatus.FS`` becomes Dirty on any FP
@@ -65,11 +64,6 @@ Departures and limitations of built units
   slave. No triggers, hart array mask, halt groups, halt on reset or hart reset.
 * Debug: ``ebreak`` with ``dcsr.ebreakm`` takes priority over a halt request arriving at
   the same instruction (the specification's table puts the halt request first).
-* Debug: the TCDM (crossbar and banks) is reset by the power-on reset only, so that
-  ``ndmreset`` keeps its contents; a TCDM response to a request granted just before
-  ``ndmreset`` still arrives at a master in reset. When ``nj_tcdm`` gets its separate
-  memory-initialization reset, its logic can take the system reset and only the
-  initialization the power-on reset.
 * Debug: transactions outstanding on the cluster's AXI ports when ``ndmreset`` rises are
   dropped (both sides of the AXI CDC bridges are reset).
 

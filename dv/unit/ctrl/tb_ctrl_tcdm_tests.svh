@@ -1,7 +1,7 @@
 // Tests of tb_ctrl for the registers beside the TCDM and the other units, written from the
 // registers chapter: QCH_TIMEOUT and qch_timeout_o, mtime_o, TCDM_STATUS and INJ_STATUS,
 // the scrubber and injection registers on tcdm_cfg_o (arm and disarm as single pulses), the
-// GATED counter, and the ECC log: saturating-free counts, first and last uncorrectable
+// GATED counter, and the ECC log: saturating counts, first and last uncorrectable
 // error with master class and bank, multiple and overflow (a third error, two banks in one
 // cycle), the clear semantics (an event in the clear cycle is counted and logged after the
 // clear, none lost and none counted twice) and the error interrupt. Included by tb_ctrl.
@@ -196,6 +196,22 @@ task automatic test_ecc_log();
   hexpect(RegEccStatus, 32'h5);
   hexpect(RegEccUncorrCount, 32'd2);
   hexpect(RegEccFirstInfo, 32'h0000_0211);
+  // Saturation: the corrected count is preset near 2**32 through the hierarchy, then events
+  // push it past the limit.
+  @(negedge clk);
+  force u_ctrl.u_ecc.corr_count_q = 32'hffff_fff0;
+  @(negedge clk);
+  release u_ctrl.u_ecc.corr_count_q;
+  for (int c = 0; c < 4; c++) begin
+    @(negedge clk);
+    tcdm_ecc = '0;
+    tcdm_ecc.corr_count = 6'd7;
+  end
+  @(negedge clk) tcdm_ecc = '0;
+  repeat (3) @(posedge clk);
+  hexpect(RegEccCorrCount, 32'hffff_ffff);
+  hwr(RegEccClear, 32'h1);
+  hexpect(RegEccCorrCount, 32'h0);
   // Clear under a stream of events, one per cycle with the cycle number as address: the
   // event of the clear cycle becomes the first one, and every later one is counted once.
   fork
