@@ -95,6 +95,11 @@ Verification not yet complete
 * The host driver loads images one 32-bit access at a time (no burst path).
 * The model and the final-memory scoreboard still treat never-written TCDM bytes as
   undefined, although the TCDM now reads zero there after its initialization.
+* The control block's unit bench runs at edge_main only: the absent-hart entries of the
+  per-hart arrays (sensor_node) are covered by lint and elaboration, not by a test.
+* The TCDM reliability functions are tested by the designer's bench (``dv/unit/tcdm_rel``);
+  the unit tests written from the TCDM chapter and the top-level error-path tests are not
+  written yet.
 * In simulation the testbench holds ``test_mode_i`` high for the first reset cycles so that
   Verilator applies the asynchronous reset behind closed clock gates.
 

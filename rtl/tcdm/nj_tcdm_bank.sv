@@ -364,8 +364,9 @@ module nj_tcdm_bank #(
     end
   end
 
-  // A corrected read whose word is not written back queues its row (sweep reads too).
-  assign repair_push = read_checked_s2 && dec_single_err && !merge_s2;
+  // A corrected read whose word is not written back by the same access queues its row:
+  // reads, LR, sweep reads and failed SCs (not the repair's own reread).
+  assign repair_push = read_checked_s2 && dec_single_err && !write_s3_d && !repair_s2;
   assign repair_push_row = row_s2_q;
   assign repair_o = write_s3_q && scrub_s3_q;
 

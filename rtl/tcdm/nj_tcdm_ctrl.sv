@@ -224,7 +224,7 @@ module nj_tcdm_ctrl #(
   // ---------------------------------------------------------------------------------------
   // Status
   // ---------------------------------------------------------------------------------------
-  nj_tcdm_status_t status_q;
+  nj_tcdm_status_t status;
   logic [TcdmEvtCountWidth-1:0] repairs_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : proc_repairs
@@ -235,16 +235,17 @@ module nj_tcdm_ctrl #(
     end
   end
 
+  // Every field is a register or the inverse of one.
   always_comb begin : proc_status
-    status_q = '0;
-    status_q.init_done = !init_q;
-    status_q.mbist_active = mbist_en_q;
-    status_q.inj_armed = inj_armed_q;
-    status_q.sweep_done = sweep_done_q;
-    status_q.repairs = repairs_q;
+    status = '0;
+    status.init_done = !init_q;
+    status.mbist_active = mbist_en_q;
+    status.inj_armed = inj_armed_q;
+    status.sweep_done = sweep_done_q;
+    status.repairs = repairs_q;
   end
 
-  assign status_o = status_q;
+  assign status_o = status;
   assign scrub_step_o = step;
 
   // The injection mask and the wait bound reach the banks directly from the control block.

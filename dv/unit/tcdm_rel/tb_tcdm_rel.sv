@@ -243,6 +243,20 @@ module tb_tcdm_rel;
     read_expect(100, 64'hfeed_0000_0000_0064, 1'b0, "read after repair");
     repeat (6) @(posedge clk);
     if (corr_seen != c0 + 1) fail("the repaired word still corrected");
+    // A failed SC does not write the corrected word back: it queues the row as well.
+    write_word(150, 64'h96);
+    flip(150, 72'(1) << 33);
+    r0 = repairs_seen;
+    begin
+      nj_tcdm_req_t sc;
+      sc = mk(150, 1'b0, 8'h0f, 64'h5);
+      sc.amo = TcdmAmoSc;
+      access (0, sc, rs);
+      if (!rs.sc_fail) fail("SC without a reservation succeeded");
+    end
+    repeat (8) @(posedge clk);
+    if (repairs_seen != r0 + 1) fail("a failed SC on a corrected word queued no repair");
+    read_expect(150, 64'h96, 1'b0, "word after the failed SC and its repair");
     // Race: a master write right behind the queuing read wins, the repair writes nothing.
     write_word(200, 64'h1);
     flip(200, 72'(1) << 66);
