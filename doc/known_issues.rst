@@ -46,7 +46,7 @@ Departures and limitations of built units
 * TCDM: a bank's repair queue has one entry; a row corrected while it is full is repaired
   by the next sweep only (the scrubber is off after reset).
 * TCDM: the crossbar with the reliability additions (hold gating, master-class mux) has
-  not been synthesized again; one bank with them was (+385 ps at 2.0 ns, TCDM chapter).
+  not been synthesized again; one bank with them was (+418 ps at 2.0 ns, TCDM chapter).
 * TCDM: enabling the MBIST port while TCDM accesses are in flight gives those accesses
   undefined results (MBIST is for test mode with the cluster idle).
 * Core: PMP is not implemented and traps as illegal; ``mstatus.FS`` becomes Dirty on any FP

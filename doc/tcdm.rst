@@ -450,12 +450,12 @@ the response out with 500 ps left for the response mux, the hold out with 1000 p
 ============================================================  ===========  =========
 path                                                          arrival      slack
 ============================================================  ===========  =========
-SRAM output, correction, ``sc_fail``/``rdata`` to ``rsp_o``   1115 ps      +385 ps
-granted request, scrub issue, sweep pointer increment         1442 ps      +524 ps
-granted request, scrub issue, ``sweep_wrap_o``                1404 ps      +496 ps
+granted request, scrub issue, ``sweep_wrap_o``                1482 ps      +418 ps
+SRAM output, correction, ``sc_fail``/``rdata`` to ``rsp_o``   1073 ps      +427 ps
+granted request, scrub issue, sweep pointer increment         1520 ps      +446 ps
 ============================================================  ===========  =========
 
-2,043 um2 (the three macros included), no negative slack. The crossbar additions (hold
+2,034 um2 (the three macros included), no negative slack. The crossbar additions (hold
 gating of the request matrix, master-class mux after the arbiter) were not synthesized
 again; the hold is one AND with a register per request bit.
 

@@ -10,6 +10,7 @@ export DESIGN_NICKNAME = tcdm
 export VERILOG_FILES = \
 	$(NJ_ROOT)/rtl/pkg/nj_cfg_pkg.sv \
 	$(NJ_ROOT)/rtl/pkg/nj_pkg.sv \
+	$(NJ_ROOT)/rtl/common/nj_ecc_pkg.sv \
 	$(NJ_ROOT)/rtl/common/nj_ecc_secded_enc.sv \
 	$(NJ_ROOT)/rtl/common/nj_ecc_secded_dec.sv \
 	$(NJ_ROOT)/rtl/tech/nj_tech_sram_sp.sv \
