@@ -182,11 +182,11 @@ Identification: ``VERSION``, ``NUM_HARTS`` .. ``CLUSTER_BASE``
       ``RUN`` has ``done`` set. It becomes false only when ``WAKE`` clears a running hart's
       ``done``; the next completion raises a new event.
     * ``dma`` is set by a DMA completion (``evt_i.dma_done``; zero while no DMA exists).
-    * ``err`` is set by an uncorrectable TCDM ECC error (``evt_i.ecc_uncorr != 0``) or a failed
-      DMA transfer (``evt_i.dma_err``).
+    * ``err`` is set by an uncorrectable TCDM ECC error (``tcdm_ecc_i.uncorr_valid``, any
+      master including the scrubber) or a failed DMA transfer (``evt_i.dma_err``).
 
-    A cluster event in cycle ``t`` is visible in ``IRQ_STATUS`` from ``t+2`` and on the output
-    from ``t+3``.
+    A cluster event (``evt_i`` or ``tcdm_ecc_i``) in cycle ``t`` is visible in ``IRQ_STATUS``
+    from ``t+2`` and on the output from ``t+3``.
 
 ``MSIP[h]`` (``0x100 + 4*h``)
     Bit 0 drives ``hart_ctrl_o[h].msip``. Resets to zero.
