@@ -489,15 +489,17 @@ elaboration (``make lint elab``). Unit benches with the checkers bound:
   ``rst_ni``), repairs of rows queued by corrected reads followed in the model. Measured:
   initialization 512 cycles at both configurations; worst wait 11 and 15 cycles at
   edge_main, 7 at sensor_node.
-* ``dv/unit/tcdm_rel`` (edge_main, the designer's bench of the reliability functions):
-  initialization time and contents, repair and its race with a master write, one full sweep
+* ``dv/unit/tcdm_rel`` and ``dv/unit/tcdm_rel_sensor_node`` (the designer's bench of the
+  reliability functions, one seed each): initialization time and contents, repair after a
+  corrected read and after a failed SC, and its race with a master write, one full sweep
   repairing one injected single-bit error per bank and reporting an uncorrectable word with
   the scrubber's class, sweep time, a sweep under saturating load from every port, error
   injection (single, double through a merge, disarm, other bank), MBIST raw write and read
-  and a word with a wrong check bit read through the normal path. Measured: initialization
-  512 cycles; sweep of the whole TCDM at the default interval 131,072 cycles between two
-  sweeps (131,074 from the enable); under load with interval 32 and wait 8 a sweep in
-  16,384 cycles, unchanged; MBIST read latency 3 cycles.
+  and a word with a wrong check bit read through the normal path. Measured, identical at
+  both configurations: initialization 512 cycles; sweep of the whole TCDM at the default
+  interval 131,072 cycles between two sweeps (131,074 from the enable); under load from
+  every port with interval 32 and wait 8 a sweep in 16,384 cycles, unchanged; MBIST read
+  latency 3 cycles.
 
 Not run: the unit bench of these functions written from this chapter by another member,
 the top-level error-path tests, synthesis of the whole TCDM with them.

@@ -1,0 +1,9 @@
++define+NJ_CFG_SEL=1
+-F ../../../rtl/pkg/pkg.f
+-F ../../../rtl/common/common.f
+-F ../../../rtl/tech/tech.f
+-F ../../../rtl/tcdm/tcdm.f
+-F ../../../dv/assert/common/assert.f
+-F ../../../dv/assert/tcdm/assert.f
+../tcdm_rel/tb_tcdm_rel.sv
+--top-module tb_tcdm_rel
