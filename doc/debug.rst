@@ -80,17 +80,18 @@ The DM and both sides of its DMI crossing are reset only by the power-on resets
 (integer core with ``dcsr``, ``dpc``, ``dscratch0``; FP subsystem; stream units; L0), the
 L1 instruction cache, the narrow AXI interconnect, the AXI-to-TCDM adapter, the control
 block (including ``mtime``, ``BOOT_ADDR`` and the counters), the DMA window, and both sides
-of the three AXI CDC bridges. The reset is the DM's ``ndmreset`` register ANDed with the
-power-on reset into a reset synchronizer per domain (``nj_rst_sync``: asserted at once,
-released two cycles of that domain's clock after ``ndmreset`` is written 0).
+of the three AXI CDC bridges. The DM's ``ndmreset`` register is the synchronous reset
+request of one reset synchronizer per domain (``nj_rst_sync``, whose asynchronous input is
+the power-on reset): the system reset asserts two cycles of that domain's clock after
+``ndmreset`` is written 1 and releases two cycles after it is written 0, and every reset net
+is driven by a synchronizer flop.
 Transactions outstanding on the cluster's AXI ports when ``ndmreset`` is written 1 are
 dropped; the SoC must not rely on their responses.
 
-The TCDM contents are not changed by ``ndmreset``. In this release ``nj_tcdm`` (crossbar and
-banks) is reset by the power-on reset only, so a TCDM response to a request granted just
-before ``ndmreset`` still returns (to a master that is in reset and ignores it). When the
-TCDM's memory initialization reset ``init_rst_ni`` is present, it is connected to the
-power-on reset, so the initialization never runs on ``ndmreset``.
+The TCDM contents are not changed by ``ndmreset``: the crossbar and the bank pipelines are
+reset with their masters, but the SRAM rows are not written, and the TCDM's memory
+initialization (``init_rst_ni``) is connected to the power-on reset only, so it never runs on
+``ndmreset``.
 
 After ``ndmreset`` is released every hart is parked as after power-on (it waits for the
 control block's wake). A hart whose halt request bit is set when it leaves reset halts

@@ -96,6 +96,7 @@ module nj_cluster_body
   nj_rst_sync u_rst_sync (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
+      .req_i    (1'b0),
       .test_en_i(test_mode_i),
       .rst_no   (rst_n)
   );
@@ -103,22 +104,26 @@ module nj_cluster_body
   nj_rst_sync u_soc_rst_sync (
       .clk_i    (soc_clk_i),
       .rst_ni   (soc_rst_ni),
+      .req_i    (1'b0),
       .test_en_i(test_mode_i),
       .rst_no   (soc_rst_n)
   );
 
-  // ndmreset is a register of the debug module (cluster domain): it asserts both system
-  // resets asynchronously; each releases synchronously in its own domain.
+  // ndmreset is a register of the debug module (cluster domain): a synchronous reset request
+  // of both system resets (two cycles of each domain to assert and to release), so every
+  // reset net is driven by a synchronizer flop and the power-on reset reaches it directly.
   nj_rst_sync u_sys_rst_sync (
       .clk_i    (clk_i),
-      .rst_ni   (rst_ni && !ndmreset),
+      .rst_ni   (rst_ni),
+      .req_i    (ndmreset),
       .test_en_i(test_mode_i),
       .rst_no   (sys_rst_n)
   );
 
   nj_rst_sync u_soc_sys_rst_sync (
       .clk_i    (soc_clk_i),
-      .rst_ni   (soc_rst_ni && !ndmreset),
+      .rst_ni   (soc_rst_ni),
+      .req_i    (ndmreset),
       .test_en_i(test_mode_i),
       .rst_no   (soc_sys_rst_n)
   );

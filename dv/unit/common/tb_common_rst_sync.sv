@@ -3,7 +3,8 @@
 // From the header: rst_no follows rst_ni low at once (asynchronous assertion, also for a
 // pulse shorter than a cycle and with the clock stopped), rises two clk_i edges after
 // rst_ni rises (low after the first edge, high after the second), and in test mode
-// (test_en_i) equals rst_ni at all times.
+// (test_en_i) equals rst_ni at all times. A synchronous request (req_i) asserts rst_no two
+// edges after it rises and releases it two edges after it falls.
 `timescale 1ns / 1ps
 
 module tb_common_rst_sync #(
@@ -17,6 +18,7 @@ module tb_common_rst_sync #(
   logic clk;
   logic clk_run;
   logic rst_n;
+  logic req;
   logic test_en;
   logic rst_out_n;
 
@@ -31,6 +33,7 @@ module tb_common_rst_sync #(
   nj_rst_sync u_dut (
       .clk_i    (clk),
       .rst_ni   (rst_n),
+      .req_i    (req),
       .test_en_i(test_en),
       .rst_no   (rst_out_n)
   );
@@ -54,6 +57,7 @@ module tb_common_rst_sync #(
     done_o = 1'b0;
     clk_run = 1'b1;
     test_en = 1'b0;
+    req = 1'b0;
     rst_n = 1'b0;
     expect_out(1'b0, "in reset");
     repeat (3) @(negedge clk);
@@ -86,6 +90,28 @@ module tb_common_rst_sync #(
       end
       repeat ($urandom_range(0, 3)) @(negedge clk);
     end
+    // Synchronous requests: two edges to assert, two to release.
+    rst_n = 1'b1;
+    repeat (3) @(posedge clk);
+    for (int k = 0; k < 10; k++) begin
+      random_point();
+      if (!clk) @(posedge clk);
+      @(negedge clk);
+      req = 1'b1;
+      @(posedge clk);
+      expect_out(1'b1, "one edge after the request");
+      @(posedge clk);
+      expect_out(1'b0, "two edges after the request");
+      repeat ($urandom_range(0, 3)) @(posedge clk);
+      @(negedge clk);
+      req = 1'b0;
+      @(posedge clk);
+      expect_out(1'b0, "one edge after the request fell");
+      @(posedge clk);
+      expect_out(1'b1, "two edges after the request fell");
+    end
+    rst_n = 1'b0;
+    expect_out(1'b0, "power-on reset after requests");
     // Assertion with the clock stopped.
     rst_n = 1'b1;
     repeat (3) @(posedge clk);
