@@ -328,7 +328,7 @@ pointers; repairs run whether or not the scrubber is enabled.
 Progress under load. Work that has found no idle bank cycle for ``max(SCRUB_WAIT, 1)``
 cycles raises the bank's claim, a register ORed into its hold output: in the next cycle the
 crossbar grants nothing to that bank and the work issues. Pending work thus issues at most
-``SCRUB_WAIT + 2`` cycles after it became pending (the 2 for a merge in progress when the
+``max(SCRUB_WAIT, 1) + 2`` cycles after it became pending (the 2 for a merge in progress when the
 claim rose); each claimed access costs the bank's masters one cycle (a repair three). With
 ``SCRUB_INTERVAL > SCRUB_WAIT + 2`` no step is ever dropped, so a sweep under any load still
 takes ``512 * SCRUB_INTERVAL`` cycles; the reset values (256, 64) satisfy this.

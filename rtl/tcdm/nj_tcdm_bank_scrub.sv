@@ -9,8 +9,8 @@
 // register in that cycle. Work that found no idle cycle for wait_i cycles (0 counts as 1)
 // raises claim_o (a register) for the bank's busy output, so the crossbar grants nothing in
 // that bank and the work issues then, or at the latest two cycles later when a merge was in
-// flight: a pending access waits at most wait_i + 2 cycles. sweep_wrap_o pulses when the
-// sweep read of the last row issues. hold_i (memory initialization, MBIST) issues nothing.
+// flight: a pending access waits at most max(wait_i, 1) + 2 cycles. sweep_wrap_o pulses
+// when the sweep read of the last row issues. hold_i (initialization, MBIST) issues nothing.
 module nj_tcdm_bank_scrub #(
     parameter int unsigned Words = 512,
     localparam int unsigned RowWidth = $clog2(Words)
