@@ -376,7 +376,10 @@ Core complex integration
 * ``nj_core_complex_dport_mux``: core LSU and FP LSU onto TCDM port 0. A presented request
   that was not granted keeps the port (the request stays stable until granted); otherwise the
   masters alternate on a tie. A two-deep record of grants routes each response to the master
-  granted two cycles earlier; the other master sees no ``valid``.
+  granted two cycles earlier; the other master sees no ``valid``. Its bound checker
+  (``dv/assert/top``) asserts the select one-hot for every request (zero otherwise), grants
+  and response valids to at most one master, the grant routed to the selected master, and
+  an ungranted request keeping its master and payload.
 * Interrupt lines: ``mip`` positions from ``hart_ctrl_i`` (MSIP, MTIP, MEIP, DMA, wake), FP
   idle from ``fpss_idle_o`` and bus error from ``bus_err_o`` (both registers).
 * Clock gates (``nj_tech_clk_gate``): core enable ``run && !(sleep && (irq & mie) == 0)``;

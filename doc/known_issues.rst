@@ -10,9 +10,10 @@ Units not in this release
 
 * DMA engine: not built; ``d_axi_*`` is idle, the DMA window answers DECERR, the DMA TCDM
   lanes never request, ``irq_dma_o`` stays low.
-* Power controller and Q-channel: not built; ``qacceptn_o`` = 1, ``qdeny_o`` = 0,
-  ``qactive_o`` = 1, so the SoC must not gate the cluster clock. Core clock gating on WFI
-  and park is built (inside each core complex).
+* Power controller: the drain timeout is the constant 256 (``QCH_TIMEOUT``'s reset value)
+  until the control block provides the ``QCH_TIMEOUT`` register; the DMA's idle input is
+  tied to 1 and its launch stop is unconnected until the DMA engine is in the cluster; the
+  DMI-pending input is tied to 0 until the debug module is.
 * Debug module: not built; ``dmi_req_ready_o`` and ``dmi_rsp_valid_o`` stay low.
 * MBIST port, background scrubber, ECC error log registers: not built; ``mbist_rdata_o``
   and ``mbist_rvalid_o`` are 0. Corrected and uncorrectable events are counted.
@@ -42,7 +43,6 @@ Departures and limitations of built units
 * AXI: a manager's outstanding reads (and writes) go to one subordinate at a time, so the
   harts' shared external manager serializes when harts switch targets.
 * Control block: L1 misses are counted for the cluster, not per core (the L1 is shared).
-* Control block: ``nj_quiesce`` returns ``NJ_ERR_NOT_SUPPORTED`` (no Q-channel yet).
 * Control block: the per-hart register arrays have eight entries in every configuration;
   the storage of absent harts is not removed by synthesis in sensor_node.
 * Core: debug mode (halt, step, ``dcsr``/``dpc``, ``ebreak`` into debug mode) is not built,
@@ -56,7 +56,9 @@ Departures and limitations of built units
   custom encoding for it yet.
 * FP subsystem and core complex: not synthesized; two paths to watch are the late-forward
   mux in front of FPU stage 1 and the stream pop feeding the stream request enable.
-* Core complex: the data-port mux's one-hot select has no bound checker.
+* FP subsystem: after an abort, the consistency address queue entries of discarded FP loads
+  and stores are retired only once the FP LSU is idle, so a core access to one of those
+  words can wait a few cycles longer than needed (ordering is never violated).
 * Timing figures of single units are from synthesis only (ideal clocks, no wires).
 
 Missed targets
@@ -72,8 +74,13 @@ Missed targets
 Verification not yet complete
 -----------------------------
 
-* The top-level environment has no Q-channel or DMI agents (those units are not built),
+* The top-level environment has a minimal Q-channel driver (``nj_qch_driver``, serving
+  ``nj_quiesce``/``nj_unquiesce``) but no Q-channel agent with covergroups and no DMI agent,
   no interrupt test under the lock-step scoreboard, and the model has no DMA, ECC or debug.
+* Q-channel tests: only the bring-up test ``power_quiesce`` (idle accept with its latency,
+  denial with a running hart, accept after WFI, host accesses after the exit) runs. Not yet
+  written: a host access arriving while stopped, a quiesce with DMA bursts outstanding
+  behind a stalled slave, an interrupt in the cycle a core's gate closes, DMI activity.
 * Cover counts are dumped per test but not merged or compared with the test plan.
 * Planted-bug runs showed two weak spots: a stale TCDM read in ``dot_fp64`` is caught only
   by the host program's result check (the traces and the final-memory comparison agree,
@@ -82,8 +89,6 @@ Verification not yet complete
 * The host driver loads images one 32-bit access at a time (no burst path).
 * TCDM words start with random check bits: software must write every word it uses as a
   full 64-bit word before partial stores (the image format includes ``.bss`` and stacks).
-* In simulation the testbench holds ``test_mode_i`` high for the first reset cycles so that
-  Verilator applies the asynchronous reset behind closed clock gates.
 
 Verification and sign-off not yet run
 -------------------------------------

@@ -12,6 +12,7 @@ SECDED-protected TCDM sits behind a crossbar. A host drives it through the C dri
  AXI4 master 64 b <-[CDC]- (host, I$ refill, cores) +-> control block (PeakRDL)   |
                          |                          +-> DMA window (DECERR)       |
  irq_ext_i, rtc_i -[sync]-> control block: wake, EOC, MSIP, timer, barrier, counters
+ Q-channel <-[sync]-------> power controller: host gate, AXI drain monitors, QACTIVE
                          |  core complex x N: nj_core -offload-> nj_fpss (nj_fpu)  v
                          |   nj_l0 -> shared nj_l1_icache      TCDM crossbar (RR + aging,
                          |   data port, stream units -------->  2-cycle latency) -> banks
