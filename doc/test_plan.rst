@@ -233,7 +233,11 @@ FREP.
 
 Tests: ``power_gate_enables``, ``qchannel_accept_deny``; ``debug_halt_resume``,
 ``debug_step``, ``debug_abstract_regs``; top level ``qchannel_*``, ``irq_gate_close``,
-``debug_halt_frep``.
+``debug_halt_frep``. Bring-up test written by the power controller's designer (not a
+substitute for the above): ``power_quiesce`` (accept with parked harts, denial with a
+running hart by the drain timeout, accept with the hart in WFI, host accesses and the
+denial counter after the exits), edge_main and sensor_node. Bound checkers of the
+Q-channel rules in ``dv/assert/power`` run in every top-level test.
 
 Cover points: ``power.gate_close_irq``, ``q.accept``, ``q.deny_busy``, ``q.deny_timeout``,
 ``dbg.halt_in_frep``, ``dbg.step``, ``dbg.abstract_fpr``.
@@ -265,5 +269,6 @@ assertions on).
   instructions per 32 FMAs, and the counters show 767 stream-stall and 897 bank-conflict
   cycles); ``4089 cycles`` and ``0.5009`` at sensor_node (2-entry stream FIFOs deliver one
   element every two cycles, as the stream chapter states).
-* Not run yet: the planned tests of the units that are not in the cluster (DMA, power,
-  debug), coverage closure, and the cover points of the units' own benches.
+* Measured: ``PERF qch_accept_cycles`` = 7 (edge_main) and 6 (sensor_node), target 20.
+* Not run yet: the planned tests of the units that are not in the cluster (DMA, debug), the
+  planned Q-channel agent tests (power), coverage closure, and the cover points of the units' own benches.
