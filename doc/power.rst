@@ -33,6 +33,7 @@ port                           dir    clock       function
 ``host_waiting_i``             in     clk_i       a host AW or AR waits at the closed gate
 ``soc_host_req_i``/``_rsp_i``  in     soc_clk_i   SoC face of the host slave's bridge
 ``irq_ext_i[N]``               in     async       external interrupts (QACTIVE only)
+``soc_dmi_pending_i``          in     soc_clk_i   DMI request pending (QACTIVE only)
 ``dmi_pending_i``              in     clk_i       the debug module has a DMI request waiting
 ``timeout_i[15:0]``            in     clk_i       drain timeout in cycles (``QCH_TIMEOUT``)
 ``host_stop_o``                out    clk_i       hold new host AW and AR (register)
@@ -41,10 +42,9 @@ port                           dir    clock       function
 =============================  =====  ==========  =============================================
 
 ``timeout_i`` comes from the control block's ``QCH_TIMEOUT`` register (reset value 256).
-Until the control block provides it, ``nj_cluster_body`` drives the constant 256.
-``dmi_pending_i`` comes from the debug module; until the debug module is in the cluster it is
-0. ``dma_idle_i`` comes from the DMA engine; until the DMA engine is in the cluster it is 1
-(nothing can be outstanding on the DMA port).
+``dmi_pending_i`` and ``soc_dmi_pending_i`` come from the debug module. ``dma_idle_i`` comes
+from the DMA engine; until the DMA engine is in the cluster it is 1 (nothing can be
+outstanding on the DMA port).
 
 Q-channel states
 ----------------
@@ -135,7 +135,8 @@ stopped), set while any of these holds:
   and AR handshakes against B and last-R handshakes on ``soc_host_req_i``/``soc_host_rsp_i``);
 * an external interrupt line is high (``irq_ext_i``, each line through ``nj_cdc_sync`` into
   the SoC domain);
-* the debug module has a DMI request pending (``dmi_pending_i``, through ``nj_cdc_sync``);
+* the debug module has a DMI request pending at its SoC face (``soc_dmi_pending_i``, a
+  register of the SoC domain, so it works while the cluster clock is stopped);
 * the cluster is busy: the quiet condition without the host gate term is false (a register
   in the cluster domain, through ``nj_cdc_sync``). While the cluster clock is stopped this
   level keeps its last value, which was 0 at the accept.
@@ -160,8 +161,8 @@ the synchronizer's first flop samples the new QREQn value:
 * Denial: QDENY rises 1 cycle after the deny reason is registered; for the timeout that is
   ``timeout_i`` + 1 cycles after the gate closed. ``evt_deny_o`` pulses in the first cycle of
   DENIED. DENIED to CONTINUE: 3 after QREQn is sampled high, RUN 1 later.
-* QACTIVE: 1 SoC cycle after a host request appears at the SoC face, 3 SoC cycles after an
-  external interrupt line or a cluster-domain source changes.
+* QACTIVE: 1 SoC cycle after a host request or a DMI request appears at the SoC face, 3
+  SoC cycles after an external interrupt line or the cluster's busy level changes.
 
 The SoC's Q-channel controller adds its own synchronization of QACCEPTn and QDENY.
 

@@ -32,9 +32,11 @@ module nj_power #(
     input  logic                                   host_waiting_i,
     input  logic                                   dmi_pending_i,
     input  logic                    [        15:0] timeout_i,
-    // QACTIVE sources in the SoC domain (SoC face of the host bridge, raw interrupt lines)
+    // QACTIVE sources in the SoC domain (SoC faces of the host bridge and the DMI crossing,
+    // raw interrupt lines)
     input  nj_pkg::nj_axi_req_t                    soc_host_req_i,
     input  nj_pkg::nj_axi_rsp_t                    soc_host_rsp_i,
+    input  logic                                   soc_dmi_pending_i,
     input  logic                    [NumHarts-1:0] irq_ext_i,
     // stops and events
     output logic                                   host_stop_o,
@@ -197,8 +199,8 @@ module nj_power #(
       .soc_host_req_i(soc_host_req_i),
       .soc_host_rsp_i(soc_host_rsp_i),
       .irq_ext_i     (irq_ext_i),
-      .dmi_pending_i (dmi_pending_i),
-      .cluster_busy_i(busy_q),
+      .soc_dmi_pending_i(soc_dmi_pending_i),
+      .cluster_busy_i   (busy_q),
       .qactive_o     (qactive_o)
   );
 

@@ -3,10 +3,11 @@
 // QACTIVE must follow host requests while the cluster clock is stopped, so it is formed on
 // soc_clk_i: a host request presented at the SoC face of the host bridge (AW, W or AR
 // valid) or accepted there and not yet answered (AW until B, AR until the last R, counted
-// with CntWidth-bit counters); any external interrupt line; and two cluster-domain levels,
-// a pending DMI request and the cluster's busy state. Interrupt lines and cluster levels
-// cross through nj_cdc_sync. Latency: one SoC cycle from the host face, three from the
-// synchronized levels. qactive_o is a register (reset 0).
+// with CntWidth-bit counters); a DMI request pending at the debug module's SoC face (a
+// SoC-domain register); any external interrupt line; and the cluster's busy state (a
+// cluster-domain level). Interrupt lines and the busy level cross through nj_cdc_sync.
+// Latency: one SoC cycle from the host and DMI faces, three from the synchronized levels.
+// qactive_o is a register (reset 0).
 module nj_power_qactive #(
     parameter int unsigned NumIrqs  = 8,
     parameter int unsigned CntWidth = 6
@@ -18,13 +19,13 @@ module nj_power_qactive #(
     input  nj_pkg::nj_axi_rsp_t soc_host_rsp_i,
     // asynchronous and cluster-domain levels
     input  logic [NumIrqs-1:0]  irq_ext_i,
-    input  logic                dmi_pending_i,
+    input  logic                soc_dmi_pending_i,
     input  logic                cluster_busy_i,
     // Q-channel
     output logic                qactive_o
 );
 
-  localparam int unsigned NumLevels = NumIrqs + 2;
+  localparam int unsigned NumLevels = NumIrqs + 1;
 
   logic [ NumLevels-1:0] level_sync;
   logic [  CntWidth-1:0] wr_cnt_q;
@@ -41,7 +42,7 @@ module nj_power_qactive #(
   ) u_level_sync (
       .clk_i (soc_clk_i),
       .rst_ni(soc_rst_ni),
-      .d_i   ({cluster_busy_i, dmi_pending_i, irq_ext_i}),
+      .d_i   ({cluster_busy_i, irq_ext_i}),
       .q_o   (level_sync)
   );
 
@@ -61,7 +62,7 @@ module nj_power_qactive #(
     end else begin
       wr_cnt_q  <= wr_cnt_q + CntWidth'(aw_fire) - CntWidth'(b_fire);
       rd_cnt_q  <= rd_cnt_q + CntWidth'(ar_fire) - CntWidth'(rlast_fire);
-      qactive_q <= host_pending || (|level_sync);
+      qactive_q <= host_pending || soc_dmi_pending_i || (|level_sync);
     end
   end
 

@@ -282,11 +282,6 @@ module nj_cluster_body
       .dmi_pending_o    (dmi_pending)
   );
 
-  // The SoC-domain copy is for a QACTIVE formed while the cluster clock is stopped; the
-  // power controller forms QACTIVE from the cluster-domain level (known issue).
-  logic unused_soc_dmi_pending;
-  assign unused_soc_dmi_pending = soc_dmi_pending;
-
   for (genvar h = 0; h < NumHarts; h++) begin : gen_hart
     localparam int unsigned PortBase = h * PortsPerHart;
 
@@ -511,6 +506,7 @@ module nj_cluster_body
       .timeout_i        (qch_timeout),
       .soc_host_req_i   (soc_host_req_i),
       .soc_host_rsp_i   (soc_host_rsp_o),
+      .soc_dmi_pending_i(soc_dmi_pending),
       .irq_ext_i        (irq_ext_i),
       .host_stop_o      (host_stop),
       .dma_launch_stop_o(dma_launch_stop),
