@@ -132,8 +132,13 @@ module tb_fpss;
       .fpss_idle_o        (fpss_idle),
       .streams_drained_o  (streams_drained),
       .caq_pop_o          (caq_pop),
+      .caq_discard_cnt_o  (),
       .bus_err_o          (bus_err),
       .dbg_abort_i        (dbg_abort),
+      // No debug accesses in this bench (the core is never halted).
+      .frep_active_o      (),
+      .dbg_fp_req_i       ('0),
+      .dbg_fp_rdata_o     (),
       .tcdm_req_valid_o   (tcdm_req_valid),
       .tcdm_req_o         (tcdm_req),
       .tcdm_gnt_i         (tcdm_gnt),
