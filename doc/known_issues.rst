@@ -10,9 +10,8 @@ Units not in this release
 
 * DMA engine: not built; ``d_axi_*`` is idle, the DMA window answers DECERR, the DMA TCDM
   lanes never request, ``irq_dma_o`` stays low.
-* Power controller and Q-channel: not built; ``qacceptn_o`` = 1, ``qdeny_o`` = 0,
-  ``qactive_o`` = 1, so the SoC must not gate the cluster clock. Core clock gating on WFI
-  and park is built (inside each core complex).
+* Power controller: the DMA's idle input is tied to 1 and its launch stop is unconnected
+  until the DMA engine is in the cluster.
 
 
 Departures and limitations of built units
@@ -40,7 +39,6 @@ Departures and limitations of built units
 * AXI: a manager's outstanding reads (and writes) go to one subordinate at a time, so the
   harts' shared external manager serializes when harts switch targets.
 * Control block: L1 misses are counted for the cluster, not per core (the L1 is shared).
-* Control block: ``nj_quiesce`` returns ``NJ_ERR_NOT_SUPPORTED`` (no Q-channel yet).
 * Core: ``nj_core.sv`` is past the 600-line guideline (about 730 lines with the Debug Mode
   wiring); the execute units' instances are to move into their own file.
 * TCDM: a bank's repair queue has one entry; a row corrected while it is full is repaired
@@ -55,7 +53,9 @@ Departures and limitations of built units
   custom encoding for it yet.
 * FP subsystem and core complex: not synthesized; two paths to watch are the late-forward
   mux in front of FPU stage 1 and the stream pop feeding the stream request enable.
-* Core complex: the data-port mux's one-hot select has no bound checker.
+* FP subsystem: after an abort, the consistency address queue entries of discarded FP loads
+  and stores are retired only once the FP LSU is idle, so a core access to one of those
+  words can wait a few cycles longer than needed (ordering is never violated).
 * Timing figures of single units are from synthesis only (ideal clocks, no wires).
 
 * Debug: a subset of "RISC-V External Debug Support": no Program Buffer, no System Bus
@@ -80,13 +80,18 @@ Missed targets
 Verification not yet complete
 -----------------------------
 
-* The top-level environment has no Q-channel or DMI agents, no interrupt test under the
-  lock-step scoreboard, and the model has no DMA, ECC or debug (it does not follow halts,
-  steps or abstract writes yet). The debug module and Debug Mode are exercised only by the
-  core bench's directed debug sequence (``dbg_seq``: the core's debug port driven as the
-  debug module drives it); no top-level debug test exists yet, so the DMI crossing, the
-  debug module's registers, FPR and FP CSR accesses and the FREP abort on halt have run
-  in no test.
+* The top-level environment has a minimal Q-channel driver (``nj_qch_driver``, serving
+  ``nj_quiesce``/``nj_unquiesce``) but no Q-channel agent with covergroups and no DMI
+  agent, no interrupt test under the lock-step scoreboard, and the model has no DMA, ECC or
+  debug (it does not follow halts, steps or abstract writes yet). The debug module and
+  Debug Mode are exercised only by the core bench's directed debug sequence (``dbg_seq``:
+  the core's debug port driven as the debug module drives it); no top-level debug test
+  exists yet, so the DMI crossing, the debug module's registers, FPR and FP CSR accesses
+  and the FREP abort on halt have run in no test.
+* Q-channel tests: only the bring-up test ``power_quiesce`` (idle accept with its latency,
+  denial with a running hart, accept after WFI, host accesses after the exit) runs. Not yet
+  written: a host access arriving while stopped, a quiesce with DMA bursts outstanding
+  behind a stalled slave, an interrupt in the cycle a core's gate closes, DMI activity.
 * Cover counts are dumped per test but not merged or compared with the test plan.
 * Planted-bug runs showed two weak spots: a stale TCDM read in ``dot_fp64`` is caught only
   by the host program's result check (the traces and the final-memory comparison agree,
@@ -100,8 +105,6 @@ Verification not yet complete
 * The TCDM reliability functions are tested by the designer's bench (``dv/unit/tcdm_rel``);
   the unit tests written from the TCDM chapter and the top-level error-path tests are not
   written yet.
-* In simulation the testbench holds ``test_mode_i`` high for the first reset cycles so that
-  Verilator applies the asynchronous reset behind closed clock gates.
 
 Verification and sign-off not yet run
 -------------------------------------
