@@ -53,13 +53,14 @@ port                   dir   meaning
 ``dmi_rsp_resp_o``     out   always 0 (success); the DM never answers failed or busy
 =====================  ====  ==============================================================
 
-One request is outstanding at a time: ``dmi_req_ready_o`` is low from an accepted request
-until its response has been taken and the crossing has returned to idle. Both directions
-cross through ``nj_cdc_handshake`` (four-phase, two-flop synchronizers). A request takes
-about 3 SoC cycles plus 3 cluster cycles to reach the DM; the DM answers in the cycle it
-sees the request (one cluster cycle); the response takes about 3 SoC cycles to appear, and
-the crossings need about 6 more cycles of both clocks to return to idle. Measured figures
-are at the end of this chapter.
+Both directions cross through ``nj_cdc_handshake`` (four-phase, two-flop synchronizers).
+``dmi_req_ready_o`` is high while the request crossing is idle; an accepted request is
+held in the crossing until the DM has answered it, and the DM answers a request only when
+the response crossing is idle (the previous response taken and its handshake complete),
+so responses return in request order and at most one request and one response are in
+flight. The DM answers in the cluster cycle in which it sees the request. Measured (SoC
+clock 400 MHz, cluster 500 MHz): 7 SoC cycles from the request being offered to its
+response being valid.
 
 Pending indications for the power controller:
 
@@ -106,10 +107,11 @@ Debug Module registers
 DMI addresses not listed read 0 and ignore writes (this includes ``abstractauto``,
 ``progbuf*``, ``authdata``, ``haltsum1`` to ``haltsum3``, ``hawindowsel``, ``hawindow``,
 ``sbcs`` and the other system bus registers, ``confstrptr*``, ``nextdm`` and
-``dmcs2``). While ``dmactive`` is 0 every register reads its reset value, writes other
-than to ``dmcontrol.dmactive`` are ignored, and the per-hart halt request and resume
-request bits, ``hartsel``, ``ndmreset``, ``cmderr``, ``data0`` and ``data1`` are cleared.
-The have-reset bits are kept (they describe the harts, not the DM).
+``dmcs2``). While ``dmactive`` is 0, writes other than to ``dmcontrol.dmactive`` are
+ignored and the per-hart halt request, resume request and resume ack bits, ``hartsel``,
+``ndmreset``, ``cmderr``, ``busy``, ``data0`` and ``data1`` are held cleared (reads return
+these cleared values; ``dmstatus`` still reports the harts' state). The have-reset bits are
+kept (they describe the harts, not the DM).
 
 ``hartsel`` has ``HARTSELLEN`` = 4: ``hartsello[3:0]`` (``dmcontrol[19:16]``) is
 writable, the other ``hartsello`` and ``hartselhi`` bits read 0. The hart index is the
@@ -197,9 +199,10 @@ Abstract commands
 -----------------
 
 A write of ``command`` while ``busy`` sets ``cmderr`` to 1 (if 0) and is ignored; while
-``cmderr`` is not 0 it is ignored. Otherwise ``busy`` rises in the next cycle and the
-command is checked in this order; the first failing check ends the command with that
-``cmderr`` and no effect:
+``cmderr`` is not 0 it is ignored. Otherwise the command is checked in the cycle of the
+write, in this order; the first failing check sets that ``cmderr`` and the command has no
+effect (``busy`` does not rise); a command that passes checks 1 to 6 raises ``busy`` in
+the next cycle and is sent to the hart:
 
 ==  ==============================================================  ==========================
 #   check                                                           ``cmderr`` on failure
@@ -246,12 +249,13 @@ Data: a 32-bit access uses ``data0``; a 64-bit access uses ``data0`` (bits 31:0)
   write to an address with bits 11:10 = ``11`` (read-only). Writes of ``misa``, ``mip``,
   ``mstatush``, ``mvendorid``-style read-only values behave as in the core chapter.
 
-Command timing (cluster cycles, DM and hart clocks running): the DM raises ``busy`` in the
-cycle after the ``command`` write, presents the access to the hart in the next, and clears
-``busy`` after the hart's acknowledge and its return to idle: 5 cycles for a GPR or core
-CSR, 7 for an FPR or FP CSR (the FP subsystem answers from a register one cycle later).
-Each access is done before the DMI response of the next DMI access can arrive, so a
-debugger never sees ``busy`` in practice.
+Command timing (cluster cycles): ``busy`` is high for 5 cycles for a GPR, core CSR or
+debug CSR access (DM: wait for the hart's acknowledge to be low, raise ``cmd_valid``; hart:
+execute and acknowledge in the next cycle; DM: take the result and drop ``cmd_valid``;
+hart: drop the acknowledge; DM: clear ``busy``) and 7 for an FPR or FP CSR access (the
+core's request register and the FP subsystem's answer register add two). An access is
+complete long before the next DMI access arrives (about 7 SoC cycles later), so a
+debugger does not see ``busy`` in practice.
 
 Hart command interface
 ----------------------
@@ -371,8 +375,8 @@ instruction executes, no interrupt is taken (``mip`` still follows its sources),
 entered. ``mcycle`` counts unless ``dcsr.stopcount`` = 1 or ``mcountinhibit.CY`` = 1;
 ``minstret`` does not count (nothing retires). ``time`` keeps following ``mtime``
 (``stoptime`` = 0: ``mtime`` is shared by all harts). Abstract register accesses are
-executed one at a time by the core's debug unit: GPRs through the register file (read port
-1, write port 0), CSRs through the CSR file's access port, FPRs and FP CSRs through the FP
+executed one at a time by the core's debug unit: GPRs through the register file (second
+read port, write port 0), CSRs through the CSR file's access port, FPRs and FP CSRs through the FP
 subsystem's debug port (``nj_fp_dbg_req_t``: FP register file read port 0 and write port
 B, FP CSR block), which answers from a register in the next cycle.
 
@@ -422,21 +426,26 @@ request (the specification leaves this open).
 Latencies
 ---------
 
-Design values in cluster cycles with the hart's clock running and the FP subsystem idle
-(from the cycle the DM's register changes; add the DMI crossing for the debugger's view):
+Cluster cycles from the level change at the hart's debug port (add the DMI crossing, about
+7 SoC cycles, for the debugger's view). Measured in the core bench's debug sequence
+(``dbg_seq``) and, for the debug module, the FP subsystem and the DMI, in the designer's
+smoke benches:
 
 ============================================  ================================================
 event                                         cycles
 ============================================  ================================================
-halt request bit set to ``halted`` (running   6 plus the wait for the next instruction to
-hart, instruction ready in decode)            reach decode: register (1), into execute (1),
-                                              quiet check (2 registered FP idle), entry (1),
-                                              ``halted`` register (1)
+halt request to ``halted``, running hart,     4 (register, the next instruction enters
+FP subsystem idle                             execute as halt point, quiet check, entry)
+halt request to ``halted``, hart in a         4 (the clock gate opens on the halt request)
+clock-gated WFI
 halt request to ``halted``, parked hart       2
-abstract GPR or core CSR access               5 (``busy`` high)
-abstract FPR or FP CSR access                 7
-resume request to ``halted`` low              2; the first instruction enters execute about
-                                              4 cycles later (L0 hit)
+halt with an FREP loop: FP abort to FP        6, then the quiet check and entry (4)
+subsystem idle
+abstract GPR, core CSR or debug CSR access    5 (``busy`` high)
+abstract FPR or FP CSR access                 7 (``busy`` high)
+resume request to ``halted`` low              1; the first instruction enters execute about
+                                              4 cycles later on an L0 hit
+DMI request offered to response valid         7 SoC cycles
 ============================================  ================================================
 
 Verification hooks
