@@ -134,6 +134,10 @@ module tb_fpss;
       .caq_pop_o          (caq_pop),
       .bus_err_o          (bus_err),
       .dbg_abort_i        (dbg_abort),
+      // The debug port of a halted core is not used by this bench.
+      .frep_active_o      (),
+      .dbg_fp_req_i       ('0),
+      .dbg_fp_rdata_o     (),
       .tcdm_req_valid_o   (tcdm_req_valid),
       .tcdm_req_o         (tcdm_req),
       .tcdm_gnt_i         (tcdm_gnt),
