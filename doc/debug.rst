@@ -456,3 +456,30 @@ sides (payload stable while valid and not ready, one request outstanding), the a
 command handshake (``cmd_valid`` held until ``cmd_ack``, ``cmd_ack`` only after
 ``cmd_valid``, ``busy`` high while a command is outstanding, ``cmd_valid`` only to a halted
 hart), and the one-hot (or empty) hart select of the command.
+
+What was run
+------------
+
+* ``make lint`` (Verilator ``-Wall``, slang, Verible format) and ``make elab`` (Yosys) on
+  both configurations with the debug module, Debug Mode and the new wiring: clean.
+* Core bench (``dv/unit/core``, compared with Spike where the program allows): every
+  earlier test passes; ``csr_impl`` now checks ``mcountinhibit``, ``time`` and ``timeh``;
+  ``dbg_seq`` drives the core's debug port as the debug module does: halt of the parked
+  hart (``dpc`` = boot address, ``dcsr`` value), halt request on a running loop (cause 3),
+  GPR and CSR reads and writes, ``x0``, refusal of ``dscratch1`` and of a write to
+  ``mhartid``, ``dscratch0``, ``ebreak`` with ``ebreakm`` (cause 1, ``dpc`` = the
+  ``ebreak``), a single step (cause 4, ``dpc`` = the next instruction, exactly one
+  instruction executed), halt in a clock-gated WFI (the ``wfi`` completes); the program
+  checks what the bench saw.
+* Designer smoke benches (build area, not in the suite): ``nj_debug`` alone with
+  behavioural harts and two clocks (every ``dmcontrol``/``dmstatus`` field used here,
+  ``hartsel`` width, nonexistent harts, have-reset and its acknowledge, halt, ``haltsum0``,
+  32- and 64-bit reads, every ``cmderr`` case of the check table, ``cmderr`` W1C and the
+  ignored command while it is set, ``transfer`` = 0, writes, resume and resume ack,
+  ``ndmreset`` and ``ndmresetpending``, ``dmactive`` = 0); ``nj_fpss`` with its debug port
+  (FPR writes and reads around an offloaded ``fadd.d``, FP CSR access with the old value
+  returned) and the debug abort of a running ``frep.o`` loop (idle 6 cycles after the
+  abort, ``nj_fpstat`` = ABORTED with CAUSE 4, partial result in the accumulator). All pass.
+* Not run: a top-level test with a DMI driver (the DMI agent and the debug tests are
+  written by another team member from this chapter), FPR accesses and the FREP abort
+  through a whole core complex, ``ndmreset`` under traffic.
