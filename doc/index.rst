@@ -22,6 +22,7 @@ into FP operands, and a banked, SECDED-protected TCDM sits behind a crossbar.
    tcdm
    debug
    axi
+   power
    verification
    test_plan
    known_issues

@@ -13,8 +13,7 @@ Units not in this release
 * Power controller and Q-channel: not built; ``qacceptn_o`` = 1, ``qdeny_o`` = 0,
   ``qactive_o`` = 1, so the SoC must not gate the cluster clock. Core clock gating on WFI
   and park is built (inside each core complex).
-* MBIST port, background scrubber, ECC error log registers: not built; ``mbist_rdata_o``
-  and ``mbist_rvalid_o`` are 0. Corrected and uncorrectable events are counted.
+
 
 Departures and limitations of built units
 -----------------------------------------
@@ -27,8 +26,8 @@ Departures and limitations of built units
 * FPU: compare, classify and conversions are defined for FP32 and FP64 only; 2xFP32 SIMD
   requests for them are not issued by the FP subsystem.
 * FPU: a second division behind a busy divider holds FPU issue until the divider takes it.
-* Fetch: loops of four or more lines miss in the L0 every iteration and are served by L1
-  hits (four cycles each); the L0 holds loops of up to three lines.
+* Fetch: loops of more than four lines miss in the L0 every iteration and are served by L1
+  hits (four cycles each); loops of up to four lines run from the L0.
 * Fetch: an L1 response is not forwarded to the core in its arrival cycle (one cycle of
   every L0 miss).
 * Fetch: both prefetchers stop at a 4 KiB boundary; straight-line code crossing it takes a
@@ -42,16 +41,17 @@ Departures and limitations of built units
   harts' shared external manager serializes when harts switch targets.
 * Control block: L1 misses are counted for the cluster, not per core (the L1 is shared).
 * Control block: ``nj_quiesce`` returns ``NJ_ERR_NOT_SUPPORTED`` (no Q-channel yet).
-* Control block: the per-hart register arrays have eight entries in every configuration;
-  the storage of absent harts is not removed by synthesis in sensor_node.
-* Core: PMP is not implemented and traps as illegal; ``mstatus.FS`` becomes Dirty on any FP
-  state change.
-* Core: ``time``/``timeh`` read 0 in the cluster: the control block does not export its
-  ``mtime`` yet, so ``nj_cluster_body`` ties the core complexes' ``mtime_i`` to 0 (the
-  core bench drives a counter and checks the CSRs).
 * Core: ``nj_core.sv`` is past the 600-line guideline (about 730 lines with the Debug Mode
   wiring); the execute units' instances are to move into their own file.
-* TCDM: the background scrubber and the MBIST port are not built.
+* TCDM: a bank's repair queue has one entry; a row corrected while it is full is repaired
+  by the next sweep only (the scrubber is off after reset).
+* TCDM: the reliability additions (scrub issue mux, injection XOR, SRAM input mux,
+  master-class mux) have not been synthesized yet; the bank's timing figures in the TCDM
+  chapter predate them.
+* TCDM: enabling the MBIST port while TCDM accesses are in flight gives those accesses
+  undefined results (MBIST is for test mode with the cluster idle).
+* Core: PMP is not implemented and traps as illegal; ``mstatus.FS`` becomes Dirty on any FP
+  state change.
 * FP subsystem: 2xFP32 SIMD is implemented in the FPU but not reachable: there is no
   custom encoding for it yet.
 * FP subsystem and core complex: not synthesized; two paths to watch are the late-forward
@@ -99,8 +99,8 @@ Verification not yet complete
   because later accesses refresh the bank's read register), and the final-memory
   scoreboard stops printing mismatching addresses after its message limit.
 * The host driver loads images one 32-bit access at a time (no burst path).
-* TCDM words start with random check bits: software must write every word it uses as a
-  full 64-bit word before partial stores (the image format includes ``.bss`` and stacks).
+* The model and the final-memory scoreboard still treat never-written TCDM bytes as
+  undefined, although the TCDM now reads zero there after its initialization.
 * In simulation the testbench holds ``test_mode_i`` high for the first reset cycles so that
   Verilator applies the asynchronous reset behind closed clock gates.
 

@@ -8,6 +8,7 @@
 -F fpss/fpss.f
 -F stream/stream.f
 -F ctrl/ctrl.f
+-F power/power.f
 -F debug/debug.f
 -F top/core_complex.f
 -F top/top.f

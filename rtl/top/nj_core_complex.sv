@@ -3,9 +3,9 @@
 // nj_core (gated core clock), nj_l0, nj_fpss (nj_fpu inside on the gated FPU clock),
 // Cfg.NumStreams x nj_stream (gated stream clock), the data-port mux (core LSU and FP LSU onto
 // TCDM port 0, responses routed by a record of grants), the stream configuration demux,
-// interrupt-line formation, clock-gate enables (levels from ungated logic), pulse holders for
-// the credit and CAQ pulses into the gated core, performance events and hart status, and
-// the hart's debug port (levels from the debug module; a halt request opens the core clock).
+// interrupt-line formation, clock-gate enables (levels from ungated logic), the wrapping
+// credit and CAQ-retirement counts read by the gated core, performance events and hart status,
+// and the hart's debug port (levels from the debug module; a halt request opens the core clock).
 // TCDM ports: 0 data port, 1 + s stream s. Latency: pass-through except the registered
 // performance events and hart status (one cycle).
 module nj_core_complex #(
@@ -57,6 +57,7 @@ module nj_core_complex #(
   import nj_pkg::*;
 
   localparam logic [2:0] HartIdxBits = 3'(HartIdx);
+  localparam int unsigned CreditCntWidth = $clog2(Cfg.OffloadDepth) + 1;
 
   if (!nj_cfg_pkg::cfg_check(Cfg)) begin : gen_cfg_check
     $error("nj_core_complex: invalid configuration");
@@ -72,6 +73,9 @@ module nj_core_complex #(
   logic                  core_clk_en;
   logic                  fpu_clk_en;
   logic                  stream_clk_en;
+  logic                  core_gate_en;
+  logic                  fpu_gate_en;
+  logic                  stream_gate_en;
   // Core.
   nj_irq_t               irq;
   nj_irq_t               irq_enable;
@@ -103,14 +107,16 @@ module nj_core_complex #(
   // FP subsystem.
   logic                  offload_valid;
   logic                  fpss_credit;
-  logic                  core_credit;
   logic                  sync_valid;
   nj_sync_rsp_t          sync_rsp;
   logic                  sync_ready;
   logic                  fpss_idle;
   logic                  streams_drained;
   logic                  fpss_caq_pop;
-  logic                  core_caq_pop;
+  logic [CaqCntWidth-1:0] caq_discard_cnt;
+  logic [CaqCntWidth-1:0] caq_pop_cnt_q;
+  logic [CaqCntWidth-1:0] caq_retire_cnt;
+  logic [CreditCntWidth-1:0] credit_cnt_q;
   logic                  fpss_bus_err;
   logic                  fp_dreq_valid;
   nj_tcdm_req_t          fp_dreq;
@@ -120,8 +126,6 @@ module nj_core_complex #(
   logic                  perf_fpu_busy;
   logic                  perf_stream_stall;
   logic [1:0]            dport_sel;
-  logic                  unused_hold_overflow;
-  logic                  unused_hold_overflow_caq;
   logic [8:0]            unused_core_bits;
   // Streams.
   logic [S-1:0]          strm_rd_valid;
@@ -172,23 +176,31 @@ module nj_core_complex #(
                        dbg_req_i.haltreq || core_dbg_rsp.halted;
   assign stream_clk_en = (|strm_active) || fpss_stream_clk_en || scfg_valid;
 
+  // Every gate is open while reset is asserted, so each flop behind it sees clock edges
+  // during reset and is reset without test mode (a flop whose reset input is already low
+  // when simulation starts sees no falling edge of it). The latch of the gate keeps the
+  // gated clock glitch-free when reset changes asynchronously.
+  assign core_gate_en = core_clk_en || !rst_ni;
+  assign fpu_gate_en = fpu_clk_en || !rst_ni;
+  assign stream_gate_en = stream_clk_en || !rst_ni;
+
   nj_tech_clk_gate u_core_clk_gate (
       .clk_i    (clk_i),
-      .en_i     (core_clk_en),
+      .en_i     (core_gate_en),
       .test_en_i(test_en_i),
       .clk_o    (clk_core)
   );
 
   nj_tech_clk_gate u_fpu_clk_gate (
       .clk_i    (clk_i),
-      .en_i     (fpu_clk_en),
+      .en_i     (fpu_gate_en),
       .test_en_i(test_en_i),
       .clk_o    (clk_fpu)
   );
 
   nj_tech_clk_gate u_stream_clk_gate (
       .clk_i    (clk_i),
-      .en_i     (stream_clk_en),
+      .en_i     (stream_gate_en),
       .test_en_i(test_en_i),
       .clk_o    (clk_stream)
   );
@@ -232,13 +244,13 @@ module nj_core_complex #(
       .ext_rsp_i         (ext_rsp_i),
       .offload_valid_o   (core_offload_valid),
       .offload_req_o     (offload_req),
-      .offload_credit_i  (core_credit),
+      .offload_credit_cnt_i(credit_cnt_q),
       .sync_valid_i      (sync_valid),
       .sync_rsp_i        (sync_rsp),
       .sync_ready_o      (core_sync_ready),
       .fpss_idle_i       (fpss_idle),
       .streams_drained_i (streams_drained),
-      .caq_pop_i         (core_caq_pop),
+      .caq_retire_cnt_i  (caq_retire_cnt),
       .scfg_valid_o      (core_scfg_valid),
       .scfg_req_o        (scfg_req),
       .scfg_ready_i      (scfg_ready),
@@ -272,28 +284,21 @@ module nj_core_complex #(
   assign sync_ready = core_sync_ready && core_clk_en;
   assign scfg_valid = core_scfg_valid && core_clk_en;
 
-  // Credit and CAQ pulses are held while the core's clock is stopped.
-  nj_core_complex_pulse_hold #(
-      .MaxCount(Cfg.OffloadDepth)
-  ) u_credit_hold (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .pulse_i   (fpss_credit),
-      .en_i      (core_clk_en),
-      .pulse_o   (core_credit),
-      .overflow_o(unused_hold_overflow)
-  );
+  // Credits and CAQ retirements reach the gated core as levels: wrapping counts kept here in
+  // the ungated domain, advanced by the FP subsystem's pulses (and its count of discarded FP
+  // memory accesses). The core compares them with its own counts of offloads and CAQ pushes
+  // whenever its clock runs, so nothing returned while its clock is stopped is lost.
+  always_ff @(posedge clk_i or negedge rst_ni) begin : proc_count_regs
+    if (!rst_ni) begin
+      credit_cnt_q <= '0;
+      caq_pop_cnt_q <= '0;
+    end else begin
+      credit_cnt_q <= credit_cnt_q + CreditCntWidth'(fpss_credit);
+      caq_pop_cnt_q <= caq_pop_cnt_q + CaqCntWidth'(fpss_caq_pop);
+    end
+  end
 
-  nj_core_complex_pulse_hold #(
-      .MaxCount(Cfg.OffloadDepth + 4)
-  ) u_caq_hold (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .pulse_i   (fpss_caq_pop),
-      .en_i      (core_clk_en),
-      .pulse_o   (core_caq_pop),
-      .overflow_o(unused_hold_overflow_caq)
-  );
+  assign caq_retire_cnt = caq_pop_cnt_q + caq_discard_cnt;
 
   // -------------------------------------------------------------------------------------
   // FP subsystem.
@@ -315,6 +320,7 @@ module nj_core_complex #(
       .fpss_idle_o        (fpss_idle),
       .streams_drained_o  (streams_drained),
       .caq_pop_o          (fpss_caq_pop),
+      .caq_discard_cnt_o  (caq_discard_cnt),
       .bus_err_o          (fpss_bus_err),
       .dbg_abort_i        (fpss_dbg_abort),
       .frep_active_o      (frep_active),
