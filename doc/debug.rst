@@ -20,6 +20,7 @@ Files (``rtl/debug/debug.f``):
 ==============================  ===========================================================
 file                            content
 ==============================  ===========================================================
+``nj_debug_pkg.sv``             DMI request and response types, register addresses, fields
 ``nj_debug.sv``                 top: DMI register decode, read mux, instances
 ``nj_debug_dmi.sv``             DMI request and response crossings (``nj_cdc_handshake``),
                                 pending indications
@@ -80,18 +81,17 @@ The DM and both sides of its DMI crossing are reset only by the power-on resets
 ``dmcontrol.ndmreset`` = 1 holds the rest of the cluster in reset: every core complex
 (integer core with ``dcsr``, ``dpc``, ``dscratch0``; FP subsystem; stream units; L0), the
 L1 instruction cache, the narrow AXI interconnect, the AXI-to-TCDM adapter, the control
-block (including ``mtime``, ``BOOT_ADDR`` and the counters), the DMA window, and both sides
-of the three AXI CDC bridges. The reset is the DM's ``ndmreset`` register ANDed with the
+block (including ``mtime``, ``BOOT_ADDR`` and the counters), the DMA window, the power
+controller's host gate, and both sides of the AXI CDC bridges. The power controller itself
+(``nj_power``, Q-channel state) is on the power-on reset, like the DM. The reset is the DM's ``ndmreset`` register ANDed with the
 power-on reset into a reset synchronizer per domain (``nj_rst_sync``: asserted at once,
 released two cycles of that domain's clock after ``ndmreset`` is written 0).
 Transactions outstanding on the cluster's AXI ports when ``ndmreset`` is written 1 are
 dropped; the SoC must not rely on their responses.
 
-The TCDM contents are not changed by ``ndmreset``. In this release ``nj_tcdm`` (crossbar and
-banks) is reset by the power-on reset only, so a TCDM response to a request granted just
-before ``ndmreset`` still returns (to a master that is in reset and ignores it). When the
-TCDM's memory initialization reset ``init_rst_ni`` is present, it is connected to the
-power-on reset, so the initialization never runs on ``ndmreset``.
+The TCDM contents are not changed by ``ndmreset``: ``nj_tcdm``'s logic (crossbar, bank
+control, scrubber) takes the system reset, but its memory initialization runs only after
+``init_rst_ni``, which is the power-on reset alone; the banks' SRAM contents have no reset.
 
 After ``ndmreset`` is released every hart is parked as after power-on (it waits for the
 control block's wake). A hart whose halt request bit is set when it leaves reset halts

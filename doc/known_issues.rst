@@ -58,18 +58,12 @@ Departures and limitations of built units
   mux in front of FPU stage 1 and the stream pop feeding the stream request enable.
 * Core complex: the data-port mux's one-hot select has no bound checker.
 * Timing figures of single units are from synthesis only (ideal clocks, no wires).
-
 * Debug: a subset of "RISC-V External Debug Support": no Program Buffer, no System Bus
   Access and no Access Memory command, so the module does not meet that document's
   minimum of one memory access mechanism; a debugger reaches memory through the host AXI
   slave. No triggers, hart array mask, halt groups, halt on reset or hart reset.
 * Debug: ``ebreak`` with ``dcsr.ebreakm`` takes priority over a halt request arriving at
   the same instruction (the specification's table puts the halt request first).
-* Debug: the TCDM (crossbar and banks) is reset by the power-on reset only, so that
-  ``ndmreset`` keeps its contents; a TCDM response to a request granted just before
-  ``ndmreset`` still arrives at a master in reset. When ``nj_tcdm`` gets its separate
-  memory-initialization reset, its logic can take the system reset and only the
-  initialization the power-on reset.
 * Debug: transactions outstanding on the cluster's AXI ports when ``ndmreset`` rises are
   dropped (both sides of the AXI CDC bridges are reset).
 
