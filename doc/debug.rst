@@ -121,29 +121,29 @@ nonexistent. ``hasel`` is 0: exactly one hart is selected.
 
 ``dmcontrol`` (0x10):
 
-===================  =========  ===========================================================
-field (bits)         access     behaviour
-===================  =========  ===========================================================
-haltreq (31)         WARZ       sets (1) or clears (0) the selected hart's halt request bit;
-                                reads 0. No effect on a nonexistent hart.
-resumereq (30)       W1         if ``haltreq`` is written 0 and the selected hart is
-                                halted: clears its resume ack bit and sends a resume
-                                request. If the hart is not halted, only its resume ack bit
-                                is cleared.
-hartreset (29)       WARL 0     not implemented
-ackhavereset (28)    W1         clears the selected hart's have-reset bit
-ackunavail (27)      W1         no effect (no hart is ever unavailable)
-hasel (26)           WARL 0
-hartsello (25:16)    WARL       bits 19:16 writable
-hartselhi (15:6)     WARL 0
-setkeepalive (5),    W1         no effect
+=====================  =========  ===========================================================
+field (bits)           access     behaviour
+=====================  =========  ===========================================================
+haltreq (31)           WARZ       sets (1) or clears (0) the selected hart's halt request bit;
+                                  reads 0. No effect on a nonexistent hart.
+resumereq (30)         W1         if ``haltreq`` is written 0 and the selected hart is
+                                  halted: clears its resume ack bit and sends a resume
+                                  request. If the hart is not halted, only its resume ack bit
+                                  is cleared.
+hartreset (29)         WARL 0     not implemented
+ackhavereset (28)      W1         clears the selected hart's have-reset bit
+ackunavail (27)        W1         no effect (no hart is ever unavailable)
+hasel (26)             WARL 0
+hartsello (25:16)      WARL       bits 19:16 writable
+hartselhi (15:6)       WARL 0
+setkeepalive (5),      W1         no effect
 clrkeepalive (4)
-setresethaltreq (3), W1         no effect (``hasresethaltreq`` = 0)
+setresethaltreq (3),   W1         no effect (``hasresethaltreq`` = 0)
 clrresethaltreq (2)
-ndmreset (1)         R/W        cluster reset, above
-dmactive (0)         R/W        0 resets the DM state (above); reads back the written value
-                                in the next cycle
-===================  =========  ===========================================================
+ndmreset (1)           R/W        cluster reset, above
+dmactive (0)           R/W        0 resets the DM state (above); reads back the written value
+                                  in the next cycle
+=====================  =========  ===========================================================
 
 While ``abstractcs.busy`` is 1 a write of ``dmcontrol`` changes only ``ndmreset`` and
 ``dmactive``: ``hartsel`` is kept, and ``haltreq``, ``resumereq`` and ``ackhavereset`` are
