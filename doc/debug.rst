@@ -83,9 +83,12 @@ The DM and both sides of its DMI crossing are reset only by the power-on resets
 L1 instruction cache, the narrow AXI interconnect, the AXI-to-TCDM adapter, the control
 block (including ``mtime``, ``BOOT_ADDR`` and the counters), the DMA window, the power
 controller's host gate, and both sides of the AXI CDC bridges. The power controller itself
-(``nj_power``, Q-channel state) is on the power-on reset, like the DM. The reset is the DM's ``ndmreset`` register ANDed with the
-power-on reset into a reset synchronizer per domain (``nj_rst_sync``: asserted at once,
-released two cycles of that domain's clock after ``ndmreset`` is written 0).
+(``nj_power``, Q-channel state) is on the power-on reset, like the DM. ``ndmreset`` goes through a reset synchronizer per domain
+(``nj_rst_sync``: asserted at once, released two cycles of that domain's clock after
+``ndmreset`` is written 0), whose output is ANDed with that domain's synchronized power-on
+reset (so the system reset is low whenever the power-on reset is, whatever the DM's
+register holds before its own reset). In test mode the system resets follow the reset pins
+alone.
 Transactions outstanding on the cluster's AXI ports when ``ndmreset`` is written 1 are
 dropped; the SoC must not rely on their responses.
 

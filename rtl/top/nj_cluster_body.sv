@@ -107,21 +107,31 @@ module nj_cluster_body
       .rst_no   (soc_rst_n)
   );
 
-  // ndmreset is a register of the debug module (cluster domain): it asserts both system
-  // resets asynchronously; each releases synchronously in its own domain.
-  nj_rst_sync u_sys_rst_sync (
+  // ndmreset (a register of the debug module, cluster domain) becomes a reset of its own in
+  // each domain (asserted at once, released two cycles of that domain's clock later), which
+  // is ANDed with the synchronized power-on reset. The AND follows the synchronizers so
+  // that the system resets are low whenever the power-on reset is, whatever value the
+  // debug module's register holds before its own reset. In test mode the system resets
+  // follow the reset pins alone.
+  logic ndm_rst_n;
+  logic soc_ndm_rst_n;
+
+  nj_rst_sync u_ndm_rst_sync (
       .clk_i    (clk_i),
-      .rst_ni   (rst_ni && !ndmreset),
+      .rst_ni   (!ndmreset),
       .test_en_i(test_mode_i),
-      .rst_no   (sys_rst_n)
+      .rst_no   (ndm_rst_n)
   );
 
-  nj_rst_sync u_soc_sys_rst_sync (
+  nj_rst_sync u_soc_ndm_rst_sync (
       .clk_i    (soc_clk_i),
-      .rst_ni   (soc_rst_ni && !ndmreset),
+      .rst_ni   (!ndmreset),
       .test_en_i(test_mode_i),
-      .rst_no   (soc_sys_rst_n)
+      .rst_no   (soc_ndm_rst_n)
   );
+
+  assign sys_rst_n = rst_n && (test_mode_i || ndm_rst_n);
+  assign soc_sys_rst_n = soc_rst_n && (test_mode_i || soc_ndm_rst_n);
 
   nj_cdc_sync #(
       .Width(NumHarts + 1)
