@@ -483,6 +483,14 @@ What was run
   (FPR writes and reads around an offloaded ``fadd.d``, FP CSR access with the old value
   returned) and the debug abort of a running ``frep.o`` loop (idle 6 cycles after the
   abort, ``nj_fpstat`` = ABORTED with CAUSE 4, partial result in the accumulator). All pass.
-* Not run: a top-level test with a DMI driver (the DMI agent and the debug tests are
-  written by another team member from this chapter), FPR accesses and the FREP abort
-  through a whole core complex, ``ndmreset`` under traffic.
+* Top-level designer smoke (a copy of the testbench with a DMI driver, build area,
+  edge_main): during ``dot_fp64`` seed 7, hart 0 is halted over the DMI (``dmstatus``
+  reset value ``0x000c0c83``, halt seen 13 cluster cycles after the ``dmcontrol`` write
+  was sent), ``dcsr`` (cause 3), ``dpc``, ``sp``, ``misa``, ``nj_fpstat``, ``fcsr`` and
+  the 64-bit ``f8`` are read, ``dscratch0`` is written and read back, ``haltsum0`` read,
+  the hart resumed (resume ack); the test then passes its result checks and the lock-step
+  scoreboard, so the halt did not change the program's results.
+* Not run: the top-level debug tests of the test plan (the DMI agent and the tests are
+  written by another team member from this chapter), FREP abort and single step through
+  a whole core complex, ``ndmreset`` under traffic, sensor_node at the top level with
+  the DMI driver.

@@ -82,11 +82,11 @@ Verification not yet complete
 
 * The top-level environment has no Q-channel or DMI agents, no interrupt test under the
   lock-step scoreboard, and the model has no DMA, ECC or debug (it does not follow halts,
-  steps or abstract writes yet). The debug module and Debug Mode are exercised only by the
-  core bench's directed debug sequence (``dbg_seq``: the core's debug port driven as the
-  debug module drives it); no top-level debug test exists yet, so the DMI crossing, the
-  debug module's registers, FPR and FP CSR accesses and the FREP abort on halt have run
-  in no test.
+  steps or abstract writes yet). The debug module and Debug Mode are exercised by the core
+  bench's directed debug sequence (``dbg_seq``) and by designer smoke runs only (the debug
+  chapter lists them); the top-level DMI agent and the debug tests of the test plan are
+  not written yet, so ``ndmreset`` under traffic, halts inside FREP at the top level and
+  single steps compared with Spike have run in no test.
 * Cover counts are dumped per test but not merged or compared with the test plan.
 * Planted-bug runs showed two weak spots: a stale TCDM read in ``dot_fp64`` is caught only
   by the host program's result check (the traces and the final-memory comparison agree,
