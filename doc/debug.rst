@@ -20,6 +20,7 @@ Files (``rtl/debug/debug.f``):
 ==============================  ===========================================================
 file                            content
 ==============================  ===========================================================
+``nj_debug_pkg.sv``             DMI request and response types, register addresses, fields
 ``nj_debug.sv``                 top: DMI register decode, read mux, instances
 ``nj_debug_dmi.sv``             DMI request and response crossings (``nj_cdc_handshake``),
                                 pending indications
@@ -53,13 +54,14 @@ port                   dir   meaning
 ``dmi_rsp_resp_o``     out   always 0 (success); the DM never answers failed or busy
 =====================  ====  ==============================================================
 
-One request is outstanding at a time: ``dmi_req_ready_o`` is low from an accepted request
-until its response has been taken and the crossing has returned to idle. Both directions
-cross through ``nj_cdc_handshake`` (four-phase, two-flop synchronizers). A request takes
-about 3 SoC cycles plus 3 cluster cycles to reach the DM; the DM answers in the cycle it
-sees the request (one cluster cycle); the response takes about 3 SoC cycles to appear, and
-the crossings need about 6 more cycles of both clocks to return to idle. Measured figures
-are at the end of this chapter.
+Both directions cross through ``nj_cdc_handshake`` (four-phase, two-flop synchronizers).
+``dmi_req_ready_o`` is high while the request crossing is idle; an accepted request is
+held in the crossing until the DM has answered it, and the DM answers a request only when
+the response crossing is idle (the previous response taken and its handshake complete),
+so responses return in request order and at most one request and one response are in
+flight. The DM answers in the cluster cycle in which it sees the request. Measured (SoC
+clock 400 MHz, cluster 500 MHz): 7 SoC cycles from the request being offered to its
+response being valid.
 
 Pending indications for the power controller:
 
@@ -79,19 +81,21 @@ The DM and both sides of its DMI crossing are reset only by the power-on resets
 ``dmcontrol.ndmreset`` = 1 holds the rest of the cluster in reset: every core complex
 (integer core with ``dcsr``, ``dpc``, ``dscratch0``; FP subsystem; stream units; L0), the
 L1 instruction cache, the narrow AXI interconnect, the AXI-to-TCDM adapter, the control
-block (including ``mtime``, ``BOOT_ADDR`` and the counters), the DMA window, and both sides
-of the three AXI CDC bridges. The DM's ``ndmreset`` register is the synchronous reset
-request of one reset synchronizer per domain (``nj_rst_sync``, whose asynchronous input is
-the power-on reset): the system reset asserts two cycles of that domain's clock after
-``ndmreset`` is written 1 and releases two cycles after it is written 0, and every reset net
-is driven by a synchronizer flop.
+block (including ``mtime``, ``BOOT_ADDR`` and the counters), the DMA window, the power
+controller's host gate, and both sides of the AXI CDC bridges. The power controller itself
+(``nj_power``, Q-channel state) is on the power-on reset, like the DM. The DM's
+``ndmreset`` register is the synchronous reset request of one reset synchronizer per domain
+(``nj_rst_sync``, whose asynchronous input is the power-on reset): the system reset asserts
+two cycles of that domain's clock after ``ndmreset`` is written 1 and releases two cycles
+after it is written 0, and every reset net is driven by a synchronizer flop, so the system
+reset is low whenever the power-on reset is, whatever the DM's register holds before its
+own reset. In test mode the system resets follow the reset pins alone.
 Transactions outstanding on the cluster's AXI ports when ``ndmreset`` is written 1 are
 dropped; the SoC must not rely on their responses.
 
-The TCDM contents are not changed by ``ndmreset``: the crossbar and the bank pipelines are
-reset with their masters, but the SRAM rows are not written, and the TCDM's memory
-initialization (``init_rst_ni``) is connected to the power-on reset only, so it never runs on
-``ndmreset``.
+The TCDM contents are not changed by ``ndmreset``: ``nj_tcdm``'s logic (crossbar, bank
+control, scrubber) takes the system reset, but its memory initialization runs only after
+``init_rst_ni``, which is the power-on reset alone; the banks' SRAM contents have no reset.
 
 After ``ndmreset`` is released every hart is parked as after power-on (it waits for the
 control block's wake). A hart whose halt request bit is set when it leaves reset halts
@@ -107,10 +111,11 @@ Debug Module registers
 DMI addresses not listed read 0 and ignore writes (this includes ``abstractauto``,
 ``progbuf*``, ``authdata``, ``haltsum1`` to ``haltsum3``, ``hawindowsel``, ``hawindow``,
 ``sbcs`` and the other system bus registers, ``confstrptr*``, ``nextdm`` and
-``dmcs2``). While ``dmactive`` is 0 every register reads its reset value, writes other
-than to ``dmcontrol.dmactive`` are ignored, and the per-hart halt request and resume
-request bits, ``hartsel``, ``ndmreset``, ``cmderr``, ``data0`` and ``data1`` are cleared.
-The have-reset bits are kept (they describe the harts, not the DM).
+``dmcs2``). While ``dmactive`` is 0, writes other than to ``dmcontrol.dmactive`` are
+ignored and the per-hart halt request, resume request and resume ack bits, ``hartsel``,
+``ndmreset``, ``cmderr``, ``busy``, ``data0`` and ``data1`` are held cleared (reads return
+these cleared values; ``dmstatus`` still reports the harts' state). The have-reset bits are
+kept (they describe the harts, not the DM).
 
 ``hartsel`` has ``HARTSELLEN`` = 4: ``hartsello[3:0]`` (``dmcontrol[19:16]``) is
 writable, the other ``hartsello`` and ``hartselhi`` bits read 0. The hart index is the
@@ -120,29 +125,29 @@ nonexistent. ``hasel`` is 0: exactly one hart is selected.
 
 ``dmcontrol`` (0x10):
 
-===================  =========  ===========================================================
-field (bits)         access     behaviour
-===================  =========  ===========================================================
-haltreq (31)         WARZ       sets (1) or clears (0) the selected hart's halt request bit;
-                                reads 0. No effect on a nonexistent hart.
-resumereq (30)       W1         if ``haltreq`` is written 0 and the selected hart is
-                                halted: clears its resume ack bit and sends a resume
-                                request. If the hart is not halted, only its resume ack bit
-                                is cleared.
-hartreset (29)       WARL 0     not implemented
-ackhavereset (28)    W1         clears the selected hart's have-reset bit
-ackunavail (27)      W1         no effect (no hart is ever unavailable)
-hasel (26)           WARL 0
-hartsello (25:16)    WARL       bits 19:16 writable
-hartselhi (15:6)     WARL 0
-setkeepalive (5),    W1         no effect
+=====================  =========  ===========================================================
+field (bits)           access     behaviour
+=====================  =========  ===========================================================
+haltreq (31)           WARZ       sets (1) or clears (0) the selected hart's halt request bit;
+                                  reads 0. No effect on a nonexistent hart.
+resumereq (30)         W1         if ``haltreq`` is written 0 and the selected hart is
+                                  halted: clears its resume ack bit and sends a resume
+                                  request. If the hart is not halted, only its resume ack bit
+                                  is cleared.
+hartreset (29)         WARL 0     not implemented
+ackhavereset (28)      W1         clears the selected hart's have-reset bit
+ackunavail (27)        W1         no effect (no hart is ever unavailable)
+hasel (26)             WARL 0
+hartsello (25:16)      WARL       bits 19:16 writable
+hartselhi (15:6)       WARL 0
+setkeepalive (5),      W1         no effect
 clrkeepalive (4)
-setresethaltreq (3), W1         no effect (``hasresethaltreq`` = 0)
+setresethaltreq (3),   W1         no effect (``hasresethaltreq`` = 0)
 clrresethaltreq (2)
-ndmreset (1)         R/W        cluster reset, above
-dmactive (0)         R/W        0 resets the DM state (above); reads back the written value
-                                in the next cycle
-===================  =========  ===========================================================
+ndmreset (1)           R/W        cluster reset, above
+dmactive (0)           R/W        0 resets the DM state (above); reads back the written value
+                                  in the next cycle
+=====================  =========  ===========================================================
 
 While ``abstractcs.busy`` is 1 a write of ``dmcontrol`` changes only ``ndmreset`` and
 ``dmactive``: ``hartsel`` is kept, and ``haltreq``, ``resumereq`` and ``ackhavereset`` are
@@ -198,9 +203,10 @@ Abstract commands
 -----------------
 
 A write of ``command`` while ``busy`` sets ``cmderr`` to 1 (if 0) and is ignored; while
-``cmderr`` is not 0 it is ignored. Otherwise ``busy`` rises in the next cycle and the
-command is checked in this order; the first failing check ends the command with that
-``cmderr`` and no effect:
+``cmderr`` is not 0 it is ignored. Otherwise the command is checked in the cycle of the
+write, in this order; the first failing check sets that ``cmderr`` and the command has no
+effect (``busy`` does not rise); a command that passes checks 1 to 6 raises ``busy`` in
+the next cycle and is sent to the hart:
 
 ==  ==============================================================  ==========================
 #   check                                                           ``cmderr`` on failure
@@ -247,12 +253,13 @@ Data: a 32-bit access uses ``data0``; a 64-bit access uses ``data0`` (bits 31:0)
   write to an address with bits 11:10 = ``11`` (read-only). Writes of ``misa``, ``mip``,
   ``mstatush``, ``mvendorid``-style read-only values behave as in the core chapter.
 
-Command timing (cluster cycles, DM and hart clocks running): the DM raises ``busy`` in the
-cycle after the ``command`` write, presents the access to the hart in the next, and clears
-``busy`` after the hart's acknowledge and its return to idle: 5 cycles for a GPR or core
-CSR, 7 for an FPR or FP CSR (the FP subsystem answers from a register one cycle later).
-Each access is done before the DMI response of the next DMI access can arrive, so a
-debugger never sees ``busy`` in practice.
+Command timing (cluster cycles): ``busy`` is high for 5 cycles for a GPR, core CSR or
+debug CSR access (DM: wait for the hart's acknowledge to be low, raise ``cmd_valid``; hart:
+execute and acknowledge in the next cycle; DM: take the result and drop ``cmd_valid``;
+hart: drop the acknowledge; DM: clear ``busy``) and 7 for an FPR or FP CSR access (the
+core's request register and the FP subsystem's answer register add two). An access is
+complete long before the next DMI access arrives (about 7 SoC cycles later), so a
+debugger does not see ``busy`` in practice.
 
 Hart command interface
 ----------------------
@@ -372,8 +379,8 @@ instruction executes, no interrupt is taken (``mip`` still follows its sources),
 entered. ``mcycle`` counts unless ``dcsr.stopcount`` = 1 or ``mcountinhibit.CY`` = 1;
 ``minstret`` does not count (nothing retires). ``time`` keeps following ``mtime``
 (``stoptime`` = 0: ``mtime`` is shared by all harts). Abstract register accesses are
-executed one at a time by the core's debug unit: GPRs through the register file (read port
-1, write port 0), CSRs through the CSR file's access port, FPRs and FP CSRs through the FP
+executed one at a time by the core's debug unit: GPRs through the register file (second
+read port, write port 0), CSRs through the CSR file's access port, FPRs and FP CSRs through the FP
 subsystem's debug port (``nj_fp_dbg_req_t``: FP register file read port 0 and write port
 B, FP CSR block), which answers from a register in the next cycle.
 
@@ -423,21 +430,26 @@ request (the specification leaves this open).
 Latencies
 ---------
 
-Design values in cluster cycles with the hart's clock running and the FP subsystem idle
-(from the cycle the DM's register changes; add the DMI crossing for the debugger's view):
+Cluster cycles from the level change at the hart's debug port (add the DMI crossing, about
+7 SoC cycles, for the debugger's view). Measured in the core bench's debug sequence
+(``dbg_seq``) and, for the debug module, the FP subsystem and the DMI, in the designer's
+smoke benches:
 
 ============================================  ================================================
 event                                         cycles
 ============================================  ================================================
-halt request bit set to ``halted`` (running   6 plus the wait for the next instruction to
-hart, instruction ready in decode)            reach decode: register (1), into execute (1),
-                                              quiet check (2 registered FP idle), entry (1),
-                                              ``halted`` register (1)
+halt request to ``halted``, running hart,     4 (register, the next instruction enters
+FP subsystem idle                             execute as halt point, quiet check, entry)
+halt request to ``halted``, hart in a         4 (the clock gate opens on the halt request)
+clock-gated WFI
 halt request to ``halted``, parked hart       2
-abstract GPR or core CSR access               5 (``busy`` high)
-abstract FPR or FP CSR access                 7
-resume request to ``halted`` low              2; the first instruction enters execute about
-                                              4 cycles later (L0 hit)
+halt with an FREP loop: FP abort to FP        6, then the quiet check and entry (4)
+subsystem idle
+abstract GPR, core CSR or debug CSR access    5 (``busy`` high)
+abstract FPR or FP CSR access                 7 (``busy`` high)
+resume request to ``halted`` low              1; the first instruction enters execute about
+                                              4 cycles later on an L0 hit
+DMI request offered to response valid         7 SoC cycles
 ============================================  ================================================
 
 Verification hooks
@@ -448,3 +460,38 @@ sides (payload stable while valid and not ready, one request outstanding), the a
 command handshake (``cmd_valid`` held until ``cmd_ack``, ``cmd_ack`` only after
 ``cmd_valid``, ``busy`` high while a command is outstanding, ``cmd_valid`` only to a halted
 hart), and the one-hot (or empty) hart select of the command.
+
+What was run
+------------
+
+* ``make lint`` (Verilator ``-Wall``, slang, Verible format) and ``make elab`` (Yosys) on
+  both configurations with the debug module, Debug Mode and the new wiring: clean.
+* Core bench (``dv/unit/core``, compared with Spike where the program allows): every
+  earlier test passes; ``csr_impl`` now checks ``mcountinhibit``, ``time`` and ``timeh``;
+  ``dbg_seq`` drives the core's debug port as the debug module does: halt of the parked
+  hart (``dpc`` = boot address, ``dcsr`` value), halt request on a running loop (cause 3),
+  GPR and CSR reads and writes, ``x0``, refusal of ``dscratch1`` and of a write to
+  ``mhartid``, ``dscratch0``, ``ebreak`` with ``ebreakm`` (cause 1, ``dpc`` = the
+  ``ebreak``), a single step (cause 4, ``dpc`` = the next instruction, exactly one
+  instruction executed), halt in a clock-gated WFI (the ``wfi`` completes); the program
+  checks what the bench saw.
+* Designer smoke benches (build area, not in the suite): ``nj_debug`` alone with
+  behavioural harts and two clocks (every ``dmcontrol``/``dmstatus`` field used here,
+  ``hartsel`` width, nonexistent harts, have-reset and its acknowledge, halt, ``haltsum0``,
+  32- and 64-bit reads, every ``cmderr`` case of the check table, ``cmderr`` W1C and the
+  ignored command while it is set, ``transfer`` = 0, writes, resume and resume ack,
+  ``ndmreset`` and ``ndmresetpending``, ``dmactive`` = 0); ``nj_fpss`` with its debug port
+  (FPR writes and reads around an offloaded ``fadd.d``, FP CSR access with the old value
+  returned) and the debug abort of a running ``frep.o`` loop (idle 6 cycles after the
+  abort, ``nj_fpstat`` = ABORTED with CAUSE 4, partial result in the accumulator). All pass.
+* Top-level designer smoke (a copy of the testbench with a DMI driver, build area,
+  edge_main): during ``dot_fp64`` seed 7, hart 0 is halted over the DMI (``dmstatus``
+  reset value ``0x000c0c83``, halt seen 13 cluster cycles after the ``dmcontrol`` write
+  was sent), ``dcsr`` (cause 3), ``dpc``, ``sp``, ``misa``, ``nj_fpstat``, ``fcsr`` and
+  the 64-bit ``f8`` are read, ``dscratch0`` is written and read back, ``haltsum0`` read,
+  the hart resumed (resume ack); the test then passes its result checks and the lock-step
+  scoreboard, so the halt did not change the program's results.
+* Not run: the top-level debug tests of the test plan (the DMI agent and the tests are
+  written by another team member from this chapter), FREP abort and single step through
+  a whole core complex, ``ndmreset`` under traffic, sensor_node at the top level with
+  the DMI driver.

@@ -57,7 +57,6 @@ Departures and limitations of built units
   and stores are retired only once the FP LSU is idle, so a core access to one of those
   words can wait a few cycles longer than needed (ordering is never violated).
 * Timing figures of single units are from synthesis only (ideal clocks, no wires).
-
 * Debug: a subset of "RISC-V External Debug Support": no Program Buffer, no System Bus
   Access and no Access Memory command, so the module does not meet that document's
   minimum of one memory access mechanism; a debugger reaches memory through the host AXI
