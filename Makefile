@@ -82,6 +82,7 @@ formal:
 
 regs:
 	rtl/ctrl/regen.sh
+	rtl/dma/regen.sh
 
 clean:
 	rm -rf $(BUILD)

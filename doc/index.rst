@@ -21,6 +21,7 @@ into FP operands, and a banked, SECDED-protected TCDM sits behind a crossbar.
    stream
    tcdm
    axi
+   dma
    verification
    test_plan
    known_issues

@@ -1,0 +1,350 @@
+DMA engine
+==========
+
+The DMA engine (``rtl/dma``, top ``nj_dma``) moves data between the TCDM and the SoC through
+its own AXI4 manager of ``Cfg.DmaDataWidth`` bits (512 at edge_main, 128 at sensor_node). Any
+hart (through its peripheral port) and the host (through the DMA window on the AXI slave)
+stage a descriptor of up to three dimensions and launch it by reading a register; launched
+descriptors wait in one shared queue and run in launch order, with the reads of a transfer
+overlapping the writes of the one before it. This chapter is the specification the unit
+bench, the driver calls and the C++ model are written from.
+
+Terms: *B* is the AXI data width in bytes (``Cfg.DmaDataWidth / 8``: 64 or 16); a *beat* is
+one B-byte AXI data transfer, its address aligned to B; a *row* is the inner, contiguous
+part of a descriptor; *the TCDM side* is the side of a transfer whose address lies in the
+cluster window.
+
+Parameters and ports
+--------------------
+
+``nj_dma #(Cfg)``. Parameters used: ``DmaDataWidth`` (= 64 x ``DmaLanes``), ``DmaLanes``,
+``DmaMaxReads``, ``DmaMaxWrites``, ``DmaQueueDepth`` (a power of two, at most 8),
+``NumHarts``, ``TcdmBytes``, ``ClusterBase``; all are checked at elaboration.
+
+=============================  =====  ===========  ===========================================
+port                           dir    clock        function
+=============================  =====  ===========  ===========================================
+``clk_i``, ``rst_ni``          in     --           cluster clock and reset (synchronized)
+``soc_clk_i``, ``soc_rst_ni``  in     --           SoC clock and reset of the AXI face
+``axi_req_i``/``axi_rsp_o``    --     clk_i        host access to the DMA window (narrow AXI4
+                                                   subordinate, interconnect port SubDma)
+``periph_*`` [NumHarts]        --     clk_i        per-hart peripheral ports (``nj_mem32``),
+                                                   DMA window only
+``tcdm_*`` [DmaLanes]          --     clk_i        TCDM master ports (``req_valid``,
+                                                   ``nj_tcdm_req_t``, ``gnt``,
+                                                   ``nj_tcdm_rsp_t``)
+``launch_stop_i``              in     clk_i        hold new launches (power controller)
+``idle_o``                     out    clk_i        nothing queued, running or outstanding
+``evt_rd_beats_o[7:0]``        out    clk_i        AXI R beats taken this cycle
+``evt_wr_beats_o[7:0]``        out    clk_i        AXI W beats sent this cycle
+``evt_busy_o``                 out    clk_i        a transfer is queued or running
+``evt_done_o``, ``evt_err_o``  out    clk_i        one-cycle pulses: a transfer completed,
+                                                   a transfer failed (host interrupt sources)
+``hart_irq_o[NumHarts]``       out    clk_i        per-hart DMA interrupt levels
+``soc_aw_*`` ... ``soc_r_*``   --     soc_clk_i    AXI4 manager, SoC face of the DMA's CDC
+                                                   bridge (below)
+=============================  =====  ===========  ===========================================
+
+The AXI manager's width-independent fields are ``nj_dma_pkg`` structs (``nj_dma_ax_t`` for AW
+and AR, ``nj_dma_b_t``); its data, strobe and read-data fields are vectors of
+``Cfg.DmaDataWidth`` and ``Cfg.DmaDataWidth/8`` bits, so one module serves both
+configurations without type parameters. Every output leaves a register except the TCDM
+request valid and payload (from each lane's request register) and the peripheral and AXI
+responses (registers in the ports).
+
+Register map
+------------
+
+The 4 KiB DMA window is at cluster offset ``0x8_1000``. The registers come from
+``rtl/dma/nj_dma_regs.rdl`` through PeakRDL (``rtl/dma/regen.sh``, ``make regs``): the
+register block ``rtl/dma/gen/nj_dma_regs.sv`` and the C header ``sw/include/nj_dma_regs.h``.
+Nine staging sets of 0x40 bytes: set *h* (0 to 7) at ``0x40*h`` belongs to hart *h*, set 8 at
+``0x200`` to the host. Sets of harts that do not exist in a configuration still exist in the
+map. Every requester may access every set; by convention hart *h* uses set *h* and the host
+set 8. The set a transfer was launched from receives its completion events.
+
+.. include:: gen/nj_dma_regs_table.rst
+
+In the table *h* is the set index for ``STAGE`` and the entry index for ``XFER_STATUS``.
+Accesses are 32 bits; the host may use 64-bit beats (two registers, lower first). An offset
+not in the table, a write to a read-only register (``LAUNCH``, ``STATUS``, ...) and a read of
+``ABORT`` or ``IRQ_CLEAR`` return zero, or answer an error where the table has no register.
+
+Descriptor
+~~~~~~~~~~
+
+A descriptor copies ``REPS2`` planes of ``REPS1`` rows of ``LEN`` bytes. Row *(i, j)*
+(*j* the plane, *i* the row in the plane, both from 0) starts at
+
+* source ``SRC + j*SRC_STRIDE2 + i*SRC_STRIDE1``,
+* destination ``DST + j*DST_STRIDE2 + i*DST_STRIDE1``,
+
+with strides as signed 32-bit byte distances. Rows run in the order *j* outer, *i* inner.
+Any byte alignment of the addresses, strides and length is allowed. Rows may overlap on the
+source side; overlapping destination rows are written in row order, so the later row wins.
+A 1-D copy is ``REPS1 = REPS2 = 1`` (the reset values).
+
+Exactly one side must lie in the cluster window (``addr[31:20] == ClusterBase[31:20]``): it
+is the TCDM side, the other is the AXI side. The direction follows: source in TCDM is
+TCDM-to-AXI, destination in TCDM is AXI-to-TCDM.
+
+Launch and transfer IDs
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A read of ``STAGE[s].LAUNCH`` copies set *s* into a descriptor, checks it and, when it passes,
+allocates the next sequence number and enqueues it. The read returns:
+
+* ``{16'h0000, seq}``: the transfer ID. Sequence numbers count from 0 after reset, one per
+  accepted descriptor, and wrap from ``0xFFFF`` to 0.
+* ``32'h8000_0000 | cause << 24``: an error ID. The descriptor never runs; no sequence
+  number is used; nothing is accessed.
+
+The read waits (no response on the port, other ports unaffected) while ``STATUS.count``
+equals ``Cfg.DmaQueueDepth`` or ``launch_stop_i`` is high. ``STATUS.count`` counts the
+transfers that are launched and not completed, queued or running. Several waiting launches
+are served round-robin over the requesters (harts, host). The value returned is also stored
+in ``STAGE[s].LAST_ID``. Staging registers may be rewritten as soon as the launch read has
+returned.
+
+Descriptor checks, in this priority order; the first that fails gives the cause:
+
+=====  ===========================================================================
+cause  meaning
+=====  ===========================================================================
+0      none (done)
+1      zero length: ``LEN``, ``REPS1`` or ``REPS2`` is 0
+2      the TCDM side's first row starts at or beyond ``Cfg.TcdmBytes`` in the window
+       (another register window or the unimplemented part)
+3      both sides or neither side in the cluster window
+4      the transfer leaves its region: on the TCDM side a byte outside
+       ``[ClusterBase, ClusterBase + TcdmBytes)``, on the AXI side a byte outside
+       ``[0, 2^32)`` or inside the cluster window
+5      AXI read error SLVERR (from R)
+6      AXI read error DECERR (from R)
+7      AXI write error SLVERR (from B)
+8      AXI write error DECERR (from B)
+9      uncorrectable TCDM word read for an AXI write (TCDM-to-AXI)
+10     aborted by software
+=====  ===========================================================================
+
+Causes 1 to 4 are launch refusals (error ID); 5 to 10 appear in ``XFER_STATUS`` of a launched
+transfer that failed. The region check covers every byte of every row: the lowest byte is
+``base + min(0, (REPS1-1)*STRIDE1) + min(0, (REPS2-1)*STRIDE2)`` and the highest
+``base + max(0, ...) + max(0, ...) + LEN - 1``, computed without overflow.
+
+Status
+~~~~~~
+
+* ``DONE_ID``: transfers complete in launch order, so ID *n* has completed when
+  ``(DONE_ID - n) mod 2^16 < 2^15`` and *n* has been launched (``DONE_ID`` resets to
+  ``0xFFFF``, "none").
+* ``XFER_STATUS[n mod 16]``: ``seq`` = *n* while the entry describes *n*; ``state`` 1 from
+  the launch, then 2 (done) or 3 (failed) with ``cause``. An entry is overwritten when ID
+  *n + 16* is launched; since at most ``DmaQueueDepth`` (8) transfers are in flight, the
+  status of a completed transfer stays readable until at least 8 further launches.
+* ``STATUS``: ``count``, ``busy`` (count not zero), ``full``.
+* ``NEXT_ID``: the next sequence number.
+
+Interrupts
+~~~~~~~~~~
+
+* Per set: on completion of a transfer launched from set *s*, ``STAGE[s].IRQ_STATUS.done``
+  is set, and also ``err`` when it failed. Hart *h*'s DMA interrupt (``dma_irq`` of
+  ``nj_hart_ctrl_t``, ``mip`` bit 18) is the level ``|(STAGE[h].IRQ_STATUS &
+  STAGE[h].IRQ_ENABLE)``, cleared by writing 1 to ``STAGE[h].IRQ_CLEAR``. A clear in the
+  same cycle as a new event loses to the event.
+* Host: every completion pulses ``evt_done_o``, every failure (causes 5 to 10) also
+  ``evt_err_o``. The cluster feeds them into the control block (``IRQ_STATUS.dma`` and
+  ``.err``; ``irq_dma_o`` and ``irq_err_o`` with ``IRQ_ENABLE``). Set 8's own
+  ``IRQ_STATUS`` works as for harts but drives no output.
+
+Abort
+~~~~~
+
+Writing ID *n* to ``ABORT``: if *n* is queued, it never starts; if it is running, it issues
+no new AXI burst and no new TCDM access, and its outstanding bursts drain (AXI reads are
+taken and dropped, W beats of write bursts already issued go out with all strobes low, B
+responses are taken). It then completes as failed with cause 10 (unless an error cause was
+recorded first), in launch order. An ID that is not queued or running is ignored.
+
+Ordering rules
+~~~~~~~~~~~~~~
+
+* Transfers start and complete in launch order (over all sets). Within a transfer, no order
+  between its bytes is promised.
+* When ID *n* reads as done (``DONE_ID`` or ``XFER_STATUS``, or the interrupt of its set was
+  seen), then for *n* and every transfer launched before it: every TCDM write has been
+  performed (a later load from any hart sees the data), every AXI write has received its B
+  response, and every read of its source has been performed. A hart may therefore reuse a
+  TCDM source buffer or consume a TCDM destination buffer of every transfer up to *n*.
+* Failed and aborted transfers have the same guarantee for the bytes they wrote; which
+  bytes of a failed transfer were written is not specified.
+* The DMA does not order its accesses against the harts' accesses during a transfer: a hart
+  writing a source buffer or reading a destination buffer while the transfer runs sees
+  undefined data.
+* A launch read returns after the descriptor is in the queue; the launch is ordered after
+  the hart's earlier stores to the staging registers (the peripheral port is in order).
+
+Microarchitecture
+-----------------
+
+::
+
+  hart ports --+                                   +--> XFER_STATUS, DONE_ID, IRQ
+  host AXI  ---+--> register arbiter --> regs      |
+               +--> launch arbiter --> checks --> queue --> address generator
+                                                         |  (rows of a 3-D descriptor)
+            +---------------------+-----------------------+-----------------+
+            v                     v                       v                 v
+     AXI read splitter     TCDM read rows          realign rows      AXI write splitter
+     AR --> [CDC]            lanes (read)               |             AW --> [CDC]
+     R  <-- [CDC]              |                         |             W  --> [CDC]
+            |  source beats    |  source beats           |             B  <-- [CDC]
+            +--------+---------+                         |                 ^
+                     v                                   |                 |
+               realignment shifter  <---------------------+       W path (beats, wlast,
+                     |  destination beats with strobes               strobes low if killed)
+                     +--> TCDM lanes (write) or W path
+                                      |
+                 completion (in launch order) <-- lane end tokens, B end markers
+
+Front end (``nj_dma_front``)
+   The host port is the control block's AXI port design (``nj_ctrl_axi_port``: one 32-bit
+   access at a time, two per 64-bit beat); each hart has a ``nj_dma_hart_port`` (one request
+   at a time). Each access is routed by offset: a read of a ``LAUNCH`` register goes to the
+   launch arbiter, everything else to a round-robin register arbiter (``nj_ctrl_reg_arb``)
+   in front of the PeakRDL block. The launch unit (``nj_dma_launch``) takes one launch at a
+   time: it arbitrates round-robin among waiting launches when the queue has room, copies
+   the set's staging registers, computes the extents (four 16x16 multiplies in a registered
+   stage, then sums), checks them and enqueues. A launch read answers 7 cycles after it
+   reaches the launch unit without contention.
+
+Queue
+   ``nj_fifo`` of ``DmaQueueDepth`` descriptors (sequence number, set, direction, addresses,
+   strides, counts). The in-flight counter (launches minus completions) bounds the queue
+   and the back end together.
+
+Address generator (``nj_dma_agen``)
+   Pops a descriptor and emits one row per cycle: source and destination start addresses
+   (from additions only: row += stride1, plane += stride2), length, sequence number, set,
+   direction. It pushes each row into the realignment row FIFO and into the source-side and
+   destination-side FIFOs of the row's direction, and after the last row an *end token*
+   into the same FIFOs and into the completion-order FIFO. A transfer whose ID is killed
+   (abort, error) when it is popped or while its rows are generated emits its end token
+   next and no further rows. The generator takes the next descriptor in the cycle after an
+   end token, so rows of transfer *n+1* are generated while *n* is still moving data.
+
+Burst splitter (``nj_dma_burst``)
+   For an AXI side: a row ``[addr, addr + len)`` becomes INCR bursts of size log2(B), each
+   starting at a beat-aligned address and ending at the row's end, a 4 KiB boundary or after
+   256 beats, whichever is first. The first and last beats of a row are narrow: their
+   strobes cover only the row's bytes (W) or their extra bytes are discarded by the
+   realignment (R). One burst per cycle.
+
+Read engine (``nj_dma_axi_rd``)
+   Issues AR from the splitter while fewer than ``DmaMaxReads`` read bursts are
+   outstanding, all with ID 0, so R returns in order. Each burst's beat count enters a
+   command FIFO; the R consumer takes R beats in order and passes them on as source beats.
+   A burst of a killed transfer is not issued: its command is marked and the consumer
+   produces its beats itself (data not used), so the row structure downstream stays whole.
+   R errors record cause 5 or 6 and kill the transfer.
+
+Realignment (``nj_dma_realign``)
+   Per row, with source offset *a* = ``src mod B``, destination offset *d* = ``dst mod B``:
+   the row occupies *ns* = ceil((a + len)/B) source beats and *nd* = ceil((d + len)/B)
+   destination beats. Destination beat *k* is bytes ``[o, o + B)`` of the 2B-byte window
+   {source beat *m*, source beat *m-1*} with *o* = B - (d - a) and *m* = *k* when d >= a,
+   else *o* = a - d and *m* = *k* + 1 (one source beat is taken before the first output).
+   When the source beats run out, the last destination beat is formed from the held beat
+   alone. Strobes: the first beat from byte *d*, the last up to byte (d + len - 1) mod B.
+   Pipeline: a row-preparation stage (offsets, beat counts), the control stage that
+   registers {current, previous} and *o*, a word shift by o[..3] (8-byte steps), and a byte
+   shift by o[2:0]: three register stages after the input, one beat per cycle.
+
+Write engine (``nj_dma_axi_wr``)
+   Issues AW from the splitter while fewer than ``DmaMaxWrites`` write bursts are awaiting
+   B. Each issued burst's beat count enters the W command FIFO (W never precedes its AW)
+   and a B FIFO entry; the W path takes destination beats, counts them and sets ``wlast``.
+   A killed transfer's bursts are not issued (their beats are dropped); beats of bursts
+   already issued go out with strobes low. The B tracker takes B in order, records cause 7
+   or 8 on an error, and at the transfer's end marker reports the transfer's AXI side done.
+
+TCDM lanes (``nj_dma_tcdm``, ``nj_dma_lane``)
+   ``DmaLanes`` independent 64-bit lanes; lane *l* serves 64-bit word *l* of every beat (word
+   address ``beat_offset/8 + l``), so the lanes of one beat hit consecutive banks. Each lane
+   has a read request FIFO, a write request FIFO, a round-robin choice between them, its own
+   request register (``nj_skid_buffer``) and a response FIFO of 4 entries protected by
+   credits (a read is requested only with a free entry, as responses cannot be held off). A
+   word that holds none of the row's bytes, and any word of a killed transfer, is not
+   accessed: it passes through the lane's tag pipeline without a request, keeping order. A
+   beat is written when every lane has room for its word and read into a source beat when
+   every lane has its word, so a bank conflict stalls only its lane until that lane's 4
+   buffered words are used up. An uncorrectable response to a word with row bytes records
+   cause 9 and kills the transfer. Each lane returns the transfer's end token after its last
+   write response; the transfer's TCDM side is done when all lanes have returned it.
+
+Completion (``nj_dma_cpl``)
+   The completion-order FIFO holds the sequence numbers from the address generator. The
+   head completes when its destination side reports done (the B tracker for AXI writes,
+   the lanes' end tokens for TCDM writes), which keeps completion in launch order. It writes
+   ``XFER_STATUS``, ``DONE_ID``, the set's ``IRQ_STATUS``, pulses ``evt_done_o`` (and
+   ``evt_err_o``), and decrements the in-flight count. The kill table (one bit and a cause
+   per ID mod 16) is set by the error sources and by ``ABORT``, and cleared at launch; every
+   stage that starts a burst or a TCDM access looks up its transfer's bit.
+
+CDC bridge (``nj_dma_cdc_bridge``)
+   Five ``nj_cdc_fifo`` instances, AW, W, AR, B of depth 8 and R of depth 16, carrying the
+   channel payloads unchanged. The R FIFO covers the pointer round trip (two synchronizer
+   cycles each way plus the registers, about 6 SoC cycles), so 400 MHz R beats are never
+   throttled by the crossing.
+
+AXI manager properties
+----------------------
+
+* INCR bursts only, ``size`` = log2(B), ``len`` up to 255, never crossing 4 KiB; addresses
+  aligned to B; ``lock``, ``cache``, ``prot`` and ``qos`` are 0; ID 0 on AW and AR.
+* At most ``DmaMaxReads`` AR without their last R, at most ``DmaMaxWrites`` AW without B.
+* ``wstrb`` covers only the bytes of the transfer; W beats of a killed burst have no strobe.
+* R and B are always eventually taken; ``rready`` may drop when the realignment or the TCDM
+  lanes are full.
+
+Latencies and throughput (design figures, cluster cycles)
+---------------------------------------------------------
+
+* Launch read: 7 cycles from the port's handshake to the response, plus the port's own
+  register stages (a hart sees about 10).
+* AXI-to-TCDM: about 6 cycles from the launch to the first AR at the bridge; the data of an
+  R beat reaches its TCDM banks about 6 cycles after it leaves the CDC FIFO; completion
+  about 4 cycles after the last TCDM write response.
+* TCDM-to-AXI: the first TCDM read about 6 cycles after the launch; a W beat about 7 cycles
+  after its TCDM responses.
+* Throughput: one beat of B bytes per cluster cycle through the realignment and the lanes
+  (1.25 times the SoC side at 400 MHz); the AXI side is limited by the outstanding bursts
+  and the memory's latency. Measured figures are printed by the tests as ``PERF`` lines.
+
+Errors
+------
+
+SLVERR or DECERR on R or B, or an uncorrectable TCDM word read for an AXI write, kill the
+transfer: from the next cycle no burst or TCDM access of it starts; bursts already issued
+drain (R beats taken and dropped, W beats with strobes low, B taken); the address generator
+stops its rows; it completes as failed with the first cause recorded, the error interrupt
+rises, and the next queued transfer runs. TCDM write responses with ``err`` (a partial write
+to an uncorrectable word) are counted as done; the TCDM's own ECC reporting covers them.
+
+Events
+------
+
+``evt_rd_beats_o`` counts R beats taken from the CDC bridge, ``evt_wr_beats_o`` W beats put
+into it (0 or 1 per cycle each), ``evt_busy_o`` is high while ``STATUS.busy``. The control
+block counts them as the cluster counters DMA read beats, DMA write beats and DMA busy
+cycles.
+
+Verification hooks
+------------------
+
+Bound checkers in ``dv/assert/dma`` check every valid/ready handshake of the unit (payload
+stable while valid and not ready, valid not withdrawn), the AXI manager's outstanding-burst
+limits and W beat counts per burst, the lane credit counters (never below zero or above the
+FIFO depth, a response only with a credit), the in-flight counter, and the FIFOs through the
+common-cell checkers.
