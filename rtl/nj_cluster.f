@@ -8,5 +8,6 @@
 -F fpss/fpss.f
 -F stream/stream.f
 -F ctrl/ctrl.f
+-F dma/dma.f
 -F top/core_complex.f
 -F top/top.f
