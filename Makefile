@@ -48,7 +48,7 @@ lint-slang:
 	@for c in $(CONFIGS); do \
 	  echo "lint: slang $${c%:*}"; \
 	  slang -q -F $(RTL_F) --top $(TOP) -G CfgSel=$${c#*:} \
-	    --suppress-warnings rtl/ctrl/gen || exit 1; \
+	    --suppress-warnings rtl/ctrl/gen --suppress-warnings rtl/dma/gen || exit 1; \
 	done
 
 lint-format:
@@ -66,7 +66,8 @@ elab:
 	@for c in $(CONFIGS); do \
 	  echo "elab: yosys read_slang $${c%:*}"; \
 	  yosys -q -l $(BUILD)/elab/$${c%:*}.log -p "read_slang -D SYNTHESIS -F $(RTL_F) \
-	    --top $(TOP) -G CfgSel=$${c#*:} --suppress-warnings rtl/ctrl/gen; hierarchy -check -top $(TOP); proc; opt_clean; \
+	    --top $(TOP) -G CfgSel=$${c#*:} --suppress-warnings rtl/ctrl/gen \
+	    --suppress-warnings rtl/dma/gen; hierarchy -check -top $(TOP); proc; opt_clean; \
 	    check -assert; \
 	    select -assert-none t:\$$dlatch t:\$$adlatch %u t:\$$dlatchsr %u \
 	      w:*en_latched %ci1 %d" \

@@ -172,6 +172,12 @@ Ordering rules
 
 * Transfers start and complete in launch order (over all sets). Within a transfer, no order
   between its bytes is promised.
+* Consecutive transfers overlap: transfer *n+1* may read its source before the writes of
+  transfer *n* (or any earlier one) are performed. A transfer whose source overlaps the
+  destination of an earlier transfer, or whose destination overlaps the source or
+  destination of an earlier transfer still running, must be launched only after that
+  transfer reads as done. The C++ model and the tests follow this rule: they may assume
+  sequential semantics only for transfers launched after the earlier one is done.
 * When ID *n* reads as done (``DONE_ID`` or ``XFER_STATUS``, or the interrupt of its set was
   seen), then for *n* and every transfer launched before it: every TCDM write has been
   performed (a later load from any hart sees the data), every AXI write has received its B

@@ -252,6 +252,8 @@ module nj_dma_realign #(
   nj_dma_seq_t s2_seq_q;
   logic s2_to_tcdm_q;
   logic s2_load;
+  logic out_valid_q;
+  logic out_load;
   logic [S1Width-1:0] word_shifted;
 
   assign word_shifted = S1Width'(s1_win_q >> (64 * s1_shift_q[ShiftWidth-1:3]));
@@ -262,7 +264,7 @@ module nj_dma_realign #(
       s2_valid_q <= 1'b0;
     end else if (s2_load) begin
       s2_valid_q <= 1'b1;
-    end else if (out_fire) begin
+    end else if (out_load) begin
       s2_valid_q <= 1'b0;
     end
   end
@@ -280,17 +282,13 @@ module nj_dma_realign #(
   end
 
   // The output register holds the byte-shifted beat.
-  logic out_valid_q;
-  logic out_fire;
   logic [DataWidth-1:0] out_data_q;
   logic [Bytes-1:0] out_strb_q;
   logic [31:0] out_addr_q;
   logic out_end_q;
   nj_dma_seq_t out_seq_q;
   logic out_to_tcdm_q;
-  logic out_load;
 
-  assign out_fire = out_valid_q && out_ready_i;
   assign out_load = s2_valid_q && (!out_valid_q || out_ready_i);
   assign s2_free = !s2_valid_q || out_load;
 

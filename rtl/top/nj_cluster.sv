@@ -3,7 +3,8 @@
 // Flat AXI4, interrupt, Q-channel, DMI and MBIST ports as an SoC integrates them. This file
 // only maps the flat ports onto the packed-struct ports of nj_cluster_body (which holds the
 // cluster) and drives the ports of units not in this release to their idle values (see the
-// known-issues list). No logic and no register of its own.
+// known-issues list). No logic and no register of its own. The DMA manager's data fields
+// are Cfg.DmaDataWidth bits wide, its other fields nj_dma_pkg structs.
 // Latency: none (wiring only).
 module nj_cluster
   import nj_pkg::*;
@@ -12,7 +13,7 @@ module nj_cluster
     parameter nj_cfg_pkg::nj_cfg_t Cfg = nj_cfg_pkg::cfg_select(CfgSel),
     localparam int unsigned NumHarts = Cfg.NumHarts,
     localparam int unsigned DmaWidth = Cfg.DmaDataWidth,
-    localparam int unsigned DmaIdWidth = 4
+    localparam int unsigned DmaIdWidth = nj_dma_pkg::DmaIdWidth
 ) (
     // clocks, resets, straps
     input  logic                      clk_i,
@@ -175,6 +176,9 @@ module nj_cluster
   nj_axi_rsp_t soc_host_rsp;
   nj_axi_req_t soc_ext_req;
   nj_axi_rsp_t soc_ext_rsp;
+  nj_dma_pkg::nj_dma_ax_t soc_dma_aw;
+  nj_dma_pkg::nj_dma_ax_t soc_dma_ar;
+  nj_dma_pkg::nj_dma_b_t  soc_dma_b;
 
   // ---------------------------------------------------------------------------------------
   // Host slave: flat ports to the SoC face of its CDC bridge (in the body)
@@ -283,6 +287,26 @@ module nj_cluster
       .soc_host_rsp_o(soc_host_rsp),
       .soc_ext_req_o (soc_ext_req),
       .soc_ext_rsp_i (soc_ext_rsp),
+      .soc_dma_aw_valid_o(d_axi_awvalid),
+      .soc_dma_aw_ready_i(d_axi_awready),
+      .soc_dma_aw_o      (soc_dma_aw),
+      .soc_dma_w_valid_o (d_axi_wvalid),
+      .soc_dma_w_ready_i (d_axi_wready),
+      .soc_dma_w_data_o  (d_axi_wdata),
+      .soc_dma_w_strb_o  (d_axi_wstrb),
+      .soc_dma_w_last_o  (d_axi_wlast),
+      .soc_dma_b_valid_i (d_axi_bvalid),
+      .soc_dma_b_ready_o (d_axi_bready),
+      .soc_dma_b_i       (soc_dma_b),
+      .soc_dma_ar_valid_o(d_axi_arvalid),
+      .soc_dma_ar_ready_i(d_axi_arready),
+      .soc_dma_ar_o      (soc_dma_ar),
+      .soc_dma_r_valid_i (d_axi_rvalid),
+      .soc_dma_r_ready_o (d_axi_rready),
+      .soc_dma_r_id_i    (d_axi_rid),
+      .soc_dma_r_data_i  (d_axi_rdata),
+      .soc_dma_r_resp_i  (nj_axi_resp_e'(d_axi_rresp)),
+      .soc_dma_r_last_i  (d_axi_rlast),
       .irq_ext_i     (irq_ext_i),
       .rtc_i         (rtc_i),
       .irq_eoc_o     (irq_eoc_o),
@@ -293,32 +317,29 @@ module nj_cluster
   // ---------------------------------------------------------------------------------------
   // Ports of units not in this release: idle values
   // ---------------------------------------------------------------------------------------
-  assign d_axi_awid     = '0;
-  assign d_axi_awaddr   = '0;
-  assign d_axi_awlen    = '0;
-  assign d_axi_awsize   = '0;
-  assign d_axi_awburst  = '0;
-  assign d_axi_awlock   = 1'b0;
-  assign d_axi_awcache  = '0;
-  assign d_axi_awprot   = '0;
-  assign d_axi_awqos    = '0;
-  assign d_axi_awvalid  = 1'b0;
-  assign d_axi_wdata    = '0;
-  assign d_axi_wstrb    = '0;
-  assign d_axi_wlast    = 1'b0;
-  assign d_axi_wvalid   = 1'b0;
-  assign d_axi_bready   = 1'b1;
-  assign d_axi_arid     = '0;
-  assign d_axi_araddr   = '0;
-  assign d_axi_arlen    = '0;
-  assign d_axi_arsize   = '0;
-  assign d_axi_arburst  = '0;
-  assign d_axi_arlock   = 1'b0;
-  assign d_axi_arcache  = '0;
-  assign d_axi_arprot   = '0;
-  assign d_axi_arqos    = '0;
-  assign d_axi_arvalid  = 1'b0;
-  assign d_axi_rready   = 1'b1;
+  // ---------------------------------------------------------------------------------------
+  // DMA manager: SoC face of its CDC bridge to flat ports
+  // ---------------------------------------------------------------------------------------
+  assign d_axi_awid    = soc_dma_aw.id;
+  assign d_axi_awaddr  = soc_dma_aw.addr;
+  assign d_axi_awlen   = soc_dma_aw.len;
+  assign d_axi_awsize  = soc_dma_aw.size;
+  assign d_axi_awburst = soc_dma_aw.burst;
+  assign d_axi_awlock  = soc_dma_aw.lock;
+  assign d_axi_awcache = soc_dma_aw.cache;
+  assign d_axi_awprot  = soc_dma_aw.prot;
+  assign d_axi_awqos   = soc_dma_aw.qos;
+  assign d_axi_arid    = soc_dma_ar.id;
+  assign d_axi_araddr  = soc_dma_ar.addr;
+  assign d_axi_arlen   = soc_dma_ar.len;
+  assign d_axi_arsize  = soc_dma_ar.size;
+  assign d_axi_arburst = soc_dma_ar.burst;
+  assign d_axi_arlock  = soc_dma_ar.lock;
+  assign d_axi_arcache = soc_dma_ar.cache;
+  assign d_axi_arprot  = soc_dma_ar.prot;
+  assign d_axi_arqos   = soc_dma_ar.qos;
+  assign soc_dma_b.id  = d_axi_bid;
+  assign soc_dma_b.resp = nj_axi_resp_e'(d_axi_bresp);
 
   // Q-channel: never accepts a quiesce (QACCEPTn high), never denies, reports activity.
   assign qacceptn_o     = 1'b1;
@@ -336,9 +357,7 @@ module nj_cluster
   // Inputs of the units not in this release.
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_inputs;
-  assign unused_inputs = ^{d_axi_awready, d_axi_wready, d_axi_bid, d_axi_bresp, d_axi_bvalid,
-                           d_axi_arready, d_axi_rid, d_axi_rdata, d_axi_rresp, d_axi_rlast,
-                           d_axi_rvalid, qreqn_i, dmi_req_valid_i, dmi_req_addr_i,
+  assign unused_inputs = ^{qreqn_i, dmi_req_valid_i, dmi_req_addr_i,
                            dmi_req_op_i, dmi_req_data_i, dmi_rsp_ready_i, mbist_en_i,
                            mbist_req_i, mbist_we_i, mbist_bank_i, mbist_addr_i,
                            mbist_wdata_i};

@@ -2,16 +2,17 @@
 //
 // Cluster domain (clk_i): NumHarts core complexes, the shared L1 instruction cache, the
 // TCDM (crossbar and SECDED banks), the narrow AXI interconnect with the AXI-to-TCDM
-// adapter, and the control block. SoC domain (soc_clk_i): the SoC faces of the AXI CDC
-// bridges of the 64-bit host slave and the 64-bit narrow master, as nj_axi_req_t and
-// nj_axi_rsp_t. Each domain has its own reset synchronizer; levels (irq_ext_i, rtc_i)
+// adapter, the control block and the DMA engine. SoC domain (soc_clk_i): the SoC faces of
+// the AXI CDC bridges of the 64-bit host slave and the 64-bit narrow master, as
+// nj_axi_req_t and nj_axi_rsp_t, and of the DMA manager (Cfg.DmaDataWidth data). Each domain has its own reset synchronizer; levels (irq_ext_i, rtc_i)
 // cross through two-flop synchronizers. nj_cluster maps the flat SoC ports onto these.
 // Latency: host access to TCDM about 12 cluster cycles plus the two crossings.
 module nj_cluster_body
   import nj_pkg::*;
 #(
     parameter nj_cfg_pkg::nj_cfg_t Cfg = nj_cfg_pkg::NjCfgEdgeMain,
-    localparam int unsigned NumHarts = Cfg.NumHarts
+    localparam int unsigned NumHarts = Cfg.NumHarts,
+    localparam int unsigned DmaWidth = Cfg.DmaDataWidth
 ) (
     // clocks, resets, straps
     input  logic                clk_i,
@@ -26,6 +27,27 @@ module nj_cluster_body
     // narrow AXI4 master, SoC face of its CDC bridge
     output nj_axi_req_t         soc_ext_req_o,
     input  nj_axi_rsp_t         soc_ext_rsp_i,
+    // DMA AXI4 manager, SoC face of its CDC bridge
+    output logic                              soc_dma_aw_valid_o,
+    input  logic                              soc_dma_aw_ready_i,
+    output nj_dma_pkg::nj_dma_ax_t            soc_dma_aw_o,
+    output logic                              soc_dma_w_valid_o,
+    input  logic                              soc_dma_w_ready_i,
+    output logic [DmaWidth-1:0]               soc_dma_w_data_o,
+    output logic [DmaWidth/8-1:0]             soc_dma_w_strb_o,
+    output logic                              soc_dma_w_last_o,
+    input  logic                              soc_dma_b_valid_i,
+    output logic                              soc_dma_b_ready_o,
+    input  nj_dma_pkg::nj_dma_b_t             soc_dma_b_i,
+    output logic                              soc_dma_ar_valid_o,
+    input  logic                              soc_dma_ar_ready_i,
+    output nj_dma_pkg::nj_dma_ax_t            soc_dma_ar_o,
+    input  logic                              soc_dma_r_valid_i,
+    output logic                              soc_dma_r_ready_o,
+    input  logic [nj_dma_pkg::DmaIdWidth-1:0] soc_dma_r_id_i,
+    input  logic [DmaWidth-1:0]               soc_dma_r_data_i,
+    input  nj_axi_resp_e                      soc_dma_r_resp_i,
+    input  logic                              soc_dma_r_last_i,
     // interrupts and time
     input  logic [NumHarts-1:0] irq_ext_i,
     input  logic                rtc_i,
@@ -148,18 +170,11 @@ module nj_cluster_body
       .tcdm_rsp_i      (tcdm_rsp[HostTcdmPort])
   );
 
-  // The DMA window answers DECERR until the DMA engine is part of the cluster.
-  nj_axi_err_sub u_dma_window_err (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_n),
-      .axi_req_i(sub_req[SubDma]),
-      .axi_rsp_o(sub_rsp[SubDma])
-  );
-
   // ---------------------------------------------------------------------------------------
   // Core complexes
   // ---------------------------------------------------------------------------------------
   nj_hart_ctrl_t   [NumHarts-1:0] hart_ctrl;
+  nj_hart_ctrl_t   [NumHarts-1:0] hart_ctrl_ctrl;
   nj_hart_status_t [NumHarts-1:0] hart_status;
   nj_perf_event_t  [NumHarts-1:0] hart_perf;
   logic            [NumHarts-1:0] l1_req_valid;
@@ -224,11 +239,104 @@ module nj_cluster_body
     );
   end
 
-  // The DMA lanes stay idle until the DMA engine is part of the cluster.
-  for (genvar l = 0; l < Cfg.DmaLanes; l++) begin : gen_dma_lane_idle
-    assign tcdm_req_valid[DmaPortBase+l] = 1'b0;
-    assign tcdm_req[DmaPortBase+l]       = '0;
+  // ---------------------------------------------------------------------------------------
+  // DMA engine: host window on the interconnect, the harts' peripheral ports through a
+  // demux per hart, lanes on the crossbar ports reserved at DmaPortBase
+  // ---------------------------------------------------------------------------------------
+  logic          [NumHarts-1:0] ctrl_periph_req_valid;
+  nj_mem32_req_t [NumHarts-1:0] ctrl_periph_req;
+  logic          [NumHarts-1:0] ctrl_periph_req_ready;
+  nj_mem32_rsp_t [NumHarts-1:0] ctrl_periph_rsp;
+  logic          [NumHarts-1:0] dma_periph_req_valid;
+  nj_mem32_req_t [NumHarts-1:0] dma_periph_req;
+  logic          [NumHarts-1:0] dma_periph_req_ready;
+  nj_mem32_rsp_t [NumHarts-1:0] dma_periph_rsp;
+  logic          [NumHarts-1:0] dma_hart_irq;
+  logic          [         7:0] dma_evt_rd_beats;
+  logic          [         7:0] dma_evt_wr_beats;
+  logic                         dma_evt_busy;
+  logic                         dma_evt_done;
+  logic                         dma_evt_err;
+  logic                         dma_launch_stop;
+  // The power controller's inputs from the DMA: hold launches, and the idle level for its
+  // quiesce decision. No power controller yet: launches are never held and idle is unused.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                         dma_idle;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign dma_launch_stop = 1'b0;
+
+  for (genvar h = 0; h < NumHarts; h++) begin : gen_periph_demux
+    nj_cluster_periph_demux u_periph_demux (
+        .clk_i           (clk_i),
+        .rst_ni          (rst_n),
+        .hart_req_valid_i(periph_req_valid[h]),
+        .hart_req_i      (periph_req[h]),
+        .hart_req_ready_o(periph_req_ready[h]),
+        .hart_rsp_o      (periph_rsp[h]),
+        .ctrl_req_valid_o(ctrl_periph_req_valid[h]),
+        .ctrl_req_o      (ctrl_periph_req[h]),
+        .ctrl_req_ready_i(ctrl_periph_req_ready[h]),
+        .ctrl_rsp_i      (ctrl_periph_rsp[h]),
+        .dma_req_valid_o (dma_periph_req_valid[h]),
+        .dma_req_o       (dma_periph_req[h]),
+        .dma_req_ready_i (dma_periph_req_ready[h]),
+        .dma_rsp_i       (dma_periph_rsp[h])
+    );
+
+    // The control block leaves dma_irq low; the DMA engine drives it.
+    always_comb begin : proc_hart_ctrl
+      hart_ctrl[h]         = hart_ctrl_ctrl[h];
+      hart_ctrl[h].dma_irq = dma_hart_irq[h];
+    end
   end
+
+  nj_dma #(
+      .Cfg(Cfg)
+  ) u_dma (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_n),
+      .soc_clk_i         (soc_clk_i),
+      .soc_rst_ni        (soc_rst_n),
+      .axi_req_i         (sub_req[SubDma]),
+      .axi_rsp_o         (sub_rsp[SubDma]),
+      .periph_req_valid_i(dma_periph_req_valid),
+      .periph_req_i      (dma_periph_req),
+      .periph_req_ready_o(dma_periph_req_ready),
+      .periph_rsp_o      (dma_periph_rsp),
+      .tcdm_req_valid_o  (tcdm_req_valid[DmaPortBase+:Cfg.DmaLanes]),
+      .tcdm_req_o        (tcdm_req[DmaPortBase+:Cfg.DmaLanes]),
+      .tcdm_gnt_i        (tcdm_gnt[DmaPortBase+:Cfg.DmaLanes]),
+      .tcdm_rsp_i        (tcdm_rsp[DmaPortBase+:Cfg.DmaLanes]),
+      .launch_stop_i     (dma_launch_stop),
+      .idle_o            (dma_idle),
+      .evt_rd_beats_o    (dma_evt_rd_beats),
+      .evt_wr_beats_o    (dma_evt_wr_beats),
+      .evt_busy_o        (dma_evt_busy),
+      .evt_done_o        (dma_evt_done),
+      .evt_err_o         (dma_evt_err),
+      .hart_irq_o        (dma_hart_irq),
+      .soc_aw_valid_o    (soc_dma_aw_valid_o),
+      .soc_aw_ready_i    (soc_dma_aw_ready_i),
+      .soc_aw_o          (soc_dma_aw_o),
+      .soc_w_valid_o     (soc_dma_w_valid_o),
+      .soc_w_ready_i     (soc_dma_w_ready_i),
+      .soc_w_data_o      (soc_dma_w_data_o),
+      .soc_w_strb_o      (soc_dma_w_strb_o),
+      .soc_w_last_o      (soc_dma_w_last_o),
+      .soc_b_valid_i     (soc_dma_b_valid_i),
+      .soc_b_ready_o     (soc_dma_b_ready_o),
+      .soc_b_i           (soc_dma_b_i),
+      .soc_ar_valid_o    (soc_dma_ar_valid_o),
+      .soc_ar_ready_i    (soc_dma_ar_ready_i),
+      .soc_ar_o          (soc_dma_ar_o),
+      .soc_r_valid_i     (soc_dma_r_valid_i),
+      .soc_r_ready_o     (soc_dma_r_ready_o),
+      .soc_r_id_i        (soc_dma_r_id_i),
+      .soc_r_data_i      (soc_dma_r_data_i),
+      .soc_r_resp_i      (soc_dma_r_resp_i),
+      .soc_r_last_i      (soc_dma_r_last_i)
+  );
 
   // ---------------------------------------------------------------------------------------
   // Shared L1 instruction cache and the cores' external accesses
@@ -295,13 +403,21 @@ module nj_cluster_body
   // ---------------------------------------------------------------------------------------
   nj_ctrl_pkg::nj_ctrl_evt_t cluster_event;
 
-  // Events of the units not in this release (DMA, Q-channel) are zero.
+  // Events of the units not in this release (Q-channel) are zero. The control block counts
+  // DMA read and write beats together in dma_beats until its event record has separate
+  // dma_rd_beats, dma_wr_beats and dma_busy fields; dma_busy is then connected as well.
   always_comb begin : proc_cluster_event
     cluster_event            = '0;
     cluster_event.ecc_corr   = 8'($countones(ecc_corr));
     cluster_event.ecc_uncorr = 8'($countones(ecc_uncorr));
     cluster_event.l1_miss    = l1_miss;
+    cluster_event.dma_beats  = dma_evt_rd_beats + dma_evt_wr_beats;
+    cluster_event.dma_done   = dma_evt_done;
+    cluster_event.dma_err    = dma_evt_err;
   end
+
+  logic unused_dma_busy;
+  assign unused_dma_busy = dma_evt_busy;
 
   nj_ctrl #(
       .Cfg(Cfg)
@@ -310,11 +426,11 @@ module nj_cluster_body
       .rst_ni            (rst_n),
       .axi_req_i         (sub_req[SubCtrl]),
       .axi_rsp_o         (sub_rsp[SubCtrl]),
-      .periph_req_valid_i(periph_req_valid),
-      .periph_req_i      (periph_req),
-      .periph_req_ready_o(periph_req_ready),
-      .periph_rsp_o      (periph_rsp),
-      .hart_ctrl_o       (hart_ctrl),
+      .periph_req_valid_i(ctrl_periph_req_valid),
+      .periph_req_i      (ctrl_periph_req),
+      .periph_req_ready_o(ctrl_periph_req_ready),
+      .periph_rsp_o      (ctrl_periph_rsp),
+      .hart_ctrl_o       (hart_ctrl_ctrl),
       .hart_status_i     (hart_status),
       .perf_i            (hart_perf),
       .hart_id_base_i    (hart_id_base_i),

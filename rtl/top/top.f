@@ -1,2 +1,3 @@
+nj_cluster_periph_demux.sv
 nj_cluster_body.sv
 nj_cluster.sv

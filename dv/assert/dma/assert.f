@@ -1,0 +1,7 @@
+nj_dma_handshake_checker.sv
+nj_dma_axi_checker.sv
+nj_dma_lane_checker.sv
+nj_dma_launch_checker.sv
+nj_dma_checker.sv
+nj_cluster_periph_demux_checker.sv
+nj_dma_bind.sv
