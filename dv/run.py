@@ -224,6 +224,9 @@ def run_model(build, cfg, test, log):
     cmd = [exe, "--cfg", cfg, "--image", image, "--dir", out,
            "--log", os.path.join(out, "model_commits.log")]
     cmd += ["--boot"] if boot else ["--host", os.path.join(out, "host.so")]
+    pfile = os.path.join(CASES, test, "plusargs.txt")
+    if os.path.isfile(pfile):
+        cmd += ["--plusargs", pfile]  # the DMA port memory's settings (fill, error ranges)
     # PERF lines of a model run count model steps, not cycles: they stay in the log only.
     rc, o = run(cmd, log=log, timeout=MODEL_TIMEOUT)
     if rc or not PASS_RE.search(o) or FAIL_RE.search(o):

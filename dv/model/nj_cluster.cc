@@ -7,7 +7,7 @@
 
 namespace nj {
 
-Cluster::Cluster(const Cfg &cfg) : cfg_(cfg), mem_(cfg), ctrl_(*this) {
+Cluster::Cluster(const Cfg &cfg) : cfg_(cfg), mem_(cfg), ctrl_(*this), dma_(*this) {
   for (unsigned h = 0; h < cfg.num_harts; h++) harts_.push_back(std::make_unique<Hart>(*this, h));
 }
 
@@ -21,7 +21,18 @@ unsigned Cluster::host_read(uint32_t addr, unsigned size, uint64_t &data) {
     data = mem_.read_tcdm(addr, size);
     return 0;
   }
-  if (off >= kDmaOffset) return 2;
+  if (off >= kDmaOffset) {
+    // DMA window: 32-bit registers, a 64-bit beat is two registers, lower first.
+    uint64_t v = 0;
+    for (unsigned i = 0; i < size; i += 4) {
+      uint32_t d = 0;
+      bool vol = false;
+      if (dma_.read(-1, (off - kDmaOffset + i) & ~3u, d, vol) != Access::Ok) return 2;
+      v |= static_cast<uint64_t>(d) << (8 * i);
+    }
+    data = v;
+    return 0;
+  }
   uint64_t v = 0;
   for (unsigned i = 0; i < size; i += 4) {
     uint32_t d = 0;
@@ -41,7 +52,13 @@ unsigned Cluster::host_write(uint32_t addr, unsigned size, uint64_t data) {
     mem_.write_tcdm(addr, size, data);
     return 0;
   }
-  if (off >= kDmaOffset) return 2;
+  if (off >= kDmaOffset) {
+    for (unsigned i = 0; i < size; i += 4) {
+      const uint32_t d = static_cast<uint32_t>(data >> (8 * i));
+      if (dma_.write(-1, (off - kDmaOffset + i) & ~3u, d) != Access::Ok) return 2;
+    }
+    return 0;
+  }
   for (unsigned i = 0; i < size; i += 4) {
     const uint32_t d = static_cast<uint32_t>(data >> (8 * i));
     if (ctrl_.write(-1, (off - kCtrlOffset + i) & ~3u, d, 0xf) != Access::Ok) return 2;

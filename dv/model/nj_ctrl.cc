@@ -21,6 +21,11 @@ void Ctrl::eoc_event() {
   if (run_ != 0 && (eoc_done_ & run_) == run_) irq_status_ |= 1u;
 }
 
+void Ctrl::dma_event(bool err) {
+  irq_status_ |= 2u;
+  if (err) irq_status_ |= 4u;
+}
+
 Access Ctrl::read(int hart, uint32_t off, uint32_t &d) {
   const Cfg &c = cl_.cfg();
   d = 0;

@@ -64,6 +64,7 @@ uint32_t Hart::pending_irqs() const {
   if (c.msip(index_)) mip |= 1u << 3;
   if (c.mtip(index_)) mip |= 1u << 7;
   if (c.wake_irq(index_)) mip |= 1u << 19;
+  if (cl_.dma().hart_irq(index_)) mip |= 1u << 18;
   if (memerr_ & 1u) mip |= 1u << 17;
   mip |= 1u << 16;  // the model's FP subsystem is always idle between instructions
   return mip;
@@ -166,7 +167,12 @@ Access Hart::load(uint32_t addr, unsigned size, uint64_t &data, bool &vol) {
     return Access::Ok;
   }
   if (off < kCtrlOffset || off >= kReservedOffset) return Access::Fault;
-  if (off >= kDmaOffset) return Access::BusError;
+  if (off >= kDmaOffset) {
+    uint32_t d = 0;
+    const Access a = cl_.dma().read(static_cast<int>(index_), (off - kDmaOffset) & ~3u, d, vol);
+    data = (static_cast<uint64_t>(d) >> (8 * (off & 3u)));
+    return a;
+  }
   uint32_t d = 0;
   const uint32_t reg = (off - kCtrlOffset) & ~3u;
   const Access a = cl_.ctrl().read(static_cast<int>(index_), reg, d);
@@ -195,7 +201,10 @@ Access Hart::store(uint32_t addr, unsigned size, uint64_t data) {
     return Access::Ok;
   }
   if (off < kCtrlOffset || off >= kReservedOffset) return Access::Fault;
-  if (off >= kDmaOffset) return Access::BusError;
+  if (off >= kDmaOffset) {
+    return cl_.dma().write(static_cast<int>(index_), (off - kDmaOffset) & ~3u,
+                           static_cast<uint32_t>(data << (8 * (off & 3u))));
+  }
   const uint32_t reg = (off - kCtrlOffset) & ~3u;
   const uint32_t sh = 8 * (off & 3u);
   const uint8_t be = static_cast<uint8_t>(((1u << size) - 1u) << (off & 3u));

@@ -31,6 +31,8 @@ void Memory::write_tcdm(uint32_t addr, unsigned size, uint64_t data) {
   }
 }
 
+void Memory::undefine_tcdm(uint32_t addr) { defined_[addr - cfg_.cluster_base] = 0; }
+
 bool Memory::tcdm_defined(uint32_t addr) const {
   return defined_[addr - cfg_.cluster_base] != 0;
 }
@@ -51,9 +53,9 @@ void Memory::write_ext(uint32_t addr, unsigned size, uint64_t data) {
 Cfg Cfg::select(unsigned sel) {
   Cfg c;
   if (sel == 1) {
-    c = Cfg{2, 32, 2, 2, 4, 32768, 8, 0x10000000u, 0x10000000u, 0};
+    c = Cfg{2, 32, 2, 2, 4, 32768, 8, 0x10000000u, 0x10000000u, 0, 16, 2, 4, 4};
   } else {
-    c = Cfg{8, 64, 3, 4, 16, 131072, 32, 0x10000000u, 0x10000000u, 0};
+    c = Cfg{8, 64, 3, 4, 16, 131072, 32, 0x10000000u, 0x10000000u, 0, 64, 8, 16, 8};
   }
   return c;
 }

@@ -17,6 +17,8 @@
 #include <memory>
 #include <string>
 #include <unordered_map>
+#include <unordered_set>
+#include <algorithm>
 #include <vector>
 
 namespace nj {
@@ -33,6 +35,10 @@ struct Cfg {
   uint32_t cluster_base;
   uint32_t boot_addr_reset;
   uint32_t hart_id_base;
+  unsigned dma_bytes;  // DMA AXI data width in bytes
+  unsigned dma_lanes;
+  unsigned dma_max_reads;
+  unsigned dma_max_writes;
   static Cfg select(unsigned sel);  // 0 edge_main, 1 sensor_node
 };
 
@@ -81,6 +87,7 @@ class Memory {
   uint64_t read_tcdm(uint32_t addr, unsigned size) const;
   void write_tcdm(uint32_t addr, unsigned size, uint64_t data);
   bool tcdm_defined(uint32_t addr) const;
+  void undefine_tcdm(uint32_t addr);  // value left open by the specification (DMA errors)
   uint64_t read_ext(uint32_t addr, unsigned size) const;
   void write_ext(uint32_t addr, unsigned size, uint64_t data);
   uint32_t tcdm_bytes() const { return static_cast<uint32_t>(tcdm_.size()); }
@@ -110,6 +117,7 @@ class Ctrl {
   bool wake_irq(unsigned h) const { return (wake_irq_ >> h) & 1u; }
   void tick(uint64_t n) { mtime_ += n; }
   void eoc_event();
+  void dma_event(bool err);  // a DMA transfer completed (failed when err)
   uint32_t boot_addr() const { return boot_addr_; }
   bool barrier_waiting(unsigned h) const { return (barrier_arrived_ >> h) & 1u; }
 
@@ -131,6 +139,70 @@ class Ctrl {
   uint32_t barrier_release_ = 0;  // harts whose barrier read may complete
   uint32_t perf_ctrl_ = 1;
   std::array<std::array<uint64_t, 7>, 8> perf_shadow_ = {};
+};
+
+// DMA engine behaviour (DMA chapter) and the memory behind the DMA's AXI port.
+class Dma {
+ public:
+  explicit Dma(Cluster &cl);
+  // Accesses at offset off of the DMA window; requester is the hart index, -1 the host.
+  Access read(int requester, uint32_t off, uint32_t &data, bool &vol);
+  Access write(int requester, uint32_t off, uint32_t data);
+  // Level of hart h's DMA interrupt (mip bit 18).
+  bool hart_irq(unsigned h);
+  // Completes every launched transfer (end of test, observations of completion).
+  void flush();
+  // Memory behind the DMA port: the test bench agent's settings.
+  void set_fill(bool f) { fill_ = f; }
+  void add_error_range(uint32_t lo, uint32_t hi, unsigned resp);
+  bool ext_defined(uint32_t a) const;
+  uint8_t ext_read(uint32_t a) const;
+  const std::unordered_map<uint32_t, uint8_t> &ext_written() const { return ext_; }
+  static uint8_t fill_byte(uint32_t a);
+  uint64_t launched() const { return launched_; }
+
+ private:
+  struct Set {
+    uint32_t src = 0, dst = 0, len = 0, reps1 = 1, src_stride1 = 0, dst_stride1 = 0;
+    uint32_t reps2 = 1, src_stride2 = 0, dst_stride2 = 0;
+    uint32_t irq_enable = 0, irq_status = 0, last_id = 0;
+  };
+  struct Desc {
+    uint32_t src = 0, dst = 0, len = 0, reps1 = 1, reps2 = 1;
+    int32_t src_stride1 = 0, dst_stride1 = 0, src_stride2 = 0, dst_stride2 = 0;
+    unsigned set = 0;
+    uint32_t seq = 0;
+    uint32_t abort_cause = 0;
+  };
+  struct ErrRange {
+    uint32_t lo, hi;
+    unsigned resp;
+  };
+  static constexpr unsigned kQueueDepth = 8;
+  bool in_window(uint32_t a) const;
+  uint32_t check(const Desc &d) const;
+  uint32_t launch(unsigned set);
+  uint32_t axi_error(const Desc &d) const;
+  unsigned resp_for(uint64_t lo, uint64_t hi) const;
+  void copy(const Desc &d, bool undefined);
+  void complete_one();
+  void finish(const Desc &d, uint32_t cause);
+  void abort(uint32_t id);
+  uint32_t status_word() const;
+
+  Cluster &cl_;
+  std::vector<Set> sets_;
+  std::deque<Desc> queue_;
+  std::deque<Desc> recent_;  // the last completed transfers (abort races)
+  std::vector<uint32_t> xfer_status_;
+  uint32_t next_seq_ = 0;
+  uint32_t done_id_ = 0xffff;
+  uint64_t launched_ = 0;
+  uint64_t completed_ = 0;
+  bool fill_ = false;
+  std::vector<ErrRange> err_ranges_;
+  std::unordered_map<uint32_t, uint8_t> ext_;
+  std::unordered_set<uint32_t> ext_undef_;
 };
 
 // One stream unit (stream chapter): configuration registers, a running and a shadow job.
@@ -280,6 +352,7 @@ class Cluster {
   const Cfg &cfg() const { return cfg_; }
   Memory &mem() { return mem_; }
   Ctrl &ctrl() { return ctrl_; }
+  Dma &dma() { return dma_; }
   Hart &hart(unsigned h) { return *harts_[h]; }
   // Host accesses through the AXI slave (byte address, 4 or 8 bytes). Returns the AXI
   // response: 0 OKAY, 2 SLVERR, 3 DECERR.
@@ -298,6 +371,7 @@ class Cluster {
   Cfg cfg_;
   Memory mem_;
   Ctrl ctrl_;
+  Dma dma_;
   std::vector<std::unique_ptr<Hart>> harts_;
   uint64_t steps_ = 0;
   unsigned rr_ = 0;

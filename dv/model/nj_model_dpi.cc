@@ -18,6 +18,7 @@
 #include <cstdio>
 #include <deque>
 #include <memory>
+#include <unordered_set>
 #include <vector>
 
 #include "../tb/dpi/nj_host_harness.h"
@@ -304,6 +305,7 @@ int nj_sb_errors() { return g_errors; }
 // byte address from: [lo, hi) as byte addresses. Returns 0 when there is none.
 int nj_sb_mem_range(int from, int *lo, int *hi) {
   if (!g_cl) return 0;
+  g_cl->dma().flush();
   const uint32_t base = g_cl->cfg().cluster_base;
   const uint32_t n = g_cl->mem().tcdm_bytes();
   auto word_defined = [&](uint32_t w) {
@@ -342,6 +344,71 @@ int nj_sb_mem_check(int addr, long long data) {
     }
   }
   return bad ? 1 : 0;
+}
+
+// ---- DMA hooks ------------------------------------------------------------------------
+// A host read of the DMA window the design answered (launch reads have side effects).
+void nj_sb_host_read(int addr, int size) {
+  if (!g_cl) return;
+  uint64_t d = 0;
+  g_cl->host_read(static_cast<uint32_t>(addr), static_cast<unsigned>(size), d);
+}
+
+// Settings of the DMA port's memory agent: fill pattern and error ranges (resp 2 or 3).
+void nj_sb_dma_fill(int fill) {
+  if (g_cl) g_cl->dma().set_fill(fill != 0);
+}
+
+void nj_sb_dma_err_range(int lo, int hi, int resp) {
+  if (g_cl) {
+    g_cl->dma().add_error_range(static_cast<uint32_t>(lo), static_cast<uint32_t>(hi),
+                                static_cast<unsigned>(resp));
+  }
+}
+
+namespace {
+std::unordered_set<uint32_t> g_ext_seen;
+}
+
+// One byte the DMA wrote into the port's memory (end of test): compared with the model
+// where the model defines it. Returns 1 on a mismatch.
+int nj_sb_dma_ext_check(int addr, int data) {
+  if (!g_cl) return 0;
+  const uint32_t a = static_cast<uint32_t>(addr);
+  g_cl->dma().flush();
+  g_ext_seen.insert(a);
+  if (!g_cl->dma().ext_defined(a)) return 0;
+  const uint8_t m = g_cl->dma().ext_read(a);
+  if (m != static_cast<uint8_t>(data)) {
+    g_errors++;
+    if (g_errors <= kMaxMessages) {
+      std::printf("SB ERROR: DMA memory 0x%08" PRIx32 ": design 0x%02x, model 0x%02x\n", a,
+                  data & 0xff, m);
+    }
+    return 1;
+  }
+  return 0;
+}
+
+// Bytes the model's DMA wrote that the port's memory never received; counts as errors.
+int nj_sb_dma_ext_final() {
+  if (!g_cl) return 0;
+  g_cl->dma().flush();
+  int missing = 0;
+  for (const auto &kv : g_cl->dma().ext_written()) {
+    if (g_cl->dma().ext_defined(kv.first) && !g_ext_seen.count(kv.first)) {
+      if (missing == 0) {
+        std::printf("SB ERROR: DMA memory 0x%08" PRIx32 " written by the model, not by the design\n",
+                    kv.first);
+      }
+      missing++;
+    }
+  }
+  if (missing) g_errors++;
+  std::printf("SB: DMA memory: %zu bytes written by the design, %zu by the model, %" PRIu64
+              " transfers launched\n", g_ext_seen.size(), g_cl->dma().ext_written().size(),
+              g_cl->dma().launched());
+  return missing;
 }
 
 }  // extern "C"

@@ -29,6 +29,7 @@ int model_ref_read(uint32_t addr, unsigned size, uint64_t *data) {
 }
 
 unsigned irq_lines(nj::Cluster &cl) {
+  cl.dma().flush();  // an interrupt wait observes every completion
   return (cl.ctrl().irq_eoc() ? 1u : 0u) | (cl.ctrl().irq_dma() ? 2u : 0u) |
          (cl.ctrl().irq_err() ? 4u : 0u);
 }
@@ -46,12 +47,48 @@ bool load_image(nj::Cluster &cl, const std::string &path) {
   return true;
 }
 
+// The DMA port memory's settings among the test's plusargs (plusargs.txt of the test):
+// +axi_d_fill, +axi_d_slverr=<lo>:<hi>[,...], +axi_d_decerr=...
+void apply_plusargs(nj::Cluster &cl, const std::string &path) {
+  FILE *f = std::fopen(path.c_str(), "r");
+  if (!f) return;
+  char tok[512];
+  while (std::fscanf(f, "%511s", tok) == 1) {
+    const std::string t = tok;
+    if (t == "+axi_d_fill") cl.dma().set_fill(true);
+    unsigned resp = 0;
+    std::string list;
+    if (t.rfind("+axi_d_slverr=", 0) == 0) {
+      resp = 2;
+      list = t.substr(14);
+    } else if (t.rfind("+axi_d_decerr=", 0) == 0) {
+      resp = 3;
+      list = t.substr(14);
+    }
+    size_t pos = 0;
+    while (resp && pos < list.size()) {
+      size_t comma = list.find(',', pos);
+      if (comma == std::string::npos) comma = list.size();
+      const std::string r = list.substr(pos, comma - pos);
+      const size_t colon = r.find(':');
+      if (colon != std::string::npos) {
+        cl.dma().add_error_range(
+            static_cast<uint32_t>(std::strtoul(r.substr(0, colon).c_str(), nullptr, 16)),
+            static_cast<uint32_t>(std::strtoul(r.substr(colon + 1).c_str(), nullptr, 16)), resp);
+      }
+      pos = comma + 1;
+    }
+  }
+  std::fclose(f);
+}
+
 }  // namespace
 
 int main(int argc, char **argv) {
   std::string cfg_name = "edge_main", image, host, dir = ".", log;
   bool boot = false;
   std::vector<uint32_t> peeks;
+  std::string plusargs;
   uint64_t max_steps = 50000000;
   for (int i = 1; i < argc; i++) {
     const std::string a = argv[i];
@@ -62,6 +99,7 @@ int main(int argc, char **argv) {
     else if (a == "--dir") dir = next();
     else if (a == "--log") log = next();
     else if (a == "--boot") boot = true;
+    else if (a == "--plusargs") plusargs = next();
     else if (a == "--peek")
       peeks.push_back(static_cast<uint32_t>(std::strtoul(next().c_str(), nullptr, 0)));
     else if (a == "--max-steps") max_steps = std::strtoull(next().c_str(), nullptr, 0);
@@ -73,6 +111,7 @@ int main(int argc, char **argv) {
   const unsigned sel = (cfg_name == "sensor_node") ? 1u : 0u;
   nj::Cluster cl(nj::Cfg::select(sel));
   g_cl = &cl;
+  if (!plusargs.empty()) apply_plusargs(cl, plusargs);
   if (!log.empty()) cl.log_file = std::fopen(log.c_str(), "w");
   int failures = 0;
   std::string reason;
