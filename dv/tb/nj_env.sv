@@ -67,6 +67,46 @@ class nj_env #(
     $fclose(fd);
   endfunction
 
+  // ---- DMA port: the model's memory settings, final comparison, bandwidth figures -------
+  function void dma_model_setup();
+    nj_sb_dma_fill(int'(dma.cfg.fill));
+    foreach (dma.cfg.err_ranges[i]) begin
+      nj_sb_dma_err_range(int'(dma.cfg.err_ranges[i].lo), int'(dma.cfg.err_ranges[i].hi),
+                          int'(dma.cfg.err_ranges[i].resp));
+    end
+  endfunction
+
+  // Every byte the DMA wrote into the port's memory against the model, then the bytes the
+  // model wrote that the design did not. With +axi_d_perf the R and W throughput in beats
+  // per SoC cycle (first AR to last R beat, first AW to last W beat) are printed as PERF
+  // lines; +axi_d_perf_min_rd=<x> / +axi_d_perf_min_wr=<x> fail the test below x.
+  function void dma_mem_check();
+    real rd_bw;
+    real wr_bw;
+    real min_bw;
+    foreach (dma.mem[a]) void'(nj_sb_dma_ext_check(int'(a), int'(dma.mem[a])));
+    void'(nj_sb_dma_ext_final());
+    if (!$test$plusargs("axi_d_perf")) return;
+    rd_bw = (dma.r_beats == 0) ? 0.0 :
+        real'(dma.r_beats) / real'(dma.r_last - dma.ar_first + 1);
+    wr_bw = (dma.w_beats == 0) ? 0.0 :
+        real'(dma.w_beats) / real'(dma.w_last - dma.aw_first + 1);
+    $display("PERF dma_bw_read_beats_per_soc_cycle %0.4f", rd_bw);
+    $display("PERF dma_bw_read_beats %0d", dma.r_beats);
+    $display("PERF dma_bw_read_soc_cycles %0d", dma.r_last - dma.ar_first + 1);
+    $display("PERF dma_bw_write_beats_per_soc_cycle %0.4f", wr_bw);
+    $display("PERF dma_bw_write_beats %0d", dma.w_beats);
+    $display("PERF dma_bw_write_soc_cycles %0d", dma.w_last - dma.aw_first + 1);
+    if ($value$plusargs("axi_d_perf_min_rd=%f", min_bw) && rd_bw < min_bw) begin
+      dma.error($sformatf("read throughput %0.4f beats per SoC cycle below the target %0.2f",
+                          rd_bw, min_bw));
+    end
+    if ($value$plusargs("axi_d_perf_min_wr=%f", min_bw) && wr_bw < min_bw) begin
+      dma.error($sformatf("write throughput %0.4f beats per SoC cycle below %0.2f", wr_bw,
+                          min_bw));
+    end
+  endfunction
+
   task automatic run();
     string so_path;
     string image;
@@ -79,6 +119,7 @@ class nj_env #(
     if (!$value$plusargs("test_dir=%s", test_dir)) test_dir = ".";
     void'($value$plusargs("timeout_us=%d", timeout_us));
     void'(nj_sb_init(int'(cfg_sel), 0));
+    dma_model_setup();
     if (nj_host_start(so_path, image, test_dir, cfg_sel, cluster_base) != 0) begin
       fail("cannot start the host program");
     end
@@ -99,6 +140,7 @@ class nj_env #(
     // Let outstanding trace records and write-backs arrive.
     repeat (500) @(posedge host.vif.clk);
     msb.run();
+    dma_mem_check();
     errors = nj_sb_final();
     if (errors) reasons = {reasons, $sformatf(" %0d scoreboard mismatches;", errors)};
     if (host.host_rc != 0)

@@ -78,6 +78,23 @@ package nj_tb_pkg;
     input longint data
   );
 
+  // DMA hooks of the model (dv/model/nj_model_dpi.cc).
+  import "DPI-C" function void nj_sb_host_read(
+    input int addr,
+    input int size
+  );
+  import "DPI-C" function void nj_sb_dma_fill(input int fill);
+  import "DPI-C" function void nj_sb_dma_err_range(
+    input int lo,
+    input int hi,
+    input int resp
+  );
+  import "DPI-C" function int nj_sb_dma_ext_check(
+    input int addr,
+    input int data
+  );
+  import "DPI-C" function int nj_sb_dma_ext_final();
+
   `include "nj_axi_mem_cfg.sv"
   `include "nj_axi_cov.sv"
   `include "nj_irq_monitor.sv"

@@ -163,6 +163,8 @@ class nj_axi_host_agent;
     resp = vif.rresp;
     if (!vif.rlast) error("single-beat read without rlast");
     cov.resp(0, resp);
+    // Reads of the DMA window have side effects (LAUNCH): the model sees them in host order.
+    if (resp == 2'b00 && addr[19:12] == 8'h81) nj_tb_pkg::nj_sb_host_read(int'(addr), int'(size));
     @(posedge vif.clk);
   endtask
 

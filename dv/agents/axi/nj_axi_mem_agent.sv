@@ -73,6 +73,8 @@ class nj_axi_mem_agent #(
   longint unsigned r_last = 0;
   longint unsigned w_first = 0;
   longint unsigned w_last = 0;
+  longint unsigned ar_first = 0;
+  longint unsigned aw_first = 0;
   longint unsigned ar_count = 0;
   longint unsigned aw_count = 0;
   longint unsigned err_beats = 0;
@@ -262,6 +264,7 @@ class nj_axi_mem_agent #(
     if (vif.awvalid && aw_pending && p != aw_prev) error("AW payload changed while valid waited");
     if (vif.awvalid && vif.awready) begin
       aw_q.push_back(new_burst(p, 1));
+      if (aw_count == 0) aw_first = cycle;
       aw_count++;
       cov.burst(1, p.len, p.size, p.burst);
       cov.stall(0, aw_wait);
@@ -308,6 +311,7 @@ class nj_axi_mem_agent #(
     if (vif.arvalid && ar_pending && p != ar_prev) error("AR payload changed while valid waited");
     if (vif.arvalid && vif.arready) begin
       r_q.push_back(new_burst(p, 0));
+      if (ar_count == 0) ar_first = cycle;
       ar_count++;
       cov.burst(0, p.len, p.size, p.burst);
       cov.stall(2, ar_wait);
