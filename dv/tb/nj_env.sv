@@ -79,7 +79,8 @@ class nj_env #(
   // Every byte the DMA wrote into the port's memory against the model, then the bytes the
   // model wrote that the design did not. With +axi_d_perf the R and W throughput in beats
   // per SoC cycle (first AR to last R beat, first AW to last W beat) are printed as PERF
-  // lines; +axi_d_perf_min_rd=<x> / +axi_d_perf_min_wr=<x> fail the test below x.
+  // lines; +axi_d_perf_min_rd=<x> / +axi_d_perf_min_wr=<x> fail the test below x (at
+  // edge_main, the configuration the requirement states the target for).
   function void dma_mem_check();
     real rd_bw;
     real wr_bw;
@@ -97,6 +98,8 @@ class nj_env #(
     $display("PERF dma_bw_write_beats_per_soc_cycle %0.4f", wr_bw);
     $display("PERF dma_bw_write_beats %0d", dma.w_beats);
     $display("PERF dma_bw_write_soc_cycles %0d", dma.w_last - dma.aw_first + 1);
+    // The requirement states the target at edge_main only.
+    if (cfg_sel != 0) return;
     if ($value$plusargs("axi_d_perf_min_rd=%f", min_bw) && rd_bw < min_bw) begin
       dma.error($sformatf("read throughput %0.4f beats per SoC cycle below the target %0.2f",
                           rd_bw, min_bw));
