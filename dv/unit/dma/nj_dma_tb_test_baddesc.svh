@@ -1,0 +1,63 @@
+// Test baddesc: every refusal cause from the host and from a hart, including the priority
+// between causes: the launch read returns 0x8000_0000 | cause << 24, LAST_ID holds it,
+// NEXT_ID does not move, nothing is accessed on AXI or TCDM and no event fires; a good
+// transfer afterwards runs. REPS fields are 16 bits: 0x1_0000 reads as 0 and is refused.
+task automatic test_baddesc();
+  desc_t bad[$];
+  logic [31:0] tb = Base + TcdmBytes;
+  // cause 1
+  bad.push_back(desc(TcdmDst, ExtSrc, 0));
+  bad.push_back(desc(TcdmDst, ExtSrc, 8, 0));
+  bad.push_back(desc(TcdmDst, ExtSrc, 8, 1, 0, 0, 0));
+  bad.push_back(desc(ExtDst, ExtSrc, 0));  // zero length wins over neither side in TCDM
+  bad.push_back(desc(TcdmDst, ExtSrc, 8, 32'h1_0000));  // REPS1 field is 16 bits
+  // cause 2
+  bad.push_back(desc(tb, ExtSrc, 8));
+  bad.push_back(desc(Base + 32'h8_0000, ExtSrc, 8));
+  bad.push_back(desc(ExtDst, Base + 32'h8_1000, 8));
+  bad.push_back(desc(ExtDst, Base + 32'hf_fff0, 4));
+  // cause 3
+  bad.push_back(desc(TcdmDst, TcdmSrc, 8));
+  bad.push_back(desc(ExtDst, ExtSrc, 8));
+  // cause 4
+  bad.push_back(desc(tb - 4, ExtSrc, 8));
+  bad.push_back(desc(TcdmDst, ExtSrc, 8, 2, 0, 32'(-(TcdmBytes)), 1, 0, 0));
+  bad.push_back(desc(Base + 16, ExtSrc, 8, 1, 0, 0, 2, 0, 32'(TcdmBytes)));
+  bad.push_back(desc(TcdmDst, 32'hffff_fff0, 32'h20));
+  bad.push_back(desc(TcdmDst, Base - 8, 16));
+  bad.push_back(desc(TcdmDst, Base - 32'h1000, 16, 2, 32'h2000, 16));
+  bad.push_back(desc(TcdmDst, 32'h100, 16, 2, 32'(-32'h200), 16));
+  bad.push_back(desc(32'hffff_ff00, TcdmSrc, 8, 1, 0, 0, 3, 0, 32'h80));
+  bad.push_back(desc(ExtDst, TcdmSrc, 8, 2, 32'(TcdmBytes), 0));
+  for (int unsigned port = 0; port <= HostSet; port += HostSet) begin
+    foreach (bad[i]) begin
+      xfer_t xs[$];
+      xfer_t acc[$];
+      logic [31:0] v;
+      longint unsigned axi0 = agent.ar_count + agent.aw_count;
+      longint unsigned tcdm0 = 0;
+      longint unsigned tcdm1 = 0;
+      for (int l = 0; l < Lanes; l++) tcdm0 += u_tcdm.grants[l];
+      xs.push_back(mk(port, bad[i]));
+      launch_all(xs, 1'b0);
+      account(xs, acc);
+      if (acc.size() != 0) fail($sformatf("bad descriptor %0d accepted", i));
+      reg_rd(port, set_reg(port, RLastId), v);
+      if (v !== xs[0].ret) fail($sformatf("LAST_ID 0x%08h, launch returned 0x%08h", v, xs[0].ret));
+      reg_rd(port, RNextId, v);
+      if (v[15:0] != next_seq) fail($sformatf("NEXT_ID moved to %0d on a refusal", v[15:0]));
+      repeat (30) @(posedge clk);
+      for (int l = 0; l < Lanes; l++) tcdm1 += u_tcdm.grants[l];
+      if (agent.ar_count + agent.aw_count != axi0 || tcdm1 != tcdm0 || !idle) begin
+        fail($sformatf("bad descriptor %0d accessed memory", i));
+      end
+      check_events("baddesc");
+    end
+  end
+  begin
+    xfer_t xs[$];
+    xs.push_back(mk(0, desc(TcdmDst + 3, ExtSrc + 5, 100)));
+    xs.push_back(mk(HostSet, desc(ExtDst + 3, TcdmSrc + 5, 100)));
+    run_batch(xs, 1'b0, "after bad descriptors");
+  end
+endtask

@@ -1,0 +1,47 @@
+// Test perf (run with +axi_d_zero_wait +tcdm_gnt=100 +tcdm_stall=0): a hart's launch read
+// latency, and the throughput of an aligned AXI-to-TCDM and TCDM-to-AXI copy of a quarter of
+// the TCDM against a zero-wait memory: R beats per SoC cycle from the first AR to the last
+// R beat, W beats per SoC cycle from the first AW to the last W beat (PERF lines). At
+// edge_main the read figure must reach the requirement's 0.9.
+task automatic test_perf();
+  xfer_t xs[$];
+  longint unsigned t0;
+  logic [31:0] v;
+  real rd_bw;
+  real wr_bw;
+  int unsigned len = TcdmBytes / 4;
+  stage(0, 0, desc(TcdmDst, ExtSrc, B));
+  t0 = cyc;
+  reg_rd(0, set_reg(0, RLaunch), v);
+  $display("PERF dma_unit_launch_cycles %0d", cyc - t0);
+  xs.push_back(mk(0, desc(TcdmDst, ExtSrc, B)));
+  xs[0].ret = v;
+  begin
+    xfer_t acc[$];
+    account(xs, acc);
+    wait_done();
+  end
+  xs.delete();
+  agent.stats_clear();
+  agent.r_beats = 0;
+  agent.w_beats = 0;
+  rd_beat_evts = 0;
+  wr_beat_evts = 0;
+  xs.push_back(mk(HostSet, desc(TcdmDst, ExtSrc + 32'h10_0000, len)));
+  run_batch(xs, 1'b0, "perf read");
+  rd_bw = real'(agent.r_beats) / real'(agent.r_last - agent.ar_first + 1);
+  xs.delete();
+  agent.stats_clear();
+  agent.r_beats = 0;
+  agent.w_beats = 0;
+  rd_beat_evts = 0;
+  wr_beat_evts = 0;
+  xs.push_back(mk(HostSet, desc(ExtDst + 32'h10_0000, TcdmSrc, len)));
+  run_batch(xs, 1'b0, "perf write");
+  wr_bw = real'(agent.w_beats) / real'(agent.w_last - agent.aw_first + 1);
+  $display("PERF dma_unit_read_beats_per_soc_cycle %0.4f", rd_bw);
+  $display("PERF dma_unit_write_beats_per_soc_cycle %0.4f", wr_bw);
+  if (`NJ_CFG_SEL == 0 && rd_bw < 0.9) begin
+    fail($sformatf("read throughput %0.4f beats per SoC cycle, target 0.9", rd_bw));
+  end
+endtask
