@@ -132,23 +132,63 @@ the register-access layer is served by the model's control block and memory.
 AXI memory agents
 ~~~~~~~~~~~~~~~~~
 
-One agent class serves the narrow master (``m_axi_*``, 64 bits, 8-bit ID) and the DMA master
-(``d_axi_*``, ``Cfg.DmaDataWidth`` bits, 4-bit ID) through a parameterized interface. Each is
-an AXI4 subordinate over a sparse byte memory (shared with the model for the external address
-range) with:
+One agent class (``nj_axi_mem_agent``, settings in ``nj_axi_mem_cfg``) serves the narrow
+master (``m_axi_*``, 64 bits, 8-bit ID, prefix ``axi_m``) and the DMA master (``d_axi_*``,
+``Cfg.DmaDataWidth`` bits: 512 at edge_main, 128 at sensor_node, 4-bit ID, prefix
+``axi_d``) through a parameterized interface; the DMA unit bench uses the same class. Each is
+an AXI4 subordinate over a sparse byte memory. Its behaviour is selected per test by
+plusargs (``plusargs.txt`` of the test, or a unit bench's ``tests.txt``):
 
-* configurable latency from the address handshake to the first R beat or the B response
-  (``+axi_m_lat=<cycles>``, ``+axi_d_lat=<cycles>``, default 4),
-* random backpressure on AW, W and AR (ready low) and random valid gaps on R and B
-  (``+axi_m_bp=<percent>``, ``+axi_d_bp=<percent>``, default 20; 0 for a zero-wait memory),
-* several bursts outstanding per direction (``+axi_m_max_out=<n>``, default 16), R bursts
-  returned in acceptance order and B responses in W completion order (legal for any ID mix),
-* injected errors by address range (``+axi_m_slverr=<lo>:<hi>``, ``+axi_m_decerr=<lo>:<hi>``,
-  hexadecimal byte addresses, likewise ``axi_d``): every beat of a burst touching the range
-  gets the response, writes to it are dropped,
-* protocol checks (payload stable while valid waits for ready, no 4 KiB crossing of INCR
-  bursts, ``wlast`` on the last beat only, legal WRAP lengths, size within the bus) counted as
-  errors that fail the test.
+=================================  ==========================================================
+plusarg (prefix p)                 behaviour
+=================================  ==========================================================
+``+<p>_lat=<n>``                   least cycles from the address handshake to the first R
+                                   beat or the B response (default 4)
+``+<p>_lat_max=<n>``               latency drawn per burst from ``[lat, lat_max]``
+``+<p>_bp=<percent>``              chance per cycle of ready low on AW, W and AR and of a gap
+                                   in R and B valid (default 20); ``+<p>_bp_aw``, ``_bp_w``,
+                                   ``_bp_b``, ``_bp_ar``, ``_bp_r`` per channel
+``+<p>_zero_wait``                 every ready high, latency 0, no gaps: the first R beat
+                                   follows the AR handshake by one cycle, B the last W beat
+``+<p>_slverr=<lo>:<hi>[,...]``    every beat touching a range (hexadecimal byte addresses)
+                                   answers SLVERR: an R beat individually, so the error can
+                                   sit on the first, a middle or the last beat of a burst; a
+                                   B response when any beat of the burst touches a range;
+                                   such write beats are not stored
+``+<p>_decerr=...``                likewise DECERR (DECERR wins where both apply)
+``+<p>_max_out=<n>``               bursts accepted per direction (default 16)
+``+<p>_reorder=<percent>``         chance that a ready R burst of an ID no older burst uses
+                                   overtakes the older ones (AXI4 ordering per ID)
+``+<p>_fill``                      bytes never written read ``fill_byte(addr)`` (a hash of
+                                   the address) instead of 0
+``+<p>_max_beats=<n>``             protocol check: no burst longer than n beats
+``+<p>_full_size``                 protocol check: every burst of the bus width
+=================================  ==========================================================
+
+W beats are accepted before their AW (buffered up to 64 beats), as AXI4 allows. R bursts
+return in acceptance order (unless reordered between IDs), B responses in W completion
+order. Protocol checks, counted as errors that fail the test: payload stable and valid held
+until ready on AW, W and AR; no 4 KiB crossing of INCR bursts; FIXED at most 16 beats, WRAP
+of 2, 4, 8 or 16; size within the bus; ``wlast`` on the last beat only; write strobes only
+on the byte lanes the beat addresses (for an unaligned first beat, not below the start
+address); no outstanding burst at the end. The agent counts R and W beats and the cycles of
+the first AR and AW handshakes and the last R and W beats for throughput figures.
+
+DMA port at the top level
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The model gets the DMA agent's fill setting and error ranges at the start
+(``nj_sb_dma_fill``, ``nj_sb_dma_err_range``), so it predicts which transfers fail. Host
+reads of the DMA window are reported to the model at their R handshake
+(``nj_sb_host_read``): a read of ``LAUNCH`` launches. At the end of the test every byte the
+DMA wrote into the agent's memory is compared with the model's DMA-port memory
+(``nj_sb_dma_ext_check``), and every byte the model wrote that the design did not is an
+error (``nj_sb_dma_ext_final``). With ``+axi_d_perf`` the environment prints ``PERF
+dma_bw_read_beats_per_soc_cycle <value>`` (R beats over the SoC cycles from the first AR
+handshake to the last R beat), ``PERF dma_bw_write_beats_per_soc_cycle <value>`` (W beats
+from the first AW to the last W beat) and the beat and cycle counts;
+``+axi_d_perf_min_rd=<x>`` and ``+axi_d_perf_min_wr=<x>`` fail the test below x at
+edge_main, the configuration the requirement states the target for.
 
 The host agent itself applies random delays before valid (``+host_delay=<cycles>``) and random
 ``rready`` gaps during the final-memory bursts.
@@ -228,6 +268,23 @@ chapters (ISA extensions, stream units, registers). It holds:
 * the control block's behaviour: ``BOOT_ADDR``, wake, hart status, EOC with codes and the EOC
   interrupt, MSIP, ``mtime``/``mtimecmp``, the hardware barrier and the performance-counter
   registers (as values supplied by the design);
+* the DMA engine's behaviour (DMA chapter, ``dv/model/nj_dma.cc``): the nine staging sets,
+  the launch checks in their priority order with the error IDs, sequence numbers and their
+  wrap, the queue, 3-D copies between the TCDM and the model's own memory behind the DMA
+  port (fill pattern and error ranges of the test bench's agent), failure causes (the first
+  error beat in row order, which is the order of the design's single-ID bursts), abort,
+  ``XFER_STATUS``, ``DONE_ID``, ``STATUS``, per-set ``IRQ_STATUS`` with the hart interrupt
+  (``mip`` bit 18) and the host's DMA and error interrupts. Timing is not modelled: launched
+  transfers wait in the model's queue and execute, in launch order, when their completion
+  can be observed (a read of a status register, an interrupt query, a launch into a full
+  queue, a host interrupt wait, the end of the test). A program that reads a destination
+  before it has observed the completion reads undefined data by the ordering rules, so the
+  model is exact for every legal program. Destinations of failed and aborted transfers, and
+  of an aborted transfer the model had already completed (the design may still have been
+  running it), become undefined bytes that the memory comparison skips; copies of undefined
+  bytes stay undefined. In lock step the values of ``LAUNCH``, ``LAST_ID`` and the status
+  registers are taken from the design (their timing and the launch order among requesters
+  are the design's);
 * FP arithmetic in IEEE 754 in all five rounding modes with all five flags through Berkeley
   SoftFloat 3 with its RISC-V specialization (canonical NaN, RISC-V ``fmin``/``fmax`` and
   saturating conversions), linked from the library shipped inside the PyPI package ``spike``
@@ -239,6 +296,43 @@ The model runs in two ways: in lock step under the trace scoreboard (DPI, ``nj_m
 functions), and stand-alone (``nj_model_run``), where the harts run round-robin one
 instruction at a time and the host program talks to the model's control block directly. The
 stand-alone run is how kernels and host programs are debugged before the RTL exists.
+
+DMA unit bench
+--------------
+
+``dv/unit/dma`` (edge_main) and ``dv/unit/dma_sensor_node`` (same sources, ``NJ_CFG_SEL=1``)
+test ``nj_dma`` alone, written from the DMA chapter by someone other than its designer:
+
+* the host port (single-beat AXI accesses, one at a time) and every hart's peripheral port
+  are driven by bench tasks; responses without a request are errors;
+* ``nj_dma_tb_tcdm`` serves the ``Cfg.DmaLanes`` TCDM lanes: grant per lane and cycle with
+  ``+tcdm_gnt=<percent>`` and occasional stalls of up to 20 cycles (``+tcdm_stall``), so
+  lanes see different contention; responses exactly two cycles after the grant; words past
+  the TCDM and words marked uncorrectable answer ``err``; it checks that a request stays
+  stable until granted, no atomic operation, no write without byte enables;
+* the SoC-side manager is served by the project's AXI memory agent with its fill pattern;
+* the reference model ``nj_dma_tb_ref`` (SystemVerilog, independent of the C++ model and of
+  the RTL) gives the launch result (refusal cause in priority order), the failure cause and
+  the memories after each transfer;
+* a batch launches descriptors in order or concurrently from every port and checks: error
+  IDs, transfer IDs contiguous without duplicates, ``LAST_ID``, ``NEXT_ID``, the cause in
+  ``XFER_STATUS``, ``DONE_ID``, ``STATUS``, per-set ``IRQ_STATUS`` and ``hart_irq_o``,
+  ``evt_done_o`` and ``evt_err_o`` pulses against the transfers, ``evt_rd_beats_o`` and
+  ``evt_wr_beats_o`` against the agent's R and W beats, ``idle_o``, and every byte of the
+  TCDM and of the AXI memory (a byte written outside every transfer is an error). A batch
+  never reads what an earlier transfer of the same batch writes.
+
+Tests (``+test=``): ``align`` (every source and destination offset modulo the bus width,
+every length residue for each), ``cross4k``, ``shapes`` (random 2-D and 3-D, negative and
+zero strides, overlapping rows), ``queue`` (all ports at once, ``launch_stop_i``, in-flight
+bound, interrupt enables and clear), ``idwrap`` (more than 2^16 launches), ``baddesc``
+(every refusal cause and their priority; nothing accessed), ``errors`` (SLVERR and DECERR on
+R and B at the first, a middle and the last beat of a burst; uncorrectable TCDM words at the
+first, a middle and the last word), ``abort`` (running, queued, completed and unknown IDs),
+``reset`` (both resets under traffic), ``contention`` (low TCDM grant rates), ``perf``
+(zero-wait memory: launch latency, read and write beats per SoC cycle, PERF lines) and
+``random``. The designer's bound checkers (``dv/assert/dma``) are added to the bench's file
+lists when they exist.
 
 Independent checks
 ------------------

@@ -4,9 +4,9 @@
 -F ../../../rtl/pkg/pkg.f
 -F ../../../rtl/common/common.f
 -F ../../../rtl/tech/tech.f
+-F ../../../rtl/ctrl/ctrl.f
 -F ../../../rtl/dma/dma.f
 -F ../../../dv/assert/common/assert.f
--F ../../../dv/assert/dma/assert.f
 ../../agents/axi/nj_axi_if.sv
 nj_dma_tb_pkg.sv
 nj_dma_tb_tcdm.sv

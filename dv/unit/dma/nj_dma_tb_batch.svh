@@ -5,7 +5,7 @@
 // promises no order between the reads of a transfer and the writes of the one before it).
 
 // Launches xs; fills ret. concurrent: one process per port, in list order within a port.
-task automatic launch_all(ref xfer_t xs[$], input bit concurrent);
+task automatic launch_all(bit concurrent);
   if (!concurrent) begin
     foreach (xs[i]) launch(xs[i].port, xs[i].d, xs[i].ret);
     return;
@@ -26,7 +26,7 @@ endtask
 
 // Checks launch results, orders accepted transfers by ID and applies them to the reference.
 // Returns the accepted transfers in ID order.
-task automatic account(ref xfer_t xs[$], ref xfer_t acc[$]);
+task automatic account();
   xfer_t by_id[int unsigned];
   int unsigned n = 0;
   foreach (xs[i]) begin
@@ -81,7 +81,7 @@ task automatic wait_done(int unsigned max_cycles = 2000000);
 endtask
 
 // Status registers of the accepted transfers (the last 16 IDs are still held).
-task automatic check_status(ref xfer_t acc[$]);
+task automatic check_status();
   logic [31:0] v;
   int unsigned n = acc.size();
   for (int unsigned i = (n > 16 ? n - 16 : 0); i < n; i++) begin
@@ -181,13 +181,12 @@ function automatic void check_events(string what);
                                                     what, wr_beat_evts, agent.w_beats));
 endfunction
 
-task automatic run_batch(ref xfer_t xs[$], input bit concurrent, input string what);
-  xfer_t acc[$];
-  launch_all(xs, concurrent);
-  account(xs, acc);
+task automatic run_batch(bit concurrent, string what);
+  launch_all(concurrent);
+  account();
   wait_done();
   repeat (20) @(posedge clk);
-  check_status(acc);
+  check_status();
   check_irqs();
   compare_memories(what);
   check_events(what);

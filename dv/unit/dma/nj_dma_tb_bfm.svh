@@ -18,7 +18,8 @@ task automatic host_access(bit we, logic [11:0] off, logic [31:0] wdata,
   bit w_done = 1'b0;
   a = Win + {20'h0, off};
   id = AxiIdWidth'($urandom);
-  host_lock.get();
+  while (host_busy) @(negedge clk);
+  host_busy = 1'b1;
   host_pending++;
   @(negedge clk);
   repeat ($urandom_range(2)) @(negedge clk);
@@ -64,7 +65,7 @@ task automatic host_access(bit we, logic [11:0] off, logic [31:0] wdata,
   end
   @(negedge clk);
   host_pending--;
-  host_lock.put();
+  host_busy = 1'b0;
 endtask
 
 // One access on hart h's peripheral port.
@@ -134,6 +135,7 @@ endtask
 task automatic launch(int unsigned port, desc_t d, output logic [31:0] ret);
   stage(port, port, d);
   reg_rd(port, set_reg(port, RLaunch), ret);
+  if (!ret[31]) launches_returned++;
 endtask
 
 function automatic desc_t desc(logic [31:0] dst, logic [31:0] src, logic [31:0] len,

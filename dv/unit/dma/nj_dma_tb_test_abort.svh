@@ -6,9 +6,9 @@ task automatic test_abort();
   agent.cfg.latency = 20;
   agent.cfg.latency_max = 60;
   for (int unsigned dir = 0; dir < 2; dir++) begin
-    xfer_t xs[$];
-    xfer_t acc[$];
     int unsigned len = TcdmBytes / 8;
+    xs.delete();
+    acc.delete();
     if (dir == 0) begin
       xs.push_back(mk(HostSet, desc(TcdmDst, ExtSrc + 32'h20_0000 + 1, len)));
       xs.push_back(mk(1 % NumHarts, desc(TcdmDst + len + 64, ExtSrc + 32'h30_0000, len / 2)));
@@ -17,13 +17,13 @@ task automatic test_abort();
       xs.push_back(mk(1 % NumHarts, desc(ExtDst + 32'h30_0000, TcdmSrc + 5, len / 2)));
     end
     xs.push_back(mk(0, desc(TcdmDst + 2 * len, ExtSrc + 32'h40_0000 + 9, 333)));
-    launch_all(xs, 1'b0);
+    launch_all(1'b0);
     reg_wr(HostSet, RAbort, xs[1].ret);
     reg_wr(0, RAbort, xs[0].ret);
     xs[0].abort_ok = 1'b1;
     xs[1].abort_ok = 1'b1;
     xs[1].must_abort = 1'b1;
-    account(xs, acc);
+    account();
     // The running transfer may have failed with 10 or completed: count its error pulse.
     wait_done();
     repeat (20) @(posedge clk);
@@ -35,7 +35,7 @@ task automatic test_abort();
         set_irq_want[acc[0].port] |= 2'b10;
       end
     end
-    check_status(acc);
+    check_status();
     check_irqs();
     compare_memories("abort");
     check_events("abort");
@@ -43,7 +43,7 @@ task automatic test_abort();
     reg_wr(HostSet, RAbort, acc[2].ret);
     reg_wr(HostSet, RAbort, 32'(16'(next_seq + 5)));
     repeat (50) @(posedge clk);
-    check_status(acc);
+    check_status();
     check_events("abort of completed IDs");
   end
   agent.cfg.latency = 4;

@@ -2,9 +2,9 @@
 // with every length residue modulo B for each of them (len = ((5a + 3d) mod B) + kB, 5 and 3
 // odd), in both directions, from random ports, 64 transfers per concurrent batch.
 task automatic test_align();
-  xfer_t xs[$];
   logic [31:0] tdst;
   logic [31:0] edst;
+  xs.delete();
   tdst = TcdmDst;
   edst = ExtDst;
   for (int unsigned so = 0; so < B; so++) begin
@@ -23,12 +23,12 @@ task automatic test_align();
       end
       xs.push_back(mk(rand_port(), d));
       if (xs.size() == 64) begin
-        run_batch(xs, 1'b1, $sformatf("align src %0d", so));
+        run_batch(1'b1, $sformatf("align src %0d", so));
         xs.delete();
         tdst = TcdmDst;
         edst = ExtDst;
       end
     end
   end
-  if (xs.size() > 0) run_batch(xs, 1'b1, "align");
+  if (xs.size() > 0) run_batch(1'b1, "align");
 endtask

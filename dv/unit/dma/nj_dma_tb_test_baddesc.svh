@@ -31,16 +31,16 @@ task automatic test_baddesc();
   bad.push_back(desc(ExtDst, TcdmSrc, 8, 2, 32'(TcdmBytes), 0));
   for (int unsigned port = 0; port <= HostSet; port += HostSet) begin
     foreach (bad[i]) begin
-      xfer_t xs[$];
-      xfer_t acc[$];
       logic [31:0] v;
       longint unsigned axi0 = agent.ar_count + agent.aw_count;
       longint unsigned tcdm0 = 0;
       longint unsigned tcdm1 = 0;
+      xs.delete();
+      acc.delete();
       for (int l = 0; l < Lanes; l++) tcdm0 += u_tcdm.grants[l];
       xs.push_back(mk(port, bad[i]));
-      launch_all(xs, 1'b0);
-      account(xs, acc);
+      launch_all(1'b0);
+      account();
       if (acc.size() != 0) fail($sformatf("bad descriptor %0d accepted", i));
       reg_rd(port, set_reg(port, RLastId), v);
       if (v !== xs[0].ret) fail($sformatf("LAST_ID 0x%08h, launch returned 0x%08h", v, xs[0].ret));
@@ -55,9 +55,9 @@ task automatic test_baddesc();
     end
   end
   begin
-    xfer_t xs[$];
+    xs.delete();
     xs.push_back(mk(0, desc(TcdmDst + 3, ExtSrc + 5, 100)));
     xs.push_back(mk(HostSet, desc(ExtDst + 3, TcdmSrc + 5, 100)));
-    run_batch(xs, 1'b0, "after bad descriptors");
+    run_batch(1'b0, "after bad descriptors");
   end
 endtask

@@ -2,8 +2,8 @@
 // and running across one or more boundaries (bursts split at 4 KiB and, at 128 bits, at the
 // 256-beat limit, which a 4 KiB-aligned 4 KiB row reaches exactly), both directions.
 task automatic test_cross4k();
-  xfer_t xs[$];
   int unsigned max_len;
+  xs.delete();
   max_len = TcdmBytes / 8;  // 16 KiB at edge_main, 4 KiB at sensor_node
   for (int unsigned r = 0; r < 24; r++) begin
     int unsigned len;
@@ -21,7 +21,7 @@ task automatic test_cross4k();
     end
     xs.push_back(mk(rand_port(), d));
     if (xs.size() == 1 || r % 2 == 1) begin
-      run_batch(xs, 1'b0, $sformatf("cross4k %0d", r));
+      run_batch(1'b0, $sformatf("cross4k %0d", r));
       xs.delete();
     end
   end

@@ -28,8 +28,8 @@ task automatic test_errors();
   for (int unsigned k = 0; k < 3; k++) begin
     for (int unsigned dir = 0; dir < 2; dir++) begin
       for (int unsigned resp = 2; resp <= 3; resp++) begin
-        xfer_t xs[$];
         logic [31:0] region;
+        xs.delete();
         region = 32'h0010_0000 * (1 + k * 4 + dir * 2 + resp - 2);
         if (dir == 0) begin
           add_range(ExtSrc + region + pos[k], ExtSrc + region + pos[k], 2'(resp));
@@ -41,22 +41,22 @@ task automatic test_errors();
           xs.push_back(mk(rand_port(), desc(ExtDst + region + 32'h8000, TcdmSrc + 9, 300)));
         end
         xs.push_back(mk(rand_port(), desc(TcdmDst + len + 512, ExtSrc + 32'h7000, 200)));
-        run_batch(xs, 1'b0, $sformatf("error %s resp %0d beat %0d", dir ? "B" : "R", resp, k));
+        run_batch(1'b0, $sformatf("error %s resp %0d beat %0d", dir ? "B" : "R", resp, k));
       end
     end
   end
   // Uncorrectable TCDM words under a TCDM-to-AXI transfer: first, middle, last word.
   for (int unsigned k = 0; k < 3; k++) begin
-    xfer_t xs[$];
     logic [31:0] src = TcdmSrc + 32'h2000 + 3;
     int unsigned tl = 1000;
     int unsigned w;
+    xs.delete();
     w = (k == 0) ? (src - Base) / 8 : (k == 1) ? (src - Base + tl / 2) / 8 : (src - Base + tl - 1) / 8;
     u_tcdm.mark_uncorrectable(w);
     rm.uncorrectable[w] = 1'b1;
     xs.push_back(mk(rand_port(), desc(ExtDst + 32'h0100_0000 + 32'h1000 * k + 1, src, tl)));
     xs.push_back(mk(rand_port(), desc(ExtDst + 32'h0110_0000 + 32'h1000 * k, TcdmSrc + 32'h100, 64)));
-    run_batch(xs, 1'b0, $sformatf("uncorrectable word %0d", k));
+    run_batch(1'b0, $sformatf("uncorrectable word %0d", k));
     u_tcdm.clear_uncorrectable();
     rm.uncorrectable.delete();
   end

@@ -11,9 +11,9 @@ task automatic test_idwrap();
     stage(h, h, d);
   end
   for (int unsigned done = 0; done < total; done += chunk) begin
-    xfer_t xs[$];
-    xfer_t acc[$];
     int unsigned n;
+    xs.delete();
+    acc.delete();
     n = (total - done < chunk) ? total - done : chunk;
     for (int unsigned i = 0; i < n; i++) begin
       int unsigned h = i % NumHarts;
@@ -26,9 +26,9 @@ task automatic test_idwrap();
       join_none
     end
     wait fork;
-    account(xs, acc);
+    account();
     wait_done();
-    check_status(acc);
+    check_status();
     $display("BENCH: idwrap %0d launches, NEXT_ID %0d", done + n, next_seq);
   end
   compare_memories("idwrap");

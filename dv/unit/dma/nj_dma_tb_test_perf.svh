@@ -4,12 +4,12 @@
 // R beat, W beats per SoC cycle from the first AW to the last W beat (PERF lines). At
 // edge_main the read figure must reach the requirement's 0.9.
 task automatic test_perf();
-  xfer_t xs[$];
   longint unsigned t0;
   logic [31:0] v;
   real rd_bw;
   real wr_bw;
   int unsigned len = TcdmBytes / 4;
+  xs.delete();
   stage(0, 0, desc(TcdmDst, ExtSrc, B));
   t0 = cyc;
   reg_rd(0, set_reg(0, RLaunch), v);
@@ -17,8 +17,8 @@ task automatic test_perf();
   xs.push_back(mk(0, desc(TcdmDst, ExtSrc, B)));
   xs[0].ret = v;
   begin
-    xfer_t acc[$];
-    account(xs, acc);
+    acc.delete();
+    account();
     wait_done();
   end
   xs.delete();
@@ -28,7 +28,7 @@ task automatic test_perf();
   rd_beat_evts = 0;
   wr_beat_evts = 0;
   xs.push_back(mk(HostSet, desc(TcdmDst, ExtSrc + 32'h10_0000, len)));
-  run_batch(xs, 1'b0, "perf read");
+  run_batch(1'b0, "perf read");
   rd_bw = real'(agent.r_beats) / real'(agent.r_last - agent.ar_first + 1);
   xs.delete();
   agent.stats_clear();
@@ -37,7 +37,7 @@ task automatic test_perf();
   rd_beat_evts = 0;
   wr_beat_evts = 0;
   xs.push_back(mk(HostSet, desc(ExtDst + 32'h10_0000, TcdmSrc, len)));
-  run_batch(xs, 1'b0, "perf write");
+  run_batch(1'b0, "perf write");
   wr_bw = real'(agent.w_beats) / real'(agent.w_last - agent.aw_first + 1);
   $display("PERF dma_unit_read_beats_per_soc_cycle %0.4f", rd_bw);
   $display("PERF dma_unit_write_beats_per_soc_cycle %0.4f", wr_bw);

@@ -3,15 +3,14 @@
 // flight); first with launch_stop_i high, which must hold every launch (no launch read
 // returns, nothing runs) until it falls. Per-set interrupt enables are set on half of the
 // sets: IRQ_STATUS, the hart_irq_o levels and IRQ_CLEAR are checked afterwards.
-longint unsigned launches_returned = 0;
 
 task automatic test_queue();
-  xfer_t xs[$];
-  xfer_t acc[$];
   logic [31:0] tbump = 0;
   logic [31:0] ebump = 0;
   longint unsigned ar0;
   bit watch = 1'b1;
+  xs.delete();
+  acc.delete();
   for (int unsigned s = 0; s < NumHarts; s += 2) begin
     set_irq_en[s] = 2'b11;
     reg_wr(HostSet, set_reg(s, RIrqEn), 32'h3);
@@ -45,7 +44,7 @@ task automatic test_queue();
   launch_stop = 1'b1;
   ar0 = agent.ar_count + agent.aw_count;
   fork
-    launch_all(xs, 1'b1);
+    launch_all(1'b1);
   join_none
   repeat (300) @(posedge clk);
   foreach (xs[i]) if (xs[i].ret !== '0) fail("a launch returned while launch_stop_i was high");
@@ -56,10 +55,10 @@ task automatic test_queue();
   launch_stop = 1'b0;
   wait fork;
   watch = 1'b0;
-  account(xs, acc);
+  account();
   wait_done();
   repeat (20) @(posedge clk);
-  check_status(acc);
+  check_status();
   check_irqs();
   compare_memories("queue");
   check_events("queue");

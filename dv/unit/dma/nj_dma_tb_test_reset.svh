@@ -4,15 +4,15 @@
 // destinations of the interrupted transfers are left unknown.
 task automatic test_reset();
   for (int unsigned r = 0; r < 3; r++) begin
-    xfer_t xs[$];
-    xfer_t acc[$];
     int unsigned len = TcdmBytes / 16;
+    xs.delete();
+    acc.delete();
     xs.push_back(mk(HostSet, desc(TcdmDst + r, ExtSrc + 32'h1000 * r + 1, len)));
     xs.push_back(mk(0, desc(ExtDst + 32'h10000 * r + 3, TcdmSrc + 7, len)));
     xs.push_back(mk(NumHarts - 1, desc(TcdmDst + len + 128, ExtSrc + 32'h8000 + 5, len, 2, 0, 64)));
-    launch_all(xs, 1'b1);
+    launch_all(1'b1);
     foreach (xs[i]) xs[i].abort_ok = 1'b1;
-    account(xs, acc);
+    account();
     repeat ($urandom_range(200, 20)) @(posedge clk);
     reset_dut(5 + $urandom_range(10));
     repeat (5) @(posedge clk);
@@ -21,6 +21,6 @@ task automatic test_reset();
     xs.delete();
     xs.push_back(mk(rand_port(), desc(TcdmDst + 3 * len, ExtSrc + 32'h9000, 500, 2, 600, 520)));
     xs.push_back(mk(rand_port(), desc(ExtDst + 32'h40000 + 32'h1000 * r, TcdmSrc + 33, 700)));
-    run_batch(xs, 1'b1, $sformatf("after reset %0d", r));
+    run_batch(1'b1, $sformatf("after reset %0d", r));
   end
 endtask

@@ -28,9 +28,9 @@ task automatic test_shapes();
   int unsigned batches;
   if (!$value$plusargs("batches=%d", batches)) batches = 20;
   for (int unsigned b = 0; b < batches; b++) begin
-    xfer_t xs[$];
     logic [31:0] tbump = 0;
     logic [31:0] ebump = 0;
+    xs.delete();
     for (int unsigned k = 0; k < 12; k++) begin
       desc_t d;
       bit to_tcdm;
@@ -52,6 +52,6 @@ task automatic test_shapes();
       if (tbump > TcdmBytes / 2 - 4 * B) break;
       xs.push_back(mk(rand_port(), d));
     end
-    run_batch(xs, 1'b1, $sformatf("shapes batch %0d", b));
+    run_batch(1'b1, $sformatf("shapes batch %0d", b));
   end
 endtask

@@ -189,6 +189,8 @@ module tb_dma;
 
   // ---------------------------------------------------------------------------------------
   // Bench state
+  xfer_t xs[$];  // the batch being launched
+  xfer_t acc[$];  // its accepted transfers in ID order
   // ---------------------------------------------------------------------------------------
   nj_axi_mem_agent #(.DW(DW), .IW(IW)) agent;
   ref_t rm;
@@ -205,10 +207,11 @@ module tb_dma;
   longint unsigned want_err = 0;
   bit [1:0] set_irq_want[9];  // expected IRQ_STATUS per set
   bit [1:0] set_irq_en[9];
-  semaphore host_lock;
+  bit host_busy = 1'b0;  // one host access at a time
   int unsigned host_pending = 0;
   int unsigned hart_pending[NumHarts];
   bit in_reset = 1'b0;
+  longint unsigned launches_returned = 0;  // accepted launches whose read returned
 
   function automatic void fail(string msg);
     errors++;
@@ -259,7 +262,6 @@ module tb_dma;
 
   initial begin
     int unsigned limit;
-    host_lock = new(1);
     for (int h = 0; h < NumHarts; h++) hart_pending[h] = 0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
