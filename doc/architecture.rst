@@ -17,8 +17,8 @@ Block diagram
                            |
    AXI4 slave 64 b  --[CDC bridge]--> narrow AXI interconnect --+--> AXI-to-TCDM ---------+
    AXI4 master 64 b <-[CDC bridge]--- (managers: host, L1       +--> control block       |
-                           |           refill, core external)   +--> DMA window (DECERR) |
-   AXI4 DMA 512 b   <-- idle (DMA engine not in this release)                            |
+                           |           refill, core external)   +--> DMA front end       |
+   AXI4 DMA 512 b   <-[CDC bridge]--- DMA engine (queue, 3-D rows, bursts, realignment)  |
    DMI, Q-channel   <-- idle (debug module, power controller not in this release)        |
    irq_ext_i, rtc_i --[sync]--> control block: wake, EOC, MSIP, mtime/mtimecmp,          |
                            |    barrier, counters                                        v
@@ -28,7 +28,7 @@ Block diagram
                            |   data port (core + FP LSU) ----------------->  |
                            |   stream units 0..S-1 ----------------------->  v
                            |                                      banks: 512 x 72 SRAM,
-                           |   DMA lanes (idle), AXI-to-TCDM ---->  SECDED, RMW, AMO, LR/SC
+                           |   DMA lanes x L, AXI-to-TCDM ------->  SECDED, RMW, AMO, LR/SC
 
 Configurations
 --------------
@@ -70,7 +70,7 @@ offset          size            target
 ==============  ==============  ===================================================
 0x0_0000        512 KiB         TCDM; beyond the implemented size: error response
 0x8_0000        4 KiB           control block (:doc:`registers`)
-0x8_1000        4 KiB           DMA front end (DECERR in this release)
+0x8_1000        4 KiB           DMA front end (:doc:`dma`)
 0x8_2000        rest            reserved: DECERR
 outside                         narrow AXI master to the SoC
 ==============  ==============  ===================================================

@@ -66,9 +66,10 @@ set 8. The set a transfer was launched from receives its completion events.
 .. include:: gen/nj_dma_regs_table.rst
 
 In the table *h* is the set index for ``STAGE`` and the entry index for ``XFER_STATUS``.
-Accesses are 32 bits; the host may use 64-bit beats (two registers, lower first). An offset
-not in the table, a write to a read-only register (``LAUNCH``, ``STATUS``, ...) and a read of
-``ABORT`` or ``IRQ_CLEAR`` return zero, or answer an error where the table has no register.
+Accesses are 32 bits; the host may use 64-bit beats (two registers, lower first). An access
+to an offset without a register answers an error (SLVERR on the host port, ``err`` on a hart
+port); a write to a read-only register (``LAUNCH``, ``STATUS``, ...) is ignored; a read of a
+write-only register (``ABORT``, ``IRQ_CLEAR``) returns zero.
 
 Descriptor
 ~~~~~~~~~~
@@ -222,8 +223,8 @@ Front end (``nj_dma_front``)
    in front of the PeakRDL block. The launch unit (``nj_dma_launch``) takes one launch at a
    time: it arbitrates round-robin among waiting launches when the queue has room, copies
    the set's staging registers, computes the extents (four 16x16 multiplies in a registered
-   stage, then sums), checks them and enqueues. A launch read answers 7 cycles after it
-   reaches the launch unit without contention.
+   stage, then sums), checks them and enqueues. A launch read answers 12 cycles after its
+   grant in the launch unit.
 
 Queue
    ``nj_fifo`` of ``DmaQueueDepth`` descriptors (sequence number, set, direction, addresses,
@@ -314,19 +315,25 @@ AXI manager properties
 * R and B are always eventually taken; ``rready`` may drop when the realignment or the TCDM
   lanes are full.
 
-Latencies and throughput (design figures, cluster cycles)
----------------------------------------------------------
+Latencies and throughput (cluster cycles)
+-----------------------------------------
 
-* Launch read: 7 cycles from the port's handshake to the response, plus the port's own
-  register stages (a hart sees about 10).
-* AXI-to-TCDM: about 6 cycles from the launch to the first AR at the bridge; the data of an
-  R beat reaches its TCDM banks about 6 cycles after it leaves the CDC FIFO; completion
-  about 4 cycles after the last TCDM write response.
-* TCDM-to-AXI: the first TCDM read about 6 cycles after the launch; a W beat about 7 cycles
-  after its TCDM responses.
-* Throughput: one beat of B bytes per cluster cycle through the realignment and the lanes
-  (1.25 times the SoC side at 400 MHz); the AXI side is limited by the outstanding bursts
-  and the memory's latency. Measured figures are printed by the tests as ``PERF`` lines.
+Measured at edge_main on an idle engine, one aligned beat, TCDM always granting, an AXI
+memory answering without wait states (designer's bring-up bench; the unit bench prints its
+own ``PERF`` lines):
+
+* Launch read on a hart port: 15 cycles from the request to the response (the launch unit
+  takes 12 of them).
+* AXI-to-TCDM: the AR leaves the read engine 5 cycles after the launch response; the
+  transfer reads as done (``done`` in the completion unit) 21 cycles after it, including
+  both crossings of the CDC bridge.
+* TCDM-to-AXI: the first TCDM read 5 cycles after the launch response, the W beat 12, done
+  22 (after the B has crossed back).
+* Throughput, 64 KiB in one descriptor from a zero-wait memory at 400 MHz against a
+  500 MHz cluster clock: 0.981 R beats per SoC cycle AXI-to-TCDM and 0.944 W beats per SoC
+  cycle TCDM-to-AXI (launch to done, including the first-beat latency). In steady state the
+  realignment and the lanes move one beat of B bytes per cluster cycle, 1.25 times the SoC
+  side.
 
 Errors
 ------

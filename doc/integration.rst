@@ -35,13 +35,13 @@ port                       dir    clock         function
                                                 refills outside the window and the cores'
                                                 external loads and stores
 ``d_axi_*``                --     soc_clk_i     AXI4 DMA manager, ``Cfg.DmaDataWidth`` data,
-                                                4-bit ID; idle in this release (valids low,
-                                                readies high)
+                                                4-bit ID (always 0), INCR bursts of the bus
+                                                size inside 4 KiB pages (:doc:`dma`)
 ``irq_ext_i[N-1:0]``       in     async level   external interrupt per hart (``mip.MEIP``)
 ``rtc_i``                  in     async         real-time clock; ``mtime`` counts its rising
                                                 edges (at most ``clk_i``/4)
 ``irq_eoc_o``              out    clk_i         end of computation (all woken harts done)
-``irq_dma_o``              out    clk_i         DMA completion (never set in this release)
+``irq_dma_o``              out    clk_i         DMA completion (any transfer; ``IRQ_ENABLE``)
 ``irq_err_o``              out    clk_i         error summary (uncorrectable ECC)
 ``qreqn_i`` ... ``qactive_o``  --  soc_clk_i     AMBA Q-channel; this release never accepts
                                                 (``qacceptn_o`` = 1, ``qdeny_o`` = 0,
@@ -58,7 +58,9 @@ Clocks, resets and crossings
 
 * ``clk_i`` and ``soc_clk_i`` are asynchronous to each other. Crossings: one gray-pointer
   asynchronous FIFO per AXI channel (``nj_axi_cdc_bridge``, depth 8) for the host slave and
-  for the narrow master; two-flop synchronizers for ``irq_ext_i`` and ``rtc_i``.
+  for the narrow master, and the DMA manager's own bridge (``nj_dma_cdc_bridge``: AW, W, AR
+  and B depth 8, R depth 16, data ``Cfg.DmaDataWidth``); two-flop synchronizers for
+  ``irq_ext_i`` and ``rtc_i``.
 * Constraints (``syn/nj_cluster.sdc``): the gray pointers and the FIFO storage read paths
   between the domains are ``set_max_delay -datapath_only`` of one destination clock period;
   the synchronizer flops are kept together (no retiming); the level inputs are
@@ -87,3 +89,15 @@ Address map
 
 See :doc:`architecture`. From the host slave, addresses outside the 1 MiB window get
 DECERR; from the cores, addresses outside the window go to ``m_axi``.
+
+DMA engine
+----------
+
+The DMA engine (:doc:`dma`) masters ``d_axi_*`` and has its register window at cluster
+offset ``0x8_1000``, reachable from the host through ``s_axi`` and from each hart through its
+peripheral port. The SoC sees INCR bursts of the full bus width (``size`` = 6 at 512 bits,
+4 at 128 bits) with beat-aligned addresses, never crossing a 4 KiB boundary, ID 0, up to
+``Cfg.DmaMaxReads`` reads and ``Cfg.DmaMaxWrites`` writes outstanding; narrow first and last
+beats of a write carry partial strobes. ``lock``, ``cache``, ``prot`` and ``qos`` are 0. The
+memory behind ``d_axi_*`` must return R and B in order for one ID (AXI4 rules). A transfer's
+AXI side must not address the cluster's own window (the launch refuses it).

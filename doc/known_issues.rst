@@ -8,8 +8,6 @@ as expected failures.
 Units not in this release
 -------------------------
 
-* DMA engine: not built; ``d_axi_*`` is idle, the DMA window answers DECERR, the DMA TCDM
-  lanes never request, ``irq_dma_o`` stays low.
 * Power controller and Q-channel: not built; ``qacceptn_o`` = 1, ``qdeny_o`` = 0,
   ``qactive_o`` = 1, so the SoC must not gate the cluster clock. Core clock gating on WFI
   and park is built (inside each core complex).
@@ -33,6 +31,20 @@ Departures and limitations of built units
 * Fetch: both prefetchers stop at a 4 KiB boundary; straight-line code crossing it takes a
   demand miss.
 * Fetch: parity detects one error per 32-bit word or tag, not two.
+* DMA: ``launch_stop_i`` is tied low and ``idle_o`` is not used (no power controller yet),
+  so a quiesce cannot hold DMA launches.
+* DMA: the register map has nine staging sets in every configuration; the sets of absent
+  harts (6 of them in sensor_node) keep their storage and can be written.
+* DMA: all AXI bursts use ID 0 (responses in order); a slow subordinate therefore delays
+  every later burst of the DMA.
+* DMA: the bursts of a killed transfer that were never issued still pass their beats
+  through the realignment (one beat per cycle, no bus access), so aborting a transfer with
+  very long rows takes time proportional to its remaining length before the queue moves on.
+* DMA: a TCDM write answered with ``err`` (partial write to an uncorrectable word) does not
+  fail the transfer; the TCDM's own ECC reporting records it.
+* DMA: not synthesized; the realignment shifter (two shift stages of 1024 and 576 bits at
+  edge_main), the launch unit's 16x16 multipliers and the lane arbitration are the paths
+  to watch at 2 ns.
 * AXI: the first W beat of a burst arriving with its AW on an idle interconnect path waits
   one cycle for its route (an isolated 16-beat write takes 17 cycles).
 * AXI: exclusive accesses are performed as normal accesses and answered OKAY (the
@@ -75,7 +87,7 @@ Verification not yet complete
 -----------------------------
 
 * The top-level environment has no Q-channel or DMI agents (those units are not built),
-  no interrupt test under the lock-step scoreboard, and the model has no DMA, ECC or debug.
+  no interrupt test under the lock-step scoreboard, and the model has no ECC or debug.
 * Cover counts are dumped per test but not merged or compared with the test plan.
 * Planted-bug runs showed two weak spots: a stale TCDM read in ``dot_fp64`` is caught only
   by the host program's result check (the traces and the final-memory comparison agree,

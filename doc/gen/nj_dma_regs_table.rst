@@ -122,7 +122,7 @@
      - id
      - ro
      - hw
-     - Launch. A read enqueues the staged descriptor and returns its transfer ID; it waits while the queue is full. A refused descriptor returns an error ID (bit 31 set, cause in [27:24]) and never runs. Writes answer an error.
+     - Launch. A read enqueues the staged descriptor and returns its transfer ID; it waits while the queue is full. A refused descriptor returns an error ID (bit 31 set, cause in [27:24]) and never runs. Writes are ignored.
    * - 0x034 + 0x40*h
      - STAGE[h].LAST_ID
      - [31:0]

@@ -90,7 +90,7 @@ addrmap nj_dma_regs {
         reg {
             desc = "Launch. A read enqueues the staged descriptor and returns its transfer ID;
                     it waits while the queue is full. A refused descriptor returns an error
-                    ID (bit 31 set, cause in [27:24]) and never runs. Writes answer an error.";
+                    ID (bit 31 set, cause in [27:24]) and never runs. Writes are ignored.";
             field {
                 sw = r; hw = w;
                 desc = "Transfer ID, or error ID.";

@@ -10,7 +10,8 @@ SECDED-protected TCDM sits behind a crossbar. A host drives it through the C dri
  SoC domain (soc_clk_i)  |  cluster domain (clk_i)
  AXI4 slave 64 b  -[CDC]-> narrow AXI interconnect -+-> AXI-to-TCDM --------------+
  AXI4 master 64 b <-[CDC]- (host, I$ refill, cores) +-> control block (PeakRDL)   |
-                         |                          +-> DMA window (DECERR)       |
+                         |                          +-> DMA front end (PeakRDL)   |
+ AXI4 DMA 512 b   <-[CDC]- DMA: queue, 3-D rows, bursts, realignment, TCDM lanes ---->|
  irq_ext_i, rtc_i -[sync]-> control block: wake, EOC, MSIP, timer, barrier, counters
                          |  core complex x N: nj_core -offload-> nj_fpss (nj_fpu)  v
                          |   nj_l0 -> shared nj_l1_icache      TCDM crossbar (RR + aging,
