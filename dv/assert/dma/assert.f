@@ -3,5 +3,6 @@ nj_dma_axi_checker.sv
 nj_dma_lane_checker.sv
 nj_dma_launch_checker.sv
 nj_dma_checker.sv
+nj_dma_hart_port_checker.sv
 nj_cluster_periph_demux_checker.sv
 nj_dma_bind.sv

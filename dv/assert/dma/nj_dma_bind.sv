@@ -119,6 +119,28 @@ module nj_dma_bind;
       .data_i ({dst_data, dst_strb, dst_addr, dst_seq, dst_end, dst_to_tcdm})
   );
 
+  bind nj_dma_hart_port nj_dma_hart_port_checker u_checker (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .periph_req_valid_i(periph_req_valid_i),
+      .periph_req_i      (periph_req_i),
+      .periph_req_ready_i(periph_req_ready_o),
+      .periph_rsp_valid_i(periph_rsp_o.valid),
+      .reg_req_valid_i   (reg_req_valid_o),
+      .reg_req_i         (reg_req_o),
+      .reg_gnt_i         (reg_gnt_i)
+  );
+
+  // The host's AXI4 port into the DMA window.
+  bind nj_dma_front nj_axi_protocol_checker #(
+      .CheckIdLow(1'b0)
+  ) u_axi_checker (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .req_i (axi_req_i),
+      .rsp_i (axi_rsp_o)
+  );
+
   bind nj_dma_launch nj_dma_launch_checker #(
       .QueueDepth(Cfg.DmaQueueDepth),
       .NumReq    (NumReq)
