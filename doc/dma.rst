@@ -107,7 +107,8 @@ are served round-robin over the requesters (harts, host). The value returned is 
 in ``STAGE[s].LAST_ID``. Staging registers may be rewritten as soon as the launch read has
 returned.
 
-Descriptor checks, in this priority order; the first that fails gives the cause:
+Descriptor checks; the first that fails gives the cause, in the priority order 1, 3, 2, 4
+(the TCDM side is only defined when exactly one side is in the window):
 
 =====  ===========================================================================
 cause  meaning
