@@ -4,8 +4,9 @@
 // TCDM (crossbar and SECDED banks), the narrow AXI interconnect with the AXI-to-TCDM
 // adapter, the control block and the DMA engine. SoC domain (soc_clk_i): the SoC faces of
 // the AXI CDC bridges of the 64-bit host slave and the 64-bit narrow master, as
-// nj_axi_req_t and nj_axi_rsp_t, and of the DMA manager (Cfg.DmaDataWidth data). Each domain has its own reset synchronizer; levels (irq_ext_i, rtc_i)
-// cross through two-flop synchronizers. nj_cluster maps the flat SoC ports onto these.
+// nj_axi_req_t and nj_axi_rsp_t, and of the DMA manager (Cfg.DmaDataWidth data). Each
+// domain has its own reset synchronizer; levels (irq_ext_i, rtc_i) cross through two-flop
+// synchronizers. nj_cluster maps the flat SoC ports onto these.
 // Latency: host access to TCDM about 12 cluster cycles plus the two crossings.
 module nj_cluster_body
   import nj_pkg::*;
