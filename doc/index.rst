@@ -23,6 +23,7 @@ into FP operands, and a banked, SECDED-protected TCDM sits behind a crossbar.
    debug
    axi
    power
+   dma
    verification
    test_plan
    known_issues

@@ -8,10 +8,6 @@ as expected failures.
 Units not in this release
 -------------------------
 
-* DMA engine: not built; ``d_axi_*`` is idle, the DMA window answers DECERR, the DMA TCDM
-  lanes never request, ``irq_dma_o`` stays low.
-* Power controller: the DMA's idle input is tied to 1 and its launch stop is unconnected
-  until the DMA engine is in the cluster.
 
 
 Departures and limitations of built units
@@ -32,6 +28,20 @@ Departures and limitations of built units
 * Fetch: both prefetchers stop at a 4 KiB boundary; straight-line code crossing it takes a
   demand miss.
 * Fetch: parity detects one error per 32-bit word or tag, not two.
+* DMA: ``launch_stop_i`` is tied low and ``idle_o`` is not used (no power controller yet),
+  so a quiesce cannot hold DMA launches.
+* DMA: the register map has nine staging sets in every configuration; the sets of absent
+  harts (6 of them in sensor_node) keep their storage and can be written.
+* DMA: all AXI bursts use ID 0 (responses in order); a slow subordinate therefore delays
+  every later burst of the DMA.
+* DMA: the bursts of a killed transfer that were never issued still pass their beats
+  through the realignment (one beat per cycle, no bus access), so aborting a transfer with
+  very long rows takes time proportional to its remaining length before the queue moves on.
+* DMA: a TCDM write answered with ``err`` (partial write to an uncorrectable word) does not
+  fail the transfer; the TCDM's own ECC reporting records it.
+* DMA: not synthesized; the realignment shifter (two shift stages of 1024 and 576 bits at
+  edge_main), the launch unit's 16x16 multipliers and the lane arbitration are the paths
+  to watch at 2 ns.
 * AXI: the first W beat of a burst arriving with its AW on an idle interconnect path waits
   one cycle for its route (an isolated 16-beat write takes 17 cycles).
 * AXI: exclusive accesses are performed as normal accesses and answered OKAY (the
@@ -81,16 +91,15 @@ Verification not yet complete
 
 * The top-level environment has a minimal Q-channel driver (``nj_qch_driver``, serving
   ``nj_quiesce``/``nj_unquiesce``) but no Q-channel agent with covergroups and no DMI
-  agent, no interrupt test under the lock-step scoreboard, and the model has no DMA, ECC or
-  debug (it does not follow halts, steps or abstract writes yet). The debug module and
-  Debug Mode are exercised only by the core bench's directed debug sequence (``dbg_seq``:
-  the core's debug port driven as the debug module drives it); no top-level debug test
-  exists yet, so the DMI crossing, the debug module's registers, FPR and FP CSR accesses
-  and the FREP abort on halt have run in no test.
-* Q-channel tests: only the bring-up test ``power_quiesce`` (idle accept with its latency,
-  denial with a running hart, accept after WFI, host accesses after the exit) runs. Not yet
-  written: a host access arriving while stopped, a quiesce with DMA bursts outstanding
-  behind a stalled slave, an interrupt in the cycle a core's gate closes, DMI activity.
+  agent, and the model has no ECC or debug (it does not follow halts, steps or abstract
+  writes). The debug module and Debug Mode are exercised only by the core bench's directed
+  debug sequence (``dbg_seq``) and designer smoke runs; no top-level debug test exists, so
+  the DMI crossing, FPR and FP CSR accesses and the FREP abort on halt run in no
+  self-checking top-level test.
+* Q-channel tests: only ``power_quiesce`` (idle accept with its latency, denial with a
+  running hart, accept after WFI, host accesses after the exit) runs. Not written: a host
+  access arriving while stopped, a quiesce with DMA bursts outstanding behind a stalled
+  slave, an interrupt in the cycle a core's gate closes, DMI activity.
 * Cover counts are dumped per test but not merged or compared with the test plan.
 * Planted-bug runs showed two weak spots: a stale TCDM read in ``dot_fp64`` is caught only
   by the host program's result check (the traces and the final-memory comparison agree,

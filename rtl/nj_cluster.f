@@ -10,5 +10,6 @@
 -F ctrl/ctrl.f
 -F power/power.f
 -F debug/debug.f
+-F dma/dma.f
 -F top/core_complex.f
 -F top/top.f

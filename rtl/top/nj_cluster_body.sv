@@ -2,12 +2,12 @@
 //
 // Cluster domain (clk_i): NumHarts core complexes, the shared L1 instruction cache, the
 // TCDM (crossbar and SECDED banks), the narrow AXI interconnect with the AXI-to-TCDM
-// adapter, and the control block. SoC domain (soc_clk_i): the SoC faces of the AXI CDC
-// bridges of the 64-bit host slave and the 64-bit narrow master, as nj_axi_req_t and
-// nj_axi_rsp_t. Each domain has its own reset synchronizer; levels (irq_ext_i, rtc_i)
-// cross through two-flop synchronizers. The power controller (nj_power) answers the
-// Q-channel and holds new host requests in nj_power_host_gate. nj_cluster maps the flat SoC
-// ports onto these.
+// adapter, the control block and the DMA engine. SoC domain (soc_clk_i): the SoC faces of
+// the AXI CDC bridges of the 64-bit host slave and the 64-bit narrow master, as
+// nj_axi_req_t and nj_axi_rsp_t, and of the DMA manager (Cfg.DmaDataWidth data). Each
+// domain has its own reset synchronizer; levels (irq_ext_i, rtc_i) cross through two-flop
+// synchronizers. The power controller (nj_power) answers the Q-channel and holds new host
+// requests in nj_power_host_gate. nj_cluster maps the flat SoC ports onto these.
 // Debug: the debug module (with its DMI crossing) is reset by the power-on resets only;
 // its ndmreset resets everything else through a second reset synchronizer per domain,
 // except the TCDM's memory initialization and contents (power-on reset only).
@@ -16,7 +16,8 @@ module nj_cluster_body
   import nj_pkg::*;
 #(
     parameter nj_cfg_pkg::nj_cfg_t Cfg = nj_cfg_pkg::NjCfgEdgeMain,
-    localparam int unsigned NumHarts = Cfg.NumHarts
+    localparam int unsigned NumHarts = Cfg.NumHarts,
+    localparam int unsigned DmaWidth = Cfg.DmaDataWidth
 ) (
     // clocks, resets, straps
     input  logic                clk_i,
@@ -31,6 +32,27 @@ module nj_cluster_body
     // narrow AXI4 master, SoC face of its CDC bridge
     output nj_axi_req_t         soc_ext_req_o,
     input  nj_axi_rsp_t         soc_ext_rsp_i,
+    // DMA AXI4 manager, SoC face of its CDC bridge
+    output logic                              soc_dma_aw_valid_o,
+    input  logic                              soc_dma_aw_ready_i,
+    output nj_dma_pkg::nj_dma_ax_t            soc_dma_aw_o,
+    output logic                              soc_dma_w_valid_o,
+    input  logic                              soc_dma_w_ready_i,
+    output logic [DmaWidth-1:0]               soc_dma_w_data_o,
+    output logic [DmaWidth/8-1:0]             soc_dma_w_strb_o,
+    output logic                              soc_dma_w_last_o,
+    input  logic                              soc_dma_b_valid_i,
+    output logic                              soc_dma_b_ready_o,
+    input  nj_dma_pkg::nj_dma_b_t             soc_dma_b_i,
+    output logic                              soc_dma_ar_valid_o,
+    input  logic                              soc_dma_ar_ready_i,
+    output nj_dma_pkg::nj_dma_ax_t            soc_dma_ar_o,
+    input  logic                              soc_dma_r_valid_i,
+    output logic                              soc_dma_r_ready_o,
+    input  logic [nj_dma_pkg::DmaIdWidth-1:0] soc_dma_r_id_i,
+    input  logic [DmaWidth-1:0]               soc_dma_r_data_i,
+    input  nj_axi_resp_e                      soc_dma_r_resp_i,
+    input  logic                              soc_dma_r_last_i,
     // interrupts and time
     input  logic [NumHarts-1:0] irq_ext_i,
     input  logic                rtc_i,
@@ -222,18 +244,11 @@ module nj_cluster_body
       .tcdm_rsp_i      (tcdm_rsp[HostTcdmPort])
   );
 
-  // The DMA window answers DECERR until the DMA engine is part of the cluster.
-  nj_axi_err_sub u_dma_window_err (
-      .clk_i    (clk_i),
-      .rst_ni   (sys_rst_n),
-      .axi_req_i(sub_req[SubDma]),
-      .axi_rsp_o(sub_rsp[SubDma])
-  );
-
   // ---------------------------------------------------------------------------------------
   // Core complexes
   // ---------------------------------------------------------------------------------------
   nj_hart_ctrl_t   [NumHarts-1:0] hart_ctrl;
+  nj_hart_ctrl_t   [NumHarts-1:0] hart_ctrl_ctrl;
   nj_hart_status_t [NumHarts-1:0] hart_status;
   nj_perf_event_t  [NumHarts-1:0] hart_perf;
   logic            [NumHarts-1:0] l1_req_valid;
@@ -338,11 +353,99 @@ module nj_cluster_body
     );
   end
 
-  // The DMA lanes stay idle until the DMA engine is part of the cluster.
-  for (genvar l = 0; l < Cfg.DmaLanes; l++) begin : gen_dma_lane_idle
-    assign tcdm_req_valid[DmaPortBase+l] = 1'b0;
-    assign tcdm_req[DmaPortBase+l]       = '0;
+  // ---------------------------------------------------------------------------------------
+  // DMA engine: host window on the interconnect, the harts' peripheral ports through a
+  // demux per hart, lanes on the crossbar ports reserved at DmaPortBase
+  // ---------------------------------------------------------------------------------------
+  logic          [NumHarts-1:0] ctrl_periph_req_valid;
+  nj_mem32_req_t [NumHarts-1:0] ctrl_periph_req;
+  logic          [NumHarts-1:0] ctrl_periph_req_ready;
+  nj_mem32_rsp_t [NumHarts-1:0] ctrl_periph_rsp;
+  logic          [NumHarts-1:0] dma_periph_req_valid;
+  nj_mem32_req_t [NumHarts-1:0] dma_periph_req;
+  logic          [NumHarts-1:0] dma_periph_req_ready;
+  nj_mem32_rsp_t [NumHarts-1:0] dma_periph_rsp;
+  logic          [NumHarts-1:0] dma_hart_irq;
+  logic          [         7:0] dma_evt_rd_beats;
+  logic          [         7:0] dma_evt_wr_beats;
+  logic                         dma_evt_busy;
+  logic                         dma_evt_done;
+  logic                         dma_evt_err;
+  // Between the DMA and the power controller: held launches and the idle level.
+  logic                         dma_launch_stop;
+  logic                         dma_idle;
+
+  for (genvar h = 0; h < NumHarts; h++) begin : gen_periph_demux
+    nj_cluster_periph_demux u_periph_demux (
+        .clk_i           (clk_i),
+        .rst_ni          (sys_rst_n),
+        .hart_req_valid_i(periph_req_valid[h]),
+        .hart_req_i      (periph_req[h]),
+        .hart_req_ready_o(periph_req_ready[h]),
+        .hart_rsp_o      (periph_rsp[h]),
+        .ctrl_req_valid_o(ctrl_periph_req_valid[h]),
+        .ctrl_req_o      (ctrl_periph_req[h]),
+        .ctrl_req_ready_i(ctrl_periph_req_ready[h]),
+        .ctrl_rsp_i      (ctrl_periph_rsp[h]),
+        .dma_req_valid_o (dma_periph_req_valid[h]),
+        .dma_req_o       (dma_periph_req[h]),
+        .dma_req_ready_i (dma_periph_req_ready[h]),
+        .dma_rsp_i       (dma_periph_rsp[h])
+    );
+
+    // The control block leaves dma_irq low; the DMA engine drives it.
+    always_comb begin : proc_hart_ctrl
+      hart_ctrl[h]         = hart_ctrl_ctrl[h];
+      hart_ctrl[h].dma_irq = dma_hart_irq[h];
+    end
   end
+
+  nj_dma #(
+      .Cfg(Cfg)
+  ) u_dma (
+      .clk_i             (clk_i),
+      .rst_ni            (sys_rst_n),
+      .soc_clk_i         (soc_clk_i),
+      .soc_rst_ni        (soc_sys_rst_n),
+      .axi_req_i         (sub_req[SubDma]),
+      .axi_rsp_o         (sub_rsp[SubDma]),
+      .periph_req_valid_i(dma_periph_req_valid),
+      .periph_req_i      (dma_periph_req),
+      .periph_req_ready_o(dma_periph_req_ready),
+      .periph_rsp_o      (dma_periph_rsp),
+      .tcdm_req_valid_o  (tcdm_req_valid[DmaPortBase+:Cfg.DmaLanes]),
+      .tcdm_req_o        (tcdm_req[DmaPortBase+:Cfg.DmaLanes]),
+      .tcdm_gnt_i        (tcdm_gnt[DmaPortBase+:Cfg.DmaLanes]),
+      .tcdm_rsp_i        (tcdm_rsp[DmaPortBase+:Cfg.DmaLanes]),
+      .launch_stop_i     (dma_launch_stop),
+      .idle_o            (dma_idle),
+      .evt_rd_beats_o    (dma_evt_rd_beats),
+      .evt_wr_beats_o    (dma_evt_wr_beats),
+      .evt_busy_o        (dma_evt_busy),
+      .evt_done_o        (dma_evt_done),
+      .evt_err_o         (dma_evt_err),
+      .hart_irq_o        (dma_hart_irq),
+      .soc_aw_valid_o    (soc_dma_aw_valid_o),
+      .soc_aw_ready_i    (soc_dma_aw_ready_i),
+      .soc_aw_o          (soc_dma_aw_o),
+      .soc_w_valid_o     (soc_dma_w_valid_o),
+      .soc_w_ready_i     (soc_dma_w_ready_i),
+      .soc_w_data_o      (soc_dma_w_data_o),
+      .soc_w_strb_o      (soc_dma_w_strb_o),
+      .soc_w_last_o      (soc_dma_w_last_o),
+      .soc_b_valid_i     (soc_dma_b_valid_i),
+      .soc_b_ready_o     (soc_dma_b_ready_o),
+      .soc_b_i           (soc_dma_b_i),
+      .soc_ar_valid_o    (soc_dma_ar_valid_o),
+      .soc_ar_ready_i    (soc_dma_ar_ready_i),
+      .soc_ar_o          (soc_dma_ar_o),
+      .soc_r_valid_i     (soc_dma_r_valid_i),
+      .soc_r_ready_o     (soc_dma_r_ready_o),
+      .soc_r_id_i        (soc_dma_r_id_i),
+      .soc_r_data_i      (soc_dma_r_data_i),
+      .soc_r_resp_i      (soc_dma_r_resp_i),
+      .soc_r_last_i      (soc_dma_r_last_i)
+  );
 
   for (genvar l = 0; l < Cfg.DmaLanes; l++) begin : gen_dma_lane_src
     assign tcdm_src[DmaPortBase+l] = TcdmSrcDma;
@@ -429,11 +532,15 @@ module nj_cluster_body
   logic [15:0] qch_timeout;
   logic        evt_qch_deny;
 
-  // Events of the units not in this release (DMA) are zero.
   always_comb begin : proc_cluster_event
-    cluster_event          = '0;
-    cluster_event.qch_deny = evt_qch_deny;
-    cluster_event.l1_miss  = l1_miss;
+    cluster_event              = '0;
+    cluster_event.qch_deny     = evt_qch_deny;
+    cluster_event.l1_miss      = l1_miss;
+    cluster_event.dma_rd_beats = dma_evt_rd_beats;
+    cluster_event.dma_wr_beats = dma_evt_wr_beats;
+    cluster_event.dma_busy     = dma_evt_busy;
+    cluster_event.dma_done     = dma_evt_done;
+    cluster_event.dma_err      = dma_evt_err;
   end
 
   nj_ctrl #(
@@ -443,11 +550,11 @@ module nj_cluster_body
       .rst_ni            (sys_rst_n),
       .axi_req_i         (sub_req[SubCtrl]),
       .axi_rsp_o         (sub_rsp[SubCtrl]),
-      .periph_req_valid_i(periph_req_valid),
-      .periph_req_i      (periph_req),
-      .periph_req_ready_o(periph_req_ready),
-      .periph_rsp_o      (periph_rsp),
-      .hart_ctrl_o       (hart_ctrl),
+      .periph_req_valid_i(ctrl_periph_req_valid),
+      .periph_req_i      (ctrl_periph_req),
+      .periph_req_ready_o(ctrl_periph_req_ready),
+      .periph_rsp_o      (ctrl_periph_rsp),
+      .hart_ctrl_o       (hart_ctrl_ctrl),
       .hart_status_i     (hart_status),
       .perf_i            (hart_perf),
       .hart_id_base_i    (hart_id_base_i),
@@ -471,18 +578,11 @@ module nj_cluster_body
 
   nj_axi_req_t [NumAxiMon-1:0] pwr_axi_req;
   nj_axi_rsp_t [NumAxiMon-1:0] pwr_axi_rsp;
-  logic                        dma_idle;
-  // Held launches of the DMA engine, which is not in this release.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                        dma_launch_stop;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Watched ports: the host slave after the gate, the refill and core managers, and the
   // narrow master at the cluster side of its bridge.
   assign pwr_axi_req = {sub_req[SubExt], mgr_req[MgrCores], mgr_req[MgrRefill], mgr_req[MgrHost]};
   assign pwr_axi_rsp = {sub_rsp[SubExt], mgr_rsp[MgrCores], mgr_rsp[MgrRefill], mgr_rsp[MgrHost]};
-  // Until the DMA engine is part of the cluster nothing is outstanding on its port.
-  assign dma_idle = 1'b1;
 
   nj_power #(
       .Cfg      (Cfg),
