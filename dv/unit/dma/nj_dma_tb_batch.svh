@@ -10,18 +10,21 @@ task automatic launch_all(bit concurrent);
     foreach (xs[i]) launch(xs[i].port, xs[i].d, xs[i].ret);
     return;
   end
+  ports_running = 0;
   for (int unsigned p = 0; p <= HostSet; p++) begin
     automatic int unsigned pp = p;
     if (p >= NumHarts && p != HostSet) continue;
+    ports_running++;
     fork
       begin
         foreach (xs[i]) begin
           if (xs[i].port == pp) launch(pp, xs[i].d, xs[i].ret);
         end
+        ports_running--;
       end
     join_none
   end
-  wait fork;
+  wait (ports_running == 0);
 endtask
 
 // Checks launch results, orders accepted transfers by ID and applies them to the reference.

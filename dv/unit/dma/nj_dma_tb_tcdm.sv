@@ -71,7 +71,7 @@ module nj_dma_tb_tcdm #(
     assign rsp_o[l] = pipe[Latency-1][l];
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int s = 0; s < Latency; s++) for (int l = 0; l < Lanes; l++) pipe[s][l] <= '0;
       allow <= '0;

@@ -19,13 +19,17 @@ task automatic test_idwrap();
       int unsigned h = i % NumHarts;
       xs.push_back(mk(h, desc(ExtDst + 32'h100 * h + h, TcdmSrc + 32'h40 * h + 1, 1 + h % 4)));
     end
+    ports_running = NumHarts;
     for (int unsigned h = 0; h < NumHarts; h++) begin
       automatic int unsigned hh = h;
       fork
-        foreach (xs[i]) if (xs[i].port == hh) reg_rd(hh, set_reg(hh, RLaunch), xs[i].ret);
+        begin
+          foreach (xs[i]) if (xs[i].port == hh) reg_rd(hh, set_reg(hh, RLaunch), xs[i].ret);
+          ports_running--;
+        end
       join_none
     end
-    wait fork;
+    wait (ports_running == 0);
     account();
     wait_done();
     check_status();

@@ -8,7 +8,6 @@ task automatic test_queue();
   logic [31:0] tbump = 0;
   logic [31:0] ebump = 0;
   longint unsigned ar0;
-  bit watch = 1'b1;
   xs.delete();
   acc.delete();
   for (int unsigned s = 0; s < NumHarts; s += 2) begin
@@ -31,20 +30,17 @@ task automatic test_queue();
       xs.push_back(mk(p, d));
     end
   end
-  // In-flight bound: launches returned minus completions never exceed the queue depth.
-  fork
-    while (watch) begin
-      @(posedge clk);
-      if (launches_returned - done_pulses > QueueDepth) begin
-        fail($sformatf("%0d transfers in flight, queue depth %0d",
-                       launches_returned - done_pulses, QueueDepth));
-      end
-    end
-  join_none
+  // In-flight bound (checked in tb_dma while watch_inflight is set).
+  launches_returned = 0;
+  watch_inflight = 1'b1;
   launch_stop = 1'b1;
   ar0 = agent.ar_count + agent.aw_count;
+  queue_launching = 1'b1;
   fork
-    launch_all(1'b1);
+    begin
+      launch_all(1'b1);
+      queue_launching = 1'b0;
+    end
   join_none
   repeat (300) @(posedge clk);
   foreach (xs[i]) if (xs[i].ret !== '0) fail("a launch returned while launch_stop_i was high");
@@ -53,8 +49,8 @@ task automatic test_queue();
   end
   @(negedge clk);
   launch_stop = 1'b0;
-  wait fork;
-  watch = 1'b0;
+  wait (!queue_launching);
+  watch_inflight = 1'b0;
   account();
   wait_done();
   repeat (20) @(posedge clk);

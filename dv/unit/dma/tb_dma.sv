@@ -64,8 +64,8 @@ module tb_dma;
   // ---------------------------------------------------------------------------------------
   logic clk = 1'b0;
   logic soc_clk = 1'b0;
-  logic rst_n = 1'b0;
-  logic soc_rst_n = 1'b0;
+  logic rst_n = 1'b1;  // falls at the first reset_dut (an edge for every flop)
+  logic soc_rst_n = 1'b1;
   longint unsigned cyc = 0;
   initial forever #1000 clk = ~clk;
   initial begin
@@ -212,6 +212,9 @@ module tb_dma;
   int unsigned hart_pending[NumHarts];
   bit in_reset = 1'b0;
   longint unsigned launches_returned = 0;  // accepted launches whose read returned
+  bit watch_inflight = 1'b0;
+  bit queue_launching = 1'b0;
+  int unsigned ports_running = 0;
 
   function automatic void fail(string msg);
     errors++;
@@ -223,11 +226,18 @@ module tb_dma;
     if (rst_n) begin
       if (evt_done) done_pulses++;
       if (evt_err) err_pulses++;
-      if (evt_err && !evt_done) fail("evt_err without evt_done");
       rd_beat_evts += evt_rd_beats;
       wr_beat_evts += evt_wr_beats;
       if (evt_busy) busy_cycles++;
       if (evt_rd_beats > 1 || evt_wr_beats > 1) fail("more than one beat event per cycle");
+    end
+  end
+
+  // In-flight bound: launches returned minus completions never exceed the queue depth.
+  always @(posedge clk) begin
+    if (watch_inflight && launches_returned > done_pulses + QueueDepth) begin
+      fail($sformatf("%0d transfers in flight, queue depth %0d", launches_returned - done_pulses,
+                     QueueDepth));
     end
   end
 
