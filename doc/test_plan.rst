@@ -39,6 +39,41 @@ test                   configurations      checks
 ``isa_exceptions``     both                ecall, ebreak, illegal instruction, misaligned
                                            load and store, access fault; ``mcause``,
                                            ``mepc``, ``mtval``; ``mret``
+``dma_copy``           both                host staging set: 1-D round trips TCDM to AXI
+                                           and back at ten source, destination and length
+                                           alignments (1 byte to 4 KiB, across 4 KiB
+                                           boundaries), a 2-D copy out and a 3-D copy in
+                                           with negative strides, a 3-D copy of
+                                           never-written memory; every hart: 1-D out
+                                           (polling ``XFER_STATUS``), 2-D in (``wfi`` on
+                                           its DMA interrupt), 3-D in with a negative plane
+                                           stride, while the host launches eight more
+                                           copies (queue filled from every port); host-side
+                                           reference of every destination, TCDM and
+                                           DMA-port memory against the model
+``dma_errors``         both                SLVERR and DECERR on R (first, middle, last beat
+                                           of a burst) and on B (first and last beat):
+                                           cause, host error interrupt, the transfer queued
+                                           behind completes with correct data; every
+                                           refusal cause 1 to 4 (error code, ``NEXT_ID``
+                                           unchanged); abort of a running and of a queued
+                                           transfer (cause 10), the next one completes,
+                                           abort of a completed ID ignored; a hart's
+                                           refused launch and failed transfer with its
+                                           error interrupt in ``wfi``
+``dma_bw``             both                zero-wait memory: 64 KiB AXI to TCDM (16 KiB at
+                                           sensor_node) and back; ``PERF
+                                           dma_bw_read_beats_per_soc_cycle`` (target 0.9 at
+                                           edge_main, the test fails below it) and ``PERF
+                                           dma_bw_write_beats_per_soc_cycle``; data against
+                                           the fill pattern and the model
+``dma_double_buffer``  both                all harts compute ``x * 0.5 + 0.25`` on one
+                                           TCDM buffer while hart 0's DMA fills the other
+                                           (hardware barrier between chunks, ``wfi`` on the
+                                           DMA interrupt), eight chunks; result against
+                                           NumPy bit for bit and the model; results copied
+                                           out and compared with the model; ``PERF
+                                           dma_double_buffer_cycles``
 =====================  ==================  ================================================
 
 Planned top-level tests, added as their units land (each lists its units): ``axpy_fp64``,
@@ -47,9 +82,7 @@ Planned top-level tests, added as their units land (each lists its units): ``axp
 ``frep_stagger`` (inner and outer repeat, staggering of each field, back-to-back loops);
 ``frep_sync`` (compare and move while the buffer replays); ``stream_fence`` (write-stream
 data queued when the core loads the address after a fence); ``stream_ecc_prefetch``
-(uncorrectable word prefetched and never consumed: no fault); ``dma_64k`` (zero-wait memory,
-target 0.9 read beats per SoC cycle), ``dma_err`` (SLVERR and DECERR by range);
-``wfi_wake_latency`` (target 10 cycles), ``irq_gate_close`` (interrupt in the cycle the gate
+(uncorrectable word prefetched and never consumed: no fault); ``wfi_wake_latency`` (target 10 cycles), ``irq_gate_close`` (interrupt in the cycle the gate
 closes); ``qchannel_idle`` (accept within 20 cycles), ``qchannel_dma_busy`` (quiesce with DMA
 bursts outstanding behind a stalled slave: deny, nothing dropped); ``debug_halt_frep`` (halt
 aborts a replay, abstract register access); ``barrier_8`` (hardware barrier, all harts);
@@ -184,17 +217,23 @@ Cover points: ``tcdm.conflict_all_ports``, ``tcdm.aging_win``, ``tcdm.rmw_back_t
 DMA (``rtl/dma``)
 ~~~~~~~~~~~~~~~~~
 
-Features: descriptor staging per hart and host, 8-entry queue and transfer IDs, refusal of
-bad descriptors, 3-D strided transfers, 4 KiB and burst-limit splitting, 16/8 outstanding
-bursts, realignment of any byte offsets, independent TCDM lanes, abort on SLVERR or DECERR
-with drain, completion status and interrupt.
+Features: descriptor staging per hart and host, 8-entry queue and transfer IDs with wrap,
+refusal of bad descriptors, 3-D strided transfers, 4 KiB and burst-limit splitting, 16/8
+outstanding bursts (4/4 at sensor_node), realignment of any byte offsets, independent TCDM
+lanes, abort on SLVERR, DECERR or an uncorrectable TCDM word with drain, software abort,
+completion status, per-set and host interrupts, events, ``launch_stop_i``, ``idle_o``.
 
-Tests: ``dma_random`` (random shapes and offsets against a memory model, AXI backpressure),
-``dma_err_abort``, ``dma_queue_full``, ``dma_bad_desc``; top level ``dma_64k``, ``dma_err``,
+Unit bench ``dv/unit/dma`` and ``dv/unit/dma_sensor_node`` (verification chapter, "DMA unit
+bench"): ``align``, ``cross4k``, ``shapes``, ``queue``, ``idwrap``, ``baddesc``,
+``errors``, ``abort``, ``reset``, ``contention``, ``perf``, ``random``. Top level:
+``dma_copy``, ``dma_errors``, ``dma_bw``, ``dma_double_buffer``; planned
 ``qchannel_dma_busy``.
 
-Cover points: ``dma.split_4k``, ``dma.max_outstanding_r``, ``dma.max_outstanding_w``,
-``dma.realign_each_offset``, ``dma.abort_drain``, ``dma.queue_full``.
+Cover points (memory agent ``axi_d.*`` counts of ``cover_counts.txt``): bursts ending at a
+4 KiB boundary, R and B responses per kind, outstanding-burst classes per direction,
+backpressure classes per channel; unit bench: every source offset, destination offset and
+length residue (``align``), each refusal cause, each failure cause, abort while queued and
+while running, queue full with launches waiting, ID wrap.
 
 AXI (``rtl/axi``)
 ~~~~~~~~~~~~~~~~~
