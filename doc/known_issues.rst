@@ -8,14 +8,10 @@ as expected failures.
 Units not in this release
 -------------------------
 
-* DMA engine: not built; ``d_axi_*`` is idle, the DMA window answers DECERR, the DMA TCDM
-  lanes never request, ``irq_dma_o`` stays low.
 * Power controller and Q-channel: not built; ``qacceptn_o`` = 1, ``qdeny_o`` = 0,
   ``qactive_o`` = 1, so the SoC must not gate the cluster clock. Core clock gating on WFI
   and park is built (inside each core complex).
 * Debug module: not built; ``dmi_req_ready_o`` and ``dmi_rsp_valid_o`` stay low.
-* MBIST port, background scrubber, ECC error log registers: not built; ``mbist_rdata_o``
-  and ``mbist_rvalid_o`` are 0. Corrected and uncorrectable events are counted.
 
 Departures and limitations of built units
 -----------------------------------------
@@ -28,13 +24,27 @@ Departures and limitations of built units
 * FPU: compare, classify and conversions are defined for FP32 and FP64 only; 2xFP32 SIMD
   requests for them are not issued by the FP subsystem.
 * FPU: a second division behind a busy divider holds FPU issue until the divider takes it.
-* Fetch: loops of four or more lines miss in the L0 every iteration and are served by L1
-  hits (four cycles each); the L0 holds loops of up to three lines.
+* Fetch: loops of more than four lines miss in the L0 every iteration and are served by L1
+  hits (four cycles each); loops of up to four lines run from the L0.
 * Fetch: an L1 response is not forwarded to the core in its arrival cycle (one cycle of
   every L0 miss).
 * Fetch: both prefetchers stop at a 4 KiB boundary; straight-line code crossing it takes a
   demand miss.
 * Fetch: parity detects one error per 32-bit word or tag, not two.
+* DMA: ``launch_stop_i`` is tied low and ``idle_o`` is not used (no power controller yet),
+  so a quiesce cannot hold DMA launches.
+* DMA: the register map has nine staging sets in every configuration; the sets of absent
+  harts (6 of them in sensor_node) keep their storage and can be written.
+* DMA: all AXI bursts use ID 0 (responses in order); a slow subordinate therefore delays
+  every later burst of the DMA.
+* DMA: the bursts of a killed transfer that were never issued still pass their beats
+  through the realignment (one beat per cycle, no bus access), so aborting a transfer with
+  very long rows takes time proportional to its remaining length before the queue moves on.
+* DMA: a TCDM write answered with ``err`` (partial write to an uncorrectable word) does not
+  fail the transfer; the TCDM's own ECC reporting records it.
+* DMA: not synthesized; the realignment shifter (two shift stages of 1024 and 576 bits at
+  edge_main), the launch unit's 16x16 multipliers and the lane arbitration are the paths
+  to watch at 2 ns.
 * AXI: the first W beat of a burst arriving with its AW on an idle interconnect path waits
   one cycle for its route (an isolated 16-beat write takes 17 cycles).
 * AXI: exclusive accesses are performed as normal accesses and answered OKAY (the
@@ -43,13 +53,17 @@ Departures and limitations of built units
   harts' shared external manager serializes when harts switch targets.
 * Control block: L1 misses are counted for the cluster, not per core (the L1 is shared).
 * Control block: ``nj_quiesce`` returns ``NJ_ERR_NOT_SUPPORTED`` (no Q-channel yet).
-* Control block: the per-hart register arrays have eight entries in every configuration;
-  the storage of absent harts is not removed by synthesis in sensor_node.
 * Core: debug mode (halt, step, ``dcsr``/``dpc``, ``ebreak`` into debug mode) is not built,
   with the debug module.
 * Core: the CSRs ``time``, ``mcountinhibit`` and PMP are not implemented and trap as
   illegal; ``mstatus.FS`` becomes Dirty on any FP state change.
-* TCDM: the background scrubber and the MBIST port are not built.
+* TCDM: a bank's repair queue has one entry; a row corrected while it is full is repaired
+  by the next sweep only (the scrubber is off after reset).
+* TCDM: the reliability additions (scrub issue mux, injection XOR, SRAM input mux,
+  master-class mux) have not been synthesized yet; the bank's timing figures in the TCDM
+  chapter predate them.
+* TCDM: enabling the MBIST port while TCDM accesses are in flight gives those accesses
+  undefined results (MBIST is for test mode with the cluster idle).
 * FP subsystem: the debug-halt abort input is tied low (no debug module, and the core has
   no halt-request output yet).
 * FP subsystem: 2xFP32 SIMD is implemented in the FPU but not reachable: there is no
@@ -73,15 +87,15 @@ Verification not yet complete
 -----------------------------
 
 * The top-level environment has no Q-channel or DMI agents (those units are not built),
-  no interrupt test under the lock-step scoreboard, and the model has no DMA, ECC or debug.
+  no interrupt test under the lock-step scoreboard, and the model has no ECC or debug.
 * Cover counts are dumped per test but not merged or compared with the test plan.
 * Planted-bug runs showed two weak spots: a stale TCDM read in ``dot_fp64`` is caught only
   by the host program's result check (the traces and the final-memory comparison agree,
   because later accesses refresh the bank's read register), and the final-memory
   scoreboard stops printing mismatching addresses after its message limit.
 * The host driver loads images one 32-bit access at a time (no burst path).
-* TCDM words start with random check bits: software must write every word it uses as a
-  full 64-bit word before partial stores (the image format includes ``.bss`` and stacks).
+* The model and the final-memory scoreboard still treat never-written TCDM bytes as
+  undefined, although the TCDM now reads zero there after its initialization.
 * In simulation the testbench holds ``test_mode_i`` high for the first reset cycles so that
   Verilator applies the asynchronous reset behind closed clock gates.
 

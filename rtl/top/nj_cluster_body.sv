@@ -2,16 +2,17 @@
 //
 // Cluster domain (clk_i): NumHarts core complexes, the shared L1 instruction cache, the
 // TCDM (crossbar and SECDED banks), the narrow AXI interconnect with the AXI-to-TCDM
-// adapter, and the control block. SoC domain (soc_clk_i): the SoC faces of the AXI CDC
-// bridges of the 64-bit host slave and the 64-bit narrow master, as nj_axi_req_t and
-// nj_axi_rsp_t. Each domain has its own reset synchronizer; levels (irq_ext_i, rtc_i)
+// adapter, the control block and the DMA engine. SoC domain (soc_clk_i): the SoC faces of
+// the AXI CDC bridges of the 64-bit host slave and the 64-bit narrow master, as
+// nj_axi_req_t and nj_axi_rsp_t, and of the DMA manager (Cfg.DmaDataWidth data). Each domain has its own reset synchronizer; levels (irq_ext_i, rtc_i)
 // cross through two-flop synchronizers. nj_cluster maps the flat SoC ports onto these.
 // Latency: host access to TCDM about 12 cluster cycles plus the two crossings.
 module nj_cluster_body
   import nj_pkg::*;
 #(
     parameter nj_cfg_pkg::nj_cfg_t Cfg = nj_cfg_pkg::NjCfgEdgeMain,
-    localparam int unsigned NumHarts = Cfg.NumHarts
+    localparam int unsigned NumHarts = Cfg.NumHarts,
+    localparam int unsigned DmaWidth = Cfg.DmaDataWidth
 ) (
     // clocks, resets, straps
     input  logic                clk_i,
@@ -26,12 +27,42 @@ module nj_cluster_body
     // narrow AXI4 master, SoC face of its CDC bridge
     output nj_axi_req_t         soc_ext_req_o,
     input  nj_axi_rsp_t         soc_ext_rsp_i,
+    // DMA AXI4 manager, SoC face of its CDC bridge
+    output logic                              soc_dma_aw_valid_o,
+    input  logic                              soc_dma_aw_ready_i,
+    output nj_dma_pkg::nj_dma_ax_t            soc_dma_aw_o,
+    output logic                              soc_dma_w_valid_o,
+    input  logic                              soc_dma_w_ready_i,
+    output logic [DmaWidth-1:0]               soc_dma_w_data_o,
+    output logic [DmaWidth/8-1:0]             soc_dma_w_strb_o,
+    output logic                              soc_dma_w_last_o,
+    input  logic                              soc_dma_b_valid_i,
+    output logic                              soc_dma_b_ready_o,
+    input  nj_dma_pkg::nj_dma_b_t             soc_dma_b_i,
+    output logic                              soc_dma_ar_valid_o,
+    input  logic                              soc_dma_ar_ready_i,
+    output nj_dma_pkg::nj_dma_ax_t            soc_dma_ar_o,
+    input  logic                              soc_dma_r_valid_i,
+    output logic                              soc_dma_r_ready_o,
+    input  logic [nj_dma_pkg::DmaIdWidth-1:0] soc_dma_r_id_i,
+    input  logic [DmaWidth-1:0]               soc_dma_r_data_i,
+    input  nj_axi_resp_e                      soc_dma_r_resp_i,
+    input  logic                              soc_dma_r_last_i,
     // interrupts and time
     input  logic [NumHarts-1:0] irq_ext_i,
     input  logic                rtc_i,
     output logic                irq_eoc_o,
     output logic                irq_dma_o,
-    output logic                irq_err_o
+    output logic                irq_err_o,
+    // memory built-in self-test port (cluster clock, effective in test mode only)
+    input  logic                mbist_en_i,
+    input  logic                mbist_req_i,
+    input  logic                mbist_we_i,
+    input  logic [         7:0] mbist_bank_i,
+    input  logic [         8:0] mbist_addr_i,
+    input  logic [        71:0] mbist_wdata_i,
+    output logic [        71:0] mbist_rdata_o,
+    output logic                mbist_rvalid_o
 );
 
   localparam int unsigned NumStreams = Cfg.NumStreams;
@@ -39,7 +70,6 @@ module nj_cluster_body
   localparam int unsigned NumTcdmPorts = nj_cfg_pkg::tcdm_ports(Cfg);
   localparam int unsigned DmaPortBase = NumHarts * PortsPerHart;
   localparam int unsigned HostTcdmPort = NumTcdmPorts - 1;
-  localparam int unsigned NumBanks = Cfg.TcdmBanks;
 
   localparam int unsigned MgrHost = 0;
   localparam int unsigned MgrRefill = 1;
@@ -131,12 +161,15 @@ module nj_cluster_body
   );
 
   nj_tcdm_req_t [NumTcdmPorts-1:0] tcdm_req;
+  nj_tcdm_src_e [NumTcdmPorts-1:0] tcdm_src;
   logic         [NumTcdmPorts-1:0] tcdm_req_valid;
   logic         [NumTcdmPorts-1:0] tcdm_gnt;
   nj_tcdm_rsp_t [NumTcdmPorts-1:0] tcdm_rsp;
 
   nj_axi_to_tcdm #(
-      .Cfg(Cfg)
+      .Cfg     (Cfg),
+      .MgrFetch(MgrRefill),
+      .MgrCore (MgrCores)
   ) u_axi_to_tcdm (
       .clk_i           (clk_i),
       .rst_ni          (rst_n),
@@ -144,22 +177,16 @@ module nj_cluster_body
       .axi_rsp_o       (sub_rsp[SubTcdm]),
       .tcdm_req_valid_o(tcdm_req_valid[HostTcdmPort]),
       .tcdm_req_o      (tcdm_req[HostTcdmPort]),
+      .tcdm_src_o      (tcdm_src[HostTcdmPort]),
       .tcdm_gnt_i      (tcdm_gnt[HostTcdmPort]),
       .tcdm_rsp_i      (tcdm_rsp[HostTcdmPort])
-  );
-
-  // The DMA window answers DECERR until the DMA engine is part of the cluster.
-  nj_axi_err_sub u_dma_window_err (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_n),
-      .axi_req_i(sub_req[SubDma]),
-      .axi_rsp_o(sub_rsp[SubDma])
   );
 
   // ---------------------------------------------------------------------------------------
   // Core complexes
   // ---------------------------------------------------------------------------------------
   nj_hart_ctrl_t   [NumHarts-1:0] hart_ctrl;
+  nj_hart_ctrl_t   [NumHarts-1:0] hart_ctrl_ctrl;
   nj_hart_status_t [NumHarts-1:0] hart_status;
   nj_perf_event_t  [NumHarts-1:0] hart_perf;
   logic            [NumHarts-1:0] l1_req_valid;
@@ -179,6 +206,12 @@ module nj_cluster_body
 
   for (genvar h = 0; h < NumHarts; h++) begin : gen_hart
     localparam int unsigned PortBase = h * PortsPerHart;
+
+    // Master classes of the ECC log: the data port, then the stream ports.
+    assign tcdm_src[PortBase] = TcdmSrcCore;
+    for (genvar s = 0; s < NumStreams; s++) begin : gen_stream_src
+      assign tcdm_src[PortBase+1+s] = TcdmSrcStream;
+    end
 
     // Commit trace: read by the testbench through the hierarchy, unused in the design.
     /* verilator lint_off UNUSEDSIGNAL */
@@ -224,10 +257,107 @@ module nj_cluster_body
     );
   end
 
-  // The DMA lanes stay idle until the DMA engine is part of the cluster.
-  for (genvar l = 0; l < Cfg.DmaLanes; l++) begin : gen_dma_lane_idle
-    assign tcdm_req_valid[DmaPortBase+l] = 1'b0;
-    assign tcdm_req[DmaPortBase+l]       = '0;
+  // ---------------------------------------------------------------------------------------
+  // DMA engine: host window on the interconnect, the harts' peripheral ports through a
+  // demux per hart, lanes on the crossbar ports reserved at DmaPortBase
+  // ---------------------------------------------------------------------------------------
+  logic          [NumHarts-1:0] ctrl_periph_req_valid;
+  nj_mem32_req_t [NumHarts-1:0] ctrl_periph_req;
+  logic          [NumHarts-1:0] ctrl_periph_req_ready;
+  nj_mem32_rsp_t [NumHarts-1:0] ctrl_periph_rsp;
+  logic          [NumHarts-1:0] dma_periph_req_valid;
+  nj_mem32_req_t [NumHarts-1:0] dma_periph_req;
+  logic          [NumHarts-1:0] dma_periph_req_ready;
+  nj_mem32_rsp_t [NumHarts-1:0] dma_periph_rsp;
+  logic          [NumHarts-1:0] dma_hart_irq;
+  logic          [         7:0] dma_evt_rd_beats;
+  logic          [         7:0] dma_evt_wr_beats;
+  logic                         dma_evt_busy;
+  logic                         dma_evt_done;
+  logic                         dma_evt_err;
+  logic                         dma_launch_stop;
+  // The power controller's inputs from the DMA: hold launches, and the idle level for its
+  // quiesce decision. No power controller yet: launches are never held and idle is unused.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                         dma_idle;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign dma_launch_stop = 1'b0;
+
+  for (genvar h = 0; h < NumHarts; h++) begin : gen_periph_demux
+    nj_cluster_periph_demux u_periph_demux (
+        .clk_i           (clk_i),
+        .rst_ni          (rst_n),
+        .hart_req_valid_i(periph_req_valid[h]),
+        .hart_req_i      (periph_req[h]),
+        .hart_req_ready_o(periph_req_ready[h]),
+        .hart_rsp_o      (periph_rsp[h]),
+        .ctrl_req_valid_o(ctrl_periph_req_valid[h]),
+        .ctrl_req_o      (ctrl_periph_req[h]),
+        .ctrl_req_ready_i(ctrl_periph_req_ready[h]),
+        .ctrl_rsp_i      (ctrl_periph_rsp[h]),
+        .dma_req_valid_o (dma_periph_req_valid[h]),
+        .dma_req_o       (dma_periph_req[h]),
+        .dma_req_ready_i (dma_periph_req_ready[h]),
+        .dma_rsp_i       (dma_periph_rsp[h])
+    );
+
+    // The control block leaves dma_irq low; the DMA engine drives it.
+    always_comb begin : proc_hart_ctrl
+      hart_ctrl[h]         = hart_ctrl_ctrl[h];
+      hart_ctrl[h].dma_irq = dma_hart_irq[h];
+    end
+  end
+
+  nj_dma #(
+      .Cfg(Cfg)
+  ) u_dma (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_n),
+      .soc_clk_i         (soc_clk_i),
+      .soc_rst_ni        (soc_rst_n),
+      .axi_req_i         (sub_req[SubDma]),
+      .axi_rsp_o         (sub_rsp[SubDma]),
+      .periph_req_valid_i(dma_periph_req_valid),
+      .periph_req_i      (dma_periph_req),
+      .periph_req_ready_o(dma_periph_req_ready),
+      .periph_rsp_o      (dma_periph_rsp),
+      .tcdm_req_valid_o  (tcdm_req_valid[DmaPortBase+:Cfg.DmaLanes]),
+      .tcdm_req_o        (tcdm_req[DmaPortBase+:Cfg.DmaLanes]),
+      .tcdm_gnt_i        (tcdm_gnt[DmaPortBase+:Cfg.DmaLanes]),
+      .tcdm_rsp_i        (tcdm_rsp[DmaPortBase+:Cfg.DmaLanes]),
+      .launch_stop_i     (dma_launch_stop),
+      .idle_o            (dma_idle),
+      .evt_rd_beats_o    (dma_evt_rd_beats),
+      .evt_wr_beats_o    (dma_evt_wr_beats),
+      .evt_busy_o        (dma_evt_busy),
+      .evt_done_o        (dma_evt_done),
+      .evt_err_o         (dma_evt_err),
+      .hart_irq_o        (dma_hart_irq),
+      .soc_aw_valid_o    (soc_dma_aw_valid_o),
+      .soc_aw_ready_i    (soc_dma_aw_ready_i),
+      .soc_aw_o          (soc_dma_aw_o),
+      .soc_w_valid_o     (soc_dma_w_valid_o),
+      .soc_w_ready_i     (soc_dma_w_ready_i),
+      .soc_w_data_o      (soc_dma_w_data_o),
+      .soc_w_strb_o      (soc_dma_w_strb_o),
+      .soc_w_last_o      (soc_dma_w_last_o),
+      .soc_b_valid_i     (soc_dma_b_valid_i),
+      .soc_b_ready_o     (soc_dma_b_ready_o),
+      .soc_b_i           (soc_dma_b_i),
+      .soc_ar_valid_o    (soc_dma_ar_valid_o),
+      .soc_ar_ready_i    (soc_dma_ar_ready_i),
+      .soc_ar_o          (soc_dma_ar_o),
+      .soc_r_valid_i     (soc_dma_r_valid_i),
+      .soc_r_ready_o     (soc_dma_r_ready_o),
+      .soc_r_id_i        (soc_dma_r_id_i),
+      .soc_r_data_i      (soc_dma_r_data_i),
+      .soc_r_resp_i      (soc_dma_r_resp_i),
+      .soc_r_last_i      (soc_dma_r_last_i)
+  );
+
+  for (genvar l = 0; l < Cfg.DmaLanes; l++) begin : gen_dma_lane_src
+    assign tcdm_src[DmaPortBase+l] = TcdmSrcDma;
   end
 
   // ---------------------------------------------------------------------------------------
@@ -267,27 +397,38 @@ module nj_cluster_body
   // ---------------------------------------------------------------------------------------
   // TCDM
   // ---------------------------------------------------------------------------------------
-  logic [NumBanks-1:0] ecc_corr;
-  logic [NumBanks-1:0] ecc_uncorr;
-  // Event address and syndrome feed the ECC log, which is not in this release.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [NumBanks-1:0][8:0] ecc_addr;
-  logic [NumBanks-1:0][7:0] ecc_syndrome;
-  /* verilator lint_on UNUSEDSIGNAL */
+  nj_tcdm_cfg_t     tcdm_cfg;
+  nj_tcdm_status_t  tcdm_status;
+  nj_tcdm_ecc_evt_t tcdm_ecc;
+  logic             mbist_en;
 
+  // The MBIST port acts only in test mode.
+  assign mbist_en = mbist_en_i && test_mode_i;
+
+  // init_rst_ni is the power-on reset alone: a debug-module reset of the cluster must not
+  // rerun the memory initialization.
   nj_tcdm #(
       .Cfg(Cfg)
   ) u_tcdm (
       .clk_i           (clk_i),
       .rst_ni          (rst_n),
+      .init_rst_ni     (rst_n),
       .port_req_valid_i(tcdm_req_valid),
       .port_req_i      (tcdm_req),
+      .port_src_i      (tcdm_src),
       .port_gnt_o      (tcdm_gnt),
       .port_rsp_o      (tcdm_rsp),
-      .ecc_corr_o      (ecc_corr),
-      .ecc_uncorr_o    (ecc_uncorr),
-      .ecc_addr_o      (ecc_addr),
-      .ecc_syndrome_o  (ecc_syndrome)
+      .cfg_i           (tcdm_cfg),
+      .status_o        (tcdm_status),
+      .ecc_o           (tcdm_ecc),
+      .mbist_en_i      (mbist_en),
+      .mbist_req_i     (mbist_req_i),
+      .mbist_we_i      (mbist_we_i),
+      .mbist_bank_i    (mbist_bank_i),
+      .mbist_row_i     (mbist_addr_i),
+      .mbist_wdata_i   (mbist_wdata_i),
+      .mbist_rdata_o   (mbist_rdata_o),
+      .mbist_rvalid_o  (mbist_rvalid_o)
   );
 
   // ---------------------------------------------------------------------------------------
@@ -295,12 +436,21 @@ module nj_cluster_body
   // ---------------------------------------------------------------------------------------
   nj_ctrl_pkg::nj_ctrl_evt_t cluster_event;
 
-  // Events of the units not in this release (DMA, Q-channel) are zero.
+  // qch_timeout goes to the power controller, mtime to the cores' time CSRs.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [15:0] qch_timeout;
+  logic [63:0] mtime;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Events of the units not in this release (Q-channel) are zero.
   always_comb begin : proc_cluster_event
-    cluster_event            = '0;
-    cluster_event.ecc_corr   = 8'($countones(ecc_corr));
-    cluster_event.ecc_uncorr = 8'($countones(ecc_uncorr));
-    cluster_event.l1_miss    = l1_miss;
+    cluster_event              = '0;
+    cluster_event.l1_miss      = l1_miss;
+    cluster_event.dma_rd_beats = dma_evt_rd_beats;
+    cluster_event.dma_wr_beats = dma_evt_wr_beats;
+    cluster_event.dma_busy     = dma_evt_busy;
+    cluster_event.dma_done     = dma_evt_done;
+    cluster_event.dma_err      = dma_evt_err;
   end
 
   nj_ctrl #(
@@ -310,17 +460,22 @@ module nj_cluster_body
       .rst_ni            (rst_n),
       .axi_req_i         (sub_req[SubCtrl]),
       .axi_rsp_o         (sub_rsp[SubCtrl]),
-      .periph_req_valid_i(periph_req_valid),
-      .periph_req_i      (periph_req),
-      .periph_req_ready_o(periph_req_ready),
-      .periph_rsp_o      (periph_rsp),
-      .hart_ctrl_o       (hart_ctrl),
+      .periph_req_valid_i(ctrl_periph_req_valid),
+      .periph_req_i      (ctrl_periph_req),
+      .periph_req_ready_o(ctrl_periph_req_ready),
+      .periph_rsp_o      (ctrl_periph_rsp),
+      .hart_ctrl_o       (hart_ctrl_ctrl),
       .hart_status_i     (hart_status),
       .perf_i            (hart_perf),
       .hart_id_base_i    (hart_id_base_i),
       .irq_ext_i         (irq_ext_sync),
       .rtc_i             (rtc_sync),
       .evt_i             (cluster_event),
+      .tcdm_cfg_o        (tcdm_cfg),
+      .tcdm_ecc_i        (tcdm_ecc),
+      .tcdm_status_i     (tcdm_status),
+      .qch_timeout_o     (qch_timeout),
+      .mtime_o           (mtime),
       .irq_eoc_o         (irq_eoc_o),
       .irq_dma_o         (irq_dma_o),
       .irq_err_o         (irq_err_o)
