@@ -77,15 +77,15 @@ bool Dma::in_window(uint32_t a) const {
   return (a >> 20) == (cl_.cfg().cluster_base >> 20);
 }
 
-// Descriptor checks in the specification's priority order; 0 when the descriptor passes.
+// Descriptor checks in the specification's priority order (1, 3, 2, 4); 0 when accepted.
 uint32_t Dma::check(const Desc &d) const {
   const Cfg &c = cl_.cfg();
   if (d.len == 0 || d.reps1 == 0 || d.reps2 == 0) return 1;
+  // Priority 1, 3, 2, 4: the TCDM side exists only when exactly one side is in the window.
   const bool src_in = in_window(d.src);
   const bool dst_in = in_window(d.dst);
-  if (src_in && (d.src & (kWindowBytes - 1)) >= c.tcdm_bytes) return 2;
-  if (dst_in && (d.dst & (kWindowBytes - 1)) >= c.tcdm_bytes) return 2;
   if (src_in == dst_in) return 3;
+  if (((src_in ? d.src : d.dst) & (kWindowBytes - 1)) >= c.tcdm_bytes) return 2;
   auto extent = [&](uint32_t base, int32_t s1, int32_t s2, int64_t &lo, int64_t &hi) {
     const int64_t a = static_cast<int64_t>(d.reps1 - 1) * s1;
     const int64_t b = static_cast<int64_t>(d.reps2 - 1) * s2;

@@ -7,6 +7,8 @@
 -F ../../../rtl/ctrl/ctrl.f
 -F ../../../rtl/dma/dma.f
 -F ../../../dv/assert/common/assert.f
+../../../dv/assert/axi/nj_axi_protocol_checker.sv
+-F ../../../dv/assert/dma/assert.f
 ../../agents/axi/nj_axi_if.sv
 nj_dma_tb_pkg.sv
 nj_dma_tb_tcdm.sv

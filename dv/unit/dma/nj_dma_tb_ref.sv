@@ -54,11 +54,11 @@ class nj_dma_tb_ref #(
     longint slo, shi, dlo, dhi, tlo, thi, alo, ahi;
     bit src_in, dst_in;
     if (d.len == 0 || d.reps1 == 0 || d.reps2 == 0) return 1;
+    // Priority 1, 3, 2, 4 (the TCDM side exists only with exactly one side in the window).
     src_in = in_window(d.src);
     dst_in = in_window(d.dst);
-    if (src_in && d.src[19:0] >= TcdmBytes) return 2;
-    if (dst_in && d.dst[19:0] >= TcdmBytes) return 2;
     if (src_in == dst_in) return 3;
+    if ((src_in ? d.src[19:0] : d.dst[19:0]) >= TcdmBytes) return 2;
     extent(d.src, d, d.ss1, d.ss2, slo, shi);
     extent(d.dst, d, d.ds1, d.ds2, dlo, dhi);
     tlo = src_in ? slo : dlo;
