@@ -19,6 +19,8 @@ task automatic test_baddesc();
   // cause 3
   bad.push_back(desc(TcdmDst, TcdmSrc, 8));
   bad.push_back(desc(ExtDst, ExtSrc, 8));
+  bad.push_back(desc(Base + 32'h8_0000, TcdmSrc, 8));  // both in the window: 3 before 2
+  bad.push_back(desc(ExtDst, ExtSrc, 8, 1, 0, 0, 1, 0, 0));
   // cause 4
   bad.push_back(desc(tb - 4, ExtSrc, 8));
   bad.push_back(desc(TcdmDst, ExtSrc, 8, 2, 0, 32'(-(TcdmBytes)), 1, 0, 0));
