@@ -5,7 +5,7 @@
 // promises no order between the reads of a transfer and the writes of the one before it).
 
 // Launches xs; fills ret. concurrent: one process per port, in list order within a port.
-task automatic launch_all(bit concurrent);
+task automatic launch_all_b(bit concurrent);
   if (!concurrent) begin
     foreach (xs[i]) launch(xs[i].port, xs[i].d, xs[i].ret);
     return;
@@ -29,7 +29,7 @@ endtask
 
 // Checks launch results, orders accepted transfers by ID and applies them to the reference.
 // Returns the accepted transfers in ID order.
-task automatic account();
+task automatic account_b();
   xfer_t by_id[int unsigned];
   int unsigned n = 0;
   foreach (xs[i]) begin
@@ -72,7 +72,7 @@ task automatic account();
 endtask
 
 // Waits until every launched transfer has completed (done pulses), then for idle_o.
-task automatic wait_done(int unsigned max_cycles = 2000000);
+task automatic wait_done_b(int unsigned max_cycles = 2000000);
   longint unsigned t0 = cyc;
   while (done_pulses < want_done && cyc - t0 < max_cycles) @(posedge clk);
   if (done_pulses < want_done) begin
@@ -84,7 +84,7 @@ task automatic wait_done(int unsigned max_cycles = 2000000);
 endtask
 
 // Status registers of the accepted transfers (the last 16 IDs are still held).
-task automatic check_status();
+task automatic check_status_b();
   logic [31:0] v;
   int unsigned n = acc.size();
   for (int unsigned i = (n > 16 ? n - 16 : 0); i < n; i++) begin
@@ -128,7 +128,7 @@ task automatic check_status();
 endtask
 
 // Per-set interrupt state and the hart interrupt levels.
-task automatic check_irqs();
+task automatic check_irqs_b();
   logic [31:0] v;
   for (int unsigned s = 0; s < 9; s++) begin
     if (s >= NumHarts && s != HostSet) continue;
@@ -184,13 +184,13 @@ function automatic void check_events(string what);
                                                     what, wr_beat_evts, agent.w_beats));
 endfunction
 
-task automatic run_batch(bit concurrent, string what);
-  launch_all(concurrent);
-  account();
-  wait_done();
+task automatic run_batch_b(bit concurrent, string what);
+  launch_all_b(concurrent);
+  account_b();
+  wait_done_b();
   repeat (20) @(posedge clk);
-  check_status();
-  check_irqs();
+  check_status_b();
+  check_irqs_b();
   compare_memories(what);
   check_events(what);
 endtask
@@ -219,4 +219,44 @@ task automatic final_checks();
   if (agent.busy() != 0) fail($sformatf("%0d AXI bursts outstanding at the end", agent.busy()));
   $display("BENCH: %0d transfers, %0d failed, %0d R beats, %0d W beats, %0d busy cycles",
            want_done, want_err, agent.r_beats, agent.w_beats, busy_cycles);
+endtask
+
+// Batch operations run in one server process (below, in tb_dma); the tests call these
+// wrappers, which keeps the simulation model small.
+task automatic batch_op(int unsigned code, bit flag, string what, int unsigned max_cycles);
+  while (op_busy) @(negedge clk);
+  op_busy = 1'b1;
+  op_code = code;
+  op_flag = flag;
+  op_what = what;
+  op_max = max_cycles;
+  op_done = 1'b0;
+  op_req = 1'b1;
+  while (!op_done) @(negedge clk);
+  op_req = 1'b0;
+  op_busy = 1'b0;
+endtask
+
+task automatic launch_all(bit concurrent);
+  batch_op(1, concurrent, "", 0);
+endtask
+
+task automatic account();
+  batch_op(2, 1'b0, "", 0);
+endtask
+
+task automatic wait_done(int unsigned max_cycles = 2000000);
+  batch_op(3, 1'b0, "", max_cycles);
+endtask
+
+task automatic check_status();
+  batch_op(4, 1'b0, "", 0);
+endtask
+
+task automatic check_irqs();
+  batch_op(5, 1'b0, "", 0);
+endtask
+
+task automatic run_batch(bit concurrent, string what);
+  batch_op(6, concurrent, what, 0);
 endtask

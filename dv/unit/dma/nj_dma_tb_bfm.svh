@@ -90,16 +90,23 @@ task automatic hart_access(int unsigned h, bit we, logic [11:0] off, logic [31:0
   hart_pending[h]--;
 endtask
 
-// Register access through port `port` (hart index, or HostSet for the host).
+// Register access through port `port` (hart index, or HostSet for the host): posts the
+// access to the port's server process (one per port, in tb_dma) and waits for it. Keeping
+// the port drivers in one process per port keeps the simulation model small.
 task automatic reg_access(int unsigned port, bit we, logic [11:0] off, logic [31:0] wdata,
                           output logic [31:0] rdata, output bit err);
-  logic [1:0] resp;
-  if (port < NumHarts) begin
-    hart_access(port, we, off, wdata, rdata, err);
-  end else begin
-    host_access(we, off, wdata, rdata, resp);
-    err = (resp != 2'b00);
-  end
+  while (srv_busy[port]) @(negedge clk);
+  srv_busy[port] = 1'b1;
+  srv_we[port] = we;
+  srv_off[port] = off;
+  srv_wdata[port] = wdata;
+  srv_done[port] = 1'b0;
+  srv_req[port] = 1'b1;
+  while (!srv_done[port]) @(negedge clk);
+  rdata = srv_rdata[port];
+  err = srv_err[port];
+  srv_req[port] = 1'b0;
+  srv_busy[port] = 1'b0;
 endtask
 
 task automatic reg_wr(int unsigned port, logic [11:0] off, logic [31:0] v);

@@ -270,9 +270,74 @@ module tb_dma;
   `include "nj_dma_tb_test_reset.svh"
   `include "nj_dma_tb_test_perf.svh"
 
+  // Port servers: one process per port runs the accesses reg_access posts.
+  bit srv_busy[9];
+  bit srv_req[9];
+  bit srv_done[9];
+  bit srv_we[9];
+  logic [11:0] srv_off[9];
+  logic [31:0] srv_wdata[9];
+  logic [31:0] srv_rdata[9];
+  bit srv_err[9];
+
+  for (genvar h = 0; h < NumHarts; h++) begin : gen_hart_srv
+    initial begin
+      logic [31:0] r;
+      bit e;
+      forever begin
+        while (!(srv_req[h] && !srv_done[h])) @(negedge clk);
+        hart_access(h, srv_we[h], srv_off[h], srv_wdata[h], r, e);
+        srv_rdata[h] = r;
+        srv_err[h] = e;
+        srv_done[h] = 1'b1;
+      end
+    end
+  end
+
+  bit op_busy = 1'b0;
+  bit op_req = 1'b0;
+  bit op_done = 1'b0;
+  int unsigned op_code;
+  bit op_flag;
+  string op_what;
+  int unsigned op_max;
+
+  initial begin : batch_srv
+    forever begin
+      while (!(op_req && !op_done)) @(negedge clk);
+      case (op_code)
+        1: launch_all_b(op_flag);
+        2: account_b();
+        3: wait_done_b(op_max);
+        4: check_status_b();
+        5: check_irqs_b();
+        6: run_batch_b(op_flag, op_what);
+        default: fail("unknown batch operation");
+      endcase
+      op_done = 1'b1;
+    end
+  end
+
+  initial begin : host_srv
+    logic [31:0] r;
+    logic [1:0] resp;
+    forever begin
+      while (!(srv_req[HostSet] && !srv_done[HostSet])) @(negedge clk);
+      host_access(srv_we[HostSet], srv_off[HostSet], srv_wdata[HostSet], r, resp);
+      srv_rdata[HostSet] = r;
+      srv_err[HostSet] = (resp != 2'b00);
+      srv_done[HostSet] = 1'b1;
+    end
+  end
+
   initial begin
     int unsigned limit;
     for (int h = 0; h < NumHarts; h++) hart_pending[h] = 0;
+    for (int p = 0; p < 9; p++) begin
+      srv_busy[p] = 1'b0;
+      srv_req[p] = 1'b0;
+      srv_done[p] = 1'b0;
+    end
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
     rm = new();
