@@ -93,6 +93,20 @@ Verification not yet complete
   by the host program's result check (the traces and the final-memory comparison agree,
   because later accesses refresh the bank's read register), and the final-memory
   scoreboard stops printing mismatching addresses after its message limit.
+* DMA model: timing is not modelled; launched transfers execute when their completion can
+  be observed (status read, interrupt, full queue, end of test). In lock step the values of
+  ``LAUNCH``, ``LAST_ID`` and the status registers are taken from the design, and the model
+  launches in its own order of the requesters' accesses: with launches from several
+  requesters at once and an ``ABORT`` by ID, model and design can abort different
+  transfers (no test does this).
+* DMA model: the failure cause of a transfer touching both a SLVERR and a DECERR range is
+  the one of its first error beat in row order; uncorrectable TCDM words (cause 9) are not
+  modelled (the unit bench tests them; top-level ECC injection is not built).
+* DMA unit bench: the source and destination regions of one batch are disjoint (the DMA
+  chapter orders no reads of a transfer after the writes of the one before it); ``idwrap``
+  rewrites the same bytes with the same values from transfers in flight.
+* ``dma_bw`` checks the 0.9 read target at edge_main only (the requirement states no target
+  for sensor_node); the write figure is printed, not checked.
 * The host driver loads images one 32-bit access at a time (no burst path).
 * The model and the final-memory scoreboard still treat never-written TCDM bytes as
   undefined, although the TCDM now reads zero there after its initialization.
