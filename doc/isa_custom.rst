@@ -210,15 +210,81 @@ Integer results of offloaded instructions
 subsystem returns exactly one sync response (or a ``discard`` after an abort) per
 offload with ``int_result`` = 1, in offload order, and none for the others.
 
-Packed FP32 (2xFP32 SIMD) encoding
-----------------------------------
+2xFP32 SIMD instructions
+------------------------
 
-With ``Cfg.Flen`` = 64 the ``fmt`` field value ``11`` (bits ``[26:25]`` of ``OP-FP`` and of
-the ``MADD``, ``MSUB``, ``NMSUB``, ``NMADD`` opcodes; quad precision in the base ISA, which
-the cluster does not implement) selects two independent FP32 lanes in one 64-bit register
-(``nj_fp_pkg::FpFmtVs``). It is legal for ``fadd``, ``fsub``, ``fmul``, ``fdiv``
-(``funct5`` ``00000`` to ``00011``), ``fsqrt`` (``01011``, ``rs2`` = 0), ``fsgnj``/
-``fsgnjn``/``fsgnjx`` (``00100``), ``fmin``/``fmax`` (``00101``) and the four fused
-multiply-add opcodes, with the usual rounding-mode field. Every other ``funct5`` with
-``fmt`` = ``11`` is illegal, as is ``fmt`` = ``10`` (half precision) and, with
-``Cfg.Flen`` = 32, ``fmt`` = ``01`` (double) and ``11``, ``fld`` and ``fsd``.
+With ``Cfg.Flen`` = 64 a 64-bit FP register can hold two independent FP32 values: lane 0 in
+bits ``[31:0]``, lane 1 in bits ``[63:32]`` (``nj_fp_pkg::FpFmtVs``). The SIMD instructions
+use the major opcodes custom-2 (``1011011``) and custom-3 (``1111011``). Their operands are
+64-bit register values taken as they are (no NaN-box check, no NaN-boxing of the result),
+except where stated. Each lane computes exactly what the scalar FP32 instruction of the same
+name computes (rounding, canonical NaN, RISC-V ``fmin``/``fmax`` rules); the exception flags
+of both lanes are OR-ed into ``fflags``. The rounding-mode field ``rm`` (bits ``[14:12]``) has
+the scalar meaning and the scalar check (5 and 6 illegal, 7 dynamic with the ``frm`` check).
+With ``Cfg.Flen`` = 32 every custom-2 and custom-3 encoding is an illegal instruction, as is
+the base ISA's ``fmt`` = ``11`` (quad precision) everywhere, at both configurations.
+
+Fused multiply-add (custom-2, R4-type)::
+
+   31  27 26 25 24  20 19  15 14 12 11   7 6       0
+  +------+-----+------+------+-----+------+---------+
+  | rs3  | op  | rs2  | rs1  | rm  |  rd  | 1011011 |
+  +------+-----+------+------+-----+------+---------+
+
+=======  ================  ==============================================================
+``op``   mnemonic          per lane ``l``
+=======  ================  ==============================================================
+``00``   ``vfmadd.s``      ``rd[l] = rs1[l] * rs2[l] + rs3[l]``
+``01``   ``vfmsub.s``      ``rd[l] = rs1[l] * rs2[l] - rs3[l]``
+``10``   ``vfnmsub.s``     ``rd[l] = -(rs1[l] * rs2[l]) + rs3[l]``
+``11``   ``vfnmadd.s``     ``rd[l] = -(rs1[l] * rs2[l]) - rs3[l]``
+=======  ================  ==============================================================
+
+Assembler: ``.insn r4 0x5b, rm, op, rd, rs1, rs2, rs3`` (FP register names).
+
+Two-operand group (custom-3, R-type)::
+
+   31      25 24  20 19  15 14 12 11   7 6       0
+  +----------+------+------+-----+------+---------+
+  |  funct7  | rs2  | rs1  | f3  |  rd  | 1111011 |
+  +----------+------+------+-----+------+---------+
+
+===========  ======  ===============  ==================================================
+funct7       f3      mnemonic         result
+===========  ======  ===============  ==================================================
+``0000000``  rm      ``vfadd.s``      ``rd[l] = rs1[l] + rs2[l]``
+``0000100``  rm      ``vfsub.s``      ``rd[l] = rs1[l] - rs2[l]``
+``0001000``  rm      ``vfmul.s``      ``rd[l] = rs1[l] * rs2[l]``
+``0001100``  rm      ``vfdiv.s``      ``rd[l] = rs1[l] / rs2[l]``
+``0101100``  rm      ``vfsqrt.s``     ``rd[l] = sqrt(rs1[l])``; ``rs2`` must be 0
+``0010000``  0, 1,   ``vfsgnj.s``,    sign injection per lane (sign from ``rs2[l]``,
+             2       ``vfsgnjn.s``,   negated, or the XOR of both signs)
+                     ``vfsgnjx.s``
+``0010100``  0, 1    ``vfmin.s``,     minimum, maximum per lane
+                     ``vfmax.s``
+``0110000``  0       ``vfcpka.s.s``   pack: ``rd[0] = rs1.s``, ``rd[1] = rs2.s``, where
+                                      ``rs1.s`` and ``rs2.s`` are FP32 scalars with the
+                                      NaN-box check (an improperly boxed source gives
+                                      the canonical NaN in its lane); no flags
+``0110100``  rm      ``vfsum.s``      horizontal sum: FP32 ``rd = rs1[0] + rs1[1]``,
+                                      rounded by ``rm``, NaN-boxed (a scalar FP32
+                                      result); ``rs2`` must be 0
+===========  ======  ===============  ==================================================
+
+Any other ``funct7``, and ``f3`` values not listed, are illegal instructions. Assembler:
+``.insn r 0x7b, f3, funct7, rd, rs1, rs2`` (``rs2`` = ``f0``, i.e. field 0, for
+``vfsqrt.s`` and ``vfsum.s``). ``dv/sw/nj_custom.h`` has the macros.
+
+* All SIMD instructions are FP computational instructions: legal in an ``frep`` body, with
+  ``smsk`` staggering the fields ``rd``, ``rs1``, ``rs2`` and (custom-2) ``rs3``.
+* Stream semantics apply unchanged: a stream source delivers one 64-bit TCDM word, that is
+  two FP32 elements (lane 0 at the lower address); a stream destination writes one 64-bit
+  word. Streams feeding SIMD instructions use a stride of 8 bytes per word.
+* A SIMD dot product of ``2N`` FP32 elements: zero the accumulators (``fcvt.d.w fa0,
+  zero`` is +0.0 in both lanes), run ``N`` ``vfmadd.s`` on two streams (staggered
+  accumulators), add the accumulators lane-wise with ``vfadd.s``, then ``vfsum.s`` gives
+  the FP32 result; ``vfcpka.s.s`` builds a packed operand from two scalars (for example a
+  bias or a scale factor in both lanes).
+* The FPU executes a SIMD FMA-class operation on its two FP32 lanes in the same four-stage
+  pipeline as scalar operations: one SIMD instruction per cycle is four flops per cycle
+  for ``vfmadd.s``.

@@ -50,6 +50,7 @@ void Hart::reset() {
   mtvec_ = 0;
   mcycle_ = 0;
   minstret_ = 0;
+  unfenced_stream_words_.clear();
 }
 
 void Hart::start(uint32_t pc) {
@@ -163,6 +164,11 @@ Access Hart::load(uint32_t addr, unsigned size, uint64_t &data, bool &vol) {
   }
   if (off < c.tcdm_bytes) {
     data = cl_.mem().read_tcdm(addr, size);
+    if (!unfenced_stream_words_.empty() &&
+        (unfenced_stream_words_.count(addr >> 3) ||
+         unfenced_stream_words_.count((addr + size - 1) >> 3))) {
+      vol = true;
+    }
     return Access::Ok;
   }
   if (off < kCtrlOffset || off >= kReservedOffset) return Access::Fault;
@@ -286,6 +292,8 @@ void Hart::exec(uint32_t insn, Step &st) {
       return;
     case 0x0f:  // FENCE, FENCE.I
       if (bits(insn, 14, 12) > 1) break;
+      // fence orders every older stream write before the core's later loads and stores.
+      if (bits(insn, 14, 12) == 0) unfenced_stream_words_.clear();
       pc_ = next;
       return;
     case 0x2f:
@@ -298,6 +306,7 @@ void Hart::exec(uint32_t insn, Step &st) {
       exec_custom1(insn, st);
       return;
     case 0x07: case 0x27: case 0x43: case 0x47: case 0x4b: case 0x4f: case 0x53:
+    case 0x5b: case 0x7b:
       exec_fp(insn, st);
       return;
     default:

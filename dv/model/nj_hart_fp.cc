@@ -1,6 +1,7 @@
 // FP side of a hart: F and D instructions, FP CSRs (fflags, frm, fcsr), nj_ssr and
-// nj_fpstat, stream semantics on ft0 .. ft<NumStreams-1>, and frep (outer and inner
-// repetition with register staggering).
+// nj_fpstat, stream semantics on ft0 .. ft<NumStreams-1>, frep (outer and inner
+// repetition with register staggering) and the 2xFP32 SIMD instructions of custom-2 and
+// custom-3 (FLEN 64 only; lane 0 in bits [31:0], lane 1 in [63:32], flags OR-ed).
 //
 // Arithmetic: Berkeley SoftFloat 3, RISC-V specialization (canonical NaN, saturating
 // conversions, RISC-V fmin/fmax), linked from the build inside Spike's Python package.
@@ -57,9 +58,31 @@ enum FpOp : uint32_t {
   kFmvFX = 0x78,
 };
 
+// custom-3 funct7 values (2xFP32 SIMD, ISA chapter).
+enum SimdOp : uint32_t {
+  kVadd = 0x00,
+  kVsub = 0x04,
+  kVmul = 0x08,
+  kVdiv = 0x0c,
+  kVsgnj = 0x10,
+  kVminmax = 0x14,
+  kVsqrt = 0x2c,
+  kVpack = 0x30,
+  kVsum = 0x34,
+};
+
+constexpr uint32_t kOpcSimdFma = 0x5b;  // custom-2
+constexpr uint32_t kOpcSimd = 0x7b;  // custom-3
+
 bool has_rm(uint32_t insn) {
   const uint32_t opc = insn & 0x7f;
   if (opc == 0x43 || opc == 0x47 || opc == 0x4b || opc == 0x4f) return true;
+  if (opc == kOpcSimdFma) return true;
+  if (opc == kOpcSimd) {
+    const uint32_t f7 = bits(insn, 31, 25);
+    return f7 == kVadd || f7 == kVsub || f7 == kVmul || f7 == kVdiv || f7 == kVsqrt ||
+           f7 == kVsum;
+  }
   if (opc != 0x53) return false;
   const uint32_t f7 = bits(insn, 31, 25) & ~1u;
   return f7 == kFadd || f7 == kFsub || f7 == kFmul || f7 == kFdiv || f7 == kFsqrt ||
@@ -72,6 +95,11 @@ unsigned fp_fields(uint32_t insn) {
   if (opc == 0x07) return 1u;
   if (opc == 0x27) return 4u;
   if (opc == 0x43 || opc == 0x47 || opc == 0x4b || opc == 0x4f) return 0xfu;
+  if (opc == kOpcSimdFma) return 0xfu;
+  if (opc == kOpcSimd) {
+    const uint32_t v7 = bits(insn, 31, 25);
+    return (v7 == kVsqrt || v7 == kVsum) ? 3u : 7u;
+  }
   const uint32_t f7 = bits(insn, 31, 25) & ~1u;
   switch (f7) {
     case kFadd: case kFsub: case kFmul: case kFdiv: case kFsgnj: case kFminmax: return 7u;
@@ -95,6 +123,7 @@ uint64_t Hart::box_s(uint32_t v) const { return 0xffffffff00000000ull | v; }
 bool Hart::is_frep_body_legal(uint32_t insn) const {
   const uint32_t opc = insn & 0x7f;
   if (opc == 0x43 || opc == 0x47 || opc == 0x4b || opc == 0x4f) return true;
+  if (opc == kOpcSimdFma || opc == kOpcSimd) return true;
   if (opc != 0x53) return false;
   const uint32_t f7 = bits(insn, 31, 25) & ~1u;
   return !(f7 == kFcmp || f7 == kFcvtIF || f7 == kFmvXF);
@@ -134,6 +163,7 @@ void Hart::fp_dst(unsigned r, uint64_t v, Step &st) {
       stream_accesses++;
       const unsigned esize = cl_.cfg().flen / 8;
       if (cl_.mem().in_tcdm(addr, esize)) cl_.mem().write_tcdm(addr, esize, v);
+      unfenced_stream_words_.insert(addr >> 3);
       s.advance();
     }
     return;
@@ -156,6 +186,21 @@ bool Hart::fp_legal(uint32_t insn, int &rm) {
   }
   if ((opc == 0x43 || opc == 0x47 || opc == 0x4b || opc == 0x4f) && bits(insn, 26, 25) > 1) {
     return false;
+  }
+  if (opc == kOpcSimdFma || opc == kOpcSimd) {
+    if (cl_.cfg().flen != 64) return false;
+    if (opc == kOpcSimd) {
+      const uint32_t v7 = bits(insn, 31, 25);
+      const uint32_t f3 = bits(insn, 14, 12);
+      switch (v7) {
+        case kVadd: case kVsub: case kVmul: case kVdiv: break;
+        case kVsqrt: case kVsum: if (bits(insn, 24, 20) != 0) return false; break;
+        case kVsgnj: if (f3 > 2) return false; break;
+        case kVminmax: if (f3 > 1) return false; break;
+        case kVpack: if (f3 != 0) return false; break;
+        default: return false;
+      }
+    }
   }
   rm = static_cast<int>(bits(insn, 14, 12));
   if (has_rm(insn)) {
@@ -234,7 +279,7 @@ void Hart::exec_fp(uint32_t insn, Step &st) {
     frep_ = Frep();
     frep_.active = true;
     frep_.inner = bits(insn, 12, 12) != 0;
-    frep_.count = x_[bits(insn, 19, 15)] + 1;
+    frep_.count = static_cast<uint64_t>(x_[bits(insn, 19, 15)]) + 1;
     frep_.blen = blen;
     frep_.smsk = bits(insn, 28, 25);
     frep_.scnt = bits(insn, 31, 29) + 1;
@@ -288,8 +333,8 @@ void Hart::exec_fp(uint32_t insn, Step &st) {
     // Body instruction: repetition 0 now, the others as frep specifies.
     frep_.body.push_back(insn);
     const Frep f = frep_;
-    const unsigned reps_now = f.inner ? f.count : 1;
-    for (unsigned i = 0; i < reps_now; i++) {
+    const uint64_t reps_now = f.inner ? f.count : 1;
+    for (uint64_t i = 0; i < reps_now; i++) {
       uint32_t w = insn;
       const unsigned k = i % f.scnt;
       if (f.smsk & 1u) w = (w & ~(31u << 7)) | (((bits(w, 11, 7) + k) & 31u) << 7);
@@ -311,7 +356,7 @@ void Hart::exec_fp(uint32_t insn, Step &st) {
 
 void Hart::frep_replay(Step &st) {
   const Frep f = frep_;
-  for (uint32_t i = 1; i < f.count; i++) {
+  for (uint64_t i = 1; i < f.count; i++) {
     const unsigned k = i % f.scnt;
     for (uint32_t insn : f.body) {
       uint32_t w = insn;
@@ -322,6 +367,52 @@ void Hart::frep_replay(Step &st) {
       exec_fp_body(w, st);
     }
   }
+}
+
+// One 2xFP32 SIMD instruction on the 64-bit sources a, b, c (rounding mode and flags in
+// SoftFloat's globals). Lanes are independent; the flags of both lanes accumulate.
+uint64_t Hart::simd_op(uint32_t insn, uint64_t a, uint64_t b, uint64_t c) {
+  const uint32_t opc = insn & 0x7f;
+  const uint32_t f3 = bits(insn, 14, 12);
+  const uint32_t v7 = bits(insn, 31, 25);
+  auto lane = [](uint64_t v, unsigned l) { return static_cast<uint32_t>(v >> (32 * l)); };
+  if (opc == kOpcSimd && v7 == kVpack) {
+    return (static_cast<uint64_t>(unbox_s(b)) << 32) | unbox_s(a);
+  }
+  if (opc == kOpcSimd && v7 == kVsum) {
+    return box_s(f32_add(f32(lane(a, 0)), f32(lane(a, 1))).v);
+  }
+  uint64_t res = 0;
+  for (unsigned l = 0; l < 2; l++) {
+    const uint32_t x = lane(a, l), y = lane(b, l), z = lane(c, l);
+    const uint32_t s = 1u << 31;
+    uint32_t r = 0;
+    if (opc == kOpcSimdFma) {
+      const uint32_t form = bits(insn, 26, 25);  // madd, msub, nmsub, nmadd
+      const bool neg_prod = form >= 2;
+      const bool neg_add = form == 1 || form == 3;
+      r = f32_mulAdd(f32(x ^ (neg_prod ? s : 0)), f32(y), f32(z ^ (neg_add ? s : 0))).v;
+    } else {
+      switch (v7) {
+        case kVadd: r = f32_add(f32(x), f32(y)).v; break;
+        case kVsub: r = f32_sub(f32(x), f32(y)).v; break;
+        case kVmul: r = f32_mul(f32(x), f32(y)).v; break;
+        case kVdiv: r = f32_div(f32(x), f32(y)).v; break;
+        case kVsqrt: r = f32_sqrt(f32(x)).v; break;
+        case kVsgnj: {
+          const uint32_t sign = (f3 == 0) ? (y & s) : (f3 == 1) ? (~y & s) : ((x ^ y) & s);
+          r = (x & ~s) | sign;
+          break;
+        }
+        case kVminmax:
+          r = (f3 == 0) ? f32_min(f32(x), f32(y)).v : f32_max(f32(x), f32(y)).v;
+          break;
+        default: break;
+      }
+    }
+    res |= static_cast<uint64_t>(r) << (32 * l);
+  }
+  return res;
 }
 
 // One FP computational instruction (already checked legal). Integer results go to rd.
@@ -347,7 +438,9 @@ void Hart::exec_fp_body(uint32_t insn, Step &st) {
   uint64_t res = 0;
   bool int_res = false;
   uint32_t ires = 0;
-  if (opc != 0x53) {
+  if (opc == kOpcSimdFma || opc == kOpcSimd) {
+    res = simd_op(insn, a, b, c);
+  } else if (opc != 0x53) {
     // Fused multiply-add family: fmsub = a*b-c, fnmsub = -(a*b)+c, fnmadd = -(a*b)-c.
     const bool neg_prod = (opc == 0x4b || opc == 0x4f);
     const bool neg_add = (opc == 0x47 || opc == 0x4f);

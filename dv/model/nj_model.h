@@ -17,6 +17,7 @@
 #include <memory>
 #include <string>
 #include <unordered_map>
+#include <unordered_set>
 #include <vector>
 
 namespace nj {
@@ -229,6 +230,7 @@ class Hart {
   bool fp_legal(uint32_t insn, int &rm);
   void exec_fp(uint32_t insn, Step &st);
   void exec_fp_body(uint32_t insn, Step &st);
+  uint64_t simd_op(uint32_t insn, uint64_t a, uint64_t b, uint64_t c);
   uint64_t fp_src(unsigned r, bool &err);
   void fp_dst(unsigned r, uint64_t v, Step &st);
   uint32_t unbox_s(uint64_t v) const;
@@ -265,13 +267,17 @@ class Hart {
   struct Frep {
     bool active = false;
     bool inner = false;
-    uint32_t count = 0;  // repetitions
+    uint64_t count = 0;  // repetitions: rs1 + 1 (33 bits)
     unsigned blen = 0;  // body instructions
     unsigned smsk = 0;
     unsigned scnt = 1;
     std::vector<uint32_t> body;
   } frep_;
   std::vector<std::unique_ptr<Stream>> streams_;
+  // TCDM words (byte address / 8) written through a write stream since the hart's last
+  // fence: a core load of such a word is not ordered with the stream write (ISA chapter),
+  // so in lock step its value is taken from the design.
+  std::unordered_set<uint32_t> unfenced_stream_words_;
 };
 
 class Cluster {

@@ -71,7 +71,7 @@ void error(unsigned h, const char *fmt, ...) {
 bool is_fp_issue_class(uint32_t insn) {
   const uint32_t opc = insn & 0x7f;
   return opc == 0x07 || opc == 0x27 || opc == 0x43 || opc == 0x47 || opc == 0x4b ||
-         opc == 0x4f || opc == 0x53;
+         opc == 0x4f || opc == 0x53 || opc == 0x5b || opc == 0x7b;
 }
 
 uint64_t fp_mask() { return g_flen == 64 ? ~0ull : 0xffffffffull; }

@@ -5,6 +5,9 @@
  *            NJ_FREP_O_ASM("%[n]", body_len, stagger_mask, stagger_count) inside an asm
  *            statement, followed by the body in the same statement.
  * Assembly:  NJ_SCFGW rs1, rs2 / NJ_SCFGR rd, rs2 / NJ_FREP_O rs1, blen, smsk, scnt.
+ * 2xFP32 SIMD (FLEN 64 only; custom-2 and custom-3, dynamic rounding mode):
+ *   assembly NJ_VFMADD_S rd, rs1, rs2, rs3 ... NJ_VFSUM_S rd, rs1;
+ *   C strings NJ_VFMADD_S_ASM("fa0", "ft0", "ft1", "fa0") ... inside an asm statement.
  */
 #ifndef NJ_CUSTOM_H
 #define NJ_CUSTOM_H
@@ -40,7 +43,76 @@
 #define NJ_FREP_IMM(blen, smsk, scnt) \
   ((((NJ_FREP_FUNCT7(smsk, scnt) << 5) | (((blen) - 1) & 0x1f)) ^ 0x800) - 0x800)
 
+/* 2xFP32 SIMD encodings (ISA chapter): custom-2 op field [26:25], custom-3 funct7. */
+#define NJ_OPC_SIMD_FMA 0x5b
+#define NJ_OPC_SIMD 0x7b
+#define NJ_SIMD_FMADD 0
+#define NJ_SIMD_FMSUB 1
+#define NJ_SIMD_FNMSUB 2
+#define NJ_SIMD_FNMADD 3
+#define NJ_SIMD_ADD 0x00
+#define NJ_SIMD_SUB 0x04
+#define NJ_SIMD_MUL 0x08
+#define NJ_SIMD_DIV 0x0c
+#define NJ_SIMD_SGNJ 0x10
+#define NJ_SIMD_MINMAX 0x14
+#define NJ_SIMD_SQRT 0x2c
+#define NJ_SIMD_PACK 0x30
+#define NJ_SIMD_SUM 0x34
+
 #ifdef __ASSEMBLER__
+
+  /* Fused multiply-add forms, rm dynamic. */
+  .macro NJ_VFMADD_S rd, rs1, rs2, rs3
+  .insn r4 0x5b, 7, 0, \rd, \rs1, \rs2, \rs3
+  .endm
+  .macro NJ_VFMSUB_S rd, rs1, rs2, rs3
+  .insn r4 0x5b, 7, 1, \rd, \rs1, \rs2, \rs3
+  .endm
+  .macro NJ_VFNMSUB_S rd, rs1, rs2, rs3
+  .insn r4 0x5b, 7, 2, \rd, \rs1, \rs2, \rs3
+  .endm
+  .macro NJ_VFNMADD_S rd, rs1, rs2, rs3
+  .insn r4 0x5b, 7, 3, \rd, \rs1, \rs2, \rs3
+  .endm
+  .macro NJ_VFADD_S rd, rs1, rs2
+  .insn r 0x7b, 7, 0x00, \rd, \rs1, \rs2
+  .endm
+  .macro NJ_VFSUB_S rd, rs1, rs2
+  .insn r 0x7b, 7, 0x04, \rd, \rs1, \rs2
+  .endm
+  .macro NJ_VFMUL_S rd, rs1, rs2
+  .insn r 0x7b, 7, 0x08, \rd, \rs1, \rs2
+  .endm
+  .macro NJ_VFDIV_S rd, rs1, rs2
+  .insn r 0x7b, 7, 0x0c, \rd, \rs1, \rs2
+  .endm
+  .macro NJ_VFSQRT_S rd, rs1
+  .insn r 0x7b, 7, 0x2c, \rd, \rs1, f0
+  .endm
+  .macro NJ_VFSGNJ_S rd, rs1, rs2
+  .insn r 0x7b, 0, 0x10, \rd, \rs1, \rs2
+  .endm
+  .macro NJ_VFSGNJN_S rd, rs1, rs2
+  .insn r 0x7b, 1, 0x10, \rd, \rs1, \rs2
+  .endm
+  .macro NJ_VFSGNJX_S rd, rs1, rs2
+  .insn r 0x7b, 2, 0x10, \rd, \rs1, \rs2
+  .endm
+  .macro NJ_VFMIN_S rd, rs1, rs2
+  .insn r 0x7b, 0, 0x14, \rd, \rs1, \rs2
+  .endm
+  .macro NJ_VFMAX_S rd, rs1, rs2
+  .insn r 0x7b, 1, 0x14, \rd, \rs1, \rs2
+  .endm
+  /* Pack: lane 0 = rs1 (FP32 scalar), lane 1 = rs2. */
+  .macro NJ_VFCPKA_S_S rd, rs1, rs2
+  .insn r 0x7b, 0, 0x30, \rd, \rs1, \rs2
+  .endm
+  /* Horizontal sum: FP32 rd = rs1 lane 0 + rs1 lane 1 (NaN-boxed). */
+  .macro NJ_VFSUM_S rd, rs1
+  .insn r 0x7b, 7, 0x34, \rd, \rs1, f0
+  .endm
 
   .macro NJ_SCFGW rs1, rs2
   .insn r 0x2b, 1, 0, x0, \rs1, \rs2
@@ -88,6 +160,29 @@ static inline uint32_t nj_scfgr(uint32_t addr) {
   ".insn i 0x2b, 2, x0, " count ", " NJ_STR(NJ_FREP_IMM(blen, smsk, scnt)) "\n"
 #define NJ_FREP_I_ASM(count, blen, smsk, scnt) \
   ".insn i 0x2b, 3, x0, " count ", " NJ_STR(NJ_FREP_IMM(blen, smsk, scnt)) "\n"
+
+/* 2xFP32 SIMD as strings for asm statements; operands are FP register names as strings
+ * ("fa0") or asm operand names ("%[acc]"). Rounding mode dynamic (frm). */
+#define NJ_VFMA_ASM(op, rd, rs1, rs2, rs3) \
+  ".insn r4 0x5b, 7, " NJ_STR(op) ", " rd ", " rs1 ", " rs2 ", " rs3 "\n"
+#define NJ_VFMADD_S_ASM(rd, rs1, rs2, rs3) NJ_VFMA_ASM(0, rd, rs1, rs2, rs3)
+#define NJ_VFMSUB_S_ASM(rd, rs1, rs2, rs3) NJ_VFMA_ASM(1, rd, rs1, rs2, rs3)
+#define NJ_VFNMSUB_S_ASM(rd, rs1, rs2, rs3) NJ_VFMA_ASM(2, rd, rs1, rs2, rs3)
+#define NJ_VFNMADD_S_ASM(rd, rs1, rs2, rs3) NJ_VFMA_ASM(3, rd, rs1, rs2, rs3)
+#define NJ_VOP_ASM(f3, f7, rd, rs1, rs2) \
+  ".insn r 0x7b, " NJ_STR(f3) ", " NJ_STR(f7) ", " rd ", " rs1 ", " rs2 "\n"
+#define NJ_VFADD_S_ASM(rd, rs1, rs2) NJ_VOP_ASM(7, 0x00, rd, rs1, rs2)
+#define NJ_VFSUB_S_ASM(rd, rs1, rs2) NJ_VOP_ASM(7, 0x04, rd, rs1, rs2)
+#define NJ_VFMUL_S_ASM(rd, rs1, rs2) NJ_VOP_ASM(7, 0x08, rd, rs1, rs2)
+#define NJ_VFDIV_S_ASM(rd, rs1, rs2) NJ_VOP_ASM(7, 0x0c, rd, rs1, rs2)
+#define NJ_VFSQRT_S_ASM(rd, rs1) NJ_VOP_ASM(7, 0x2c, rd, rs1, "f0")
+#define NJ_VFSGNJ_S_ASM(rd, rs1, rs2) NJ_VOP_ASM(0, 0x10, rd, rs1, rs2)
+#define NJ_VFSGNJN_S_ASM(rd, rs1, rs2) NJ_VOP_ASM(1, 0x10, rd, rs1, rs2)
+#define NJ_VFSGNJX_S_ASM(rd, rs1, rs2) NJ_VOP_ASM(2, 0x10, rd, rs1, rs2)
+#define NJ_VFMIN_S_ASM(rd, rs1, rs2) NJ_VOP_ASM(0, 0x14, rd, rs1, rs2)
+#define NJ_VFMAX_S_ASM(rd, rs1, rs2) NJ_VOP_ASM(1, 0x14, rd, rs1, rs2)
+#define NJ_VFCPKA_S_S_ASM(rd, rs1, rs2) NJ_VOP_ASM(0, 0x30, rd, rs1, rs2)
+#define NJ_VFSUM_S_ASM(rd, rs1) NJ_VOP_ASM(7, 0x34, rd, rs1, "f0")
 
 static inline uint32_t nj_read_mcycle(void) {
   uint32_t value;

@@ -30,8 +30,7 @@ module nj_core_decoder #(
   logic [31:0] imm_b;
   logic [31:0] imm_u;
   logic [31:0] imm_j;
-  logic fmt_ok;  // S, and D or packed S when Flen = 64
-  logic fmt_scalar_ok;  // S, and D when Flen = 64
+  logic fmt_ok;  // S, and D when Flen = 64
   logic rm_static_ok;  // rounding-mode field is 0..4 or 7
   logic csr_exists;
   logic csr_offloaded;
@@ -53,8 +52,9 @@ module nj_core_decoder #(
     {11{instr_i[31]}}, instr_i[31], instr_i[19:12], instr_i[20], instr_i[30:21], 1'b0
   };
 
-  assign fmt_ok = (fp_fmt == 2'b00) || (HasDouble && ((fp_fmt == 2'b01) || (fp_fmt == 2'b11)));
-  assign fmt_scalar_ok = (fp_fmt == 2'b00) || (HasDouble && (fp_fmt == 2'b01));
+  // fmt 11 (quad precision in the base ISA) is not implemented: 2xFP32 SIMD has its own
+  // opcodes (custom-2, custom-3).
+  assign fmt_ok = (fp_fmt == 2'b00) || (HasDouble && (fp_fmt == 2'b01));
   assign rm_static_ok = (funct3 != 3'd5) && (funct3 != 3'd6);
 
   // CSR map: which addresses exist, and which of them the FP subsystem owns.
@@ -306,20 +306,20 @@ module nj_core_decoder #(
             dec_o.frep_body_ok = 1'b0;
             dec_o.rd_late = (rd != 5'd0);
             dec_o.off_int_result = (rd != 5'd0);
-            dec_o.illegal = !fmt_scalar_ok || (funct3 > 3'd2);
+            dec_o.illegal = !fmt_ok || (funct3 > 3'd2);
           end
           5'b11000: begin  // fcvt.w.fmt, fcvt.wu.fmt
             dec_o.frep_body_ok = 1'b0;
             dec_o.rm_used = 1'b1;
             dec_o.rd_late = (rd != 5'd0);
             dec_o.off_int_result = (rd != 5'd0);
-            dec_o.illegal = !fmt_scalar_ok || !rm_static_ok || (rs2 > 5'd1);
+            dec_o.illegal = !fmt_ok || !rm_static_ok || (rs2 > 5'd1);
           end
           5'b11010: begin  // fcvt.fmt.w, fcvt.fmt.wu
             dec_o.frep_body_ok = 1'b0;
             dec_o.rm_used = 1'b1;
             dec_o.rs1_used = 1'b1;
-            dec_o.illegal = !fmt_scalar_ok || !rm_static_ok || (rs2 > 5'd1);
+            dec_o.illegal = !fmt_ok || !rm_static_ok || (rs2 > 5'd1);
           end
           5'b11100: begin  // fmv.x.w (funct3 0), fclass (funct3 1)
             dec_o.frep_body_ok = 1'b0;
@@ -327,7 +327,7 @@ module nj_core_decoder #(
             dec_o.off_int_result = (rd != 5'd0);
             dec_o.illegal = (rs2 != 5'd0) ||
                             !(((funct3 == 3'd0) && (fp_fmt == 2'b00)) ||
-                              ((funct3 == 3'd1) && fmt_scalar_ok));
+                              ((funct3 == 3'd1) && fmt_ok));
           end
           5'b11110: begin  // fmv.w.x
             dec_o.frep_body_ok = 1'b0;
@@ -336,8 +336,39 @@ module nj_core_decoder #(
           end
           default: dec_o.illegal = 1'b1;
         endcase
-        // The packed-single format exists for the computational group only.
-        if ((fp_fmt == 2'b11) && !((funct5 <= 5'b00101) || (funct5 == 5'b01011))) begin
+      end
+      // 2xFP32 SIMD (Flen = 64 only): custom-2 holds the four fused multiply-add forms
+      // (bits [26:25] select the form), custom-3 the two-operand group.
+      OpcCustom2: begin
+        dec_o.fu = FuOffload;
+        dec_o.off_class = OffFpCompute;
+        dec_o.fs_needed = 1'b1;
+        dec_o.fs_dirty = 1'b1;
+        dec_o.rm_used = 1'b1;
+        dec_o.frep_body_ok = 1'b1;
+        dec_o.illegal = !HasDouble || !rm_static_ok;
+      end
+      OpcCustom3: begin
+        dec_o.fu = FuOffload;
+        dec_o.off_class = OffFpCompute;
+        dec_o.fs_needed = 1'b1;
+        dec_o.fs_dirty = 1'b1;
+        dec_o.frep_body_ok = 1'b1;
+        unique case (funct7)
+          SimdAdd, SimdSub, SimdMul, SimdDiv: begin
+            dec_o.rm_used = 1'b1;
+            dec_o.illegal = !rm_static_ok;
+          end
+          SimdSqrt, SimdSum: begin
+            dec_o.rm_used = 1'b1;
+            dec_o.illegal = !rm_static_ok || (rs2 != 5'd0);
+          end
+          SimdSgnj: dec_o.illegal = (funct3 > 3'd2);
+          SimdMinMax: dec_o.illegal = (funct3 > 3'd1);
+          SimdPack: dec_o.illegal = (funct3 != 3'd0);
+          default: dec_o.illegal = 1'b1;
+        endcase
+        if (!HasDouble) begin
           dec_o.illegal = 1'b1;
         end
       end

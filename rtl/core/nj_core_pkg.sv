@@ -24,10 +24,23 @@ package nj_core_pkg;
   localparam logic [6:0] OpcNmsub = 7'b1001011;
   localparam logic [6:0] OpcNmadd = 7'b1001111;
   localparam logic [6:0] OpcOpFp = 7'b1010011;
+  localparam logic [6:0] OpcCustom2 = 7'b1011011;  // 2xFP32 SIMD fused multiply-add
+  localparam logic [6:0] OpcCustom3 = 7'b1111011;  // 2xFP32 SIMD computational
   localparam logic [6:0] OpcBranch = 7'b1100011;
   localparam logic [6:0] OpcJalr = 7'b1100111;
   localparam logic [6:0] OpcJal = 7'b1101111;
   localparam logic [6:0] OpcSystem = 7'b1110011;
+
+  // custom-3 funct7 values: 2xFP32 SIMD operations (doc: custom instructions chapter).
+  localparam logic [6:0] SimdAdd = 7'b0000000;
+  localparam logic [6:0] SimdSub = 7'b0000100;
+  localparam logic [6:0] SimdMul = 7'b0001000;
+  localparam logic [6:0] SimdDiv = 7'b0001100;
+  localparam logic [6:0] SimdSgnj = 7'b0010000;
+  localparam logic [6:0] SimdMinMax = 7'b0010100;
+  localparam logic [6:0] SimdSqrt = 7'b0101100;
+  localparam logic [6:0] SimdPack = 7'b0110000;
+  localparam logic [6:0] SimdSum = 7'b0110100;
 
   // Custom-1 funct3 values (doc: custom instructions chapter).
   localparam logic [2:0] Cust1Scfgr = 3'b000;

@@ -208,8 +208,9 @@ module nj_fpss_issue #(
       src_reg[j] = rf_rdata_i[j];
       if (wb_b_we_i && (wb_b_rd_i == s0_q.rs[j])) src_reg[j] = wb_b_data_i;
       if (wb_a_we_i && (wb_a_rd_i == s0_q.rs[j])) src_reg[j] = wb_a_data_i;
-      src_fwd[j] = is_fpu && pending_i[s0_q.rs[j]] && acc_fwd_valid_i &&
-                   (acc_fwd_rd_i == s0_q.rs[j]) &&
+      // Lane-routed operands (pack, horizontal sum) take the register or write-back value only.
+      src_fwd[j] = is_fpu && (s0_q.lane == LaneNone) && pending_i[s0_q.rs[j]] &&
+                   acc_fwd_valid_i && (acc_fwd_rd_i == s0_q.rs[j]) &&
                    !(wb_a_we_i && (wb_a_rd_i == s0_q.rs[j])) &&
                    !(wb_b_we_i && (wb_b_rd_i == s0_q.rs[j]));
     end
@@ -339,6 +340,17 @@ module nj_fpss_issue #(
     s1_req_o.operands[0] = s0_q.op0_int ? {32'h0, s0_q.op_a} : src_fpu[0];
     s1_req_o.operands[1] = s0_q.op1_int ? {32'h0, s0_q.op_a} : src_fpu[1];
     s1_req_o.operands[2] = src_fpu[2];
+    unique case (s0_q.lane)
+      LanePack: begin
+        s1_req_o.operands[0] = {src_fpu[1][31:0], src_fpu[0][31:0]};
+        s1_req_o.operands[1] = {src_fpu[1][31:0], src_fpu[0][31:0]};
+      end
+      LaneSum: begin
+        s1_req_o.operands[0] = {32'h0, src_fpu[0][31:0]};
+        s1_req_o.operands[1] = {32'h0, src_fpu[0][63:32]};
+      end
+      default: ;
+    endcase
     s1_req_o.tag = tag_pack(tag_idx, dst_kind, s0_q.box_dest && (dst_kind != DestInt));
     for (int unsigned j = 0; j < 3; j++) begin
       s1_fwd_o[j] = src_fwd[j] && src_used[j] && !src_stream[j] && !cap_valid_q[j];

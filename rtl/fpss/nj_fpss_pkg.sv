@@ -18,6 +18,12 @@ package nj_fpss_pkg;
   localparam logic [6:0] OpcOpFp = 7'b1010011;
   localparam logic [6:0] OpcSystem = 7'b1110011;
   localparam logic [6:0] OpcCustom1 = 7'b0101011;
+  localparam logic [6:0] OpcCustom2 = 7'b1011011;  // 2xFP32 SIMD fused multiply-add
+  localparam logic [6:0] OpcCustom3 = 7'b1111011;  // 2xFP32 SIMD computational
+
+  // custom-3 funct5 values (bits [31:27]; bits [26:25] are 0).
+  localparam logic [4:0] SimdF5Pack = 5'b01100;
+  localparam logic [4:0] SimdF5Sum = 5'b01101;
 
   // CSR numbers reaching the FP subsystem.
   localparam logic [11:0] CsrFflags = 12'h001;
@@ -45,6 +51,13 @@ package nj_fpss_pkg;
     KindMvXW  = 3'd4,  // fmv.x.w: integer result from a source register, no FPU
     KindCsr   = 3'd5   // FP CSR access
   } nj_fpss_kind_e;
+
+  // Operand routing across the two FP32 lanes of a 64-bit register (issue stage).
+  typedef enum logic [1:0] {
+    LaneNone = 2'd0,  // operands as read
+    LanePack = 2'd1,  // both operands {rs2.s, rs1.s} (vfcpka.s.s through sign injection)
+    LaneSum  = 2'd2   // operands rs1 lane 0 and rs1 lane 1 (vfsum.s through FP32 add)
+  } nj_fpss_lane_e;
 
   // Destination kind carried in the FPU tag.
   typedef enum logic [1:0] {
@@ -74,6 +87,7 @@ package nj_fpss_pkg;
     logic [2:0][4:0] rs;  // source register numbers
     logic op0_int;  // operand 0 is op_a (I2F, fmv.w.x) instead of an FP register
     logic op1_int;  // operand 1 is op_a (fmv.w.x)
+    nj_fpss_lane_e lane;  // SIMD lane routing of the operands
     logic unbox;  // FP32 sources: NaN-box check on register operands
     logic fp_dest;  // writes FP register rd
     logic box_dest;  // FP32 result: NaN-box on write
@@ -109,6 +123,7 @@ package nj_fpss_pkg;
     dec.int_result = int_result;
     dec.kind = KindNone;
     dec.fpu_op = FpOpAdd;
+    dec.lane = LaneNone;
     dec.fmt = fmt;
     dec.dst_fmt = fmt;
     dec.rm = funct3;
@@ -214,6 +229,67 @@ package nj_fpss_pkg;
             dec.op1_int = 1'b1;
             dec.unbox = 1'b0;
             dec.box_dest = flen64;
+          end
+          default: begin
+            dec.kind = KindNone;
+            dec.use_rs = 3'b000;
+            dec.fp_dest = 1'b0;
+          end
+        endcase
+      end
+      OpcCustom2: begin
+        // 2xFP32 fused multiply-add, bits [26:25] select the form.
+        dec.kind = KindFpu;
+        dec.use_rs = 3'b111;
+        dec.fp_dest = 1'b1;
+        dec.fmt = FpFmtVs;
+        dec.dst_fmt = FpFmtVs;
+        dec.unbox = 1'b0;
+        dec.box_dest = 1'b0;
+        unique case (fmt_field)
+          2'b00: dec.fpu_op = FpOpFmadd;
+          2'b01: dec.fpu_op = FpOpFmsub;
+          2'b10: dec.fpu_op = FpOpFnmsub;
+          default: dec.fpu_op = FpOpFnmadd;
+        endcase
+      end
+      OpcCustom3: begin
+        // 2xFP32 two-operand group (the core has checked the encoding).
+        dec.kind = KindFpu;
+        dec.use_rs = 3'b011;
+        dec.fp_dest = 1'b1;
+        dec.fmt = FpFmtVs;
+        dec.dst_fmt = FpFmtVs;
+        dec.unbox = 1'b0;
+        dec.box_dest = 1'b0;
+        unique case (funct5)
+          5'b00000: dec.fpu_op = FpOpAdd;
+          5'b00001: dec.fpu_op = FpOpSub;
+          5'b00010: dec.fpu_op = FpOpMul;
+          5'b00011: dec.fpu_op = FpOpDiv;
+          5'b01011: begin
+            dec.fpu_op = FpOpSqrt;
+            dec.use_rs = 3'b001;
+          end
+          5'b00100: begin
+            dec.fpu_op = (funct3 == 3'b000) ? FpOpSgnj :
+                         (funct3 == 3'b001) ? FpOpSgnjn : FpOpSgnjx;
+          end
+          5'b00101: dec.fpu_op = (funct3 == 3'b000) ? FpOpMin : FpOpMax;
+          SimdF5Pack: begin
+            // Lane 0 from rs1, lane 1 from rs2, each an FP32 value (NaN-box checked).
+            dec.fpu_op = FpOpSgnj;
+            dec.lane = LanePack;
+            dec.unbox = 1'b1;
+          end
+          SimdF5Sum: begin
+            // FP32 sum of the two lanes of rs1, NaN-boxed.
+            dec.fpu_op = FpOpAdd;
+            dec.lane = LaneSum;
+            dec.use_rs = 3'b001;
+            dec.fmt = FpFmtS;
+            dec.dst_fmt = FpFmtS;
+            dec.box_dest = 1'b1;
           end
           default: begin
             dec.kind = KindNone;
