@@ -170,13 +170,30 @@ instructions                                    FPU operation / path
 ``csrr*`` on ``fflags``, ``frm``, ``fcsr``,     S0, FP CSR block
 ``nj_ssr``, ``nj_fpstat``
 ``frep.o``, ``frep.i``                          sequencer
+custom-2 ``vfmadd.s`` .. ``vfnmadd.s``          FMA (``FpFmtVs``): Fmadd .. Fnmadd
+custom-3 ``vfadd.s`` .. ``vfmul.s``             FMA (``FpFmtVs``): Add, Sub, Mul
+custom-3 ``vfdiv.s``, ``vfsqrt.s``              divide/square root (``FpFmtVs``)
+custom-3 ``vfsgnj*.s``, ``vfmin.s``,            non-computational (``FpFmtVs``)
+``vfmax.s``
+custom-3 ``vfcpka.s.s``                         non-computational Sgnj (``FpFmtVs``), both
+                                                operands ``{rs2.s, rs1.s}`` (lane routing)
+custom-3 ``vfsum.s``                            FMA Add (``FpFmtS``), operands ``rs1[31:0]``
+                                                and ``rs1[63:32]`` (lane routing)
 ==============================================  =============================================
 
 Operand placement follows ``nj_fp_pkg`` and the FPU chapter (Add/Sub/Mul on operands 0 and
 1, Fmadd forms ``op0 * op1 +/- op2``). A rounding-mode field of 7 is replaced by ``frm`` at
-S0; operations without a rounding mode get ``frm``. SIMD 2xFP32 (``FpFmtVs``) is not
-reachable from standard encodings (``fmt`` = 2 is the half-precision field) and this release
-exposes no custom encoding for it: it stays unused and is left for the next release.
+S0; operations without a rounding mode get ``frm``. The 2xFP32 SIMD instructions (custom-2
+and custom-3, ISA chapter; decoded only when ``Cfg.Flen`` = 64, the core rejects them
+otherwise) take their 64-bit register or stream values unchanged (no NaN-box check, no
+boxing of the result) and run on the FPU's two FP32 lanes (``FpFmtVs``). Two of them move
+values between lanes in S0 (``nj_fpss_dec_t.lane``): ``vfcpka.s.s`` (``LanePack``) unboxes
+its two FP32 scalar sources and presents ``{rs2.s, rs1.s}`` as both operands of a lane-wise
+sign injection, which returns it unchanged; ``vfsum.s`` (``LaneSum``) presents lane 0 and
+lane 1 of ``rs1`` as the two operands of an FP32 add, NaN-boxed on write. These two never
+take the late-forwarding path (the forwarded value could not be split by lane): their
+sources wait for the write-back port or the register file, one cycle later than a
+forwarded operand.
 
 NaN-boxing (``Cfg.Flen`` = 64): an FP32 source whose register bits [63:32] are not all ones
 reads as ``CanonNanS``; the FPU receives FP32 values in [31:0] with [63:32] zero. Every FP32
@@ -352,12 +369,13 @@ FREP status
 -----------
 
 ``frep.o`` and ``frep.i`` are implemented as described above (capture, replay, staggering,
-back-to-back loops). The designer's smoke run exercises ``frep.o`` with a one-instruction
-staggered body and with a four-instruction body, ``frep.i`` with a two-instruction staggered
-body, two back-to-back loops (the second captured while the first replays: no bubble), and
-the core's abort request in place of a body instruction. Staggering of ``rs1``/``rs2``, ring
-wrap-around with loops of different lengths, and aborts from FP load errors are left to the
-FP subsystem bench.
+back-to-back loops). At the top level, under the lock-step model, the tests ``frep_modes``
+(both modes, masks of one to four fields and each field alone, stagger counts 1 to 8, counts
+from a register including ``x0`` and 0, bodies that fill the ring), ``frep_b2b`` (two loops
+back to back, bubble measured), ``frep_sync_stall``, ``frep_ldst`` (FP loads and stores
+around a loop, and in a body, where they are illegal), ``frep_abort_stream`` (abort by a
+consumed stream error), ``dot_fp64`` and ``dot_fp32_simd`` exercise it (verification
+chapter).
 
 Core complex integration
 ------------------------

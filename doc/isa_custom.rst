@@ -65,7 +65,9 @@ field     bits         meaning
                        each instruction of the body before the next)
 ========  ===========  =============================================================
 
-* The body runs ``rs1 + 1`` times (``rs1`` unsigned; 0 runs it once).
+* The body runs ``rs1 + 1`` times (``rs1`` unsigned, 33-bit sum: 0, and ``rs1`` = ``x0``,
+  run it once; ``0xFFFF_FFFF`` runs it 2**32 times). There is no zero-iteration form:
+  software that may have no work branches around the ``frep`` and its body.
 * In repetition ``i`` (from 0), every operand field selected by ``smsk`` is replaced by
   ``(field + (i mod (scnt + 1))) mod 32``. With ``smsk`` = 0 nothing is staggered.
 * ``blen + 1`` greater than ``Cfg.RepBufEntries`` is malformed (illegal instruction).
@@ -81,7 +83,11 @@ field     bits         meaning
   illegal-instruction exception on that instruction. After any trap inside the body
   (that one, or an instruction access fault) the core offloads one abort request (``csrrw x0, nj_fpstat, x0`` as
   ``instr`` with ``op_a`` = ``0x15``, that is ABORT with CAUSE 5, see ``nj_fpstat``)
-  before any later offload, so the FP subsystem discards the partial body.
+  before any later offload, so the FP subsystem discards the partial body: the body
+  instructions offloaded before the trap complete their current pass (repetition 0 in
+  outer mode, all their repetitions in inner mode) and nothing is repeated after that;
+  ``nj_fpstat`` then reads ``ABORTED`` with ``CAUSE`` 5. A handler that returns past the
+  trapping instruction runs the rest of the body as ordinary instructions.
 * From ``frep`` until its last body instruction has been offloaded the core takes no
   interrupt; the window is bounded by fetch alone.
 * Example: ``.insn r 0x2b, 2, 0x31, x0, a0, x3`` is ``frep.o a0`` with ``blen`` = 3 (four

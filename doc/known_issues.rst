@@ -25,8 +25,8 @@ Departures and limitations of built units
 * FPU: the non-computational unit has the pipelined units' latency of four cycles, so
   results never collide at the output; compare results reach the core two to three cycles
   later than a one-cycle unit would give.
-* FPU: compare, classify and conversions are defined for FP32 and FP64 only; 2xFP32 SIMD
-  requests for them are not issued by the FP subsystem.
+* FPU: compare, classify and conversions are defined for FP32 and FP64 only; the 2xFP32
+  SIMD instructions (ISA chapter) have no compare, classify or conversion.
 * FPU: a second division behind a busy divider holds FPU issue until the divider takes it.
 * Fetch: loops of four or more lines miss in the L0 every iteration and are served by L1
   hits (four cycles each); the L0 holds loops of up to three lines.
@@ -52,8 +52,16 @@ Departures and limitations of built units
 * TCDM: the background scrubber and the MBIST port are not built.
 * FP subsystem: the debug-halt abort input is tied low (no debug module, and the core has
   no halt-request output yet).
-* FP subsystem: 2xFP32 SIMD is implemented in the FPU but not reachable: there is no
-  custom encoding for it yet.
+* FP subsystem: ``vfcpka.s.s`` and ``vfsum.s`` do not take the late-forwarding path, so a
+  source produced by the instruction just before waits one cycle longer than for the other
+  operations.
+* FREP: staggering ``rs3`` (``smsk`` bit 3) in a body instruction that is not a fused
+  multiply-add changes its ``funct5`` field (bits [31:27]), as the ISA chapter's rule
+  applies to the bits; the model does the same. Software sets that bit only for bodies of
+  fused multiply-adds.
+* Stream error injection at the top level uses the SRAM wrapper's ``inject_flip`` hook from
+  the testbench (``nj_tb_ecc_inject``, driven by a test's ``ecc_inject.txt``) until the TCDM
+  has error-injection registers.
 * FP subsystem and core complex: not synthesized; two paths to watch are the late-forward
   mux in front of FPU stage 1 and the stream pop feeding the stream request enable.
 * Core complex: the data-port mux's one-hot select has no bound checker.

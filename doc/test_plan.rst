@@ -17,13 +17,46 @@ Top-level tests
 =====================  ==================  ================================================
 test                   configurations      checks
 =====================  ==================  ================================================
-``dot_fp64``           edge_main (FP64),   two read streams, stream semantics, four
-                       sensor_node (FP32)  staggered ``fmadd`` accumulators; result
-                                           against NumPy (four partial sums) and the model;
-                                           trace and memory scoreboards; ``PERF
+``dot_fp64``           edge_main (FP64),   two read streams, stream semantics, one
+                       sensor_node (FP32)  ``frep.o`` of ``fmadd`` with ``rd``/``rs3``
+                                           staggered over four accumulators, ``wfi`` until
+                                           FP idle; result against softfloatpy (bits),
+                                           NumPy (bound) and the model; ``PERF
                                            dot_fp64_loop_cycles``, ``PERF
-                                           dot_fp64_fpu_ops_per_cycle`` (target 0.9 at
-                                           edge_main)
+                                           dot_fp64_fpu_ops_per_cycle`` (FPU-busy counter
+                                           over mcycle, target 0.9 at edge_main)
+``dot_fp64_unrolled``  both                the same dot product as an unrolled loop
+                                           without FREP (comparison figure)
+``dot_fp32_simd``      edge_main           FP32 dot product with ``vfmadd.s`` on 64-bit
+                                           stream words, ``frep``, ``vfadd.s``,
+                                           ``vfsum.s``; softfloatpy and NumPy; ``PERF
+                                           dot_fp32_simd_flops_per_cycle``
+``simd_fp32_ops``      edge_main           every 2xFP32 instruction on ordinary and
+                                           special operands, results and fflags against
+                                           softfloatpy per lane
+``simd_illegal``       both                SIMD encodings legal at FLEN 64, illegal at
+                                           FLEN 32; reserved encodings and ``fmt`` 11
+                                           illegal at both
+``frep_modes``         both                outer and inner mode, masks of one to four
+                                           fields, stagger counts 1 to 8, counts from a
+                                           register (``x0``, 0, up to 64), bodies that
+                                           fill the buffer; register files against the
+                                           generator's exact reference and the model
+``frep_b2b``           both                two loops back to back: bubble against one
+                                           loop of the same length (``PERF
+                                           frep_b2b_bubble_cycles``, required 0)
+``frep_sync_stall``    both                compare, convert and move behind a replaying
+                                           loop: values and order; ``PERF
+                                           frep_sync_stall_cycles``
+``frep_ldst``          both                FP loads and stores around loops (NumPy), and
+                                           in a body (illegal, partial body, CAUSE 5)
+``frep_abort_stream``  both                uncorrectable word consumed by a stream in a
+                                           loop: abort, CAUSE 2, partial result, clean
+                                           restart
+``stream_fence``       both                loads after ``fence`` see queued write-stream
+                                           data; ``PERF stream_fence_wait_cycles``
+``stream_nofence``     both                the same loads without the fence: old or new
+                                           value only, new after a later fence
 ``isa_rv32i_arith``    both                ALU immediates and registers, LUI/AUIPC, shifts,
                                            SLT(U); against Spike and the model
 ``isa_branch``         both                every branch condition taken and not taken,
@@ -44,9 +77,7 @@ test                   configurations      checks
 Planned top-level tests, added as their units land (each lists its units): ``axpy_fp64``,
 ``gemm_fp64`` (8 harts, element repeat, counters, target 85%), ``relu``, ``conv2d``,
 ``fft``, ``knn``, ``mc_pi`` (NumPy kernels of the reference documents, our versions);
-``frep_stagger`` (inner and outer repeat, staggering of each field, back-to-back loops);
-``frep_sync`` (compare and move while the buffer replays); ``stream_fence`` (write-stream
-data queued when the core loads the address after a fence); ``stream_ecc_prefetch``
+``stream_ecc_prefetch``
 (uncorrectable word prefetched and never consumed: no fault); ``dma_64k`` (zero-wait memory,
 target 0.9 read beats per SoC cycle), ``dma_err`` (SLVERR and DECERR by range);
 ``wfi_wake_latency`` (target 10 cycles), ``irq_gate_close`` (interrupt in the cycle the gate

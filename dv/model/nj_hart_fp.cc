@@ -140,6 +140,12 @@ uint64_t Hart::fp_src(unsigned r, bool &err) {
       return 0;
     }
     stream_accesses++;
+    if (first && cl_.mem().poisoned(addr)) {
+      // Uncorrectable element: the consuming instruction does not execute (abort).
+      err = true;
+      s.advance();
+      return 0;
+    }
     if (first) {
       const unsigned esize = cl_.cfg().flen / 8;
       uint64_t v = cl_.mem().in_tcdm(addr, esize) ? cl_.mem().read_tcdm(addr, esize) : 0;
@@ -334,7 +340,8 @@ void Hart::exec_fp(uint32_t insn, Step &st) {
     frep_.body.push_back(insn);
     const Frep f = frep_;
     const uint64_t reps_now = f.inner ? f.count : 1;
-    for (uint64_t i = 0; i < reps_now; i++) {
+    fp_aborted_ = false;
+    for (uint64_t i = 0; i < reps_now && !fp_aborted_; i++) {
       uint32_t w = insn;
       const unsigned k = i % f.scnt;
       if (f.smsk & 1u) w = (w & ~(31u << 7)) | (((bits(w, 11, 7) + k) & 31u) << 7);
@@ -343,7 +350,9 @@ void Hart::exec_fp(uint32_t insn, Step &st) {
       if (f.smsk & 8u) w = (w & ~(31u << 27)) | (((bits(w, 31, 27) + k) & 31u) << 27);
       exec_fp_body(w, st);
     }
-    if (frep_.body.size() == frep_.blen) {
+    if (fp_aborted_) {
+      frep_ = Frep();
+    } else if (frep_.body.size() == frep_.blen) {
       if (!frep_.inner) frep_replay(st);
       frep_ = Frep();
     }
@@ -356,7 +365,8 @@ void Hart::exec_fp(uint32_t insn, Step &st) {
 
 void Hart::frep_replay(Step &st) {
   const Frep f = frep_;
-  for (uint64_t i = 1; i < f.count; i++) {
+  fp_aborted_ = false;
+  for (uint64_t i = 1; i < f.count && !fp_aborted_; i++) {
     const unsigned k = i % f.scnt;
     for (uint32_t insn : f.body) {
       uint32_t w = insn;
@@ -365,6 +375,7 @@ void Hart::frep_replay(Step &st) {
       if (f.smsk & 4u) w = (w & ~(31u << 20)) | (((bits(w, 24, 20) + k) & 31u) << 20);
       if (f.smsk & 8u) w = (w & ~(31u << 27)) | (((bits(w, 31, 27) + k) & 31u) << 27);
       exec_fp_body(w, st);
+      if (fp_aborted_) break;
     }
   }
 }
@@ -524,9 +535,18 @@ void Hart::exec_fp_body(uint32_t insn, Step &st) {
         break;
     }
   }
+  if (serr) {
+    // A consumed stream error: the instruction does not execute; the sequencer aborts the
+    // repetition and everything queued behind it and flushes the streams (cause 2).
+    fpstat_ = 0x2u | (2u << 2);
+    fp_aborted_ = true;
+    st.fp_issue.pop_back();
+    fp_ops_--;
+    for (auto &s : streams_) s->discard();
+    return;
+  }
   fflags_ |= softfloat_exceptionFlags & 0x1fu;
   if (softfloat_exceptionFlags) fp_dirty();
-  (void)serr;
   if (int_res) {
     write_rd(rd, ires, st);
   } else {

@@ -24,6 +24,7 @@ uint64_t Memory::read_tcdm(uint32_t addr, unsigned size) const {
 }
 
 void Memory::write_tcdm(uint32_t addr, unsigned size, uint64_t data) {
+  if (!poisoned_.empty()) poisoned_.erase(addr >> 3);
   const uint32_t off = addr - cfg_.cluster_base;
   for (unsigned i = 0; i < size; i++) {
     tcdm_[off + i] = static_cast<uint8_t>(data >> (8 * i));

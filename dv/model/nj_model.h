@@ -85,12 +85,19 @@ class Memory {
   uint64_t read_ext(uint32_t addr, unsigned size) const;
   void write_ext(uint32_t addr, unsigned size, uint64_t data);
   uint32_t tcdm_bytes() const { return static_cast<uint32_t>(tcdm_.size()); }
+  // Uncorrectable words (test-bench error injection): a stream element read from one is
+  // an error; a write of the word makes it good again.
+  void poison(uint32_t addr) { poisoned_.insert(addr >> 3); }
+  bool poisoned(uint32_t addr) const {
+    return !poisoned_.empty() && poisoned_.count(addr >> 3) != 0;
+  }
 
  private:
   Cfg cfg_;
   std::vector<uint8_t> tcdm_;
   std::vector<uint8_t> defined_;
   std::unordered_map<uint32_t, uint8_t> ext_;
+  std::unordered_set<uint32_t> poisoned_;
 };
 
 class Cluster;
@@ -201,6 +208,7 @@ class Hart {
     return ((mstatus_ >> 3) & 1u) && (pending_irqs() & mie_) != 0;
   }
   bool in_frep_window() const { return frep_.active; }
+  uint32_t fpstat() const { return fpstat_; }
   uint64_t f(unsigned r) const { return f_[r]; }
   bool lockstep = false;
   uint64_t stream_accesses = 0;  // stream pops and pushes (cover point)
@@ -259,6 +267,7 @@ class Hart {
   uint64_t fp_ops_ = 0;
   uint32_t ssr_ = 0;
   uint32_t fpstat_ = 0;
+  bool fp_aborted_ = false;  // a consumed stream error aborted the running repetition
   uint32_t memerr_ = 0;
   uint32_t memerr_addr_ = 0;
   bool resv_valid_ = false;

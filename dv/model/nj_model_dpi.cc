@@ -300,6 +300,11 @@ long long nj_sb_cover(int point) {
 
 int nj_sb_errors() { return g_errors; }
 
+// The test bench made the TCDM word at byte address addr uncorrectable.
+void nj_sb_tcdm_poison(int addr) {
+  if (g_cl) g_cl->mem().poison(static_cast<uint32_t>(addr));
+}
+
 // Next run of 64-bit TCDM words with at least one byte the model has defined, at or after
 // byte address from: [lo, hi) as byte addresses. Returns 0 when there is none.
 int nj_sb_mem_range(int from, int *lo, int *hi) {

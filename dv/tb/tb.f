@@ -5,4 +5,5 @@
 ../agents/irq/nj_irq_if.sv
 nj_trace_if.sv
 nj_tb_pkg.sv
+nj_tb_ecc_inject.sv
 tb_top.sv

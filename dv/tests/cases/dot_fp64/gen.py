@@ -2,7 +2,8 @@
 """Inputs and NumPy reference of the dot_fp64 kernel.
 
 Writes data.h (N, x, y for the kernel) and expected.h (reference, tolerance) into the output
-folder. The kernel accumulates element i into accumulator i mod 4 with fmadd and returns
+folder. The kernel accumulates element i into accumulator i mod 4 with fmadd (FREP
+repetition i, rd and rs3 staggered over four registers) and returns
 (acc0 + acc1) + (acc2 + acc3). NumPy computes the same order with unfused multiply and add
 (products rounded, then sequential sums by np.cumsum), so the two results differ only by the
 product roundings. Both are within gamma(k) * sum|x*y| of the exact dot product, with

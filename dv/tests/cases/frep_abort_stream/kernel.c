@@ -1,0 +1,71 @@
+/* frep_abort_stream: an FREP loop aborted by a consumed stream error.
+ *
+ * abort_x[] holds 1, 2, 3, ...; the test bench (plusargs: nj_tb_ecc_inject) makes the
+ * 64-bit TCDM word at byte offset 320 of abort_x uncorrectable when hart 0 wakes: element
+ * K = 40 at edge_main (FP64), elements 80 and 81 at sensor_node (FP32), K = 80. Stream 0
+ * reads abort_x; one frep.o of N repetitions of fadd fa0, fa0, ft0 accumulates it; the core
+ * sleeps in wfi until the FP subsystem is idle. The error is raised when the element is
+ * popped: the consuming instruction does not execute and the sequencer aborts the loop,
+ * drains and flushes the streams and records CAUSE 2. Checks: fa0 = 1 + ... + K (the
+ * repetitions before the error, check 1); nj_fpstat = ABORTED | CAUSE 2 (check 2); after
+ * clearing nj_fpstat, a second loop over good data (abort_y) completes (check 3) and
+ * nj_fpstat stays clear (check 4). The model is told of the error by the test bench and
+ * runs in lock step. */
+#include <stdint.h>
+
+#include "../../common/nj_fp_kernel.h"
+
+#if NJ_FLEN == 64
+typedef double elem_t;
+#define SFX ".d"
+#define CVT "fcvt.d.w"
+#define CVTW "fcvt.w.d"
+#define K 40
+#else
+typedef float elem_t;
+#define SFX ".s"
+#define CVT "fcvt.s.w"
+#define CVTW "fcvt.w.s"
+#define K 80
+#endif
+#define N 128
+
+#define SEQ8(b) b + 1, b + 2, b + 3, b + 4, b + 5, b + 6, b + 7, b + 8
+#define SEQ64(b) SEQ8(b), SEQ8(b + 8), SEQ8(b + 16), SEQ8(b + 24), SEQ8(b + 32), \
+    SEQ8(b + 40), SEQ8(b + 48), SEQ8(b + 56)
+elem_t abort_x[N] __attribute__((aligned(8))) = {SEQ64(0), SEQ64(64)};
+elem_t abort_y[N] __attribute__((aligned(8))) = {SEQ64(0), SEQ64(64)};
+
+static uint32_t sum_loop(const elem_t *src, uint32_t *stat) {
+  uint32_t s, st;
+  const uint32_t n = N - 1;
+  nj_stream_1d(0, (uintptr_t)src, N, sizeof(elem_t), 0);
+  __asm__ volatile(CVT " fa0, zero\n"
+                   NJ_SSR_ENABLE_ASM
+                   NJ_FREP_O_ASM("%[n]", 1, 0, 1)
+                   "fadd" SFX " fa0, fa0, ft0\n"
+                   NJ_WFI_FP_IDLE_ASM
+                   "csrr %[st], 0x7c1\n"
+                   NJ_SSR_DISABLE_ASM
+                   CVTW " %[s], fa0, rtz\n"
+                   : [s] "=&r"(s), [st] "=&r"(st)
+                   : [n] "r"(n)
+                   : "t0", "ft0", "fa0", "memory");
+  *stat = st;
+  return s;
+}
+
+int main(uint32_t hart) {
+  uint32_t stat, s;
+  if (hart != 0) return 0;
+  s = sum_loop(abort_x, &stat);
+  res_perf[0] = s;
+  res_perf[1] = stat;
+  if (s != K * (K + 1) / 2) return 1;
+  if (stat != (0x2u | (2u << 2))) return 2;
+  __asm__ volatile("csrw 0x7c1, zero\n" ::: "memory");
+  s = sum_loop(abort_y, &stat);
+  if (s != N * (N + 1) / 2) return 3;
+  if (stat != 0) return 4;
+  return 0;
+}
