@@ -4,7 +4,8 @@
  * write stream job. nj_fpu_busy(): hart h's FPU-busy counter through a PERF_CTRL snapshot
  * (the shadow is readable two cycles after the write: one register read in between covers
  * that). NJ_WFI_FP_IDLE_ASM: sleep in wfi until the FP subsystem is idle (mie bit 16,
- * mstatus.MIE stays 0, so no trap is taken). */
+ * mstatus.MIE stays 0, so no trap is taken); NJ_WFI_FP_IDLE_TIMED_ASM: the same with the
+ * core clock kept running for mcycle. */
 #ifndef NJ_FP_KERNEL_H
 #define NJ_FP_KERNEL_H
 
@@ -40,5 +41,14 @@ static inline uint32_t nj_fpu_busy(uint32_t hart) {
   "csrs mie, t0\n"         \
   "wfi\n"                  \
   "csrc mie, t0\n"
+
+/* The same for a measured window: mcycle counts only while the core clock runs, and a core
+ * in wfi with an empty scoreboard gates its clock. An fmv.x.w of freg into t1 queued
+ * behind the loop keeps a scoreboard entry outstanding until the loop has finished, so the
+ * core sleeps in wfi with its clock running and mcycle counts the whole window. Uses t0
+ * and t1. */
+#define NJ_WFI_FP_IDLE_TIMED_ASM(freg) \
+  "fmv.x.w t1, " freg "\n"             \
+  NJ_WFI_FP_IDLE_ASM
 
 #endif

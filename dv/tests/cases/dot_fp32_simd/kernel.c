@@ -31,11 +31,11 @@ int main(uint32_t hart) {
       "csrr %[c0], mcycle\n"
       NJ_FREP_O_ASM("%[n]", 1, NJ_FREP_STAGGER_RD | NJ_FREP_STAGGER_RS3, 4)
       NJ_VFMADD_S_ASM("fa0", "ft0", "ft1", "fa0")
-      NJ_WFI_FP_IDLE_ASM
+      NJ_WFI_FP_IDLE_TIMED_ASM("fa3")
       "csrr %[c1], mcycle\n"
       : [c0] "=&r"(c0), [c1] "=&r"(c1)
       : [n] "r"(reps)
-      : "t0", "ft0", "ft1", "fa0", "fa1", "fa2", "fa3", "memory");
+      : "t0", "t1", "ft0", "ft1", "fa0", "fa1", "fa2", "fa3", "memory");
   b1 = nj_fpu_busy(0);
   __asm__ volatile(
       NJ_SSR_DISABLE_ASM

@@ -4,7 +4,8 @@
  * element), enables stream semantics on ft0 and ft1 and issues one frep.o of N repetitions
  * of fmadd.d fa0, ft0, ft1, fa0 with the rd and rs3 fields staggered across four registers
  * (repetition i accumulates into fa(i mod 4)). The core then sleeps in wfi until the FP
- * subsystem's idle interrupt (mie bit 16, mstatus.MIE 0: no trap), disables the streams
+ * subsystem's idle interrupt (mie bit 16, mstatus.MIE 0: no trap; an fmv.x.w of fa3 queued
+ * behind the loop keeps the core clock, and so mcycle, running), disables the streams
  * and reduces (fa0 + fa1) + (fa2 + fa3). The loop is measured from just before frep to
  * the wake by mcycle (dot_loop_cycles) and by hart 0's FPU-busy counter (dot_fpu_busy,
  * snapshots around the same window). FP64 at edge_main, FP32 at sensor_node (FLEN 32).
@@ -49,11 +50,11 @@ int main(uint32_t hart) {
       "csrr %[c0], mcycle\n"
       NJ_FREP_O_ASM("%[n]", 1, NJ_FREP_STAGGER_RD | NJ_FREP_STAGGER_RS3, 4)
       FMA0
-      NJ_WFI_FP_IDLE_ASM
+      NJ_WFI_FP_IDLE_TIMED_ASM("fa3")
       "csrr %[c1], mcycle\n"
       : [c0] "=&r"(c0), [c1] "=&r"(c1)
       : [n] "r"(reps)
-      : "t0", "ft0", "ft1", "fa0", "fa1", "fa2", "fa3", "memory");
+      : "t0", "t1", "ft0", "ft1", "fa0", "fa1", "fa2", "fa3", "memory");
   b1 = nj_fpu_busy(0);
   __asm__ volatile(
       NJ_SSR_DISABLE_ASM

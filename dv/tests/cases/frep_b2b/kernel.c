@@ -30,11 +30,11 @@ static uint32_t run_single(uint32_t *busy) {
   __asm__ volatile(
       "csrr %[c0], mcycle\n"
       NJ_FREP_O_ASM("%[n]", 1, SMSK, 8) OP
-      NJ_WFI_FP_IDLE_ASM
+      NJ_WFI_FP_IDLE_TIMED_ASM("fa7")
       "csrr %[c1], mcycle\n"
       : [c0] "=&r"(c0), [c1] "=&r"(c1)
       : [n] "r"(n)
-      : "t0", "fa0", "fa1", "fa2", "fa3", "fa4", "fa5", "fa6", "fa7", "memory");
+      : "t0", "t1", "fa0", "fa1", "fa2", "fa3", "fa4", "fa5", "fa6", "fa7", "memory");
   *busy = nj_fpu_busy(0) - b0;
   return c1 - c0;
 }
@@ -47,11 +47,11 @@ static uint32_t run_double(uint32_t *busy) {
       "csrr %[c0], mcycle\n"
       NJ_FREP_O_ASM("%[n]", 1, SMSK, 8) OP
       NJ_FREP_O_ASM("%[n]", 1, SMSK, 8) OP
-      NJ_WFI_FP_IDLE_ASM
+      NJ_WFI_FP_IDLE_TIMED_ASM("fa7")
       "csrr %[c1], mcycle\n"
       : [c0] "=&r"(c0), [c1] "=&r"(c1)
       : [n] "r"(n)
-      : "t0", "fa0", "fa1", "fa2", "fa3", "fa4", "fa5", "fa6", "fa7", "memory");
+      : "t0", "t1", "fa0", "fa1", "fa2", "fa3", "fa4", "fa5", "fa6", "fa7", "memory");
   *busy = nj_fpu_busy(0) - b0;
   return c1 - c0;
 }
