@@ -158,7 +158,8 @@ bits       field        meaning
 0          ``ABORT``    write 1: abort the repetition and everything queued behind it;
                         reads 0
 1          ``ABORTED``  set by any abort; cleared by writing 0 to it
-4:2        ``CAUSE``    cause of the last abort (valid while ``ABORTED``): 1 software
+4:2        ``CAUSE``    cause of the last abort, written by aborts only (meaningful
+                        while ``ABORTED``; clearing ``ABORTED`` keeps it): 1 software
                         write, 2 stream read error, 3 FP load error, 4 debug halt,
                         5 illegal instruction in an FREP body. A write with ``ABORT`` = 1
                         records the written ``CAUSE`` if it is not 0, else 1.

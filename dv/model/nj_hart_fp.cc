@@ -264,7 +264,8 @@ void Hart::exec_fp(uint32_t insn, Step &st) {
             frep_ = Frep();
             for (auto &s : streams_) s->discard();
           } else {
-            fpstat_ = nv & 0x1eu;
+            // Only ABORTED is written; CAUSE keeps the last abort's cause.
+            fpstat_ = (fpstat_ & 0x1cu) | (nv & 0x2u);
           }
           break;
       }

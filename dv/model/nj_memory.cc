@@ -33,7 +33,8 @@ void Memory::write_tcdm(uint32_t addr, unsigned size, uint64_t data) {
 }
 
 bool Memory::tcdm_defined(uint32_t addr) const {
-  return defined_[addr - cfg_.cluster_base] != 0;
+  // An uncorrectable word has no defined contents (the final-memory check skips it).
+  return defined_[addr - cfg_.cluster_base] != 0 && !poisoned(addr);
 }
 
 uint64_t Memory::read_ext(uint32_t addr, unsigned size) const {

@@ -8,8 +8,9 @@
  * popped: the consuming instruction does not execute and the sequencer aborts the loop,
  * drains and flushes the streams and records CAUSE 2. Checks: fa0 = 1 + ... + K (the
  * repetitions before the error, check 1); nj_fpstat = ABORTED | CAUSE 2 (check 2); after
- * clearing nj_fpstat, a second loop over good data (abort_y) completes (check 3) and
- * nj_fpstat stays clear (check 4). The model is told of the error by the test bench and
+ * clearing ABORTED, a second loop over good data (abort_y) completes (check 3) and
+ * ABORTED stays clear (check 4). The uncorrectable word stays in the TCDM (the final
+ * memory comparison skips it). The model is told of the error by the test bench and
  * runs in lock step. */
 #include <stdint.h>
 
@@ -66,6 +67,6 @@ int main(uint32_t hart) {
   __asm__ volatile("csrw 0x7c1, zero\n" ::: "memory");
   s = sum_loop(abort_y, &stat);
   if (s != N * (N + 1) / 2) return 3;
-  if (stat != 0) return 4;
+  if (stat & 0x2u) return 4; /* not aborted (CAUSE keeps the last abort's cause) */
   return 0;
 }
