@@ -4,11 +4,12 @@
 Writes data.h (N, x, y for the kernel; y placed one TCDM bank after x, see below) and
 expected.h (reference, tolerance) into the output folder. The kernel accumulates element i
 into accumulator i mod 4 with fmadd (FREP repetition i, rd and rs3 staggered over four
-registers) and returns (acc0 + acc1) + (acc2 + acc3). NumPy computes the same order with unfused multiply and add
-(products rounded, then sequential sums by np.cumsum), so the two results differ only by the
-product roundings. Both are within gamma(k) * sum|x*y| of the exact dot product, with
-gamma(k) = k*u / (1 - k*u), u the unit roundoff and k = N/4 + 3 roundings on any path
-(N/4 accumulations, one product, two final additions); the tolerance is twice that bound.
+registers) and returns (acc0 + acc1) + (acc2 + acc3). NumPy computes the same order with
+unfused multiply and add (products rounded, then sequential sums by np.cumsum), so the two
+results differ only by the product roundings. Both are within gamma(k) * sum|x*y| of the
+exact dot product, with gamma(k) = k*u / (1 - k*u), u the unit roundoff and k = N/4 + 3
+roundings on any path (N/4 accumulations, one product, two final additions); the tolerance
+is twice that bound.
 
 The kernel's exact result (fused multiply-add in the same order, round to nearest even) is
 also computed with softfloatpy (Berkeley SoftFloat) and written as dot_fused: the model and
