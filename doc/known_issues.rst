@@ -59,6 +59,14 @@ Departures and limitations of built units
   multiply-add changes its ``funct5`` field (bits [31:27]), as the ISA chapter's rule
   applies to the bits; the model does the same. Software sets that bit only for bodies of
   fused multiply-adds.
+* Streams: two read streams whose element ``i`` lies in the same bank (``y = x + 32 KiB``)
+  conflict again and again: with FREP, ``dot_fp64`` measured 819 conflict cycles over 4096
+  elements (0.831 FPU operations per cycle). Both streams are popped by the same
+  instruction, so a conflict does not leave them one word apart as the architecture's
+  performance budget assumes. The dot-product kernels place ``y`` one bank after ``x``.
+* sensor_node: a 2-deep stream FIFO covers half of the four-cycle TCDM round trip, so one
+  stream sustains one element every two cycles (``dot_fp64`` at sensor_node: 0.498 FPU
+  operations per cycle).
 * Stream error injection at the top level uses the SRAM wrapper's ``inject_flip`` hook from
   the testbench (``nj_tb_ecc_inject``, driven by a test's ``ecc_inject.txt``) until the TCDM
   has error-injection registers.
@@ -70,12 +78,9 @@ Departures and limitations of built units
 Missed targets
 --------------
 
-* One-core FP64 dot product: 0.819 FPU operations per cycle over the loop at edge_main
-  (5002 cycles for 4096 elements) against the 0.9 target. The kernel is an unrolled
-  ``fmadd.d`` loop without FREP, so the core issues the loop control itself, and the two
-  streams meet bank conflicts (897 cycles) and stream stalls (767 cycles). With FREP the FP
-  subsystem's unit bench reaches 1.000 operations per cycle; a FREP kernel at the top level
-  is not written yet, and the model's FREP has not been compared with the design.
+* One-core FP64 dot product (``dot_fp64``, FREP): see the figure in the test plan; the
+  unrolled comparison kernel ``dot_fp64_unrolled`` stays at 0.819 FPU operations per cycle
+  (5002 cycles), which is not the target kernel.
 
 Verification not yet complete
 -----------------------------

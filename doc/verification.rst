@@ -222,8 +222,19 @@ chapters (ISA extensions, stream units, registers). It holds:
   ``mepc``, ``mcause``, ``mtval``, ``mscratch``, ``mcycle``, ``minstret``), WFI, and the
   project's stream extension (custom-1 stream configuration reads and writes, the stream
   semantics enable CSR, affine address generation over up to four dimensions, element repeat,
-  read and write streams mapped on ``ft0`` .. ``ft<NumStreams-1>``); the decoder keeps room
-  for ``frep`` (repetition with staggering is executed by expanding the body);
+  read and write streams mapped on ``ft0`` .. ``ft<NumStreams-1>``); ``frep.o`` and
+  ``frep.i`` with register staggering (the body executes its first pass as it arrives and
+  the remaining repetitions after its last instruction, each repetition producing FP issue
+  records with the staggered words the design must show in the same order; repetition
+  counts of 33 bits; an illegal instruction in the body ends it with ``CAUSE`` 5); the
+  2xFP32 SIMD instructions of custom-2 and custom-3 (lane-wise SoftFloat, flags of both
+  lanes OR-ed, pack and horizontal sum); the abort by a consumed stream error (the
+  consuming instruction does not execute, the repetition stops, the streams are flushed,
+  ``nj_fpstat`` = ``ABORTED`` with ``CAUSE`` 2) on TCDM words the test bench made
+  uncorrectable (``nj_sb_tcdm_poison``, from ``nj_tb_ecc_inject``; stand-alone from the
+  test's ``ecc_inject.txt``); and the ordering rule of streams against the core's own
+  loads: a core load of a word a write stream wrote since the hart's last ``fence`` is not
+  ordered, so its value is taken from the design in lock step;
 * the TCDM as a flat memory with a defined-byte map, LR/SC reservations per hart, AMOs;
 * the control block's behaviour: ``BOOT_ADDR``, wake, hart status, EOC with codes and the EOC
   interrupt, MSIP, ``mtime``/``mtimecmp``, the hardware barrier and the performance-counter
