@@ -61,7 +61,8 @@ Departures and limitations of built units
   fused multiply-adds.
 * Streams: two read streams whose element ``i`` lies in the same bank (``y = x + 32 KiB``)
   conflict again and again: with FREP, ``dot_fp64`` measured 819 conflict cycles over 4096
-  elements (0.831 FPU operations per cycle). Both streams are popped by the same
+  elements (0.831 FPU operations per cycle, against 0.996 with ``y`` one bank further).
+  Both streams are popped by the same
   instruction, so a conflict does not leave them one word apart as the architecture's
   performance budget assumes. The dot-product kernels place ``y`` one bank after ``x``.
 * sensor_node: a 2-deep stream FIFO covers half of the four-cycle TCDM round trip, so one
@@ -78,9 +79,9 @@ Departures and limitations of built units
 Missed targets
 --------------
 
-* One-core FP64 dot product (``dot_fp64``, FREP): see the figure in the test plan; the
-  unrolled comparison kernel ``dot_fp64_unrolled`` stays at 0.819 FPU operations per cycle
-  (5002 cycles), which is not the target kernel.
+* None. (The one-core FP64 dot product, ``dot_fp64`` with FREP, measures 0.996 FPU
+  operations per cycle at edge_main against the 0.9 target; the unrolled comparison kernel
+  ``dot_fp64_unrolled``, 0.819, is not the target kernel.)
 
 Verification not yet complete
 -----------------------------

@@ -290,11 +290,18 @@ assertions on).
   writes in every rounding mode). Wall time at edge_main: 69 s for ``dot_fp64``, about 10 s
   for an ISA test; one Verilator build takes 9 to 13 minutes per configuration on a loaded
   machine (ccache).
-* Measured: ``PERF dot_fp64_loop_cycles = 5002 cycles`` and
-  ``PERF dot_fp64_fpu_ops_per_cycle = 0.8189`` at edge_main (target 0.9: missed; the loop
-  is an unrolled ``fmadd.d`` sequence without ``frep``, so the integer core issues 34
-  instructions per 32 FMAs, and the counters show 767 stream-stall and 897 bank-conflict
-  cycles); ``4089 cycles`` and ``0.5009`` at sensor_node (2-entry stream FIFOs deliver one
-  element every two cycles, as the stream chapter states).
+* Measured at edge_main (sensor_node in brackets), seeds of ``dv/tests/top.list``:
+  ``dot_fp64`` (FREP, target 0.9) 4111 loop cycles, 4096 FPU-busy cycles, 0.996 FPU
+  operations per cycle (4111, 2048, 0.498: 2-entry stream FIFOs deliver one element every
+  two cycles); with ``y`` in the same banks as ``x`` the same kernel measured 4930 cycles
+  and 0.831 (819 bank-conflict cycles). ``dot_fp64_unrolled`` 5002 cycles, 0.819 (4089,
+  0.501). ``dot_fp32_simd`` 2063 loop cycles, 3.97 flops per cycle, 0.993 FPU operations
+  per cycle. ``frep_b2b``: one loop of 128 and two back-to-back loops of 64 both 143 cycles,
+  bubble 0 (same). ``frep_sync_stall``: the compare's consumer stalls 646 cycles behind a
+  200-repetition dependent loop, 13 cycles compare-to-use with the FP subsystem idle, and
+  the integer loop run during the replay takes 163 cycles (same). ``stream_fence``: the
+  fence waits 330 cycles for the write stream (same); ``stream_nofence``: both unfenced
+  loads returned the old value (same). ``frep_abort_stream``: partial sum 820 (3240) and
+  ``nj_fpstat`` 0x0a (ABORTED, CAUSE 2).
 * Not run yet: the planned tests of the units that are not in the cluster (DMA, power,
   debug), coverage closure, and the cover points of the units' own benches.
