@@ -246,6 +246,13 @@ halves); ``fld``/``fsd`` full word. ``hart`` is the hart index; ``amo`` none.
 * Load response: written through write-back port B (FP32 NaN-boxed), pending bit cleared.
 * ``caq_pop_o``: a registered pulse per completed FP load or store, in order (the LSU is in
   order).
+* ``caq_discard_cnt_o``: FP loads and stores discarded by an abort (a queue entry removed in
+  discard mode whose opcode is ``LOAD-FP`` or ``STORE-FP``, or an S0 load or store discarded
+  before it issued) never reach the LSU. They are collected in a pending count that is added
+  to the wrapping count ``caq_discard_cnt_o`` (``nj_pkg::CaqCntWidth`` bits, a register) in
+  cycles where the LSU is idle. Every access in the LSU at an abort is older than the
+  discarded ones, so the core's consistency address queue, which retires entries in offload
+  order by count, never frees the entry of an access still in flight.
 * Error response: a load writes nothing and clears its pending bit; it raises the sticky bus
   error and an abort with CAUSE 3. A store error raises the sticky bus error only.
 
@@ -293,8 +300,9 @@ Abort
 
 Sources, with CAUSE: write of ``nj_fpstat`` with ``ABORT`` (written CAUSE or 1, including
 the core's synthetic abort with CAUSE 5), a stream element with ``err`` taken by S0 (2), an
-FP load error response (3), ``dbg_abort_i`` (4; a level from the debug logic, tied low until
-the core provides a halt request). In the abort cycle:
+FP load error response (3), ``dbg_abort_i`` (4; a level from the core's Debug Mode unit,
+raised while a halt waits for an FREP loop or for the FP subsystem to drain, see the debug
+chapter; the abort is taken on its rising edge). In the abort cycle:
 
 * the loop table, ring pointers and stagger state are reset (the loop and every captured
   body are discarded);
@@ -316,12 +324,27 @@ by software takes effect when the CSR write reaches S0, so instructions offloade
 that are still queued at that moment are discarded ("everything queued behind it"):
 software reads ``nj_fpstat`` after a ``fence`` (or once ``fpss_idle`` is seen).
 
+Debug port
+----------
+
+Used only while the core is halted, when this subsystem is idle (the core's halt waits for
+``fpss_idle``), so nothing else uses the ports it borrows. One access per cycle with
+``dbg_fp_req_i.valid``: an FP register read takes register-file read port 0 and a write
+takes write port B (``Cfg.Flen`` bits of ``wdata``; the core NaN-boxes 32-bit writes at
+``Flen`` = 64); an FP CSR access goes to the CSR block as ``csrrw`` (write) or a read
+without write, with the same side effects as from S0 (a write of ``nj_fpstat`` with
+``ABORT`` aborts; clearing ``nj_ssr`` flushes the streams). The read value (register,
+zero-extended to 64 bits; the old value for a CSR write) is in ``dbg_fp_rdata_o`` in the
+next cycle.
+
 Status outputs
 --------------
 
 * ``fpss_idle_o`` (register): input queue empty, no loop, S0 and S1 empty, no FPU operation
   or integer result in flight, FP LSU empty, sync buffer empty, no discard or flush pending,
   and no offload arriving this cycle (so it falls in the cycle after an offload arrives).
+* ``frep_active_o`` (register): the sequencer holds a loop (replay or capture) or is in
+  discard mode.
 * ``streams_drained_o`` (register): every stream unit reports drained (write FIFO empty, no
   reservation, every write acknowledged).
 * ``trace_fp_issue_o``: one record per instruction executed by S0 (after staggering; not for
@@ -344,8 +367,12 @@ port                            dir   function
 ``fpss_idle_o``                 out   idle level
 ``streams_drained_o``           out   write streams drained
 ``caq_pop_o``                   out   FP memory operation completed (pulse)
+``caq_discard_cnt_o``           out   FP memory operations discarded (wrapping count)
 ``bus_err_o``                   out   sticky bus error (level)
 ``dbg_abort_i``                 in    debug halt abort request (level)
+``frep_active_o``               out   the sequencer holds a loop or discards (register)
+``dbg_fp_req_i``                in    debug access (``nj_fp_dbg_req_t``) of the halted core
+``dbg_fp_rdata_o``              out   debug read data (register, cycle after the access)
 ``tcdm_req_valid_o`` ..         out   FP LSU TCDM master (``_req_o``, ``_gnt_i``, ``_rsp_i``)
 ``strm_rd_valid_i``             in    per stream: head element valid
 ``strm_rd_data_i``              in    per stream: head element (64 bits)
@@ -394,16 +421,19 @@ Core complex integration
   the core's ``scfg_valid``. All are functions of register outputs.
 * The core's ``offload_valid``, ``scfg_valid`` and ``sync_ready`` count only in cycles where
   the core's clock enable is high, so a register held while the core's clock is stopped is
-  never taken twice. ``offload_credit`` and ``caq_pop`` pulses are counted by
-  ``nj_core_complex_pulse_hold`` and delivered in enabled cycles, so none is lost while the
-  core sleeps with FP work outstanding.
+  never taken twice. ``offload_credit`` and ``caq_pop`` pulses are counted in the ungated
+  domain into wrapping counts that the core reads as levels (``caq_discard_cnt_o`` is added
+  to the CAQ count), so none is lost while the core sleeps with FP work outstanding.
+* Every clock-gate enable is forced on while the core complex's reset is asserted, so the
+  flops behind the gates see clock edges during reset without test mode.
 * ``perf_o`` (registered): ``cycle_active`` = core clock enable, ``instr_retired`` and
   ``offload_stall`` from the core, ``fpu_busy`` and ``stream_stall`` from the FP subsystem,
   ``bank_conflict`` = any of the core complex's TCDM ports requesting without a grant,
   ``l0_miss`` from the L0. ``hart_status_o`` (registered): parked and sleeping from the core,
   ``fp_busy`` = not ``fpss_idle``.
-* ``dbg_abort_i`` of the FP subsystem is tied low: the core's ports carry no debug-halt
-  request yet.
+* Debug: ``dbg_abort_i`` comes from the core's ``fpss_dbg_abort_o``, ``frep_active_o`` goes
+  to the core, and the core's ``fp_dbg_req_o`` drives ``dbg_fp_req_i``. The core clock
+  enable also includes the debug module's halt request and the core's halted state.
 
 What was run
 ------------

@@ -25,6 +25,10 @@ package nj_pkg;
   // TCDM port
   // ---------------------------------------------------------------------------------------
   localparam int unsigned TcdmLatency = 2;  // cycles from grant to response
+  // Consistency address queue of offloaded FP loads and stores (core), and the width of the
+  // wrapping counts of retired entries between the FP subsystem, the core complex and the core.
+  localparam int unsigned CaqDepth = 8;
+  localparam int unsigned CaqCntWidth = $clog2(CaqDepth) + 1;
   localparam int unsigned TcdmDataWidth = 64;
   localparam int unsigned TcdmBeWidth = TcdmDataWidth / 8;
   localparam int unsigned TcdmAddrWidth = 16;  // 64-bit word address in the 512 KiB window
@@ -68,6 +72,57 @@ package nj_pkg;
     logic err;  // uncorrectable ECC or an address beyond the implemented TCDM
     logic sc_fail;  // SC only: 1 when the store-conditional did not write
   } nj_tcdm_rsp_t;
+
+  // Master class of a TCDM access, for the ECC log. The integrator drives one per crossbar
+  // port (nj_tcdm port_src_i); the host port's class comes from the AXI-to-TCDM adapter,
+  // which tells host, instruction-fetch and core-external accesses apart by AXI ID.
+  typedef enum logic [2:0] {
+    TcdmSrcCore   = 3'd0,
+    TcdmSrcStream = 3'd1,
+    TcdmSrcDma    = 3'd2,
+    TcdmSrcHost   = 3'd3,
+    TcdmSrcFetch  = 3'd4,
+    TcdmSrcScrub  = 3'd5
+  } nj_tcdm_src_e;
+
+  // ---------------------------------------------------------------------------------------
+  // TCDM reliability: control from the control block, status and ECC events back
+  // ---------------------------------------------------------------------------------------
+  localparam int unsigned TcdmCodeWidth = 72;  // 64 data bits, 8 check bits
+  localparam int unsigned TcdmBankIdxWidth = 8;  // bank index field (MBIST, injection)
+  localparam int unsigned TcdmRowWidth = 9;  // row index field of a bank (512 rows)
+  localparam int unsigned TcdmEvtCountWidth = 6;  // banks reporting in one cycle, 0 to 32
+
+  // Register values of the control block, all from registers.
+  typedef struct packed {
+    logic scrub_enable;  // SCRUB_CTRL.enable
+    logic [15:0] scrub_interval;  // SCRUB_INTERVAL: cycles between scrub steps
+    logic [15:0] scrub_wait;  // SCRUB_WAIT: cycles before a scrub access takes a cycle
+    logic inj_arm;  // INJ_CTRL.arm pulse
+    logic inj_disarm;  // INJ_CTRL.disarm pulse
+    logic [TcdmBankIdxWidth-1:0] inj_bank;  // INJ_BANK
+    logic [TcdmCodeWidth-1:0] inj_mask;  // {INJ_CHECK, INJ_DATA_HI, INJ_DATA_LO}
+  } nj_tcdm_cfg_t;
+
+  // TCDM state and per-cycle events to the control block, all from registers.
+  typedef struct packed {
+    logic init_done;  // memory initialization after power-on reset finished
+    logic mbist_active;  // the MBIST port owns the banks
+    logic inj_armed;  // an injection waits for its write
+    logic sweep_done;  // pulse: every bank finished a scrub sweep
+    logic [TcdmEvtCountWidth-1:0] repairs;  // rows rewritten with corrected data
+  } nj_tcdm_status_t;
+
+  // ECC events of one cycle, from a register in nj_tcdm: counts over all banks and the
+  // uncorrectable error of the lowest-numbered reporting bank.
+  typedef struct packed {
+    logic [TcdmEvtCountWidth-1:0] corr_count;  // banks that corrected a single-bit error
+    logic [TcdmEvtCountWidth-1:0] uncorr_count;  // banks that found an uncorrectable error
+    logic uncorr_valid;  // the fields below describe one uncorrectable error
+    nj_tcdm_addr_t uncorr_addr;  // word address
+    logic [7:0] uncorr_syndrome;
+    nj_tcdm_src_e uncorr_src;
+  } nj_tcdm_ecc_evt_t;
 
   // ---------------------------------------------------------------------------------------
   // Narrow AXI4 (64-bit data, 32-bit address). One ID width for every internal port; the
@@ -315,5 +370,46 @@ package nj_pkg;
     logic [4:0] rd;
     logic [63:0] data;  // as stored in the FP register file (NaN-boxed FP32)
   } nj_trace_fp_wb_t;
+
+  // ---------------------------------------------------------------------------------------
+  // Debug: the debug module to one hart (all registers of the debug module, all levels, so
+  // none is lost while the core clock is gated; haltreq opens the gate), the hart's answer
+  // (registers of the core), and the core's debug port into its FP subsystem. Protocol in
+  // the debug chapter (four-phase command handshake: cmd_valid held until cmd_ack, cmd_ack
+  // held until cmd_valid falls).
+  // ---------------------------------------------------------------------------------------
+  typedef enum logic [1:0] {
+    DbgRegGpr = 2'd0,
+    DbgRegFpr = 2'd1,
+    DbgRegCsr = 2'd2
+  } nj_dbg_reg_kind_e;
+
+  typedef struct packed {
+    logic haltreq;  // the hart's halt request bit
+    logic resumereq;  // resume once; cleared by the debug module when halted falls
+    logic cmd_valid;  // abstract register access, held until cmd_ack
+    nj_dbg_reg_kind_e cmd_kind;
+    logic cmd_write;  // write the register (else read it)
+    logic cmd_wide;  // 64-bit FPR access (aarsize 3)
+    logic [11:0] cmd_regno;  // CSR address, or register 0..31 in bits 4:0
+    logic [63:0] cmd_wdata;  // {data1, data0}
+  } nj_dbg_req_t;
+
+  typedef struct packed {
+    logic halted;  // the hart is in Debug Mode
+    logic cmd_ack;  // the access is done; held until cmd_valid falls
+    logic cmd_err;  // the hart refused the access (no such CSR, read-only CSR)
+    logic [63:0] cmd_rdata;  // read data, valid with cmd_ack
+  } nj_dbg_rsp_t;
+
+  // Core to FP subsystem while halted: one access per valid cycle (the core's register);
+  // the FP subsystem answers from a register in the next cycle (fp_dbg_rdata).
+  typedef struct packed {
+    logic valid;
+    logic csr;  // FP CSR (else FP register)
+    logic write;
+    logic [11:0] addr;  // CSR address, or FP register in bits 4:0
+    logic [63:0] wdata;
+  } nj_fp_dbg_req_t;
 
 endpackage

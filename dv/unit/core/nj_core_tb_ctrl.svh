@@ -338,7 +338,7 @@ initial begin
   #0.5 rst_n = 1'b1;
   // Parked with the clock gated for a few cycles, then started.
   repeat (5) @(posedge clk);
-  if (!status.parked) fail("core not parked after reset");
+  if (!status.parked && !$test$plusargs("dbg")) fail("core not parked after reset");
   hart_ctrl.run <= 1'b1;
   if (reset_at != 0) begin
     // Reset under traffic: stop the program in the middle, reload the memories and
@@ -366,6 +366,7 @@ initial begin
   if (p_perr) fail("peripheral port protocol error");
   if (e_perr) fail("external port protocol error");
   if (o_perr) fail("offload credits overrun");
+  if (dbg_errors != 0) fail($sformatf("%0d debug sequence errors", dbg_errors));
   if (offload_errors != 0) fail($sformatf("%0d offload order errors", offload_errors));
   if (fp_commit_q.size() != 0)
     fail($sformatf("%0d committed FP instructions never offloaded", fp_commit_q.size()));
