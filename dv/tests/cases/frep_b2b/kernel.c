@@ -2,7 +2,9 @@
  *
  * Body: one independent operation (fadd fa0, fs0, fs1 with rd staggered over eight
  * registers, so no RAW or WAW hazard stalls it). Window: mcycle just before the first frep
- * to the wake from wfi on the FP-idle interrupt. Run A: one frep of 2 * REPS repetitions.
+ * to just after a fence (which completes when the FP subsystem is idle). The window does
+ * not end with wfi: the wake refetches through the L0, whose contents depend on the code
+ * layout of each run, and would add fetch cycles that are not the loops'. Run A: one frep of 2 * REPS repetitions.
  * Run B: two freps of REPS repetitions each, issued back to back (the second is captured
  * into the ring while the first replays). The bubble is B - A cycles; the specification
  * requires none. The FPU-busy counter over each window must equal the number of
@@ -30,11 +32,11 @@ static uint32_t run_single(uint32_t *busy) {
   __asm__ volatile(
       "csrr %[c0], mcycle\n"
       NJ_FREP_O_ASM("%[n]", 1, SMSK, 8) OP
-      NJ_WFI_FP_IDLE_TIMED_ASM("fa7")
+      "fence\n"
       "csrr %[c1], mcycle\n"
       : [c0] "=&r"(c0), [c1] "=&r"(c1)
       : [n] "r"(n)
-      : "t0", "t1", "fa0", "fa1", "fa2", "fa3", "fa4", "fa5", "fa6", "fa7", "memory");
+      : "fa0", "fa1", "fa2", "fa3", "fa4", "fa5", "fa6", "fa7", "memory");
   *busy = nj_fpu_busy(0) - b0;
   return c1 - c0;
 }
@@ -47,11 +49,11 @@ static uint32_t run_double(uint32_t *busy) {
       "csrr %[c0], mcycle\n"
       NJ_FREP_O_ASM("%[n]", 1, SMSK, 8) OP
       NJ_FREP_O_ASM("%[n]", 1, SMSK, 8) OP
-      NJ_WFI_FP_IDLE_TIMED_ASM("fa7")
+      "fence\n"
       "csrr %[c1], mcycle\n"
       : [c0] "=&r"(c0), [c1] "=&r"(c1)
       : [n] "r"(n)
-      : "t0", "t1", "fa0", "fa1", "fa2", "fa3", "fa4", "fa5", "fa6", "fa7", "memory");
+      : "fa0", "fa1", "fa2", "fa3", "fa4", "fa5", "fa6", "fa7", "memory");
   *busy = nj_fpu_busy(0) - b0;
   return c1 - c0;
 }
