@@ -328,7 +328,7 @@ pointers; repairs run whether or not the scrubber is enabled.
 Progress under load. Work that has found no idle bank cycle for ``max(SCRUB_WAIT, 1)``
 cycles raises the bank's claim, a register ORed into its hold output: in the next cycle the
 crossbar grants nothing to that bank and the work issues. Pending work thus issues at most
-``SCRUB_WAIT + 2`` cycles after it became pending (the 2 for a merge in progress when the
+``max(SCRUB_WAIT, 1) + 2`` cycles after it became pending (the 2 for a merge in progress when the
 claim rose); each claimed access costs the bank's masters one cycle (a repair three). With
 ``SCRUB_INTERVAL > SCRUB_WAIT + 2`` no step is ever dropped, so a sweep under any load still
 takes ``512 * SCRUB_INTERVAL`` cycles; the reset values (256, 64) satisfy this.
@@ -346,13 +346,18 @@ afterwards). Repair writes, the initialization and MBIST writes never take it. T
 read at the write, not at the arm. One mask bit makes a single-bit error (the next read
 corrects it, counts it and queues a repair), two bits an uncorrectable word (error
 response, log, interrupt); the next full write of the word heals it. ``INJ_CTRL.disarm``
-disarms without injecting; a bank index at or beyond ``B`` never matches. An arm written by
-a hart takes effect before any later store of the same hart can reach the bank.
+disarms without injecting; a bank index at or beyond ``B`` never matches. The injection acts on
+the first master write after the arm takes effect, whichever master it comes from: a hart
+that arms and then stores orders the two by reading ``INJ_STATUS`` until ``armed`` reads 1
+and branching on the value before the store (a store does not wait for an earlier
+peripheral write), and keeps other masters away from the bank meanwhile.
 
-A typical self-test: write the masks and the bank of a scratch word, arm, store the word
-(a full 64-bit store, or a 32-bit store, which merges), read it back and check the data
-and the ECC counts, then repeat with two mask bits and check the error response, the log
-and the interrupt.
+A typical self-test: write the masks and the bank of a scratch word, arm, wait for
+``INJ_STATUS.armed``, store the word (a 64-bit FP store writes it whole, a 32-bit store
+merges), read it back and check the data and ``ECC_CORR_COUNT``, then repeat with two mask
+bits and check the error response (a core load logs it in ``nj_memerr`` and raises the
+bus-error interrupt), ``ECC_STATUS`` and ``ECC_FIRST_*``, and ``IRQ_STATUS.err``; finally
+rewrite the word whole.
 
 MBIST port
 ----------
@@ -436,6 +441,24 @@ own registered copy of the flags closed it. The flow's floorplan step on the sec
 netlist reports no setup violation (+474 ps). Each synthesis took about 17 minutes
 (hierarchical; a flat run did not finish technology mapping within 25 minutes).
 
+These figures predate the reliability functions. With them, one bank was synthesized on its
+own (``syn/tcdm/config_bank.mk``: ``nj_tcdm_bank`` with its scrub sequencer, ASAP7 slow
+corner, flat, ``-noabc``) and timed with OpenSTA at 2.0 ns, with the crossbar's share of the
+cycle as port delays (``syn/tcdm/constraint_bank.sdc``: the granted request in at 1100 ps,
+the response out with 500 ps left for the response mux, the hold out with 1000 ps left):
+
+============================================================  ===========  =========
+path                                                          arrival      slack
+============================================================  ===========  =========
+granted request, scrub issue, ``sweep_wrap_o``                1482 ps      +418 ps
+SRAM output, correction, ``sc_fail``/``rdata`` to ``rsp_o``   1073 ps      +427 ps
+granted request, scrub issue, sweep pointer increment         1520 ps      +446 ps
+============================================================  ===========  =========
+
+2,034 um2 (the three macros included), no negative slack. The crossbar additions (hold
+gating of the request matrix, master-class mux after the arbiter) were not synthesized
+again; the hold is one AND with a register per request bit.
+
 Verification hooks
 ------------------
 
@@ -443,24 +466,46 @@ Checkers in ``dv/assert/tcdm`` (bound to ``nj_tcdm_xbar`` and ``nj_tcdm_bank``):
 stable until grant; grant only with a request; at most one grant per bank per cycle and
 one-hot arbiter grants; no grant to a held bank; a response exactly two cycles after each
 grant and no response without one; one-hot response selects; the bank's SRAM never gets a
-request in ``s1`` and a write in ``s3`` together. A bench injects errors with the SRAM
-model's ``inject_flip`` through the hierarchy
-``u_tcdm.gen_bank[b].u_bank.u_sram.inject_flip(row, mask)``.
+request in ``s1`` and a write in ``s3`` together; nothing is granted under ``hold`` (the wait
+bound does not count those cycles); scrub work issues only in an ungranted, unheld cycle and
+never during initialization or MBIST, and within two cycles of its claim; a repair write is
+an ``s3`` write; an injection is taken only while enabled and by a master write, by at most
+one bank, and only while armed; the MBIST bank select is one-hot and every MBIST read
+answers two cycles after its SRAM access (``nj_tcdm_ctrl_checker``). A bench injects errors
+with the SRAM model's ``inject_flip`` through the hierarchy
+``u_tcdm.gen_bank[b].u_bank.u_sram.inject_flip(row, mask)``; a scrub repair rewrites such a
+word, so a model of the errors clears its mask at the repair write (``repair_o`` of the
+bank, row in the bank's input register ``row_s1_q``).
 
 What was run
 ------------
 
-Verilator ``-Wall`` and slang lint of ``nj_tcdm`` at edge_main and sensor_node, Yosys
-elaboration (``proc; check -assert``) at both, and the designer's own smoke simulation (not
-a unit bench): directed reads, full and partial writes, AMOs on both halves, LR/SC success,
-failure and loss of the reservation to a write and to an LR elsewhere, out-of-range
-requests, single-bit (data and check bit) and double-bit injected errors, then random
-traffic on all ports against a grant-order model and a phase with every port on one bank,
-with the checkers bound. Longest wait seen: 72 cycles at edge_main (bound 130), 22 at
-sensor_node (bound 34). The unit benches are still to be written.
+Verilator ``-Wall`` and slang lint of the cluster at edge_main and sensor_node and Yosys
+elaboration (``make lint elab``). Unit benches with the checkers bound:
+
+* ``dv/unit/tcdm`` (edge_main, seeds 1 and 2) and ``dv/unit/tcdm_sensor_node`` (seed 3):
+  the grant-order reference model of the port protocol, with the initialization waited for
+  and checked (reads of zero, partial writes and AMOs on words never written, no rerun on
+  ``rst_ni``), repairs of rows queued by corrected reads followed in the model. Measured:
+  initialization 512 cycles at both configurations; worst wait 11 and 15 cycles at
+  edge_main, 7 at sensor_node.
+* ``dv/unit/tcdm_rel`` and ``dv/unit/tcdm_rel_sensor_node`` (the designer's bench of the
+  reliability functions, one seed each): initialization time and contents, repair after a
+  corrected read and after a failed SC, and its race with a master write, one full sweep
+  repairing one injected single-bit error per bank and reporting an uncorrectable word with
+  the scrubber's class, sweep time, a sweep under saturating load from every port, error
+  injection (single, double through a merge, disarm, other bank), MBIST raw write and read
+  and a word with a wrong check bit read through the normal path. Measured, identical at
+  both configurations: initialization 512 cycles; sweep of the whole TCDM at the default
+  interval 131,072 cycles between two sweeps (131,074 from the enable); under load from
+  every port with interval 32 and wait 8 a sweep in 16,384 cycles, unchanged; MBIST read
+  latency 3 cycles.
+
+Not run: the unit bench of these functions written from this chapter by another member,
+the top-level error-path tests, synthesis of the whole TCDM with them.
 
 Not in this unit
 ----------------
 
-The background scrubber and the MBIST port of the architecture are not built; ``nj_tcdm``
-has no ports for them yet.
+The ECC counts and log registers, the scrubber's and the injection's registers are in the
+control block (registers chapter).

@@ -264,7 +264,11 @@ FREP.
 
 Tests: ``power_gate_enables``, ``qchannel_accept_deny``; ``debug_halt_resume``,
 ``debug_step``, ``debug_abstract_regs``; top level ``qchannel_*``, ``irq_gate_close``,
-``debug_halt_frep``.
+``debug_halt_frep``. Bring-up test written by the power controller's designer (not a
+substitute for the above): ``power_quiesce`` (accept with parked harts, denial with a
+running hart by the drain timeout, accept with the hart in WFI, host accesses and the
+denial counter after the exits), edge_main and sensor_node. Bound checkers of the
+Q-channel rules in ``dv/assert/power`` run in every top-level test.
 
 Cover points: ``power.gate_close_irq``, ``q.accept``, ``q.deny_busy``, ``q.deny_timeout``,
 ``dbg.halt_in_frep``, ``dbg.step``, ``dbg.abstract_fpr``.
@@ -296,12 +300,13 @@ assertions on).
   two cycles); with ``y`` in the same banks as ``x`` the same kernel measured 4930 cycles
   and 0.831 (819 bank-conflict cycles). ``dot_fp64_unrolled`` 5002 cycles, 0.819 (4089,
   0.501). ``dot_fp32_simd`` 2063 loop cycles, 3.97 flops per cycle, 0.993 FPU operations
-  per cycle. ``frep_b2b``: one loop of 128 and two back-to-back loops of 64 both 143 cycles,
-  bubble 0 (same). ``frep_sync_stall``: the compare's consumer stalls 646 cycles behind a
+  per cycle. ``frep_b2b``: one loop of 128 and two back-to-back loops of 64 both 143 cycles
+  (142 with the fence-ended window), bubble 0 (same). ``frep_sync_stall``: the compare's consumer stalls 646 cycles behind a
   200-repetition dependent loop, 13 cycles compare-to-use with the FP subsystem idle, and
   the integer loop run during the replay takes 163 cycles (same). ``stream_fence``: the
   fence waits 330 cycles for the write stream (same); ``stream_nofence``: both unfenced
   loads returned the old value (same). ``frep_abort_stream``: partial sum 820 (3240) and
   ``nj_fpstat`` 0x0a (ABORTED, CAUSE 2).
-* Not run yet: the planned tests of the units that are not in the cluster (DMA, power,
-  debug), coverage closure, and the cover points of the units' own benches.
+* Measured: ``PERF qch_accept_cycles`` = 7 (edge_main) and 6 (sensor_node), target 20.
+* Not run yet: the planned tests of the units that are not in the cluster (DMA, debug), the
+  planned Q-channel agent tests (power), coverage closure, and the cover points of the units' own benches.

@@ -96,6 +96,7 @@ module nj_cluster_body
   nj_rst_sync u_rst_sync (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
+      .req_i    (1'b0),
       .test_en_i(test_mode_i),
       .rst_no   (rst_n)
   );
@@ -103,22 +104,26 @@ module nj_cluster_body
   nj_rst_sync u_soc_rst_sync (
       .clk_i    (soc_clk_i),
       .rst_ni   (soc_rst_ni),
+      .req_i    (1'b0),
       .test_en_i(test_mode_i),
       .rst_no   (soc_rst_n)
   );
 
-  // ndmreset is a register of the debug module (cluster domain): it asserts both system
-  // resets asynchronously; each releases synchronously in its own domain.
+  // ndmreset is a register of the debug module (cluster domain): a synchronous reset request
+  // of both system resets (two cycles of each domain to assert and to release), so every
+  // reset net is driven by a synchronizer flop and the power-on reset reaches it directly.
   nj_rst_sync u_sys_rst_sync (
       .clk_i    (clk_i),
-      .rst_ni   (rst_ni && !ndmreset),
+      .rst_ni   (rst_ni),
+      .req_i    (ndmreset),
       .test_en_i(test_mode_i),
       .rst_no   (sys_rst_n)
   );
 
   nj_rst_sync u_soc_sys_rst_sync (
       .clk_i    (soc_clk_i),
-      .rst_ni   (soc_rst_ni && !ndmreset),
+      .rst_ni   (soc_rst_ni),
+      .req_i    (ndmreset),
       .test_en_i(test_mode_i),
       .rst_no   (soc_sys_rst_n)
   );
@@ -276,11 +281,6 @@ module nj_cluster_body
       .ndmreset_o       (ndmreset),
       .dmi_pending_o    (dmi_pending)
   );
-
-  // The SoC-domain copy is for a QACTIVE formed while the cluster clock is stopped; the
-  // power controller forms QACTIVE from the cluster-domain level (known issue).
-  logic unused_soc_dmi_pending;
-  assign unused_soc_dmi_pending = soc_dmi_pending;
 
   for (genvar h = 0; h < NumHarts; h++) begin : gen_hart
     localparam int unsigned PortBase = h * PortsPerHart;
@@ -506,6 +506,7 @@ module nj_cluster_body
       .timeout_i        (qch_timeout),
       .soc_host_req_i   (soc_host_req_i),
       .soc_host_rsp_i   (soc_host_rsp_o),
+      .soc_dmi_pending_i(soc_dmi_pending),
       .irq_ext_i        (irq_ext_i),
       .host_stop_o      (host_stop),
       .dma_launch_stop_o(dma_launch_stop),
