@@ -301,9 +301,9 @@ assertions on).
   and 0.831 (819 bank-conflict cycles). ``dot_fp64_unrolled`` 5002 cycles, 0.819 (4089,
   0.501). ``dot_fp32_simd`` 2063 loop cycles, 3.97 flops per cycle, 0.993 FPU operations
   per cycle. ``frep_b2b``: one loop of 128 and two back-to-back loops of 64 both 143 cycles
-  (142 with the fence-ended window), bubble 0 (same). ``frep_sync_stall``: the compare's consumer stalls 646 cycles behind a
-  200-repetition dependent loop, 13 cycles compare-to-use with the FP subsystem idle, and
-  the integer loop run during the replay takes 163 cycles (same). ``stream_fence``: the
+  (142 with the fence-ended window), bubble 0 (same). ``frep_sync_stall``: the compare's
+  consumer stalls 646 cycles behind a 200-repetition dependent loop, 13 cycles
+  compare-to-use with the FP subsystem idle, and the integer loop run during the replay takes 163 cycles (same). ``stream_fence``: the
   fence waits 330 cycles for the write stream (same); ``stream_nofence``: both unfenced
   loads returned the old value (same). ``frep_abort_stream``: partial sum 820 (3240) and
   ``nj_fpstat`` 0x0a (ABORTED, CAUSE 2).
