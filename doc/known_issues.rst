@@ -18,8 +18,8 @@ Departures and limitations of built units
 * FPU: the non-computational unit has the pipelined units' latency of four cycles, so
   results never collide at the output; compare results reach the core two to three cycles
   later than a one-cycle unit would give.
-* FPU: compare, classify and conversions are defined for FP32 and FP64 only; 2xFP32 SIMD
-  requests for them are not issued by the FP subsystem.
+* FPU: compare, classify and conversions are defined for FP32 and FP64 only; the 2xFP32
+  SIMD instructions (ISA chapter) have no compare, classify or conversion.
 * FPU: a second division behind a busy divider holds FPU issue until the divider takes it.
 * Fetch: loops of more than four lines miss in the L0 every iteration and are served by L1
   hits (four cycles each); loops of up to four lines run from the L0.
@@ -59,8 +59,30 @@ Departures and limitations of built units
   undefined results (MBIST is for test mode with the cluster idle).
 * Core: PMP is not implemented and traps as illegal; ``mstatus.FS`` becomes Dirty on any FP
   state change.
-* FP subsystem: 2xFP32 SIMD is implemented in the FPU but not reachable: there is no
-  custom encoding for it yet.
+* FP subsystem: ``vfcpka.s.s`` and ``vfsum.s`` do not take the late-forwarding path, so a
+  source produced by the instruction just before waits one cycle longer than for the other
+  operations.
+* FREP: staggering ``rs3`` (``smsk`` bit 3) in a body instruction that is not a fused
+  multiply-add changes its ``funct5`` field (bits [31:27]), as the ISA chapter's rule
+  applies to the bits; the model does the same. Software sets that bit only for bodies of
+  fused multiply-adds.
+* Streams: two read streams whose element ``i`` lies in the same bank (``y = x + 32 KiB``)
+  conflict again and again: with FREP, ``dot_fp64`` measured 819 conflict cycles over 4096
+  elements (0.831 FPU operations per cycle, against 0.996 with ``y`` one bank further).
+  Both streams are popped by the same instruction, so a conflict does not leave them one
+  word apart as the architecture's performance budget assumes. The dot-product kernels
+  place ``y`` one bank after ``x``.
+* sensor_node: a 2-deep stream FIFO covers half of the four-cycle TCDM round trip, so one
+  stream sustains one element every two cycles (``dot_fp64`` at sensor_node: 0.498 FPU
+  operations per cycle).
+* Top level: at some seeds (``frep_sync_stall`` sensor_node 36, ``frep_abort_stream``
+  sensor_node 46, both listed as expected failures) the AXI protocol checker of the external
+  bridge fails at the first clock edge (W beat count, B without AW) from random initial
+  state: the system reset (``nj_rst_sync`` fed by ``rst_ni && !ndmreset``) is not seen
+  asserted by the checker before that edge. Both tests pass at other seeds.
+* ``frep_abort_stream`` makes its TCDM word uncorrectable through the SRAM wrapper's
+  ``inject_flip`` hook from the testbench (``nj_tb_ecc_inject``, driven by the test's
+  ``ecc_inject.txt``), not yet through the TCDM's error-injection registers.
 * FP subsystem and core complex: not synthesized; two paths to watch are the late-forward
   mux in front of FPU stage 1 and the stream pop feeding the stream request enable.
 * FP subsystem: after an abort, the consistency address queue entries of discarded FP loads
@@ -79,12 +101,9 @@ Departures and limitations of built units
 Missed targets
 --------------
 
-* One-core FP64 dot product: 0.819 FPU operations per cycle over the loop at edge_main
-  (5002 cycles for 4096 elements) against the 0.9 target. The kernel is an unrolled
-  ``fmadd.d`` loop without FREP, so the core issues the loop control itself, and the two
-  streams meet bank conflicts (897 cycles) and stream stalls (767 cycles). With FREP the FP
-  subsystem's unit bench reaches 1.000 operations per cycle; a FREP kernel at the top level
-  is not written yet, and the model's FREP has not been compared with the design.
+* None. (The one-core FP64 dot product, ``dot_fp64`` with FREP, measures 0.996 FPU
+  operations per cycle at edge_main against the 0.9 target; the unrolled comparison kernel
+  ``dot_fp64_unrolled``, 0.819, is not the target kernel.)
 
 Verification not yet complete
 -----------------------------

@@ -24,6 +24,7 @@ uint64_t Memory::read_tcdm(uint32_t addr, unsigned size) const {
 }
 
 void Memory::write_tcdm(uint32_t addr, unsigned size, uint64_t data) {
+  if (!poisoned_.empty()) poisoned_.erase(addr >> 3);
   const uint32_t off = addr - cfg_.cluster_base;
   for (unsigned i = 0; i < size; i++) {
     tcdm_[off + i] = static_cast<uint8_t>(data >> (8 * i));
@@ -34,7 +35,8 @@ void Memory::write_tcdm(uint32_t addr, unsigned size, uint64_t data) {
 void Memory::undefine_tcdm(uint32_t addr) { defined_[addr - cfg_.cluster_base] = 0; }
 
 bool Memory::tcdm_defined(uint32_t addr) const {
-  return defined_[addr - cfg_.cluster_base] != 0;
+  // An uncorrectable word has no defined contents (the final-memory check skips it).
+  return defined_[addr - cfg_.cluster_base] != 0 && !poisoned(addr);
 }
 
 uint64_t Memory::read_ext(uint32_t addr, unsigned size) const {

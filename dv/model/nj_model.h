@@ -91,12 +91,19 @@ class Memory {
   uint64_t read_ext(uint32_t addr, unsigned size) const;
   void write_ext(uint32_t addr, unsigned size, uint64_t data);
   uint32_t tcdm_bytes() const { return static_cast<uint32_t>(tcdm_.size()); }
+  // Uncorrectable words (test-bench error injection): a stream element read from one is
+  // an error; a write of the word makes it good again.
+  void poison(uint32_t addr) { poisoned_.insert(addr >> 3); }
+  bool poisoned(uint32_t addr) const {
+    return !poisoned_.empty() && poisoned_.count(addr >> 3) != 0;
+  }
 
  private:
   Cfg cfg_;
   std::vector<uint8_t> tcdm_;
   std::vector<uint8_t> defined_;
   std::unordered_map<uint32_t, uint8_t> ext_;
+  std::unordered_set<uint32_t> poisoned_;
 };
 
 class Cluster;
@@ -273,6 +280,7 @@ class Hart {
     return ((mstatus_ >> 3) & 1u) && (pending_irqs() & mie_) != 0;
   }
   bool in_frep_window() const { return frep_.active; }
+  uint32_t fpstat() const { return fpstat_; }
   uint64_t f(unsigned r) const { return f_[r]; }
   bool lockstep = false;
   uint64_t stream_accesses = 0;  // stream pops and pushes (cover point)
@@ -302,6 +310,7 @@ class Hart {
   bool fp_legal(uint32_t insn, int &rm);
   void exec_fp(uint32_t insn, Step &st);
   void exec_fp_body(uint32_t insn, Step &st);
+  uint64_t simd_op(uint32_t insn, uint64_t a, uint64_t b, uint64_t c);
   uint64_t fp_src(unsigned r, bool &err);
   void fp_dst(unsigned r, uint64_t v, Step &st);
   uint32_t unbox_s(uint64_t v) const;
@@ -330,6 +339,7 @@ class Hart {
   uint64_t fp_ops_ = 0;
   uint32_t ssr_ = 0;
   uint32_t fpstat_ = 0;
+  bool fp_aborted_ = false;  // a consumed stream error aborted the running repetition
   uint32_t memerr_ = 0;
   uint32_t memerr_addr_ = 0;
   bool resv_valid_ = false;
@@ -338,13 +348,17 @@ class Hart {
   struct Frep {
     bool active = false;
     bool inner = false;
-    uint32_t count = 0;  // repetitions
+    uint64_t count = 0;  // repetitions: rs1 + 1 (33 bits)
     unsigned blen = 0;  // body instructions
     unsigned smsk = 0;
     unsigned scnt = 1;
     std::vector<uint32_t> body;
   } frep_;
   std::vector<std::unique_ptr<Stream>> streams_;
+  // TCDM words (byte address / 8) written through a write stream since the hart's last
+  // fence: a core load of such a word is not ordered with the stream write (ISA chapter),
+  // so in lock step its value is taken from the design.
+  std::unordered_set<uint32_t> unfenced_stream_words_;
 };
 
 class Cluster {

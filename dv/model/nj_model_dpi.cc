@@ -72,7 +72,7 @@ void error(unsigned h, const char *fmt, ...) {
 bool is_fp_issue_class(uint32_t insn) {
   const uint32_t opc = insn & 0x7f;
   return opc == 0x07 || opc == 0x27 || opc == 0x43 || opc == 0x47 || opc == 0x4b ||
-         opc == 0x4f || opc == 0x53;
+         opc == 0x4f || opc == 0x53 || opc == 0x5b || opc == 0x7b;
 }
 
 uint64_t fp_mask() { return g_flen == 64 ? ~0ull : 0xffffffffull; }
@@ -300,6 +300,11 @@ long long nj_sb_cover(int point) {
 }
 
 int nj_sb_errors() { return g_errors; }
+
+// The test bench made the TCDM word at byte address addr uncorrectable.
+void nj_sb_tcdm_poison(int addr) {
+  if (g_cl) g_cl->mem().poison(static_cast<uint32_t>(addr));
+}
 
 // Next run of 64-bit TCDM words with at least one byte the model has defined, at or after
 // byte address from: [lo, hi) as byte addresses. Returns 0 when there is none.

@@ -6,4 +6,5 @@
 nj_qch_if.sv
 nj_trace_if.sv
 nj_tb_pkg.sv
+nj_tb_ecc_inject.sv
 tb_top.sv
