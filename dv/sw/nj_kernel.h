@@ -1,0 +1,90 @@
+/* Helpers of the kernel suite (dv/tests/cases/{axpy,gemm,relu,conv2d,fft,knn,
+ * monte_carlo_pi}): the element type of the configuration, stream job set-up, the hardware
+ * barrier and the measurement window.
+ *
+ * Element type: FP64 where FLEN is 64 (edge_main), FP32 where FLEN is 32 (sensor_node);
+ * NJ_FOP("fmadd") gives "fmadd.d" or "fmadd.s" for asm strings.
+ *
+ * Measurement window: nj_window_open() clears and enables the control block's counters
+ * (PERF_CTRL) and returns mcycle; nj_window_close() returns mcycle and stops the counters,
+ * so the host's nj_perf_read (snapshot with enable kept) reads the counts of the window
+ * only. Only one hart opens and closes the window; multi-hart kernels put barriers around.
+ */
+#ifndef NJ_KERNEL_H
+#define NJ_KERNEL_H
+
+#include <stdint.h>
+
+#include "nj_custom.h"
+
+#if NJ_FLEN == 64
+typedef double nj_elem_t;
+#define NJ_FOP(op) op ".d"
+#else
+typedef float nj_elem_t;
+#define NJ_FOP(op) op ".s"
+#endif
+#define NJ_ESIZE ((uint32_t)sizeof(nj_elem_t))
+
+/* Control block registers not in nj_kernel_regs.h (registers chapter). */
+#define NJ_CTRL_BARRIER_STATUS 0x204
+#define NJ_CTRL_PERF_CTRL 0x300
+#define NJ_PERF_CTRL_ENABLE 0x1u
+#define NJ_PERF_CTRL_CLEAR 0x2u
+
+#define NJ_REG32(off) (*(volatile uint32_t *)(NJ_CTRL_BASE + (off)))
+
+/* Shape of the next job of stream s: dims dimensions, bound[d] = iterations - 1, byte
+ * strides, element repeat count minus one. The registers keep their values, so jobs of the
+ * same shape only need the launch. */
+static inline void nj_stream_shape(unsigned s, unsigned dims, const uint32_t *bound,
+                                   const int32_t *stride, uint32_t repeat) {
+  nj_scfgw(repeat, NJ_SCFG_ADDR(s, NJ_SCFG_REPEAT));
+  for (unsigned d = 0; d < dims; d++) {
+    nj_scfgw(bound[d], NJ_SCFG_ADDR(s, NJ_SCFG_BOUND(d)));
+    nj_scfgw((uint32_t)stride[d], NJ_SCFG_ADDR(s, NJ_SCFG_STRIDE(d)));
+  }
+}
+
+/* 1-D shape: n elements, stride in bytes. */
+static inline void nj_stream_shape_1d(unsigned s, uint32_t n, int32_t stride, uint32_t repeat) {
+  nj_scfgw(repeat, NJ_SCFG_ADDR(s, NJ_SCFG_REPEAT));
+  nj_scfgw(n - 1, NJ_SCFG_ADDR(s, NJ_SCFG_BOUND(0)));
+  nj_scfgw((uint32_t)stride, NJ_SCFG_ADDR(s, NJ_SCFG_STRIDE(0)));
+}
+
+/* Launches a read (write) job of dims dimensions at base with the current shape. */
+static inline void nj_stream_read(unsigned s, unsigned dims, const volatile void *base) {
+  nj_scfgw((uint32_t)(uintptr_t)base, NJ_SCFG_ADDR(s, NJ_SCFG_RPTR(dims - 1)));
+}
+
+static inline void nj_stream_write(unsigned s, unsigned dims, volatile void *base) {
+  nj_scfgw((uint32_t)(uintptr_t)base, NJ_SCFG_ADDR(s, NJ_SCFG_WPTR(dims - 1)));
+}
+
+/* Hardware barrier: returns when every participating hart has arrived. */
+static inline uint32_t nj_barrier(void) { return NJ_REG32(NJ_CTRL_BARRIER); }
+
+/* Waits until every older FP instruction has completed and the write streams are drained
+ * (architecture, ordering within a hart). */
+static inline void nj_fence(void) { __asm__ volatile("fence" : : : "memory"); }
+
+/* mcycle, ordered with the memory accesses around it. */
+static inline uint32_t nj_mcycle(void) {
+  uint32_t v;
+  __asm__ volatile("csrr %0, mcycle" : "=r"(v) : : "memory");
+  return v;
+}
+
+static inline uint32_t nj_window_open(void) {
+  NJ_REG32(NJ_CTRL_PERF_CTRL) = NJ_PERF_CTRL_ENABLE | NJ_PERF_CTRL_CLEAR;
+  return nj_mcycle();
+}
+
+static inline uint32_t nj_window_close(void) {
+  const uint32_t t = nj_mcycle();
+  NJ_REG32(NJ_CTRL_PERF_CTRL) = 0;
+  return t;
+}
+
+#endif
