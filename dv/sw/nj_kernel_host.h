@@ -34,20 +34,20 @@ typedef struct {
   char msg[256];
 } nj_kh_t;
 
-static void nj_kh_fail(nj_kh_t *k, const char *what) {
+static inline void nj_kh_fail(nj_kh_t *k, const char *what) {
   k->env->fail(what);
   printf("HOST: FAIL: %s\n", what);
   k->failed = 1;
 }
 
-static int nj_kh_status(nj_kh_t *k, nj_status_t st, const char *call) {
+static inline int nj_kh_status(nj_kh_t *k, nj_status_t st, const char *call) {
   if (st == NJ_OK) return 0;
   snprintf(k->msg, sizeof(k->msg), "driver %s: %s", call, nj_strerror(st));
   nj_kh_fail(k, k->msg);
   return 1;
 }
 
-static unsigned nj_kh_popcount(uint32_t m) {
+static inline unsigned nj_kh_popcount(uint32_t m) {
   unsigned n = 0;
   for (; m; m &= m - 1) n++;
   return n;
@@ -55,7 +55,7 @@ static unsigned nj_kh_popcount(uint32_t m) {
 
 /* Opens the driver, loads the image, clears the counters, wakes mask, waits for EOC and
  * checks each woken hart's code. Returns 0 when all of it succeeded. */
-static int nj_kh_run(nj_kh_t *k, const nj_host_env_t *env, uint32_t mask) {
+static inline int nj_kh_run(nj_kh_t *k, const nj_host_env_t *env, uint32_t mask) {
   nj_ral_t ral;
   nj_status_t st;
   memset(k, 0, sizeof(*k));
@@ -81,17 +81,20 @@ static int nj_kh_run(nj_kh_t *k, const nj_host_env_t *env, uint32_t mask) {
   return k->failed;
 }
 
-static uint32_t nj_kh_off(const nj_kh_t *k, uint32_t addr) { return addr - k->env->cluster_base; }
+static inline uint32_t nj_kh_off(const nj_kh_t *k, uint32_t addr) {
+  return addr - k->env->cluster_base;
+}
 
 /* Reads a 32-bit word of the image at byte address addr. */
-static uint32_t nj_kh_read_u32(nj_kh_t *k, uint32_t addr) {
+static inline uint32_t nj_kh_read_u32(nj_kh_t *k, uint32_t addr) {
   uint32_t v = 0;
   nj_kh_status(k, nj_read32(k->c, nj_kh_off(k, addr), &v), "nj_read32");
   return v;
 }
 
 /* Reads n FP elements of esize bytes (8: FP64, 4: FP32) at byte address addr as doubles. */
-static int nj_kh_read_elems(nj_kh_t *k, uint32_t addr, unsigned n, unsigned esize, double *out) {
+static inline int nj_kh_read_elems(nj_kh_t *k, uint32_t addr, unsigned n, unsigned esize,
+                                   double *out) {
   uint8_t buf[8];
   for (unsigned i = 0; i < n; i++) {
     if (nj_kh_status(k, nj_read_block(k->c, nj_kh_off(k, addr + i * esize), buf, esize),
@@ -111,7 +114,8 @@ static int nj_kh_read_elems(nj_kh_t *k, uint32_t addr, unsigned n, unsigned esiz
 
 /* Compares bytes [addr, addr + len) of the design's TCDM with the model's memory. Returns
  * the number of differing 64-bit words; -1 when no model runs (stand-alone model run). */
-static int nj_kh_check_model(nj_kh_t *k, const char *name, uint32_t addr, uint32_t len) {
+static inline int nj_kh_check_model(nj_kh_t *k, const char *name, uint32_t addr,
+                                    uint32_t len) {
   int bad = 0;
   uint64_t ref;
   if (k->env->ref_read(addr & ~7u, 8, &ref) != 0) return -1;
@@ -133,14 +137,15 @@ static int nj_kh_check_model(nj_kh_t *k, const char *name, uint32_t addr, uint32
       bad++;
     }
   }
-  printf("HOST: %s: %u bytes equal to the model's %s\n", name, len, bad ? "NOT" : "(bit for bit)");
+  printf("HOST: %s: %u bytes %s the model's\n", name, len,
+         bad ? "DIFFER from" : "equal (bit for bit) to");
   return bad;
 }
 
 /* Element-wise |got - ref| <= tol; a NaN is accepted only where ref is NaN. Returns the number
  * of elements outside the bound and prints the largest error relative to its bound. */
-static unsigned nj_kh_check_tol(nj_kh_t *k, const char *name, const double *got,
-                                const double *ref, const double *tol, unsigned n) {
+static inline unsigned nj_kh_check_tol(nj_kh_t *k, const char *name, const double *got,
+                                       const double *ref, const double *tol, unsigned n) {
   unsigned bad = 0;
   double worst = 0.0;
   for (unsigned i = 0; i < n; i++) {
@@ -171,7 +176,8 @@ static unsigned nj_kh_check_tol(nj_kh_t *k, const char *name, const double *got,
 
 /* Reads the counters and prints PERF <test>_loop_cycles and <test>_fpu_utilization (FPU-busy
  * cycles summed over the harts of mask, over harts x cycles), with the per-hart counts. */
-static double nj_kh_perf(nj_kh_t *k, const char *test, uint32_t mask, uint32_t cycles) {
+static inline double nj_kh_perf(nj_kh_t *k, const char *test, uint32_t mask,
+                                uint32_t cycles) {
   nj_perf_t p;
   char name[96];
   uint64_t busy = 0, stall = 0, conflict = 0;
@@ -202,7 +208,7 @@ static double nj_kh_perf(nj_kh_t *k, const char *test, uint32_t mask, uint32_t c
   return util;
 }
 
-static int nj_kh_close(nj_kh_t *k) {
+static inline int nj_kh_close(nj_kh_t *k) {
   if (k->c) nj_close(k->c);
   return k->failed;
 }
