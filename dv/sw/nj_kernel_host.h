@@ -4,9 +4,10 @@
  *   nj_kh_open / nj_kh_run:  open the driver over the DPI back end, load the image, clear
  *                            the counters, wake the harts of a mask, wait for the EOC
  *                            interrupt and check that every woken hart ended with code 0.
- *   nj_kh_read_elems:        read n FP elements (FP64 or FP32) of the kernel image as doubles.
- *   nj_kh_check_model:       compare a byte range of the design's TCDM with the model's
- *                            memory, bit for bit (only when a model runs beside the design).
+ *   nj_kh_read_raw:          read a result of the kernel image (one block read).
+ *   nj_kh_elems:             convert FP elements (FP64 or FP32) of a raw result to doubles.
+ *   nj_kh_check_model:       compare a raw result with the model's memory, bit for bit
+ *                            (only when a model runs beside the design).
  *   nj_kh_check_tol:         |got - ref| <= tol per element (NaN only where ref is NaN).
  *   nj_kh_perf:              read the counters (nj_perf_read) and print the kernel's PERF
  *                            lines: loop cycles, aggregate FPU utilization (sum of FPU-busy
@@ -92,46 +93,43 @@ static inline uint32_t nj_kh_read_u32(nj_kh_t *k, uint32_t addr) {
   return v;
 }
 
-/* Reads n FP elements of esize bytes (8: FP64, 4: FP32) at byte address addr as doubles. */
-static inline int nj_kh_read_elems(nj_kh_t *k, uint32_t addr, unsigned n, unsigned esize,
-                                   double *out) {
-  uint8_t buf[8];
+/* Reads len bytes at byte address addr into raw (one block read of the driver). */
+static inline int nj_kh_read_raw(nj_kh_t *k, uint32_t addr, uint32_t len, void *raw) {
+  return nj_kh_status(k, nj_read_block(k->c, nj_kh_off(k, addr), raw, len), "nj_read_block");
+}
+
+/* Converts n FP elements of esize bytes (8: FP64, 4: FP32) of raw to doubles. */
+static inline void nj_kh_elems(const void *raw, unsigned n, unsigned esize, double *out) {
+  const uint8_t *b = (const uint8_t *)raw;
   for (unsigned i = 0; i < n; i++) {
-    if (nj_kh_status(k, nj_read_block(k->c, nj_kh_off(k, addr + i * esize), buf, esize),
-                     "nj_read_block")) {
-      return 1;
-    }
     if (esize == 8) {
-      memcpy(&out[i], buf, 8);
+      memcpy(&out[i], b + 8 * i, 8);
     } else {
       float f;
-      memcpy(&f, buf, 4);
+      memcpy(&f, b + 4 * i, 4);
       out[i] = (double)f;
     }
   }
-  return 0;
 }
 
-/* Compares bytes [addr, addr + len) of the design's TCDM with the model's memory. Returns
- * the number of differing 64-bit words; -1 when no model runs (stand-alone model run). */
+/* Compares the bytes raw, read by the host from [addr, addr + len) of the design's TCDM,
+ * with the model's memory. Returns the number of differing bytes; -1 when no model runs
+ * beside the design (stand-alone model run). */
 static inline int nj_kh_check_model(nj_kh_t *k, const char *name, uint32_t addr,
-                                    uint32_t len) {
+                                    const void *raw, uint32_t len) {
+  const uint8_t *b = (const uint8_t *)raw;
   int bad = 0;
   uint64_t ref;
   if (k->env->ref_read(addr & ~7u, 8, &ref) != 0) return -1;
-  for (uint32_t a = addr & ~7u; a < addr + len; a += 8) {
-    uint64_t got = 0;
-    uint64_t mask = ~0ull;
-    if (a < addr) mask &= ~0ull << (8 * (addr - a));
-    if (a + 8 > addr + len) mask &= ~0ull >> (8 * (a + 8 - addr - len));
-    if (nj_kh_status(k, nj_read_block(k->c, nj_kh_off(k, a), &got, 8), "nj_read_block")) {
-      return 1;
-    }
-    if (k->env->ref_read(a, 8, &ref) != 0) return -1;
-    if ((got & mask) != (ref & mask)) {
+  for (uint32_t i = 0; i < len; i++) {
+    const uint32_t a = addr + i;
+    uint8_t m;
+    if (k->env->ref_read(a & ~7u, 8, &ref) != 0) return -1;
+    m = (uint8_t)(ref >> (8 * (a & 7u)));
+    if (m != b[i]) {
       if (bad == 0) {
-        snprintf(k->msg, sizeof(k->msg), "%s: design 0x%016llx, model 0x%016llx at 0x%08x",
-                 name, (unsigned long long)got, (unsigned long long)ref, a);
+        snprintf(k->msg, sizeof(k->msg), "%s: byte 0x%08x design 0x%02x, model 0x%02x", name,
+                 a, b[i], m);
         nj_kh_fail(k, k->msg);
       }
       bad++;

@@ -10,12 +10,14 @@
 #include "expected.h"
 
 static double got[AXPY_N];
+static uint8_t raw[AXPY_N * AXPY_ESIZE];
 
 int nj_host_main(const nj_host_env_t *env) {
   nj_kh_t k;
   unsigned exact_bad = 0;
   if (nj_kh_run(&k, env, 0x1u)) return nj_kh_close(&k);
-  if (nj_kh_read_elems(&k, NJ_SYM_axpy_y, AXPY_N, AXPY_ESIZE, got)) return nj_kh_close(&k);
+  if (nj_kh_read_raw(&k, NJ_SYM_axpy_y, sizeof(raw), raw)) return nj_kh_close(&k);
+  nj_kh_elems(raw, AXPY_N, AXPY_ESIZE, got);
   for (unsigned i = 0; i < AXPY_N; i++) {
     if (got[i] != axpy_fused[i] && exact_bad++ == 0) {
       snprintf(k.msg, sizeof(k.msg), "y[%u] = %.17g, fused reference %.17g", i, got[i],
@@ -25,7 +27,7 @@ int nj_host_main(const nj_host_env_t *env) {
   }
   printf("HOST: axpy: %u of %u elements differ from the fused reference\n", exact_bad, AXPY_N);
   nj_kh_check_tol(&k, "y", got, axpy_ref, axpy_tol, AXPY_N);
-  nj_kh_check_model(&k, "y", NJ_SYM_axpy_y, AXPY_N * AXPY_ESIZE);
+  nj_kh_check_model(&k, "y", NJ_SYM_axpy_y, raw, sizeof(raw));
   nj_kh_perf(&k, "axpy", 0x1u, nj_kh_read_u32(&k, NJ_SYM_axpy_loop_cycles));
   return nj_kh_close(&k);
 }
