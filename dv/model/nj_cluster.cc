@@ -92,4 +92,21 @@ void Cluster::log_step(const Step &st, unsigned h) {
   std::fprintf(log_file, "\n");
 }
 
+void Cluster::note_store(unsigned hart, uint32_t addr, unsigned size) {
+  for (uint32_t w = addr >> 2; w <= (addr + size - 1) >> 2; w++) {
+    store_notes_[w] = StoreNote{hart, commit_seq};
+  }
+}
+
+bool Cluster::racy_load(unsigned hart, uint32_t addr, unsigned size) const {
+  for (uint32_t w = addr >> 2; w <= (addr + size - 1) >> 2; w++) {
+    const auto it = store_notes_.find(w);
+    if (it != store_notes_.end() && it->second.hart != hart &&
+        commit_seq - it->second.seq < kRacyCommits) {
+      return true;
+    }
+  }
+  return false;
+}
+
 }  // namespace nj

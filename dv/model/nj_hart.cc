@@ -146,6 +146,7 @@ void Hart::step(Step &st) {
   st.insn = insn;
   const uint32_t old_pc = pc_;
   exec(insn, st);
+  cl_.commit_seq++;
   if (st.trap) return;
   if (pc_ == old_pc && st.valid == false) return;
   mcycle_++;
@@ -163,6 +164,7 @@ Access Hart::load(uint32_t addr, unsigned size, uint64_t &data, bool &vol) {
   }
   if (off < c.tcdm_bytes) {
     data = cl_.mem().read_tcdm(addr, size);
+    if (lockstep && cl_.racy_load(index_, addr, size)) vol = true;
     return Access::Ok;
   }
   if (off < kCtrlOffset || off >= kReservedOffset) return Access::Fault;
@@ -187,6 +189,7 @@ Access Hart::store(uint32_t addr, unsigned size, uint64_t data) {
   }
   if (off < c.tcdm_bytes) {
     cl_.mem().write_tcdm(addr, size, data);
+    if (lockstep) cl_.note_store(index_, addr, size);
     // A store clears any hart's reservation on that word.
     for (unsigned h = 0; h < c.num_harts; h++) {
       Hart &o = cl_.hart(h);
@@ -524,10 +527,12 @@ void Hart::exec_amo(uint32_t insn, Step &st) {
     case 24: r = old < src ? old : src; break;
     case 28: r = old > src ? old : src; break;
   }
+  // The value another hart's AMO left may not be in the design's bank yet (lock step).
+  const bool racy = lockstep && cl_.racy_load(index_, addr, 4);
   st.mem_store = true;
   st.mem_data = r;
   store(addr, 4, r);
-  write_rd(rd, old, st);
+  write_rd(rd, old, st, racy);
   pc_ += 4;
 }
 

@@ -290,6 +290,16 @@ class Cluster {
   bool step_all();
   void wake(uint32_t mask);
   uint64_t steps() const { return steps_; }
+  // Lock step: integer stores and AMOs to TCDM words, by hart and commit sequence number.
+  // The model performs a store when the design commits it, a few cycles before the design's
+  // bank is written, so another hart polling that word may still load the old value in the
+  // design: such a load (within kRacyCommits commits after the store) takes the design's
+  // value instead of the model's. Spin loops on shared memory need this; data exchanged
+  // after a barrier or a fence is compared as usual.
+  static constexpr uint64_t kRacyCommits = 64;
+  uint64_t commit_seq = 0;
+  void note_store(unsigned hart, uint32_t addr, unsigned size);
+  bool racy_load(unsigned hart, uint32_t addr, unsigned size) const;
   std::string log_path;  // commit log in Spike's format (stand-alone runs)
   void log_step(const Step &st, unsigned h);
   FILE *log_file = nullptr;
@@ -301,6 +311,11 @@ class Cluster {
   std::vector<std::unique_ptr<Hart>> harts_;
   uint64_t steps_ = 0;
   unsigned rr_ = 0;
+  struct StoreNote {
+    unsigned hart;
+    uint64_t seq;
+  };
+  std::unordered_map<uint32_t, StoreNote> store_notes_;  // by 32-bit word address
 };
 
 // Sign extension helper.

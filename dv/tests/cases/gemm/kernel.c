@@ -10,9 +10,10 @@
  * with element repeat 7 (each element read once and used for the eight columns), stream 1
  * delivers B[k][j0+u] in the order u, k.
  *
- * edge_main: stream 0 is one 3-D job (k, column block, row), stream 1 one 4-D job (u, k,
- * column block, row) per phase, and the last fmadd writes the result through the write
- * stream on ft2 (1-D over the hart's rows). sensor_node (2-D streams, two units): one
+ * edge_main: per phase and stream two jobs (the column blocks from the hart's own first
+ * block to the last, then the rest): stream 0 3-D (k, row, block), stream 1 4-D (u, k,
+ * row, block), and the last fmadd writes the result through the write stream on ft2 (3-D:
+ * u, row, block). sensor_node (2-D streams, two units): one
  * stream 0 job per row, one stream 1 job per block, the last repetition loop writes the
  * accumulators, and eight fsw store them.
  *
@@ -39,17 +40,32 @@ volatile uint32_t gemm_loop_cycles = 0;
 #define ACC_CLOBBERS "fa0", "fa1", "fa2", "fa3", "fa4", "fa5", "fa6", "fa7"
 
 #if NJ_FLEN == 64
-static void phase(const nj_elem_t *a, const nj_elem_t *b, nj_elem_t *c, uint32_t r0) {
-  const uint32_t a_bound[3] = {N - 1, NB - 1, R - 1};
-  const int32_t a_stride[3] = {8, 0, N * 8};
-  const uint32_t b_bound[4] = {U - 1, N - 1, NB - 1, R - 1};
-  const int32_t b_stride[4] = {8, N * 8, U * 8, 0};
+/* Launches the jobs of column blocks [jb0, jb0 + nblk) of the hart's rows: streams 0 and 1
+ * in the order u, k, row, block, and the write stream 2 in the order u, row, block. */
+static void launch(const nj_elem_t *a, const nj_elem_t *b, nj_elem_t *c, uint32_t r0,
+                   uint32_t jb0, uint32_t nblk) {
+  const uint32_t a_bound[3] = {N - 1, R - 1, nblk - 1};
+  const int32_t a_stride[3] = {8, N * 8, 0};
+  const uint32_t b_bound[4] = {U - 1, N - 1, R - 1, nblk - 1};
+  const int32_t b_stride[4] = {8, N * 8, 0, U * 8};
+  const uint32_t c_bound[3] = {U - 1, R - 1, nblk - 1};
+  const int32_t c_stride[3] = {8, N * 8, U * 8};
   nj_stream_shape(0, 3, a_bound, a_stride, U - 1);
   nj_stream_read(0, 3, &a[r0 * N]);
   nj_stream_shape(1, 4, b_bound, b_stride, 0);
-  nj_stream_read(1, 4, b);
-  nj_stream_shape_1d(2, R * N, 8, 0);
-  nj_stream_write(2, 1, &c[r0 * N]);
+  nj_stream_read(1, 4, &b[jb0 * U]);
+  nj_stream_shape(2, 3, c_bound, c_stride, 0);
+  nj_stream_write(2, 3, &c[r0 * N + jb0 * U]);
+}
+
+/* Every hart walks the column blocks starting at its own block (h mod NB), so that at any
+ * time at most NJ_NUM_HARTS / NB harts stream B from the same eight banks (a row of B spans
+ * the 32 banks, so a block of U columns is eight banks). */
+static void phase(const nj_elem_t *a, const nj_elem_t *b, nj_elem_t *c, uint32_t r0,
+                  uint32_t hart) {
+  const uint32_t jb0 = hart % NB;
+  launch(a, b, c, r0, jb0, NB - jb0);
+  if (jb0 != 0) launch(a, b, c, r0, 0, jb0);
   const uint32_t first = U - 1;
   const uint32_t middle = (N - 2) * U - 1;
   for (uint32_t blk = 0; blk < R * NB; blk++) {
@@ -66,7 +82,9 @@ static void phase(const nj_elem_t *a, const nj_elem_t *b, nj_elem_t *c, uint32_t
   }
 }
 #else
-static void phase(const nj_elem_t *a, const nj_elem_t *b, nj_elem_t *c, uint32_t r0) {
+static void phase(const nj_elem_t *a, const nj_elem_t *b, nj_elem_t *c, uint32_t r0,
+                  uint32_t hart) {
+  (void)hart;
   const uint32_t a_bound[2] = {N - 1, NB - 1};
   const int32_t a_stride[2] = {4, 0};
   const uint32_t b_bound[2] = {U - 1, N - 1};
@@ -108,10 +126,10 @@ int main(uint32_t hart) {
   if (hart == 0) c0 = nj_window_open();
   nj_barrier();
   __asm__ volatile(NJ_SSR_ENABLE_ASM : : : "memory");
-  phase(gemm_a, gemm_b, gemm_t, r0);
+  phase(gemm_a, gemm_b, gemm_t, r0, hart);
   nj_fence();
   nj_barrier();
-  phase(gemm_a2, gemm_t, gemm_c, r0);
+  phase(gemm_a2, gemm_t, gemm_c, r0, hart);
   nj_fence();
   __asm__ volatile(NJ_SSR_DISABLE_ASM : : : "memory");
   nj_barrier();
