@@ -19,7 +19,8 @@
  *
  * Phases: the harts meet at the hardware barrier before phase 1 (hart 0 opens the
  * measurement window first), between the phases (after a fence, so every hart's rows of T
- * are in memory before any hart streams T) and after phase 2 (hart 0 closes the window). */
+ * are in memory before any hart streams T) and after phase 2 (hart 0 closes the window).
+ * Results: gemm_t and gemm_c; gemm_loop_cycles is hart 0's mcycle count of the window. */
 #include <stdint.h>
 
 #include "data.h"
@@ -40,32 +41,57 @@ volatile uint32_t gemm_loop_cycles = 0;
 #define ACC_CLOBBERS "fa0", "fa1", "fa2", "fa3", "fa4", "fa5", "fa6", "fa7"
 
 #if NJ_FLEN == 64
-/* Launches the jobs of column blocks [jb0, jb0 + nblk) of the hart's rows: streams 0 and 1
- * in the order u, k, row, block, and the write stream 2 in the order u, row, block. */
-static void launch(const nj_elem_t *a, const nj_elem_t *b, nj_elem_t *c, uint32_t r0,
-                   uint32_t jb0, uint32_t nblk) {
-  const uint32_t a_bound[3] = {N - 1, R - 1, nblk - 1};
-  const int32_t a_stride[3] = {8, N * 8, 0};
-  const uint32_t b_bound[4] = {U - 1, N - 1, R - 1, nblk - 1};
-  const int32_t b_stride[4] = {8, N * 8, 0, U * 8};
-  const uint32_t c_bound[3] = {U - 1, R - 1, nblk - 1};
-  const int32_t c_stride[3] = {8, N * 8, U * 8};
-  nj_stream_shape(0, 3, a_bound, a_stride, U - 1);
-  nj_stream_read(0, 3, &a[r0 * N]);
-  nj_stream_shape(1, 4, b_bound, b_stride, 0);
-  nj_stream_read(1, 4, &b[jb0 * U]);
-  nj_stream_shape(2, 3, c_bound, c_stride, 0);
-  nj_stream_write(2, 3, &c[r0 * N + jb0 * U]);
+/* Per phase and stream, two jobs: column blocks [jb0, NB), then [0, jb0) (none when jb0 is
+ * 0), jb0 = h mod NB, so that at any time at most NJ_NUM_HARTS / NB harts stream B from the
+ * same eight banks (a row of B spans the 32 banks, a block of U columns eight of them).
+ * Stream 0 (A, element repeat U - 1): 3-D (k, row, block with stride 0). Stream 1 (B): 4-D
+ * (u, k, row with stride 0, block). Stream 2 (C, write): 3-D (u, row, block). The shapes
+ * are written once; jobs differ only in the block count and the base. */
+static void shapes(void) {
+  nj_scfgw(U - 1, NJ_SCFG_ADDR(0, NJ_SCFG_REPEAT));
+  nj_scfgw(N - 1, NJ_SCFG_ADDR(0, NJ_SCFG_BOUND(0)));
+  nj_scfgw(8, NJ_SCFG_ADDR(0, NJ_SCFG_STRIDE(0)));
+  nj_scfgw(R - 1, NJ_SCFG_ADDR(0, NJ_SCFG_BOUND(1)));
+  nj_scfgw(N * 8, NJ_SCFG_ADDR(0, NJ_SCFG_STRIDE(1)));
+  nj_scfgw(0, NJ_SCFG_ADDR(0, NJ_SCFG_STRIDE(2)));
+  nj_scfgw(0, NJ_SCFG_ADDR(1, NJ_SCFG_REPEAT));
+  nj_scfgw(U - 1, NJ_SCFG_ADDR(1, NJ_SCFG_BOUND(0)));
+  nj_scfgw(8, NJ_SCFG_ADDR(1, NJ_SCFG_STRIDE(0)));
+  nj_scfgw(N - 1, NJ_SCFG_ADDR(1, NJ_SCFG_BOUND(1)));
+  nj_scfgw(N * 8, NJ_SCFG_ADDR(1, NJ_SCFG_STRIDE(1)));
+  nj_scfgw(R - 1, NJ_SCFG_ADDR(1, NJ_SCFG_BOUND(2)));
+  nj_scfgw(0, NJ_SCFG_ADDR(1, NJ_SCFG_STRIDE(2)));
+  nj_scfgw(U * 8, NJ_SCFG_ADDR(1, NJ_SCFG_STRIDE(3)));
+  nj_scfgw(0, NJ_SCFG_ADDR(2, NJ_SCFG_REPEAT));
+  nj_scfgw(U - 1, NJ_SCFG_ADDR(2, NJ_SCFG_BOUND(0)));
+  nj_scfgw(8, NJ_SCFG_ADDR(2, NJ_SCFG_STRIDE(0)));
+  nj_scfgw(R - 1, NJ_SCFG_ADDR(2, NJ_SCFG_BOUND(1)));
+  nj_scfgw(N * 8, NJ_SCFG_ADDR(2, NJ_SCFG_STRIDE(1)));
+  nj_scfgw(U * 8, NJ_SCFG_ADDR(2, NJ_SCFG_STRIDE(2)));
 }
 
-/* Every hart walks the column blocks starting at its own block (h mod NB), so that at any
- * time at most NJ_NUM_HARTS / NB harts stream B from the same eight banks (a row of B spans
- * the 32 banks, so a block of U columns is eight banks). */
-static void phase(const nj_elem_t *a, const nj_elem_t *b, nj_elem_t *c, uint32_t r0,
-                  uint32_t hart) {
-  const uint32_t jb0 = hart % NB;
-  launch(a, b, c, r0, jb0, NB - jb0);
-  if (jb0 != 0) launch(a, b, c, r0, 0, jb0);
+/* Launches the jobs of stream s (0: A, 1: B, 2: C) for the hart's rows r0. */
+static inline void launch(unsigned s, const volatile nj_elem_t *m, uint32_t r0, uint32_t jb0) {
+  const unsigned dims = (s == 1) ? 4 : 3;
+  const uint32_t row = (s == 1) ? 0 : r0 * N;
+  const uint32_t col = (s == 0) ? 0 : U;
+  nj_scfgw(NB - jb0 - 1, NJ_SCFG_ADDR(s, NJ_SCFG_BOUND(dims - 1)));
+  if (s == 2) {
+    nj_stream_write(s, dims, (volatile void *)&m[row + jb0 * col]);
+  } else {
+    nj_stream_read(s, dims, &m[row + jb0 * col]);
+  }
+  if (jb0 == 0) return;
+  nj_scfgw(jb0 - 1, NJ_SCFG_ADDR(s, NJ_SCFG_BOUND(dims - 1)));
+  if (s == 2) {
+    nj_stream_write(s, dims, (volatile void *)&m[row]);
+  } else {
+    nj_stream_read(s, dims, &m[row]);
+  }
+}
+
+/* The FP work of one phase: R x NB blocks of three repetition loops. */
+static void blocks(void) {
   const uint32_t first = U - 1;
   const uint32_t middle = (N - 2) * U - 1;
   for (uint32_t blk = 0; blk < R * NB; blk++) {
@@ -81,10 +107,34 @@ static void phase(const nj_elem_t *a, const nj_elem_t *b, nj_elem_t *c, uint32_t
         : ACC_CLOBBERS, "ft0", "ft1", "ft2", "memory");
   }
 }
+
+/* Phase 1's jobs are launched before the start barrier; phase 2's jobs of A2 and C are
+ * launched behind phase 1's work (they wait in the shadow slots), and only the jobs reading
+ * T are launched after the barrier between the phases. */
+static void gemm(uint32_t hart, uint32_t *c0) {
+  const uint32_t r0 = hart * R;
+  const uint32_t jb0 = hart % NB;
+  shapes();
+  launch(0, gemm_a, r0, jb0);
+  launch(1, gemm_b, r0, jb0);
+  launch(2, gemm_t, r0, jb0);
+  nj_barrier();
+  if (hart == 0) *c0 = nj_window_open();
+  nj_barrier();
+  __asm__ volatile(NJ_SSR_ENABLE_ASM : : : "memory");
+  blocks();
+  launch(0, gemm_a2, r0, jb0);
+  launch(2, gemm_c, r0, jb0);
+  nj_fence();
+  nj_barrier();
+  launch(1, gemm_t, r0, jb0);
+  blocks();
+  nj_fence();
+  __asm__ volatile(NJ_SSR_DISABLE_ASM : : : "memory");
+  nj_barrier();
+}
 #else
-static void phase(const nj_elem_t *a, const nj_elem_t *b, nj_elem_t *c, uint32_t r0,
-                  uint32_t hart) {
-  (void)hart;
+static void phase(const nj_elem_t *a, const nj_elem_t *b, nj_elem_t *c, uint32_t r0) {
   const uint32_t a_bound[2] = {N - 1, NB - 1};
   const int32_t a_stride[2] = {4, 0};
   const uint32_t b_bound[2] = {U - 1, N - 1};
@@ -117,22 +167,26 @@ static void phase(const nj_elem_t *a, const nj_elem_t *b, nj_elem_t *c, uint32_t
     }
   }
 }
-#endif
 
-int main(uint32_t hart) {
+static void gemm(uint32_t hart, uint32_t *c0) {
   const uint32_t r0 = hart * R;
-  uint32_t c0 = 0;
   nj_barrier();
-  if (hart == 0) c0 = nj_window_open();
+  if (hart == 0) *c0 = nj_window_open();
   nj_barrier();
   __asm__ volatile(NJ_SSR_ENABLE_ASM : : : "memory");
-  phase(gemm_a, gemm_b, gemm_t, r0, hart);
+  phase(gemm_a, gemm_b, gemm_t, r0);
   nj_fence();
   nj_barrier();
-  phase(gemm_a2, gemm_t, gemm_c, r0, hart);
+  phase(gemm_a2, gemm_t, gemm_c, r0);
   nj_fence();
   __asm__ volatile(NJ_SSR_DISABLE_ASM : : : "memory");
   nj_barrier();
+}
+#endif
+
+int main(uint32_t hart) {
+  uint32_t c0 = 0;
+  gemm(hart, &c0);
   if (hart == 0) gemm_loop_cycles = nj_window_close() - c0;
   return 0;
 }
