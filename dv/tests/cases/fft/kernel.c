@@ -4,11 +4,10 @@
  * with the N/2 twiddles w[m] = exp(-2 pi i m / N) precomputed by the host (fft_tw). Every
  * stage has the same addressing; the result (after 8 stages, back in fft_buf0) is the DFT
  * in bit-reversed order. Hart h computes the butterflies k of [h B, (h + 1) B),
- * B = N / 2 / harts, with FP loads and stores (the twiddle index depends on the stage, and
- * each butterfly reads six and writes four values), two butterflies per iteration; a fence
- * and the hardware barrier separate the stages. The complex product is
- *   re = fma(dr, wr, -(di * wi)),  im = fma(dr, wi, di * wr).
- * Hart 0 opens and closes the measurement window around the eight stages. */
+ * B = N / 2 / harts; a fence (the stage's writes are in memory) and the hardware barrier
+ * separate the stages. edge_main runs a stage from three streams under FREP, sensor_node
+ * with FP loads and stores (details below). Hart 0 opens and closes the measurement window
+ * around the eight stages. */
 #include <stdint.h>
 
 #include "data.h"
@@ -25,6 +24,69 @@ volatile uint32_t fft_loop_cycles = 0;
 #define FMA __builtin_fmaf
 #endif
 
+#if NJ_FLEN == 64
+/* edge_main: streams and FREP. For the hart's butterflies k0..k0+B-1 of a stage:
+ *   stream 0 reads x, 4-D: (a or b: stride N/2 elements, re or im, twice: stride 0, k),
+ *     so each butterfly pops ar br ai bi ar br ai bi (two pops per subtraction or addition);
+ *   stream 1 reads the twiddles with element repeat 1, 3-D: (re or im, k inside a run of
+ *     equal twiddle index: stride 0, run: stride 2**s elements), popping wr wr wi wi;
+ *   stream 2 writes y[2k], y[2k + 1] (re, im, re, im: 1-D over the hart's 4B elements).
+ * One butterfly is, in stream order,
+ *   dr = ar - br; di = ai - bi; y0r = ar + br; y0i = ai + bi;
+ *   t1 = dr * wr; t2 = di * wr; y1r = t1 - di * wi (fnmsub); y1i = dr * wi + t2 (fmadd).
+ * The FREP body holds two butterflies (A in ft3..ft6, B in ft7..ft10) interleaved so that
+ * every product is used four or more cycles after it issues; each stream still sees its
+ * elements in butterfly order. */
+static void stage(const nj_elem_t *x, nj_elem_t *y, uint32_t s, uint32_t k0) {
+  const uint32_t run = (1u << s) < B ? (1u << s) : B;
+  uint32_t n = B / 2 - 1;
+  nj_scfgw(run - 1, NJ_SCFG_ADDR(1, NJ_SCFG_BOUND(1)));
+  nj_scfgw(B / run - 1, NJ_SCFG_ADDR(1, NJ_SCFG_BOUND(2)));
+  nj_scfgw(run * 16, NJ_SCFG_ADDR(1, NJ_SCFG_STRIDE(2)));
+  nj_stream_read(1, 3, &fft_tw[2 * (k0 & ~((1u << s) - 1u))]);
+  nj_stream_write(2, 1, &y[4 * k0]);
+  nj_stream_read(0, 4, &x[2 * k0]);
+  __asm__ volatile(
+      NJ_FREP_O_ASM("%[n]", 16, 0, 1)
+      "fsub.d ft3, ft0, ft0\n"
+      "fsub.d ft4, ft0, ft0\n"
+      "fadd.d ft2, ft0, ft0\n"
+      "fadd.d ft2, ft0, ft0\n"
+      "fmul.d ft5, ft3, ft1\n"
+      "fmul.d ft6, ft4, ft1\n"
+      "fsub.d ft7, ft0, ft0\n"
+      "fsub.d ft8, ft0, ft0\n"
+      "fnmsub.d ft2, ft4, ft1, ft5\n"
+      "fmadd.d ft2, ft3, ft1, ft6\n"
+      "fmul.d ft9, ft7, ft1\n"
+      "fmul.d ft10, ft8, ft1\n"
+      "fadd.d ft2, ft0, ft0\n"
+      "fadd.d ft2, ft0, ft0\n"
+      "fnmsub.d ft2, ft8, ft1, ft9\n"
+      "fmadd.d ft2, ft7, ft1, ft10\n"
+      : [n] "+r"(n)
+      :
+      : "ft0", "ft1", "ft2", "ft3", "ft4", "ft5", "ft6", "ft7", "ft8", "ft9", "ft10",
+        "memory");
+}
+
+static void shapes(void) {
+  const uint32_t x_bound[4] = {1, 1, 1, B - 1};
+  const int32_t x_stride[4] = {FFT_N / 2 * 16, 8, 0, 16};
+  nj_stream_shape(0, 4, x_bound, x_stride, 0);
+  nj_scfgw(1, NJ_SCFG_ADDR(1, NJ_SCFG_REPEAT));
+  nj_scfgw(1, NJ_SCFG_ADDR(1, NJ_SCFG_BOUND(0)));
+  nj_scfgw(8, NJ_SCFG_ADDR(1, NJ_SCFG_STRIDE(0)));
+  nj_scfgw(0, NJ_SCFG_ADDR(1, NJ_SCFG_STRIDE(1)));
+  nj_stream_shape_1d(2, 4 * B, 8, 0);
+  __asm__ volatile(NJ_SSR_ENABLE_ASM : : : "memory");
+}
+
+static void shapes_done(void) { __asm__ volatile(NJ_SSR_DISABLE_ASM : : : "memory"); }
+#else
+/* sensor_node (two 2-D streams, 4-entry repetition buffer): FP loads and stores, two
+ * butterflies per iteration, the complex product as re = fma(dr, wr, -(di * wi)),
+ * im = fma(dr, wi, di * wr). */
 static inline void butterfly(const nj_elem_t *restrict x, nj_elem_t *restrict y,
                              const nj_elem_t *restrict tw, uint32_t k, uint32_t mask) {
   const nj_elem_t *a = &x[2 * k];
@@ -47,8 +109,13 @@ static void stage(const nj_elem_t *restrict x, nj_elem_t *restrict y, uint32_t s
   }
 }
 
+static void shapes(void) {}
+static void shapes_done(void) {}
+#endif
+
 int main(uint32_t hart) {
   uint32_t c0 = 0;
+  shapes();
   nj_barrier();
   if (hart == 0) c0 = nj_window_open();
   nj_barrier();
@@ -61,6 +128,7 @@ int main(uint32_t hart) {
     nj_fence();
     nj_barrier();
   }
+  shapes_done();
   if (hart == 0) fft_loop_cycles = nj_window_close() - c0;
   return 0;
 }
