@@ -3,8 +3,8 @@
  *   y[2k] = x[k] + x[k + N/2],  y[2k + 1] = (x[k] - x[k + N/2]) * w[(k >> s) << s]
  * with the N/2 twiddles w[m] = exp(-2 pi i m / N) precomputed by the host (fft_tw). Every
  * stage has the same addressing; the result (after 8 stages, back in fft_buf0) is the DFT
- * in bit-reversed order. Hart h computes the butterflies k of [h B, (h + 1) B),
- * B = N / 2 / harts; a fence (the stage's writes are in memory) and the hardware barrier
+ * in bit-reversed order. Hart h computes the butterflies k = h + H j, j = 0..B-1 (H harts,
+ * B = N / 2 / H); a fence (the stage's writes are in memory) and the hardware barrier
  * separate the stages. edge_main runs a stage from three streams under FREP, sensor_node
  * with FP loads and stores (details below). Hart 0 opens and closes the measurement window
  * around the eight stages. */
@@ -13,9 +13,10 @@
 #include "data.h"
 #include "nj_kernel.h"
 
-#define B (FFT_N / 2 / NJ_NUM_HARTS)
+#define HARTS NJ_NUM_HARTS
+#define B (FFT_N / 2 / HARTS)
 
-nj_elem_t fft_buf1[2 * FFT_N] __attribute__((aligned(8)));
+nj_elem_t fft_buf1[2 * FFT_N] NJ_RESULT64;
 volatile uint32_t fft_loop_cycles = 0;
 
 #if NJ_FLEN == 64
@@ -25,27 +26,34 @@ volatile uint32_t fft_loop_cycles = 0;
 #endif
 
 #if NJ_FLEN == 64
-/* edge_main: streams and FREP. For the hart's butterflies k0..k0+B-1 of a stage:
- *   stream 0 reads x, 4-D: (a or b: stride N/2 elements, re or im, twice: stride 0, k),
- *     so each butterfly pops ar br ai bi ar br ai bi (two pops per subtraction or addition);
- *   stream 1 reads the twiddles with element repeat 1, 3-D: (re or im, k inside a run of
- *     equal twiddle index: stride 0, run: stride 2**s elements), popping wr wr wi wi;
- *   stream 2 writes y[2k], y[2k + 1] (re, im, re, im: 1-D over the hart's 4B elements).
+/* edge_main: streams and FREP. Hart h computes the butterflies k = h + H j, j = 0..B-1
+ * (H harts): the complex elements x[k] of different harts then sit in different banks
+ * (a bank holds every 16th complex element). For one stage:
+ *   stream 0 reads x, 4-D: (a or b: stride N/2 elements, re or im, twice: stride 0, j:
+ *     stride H elements), so each butterfly pops ar br ai bi ar br ai bi (two pops per
+ *     subtraction or addition);
+ *   stream 1 reads the twiddles w[(k >> s) << s] with element repeat 1, 3-D: (re or im,
+ *     j inside a run of equal twiddle index: stride 0, run), popping wr wr wi wi;
+ *   stream 2 writes y[2k], y[2k + 1] (re, im, re, im), 2-D: (element, j: stride 4 H).
  * One butterfly is, in stream order,
  *   dr = ar - br; di = ai - bi; y0r = ar + br; y0i = ai + bi;
  *   t1 = dr * wr; t2 = di * wr; y1r = t1 - di * wi (fnmsub); y1i = dr * wi + t2 (fmadd).
  * The FREP body holds two butterflies (A in ft3..ft6, B in ft7..ft10) interleaved so that
  * every product is used four or more cycles after it issues; each stream still sees its
  * elements in butterfly order. */
-static void stage(const nj_elem_t *x, nj_elem_t *y, uint32_t s, uint32_t k0) {
-  const uint32_t run = (1u << s) < B ? (1u << s) : B;
+static void stage(const nj_elem_t *x, nj_elem_t *y, uint32_t s, uint32_t h) {
+  const uint32_t mask = ~((1u << s) - 1u);
+  /* Twiddle index of j: (h + H j) & mask. Below H = 2**3 it steps by H every j; from there
+   * it stays for 2**s / H consecutive j and then steps by 2**s. */
+  const uint32_t run = (1u << s) > HARTS ? (1u << s) / HARTS : 1u;
+  const uint32_t step = (1u << s) > HARTS ? (1u << s) : HARTS;
   uint32_t n = B / 2 - 1;
   nj_scfgw(run - 1, NJ_SCFG_ADDR(1, NJ_SCFG_BOUND(1)));
   nj_scfgw(B / run - 1, NJ_SCFG_ADDR(1, NJ_SCFG_BOUND(2)));
-  nj_scfgw(run * 16, NJ_SCFG_ADDR(1, NJ_SCFG_STRIDE(2)));
-  nj_stream_read(1, 3, &fft_tw[2 * (k0 & ~((1u << s) - 1u))]);
-  nj_stream_write(2, 1, &y[4 * k0]);
-  nj_stream_read(0, 4, &x[2 * k0]);
+  nj_scfgw(step * 16, NJ_SCFG_ADDR(1, NJ_SCFG_STRIDE(2)));
+  nj_stream_read(1, 3, &fft_tw[2 * (h & mask)]);
+  nj_stream_write(2, 2, &y[4 * h]);
+  nj_stream_read(0, 4, &x[2 * h]);
   __asm__ volatile(
       NJ_FREP_O_ASM("%[n]", 16, 0, 1)
       "fsub.d ft3, ft0, ft0\n"
@@ -72,13 +80,15 @@ static void stage(const nj_elem_t *x, nj_elem_t *y, uint32_t s, uint32_t k0) {
 
 static void shapes(void) {
   const uint32_t x_bound[4] = {1, 1, 1, B - 1};
-  const int32_t x_stride[4] = {FFT_N / 2 * 16, 8, 0, 16};
+  const int32_t x_stride[4] = {FFT_N / 2 * 16, 8, 0, HARTS * 16};
+  const uint32_t y_bound[2] = {3, B - 1};
+  const int32_t y_stride[2] = {8, HARTS * 32};
   nj_stream_shape(0, 4, x_bound, x_stride, 0);
   nj_scfgw(1, NJ_SCFG_ADDR(1, NJ_SCFG_REPEAT));
   nj_scfgw(1, NJ_SCFG_ADDR(1, NJ_SCFG_BOUND(0)));
   nj_scfgw(8, NJ_SCFG_ADDR(1, NJ_SCFG_STRIDE(0)));
   nj_scfgw(0, NJ_SCFG_ADDR(1, NJ_SCFG_STRIDE(1)));
-  nj_stream_shape_1d(2, 4 * B, 8, 0);
+  nj_stream_shape(2, 2, y_bound, y_stride, 0);
   __asm__ volatile(NJ_SSR_ENABLE_ASM : : : "memory");
 }
 
@@ -101,11 +111,11 @@ static inline void butterfly(const nj_elem_t *restrict x, nj_elem_t *restrict y,
 }
 
 static void stage(const nj_elem_t *restrict x, nj_elem_t *restrict y, uint32_t s,
-                  uint32_t k0) {
+                  uint32_t h) {
   const uint32_t mask = ~((1u << s) - 1u);
-  for (uint32_t k = k0; k < k0 + B; k += 2) {
+  for (uint32_t k = h; k < FFT_N / 2; k += 2 * HARTS) {
     butterfly(x, y, fft_tw, k, mask);
-    butterfly(x, y, fft_tw, k + 1, mask);
+    butterfly(x, y, fft_tw, k + HARTS, mask);
   }
 }
 
@@ -121,9 +131,9 @@ int main(uint32_t hart) {
   nj_barrier();
   for (uint32_t s = 0; s < FFT_LOG2N; s++) {
     if (s & 1u) {
-      stage(fft_buf1, fft_buf0, s, hart * B);
+      stage(fft_buf1, fft_buf0, s, hart);
     } else {
-      stage(fft_buf0, fft_buf1, s, hart * B);
+      stage(fft_buf0, fft_buf1, s, hart);
     }
     nj_fence();
     nj_barrier();
