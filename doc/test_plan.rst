@@ -24,6 +24,39 @@ test                   configurations      checks
                                            dot_fp64_loop_cycles``, ``PERF
                                            dot_fp64_fpu_ops_per_cycle`` (target 0.9 at
                                            edge_main)
+``axpy``               edge_main (FP64),   y = alpha x + y in place: read streams of x and y,
+                       sensor_node (FP32)  the write stream on ``ft2`` (sensor_node: one 2-D
+                                           read stream alternating x and y, the write stream
+                                           on ``ft1``), one ``frep.o`` of one ``fmadd``;
+                                           result bit for bit against softfloatpy and the
+                                           model, against NumPy within the generator's bound
+``gemm``               both                T = A B then C = A2 T, 32x32, every hart; one
+                                           operand with element repeat 7, eight staggered
+                                           accumulators, hardware barrier between the
+                                           phases; FPU utilization from the FPU-busy
+                                           counters (``nj_perf_read``), target 85 % at
+                                           edge_main
+``relu``               both                max(x, 0) under FREP from a read and a write
+                                           stream; specials (signed zeros, infinities, NaNs,
+                                           subnormals, largest finite); bit for bit against
+                                           NumPy (bound zero) and the model
+``conv2d``             both                3x3 filter over 34x34, every hart; filter taps
+                                           with element repeat, the image as a 4-D job per
+                                           output row (sensor_node: 2-D jobs per block and
+                                           filter row), staggered accumulators
+``fft``                both                256-point radix-2 complex FFT in constant
+                                           geometry, host-computed twiddles, barrier per
+                                           stage; edge_main from three streams (4-D, 3-D,
+                                           2-D) under FREP, sensor_node with FP loads and
+                                           stores; bound propagated through the stages
+``knn``                both                4 nearest of 256 points for 8 queries, every
+                                           hart; distances under FREP into a write stream,
+                                           selection with ``flt`` on the integer core (sync
+                                           path); indices exact, distances within the bound
+``monte_carlo_pi``     both                LCG on the integer core, ``fcvt`` from integer
+                                           registers, ``fmul``/``fmadd``, ``flt`` to the
+                                           integer core, ``amoadd.w`` reduction across harts,
+                                           barrier; counts against the exact integer test
 ``isa_rv32i_arith``    both                ALU immediates and registers, LUI/AUIPC, shifts,
                                            SLT(U); against Spike and the model
 ``isa_branch``         both                every branch condition taken and not taken,
@@ -41,9 +74,7 @@ test                   configurations      checks
                                            ``mepc``, ``mtval``; ``mret``
 =====================  ==================  ================================================
 
-Planned top-level tests, added as their units land (each lists its units): ``axpy_fp64``,
-``gemm_fp64`` (8 harts, element repeat, counters, target 85%), ``relu``, ``conv2d``,
-``fft``, ``knn``, ``mc_pi`` (NumPy kernels of the reference documents, our versions);
+Planned top-level tests, added as their units land (each lists its units):
 ``frep_stagger`` (inner and outer repeat, staggering of each field, back-to-back loops);
 ``frep_sync`` (compare and move while the buffer replays); ``stream_fence`` (write-stream
 data queued when the core loads the address after a fence); ``stream_ecc_prefetch``
@@ -55,6 +86,47 @@ bursts outstanding behind a stalled slave: deny, nothing dropped); ``debug_halt_
 aborts a replay, abstract register access); ``barrier_8`` (hardware barrier, all harts);
 ``host_decerr`` (host access outside the window); ``ext_mem_err`` (core load from the narrow
 master with SLVERR: bus-error interrupt).
+
+Kernel suite
+~~~~~~~~~~~~
+
+``axpy``, ``gemm``, ``relu``, ``conv2d``, ``fft``, ``knn`` and ``monte_carlo_pi`` are the
+project's own versions of the microkernels the reference documents evaluate ("Snitch: A
+Tiny Pseudo Dual-Issue Processor for Area and Energy Efficient Execution of Floating-Point
+Intensive Workloads", section "Evaluation Methodology"; "Superscalar Loop Processors",
+section "Performance", Table II, for AXPY and the linear-congruential Monte Carlo pi
+kernel). Each runs at edge_main in FP64 and at sensor_node in FP32 from the same sources
+(``dv/tests/cases/<test>/kernel.c``; the configuration selects streams, dimensions and
+repetition bodies that fit: sensor_node has two 2-D streams with 2-entry FIFOs and a
+4-entry repetition buffer). Shared helpers: ``dv/sw/nj_kernel.h`` (element type, stream
+jobs, barrier, measurement window) and ``dv/sw/nj_kernel_host.h`` (the host side).
+
+Every kernel test checks three things:
+
+* bit for bit against the C++ model: the lock-step trace scoreboard and the final-memory
+  scoreboard (automatic in every simulation), and the host program's comparison of each
+  result it reads with the model's memory;
+* against NumPy within a bound that the generator (``gen.py``) derives from the kernel's
+  order of operations and writes beside the reference (its docstring gives the
+  derivation): one rounding per fused multiply-add, ``gamma_k = k u / (1 - k u)`` for dot
+  products of length ``k``, an error propagated stage by stage for the FFT, a band of
+  points at the circle for Monte Carlo pi, zero for ReLU; the NumPy reference is computed
+  in a wider format (long double for FP64, float64 for FP32) and its own error is part of
+  the bound; where the exact result is cheap (``axpy``) also bit for bit against
+  softfloatpy;
+* the kernel's end-of-computation codes through the driver.
+
+Inputs come from NumPy generators on fixed seeds. Every host check was shown to fail by
+breaking one expected value in each generator (stand-alone model runs: each of the seven
+tests then fails with the element and the bound in its message).
+
+Measurement: one hart opens a window by clearing and enabling the control block's
+counters (``PERF_CTRL``) and reading ``mcycle``, and closes it by reading ``mcycle`` and
+disabling the counters, with the hardware barrier around it in multi-hart kernels. The host
+reads the frozen counters with ``nj_perf_read`` and prints ``PERF <test>_loop_cycles``
+(window length in cycles) and ``PERF <test>_fpu_utilization``: the FPU-busy counts (an
+operation accepted by the FPU in the cycle) of the harts that run the kernel, summed, over
+harts times window cycles.
 
 Top-level cover points
 ~~~~~~~~~~~~~~~~~~~~~~

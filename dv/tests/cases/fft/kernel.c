@@ -41,18 +41,25 @@ volatile uint32_t fft_loop_cycles = 0;
  * The FREP body holds two butterflies (A in ft3..ft6, B in ft7..ft10) interleaved so that
  * every product is used four or more cycles after it issues; each stream still sees its
  * elements in butterfly order. */
-static void stage(const nj_elem_t *x, nj_elem_t *y, uint32_t s, uint32_t h) {
+/* The twiddle and result jobs of a stage, launched during the previous stage (they wait in
+ * the shadow slots; the result job writes nothing before the stage's data arrive). */
+static void prelaunch(nj_elem_t *y, uint32_t s, uint32_t h) {
   const uint32_t mask = ~((1u << s) - 1u);
   /* Twiddle index of j: (h + H j) & mask. Below H = 2**3 it steps by H every j; from there
    * it stays for 2**s / H consecutive j and then steps by 2**s. */
   const uint32_t run = (1u << s) > HARTS ? (1u << s) / HARTS : 1u;
   const uint32_t step = (1u << s) > HARTS ? (1u << s) : HARTS;
-  uint32_t n = B / 2 - 1;
   nj_scfgw(run - 1, NJ_SCFG_ADDR(1, NJ_SCFG_BOUND(1)));
   nj_scfgw(B / run - 1, NJ_SCFG_ADDR(1, NJ_SCFG_BOUND(2)));
   nj_scfgw(step * 16, NJ_SCFG_ADDR(1, NJ_SCFG_STRIDE(2)));
   nj_stream_read(1, 3, &fft_tw[2 * (h & mask)]);
   nj_stream_write(2, 2, &y[4 * h]);
+}
+
+/* The data job (after the barrier: it reads the previous stage's results of every hart)
+ * and the stage's FREP loop. */
+static void stage(const nj_elem_t *x, uint32_t h) {
+  uint32_t n = B / 2 - 1;
   nj_stream_read(0, 4, &x[2 * h]);
   __asm__ volatile(
       NJ_FREP_O_ASM("%[n]", 16, 0, 1)
@@ -126,15 +133,20 @@ static void shapes_done(void) {}
 int main(uint32_t hart) {
   uint32_t c0 = 0;
   shapes();
+#if NJ_FLEN == 64
+  prelaunch(fft_buf1, 0, hart);
+#endif
   nj_barrier();
   if (hart == 0) c0 = nj_window_open();
   nj_barrier();
   for (uint32_t s = 0; s < FFT_LOG2N; s++) {
-    if (s & 1u) {
-      stage(fft_buf1, fft_buf0, s, hart);
-    } else {
-      stage(fft_buf0, fft_buf1, s, hart);
-    }
+    nj_elem_t *x = (s & 1u) ? fft_buf1 : fft_buf0;
+#if NJ_FLEN == 64
+    stage(x, hart);
+    if (s + 1 < FFT_LOG2N) prelaunch(x, s + 1, hart);
+#else
+    stage(x, (s & 1u) ? fft_buf0 : fft_buf1, s, hart);
+#endif
     nj_fence();
     nj_barrier();
   }

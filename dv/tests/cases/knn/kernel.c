@@ -7,10 +7,10 @@
  *      fsub, four fmul, four fmadd, so every result is used four or more operations after
  *      it is produced); sensor_node (4-entry repetition buffer): a 4-instruction body per
  *      point.
- *   2. Selection on the integer core after a fence: four distances are compared with the
- *      current K-th best at a time (flt, results through the sync path), and only a point
- *      that beats it goes through the insertion into the sorted list (more flt). Ties keep
- *      the lower index.
+ *   2. Selection on the integer core after a fence: the minimum of eight distances (fmin)
+ *      is compared with the current K-th best (flt, the result returns through the sync
+ *      path), and only a block that beats it goes through the insertion into the sorted
+ *      list (more flt). Ties keep the lower index.
  * Results: knn_idx[q][0..K-1] and knn_dist[q][0..K-1], nearest first. The harts meet at the
  * hardware barrier around the work; hart 0 opens and closes the measurement window. */
 #include <stdint.h>
@@ -91,20 +91,27 @@ static inline void consider(nj_elem_t *bd, int32_t *bi, nj_elem_t dj, int32_t j)
   bi[m] = j;
 }
 
+#if NJ_FLEN == 64
+#define FMIN __builtin_fmin
+#else
+#define FMIN __builtin_fminf
+#endif
+
+/* Blocks of eight distances: their minimum (fmin, in the FPU) is compared with the current
+ * K-th best, one flt per block; only a block with a better distance is walked point by
+ * point, in index order. */
 static void select_k(const volatile nj_elem_t *d, nj_elem_t *bd, int32_t *bi) {
   for (int m = 0; m < KNN_K; m++) {
     bd[m] = (nj_elem_t)__builtin_inf();
     bi[m] = -1;
   }
-  for (int32_t j = 0; j < KNN_P; j += 4) {
-    const nj_elem_t d0 = d[j], d1 = d[j + 1], d2 = d[j + 2], d3 = d[j + 3];
-    const nj_elem_t thr = bd[KNN_K - 1];
-    const int any = (d0 < thr) | (d1 < thr) | (d2 < thr) | (d3 < thr);
-    if (any) {
-      consider(bd, bi, d0, j);
-      consider(bd, bi, d1, j + 1);
-      consider(bd, bi, d2, j + 2);
-      consider(bd, bi, d3, j + 3);
+  for (int32_t j = 0; j < KNN_P; j += 8) {
+    nj_elem_t v[8];
+    for (int i = 0; i < 8; i++) v[i] = d[j + i];
+    const nj_elem_t m = FMIN(FMIN(FMIN(v[0], v[1]), FMIN(v[2], v[3])),
+                             FMIN(FMIN(v[4], v[5]), FMIN(v[6], v[7])));
+    if (m < bd[KNN_K - 1]) {
+      for (int i = 0; i < 8; i++) consider(bd, bi, v[i], j + i);
     }
   }
 }
