@@ -97,22 +97,31 @@ static inline void consider(nj_elem_t *bd, int32_t *bi, nj_elem_t dj, int32_t j)
 #define FMIN __builtin_fminf
 #endif
 
+/* The rare path, out of line so that the scan loop stays within the L0 buffer's lines. */
+static void __attribute__((noinline)) insert_block(nj_elem_t *bd, int32_t *bi,
+                                                   const volatile nj_elem_t *v, int32_t j) {
+  for (int i = 0; i < 8; i++) consider(bd, bi, v[i], j + i);
+}
+
 /* Blocks of eight distances: their minimum (fmin, in the FPU) is compared with the current
  * K-th best, one flt per block; only a block with a better distance is walked point by
  * point, in index order. */
 static void select_k(const volatile nj_elem_t *d, nj_elem_t *bd, int32_t *bi) {
+  /* +infinity written as an integer pattern: no FP value stays live across the call below
+   * (at FLEN 32 the compiler must not save callee-saved FP registers with fsd). */
   for (int m = 0; m < KNN_K; m++) {
-    bd[m] = (nj_elem_t)__builtin_inf();
+#if NJ_FLEN == 64
+    ((volatile uint64_t *)bd)[m] = 0x7ff0000000000000ull;
+#else
+    ((volatile uint32_t *)bd)[m] = 0x7f800000u;
+#endif
     bi[m] = -1;
   }
   for (int32_t j = 0; j < KNN_P; j += 8) {
-    nj_elem_t v[8];
-    for (int i = 0; i < 8; i++) v[i] = d[j + i];
+    const volatile nj_elem_t *v = &d[j];
     const nj_elem_t m = FMIN(FMIN(FMIN(v[0], v[1]), FMIN(v[2], v[3])),
                              FMIN(FMIN(v[4], v[5]), FMIN(v[6], v[7])));
-    if (m < bd[KNN_K - 1]) {
-      for (int i = 0; i < 8; i++) consider(bd, bi, v[i], j + i);
-    }
+    if (m < bd[KNN_K - 1]) insert_block(bd, bi, v, j);
   }
 }
 

@@ -5,8 +5,9 @@
  * (fcvt.d.wu at edge_main; at sensor_node the top 24 bits with fcvt.s.wu, exact in FP32),
  * computes x*x + y*y with fmul and fmadd and compares it with the squared range L
  * (flt: the result returns to the integer core through the sync path) and adds the
- * comparison to its count. Four points per iteration; the counts of one iteration are added
- * in the next, so the core does not wait for the compare results it has just requested.
+ * comparison to its count. Two points per iteration; the comparisons of one iteration are
+ * added to the count in the next, after its generator steps, so the core does not wait for
+ * compare results in flight (the sync path holds two).
  * The counts are reduced with amoadd.w into mc_total; after the barrier hart 0 computes
  * mc_pi = 4 mc_total / (MC_N * harts) in floating point. */
 #include <stdint.h>
@@ -24,7 +25,6 @@ volatile uint32_t mc_loop_cycles = 0;
 
 #if NJ_FLEN == 64
 #define CVT(fd, rs) "fcvt.d.wu " fd ", " rs "\n"
-#define RAND(s, t) "mul " s ", " s ", %[a]\n" "add " s ", " s ", %[c]\n"
 #define COORD(t, s) ""
 #define SRC(t, s) s
 #define FMUL "fmul.d "
@@ -32,7 +32,6 @@ volatile uint32_t mc_loop_cycles = 0;
 #define FLT "flt.d "
 #else
 #define CVT(fd, rs) "fcvt.s.wu " fd ", " rs "\n"
-#define RAND(s, t) "mul " s ", " s ", %[a]\n" "add " s ", " s ", %[c]\n"
 #define COORD(t, s) "srli " t ", " s ", 8\n"
 #define SRC(t, s) t
 #define FMUL "fmul.s "
@@ -40,13 +39,16 @@ volatile uint32_t mc_loop_cycles = 0;
 #define FLT "flt.s "
 #endif
 
-/* One point: next x and y, converted into fx and fy. */
+/* One point: next x and y (the two multiplications first, so that neither addition waits
+ * for its product), converted into fx and fy. */
 #define POINT(fx, fy)                                                     \
-  RAND("%[sx]", "") RAND("%[sy]", "") COORD("%[tx]", "%[sx]")             \
-  COORD("%[ty]", "%[sy]") CVT(fx, SRC("%[tx]", "%[sx]")) CVT(fy, SRC("%[ty]", "%[sy]"))
+  "mul %[sx], %[sx], %[a]\n" "mul %[sy], %[sy], %[a]\n"                   \
+  "add %[sx], %[sx], %[c]\n" "add %[sy], %[sy], %[c]\n"                   \
+  COORD("%[tx]", "%[sx]") COORD("%[ty]", "%[sy]")                         \
+  CVT(fx, SRC("%[tx]", "%[sx]")) CVT(fy, SRC("%[ty]", "%[sy]"))
 
 static uint32_t count_points(uint32_t sx, uint32_t sy, uint32_t iters) {
-  uint32_t cnt = 0, r0 = 0, r1 = 0, r2 = 0, r3 = 0, tx, ty;
+  uint32_t cnt = 0, r0 = 0, r1 = 0, tx, ty;
 #if NJ_FLEN == 64
   const double lim = 18446744073709551616.0; /* 2**64 */
   __asm__ volatile("fld fa0, 0(%0)" : : "r"(&lim) : "fa0");
@@ -54,35 +56,28 @@ static uint32_t count_points(uint32_t sx, uint32_t sy, uint32_t iters) {
   const float lim = 281474976710656.0f; /* 2**48 */
   __asm__ volatile("flw fa0, 0(%0)" : : "r"(&lim) : "fa0");
 #endif
+  /* The loop is aligned to a fetch line: at edge_main its 22 instructions stay within the
+   * three lines the L0 buffer holds for a loop. */
   __asm__ volatile(
+      ".balign 32\n"
       "1:\n"
+      POINT("ft3", "ft4") POINT("ft5", "ft6")
       "add %[cnt], %[cnt], %[r0]\n"
       "add %[cnt], %[cnt], %[r1]\n"
-      "add %[cnt], %[cnt], %[r2]\n"
-      "add %[cnt], %[cnt], %[r3]\n"
-      POINT("ft3", "ft4") POINT("ft5", "ft6") POINT("ft7", "ft8") POINT("ft9", "ft10")
       FMUL "ft3, ft3, ft3\n"
       FMUL "ft5, ft5, ft5\n"
-      FMUL "ft7, ft7, ft7\n"
-      FMUL "ft9, ft9, ft9\n"
       FMADD "ft3, ft4, ft4, ft3\n"
       FMADD "ft5, ft6, ft6, ft5\n"
-      FMADD "ft7, ft8, ft8, ft7\n"
-      FMADD "ft9, ft10, ft10, ft9\n"
       FLT "%[r0], ft3, fa0\n"
       FLT "%[r1], ft5, fa0\n"
-      FLT "%[r2], ft7, fa0\n"
-      FLT "%[r3], ft9, fa0\n"
       "addi %[n], %[n], -1\n"
       "bnez %[n], 1b\n"
       "add %[cnt], %[cnt], %[r0]\n"
       "add %[cnt], %[cnt], %[r1]\n"
-      "add %[cnt], %[cnt], %[r2]\n"
-      "add %[cnt], %[cnt], %[r3]\n"
-      : [cnt] "+r"(cnt), [r0] "+r"(r0), [r1] "+r"(r1), [r2] "+r"(r2), [r3] "+r"(r3),
-        [sx] "+r"(sx), [sy] "+r"(sy), [n] "+r"(iters), [tx] "=&r"(tx), [ty] "=&r"(ty)
+      : [cnt] "+r"(cnt), [r0] "+r"(r0), [r1] "+r"(r1), [sx] "+r"(sx), [sy] "+r"(sy),
+        [n] "+r"(iters), [tx] "=&r"(tx), [ty] "=&r"(ty)
       : [a] "r"(LCG_A), [c] "r"(LCG_C)
-      : "ft3", "ft4", "ft5", "ft6", "ft7", "ft8", "ft9", "ft10", "fa0", "memory");
+      : "ft3", "ft4", "ft5", "ft6", "fa0", "memory");
   return cnt;
 }
 
@@ -91,7 +86,7 @@ int main(uint32_t hart) {
   nj_barrier();
   if (hart == 0) c0 = nj_window_open();
   nj_barrier();
-  const uint32_t cnt = count_points(mc_seed[2 * hart], mc_seed[2 * hart + 1], MC_N / 4);
+  const uint32_t cnt = count_points(mc_seed[2 * hart], mc_seed[2 * hart + 1], MC_N / 2);
   mc_count[hart] = cnt;
   __asm__ volatile("amoadd.w zero, %0, (%1)" : : "r"(cnt), "r"(&mc_total) : "memory");
   nj_barrier();
