@@ -5,7 +5,12 @@
 // adapter, and the control block. SoC domain (soc_clk_i): the SoC faces of the AXI CDC
 // bridges of the 64-bit host slave and the 64-bit narrow master, as nj_axi_req_t and
 // nj_axi_rsp_t. Each domain has its own reset synchronizer; levels (irq_ext_i, rtc_i)
-// cross through two-flop synchronizers. nj_cluster maps the flat SoC ports onto these.
+// cross through two-flop synchronizers. The power controller (nj_power) answers the
+// Q-channel and holds new host requests in nj_power_host_gate. nj_cluster maps the flat SoC
+// ports onto these.
+// Debug: the debug module (with its DMI crossing) is reset by the power-on resets only;
+// its ndmreset resets everything else through a second reset synchronizer per domain,
+// except the TCDM's memory initialization and contents (power-on reset only).
 // Latency: host access to TCDM about 12 cluster cycles plus the two crossings.
 module nj_cluster_body
   import nj_pkg::*;
@@ -31,7 +36,28 @@ module nj_cluster_body
     input  logic                rtc_i,
     output logic                irq_eoc_o,
     output logic                irq_dma_o,
-    output logic                irq_err_o
+    output logic                irq_err_o,
+    // memory built-in self-test port (cluster clock, effective in test mode only)
+    input  logic                mbist_en_i,
+    input  logic                mbist_req_i,
+    input  logic                mbist_we_i,
+    input  logic [         7:0] mbist_bank_i,
+    input  logic [         8:0] mbist_addr_i,
+    input  logic [        71:0] mbist_wdata_i,
+    output logic [        71:0] mbist_rdata_o,
+    output logic                mbist_rvalid_o,
+    // AMBA Q-channel (QREQn asynchronous, QACTIVE on soc_clk_i, the others on clk_i)
+    input  logic                qreqn_i,
+    output logic                qacceptn_o,
+    output logic                qdeny_o,
+    output logic                qactive_o,
+    // debug module interface, SoC domain
+    input  logic                dmi_req_valid_i,
+    output logic                dmi_req_ready_o,
+    input  nj_debug_pkg::nj_dmi_req_t dmi_req_i,
+    output logic                dmi_rsp_valid_o,
+    input  logic                dmi_rsp_ready_i,
+    output nj_debug_pkg::nj_dmi_rsp_t dmi_rsp_o
 );
 
   localparam int unsigned NumStreams = Cfg.NumStreams;
@@ -39,7 +65,6 @@ module nj_cluster_body
   localparam int unsigned NumTcdmPorts = nj_cfg_pkg::tcdm_ports(Cfg);
   localparam int unsigned DmaPortBase = NumHarts * PortsPerHart;
   localparam int unsigned HostTcdmPort = NumTcdmPorts - 1;
-  localparam int unsigned NumBanks = Cfg.TcdmBanks;
 
   localparam int unsigned MgrHost = 0;
   localparam int unsigned MgrRefill = 1;
@@ -58,8 +83,13 @@ module nj_cluster_body
   // ---------------------------------------------------------------------------------------
   // Resets and synchronized levels
   // ---------------------------------------------------------------------------------------
+  // rst_n, soc_rst_n: power-on resets (debug module, DMI crossing, TCDM). sys_rst_n,
+  // soc_sys_rst_n: power-on reset or ndmreset (everything else).
   logic                rst_n;
   logic                soc_rst_n;
+  logic                sys_rst_n;
+  logic                soc_sys_rst_n;
+  logic                ndmreset;
   logic [NumHarts-1:0] irq_ext_sync;
   logic                rtc_sync;
 
@@ -77,11 +107,27 @@ module nj_cluster_body
       .rst_no   (soc_rst_n)
   );
 
+  // ndmreset is a register of the debug module (cluster domain): it asserts both system
+  // resets asynchronously; each releases synchronously in its own domain.
+  nj_rst_sync u_sys_rst_sync (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni && !ndmreset),
+      .test_en_i(test_mode_i),
+      .rst_no   (sys_rst_n)
+  );
+
+  nj_rst_sync u_soc_sys_rst_sync (
+      .clk_i    (soc_clk_i),
+      .rst_ni   (soc_rst_ni && !ndmreset),
+      .test_en_i(test_mode_i),
+      .rst_no   (soc_sys_rst_n)
+  );
+
   nj_cdc_sync #(
       .Width(NumHarts + 1)
   ) u_level_sync (
       .clk_i (clk_i),
-      .rst_ni(rst_n),
+      .rst_ni(sys_rst_n),
       .d_i   ({rtc_i, irq_ext_i}),
       .q_o   ({rtc_sync, irq_ext_sync})
   );
@@ -94,24 +140,43 @@ module nj_cluster_body
   nj_axi_req_t [NumSubs-1:0] sub_req;
   nj_axi_rsp_t [NumSubs-1:0] sub_rsp;
 
+  nj_axi_req_t host_bridge_req;
+  nj_axi_rsp_t host_bridge_rsp;
+  logic        host_stop;
+  logic        host_closed;
+  logic        host_waiting;
+
   nj_axi_cdc_bridge u_host_bridge (
       .src_clk_i (soc_clk_i),
-      .src_rst_ni(soc_rst_n),
+      .src_rst_ni(soc_sys_rst_n),
       .src_req_i (soc_host_req_i),
       .src_rsp_o (soc_host_rsp_o),
       .dst_clk_i (clk_i),
-      .dst_rst_ni(rst_n),
-      .dst_req_o (mgr_req[MgrHost]),
-      .dst_rsp_i (mgr_rsp[MgrHost])
+      .dst_rst_ni(sys_rst_n),
+      .dst_req_o (host_bridge_req),
+      .dst_rsp_i (host_bridge_rsp)
+  );
+
+  // New host AW and AR wait in the bridge's CDC FIFOs while the power controller stops them.
+  nj_power_host_gate u_host_gate (
+      .clk_i    (clk_i),
+      .rst_ni   (sys_rst_n),
+      .stop_i   (host_stop),
+      .closed_o (host_closed),
+      .waiting_o(host_waiting),
+      .up_req_i (host_bridge_req),
+      .up_rsp_o (host_bridge_rsp),
+      .dn_req_o (mgr_req[MgrHost]),
+      .dn_rsp_i (mgr_rsp[MgrHost])
   );
 
   nj_axi_cdc_bridge u_ext_bridge (
       .src_clk_i (clk_i),
-      .src_rst_ni(rst_n),
+      .src_rst_ni(sys_rst_n),
       .src_req_i (sub_req[SubExt]),
       .src_rsp_o (sub_rsp[SubExt]),
       .dst_clk_i (soc_clk_i),
-      .dst_rst_ni(soc_rst_n),
+      .dst_rst_ni(soc_sys_rst_n),
       .dst_req_o (soc_ext_req_o),
       .dst_rsp_i (soc_ext_rsp_i)
   );
@@ -123,7 +188,7 @@ module nj_cluster_body
       .Cfg(Cfg)
   ) u_interconnect (
       .clk_i    (clk_i),
-      .rst_ni   (rst_n),
+      .rst_ni   (sys_rst_n),
       .mgr_req_i(mgr_req),
       .mgr_rsp_o(mgr_rsp),
       .sub_req_o(sub_req),
@@ -131,19 +196,23 @@ module nj_cluster_body
   );
 
   nj_tcdm_req_t [NumTcdmPorts-1:0] tcdm_req;
+  nj_tcdm_src_e [NumTcdmPorts-1:0] tcdm_src;
   logic         [NumTcdmPorts-1:0] tcdm_req_valid;
   logic         [NumTcdmPorts-1:0] tcdm_gnt;
   nj_tcdm_rsp_t [NumTcdmPorts-1:0] tcdm_rsp;
 
   nj_axi_to_tcdm #(
-      .Cfg(Cfg)
+      .Cfg     (Cfg),
+      .MgrFetch(MgrRefill),
+      .MgrCore (MgrCores)
   ) u_axi_to_tcdm (
       .clk_i           (clk_i),
-      .rst_ni          (rst_n),
+      .rst_ni          (sys_rst_n),
       .axi_req_i       (sub_req[SubTcdm]),
       .axi_rsp_o       (sub_rsp[SubTcdm]),
       .tcdm_req_valid_o(tcdm_req_valid[HostTcdmPort]),
       .tcdm_req_o      (tcdm_req[HostTcdmPort]),
+      .tcdm_src_o      (tcdm_src[HostTcdmPort]),
       .tcdm_gnt_i      (tcdm_gnt[HostTcdmPort]),
       .tcdm_rsp_i      (tcdm_rsp[HostTcdmPort])
   );
@@ -151,7 +220,7 @@ module nj_cluster_body
   // The DMA window answers DECERR until the DMA engine is part of the cluster.
   nj_axi_err_sub u_dma_window_err (
       .clk_i    (clk_i),
-      .rst_ni   (rst_n),
+      .rst_ni   (sys_rst_n),
       .axi_req_i(sub_req[SubDma]),
       .axi_rsp_o(sub_rsp[SubDma])
   );
@@ -177,8 +246,50 @@ module nj_cluster_body
   logic            [NumHarts-1:0] ext_req_ready;
   nj_mem32_rsp_t   [NumHarts-1:0] ext_rsp;
 
+  // ---------------------------------------------------------------------------------------
+  // Debug module (power-on reset only)
+  // ---------------------------------------------------------------------------------------
+  nj_dbg_req_t [NumHarts-1:0] dbg_req;
+  nj_dbg_rsp_t [NumHarts-1:0] dbg_rsp;
+  // Debug activity for the power controller (cluster and SoC domain levels).
+  logic dmi_pending;
+  logic soc_dmi_pending;
+  // The control block's mtime, read by the cores' time and timeh CSRs.
+  logic [63:0] mtime;
+
+  nj_debug #(
+      .Cfg(Cfg)
+  ) u_debug (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_n),
+      .soc_clk_i        (soc_clk_i),
+      .soc_rst_ni       (soc_rst_n),
+      .dmi_req_valid_i  (dmi_req_valid_i),
+      .dmi_req_ready_o  (dmi_req_ready_o),
+      .dmi_req_i        (dmi_req_i),
+      .dmi_rsp_valid_o  (dmi_rsp_valid_o),
+      .dmi_rsp_ready_i  (dmi_rsp_ready_i),
+      .dmi_rsp_o        (dmi_rsp_o),
+      .soc_dmi_pending_o(soc_dmi_pending),
+      .dbg_req_o        (dbg_req),
+      .dbg_rsp_i        (dbg_rsp),
+      .ndmreset_o       (ndmreset),
+      .dmi_pending_o    (dmi_pending)
+  );
+
+  // The SoC-domain copy is for a QACTIVE formed while the cluster clock is stopped; the
+  // power controller forms QACTIVE from the cluster-domain level (known issue).
+  logic unused_soc_dmi_pending;
+  assign unused_soc_dmi_pending = soc_dmi_pending;
+
   for (genvar h = 0; h < NumHarts; h++) begin : gen_hart
     localparam int unsigned PortBase = h * PortsPerHart;
+
+    // Master classes of the ECC log: the data port, then the stream ports.
+    assign tcdm_src[PortBase] = TcdmSrcCore;
+    for (genvar s = 0; s < NumStreams; s++) begin : gen_stream_src
+      assign tcdm_src[PortBase+1+s] = TcdmSrcStream;
+    end
 
     // Commit trace: read by the testbench through the hierarchy, unused in the design.
     /* verilator lint_off UNUSEDSIGNAL */
@@ -193,12 +304,15 @@ module nj_cluster_body
         .HartIdx(h)
     ) u_core_complex (
         .clk_i           (clk_i),
-        .rst_ni          (rst_n),
+        .rst_ni          (sys_rst_n),
         .test_en_i       (test_mode_i),
         .hart_id_i       (hart_id_base_i + XLen'(h)),
         .hart_ctrl_i     (hart_ctrl[h]),
         .hart_status_o   (hart_status[h]),
         .perf_o          (hart_perf[h]),
+        .mtime_i         (mtime),
+        .dbg_req_i       (dbg_req[h]),
+        .dbg_rsp_o       (dbg_rsp[h]),
         .l1_req_valid_o  (l1_req_valid[h]),
         .l1_req_o        (l1_req[h]),
         .l1_req_ready_i  (l1_req_ready[h]),
@@ -230,6 +344,10 @@ module nj_cluster_body
     assign tcdm_req[DmaPortBase+l]       = '0;
   end
 
+  for (genvar l = 0; l < Cfg.DmaLanes; l++) begin : gen_dma_lane_src
+    assign tcdm_src[DmaPortBase+l] = TcdmSrcDma;
+  end
+
   // ---------------------------------------------------------------------------------------
   // Shared L1 instruction cache and the cores' external accesses
   // ---------------------------------------------------------------------------------------
@@ -239,7 +357,7 @@ module nj_cluster_body
       .Cfg(Cfg)
   ) u_l1_icache (
       .clk_i          (clk_i),
-      .rst_ni         (rst_n),
+      .rst_ni         (sys_rst_n),
       .l0_req_valid_i (l1_req_valid),
       .l0_req_i       (l1_req),
       .l0_req_ready_o (l1_req_ready),
@@ -255,7 +373,7 @@ module nj_cluster_body
       .Cfg(Cfg)
   ) u_core_ext (
       .clk_i          (clk_i),
-      .rst_ni         (rst_n),
+      .rst_ni         (sys_rst_n),
       .mem_req_valid_i(ext_req_valid),
       .mem_req_i      (ext_req),
       .mem_req_ready_o(ext_req_ready),
@@ -267,27 +385,40 @@ module nj_cluster_body
   // ---------------------------------------------------------------------------------------
   // TCDM
   // ---------------------------------------------------------------------------------------
-  logic [NumBanks-1:0] ecc_corr;
-  logic [NumBanks-1:0] ecc_uncorr;
-  // Event address and syndrome feed the ECC log, which is not in this release.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [NumBanks-1:0][8:0] ecc_addr;
-  logic [NumBanks-1:0][7:0] ecc_syndrome;
-  /* verilator lint_on UNUSEDSIGNAL */
+  nj_tcdm_cfg_t     tcdm_cfg;
+  nj_tcdm_status_t  tcdm_status;
+  nj_tcdm_ecc_evt_t tcdm_ecc;
+  logic             mbist_en;
 
+  // The MBIST port acts only in test mode.
+  assign mbist_en = mbist_en_i && test_mode_i;
+
+  // init_rst_ni is the power-on reset alone: a debug-module reset of the cluster must not
+  // rerun the memory initialization.
   nj_tcdm #(
       .Cfg(Cfg)
   ) u_tcdm (
       .clk_i           (clk_i),
-      .rst_ni          (rst_n),
+      // ndmreset resets the crossbar and the bank pipelines with their masters; the memory
+      // initialization runs after the power-on reset only, so ndmreset keeps the contents.
+      .rst_ni          (sys_rst_n),
+      .init_rst_ni     (rst_n),
       .port_req_valid_i(tcdm_req_valid),
       .port_req_i      (tcdm_req),
+      .port_src_i      (tcdm_src),
       .port_gnt_o      (tcdm_gnt),
       .port_rsp_o      (tcdm_rsp),
-      .ecc_corr_o      (ecc_corr),
-      .ecc_uncorr_o    (ecc_uncorr),
-      .ecc_addr_o      (ecc_addr),
-      .ecc_syndrome_o  (ecc_syndrome)
+      .cfg_i           (tcdm_cfg),
+      .status_o        (tcdm_status),
+      .ecc_o           (tcdm_ecc),
+      .mbist_en_i      (mbist_en),
+      .mbist_req_i     (mbist_req_i),
+      .mbist_we_i      (mbist_we_i),
+      .mbist_bank_i    (mbist_bank_i),
+      .mbist_row_i     (mbist_addr_i),
+      .mbist_wdata_i   (mbist_wdata_i),
+      .mbist_rdata_o   (mbist_rdata_o),
+      .mbist_rvalid_o  (mbist_rvalid_o)
   );
 
   // ---------------------------------------------------------------------------------------
@@ -295,19 +426,21 @@ module nj_cluster_body
   // ---------------------------------------------------------------------------------------
   nj_ctrl_pkg::nj_ctrl_evt_t cluster_event;
 
-  // Events of the units not in this release (DMA, Q-channel) are zero.
+  logic [15:0] qch_timeout;
+  logic        evt_qch_deny;
+
+  // Events of the units not in this release (DMA) are zero.
   always_comb begin : proc_cluster_event
-    cluster_event            = '0;
-    cluster_event.ecc_corr   = 8'($countones(ecc_corr));
-    cluster_event.ecc_uncorr = 8'($countones(ecc_uncorr));
-    cluster_event.l1_miss    = l1_miss;
+    cluster_event          = '0;
+    cluster_event.qch_deny = evt_qch_deny;
+    cluster_event.l1_miss  = l1_miss;
   end
 
   nj_ctrl #(
       .Cfg(Cfg)
   ) u_ctrl (
       .clk_i             (clk_i),
-      .rst_ni            (rst_n),
+      .rst_ni            (sys_rst_n),
       .axi_req_i         (sub_req[SubCtrl]),
       .axi_rsp_o         (sub_rsp[SubCtrl]),
       .periph_req_valid_i(periph_req_valid),
@@ -321,9 +454,62 @@ module nj_cluster_body
       .irq_ext_i         (irq_ext_sync),
       .rtc_i             (rtc_sync),
       .evt_i             (cluster_event),
+      .tcdm_cfg_o        (tcdm_cfg),
+      .tcdm_ecc_i        (tcdm_ecc),
+      .tcdm_status_i     (tcdm_status),
+      .qch_timeout_o     (qch_timeout),
+      .mtime_o           (mtime),
       .irq_eoc_o         (irq_eoc_o),
       .irq_dma_o         (irq_dma_o),
       .irq_err_o         (irq_err_o)
+  );
+
+  // ---------------------------------------------------------------------------------------
+  // Power controller: Q-channel, quiesce of the host slave, the DMA and the AXI ports
+  // ---------------------------------------------------------------------------------------
+  localparam int unsigned NumAxiMon = 4;
+
+  nj_axi_req_t [NumAxiMon-1:0] pwr_axi_req;
+  nj_axi_rsp_t [NumAxiMon-1:0] pwr_axi_rsp;
+  logic                        dma_idle;
+  // Held launches of the DMA engine, which is not in this release.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                        dma_launch_stop;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Watched ports: the host slave after the gate, the refill and core managers, and the
+  // narrow master at the cluster side of its bridge.
+  assign pwr_axi_req = {sub_req[SubExt], mgr_req[MgrCores], mgr_req[MgrRefill], mgr_req[MgrHost]};
+  assign pwr_axi_rsp = {sub_rsp[SubExt], mgr_rsp[MgrCores], mgr_rsp[MgrRefill], mgr_rsp[MgrHost]};
+  // Until the DMA engine is part of the cluster nothing is outstanding on its port.
+  assign dma_idle = 1'b1;
+
+  nj_power #(
+      .Cfg      (Cfg),
+      .NumAxiMon(NumAxiMon)
+  ) u_power (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_n),
+      .soc_clk_i        (soc_clk_i),
+      .soc_rst_ni       (soc_rst_n),
+      .qreqn_i          (qreqn_i),
+      .qacceptn_o       (qacceptn_o),
+      .qdeny_o          (qdeny_o),
+      .qactive_o        (qactive_o),
+      .hart_status_i    (hart_status),
+      .dma_idle_i       (dma_idle),
+      .axi_req_i        (pwr_axi_req),
+      .axi_rsp_i        (pwr_axi_rsp),
+      .host_closed_i    (host_closed),
+      .host_waiting_i   (host_waiting),
+      .dmi_pending_i    (dmi_pending),
+      .timeout_i        (qch_timeout),
+      .soc_host_req_i   (soc_host_req_i),
+      .soc_host_rsp_i   (soc_host_rsp_o),
+      .irq_ext_i        (irq_ext_i),
+      .host_stop_o      (host_stop),
+      .dma_launch_stop_o(dma_launch_stop),
+      .evt_deny_o       (evt_qch_deny)
   );
 
 endmodule
