@@ -41,11 +41,11 @@ Access Ctrl::read(int hart, uint32_t off, uint32_t &d) {
   if (off >= 0x400 && off < 0x600) {
     const unsigned h = (off - 0x400) / 0x40;
     const unsigned k = ((off - 0x400) % 0x40) / 8;
-    if (k >= 7) return Access::BusError;
+    if (k >= 8) return Access::BusError;
     d = static_cast<uint32_t>(perf_shadow_[h][k] >> ((off & 4) ? 32 : 0));
     return Access::Ok;
   }
-  if (off >= 0x600 && off < 0x628) return Access::Ok;  // cluster counters: no DMA, no ECC
+  if (off >= 0x600 && off < 0x638) return Access::Ok;  // cluster counters: no DMA, no ECC
   switch (off) {
     case 0x000: d = kVersion; break;
     case 0x004: d = c.num_harts; break;

@@ -130,7 +130,7 @@ class Ctrl {
   uint32_t barrier_count_ = 0;
   uint32_t barrier_release_ = 0;  // harts whose barrier read may complete
   uint32_t perf_ctrl_ = 1;
-  std::array<std::array<uint64_t, 7>, 8> perf_shadow_ = {};
+  std::array<std::array<uint64_t, 8>, 8> perf_shadow_ = {};
 };
 
 // One stream unit (stream chapter): configuration registers, a running and a shadow job.

@@ -26,16 +26,11 @@ typedef float nj_elem_t;
 #endif
 #define NJ_ESIZE ((uint32_t)sizeof(nj_elem_t))
 
-/* Results that the kernel writes only as whole 64-bit words (FP64 stores and FP64 write
- * streams) can live outside the loaded image: a NOBITS section that the linker places after
- * .bss (beyond __image_end), so the host does not load zeros into them and the start-up code
- * does not clear them. The TCDM's check bits start random, so a result written in parts
- * (FP32 elements, 32-bit stores) must stay in .bss, which the host loads whole. */
-#if NJ_FLEN == 64
-#define NJ_RESULT64 __attribute__((section(".noinit.result"), aligned(8)))
-#else
-#define NJ_RESULT64 __attribute__((aligned(8)))
-#endif
+/* Results can live outside the loaded image: a NOBITS section that the linker places after
+ * .bss (beyond __image_end), so the host does not load zeros into them and the start-up
+ * code does not clear them (the TCDM holds zero with valid check bits after its
+ * initialization, so partial writes into them are safe too). */
+#define NJ_RESULT __attribute__((section(".noinit.result"), aligned(8)))
 
 /* Control block registers not in nj_kernel_regs.h (registers chapter). */
 #define NJ_CTRL_BARRIER_STATUS 0x204

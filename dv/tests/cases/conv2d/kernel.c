@@ -27,7 +27,7 @@
 #define NB (CONV_OW / U)
 #define R (CONV_OH / NJ_NUM_HARTS)
 
-nj_elem_t conv_out[CONV_OH * CONV_OW] NJ_RESULT64;
+nj_elem_t conv_out[CONV_OH * CONV_OW] NJ_RESULT;
 volatile uint32_t conv_loop_cycles = 0;
 
 #define STAGGER_RD NJ_FREP_STAGGER_RD

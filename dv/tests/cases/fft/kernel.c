@@ -16,7 +16,7 @@
 #define HARTS NJ_NUM_HARTS
 #define B (FFT_N / 2 / HARTS)
 
-nj_elem_t fft_buf1[2 * FFT_N] NJ_RESULT64;
+nj_elem_t fft_buf1[2 * FFT_N] NJ_RESULT;
 volatile uint32_t fft_loop_cycles = 0;
 
 #if NJ_FLEN == 64

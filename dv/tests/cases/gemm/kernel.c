@@ -31,8 +31,8 @@
 #define NB (N / U)
 #define R (N / NJ_NUM_HARTS)
 
-nj_elem_t gemm_t[N * N] NJ_RESULT64;
-nj_elem_t gemm_c[N * N] NJ_RESULT64;
+nj_elem_t gemm_t[N * N] NJ_RESULT;
+nj_elem_t gemm_c[N * N] NJ_RESULT;
 volatile uint32_t gemm_loop_cycles = 0;
 
 #define STAGGER_RD NJ_FREP_STAGGER_RD

@@ -21,8 +21,8 @@
 #define HARTS NJ_NUM_HARTS
 
 int32_t knn_idx[KNN_Q * KNN_K];
-nj_elem_t knn_dist[KNN_Q * KNN_K] NJ_RESULT64;
-nj_elem_t knn_d[HARTS][KNN_P] NJ_RESULT64;
+nj_elem_t knn_dist[KNN_Q * KNN_K] NJ_RESULT;
+nj_elem_t knn_d[HARTS][KNN_P] NJ_RESULT;
 volatile uint32_t knn_loop_cycles = 0;
 
 static void distances(const nj_elem_t *q, nj_elem_t *d) {

@@ -19,7 +19,7 @@ typedef uint64_t relu_word_t;
 typedef uint32_t relu_word_t;
 #endif
 
-relu_word_t relu_y[RELU_N] NJ_RESULT64;
+relu_word_t relu_y[RELU_N] NJ_RESULT;
 volatile uint32_t relu_loop_cycles = 0;
 
 int main(uint32_t hart) {
