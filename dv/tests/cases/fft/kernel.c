@@ -117,13 +117,12 @@ static inline void butterfly(const nj_elem_t *restrict x, nj_elem_t *restrict y,
   y[4 * k + 3] = FMA(dr, w[1], di * w[0]);
 }
 
-static void stage(const nj_elem_t *restrict x, nj_elem_t *restrict y, uint32_t s,
-                  uint32_t h) {
+static void __attribute__((optimize("align-loops=32"))) stage(const nj_elem_t *restrict x,
+                                                               nj_elem_t *restrict y,
+                                                               uint32_t s, uint32_t h) {
   const uint32_t mask = ~((1u << s) - 1u);
-  for (uint32_t k = h; k < FFT_N / 2; k += 2 * HARTS) {
-    butterfly(x, y, fft_tw, k, mask);
-    butterfly(x, y, fft_tw, k + HARTS, mask);
-  }
+#pragma GCC unroll 1
+  for (uint32_t k = h; k < FFT_N / 2; k += HARTS) butterfly(x, y, fft_tw, k, mask);
 }
 
 static void shapes(void) {}
