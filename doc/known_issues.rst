@@ -58,6 +58,21 @@ Departures and limitations of built units
   mux in front of FPU stage 1 and the stream pop feeding the stream request enable.
 * Core complex: the data-port mux's one-hot select has no bound checker.
 * Timing figures of single units are from synthesis only (ideal clocks, no wires).
+* Stream units: a write stream's FIFO slot is reserved when the producing instruction
+  issues and freed when the element leaves for memory about seven cycles later, so a write
+  stream sustains about ``StreamFifoDepth`` / 7 elements per cycle: ``axpy`` and ``relu``
+  reach 0.56 FPU operations per cycle at edge_main (915 cycles for 512 elements), ``relu``
+  0.28 at sensor_node.
+* Stream units at sensor_node: the 2-entry FIFOs deliver one element every two cycles per
+  stream, so ``gemm`` (0.49) and ``conv2d`` (0.45) stay near half the FPU's rate there.
+* FP subsystem: source fields naming the same stream take one element per cycle, so an
+  addition with both operands from one stream takes two cycles; ``fft`` at edge_main, whose
+  butterflies read both inputs from stream 0, reaches 0.45 FPU operations per cycle.
+* ``fft`` at sensor_node runs with FP loads and stores: two 2-D streams and a 4-entry
+  repetition buffer cannot hold the butterfly's access pattern (0.29 FPU utilization).
+* ``knn`` and ``monte_carlo_pi`` are bound by the integer core: the selection's and the
+  Monte Carlo test's ``flt`` results return through the sync path, which holds two results
+  in flight, and the random-number generator's multiplications form a dependent chain.
 
 * Debug: a subset of "RISC-V External Debug Support": no Program Buffer, no System Bus
   Access and no Access Memory command, so the module does not meet that document's
@@ -85,6 +100,17 @@ Missed targets
 
 Verification not yet complete
 -----------------------------
+
+* Lock-step scoreboard: a load of a TCDM word that another hart stored to within the last
+  64 commits of the cluster model takes the design's value without a comparison (the
+  model performs stores at commit, before the design's bank is written; polling loops need
+  this). Data exchanged after the hardware barrier or a fence is compared.
+* With seed 28 at sensor_node and seed 27 at edge_main the AXI bridge checker of
+  ``u_ext_bridge`` reports a W beat count error in the first clock cycles, before any
+  traffic, for every test (source side at sensor_node, destination side at edge_main): the
+  checker's randomly initialized error flag is not masked by its reset (``sys_rst_n``,
+  ``soc_sys_rst_n``) for those initial states. The kernel suite runs ``conv2d`` with seeds
+  37 and 38 instead.
 
 * The top-level environment has no Q-channel or DMI agents, no interrupt test under the
   lock-step scoreboard, and the model has no DMA, ECC or debug (it does not follow halts,

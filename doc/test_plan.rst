@@ -337,5 +337,29 @@ assertions on).
   instructions per 32 FMAs, and the counters show 767 stream-stall and 897 bank-conflict
   cycles); ``4089 cycles`` and ``0.5009`` at sensor_node (2-entry stream FIFOs deliver one
   element every two cycles, as the stream chapter states).
+* Kernel suite (``python3 dv/run.py sim``, the seeds of ``dv/tests/top.list``, on the
+  design with the power controller and the debug module): all 14 runs pass; every result
+  matches the model bit for bit (lock-step traces, final memory, the host's comparison) and
+  NumPy within its bound. Stand-alone model runs of the 14 pass too. Loop cycles and
+  aggregate FPU utilization (FPU-busy counters over harts x cycles):
+
+  ==================  ======  =============================  =============================
+  kernel              harts   edge_main (FP64)               sensor_node (FP32)
+  ==================  ======  =============================  =============================
+  ``axpy`` (512)      1       915 cycles, 0.560              2068 cycles, 0.248
+  ``gemm`` (2x 32^3)  all     8648 cycles, 0.947 (target     67469 cycles, 0.486
+                              0.85: met)
+  ``relu`` (512)      1       915 cycles, 0.560              1815 cycles, 0.282
+  ``conv2d`` (32^2)   all     1352 cycles, 0.852             10322 cycles, 0.446
+  ``fft`` (256)       all     2361 cycles, 0.434             13935 cycles, 0.294
+  ``knn`` (8 x 256)   all     7133 cycles, 0.199             29166 cycles, 0.194
+  ``monte_carlo_pi``  all     6512 cycles, 0.393             14983 cycles, 0.342
+  ==================  ======  =============================  =============================
+
+  The limits behind the lower figures are in the known-issues chapter (write-stream slot
+  reservation, 2-entry FIFOs at sensor_node, two pops of one stream per instruction, the
+  integer core for ``knn`` and ``monte_carlo_pi``). Wall time per run at edge_main on a
+  shared, loaded machine: 40 to 100 s (most of it the host's word-by-word image load and
+  result reads); at sensor_node 4 to 40 s.
 * Not run yet: the planned tests of the units that are not in the cluster (DMA, power,
   debug), coverage closure, and the cover points of the units' own benches.

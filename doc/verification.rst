@@ -180,6 +180,12 @@ in lock step with the design at commit granularity:
 * Values the model cannot know are taken from the design: reads of ``mcycle``, ``cycle``,
   ``time`` and the performance-counter CSRs, and loads from the control block's counter and
   timer registers.
+* The model performs an integer store or AMO when the design commits it, a few cycles
+  before the design's bank is written. A load (or an AMO's old value) from a TCDM word
+  that another hart stored to within the last 64 commits of the cluster model may therefore
+  see the older value in the design (a hart polling a flag, such as the start-up code's
+  ``nj_bss_ready``): such a value is taken from the design and not compared. Data that
+  harts exchange after the hardware barrier or a fence is compared as usual.
 * An interrupt shows as a commit at the trap vector without a trap record; the scoreboard then
   makes the model take its highest-priority pending and enabled interrupt and checks that the
   model's vector matches.
