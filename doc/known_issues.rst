@@ -60,9 +60,9 @@ Departures and limitations of built units
 * Timing figures of single units are from synthesis only (ideal clocks, no wires).
 * Stream units: a write stream's FIFO slot is reserved when the producing instruction
   issues and freed when the element leaves for memory about seven cycles later, so a write
-  stream sustains about ``StreamFifoDepth`` / 7 elements per cycle: ``axpy`` and ``relu``
-  reach 0.56 FPU operations per cycle at edge_main (915 cycles for 512 elements), ``relu``
-  0.28 at sensor_node.
+  stream sustains about ``StreamFifoDepth`` / 7 elements per cycle: ``axpy`` reaches 0.56
+  FPU operations per cycle at edge_main (915 cycles for 512 elements; ``relu`` spreads its
+  results over two write streams and reaches 0.96), ``relu`` 0.28 at sensor_node.
 * Stream units at sensor_node: the 2-entry FIFOs deliver one element every two cycles per
   stream, so ``gemm`` (0.49) and ``conv2d`` (0.45) stay near half the FPU's rate there.
 * FP subsystem: source fields naming the same stream take one element per cycle, so an

@@ -36,8 +36,9 @@ test                   configurations      checks
                                            phases; FPU utilization from the FPU-busy
                                            counters (``nj_perf_read``), target 85 % at
                                            edge_main
-``relu``               both                max(x, 0) under FREP from a read and a write
-                                           stream; specials (signed zeros, infinities, NaNs,
+``relu``               both                max(x, 0) under FREP from a read stream and two
+                                           write streams (even and odd elements;
+                                           sensor_node: one); specials (signed zeros, infinities, NaNs,
                                            subnormals, largest finite); bit for bit against
                                            NumPy (bound zero) and the model
 ``conv2d``             both                3x3 filter over 34x34, every hart; filter taps
@@ -349,7 +350,7 @@ assertions on).
   ``axpy`` (512)      1       915 cycles, 0.560              2068 cycles, 0.248
   ``gemm`` (2x 32^3)  all     8648 cycles, 0.947 (target     67469 cycles, 0.486
                               0.85: met)
-  ``relu`` (512)      1       915 cycles, 0.560              1815 cycles, 0.282
+  ``relu`` (512)      1       534 cycles, 0.959              1815 cycles, 0.282
   ``conv2d`` (32^2)   all     1352 cycles, 0.852             10322 cycles, 0.446
   ``fft`` (256)       all     2361 cycles, 0.434             13935 cycles, 0.294
   ``knn`` (8 x 256)   all     7133 cycles, 0.199             29166 cycles, 0.194
