@@ -359,8 +359,8 @@ assertions on).
 
   The limits behind the lower figures are in the known-issues chapter (write-stream slot
   reservation, 2-entry FIFOs at sensor_node, two pops of one stream per instruction, the
-  integer core for ``knn`` and ``monte_carlo_pi``). Wall time per run at edge_main on a
-  shared, loaded machine: 40 to 100 s (most of it the host's word-by-word image load and
-  result reads); at sensor_node 4 to 40 s.
+  integer core for ``knn`` and ``monte_carlo_pi``). Wall time per run on a shared machine
+  with a load of about 25 on 8 cores: 18 to 52 s at edge_main (``gemm`` the longest, most of
+  it the host's word-by-word image load and result reads), 2 to 40 s at sensor_node.
 * Not run yet: the planned tests of the units that are not in the cluster (DMA, power,
   debug), coverage closure, and the cover points of the units' own benches.

@@ -277,7 +277,11 @@ start-up code sets ``mstatus.FS``, clears the registers, calls ``main(hart index
 reports ``main``'s return value to ``tohost`` (Spike's exit) and to the hart's EOC register,
 then waits in ``wfi``. ``dv/sw/nj_custom.h`` gives ``.insn`` macros (C and assembly) for
 ``scfgr``, ``scfgw``, ``frep.o`` and ``frep.i`` of the ISA chapter and the stream register
-indices; ``dv/sw/nj_kernel_regs.h`` the control-block addresses and custom CSRs.
+indices; ``dv/sw/nj_kernel_regs.h`` the control-block addresses and custom CSRs. The kernel suite's
+helpers are ``dv/sw/nj_kernel.h`` (element type per configuration, stream jobs, barrier,
+measurement window through ``PERF_CTRL``, the ``.noinit.result`` section for results that
+need not be loaded) and ``dv/sw/nj_kernel_host.h`` (host side: run, read results, compare
+with the model's memory and with NumPy's bound, print the ``PERF`` lines).
 
 The TCDM holds zero with valid check bits after its initialization (TCDM chapter), so
 kernels may use words the host never wrote, stacks included. The driver image
