@@ -89,6 +89,22 @@ Departures and limitations of built units
   and stores are retired only once the FP LSU is idle, so a core access to one of those
   words can wait a few cycles longer than needed (ordering is never violated).
 * Timing figures of single units are from synthesis only (ideal clocks, no wires).
+* Stream units: a write stream's FIFO slot is reserved when the producing instruction
+  issues and freed when the element leaves for memory about seven cycles later, so a write
+  stream sustains about ``StreamFifoDepth`` / 7 elements per cycle: ``axpy`` reaches 0.56
+  FPU operations per cycle at edge_main (915 cycles for 512 elements; ``relu`` spreads its
+  results over two write streams and reaches 0.96), ``relu`` 0.28 at sensor_node.
+* Stream units at sensor_node: the 2-entry FIFOs deliver one element every two cycles per
+  stream, so ``gemm`` (0.49) and ``conv2d`` (0.45) stay near half the FPU's rate there.
+* FP subsystem: source fields naming the same stream take one element per cycle, so an
+  addition with both operands from one stream takes two cycles; ``fft`` at edge_main, whose
+  butterflies read both inputs from stream 0, reaches 0.45 FPU operations per cycle.
+* ``fft`` at sensor_node runs with FP loads and stores: two 2-D streams and a 4-entry
+  repetition buffer cannot hold the butterfly's access pattern (0.29 FPU utilization).
+* ``knn`` and ``monte_carlo_pi`` are bound by the integer core: the selection's and the
+  Monte Carlo test's ``flt`` results return through the sync path, which holds two results
+  in flight, and the random-number generator's multiplications form a dependent chain.
+
 * Debug: a subset of "RISC-V External Debug Support": no Program Buffer, no System Bus
   Access and no Access Memory command, so the module does not meet that document's
   minimum of one memory access mechanism; a debugger reaches memory through the host AXI
@@ -108,6 +124,10 @@ Missed targets
 Verification not yet complete
 -----------------------------
 
+* Lock-step scoreboard: a load of a TCDM word that another hart stored to within the last
+  64 commits of the cluster model takes the design's value without a comparison (the
+  model performs stores at commit, before the design's bank is written; polling loops need
+  this). Data exchanged after the hardware barrier or a fence is compared.
 * The top-level environment has a minimal Q-channel driver (``nj_qch_driver``, serving
   ``nj_quiesce``/``nj_unquiesce``) but no Q-channel agent with covergroups and no DMI
   agent, and the model has no ECC or debug (it does not follow halts, steps or abstract

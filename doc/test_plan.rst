@@ -57,6 +57,42 @@ test                   configurations      checks
                                            data; ``PERF stream_fence_wait_cycles``
 ``stream_nofence``     both                the same loads without the fence: old or new
                                            value only, new after a later fence
+                                           dot_fp64_fpu_ops_per_cycle`` (target 0.9 at
+                                           edge_main)
+``axpy``               edge_main (FP64),   y = alpha x + y in place: read streams of x and y,
+                       sensor_node (FP32)  the write stream on ``ft2`` (sensor_node: one 2-D
+                                           read stream alternating x and y, the write stream
+                                           on ``ft1``), one ``frep.o`` of one ``fmadd``;
+                                           result bit for bit against softfloatpy and the
+                                           model, against NumPy within the generator's bound
+``gemm``               both                T = A B then C = A2 T, 32x32, every hart; one
+                                           operand with element repeat 7, eight staggered
+                                           accumulators, hardware barrier between the
+                                           phases; FPU utilization from the FPU-busy
+                                           counters (``nj_perf_read``), target 85 % at
+                                           edge_main
+``relu``               both                max(x, 0) under FREP from a read stream and two
+                                           write streams (even and odd elements;
+                                           sensor_node: one); specials (signed zeros, infinities, NaNs,
+                                           subnormals, largest finite); bit for bit against
+                                           NumPy (bound zero) and the model
+``conv2d``             both                3x3 filter over 34x34, every hart; filter taps
+                                           with element repeat, the image as a 4-D job per
+                                           output row (sensor_node: 2-D jobs per block and
+                                           filter row), staggered accumulators
+``fft``                both                256-point radix-2 complex FFT in constant
+                                           geometry, host-computed twiddles, barrier per
+                                           stage; edge_main from three streams (4-D, 3-D,
+                                           2-D) under FREP, sensor_node with FP loads and
+                                           stores; bound propagated through the stages
+``knn``                both                4 nearest of 256 points for 8 queries, every
+                                           hart; distances under FREP into a write stream,
+                                           selection with ``flt`` on the integer core (sync
+                                           path); indices exact, distances within the bound
+``monte_carlo_pi``     both                LCG on the integer core, ``fcvt`` from integer
+                                           registers, ``fmul``/``fmadd``, ``flt`` to the
+                                           integer core, ``amoadd.w`` reduction across harts,
+                                           barrier; counts against the exact integer test
 ``isa_rv32i_arith``    both                ALU immediates and registers, LUI/AUIPC, shifts,
                                            SLT(U); against Spike and the model
 ``isa_branch``         both                every branch condition taken and not taken,
@@ -113,6 +149,10 @@ Planned top-level tests, added as their units land (each lists its units): ``axp
 ``gemm_fp64`` (8 harts, element repeat, counters, target 85%), ``relu``, ``conv2d``,
 ``fft``, ``knn``, ``mc_pi`` (NumPy kernels of the reference documents, our versions);
 ``stream_ecc_prefetch``
+Planned top-level tests, added as their units land (each lists its units):
+``frep_stagger`` (inner and outer repeat, staggering of each field, back-to-back loops);
+``frep_sync`` (compare and move while the buffer replays); ``stream_fence`` (write-stream
+data queued when the core loads the address after a fence); ``stream_ecc_prefetch``
 (uncorrectable word prefetched and never consumed: no fault); ``dma_64k`` (zero-wait memory,
 target 0.9 read beats per SoC cycle), ``dma_err`` (SLVERR and DECERR by range);
 ``wfi_wake_latency`` (target 10 cycles), ``irq_gate_close`` (interrupt in the cycle the gate
@@ -121,6 +161,47 @@ bursts outstanding behind a stalled slave: deny, nothing dropped); ``debug_halt_
 aborts a replay, abstract register access); ``barrier_8`` (hardware barrier, all harts);
 ``host_decerr`` (host access outside the window); ``ext_mem_err`` (core load from the narrow
 master with SLVERR: bus-error interrupt).
+
+Kernel suite
+~~~~~~~~~~~~
+
+``axpy``, ``gemm``, ``relu``, ``conv2d``, ``fft``, ``knn`` and ``monte_carlo_pi`` are the
+project's own versions of the microkernels the reference documents evaluate ("Snitch: A
+Tiny Pseudo Dual-Issue Processor for Area and Energy Efficient Execution of Floating-Point
+Intensive Workloads", section "Evaluation Methodology"; "Superscalar Loop Processors",
+section "Performance", Table II, for AXPY and the linear-congruential Monte Carlo pi
+kernel). Each runs at edge_main in FP64 and at sensor_node in FP32 from the same sources
+(``dv/tests/cases/<test>/kernel.c``; the configuration selects streams, dimensions and
+repetition bodies that fit: sensor_node has two 2-D streams with 2-entry FIFOs and a
+4-entry repetition buffer). Shared helpers: ``dv/sw/nj_kernel.h`` (element type, stream
+jobs, barrier, measurement window) and ``dv/sw/nj_kernel_host.h`` (the host side).
+
+Every kernel test checks three things:
+
+* bit for bit against the C++ model: the lock-step trace scoreboard and the final-memory
+  scoreboard (automatic in every simulation), and the host program's comparison of each
+  result it reads with the model's memory;
+* against NumPy within a bound that the generator (``gen.py``) derives from the kernel's
+  order of operations and writes beside the reference (its docstring gives the
+  derivation): one rounding per fused multiply-add, ``gamma_k = k u / (1 - k u)`` for dot
+  products of length ``k``, an error propagated stage by stage for the FFT, a band of
+  points at the circle for Monte Carlo pi, zero for ReLU; the NumPy reference is computed
+  in a wider format (long double for FP64, float64 for FP32) and its own error is part of
+  the bound; where the exact result is cheap (``axpy``) also bit for bit against
+  softfloatpy;
+* the kernel's end-of-computation codes through the driver.
+
+Inputs come from NumPy generators on fixed seeds. Every host check was shown to fail by
+breaking one expected value in each generator (stand-alone model runs: each of the seven
+tests then fails with the element and the bound in its message).
+
+Measurement: one hart opens a window by clearing and enabling the control block's
+counters (``PERF_CTRL``) and reading ``mcycle``, and closes it by reading ``mcycle`` and
+disabling the counters, with the hardware barrier around it in multi-hart kernels. The host
+reads the frozen counters with ``nj_perf_read`` and prints ``PERF <test>_loop_cycles``
+(window length in cycles) and ``PERF <test>_fpu_utilization``: the FPU-busy counts (an
+operation accepted by the FPU in the cycle) of the harts that run the kernel, summed, over
+harts times window cycles.
 
 Top-level cover points
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -351,3 +432,35 @@ assertions on).
 * Measured: ``PERF qch_accept_cycles`` = 7 (edge_main) and 6 (sensor_node), target 20.
 * Not run yet: the planned tests of the units that are not in the cluster (DMA, debug), the
   planned Q-channel agent tests (power), coverage closure, and the cover points of the units' own benches.
+* Measured: ``PERF dot_fp64_loop_cycles = 5002 cycles`` and
+  ``PERF dot_fp64_fpu_ops_per_cycle = 0.8189`` at edge_main (target 0.9: missed; the loop
+  is an unrolled ``fmadd.d`` sequence without ``frep``, so the integer core issues 34
+  instructions per 32 FMAs, and the counters show 767 stream-stall and 897 bank-conflict
+  cycles); ``4089 cycles`` and ``0.5009`` at sensor_node (2-entry stream FIFOs deliver one
+  element every two cycles, as the stream chapter states).
+* Kernel suite (``python3 dv/run.py sim``, the seeds of ``dv/tests/top.list``, on the
+  design with the power controller and the debug module): all 14 runs pass; every result
+  matches the model bit for bit (lock-step traces, final memory, the host's comparison) and
+  NumPy within its bound. Stand-alone model runs of the 14 pass too. Loop cycles and
+  aggregate FPU utilization (FPU-busy counters over harts x cycles):
+
+  ==================  ======  =============================  =============================
+  kernel              harts   edge_main (FP64)               sensor_node (FP32)
+  ==================  ======  =============================  =============================
+  ``axpy`` (512)      1       915 cycles, 0.560              2068 cycles, 0.248
+  ``gemm`` (2x 32^3)  all     8648 cycles, 0.947 (target     67469 cycles, 0.486
+                              0.85: met)
+  ``relu`` (512)      1       534 cycles, 0.959              1815 cycles, 0.282
+  ``conv2d`` (32^2)   all     1352 cycles, 0.852             10322 cycles, 0.446
+  ``fft`` (256)       all     2361 cycles, 0.434             13935 cycles, 0.294
+  ``knn`` (8 x 256)   all     7133 cycles, 0.199             29166 cycles, 0.194
+  ``monte_carlo_pi``  all     6512 cycles, 0.393             14983 cycles, 0.342
+  ==================  ======  =============================  =============================
+
+  The limits behind the lower figures are in the known-issues chapter (write-stream slot
+  reservation, 2-entry FIFOs at sensor_node, two pops of one stream per instruction, the
+  integer core for ``knn`` and ``monte_carlo_pi``). Wall time per run on a shared machine
+  with a load of about 25 on 8 cores: 18 to 52 s at edge_main (``gemm`` the longest, most of
+  it the host's word-by-word image load and result reads), 2 to 40 s at sensor_node.
+* Not run yet: the planned tests of the units that are not in the cluster (DMA, power,
+  debug), coverage closure, and the cover points of the units' own benches.

@@ -220,6 +220,12 @@ in lock step with the design at commit granularity:
 * Values the model cannot know are taken from the design: reads of ``mcycle``, ``cycle``,
   ``time`` and the performance-counter CSRs, and loads from the control block's counter and
   timer registers.
+* The model performs an integer store or AMO when the design commits it, a few cycles
+  before the design's bank is written. A load (or an AMO's old value) from a TCDM word
+  that another hart stored to within the last 64 commits of the cluster model may therefore
+  see the older value in the design (a hart polling a flag, such as the start-up code's
+  ``nj_bss_ready``): such a value is taken from the design and not compared. Data that
+  harts exchange after the hardware barrier or a fence is compared as usual.
 * An interrupt shows as a commit at the trap vector without a trap record; the scoreboard then
   makes the model take its highest-priority pending and enabled interrupt and checks that the
   model's vector matches.
@@ -377,7 +383,11 @@ start-up code sets ``mstatus.FS``, clears the registers, calls ``main(hart index
 reports ``main``'s return value to ``tohost`` (Spike's exit) and to the hart's EOC register,
 then waits in ``wfi``. ``dv/sw/nj_custom.h`` gives ``.insn`` macros (C and assembly) for
 ``scfgr``, ``scfgw``, ``frep.o`` and ``frep.i`` of the ISA chapter and the stream register
-indices; ``dv/sw/nj_kernel_regs.h`` the control-block addresses and custom CSRs.
+indices; ``dv/sw/nj_kernel_regs.h`` the control-block addresses and custom CSRs. The kernel suite's
+helpers are ``dv/sw/nj_kernel.h`` (element type per configuration, stream jobs, barrier,
+measurement window through ``PERF_CTRL``, the ``.noinit.result`` section for results that
+need not be loaded) and ``dv/sw/nj_kernel_host.h`` (host side: run, read results, compare
+with the model's memory and with NumPy's bound, print the ``PERF`` lines).
 
 The TCDM holds zero with valid check bits after its initialization (TCDM chapter), so
 kernels may use words the host never wrote, stacks included. The driver image
