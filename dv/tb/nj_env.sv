@@ -101,12 +101,11 @@ class nj_env #(
     // The requirement states the target at edge_main only.
     if (cfg_sel != 0) return;
     if ($value$plusargs("axi_d_perf_min_rd=%f", min_bw) && rd_bw < min_bw) begin
-      dma.error($sformatf("read throughput %0.4f beats per SoC cycle below the target %0.2f",
-                          rd_bw, min_bw));
+      dma.error($sformatf(
+                "read throughput %0.4f beats per SoC cycle below the target %0.2f", rd_bw, min_bw));
     end
     if ($value$plusargs("axi_d_perf_min_wr=%f", min_bw) && wr_bw < min_bw) begin
-      dma.error($sformatf("write throughput %0.4f beats per SoC cycle below %0.2f", wr_bw,
-                          min_bw));
+      dma.error($sformatf("write throughput %0.4f beats per SoC cycle below %0.2f", wr_bw, min_bw));
     end
   endfunction
 

@@ -179,7 +179,8 @@ class nj_axi_mem_agent #(
       end
       if (((last + 1) & 32'hfff) == 0) cov.boundary_4k();
     end
-    if (b.burst == 2 && !(b.len inside {1, 3, 7, 15})) error({dir, " WRAP burst with illegal length"});
+    if (b.burst == 2 && !(b.len inside {1, 3, 7, 15}))
+      error({dir, " WRAP burst with illegal length"});
     if (b.burst == 0 && b.len > 15) error({dir, " FIXED burst longer than 16 beats"});
     if (b.len + 1 > cfg.max_beats) begin
       error($sformatf("%s burst of %0d beats, limit %0d", dir, b.len + 1, cfg.max_beats));
@@ -219,8 +220,14 @@ class nj_axi_mem_agent #(
       beat_lanes(aw_q[0], aw_q[0].beat, lo, hi);
       for (int unsigned i = 0; i < Bytes; i++) begin
         if (w.strb[i] && (i < lo || i > hi)) begin
-          error($sformatf("W strobe on lane %0d outside the beat's lanes %0d..%0d (AW 0x%08h beat %0d)",
-                          i, lo, hi, aw_q[0].addr, aw_q[0].beat));
+          error($sformatf(
+                "W strobe on lane %0d outside the beat's lanes %0d..%0d (AW 0x%08h beat %0d)",
+                i,
+                lo,
+                hi,
+                aw_q[0].addr,
+                aw_q[0].beat
+                ));
           break;
         end
       end

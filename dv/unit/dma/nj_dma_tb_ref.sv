@@ -72,8 +72,8 @@ class nj_dma_tb_ref #(
     return 0;
   endfunction
 
-  function void extent(bit [31:0] base, desc_t d, bit [31:0] s1, bit [31:0] s2,
-                       output longint lo, output longint hi);
+  function void extent(bit [31:0] base, desc_t d, bit [31:0] s1, bit [31:0] s2, output longint lo,
+                       output longint hi);
     longint a, b;
     a = longint'(d.reps1 - 1) * longint'($signed(s1));
     b = longint'(d.reps2 - 1) * longint'($signed(s2));
@@ -114,7 +114,9 @@ class nj_dma_tb_ref #(
         end else begin
           a = row_dst(d, i, j);
           // TCDM words of the source row, in order.
-          for (bit [31:0] w = row_src(d, i, j) >> 3; w <= (row_src(d, i, j) + d.len - 1) >> 3; w++) begin
+          for (
+              bit [31:0] w = row_src(d, i, j) >> 3; w <= (row_src(d, i, j) + d.len - 1) >> 3; w++
+          ) begin
             if (uncorrectable.exists(int'(w - (Base >> 3)))) return 9;
           end
         end

@@ -77,12 +77,14 @@ module nj_dma_tb_tcdm #(
       allow <= '0;
       prev_wait <= '0;
     end else begin
-      for (int s = Latency - 1; s > 0; s--) for (int l = 0; l < Lanes; l++) pipe[s][l] <= pipe[s-1][l];
+      for (int s = Latency - 1; s > 0; s--)
+      for (int l = 0; l < Lanes; l++) pipe[s][l] <= pipe[s-1][l];
       for (int l = 0; l < Lanes; l++) begin
         nj_pkg::nj_tcdm_rsp_t r;
         r = '0;
         // Handshake checks.
-        if (prev_wait[l] && !req_valid_i[l]) error($sformatf("lane %0d: req dropped before gnt", l));
+        if (prev_wait[l] && !req_valid_i[l])
+          error($sformatf("lane %0d: req dropped before gnt", l));
         if (prev_wait[l] && req_valid_i[l] && req_i[l] != prev_req[l]) begin
           error($sformatf("lane %0d: request changed while waiting for gnt", l));
         end
@@ -91,7 +93,8 @@ module nj_dma_tb_tcdm #(
           grants[l]++;
           w = int'(req_i[l].addr);
           if (req_i[l].amo != nj_pkg::TcdmAmoNone) error($sformatf("lane %0d: atomic request", l));
-          if (req_i[l].we && req_i[l].be == '0) error($sformatf("lane %0d: write without byte enables", l));
+          if (req_i[l].we && req_i[l].be == '0)
+            error($sformatf("lane %0d: write without byte enables", l));
           r.valid = 1'b1;
           if (w >= Words) begin
             r.err = 1'b1;

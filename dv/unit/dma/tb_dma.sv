@@ -46,7 +46,11 @@ module tb_dma;
   localparam logic [31:0] ExtDst = 32'h8000_0000;
 
   import nj_dma_tb_pkg::*;
-  typedef nj_dma_tb_ref#(.B(B), .TcdmBytes(TcdmBytes), .Base(Base)) ref_t;
+  typedef nj_dma_tb_ref#(
+      .B(B),
+      .TcdmBytes(TcdmBytes),
+      .Base(Base)
+  ) ref_t;
   typedef ref_t::desc_t desc_t;
 
   // One launched or refused descriptor of a batch.
@@ -236,8 +240,9 @@ module tb_dma;
   // In-flight bound: launches returned minus completions never exceed the queue depth.
   always @(posedge clk) begin
     if (watch_inflight && launches_returned > done_pulses + QueueDepth) begin
-      fail($sformatf("%0d transfers in flight, queue depth %0d", launches_returned - done_pulses,
-                     QueueDepth));
+      fail($sformatf(
+           "%0d transfers in flight, queue depth %0d", launches_returned - done_pulses, QueueDepth
+           ));
     end
   end
 
