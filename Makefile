@@ -21,7 +21,7 @@ FMT_FLAGS := --flagfile=lint/verible_format.flags
 
 export OBJCACHE ?= $(shell command -v ccache 2>/dev/null)
 
-.PHONY: all sim test lint lint-verilator lint-slang lint-format elab formal regs clean help
+.PHONY: all sim test lint lint-verilator lint-slang lint-format elab formal regs synth clean help
 
 all: lint test elab
 
@@ -72,6 +72,35 @@ elab:
 	    select -assert-none t:\$$dlatch t:\$$adlatch %u t:\$$dlatchsr %u \
 	      w:*en_latched %ci1 %d" \
 	    || exit 1; \
+	done
+
+# Synthesis (OpenROAD flow, slang front end) and OpenSTA at the ASAP7 slow corner, one
+# partition at a time: edge_main by its distinct units (each once, with the port budgets of
+# syn/part/partition.sdc), sensor_node whole (syn/nj_cluster.sdc). Reports per partition in
+# $(BUILD)/syn/<cfg>/<partition>/timing.rpt and a summary in $(BUILD)/syn/<cfg>/summary.txt.
+SYN_PARTS_edge_main   := nj_core_complex nj_l1_icache nj_tcdm_xbar nj_tcdm_bank \
+                         nj_axi_interconnect nj_axi_to_tcdm nj_ctrl nj_dma nj_power nj_debug
+SYN_PARTS_sensor_node := nj_cluster
+SYN_PARAMS_edge_main   :=
+SYN_PARAMS_sensor_node := -G CfgSel=1
+SYN_SDC_edge_main      := syn/part/partition.sdc
+SYN_SDC_sensor_node    := syn/nj_cluster.sdc
+
+synth:
+	@mkdir -p $(BUILD)/syn/$(CFG)
+	@: > $(BUILD)/syn/$(CFG)/summary.txt
+	@for p in $(SYN_PARTS_$(CFG)); do \
+	  w=$(abspath $(BUILD))/syn/$(CFG)/$$p; echo "synth: $(CFG) $$p"; \
+	  $(MAKE) --no-print-directory -f $$FLOW_HOME/Makefile DESIGN_CONFIG=syn/part/config.mk \
+	    NJ_TOP=$$p NJ_PARAMS="$(SYN_PARAMS_$(CFG))" NJ_SDC=$(abspath $(SYN_SDC_$(CFG))) \
+	    WORK_HOME=$$w synth > $$w.log 2>&1 || { echo "synth: $$p FAILED (see $$w.log)"; exit 1; }; \
+	  NJ_TOP=$$p NJ_NETLIST=$$w/results/asap7/$$p/base/1_2_yosys.v \
+	    NJ_SDC=$(SYN_SDC_$(CFG)) sta -no_init -exit syn/part/sta.tcl > $$w/timing.rpt 2>&1; \
+	  printf "%-22s %s %s, %s cells, area %s um2\n" $$p \
+	    "$$(grep -m1 '^wns' $$w/timing.rpt)" "$$(grep -m1 '^tns' $$w/timing.rpt)" \
+	    "$$(grep -E ' cells$$' $$w/reports/asap7/$$p/base/synth_stat.txt | tail -1 | awk '{print $$1}')" \
+	    "$$(grep -m1 'Chip area for top module' $$w/reports/asap7/$$p/base/synth_stat.txt | awk '{print $$NF}')" \
+	    | tee -a $(BUILD)/syn/$(CFG)/summary.txt; \
 	done
 
 # SymbiYosys proofs of the small control cells (FIFO, arbiter).

@@ -1,8 +1,10 @@
 # nj_cluster timing constraints (ASAP7, units ps).
 #
 # Two asynchronous clocks. Every crossing goes through nj_cdc_fifo (gray pointers and flop
-# storage) or nj_tech_sync; those paths are bounded to one destination period and otherwise
-# not timed as synchronous paths.
+# storage), nj_cdc_handshake or nj_tech_sync. The clocks are not declared asynchronous (a
+# clock-group declaration would cut the crossings and their bound would never be checked):
+# the crossings are constrained by the maximum delays below alone, which the timing report
+# shows as their own path group.
 
 set clk_period     2000
 set soc_clk_period 2500
@@ -10,7 +12,6 @@ set io_delay_frac  0.3
 
 create_clock -name clk     -period $clk_period     [get_ports clk_i]
 create_clock -name soc_clk -period $soc_clk_period [get_ports soc_clk_i]
-set_clock_groups -asynchronous -group [get_clocks clk] -group [get_clocks soc_clk]
 
 # Gray pointers into the synchronizers and the CDC FIFO storage read by the other domain:
 # bounded to the shorter clock period in both directions, so the bits of one gray pointer
@@ -21,7 +22,9 @@ set_max_delay -datapath_only $clk_period \
   -from [get_clocks clk] -to [get_clocks soc_clk]
 
 # Asynchronous level inputs go straight into two-flop synchronizers.
+# The resets are asynchronous at the reset synchronizers; test_mode_i is static in function.
 set_false_path -from [get_ports {irq_ext_i[*] rtc_i rst_ni soc_rst_ni test_mode_i}]
+# hart_id_base_i is a strap, constant while the cluster runs.
 set_false_path -from [get_ports {hart_id_base_i[*]}]
 
 # SoC-side ports: delays on every port, a fraction of the SoC period.

@@ -16,7 +16,8 @@ export VERILOG_FILES = $(NJ_ROOT)/rtl/tech/nj_tech_sram_sp_asap7.sv
 export SYNTH_SLANG_ARGS = -F $(NJ_ROOT)/rtl/nj_cluster.f $(NJ_PARAMS) \
 	--suppress-warnings $(NJ_ROOT)/rtl/ctrl/gen
 export VERILOG_DEFINES = -D NJ_TECH_ASAP7 -D SYNTHESIS
-export SDC_FILE = $(NJ_ROOT)/syn/part/partition.sdc
+NJ_SDC ?= $(NJ_ROOT)/syn/part/partition.sdc
+export SDC_FILE = $(NJ_SDC)
 
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
@@ -24,7 +25,7 @@ export SYNTH_HIERARCHICAL = 1
 export CORNER = WC
 export CORNERS = WC BC
 
-NJ_MACROS := fakeram_256x64 fakeram_512x8
+NJ_MACROS := fakeram7_64x256 fakeram7_128x64 fakeram_256x64 fakeram_512x8
 export ADDITIONAL_LEFS = $(foreach m,$(NJ_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS = $(foreach m,$(NJ_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)

@@ -5,7 +5,7 @@ set platform $::env(FLOW_HOME)/platforms/asap7
 foreach lib [glob $platform/lib/NLDM/*RVT_SS*.lib*] {
   read_liberty $lib
 }
-foreach lib {fakeram_256x64 fakeram_512x8} {
+foreach lib {fakeram7_64x256 fakeram7_128x64 fakeram_256x64 fakeram_512x8} {
   read_liberty $platform/lib/NLDM/$lib.lib
 }
 read_verilog $::env(NJ_NETLIST)
