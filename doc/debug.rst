@@ -102,7 +102,7 @@ control block's wake). A hart whose halt request bit is set when it leaves reset
 before executing any instruction (below: halt of a parked hart); this is how a program is
 debugged from its first instruction.
 
-``dmstatus.ndmresetpending`` is 1 while ``ndmreset`` is 1 and for the two cycles after it
+``dmstatus.ndmresetpending`` is 1 while ``ndmreset`` is 1 and for the three cycles after it
 is written 0 (the synchronizer's release delay).
 
 Debug Module registers
