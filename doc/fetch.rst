@@ -100,16 +100,19 @@ age matrix); an entry is *used* when it is hit and when it is allocated (allocat
 it the most recent).
 
 Running loop. A hit on a line lower than the line of the previous hit records the running
-loop: the lines from the hit line to the previous hit line. A hit outside that range, a
-flush or a reset ends it. Lines of the running loop are never the victim of a prefetch (the
-prefetch waits, its ``pf`` mark stays set). A demand miss takes a line of the running loop
-only when no other line can go and the same line also missed in the previous cycle. The
-core's fetch stage presents the fall-through word after a backward branch for one cycle
-before decode redirects it; without this rule that fetch would replace the loop's first
-line in every iteration. A loop of up to ``Cfg.L0Lines`` lines therefore runs from the L0
-after its first iteration (the fetch bench measures zero misses and zero stall cycles in
-iterations three to six of a four-line loop), and a real exit from a loop that fills the L0
-pays one extra cycle on its first miss.
+loop: the lines from the hit line to the previous hit line, or to the line before it when
+the previous hit line was hit in one cycle only right after its predecessor (that is the
+core's fall-through fetch past the backward branch, which decode redirects one cycle
+later). Only a loop of at most ``Cfg.L0Lines`` lines is recorded: a longer one is served
+by the next-line prefetch as straight-line code is. A hit outside the range, a flush or a
+reset ends it. Lines of the running loop are never the victim of a prefetch (the prefetch
+waits, its ``pf`` mark stays set). A demand miss takes a line of the running loop only when
+no other line can go and the same line also missed in the previous cycle, so the one-cycle
+fall-through fetch never replaces the loop's first line. A loop of up to ``Cfg.L0Lines``
+lines therefore runs from the L0 after its first iteration (the fetch bench measures zero
+misses and zero stall cycles in iterations three to six of a four-line loop, and one miss of
+four stall cycles per iteration for a six-line loop), and a real exit from a loop that fills
+the L0 pays one extra cycle on its first miss.
 
 The request register (``l1_req_valid_o``, ``l1_req_o``) is a flop pair. When it is empty
 or its request is accepted in this cycle (``l1_req_ready_i``), it loads, in this order: a

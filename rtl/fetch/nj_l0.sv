@@ -9,7 +9,7 @@
 // allocation is sent in the next cycle when the register is free. A response writes its
 // entry and hits from the next cycle on. Error lines return err with the instruction.
 // Loops: a hit on a lower line than the previous hit records the running loop (that line
-// to the previous one); a hit outside it ends it. Its lines are never replaced by a
+// to the previous one) when it has at most Cfg.L0Lines lines; a hit outside it ends it. Its lines are never replaced by a
 // prefetch, and by a demand miss only when no other line can go and the miss is held for a
 // second cycle: the core's one-cycle fetch past the loop's backward branch (redirected at
 // decode) never evicts the loop, so a loop of Cfg.L0Lines lines runs from the L0 after its
@@ -92,6 +92,9 @@ module nj_l0
   nj_line_addr_t                    loop_last_q;
   nj_line_addr_t                    prev_line_q;
   logic                             prev_valid_q;
+  logic                             prev_multi_q;
+  nj_line_addr_t                    before_line_q;
+  logic                             before_valid_q;
   logic                             miss_valid_q;
   nj_line_addr_t                    miss_line_q;
 
@@ -153,6 +156,9 @@ module nj_l0
   // ---------------------------------------------------------------------------------------
   logic             demand_want;
   logic             jump_back;
+  logic             loop_fits;
+  logic             new_line;
+  nj_line_addr_t    loop_last;
   logic             loop_leave;
   logic             miss_held;
   logic [Lines-1:0] entry_in_loop;
@@ -164,13 +170,22 @@ module nj_l0
   // The same line missed in the previous cycle too: the core waits for it.
   assign miss_held = miss_valid_q && (miss_line_q == fetch_line);
 
+  // The loop ends at the last hit line, unless that line was hit in one cycle only after its
+  // predecessor: then it is the fall-through fetch past the backward branch, and the loop
+  // ends at the line before it. Only a loop that fits in the L0 is kept: a longer one is
+  // served by the prefetch.
+  assign new_line = hit && (!prev_valid_q || (fetch_line != prev_line_q));
+  assign loop_last = (!prev_multi_q && before_valid_q && (before_line_q + 1'b1 == prev_line_q)) ?
+      before_line_q : prev_line_q;
+  assign loop_fits = (loop_last - fetch_line) < nj_line_addr_t'(Lines);
+
   always_comb begin : proc_loop_valid_next
     loop_valid_d = loop_valid_q;
     if (loop_leave) begin
       loop_valid_d = 1'b0;
     end
     if (jump_back) begin
-      loop_valid_d = 1'b1;
+      loop_valid_d = loop_fits;
     end
     if (flush_i) begin
       loop_valid_d = 1'b0;
@@ -179,30 +194,38 @@ module nj_l0
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : proc_loop_ctrl_reg
     if (!rst_ni) begin
-      loop_valid_q <= 1'b0;
-      prev_valid_q <= 1'b0;
-      miss_valid_q <= 1'b0;
+      loop_valid_q   <= 1'b0;
+      prev_valid_q   <= 1'b0;
+      prev_multi_q   <= 1'b0;
+      before_valid_q <= 1'b0;
+      miss_valid_q   <= 1'b0;
     end else begin
       loop_valid_q <= loop_valid_d;
       miss_valid_q <= demand_want;
       if (flush_i) begin
-        prev_valid_q <= 1'b0;
+        prev_valid_q   <= 1'b0;
+        before_valid_q <= 1'b0;
+      end else if (new_line) begin
+        prev_valid_q   <= 1'b1;
+        prev_multi_q   <= 1'b0;
+        before_valid_q <= prev_valid_q;
       end else if (hit) begin
-        prev_valid_q <= 1'b1;
+        prev_multi_q <= 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin : proc_loop_line_reg
-    if (hit) begin
-      prev_line_q <= fetch_line;
+    if (new_line) begin
+      prev_line_q   <= fetch_line;
+      before_line_q <= prev_line_q;
     end
     if (demand_want) begin
       miss_line_q <= fetch_line;
     end
     if (jump_back) begin
       loop_first_q <= fetch_line;
-      loop_last_q  <= prev_line_q;
+      loop_last_q  <= loop_last;
     end
   end
 

@@ -422,12 +422,11 @@ module tb_fetch;
   // redirect. After the first two iterations every fetch must hit in the L0 (neither the
   // next-line prefetch nor that fall-through fetch may replace a line of the loop). Counts
   // demand misses and stall cycles of the later iterations.
-  task automatic phase_loop();
+  task automatic phase_loop(int unsigned lines, output int unsigned misses,
+                            output int unsigned stalls);
     localparam int unsigned Iterations = 6;
-    localparam int unsigned LoopWords = Cfg.L0Lines * 8;
-    logic [31:0] base = CodeBase + 32'h200;
-    int unsigned misses;
-    int unsigned stalls;
+    int unsigned LoopWords = lines * 8;
+    logic [31:0] base = CodeBase + 32'h200 + 32'(lines) * 32'h400;
     int unsigned waited;
     hart_run = '0;
     manual_mode = 1'b1;
@@ -457,16 +456,6 @@ module tb_fetch;
     end
     @(negedge clk);
     fetch_req[0].valid = 1'b0;
-    $display("PERF l0_loop_%0d_lines_misses_after_first_iterations = %0d (stall cycles %0d)",
-             Cfg.L0Lines, misses, stalls);
-    if ((misses != 0) || (stalls != 0)) begin
-      fail($sformatf(
-           "loop of %0d lines: %0d L0 misses, %0d stall cycles after warm-up",
-           Cfg.L0Lines,
-           misses,
-           stalls
-           ));
-    end
     repeat (30) @(posedge clk);
     manual_mode = 1'b0;
   endtask
@@ -559,7 +548,34 @@ module tb_fetch;
     repeat (5) @(posedge clk);
 
     phase_measure();
-    phase_loop();
+    begin : blk_loops
+      int unsigned misses;
+      int unsigned stalls;
+      // A loop that fits: no miss and no stall after warm-up.
+      phase_loop(Cfg.L0Lines, misses, stalls);
+      $display("PERF l0_loop_%0d_lines_misses_after_first_iterations = %0d (stall cycles %0d)",
+               Cfg.L0Lines, misses, stalls);
+      if ((misses != 0) || (stalls != 0)) begin
+        fail($sformatf(
+             "loop of %0d lines: %0d L0 misses, %0d stall cycles after warm-up",
+             Cfg.L0Lines,
+             misses,
+             stalls
+             ));
+      end
+      // A longer loop is served by the prefetch: at most one demand miss per iteration (the
+      // loop head after the backward jump).
+      phase_loop(Cfg.L0Lines + 2, misses, stalls);
+      $display("PERF l0_loop_%0d_lines_misses_after_first_iterations = %0d (stall cycles %0d)",
+               Cfg.L0Lines + 2, misses, stalls);
+      if (misses > 4) begin
+        fail($sformatf(
+             "loop of %0d lines: %0d L0 misses in 4 iterations after warm-up",
+             Cfg.L0Lines + 2,
+             misses
+             ));
+      end
+    end
 
     run_traffic(ncycles, 1'b1);
     $display("tb_fetch: random traffic done, %0d parity errors injected", injections);
