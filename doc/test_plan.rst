@@ -304,5 +304,22 @@ assertions on).
   instructions per 32 FMAs, and the counters show 767 stream-stall and 897 bank-conflict
   cycles); ``4089 cycles`` and ``0.5009`` at sensor_node (2-entry stream FIFOs deliver one
   element every two cycles, as the stream chapter states).
+* DMA unit bench (``dv/unit/dma``, ``dv/unit/dma_sensor_node``, RTL of the DMA branch with
+  its bound checkers): every test of both ``tests.txt`` passes (``dma_idwrap`` at edge_main:
+  see below). ``align``: 4096 transfers at edge_main (every source and destination offset
+  modulo 64 with every length residue), 256 at sensor_node; ``idwrap`` at sensor_node:
+  65636 launches, ``NEXT_ID`` wrapped to 100, 2 ms simulated in 96 s. Negative checks: the
+  ``shapes`` test with an unexpected SLVERR range and the ``align`` test with an unexpected
+  DECERR byte fail with cause, interrupt-state and memory mismatches, as they must.
+  Measured (``dma_perf``, zero-wait memory, TCDM always granting): launch read on a hart
+  port 17 cluster cycles from request to response; 0.9981 R beats per SoC cycle
+  AXI-to-TCDM and 0.9903 W beats per SoC cycle TCDM-to-AXI at edge_main (32 KiB, first AR
+  or AW to last beat), 0.9981 and 0.9884 at sensor_node (8 KiB).
+* DMA top-level tests (``dma_copy``, ``dma_errors``, ``dma_bw``, ``dma_double_buffer``) pass
+  on the stand-alone model at both configurations (``python3 dv/run.py model``); a planted
+  model fault (the last byte of every row longer than 100 bytes not copied) makes
+  ``dma_copy`` fail. They were not run on the design: the top-level Verilator build with the
+  DMA did not finish in the time available on the loaded machine (over an hour in one C++
+  file of the environment's classes).
 * Not run yet: the planned tests of the units that are not in the cluster (DMA, power,
   debug), coverage closure, and the cover points of the units' own benches.
