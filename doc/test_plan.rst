@@ -305,10 +305,9 @@ assertions on).
   cycles); ``4089 cycles`` and ``0.5009`` at sensor_node (2-entry stream FIFOs deliver one
   element every two cycles, as the stream chapter states).
 * DMA unit bench (``dv/unit/dma``, ``dv/unit/dma_sensor_node``, RTL of the DMA branch with
-  its bound checkers): every test of both ``tests.txt`` passes (``dma_idwrap`` at edge_main:
-  see below). ``align``: 4096 transfers at edge_main (every source and destination offset
-  modulo 64 with every length residue), 256 at sensor_node; ``idwrap`` at sensor_node:
-  65636 launches, ``NEXT_ID`` wrapped to 100, 2 ms simulated in 96 s. Negative checks: the
+  its bound checkers): every test of both ``tests.txt`` passes. ``align``: 4096 transfers at edge_main (every source and destination offset
+  modulo 64 with every length residue), 256 at sensor_node; ``idwrap``: 65636 launches,
+  ``NEXT_ID`` wrapped to 100 (2 ms simulated, 132 s at edge_main, 96 s at sensor_node). Negative checks: the
   ``shapes`` test with an unexpected SLVERR range and the ``align`` test with an unexpected
   DECERR byte fail with cause, interrupt-state and memory mismatches, as they must.
   Measured (``dma_perf``, zero-wait memory, TCDM always granting): launch read on a hart
