@@ -317,8 +317,16 @@ assertions on).
 * DMA top-level tests (``dma_copy``, ``dma_errors``, ``dma_bw``, ``dma_double_buffer``) pass
   on the stand-alone model at both configurations (``python3 dv/run.py model``); a planted
   model fault (the last byte of every row longer than 100 bytes not copied) makes
-  ``dma_copy`` fail. They were not run on the design: the top-level Verilator build with the
-  DMA did not finish in the time available on the loaded machine (over an hour in one C++
-  file of the environment's classes).
+  ``dma_copy`` fail. On the design at edge_main (DMA RTL of the DMA branch integrated in
+  ``nj_cluster``): ``dma_copy`` seed 21 passes (55 transfers, host reference, trace
+  scoreboard of all eight harts, final TCDM and 13906 DMA-port bytes against the model;
+  788 us simulated in 213 s); ``dma_bw`` seed 25 passes: ``PERF
+  dma_bw_read_beats_per_soc_cycle 0.9990`` (1024 R beats in 1025 SoC cycles from the first
+  AR, target 0.9 met) and ``PERF dma_bw_write_beats_per_soc_cycle 0.9951`` (1024 W beats in
+  1029 SoC cycles). ``dma_errors`` seed 23 passes (every AXI error case, refusal and abort, the
+  hart's error interrupt in ``wfi``); ``dma_double_buffer`` seed 27 passes (2048 results
+  equal NumPy bit for bit, ``PERF dma_double_buffer_cycles = 3803 cycles`` for eight
+  chunks on eight harts) The sensor_node runs were not made on the design (its
+  Verilator build did not fit in the time available on the loaded machine).
 * Not run yet: the planned tests of the units that are not in the cluster (DMA, power,
   debug), coverage closure, and the cover points of the units' own benches.
