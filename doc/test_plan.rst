@@ -444,8 +444,7 @@ assertions on).
   NumPy within its bound. Stand-alone model runs of the 14 pass too. Loop cycles and
   aggregate FPU utilization (FPU-busy counters over harts x cycles):
 
-  ==================  ======  =============================  =============================
-  kernel              harts   edge_main (FP64)               sensor_node (FP32)
+  ==================  ======  =============================  ======================  kernel              harts   edge_main (FP64)               sensor_node (FP32)
   ==================  ======  =============================  =============================
   ``axpy`` (512)      1       915 cycles, 0.560              2068 cycles, 0.248
   ``gemm`` (2x 32^3)  all     8648 cycles, 0.947 (target     67469 cycles, 0.486
@@ -462,5 +461,30 @@ assertions on).
   integer core for ``knn`` and ``monte_carlo_pi``). Wall time per run on a shared machine
   with a load of about 25 on 8 cores: 18 to 52 s at edge_main (``gemm`` the longest, most of
   it the host's word-by-word image load and result reads), 2 to 40 s at sensor_node.
+=======
+* DMA unit bench (``dv/unit/dma``, ``dv/unit/dma_sensor_node``, RTL of the DMA branch with
+  its bound checkers): every test of both ``tests.txt`` passes. ``align``: 4096 transfers at edge_main (every source and destination offset
+  modulo 64 with every length residue), 256 at sensor_node; ``idwrap``: 65636 launches,
+  ``NEXT_ID`` wrapped to 100 (2 ms simulated, 132 s at edge_main, 96 s at sensor_node). Negative checks: the
+  ``shapes`` test with an unexpected SLVERR range and the ``align`` test with an unexpected
+  DECERR byte fail with cause, interrupt-state and memory mismatches, as they must.
+  Measured (``dma_perf``, zero-wait memory, TCDM always granting): launch read on a hart
+  port 17 cluster cycles from request to response; 0.9981 R beats per SoC cycle
+  AXI-to-TCDM and 0.9903 W beats per SoC cycle TCDM-to-AXI at edge_main (32 KiB, first AR
+  or AW to last beat), 0.9981 and 0.9884 at sensor_node (8 KiB).
+* DMA top-level tests (``dma_copy``, ``dma_errors``, ``dma_bw``, ``dma_double_buffer``) pass
+  on the stand-alone model at both configurations (``python3 dv/run.py model``); a planted
+  model fault (the last byte of every row longer than 100 bytes not copied) makes
+  ``dma_copy`` fail. On the design at edge_main (DMA RTL of the DMA branch integrated in
+  ``nj_cluster``): ``dma_copy`` seed 21 passes (55 transfers, host reference, trace
+  scoreboard of all eight harts, final TCDM and 13906 DMA-port bytes against the model;
+  788 us simulated in 213 s); ``dma_bw`` seed 25 passes: ``PERF
+  dma_bw_read_beats_per_soc_cycle 0.9990`` (1024 R beats in 1025 SoC cycles from the first
+  AR, target 0.9 met) and ``PERF dma_bw_write_beats_per_soc_cycle 0.9951`` (1024 W beats in
+  1029 SoC cycles). ``dma_errors`` seed 23 passes (every AXI error case, refusal and abort, the
+  hart's error interrupt in ``wfi``); ``dma_double_buffer`` seed 27 passes (2048 results
+  equal NumPy bit for bit, ``PERF dma_double_buffer_cycles = 3803 cycles`` for eight
+  chunks on eight harts) The sensor_node runs were not made on the design (its
+  Verilator build did not fit in the time available on the loaded machine).
 * Not run yet: the planned tests of the units that are not in the cluster (DMA, power,
   debug), coverage closure, and the cover points of the units' own benches.
