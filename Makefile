@@ -2,6 +2,7 @@
 #
 #   make sim CFG=edge_main TEST=dot_fp64 SEED=7   one top-level test
 #   make lint test elab                           what CI runs
+#   make cover-report                             cover points of the last test run
 #   make regs                                     regenerate the register block and header
 
 CFG   ?= edge_main
@@ -21,7 +22,7 @@ FMT_FLAGS := --flagfile=lint/verible_format.flags
 
 export OBJCACHE ?= $(shell command -v ccache 2>/dev/null)
 
-.PHONY: all sim test lint lint-verilator lint-slang lint-format elab formal regs clean help
+.PHONY: all sim test cover-report lint lint-verilator lint-slang lint-format elab formal regs clean help
 
 all: lint test elab
 
@@ -33,6 +34,11 @@ sim:
 
 test:
 	python3 dv/run.py test --build $(BUILD) --jobs $(JOBS)
+
+# Merges the cover points of the last regression (top level and unit benches) and reports
+# which of the test plan's cover points are hit (build/cover/report.txt).
+cover-report:
+	python3 dv/run.py cover-report --build $(BUILD)
 
 lint: lint-verilator lint-slang lint-format
 

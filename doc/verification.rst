@@ -38,7 +38,8 @@ path                        content
                             (``.insn`` macros of the custom-1 instructions), kernel helpers
 ``dv/tests/cases/``         kernels, host programs and NumPy generators written by the
                             project (one folder per test)
-``dv/tests/fixtures/``      files taken from elsewhere (none so far)
+``dv/tests/fixtures/``      files taken from elsewhere, unchanged: the riscv-tests ISA
+                            suite (``riscv-tests/``, with its licence and ``SOURCE``)
 ``dv/tests/top.list``       top-level regression list: test, configuration, seed
 ``dv/tests/known_failures.txt``  expected failures of the regression, one per line
 ``dv/run.py``               the test runner (called by the Makefile)
@@ -63,6 +64,8 @@ Test bench structure
    |   interrupt monitor  <- irq_eoc_o, irq_dma_o, irq_err_o                      |
    |   trace scoreboard   <- gen_hart[h].u_core_complex.trace_*  <--> C++ model   |
    |   memory scoreboard  (final TCDM contents, read over s_axi, against model)   |
+   |   bank scoreboard    <- every nj_tcdm_bank (bound shadow memory)              |
+   |   control interface  -> resets under traffic, irq_ext_i, cycle count          |
    |   covergroups: AXI channels, bursts, responses, backpressure, interrupts     |
    +------------------------------------------------------------------------------+
 
@@ -120,8 +123,21 @@ POSIX thread and time advances only on the SystemVerilog side:
    as a final request; the environment then runs its end-of-test checks and ends with
    ``TEST PASSED`` or ``TEST FAILED: <reason>``.
 
-Bulk image loads (``nj_load``) go through the same path word by word, as on a real SoC; the
-host agent also offers AXI burst reads of its own for the final-memory scoreboard.
+Bulk image loads (``nj_load``) use the register-access layer's ``write_burst``: the DPI back
+end splits the image's 8-byte aligned part into INCR bursts of 64-bit beats (at most 256
+beats, never across a 4 KiB boundary), one mailbox request each; the host agent drives the
+burst with random gaps in ``wvalid`` and reports every beat to the model at its W
+handshake. An unaligned head or tail goes through ``write_block``. The memory-mapped back end
+writes the same range with a loop of word stores. ``host_load_64k`` measures both paths
+(``PERF host_load_64k_single_cycles``, ``PERF host_load_64k_burst_cycles``). The host agent
+also offers AXI burst reads of its own for the final-memory scoreboard.
+
+Further mailbox requests reach the test bench itself through the control interface
+``nj_tb_ctl_if``: ``NJ_HOST_RESET`` asserts both cluster resets at once for a number of SoC
+cycles (each is released at an edge of its own clock; the model resets with the design,
+see below), ``NJ_HOST_EXT_IRQ`` drives ``irq_ext_i`` (and the model's external lines), and
+``NJ_HOST_NOW`` returns the cluster cycle count, with which host programs measure their own
+accesses.
 
 The host program reaches the test bench through a small harness API
 (``dv/tb/dpi/nj_host_env.h``): the kernel image, the kernel's symbol addresses (a generated
@@ -180,10 +196,10 @@ in lock step with the design at commit granularity:
 * Values the model cannot know are taken from the design: reads of ``mcycle``, ``cycle``,
   ``time`` and the performance-counter CSRs, and loads from the control block's counter and
   timer registers.
-* An interrupt shows as a commit at the trap vector without a trap record; the scoreboard then
-  makes the model take its highest-priority pending and enabled interrupt and checks that the
-  model's vector matches.
+* Interrupts, see "Interrupts in lock step" below.
 * At the end every queue must be empty.
+* A trap record whose cause (the core's ``mcause``, sampled with the record) is an
+  exception must match the model's exception cause.
 
 The SystemVerilog side (``nj_trace_monitor``, one per hart) samples the registered trace
 ports at the falling edge of ``clk_i`` and forwards each record to the C++ comparison
@@ -197,6 +213,74 @@ Memory scoreboard: at the end of the test the host agent reads every run of TCDM
 hold bytes the model has defined (loaded or written) through the host slave with INCR bursts
 and compares every defined byte with the model's value; an error response inside a run is an
 error. Words outside the runs were never written and may hold uncorrectable random contents.
+Every mismatching word is counted: the first 32 are printed with address, design and model
+value (``MEM SB ERROR``), the rest are counted, and the closing line gives the number of
+mismatching words and the first and last mismatching address; the count is part of the
+failure reason. The memory mismatches are counted apart from the trace scoreboard's, so one
+cannot hide the other behind a message limit.
+
+Bank scoreboard (``dv/tb/nj_tcdm_bank_sb.sv``): a shadow memory bound into every TCDM bank
+(``bind nj_tcdm_bank`` in ``tb_top``). It follows the bank's SRAM port: every write (a full
+write in s1, a merge or AMO write-back in s3) stores its data word in the shadow row; every
+checked read answered in s2 must return the shadow word when the row was written since time
+0 (and the read is not uncorrectable). A write in the cycle of the s2 response lands after the
+check. The shadow keeps its contents through a reset, as the SRAM does. So a stale or wrong
+read of any master (core, stream, host) is caught where it leaves the bank, whatever later
+accesses do to the row: the final-memory comparison reads the row again after the kernel and
+the trace scoreboard sees only the values the cores consume, so neither catches a stale
+read that no committed instruction depends on. Mismatches are counted and the first ten
+printed (``TCDM BANK SB ERROR``); the count of checked reads is the cover count
+``tcdm.bank_sb_reads``.
+
+Interrupts in lock step
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The model cannot know when the design's timer, external or local interrupts arrive (they
+depend on ``mtime``, on the bench's lines and on the design's timing), so the design decides
+*when* and the model checks *whether*:
+
+1. The core reports an interrupt as a trap record for the instruction it displaced (not
+   executed). Each trace record carries the core's ``mcause`` sampled in the record's cycle
+   (``u_core.u_csr.mcause_q``, written at the edge that also registers the trap record).
+2. A trap record with an interrupt cause makes the model take that interrupt before its next
+   instruction, i.e. at the same instruction as the design (``Hart::take_interrupt_code``).
+   The model first checks that its own state allows it: ``mstatus.MIE`` set, the cause
+   enabled in ``mie``, no ``frep`` window open, and the interrupt pending where the model
+   knows the source (``MSIP``, written by a hart's or the host's store to the control block;
+   ``MEIP``, from the bench's ``NJ_HOST_EXT_IRQ``). A violation is a scoreboard error.
+3. The model's trap entry (``mepc`` = the displaced instruction, ``mcause``, ``mstatus``
+   MIE/MPIE) is then compared like any other state: the next commit must be at the model's
+   vector, and the handler's reads of ``mcause`` and ``mepc`` and its ``mret`` are compared.
+   An interrupt taken while the hart sleeps in WFI displaces the instruction after the WFI.
+4. Reads of ``mip`` are taken from the design (volatile), as are ``mtime``.
+
+Cover counts ``trace.irq_taken.{msi,mti,mei,local}``, ``trace.irq_nested`` (an interrupt taken
+inside another's handler) and ``trace.irq_in_wfi`` count what a run exercised. A priority
+check between simultaneous sources is not made (the design registers its pending lines, so a
+source that becomes pending a cycle earlier in the model would be reported falsely).
+
+Atomics and data shared between harts
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With several harts running, the banks order the harts' accesses to a word in a way the
+commit traces do not give. The model therefore follows the design where the order decides a
+value: an AMO or LR returns the design's value (the model adopts it) and updates the model's
+memory with the model's value (tests use commutative operations on contended words, so the
+final memory is independent of the order); an SC writes in the model when the design's
+write-back reports success; and a load of a TCDM word that another hart stored last takes the
+design's value (polling loops). The final-memory and bank scoreboards still compare every
+word. With one hart running nothing is taken from the design.
+
+Reset under traffic
+~~~~~~~~~~~~~~~~~~~
+
+``NJ_HOST_RESET`` asserts ``rst_ni`` and ``soc_rst_ni`` together, asynchronously, in the
+middle of whatever the harts, the narrow master and the memory agents are doing; each reset is
+released at an edge of its own clock, and the host agent then waits for the synchronizers.
+The memory agents and the trace monitors drop their state while reset is low. The model resets
+its harts and control block and keeps the TCDM contents (``Cluster::reset_keep_memory``); the
+scoreboard drops every pending comparison but keeps the errors found so far. The host program
+then reopens the driver, reloads the image and reruns the kernel, which must pass.
 
 Covergroups
 ~~~~~~~~~~~
@@ -208,9 +292,17 @@ the interrupt monitor counts each line's rising and falling edges; the trace sco
 out-of-order FP write-backs, late integer write-backs, interrupts and stream accesses.
 Verilator computes plain crosses but ``get_coverage()`` returns 0, so the environment dumps
 the hit count of every cover point at the end of the test into ``cover_counts.txt`` in the
-run folder (Verilator writes ``coverage.dat`` beside it); the test plan's cover points are
-named after these counts. Merging the counts of a regression and checking them against the
-plan is not implemented yet.
+run folder (Verilator writes ``coverage.dat`` beside it; each unit-bench test writes
+``build/unit/<bench>/cov/<test>.dat``). ``make cover-report`` (``run.py cover-report``)
+merges every run's counts and every coverage file (``verilator_coverage --write
+build/cover/merged.dat``) and lists each cover point of the test plan as ``HIT``, ``NOT HIT``
+or ``NOT COLLECTED`` with its count (``build/cover/report.txt``). A plan point
+``<group>.<point>`` is collected by a top-level count of that name (or ``<group>.<point>.<bin>``),
+or by a bench's or checker's cover property or covergroup point named ``c_<point>`` or
+``<point>`` under a hierarchy or name containing the group; the environment's groups
+(``axi_s``, ``axi_m``, ``axi_d``, ``irq``, ``trace``) are counted in every run, so a point
+of theirs without a count is not hit. Counts that the plan does not name are listed at the
+end. Coverage closure starts from this list.
 
 C++ cluster model
 -----------------
@@ -253,6 +345,35 @@ Independent checks
   compiles it with ``dtc`` (Debian ``device-tree-compiler``) for ``--dtb``. On the design the same
   programs run as top-level tests: the host wakes hart 0, and the trace scoreboard compares the
   design's commits with the model, which agrees with Spike.
+* **riscv-tests.** The official ISA suite (``dv/tests/fixtures/riscv-tests``, copied
+  unchanged with its licence and ``SOURCE``; ``isa/rv32*`` with the ``rv64*`` sources they
+  include, ``isa/macros`` and ``env/encoding.h``) runs in the project's own environment
+  (``dv/tests/cases/rv_env``): ``riscv_test.h`` boots hart 0 from ``BOOT_ADDR``, clears the
+  integer and FP registers, installs the suite's trap vector and ends pass, fail or an
+  unexpected trap by storing ``TESTNUM`` to ``tohost`` (Spike's exit) and to the hart's EOC
+  register; ``link.ld`` keeps the whole test in TCDM and pads the image to 64 bytes (a refill
+  of a line holding a never-written word answers with an error, which would fault the last
+  instructions of a test whose code ends the image). A line ``riscv-tests:<suite> <cfg>
+  <seed>`` of ``dv/tests/top.list`` stands for every test in the suite's ``Makefrag`` list;
+  each test is three runner entries: the model (``model/<cfg>/rv32ui-p-add``, TESTNUM must
+  be 1), Spike (``spike/<cfg>/rv32ui-p-add``: Spike's exit code must be 0 and its commit log
+  must match the model's) and the design (``sim/<cfg>/rv32ui-p-add/<seed>``: the host
+  program ``nj_host_rvtest.c`` requires EOC code 1, the trace and memory scoreboards compare
+  with the model). rv32ui, rv32um, rv32ua, rv32uf, rv32ud and rv32mi run at edge_main; all
+  but rv32ud at sensor_node (FLEN 32). Spike runs with ``--isa=rv32imafd_zicntr``
+  (``rv32imaf_zicntr`` at sensor_node); ``misa.X`` (set on the cluster's harts) and reads of
+  ``marchid`` and ``mimpid`` are not compared. The tests that cannot pass on the M-mode-only
+  hart are listed in ``dv/tests/known_failures.txt`` and the known issues with their reasons.
+* **Random multi-hart programs.** ``rnd_multi.<n>`` and ``reset_rerun.<n>`` (variant ``n``:
+  ``gen.py --variant n``, its own build folder) run a program that ``gen.py`` draws from seed
+  ``n`` on every hart at once: a private phase per hart (integer ALU, multiply and divide,
+  loads and stores of every size, forward branches, FP32 and, at FLEN 64, FP64 arithmetic,
+  fused multiply-add, division and square root, conversions, compares, classify, moves, FP
+  loads and stores, static and dynamic rounding modes) on its own TCDM region, then a shared
+  phase: commutative AMOs on shared words, an LR/SC increment loop, the hardware barrier and
+  reads of the final shared words. Spike runs all harts at once (``-p``) and each hart's
+  commits from ``main`` to ``rnd_private_end`` are compared with the stand-alone model's
+  (``run_spike_multi``); the design runs with the model in lock step for the whole program.
 * **NumPy.** Each kernel's generator script writes the inputs and the expected result; for
   reductions it computes the reference in the kernel's summation order (for example four
   partial sums for the dot product), so the tolerance only covers fused versus unfused
@@ -296,7 +417,18 @@ Test runner
 * ``python3 dv/run.py model --cfg <cfg> --test <test>`` runs a test on the stand-alone model;
 * ``python3 dv/run.py spike --cfg <cfg> --test <isa_test>`` compares model and Spike commit
   logs;
-* ``python3 dv/run.py build --cfg <cfg>`` only builds the simulation.
+* ``python3 dv/run.py build --cfg <cfg>`` only builds the simulation;
+* ``python3 dv/run.py cover-report`` merges the cover points of the last regression.
+
+Entry kinds of ``dv/tests/top.list``: ``<test> <cfg> <seed>`` (a folder of
+``dv/tests/cases``); ``<test>.<n> <cfg> <seed>`` (variant ``n`` of a generated test);
+``riscv-tests:<suite> <cfg> <seed>`` (every test of a riscv-tests suite, one entry each).
+Tests named ``isa_*`` and riscv-tests also get a Spike comparison of their commit logs,
+tests named ``rnd_*`` the multi-hart Spike comparison. A test may bring its own ``link.ld``;
+sections named ``.ext*`` (code and data in external memory) are written into ``ext.njx`` and
+loaded into the narrow master's memory agent and the model (``+ext_image``), and the agent's
+error ranges of ``plusargs.txt`` also go to the model, where instruction fetches from them
+fault.
 
 For debugging the bench while the integration is incomplete, ``NJ_DV_RTL=<dir>`` makes the
 runner take the RTL file lists from a copy of ``rtl/`` (for example under

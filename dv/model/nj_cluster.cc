@@ -2,6 +2,8 @@
 // and the commit log in Spike's --log-commits format.
 #include <cinttypes>
 #include <cstdio>
+#include <string>
+#include <vector>
 
 #include "nj_model.h"
 
@@ -50,6 +52,46 @@ unsigned Cluster::host_write(uint32_t addr, unsigned size, uint64_t data) {
 }
 
 void Cluster::wake(uint32_t mask) { ctrl_.write(-1, 0x044, mask, 0xf); }
+
+bool Cluster::load_ext_image(const std::string &path,
+                             std::vector<std::pair<uint32_t, uint8_t>> *bytes) {
+  FILE *f = std::fopen(path.c_str(), "rb");
+  if (!f) return false;
+  std::vector<uint8_t> d;
+  int ch;
+  while ((ch = std::fgetc(f)) != EOF) d.push_back(static_cast<uint8_t>(ch));
+  std::fclose(f);
+  auto le32 = [&](size_t p) {
+    return static_cast<uint32_t>(d[p]) | (static_cast<uint32_t>(d[p + 1]) << 8) |
+           (static_cast<uint32_t>(d[p + 2]) << 16) | (static_cast<uint32_t>(d[p + 3]) << 24);
+  };
+  if (d.size() < 8 || le32(0) != 0x31584A4Eu) return false;
+  const uint32_t n = le32(4);
+  size_t p = 8;
+  for (uint32_t s = 0; s < n; s++) {
+    if (p + 8 > d.size()) return false;
+    const uint32_t addr = le32(p);
+    const uint32_t len = le32(p + 4);
+    p += 8;
+    if (p + len > d.size()) return false;
+    for (uint32_t i = 0; i < len; i++) {
+      mem_.write_ext(addr + i, 1, d[p + i]);
+      if (bytes) bytes->push_back({addr + i, d[p + i]});
+    }
+    p += (len + 7u) & ~7u;
+  }
+  return true;
+}
+
+void Cluster::reset_keep_memory() {
+  ctrl_.reset();
+  ext_irq_ = 0;
+  for (unsigned h = 0; h < cfg_.num_harts; h++) {
+    const bool ls = harts_[h]->lockstep;
+    harts_[h] = std::make_unique<Hart>(*this, h);
+    harts_[h]->set_lockstep(ls);
+  }
+}
 
 bool Cluster::step_all() {
   bool progress = false;

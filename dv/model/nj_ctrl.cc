@@ -16,6 +16,25 @@ Ctrl::Ctrl(Cluster &cl) : cl_(cl), boot_addr_(cl.cfg().boot_addr_reset & ~3u) {
   for (auto &m : mtimecmp_) m = ~0ull;
 }
 
+void Ctrl::reset() {
+  boot_addr_ = cl_.cfg().boot_addr_reset & ~3u;
+  run_ = 0;
+  wake_irq_ = 0;
+  for (auto &e : eoc_) e = 0;
+  eoc_done_ = 0;
+  irq_status_ = 0;
+  irq_enable_ = 0;
+  for (auto &m : msip_) m = 0;
+  mtime_ = 0;
+  for (auto &m : mtimecmp_) m = ~0ull;
+  barrier_mask_ = 0xff;
+  barrier_arrived_ = 0;
+  barrier_count_ = 0;
+  barrier_release_ = 0;
+  perf_ctrl_ = 1;
+  perf_shadow_ = {};
+}
+
 void Ctrl::eoc_event() {
   // EOC interrupt: every woken hart has written its EOC register.
   if (run_ != 0 && (eoc_done_ & run_) == run_) irq_status_ |= 1u;

@@ -64,6 +64,7 @@ uint32_t Hart::pending_irqs() const {
   if (c.msip(index_)) mip |= 1u << 3;
   if (c.mtip(index_)) mip |= 1u << 7;
   if (c.wake_irq(index_)) mip |= 1u << 19;
+  if ((cl_.ext_irq() >> index_) & 1u) mip |= 1u << 11;
   if (memerr_ & 1u) mip |= 1u << 17;
   mip |= 1u << 16;  // the model's FP subsystem is always idle between instructions
   return mip;
@@ -106,6 +107,31 @@ bool Hart::take_interrupt(Step &st) {
   return false;
 }
 
+void Hart::apply_amo(uint32_t addr, uint32_t f5, uint32_t src, uint32_t design_rd) {
+  // SC (the only deferred atomic): 0 is success.
+  if (f5 == 3 && design_rd == 0) store(addr, 4, src);
+}
+
+bool Hart::take_interrupt_code(unsigned code, Step &st, const char **why) {
+  *why = nullptr;
+  if (!((mstatus_ >> 3) & 1u)) {
+    *why = "mstatus.MIE is 0";
+  } else if (!((mie_ >> code) & 1u)) {
+    *why = "the interrupt is not enabled in mie";
+  } else if (frep_.active) {
+    *why = "inside an frep window";
+  } else if ((code == 3 || code == 11) && !((pending_irqs() >> code) & 1u)) {
+    *why = "the model has no such interrupt pending";
+  }
+  if (*why) return false;
+  st.valid = true;
+  st.irq = true;
+  st.pc = pc_;
+  trap(0x80000000u | code, 0, st);
+  sleeping_ = false;
+  return true;
+}
+
 void Hart::step(Step &st) {
   st = Step();
   if (!running_) return;
@@ -137,6 +163,11 @@ void Hart::step(Step &st) {
       trap(kInstrFault, pc_, st);
       return;
     }
+    if (cl_.mem().ext_err(pc_, 4)) {
+      // The line's refill answered with an AXI error: precise fault on execution.
+      trap(kInstrFault, pc_, st);
+      return;
+    }
     w = cl_.mem().read_ext(pc_, 4);
   } else {
     w = cl_.mem().read_tcdm(pc_, 4);
@@ -163,6 +194,11 @@ Access Hart::load(uint32_t addr, unsigned size, uint64_t &data, bool &vol) {
   }
   if (off < c.tcdm_bytes) {
     data = cl_.mem().read_tcdm(addr, size);
+    // Lock step with several harts: data another hart stored last may reach this hart's
+    // load earlier or later than the commit traces say (polling loops): the design's value.
+    if (lockstep && cl_.running_harts() > 1 && cl_.written_by_other(addr, size, index_)) {
+      vol = true;
+    }
     return Access::Ok;
   }
   if (off < kCtrlOffset || off >= kReservedOffset) return Access::Fault;
@@ -187,6 +223,7 @@ Access Hart::store(uint32_t addr, unsigned size, uint64_t data) {
   }
   if (off < c.tcdm_bytes) {
     cl_.mem().write_tcdm(addr, size, data);
+    cl_.note_writer(addr, size, index_);
     // A store clears any hart's reservation on that word.
     for (unsigned h = 0; h < c.num_harts; h++) {
       Hart &o = cl_.hart(h);
@@ -492,6 +529,25 @@ void Hart::exec_amo(uint32_t insn, Step &st) {
   st.mem_valid = true;
   st.mem_addr = addr;
   st.mem_size = 4;
+  // Lock step with several harts: the harts' atomics meet in the bank in an order the
+  // commit traces do not give. The values they return are the design's (volatile); an AMO
+  // updates the model's memory with the model's value (the tests use commutative
+  // operations on contended words, so the final memory does not depend on the order); an
+  // SC writes when the design's write-back reports success.
+  bool amo_vol = false;
+  if (lockstep && cl_.running_harts() > 1) {
+    if (f5 == 3 && rd != 0) {
+      st.amo_deferred = true;
+      st.amo_addr = addr;
+      st.amo_f5 = f5;
+      st.amo_src = src;
+      resv_valid_ = false;
+      write_rd(rd, 1u, st, true);
+      pc_ += 4;
+      return;
+    }
+    amo_vol = true;
+  }
   if (f5 == 2) {  // LR
     resv_valid_ = true;
     resv_addr_ = addr;
@@ -502,6 +558,8 @@ void Hart::exec_amo(uint32_t insn, Step &st) {
   if (f5 == 3) {  // SC
     const bool ok = resv_valid_ && resv_addr_ == addr;
     resv_valid_ = false;
+    // A failed SC accesses no memory (and is logged without an address, as Spike does).
+    st.mem_valid = ok;
     if (ok) {
       st.mem_store = true;
       st.mem_data = src;
@@ -527,7 +585,7 @@ void Hart::exec_amo(uint32_t insn, Step &st) {
   st.mem_store = true;
   st.mem_data = r;
   store(addr, 4, r);
-  write_rd(rd, old, st);
+  write_rd(rd, old, st, amo_vol);
   pc_ += 4;
 }
 

@@ -71,6 +71,12 @@ struct Step {
   bool mem_store = false;
   uint64_t mem_data = 0;
   unsigned mem_size = 0;
+  // Lock step with several harts running: an SC whose memory effect waits for the design's
+  // result (the bank's order of the harts' atomics decides it).
+  bool amo_deferred = false;
+  uint32_t amo_addr = 0;
+  uint32_t amo_f5 = 0;
+  uint32_t amo_src = 0;
 };
 
 // TCDM, external memory and defined-byte tracking.
@@ -83,6 +89,15 @@ class Memory {
   bool tcdm_defined(uint32_t addr) const;
   uint64_t read_ext(uint32_t addr, unsigned size) const;
   void write_ext(uint32_t addr, unsigned size, uint64_t data);
+  // External ranges [lo, hi] that answer with an AXI error (the bench's memory agent):
+  // an instruction fetched from them is an instruction access fault.
+  void add_ext_err(uint32_t lo, uint32_t hi) { ext_err_.push_back({lo, hi}); }
+  bool ext_err(uint32_t addr, unsigned size) const {
+    for (const auto &r : ext_err_) {
+      if (!(addr + size - 1 < r.first || addr > r.second)) return true;
+    }
+    return false;
+  }
   uint32_t tcdm_bytes() const { return static_cast<uint32_t>(tcdm_.size()); }
 
  private:
@@ -90,6 +105,7 @@ class Memory {
   std::vector<uint8_t> tcdm_;
   std::vector<uint8_t> defined_;
   std::unordered_map<uint32_t, uint8_t> ext_;
+  std::vector<std::pair<uint32_t, uint32_t>> ext_err_;
 };
 
 class Cluster;
@@ -110,6 +126,8 @@ class Ctrl {
   bool wake_irq(unsigned h) const { return (wake_irq_ >> h) & 1u; }
   void tick(uint64_t n) { mtime_ += n; }
   void eoc_event();
+  // The cluster's reset: every register to its reset value.
+  void reset();
   uint32_t boot_addr() const { return boot_addr_; }
   bool barrier_waiting(unsigned h) const { return (barrier_arrived_ >> h) & 1u; }
 
@@ -182,6 +200,10 @@ class Hart {
   void step(Step &st);
   // Lock step: the design entered a trap vector for an interrupt.
   bool take_interrupt(Step &st);
+  // Lock step: the design took interrupt `code` before the model's next instruction. Takes
+  // it when the model's state allows it (mstatus.MIE, mie, no frep window, and pending
+  // where the model knows the source: MSIP, MEIP); else returns false and the reason.
+  bool take_interrupt_code(unsigned code, Step &st, const char **why);
   uint32_t pending_irqs() const;
   bool running() const { return running_; }
   bool sleeping() const { return sleeping_; }
@@ -200,6 +222,9 @@ class Hart {
     return ((mstatus_ >> 3) & 1u) && (pending_irqs() & mie_) != 0;
   }
   bool in_frep_window() const { return frep_.active; }
+  // Lock step: the memory effect of a deferred SC (Step::amo_deferred) given the result
+  // the design returned.
+  void apply_amo(uint32_t addr, uint32_t f5, uint32_t src, uint32_t design_rd);
   uint64_t f(unsigned r) const { return f_[r]; }
   bool lockstep = false;
   uint64_t stream_accesses = 0;  // stream pops and pushes (cover point)
@@ -289,6 +314,33 @@ class Cluster {
   // can make progress.
   bool step_all();
   void wake(uint32_t mask);
+  // Last hart to store to each TCDM word (lock step: a load of a word another hart wrote
+  // last is volatile, since the harts' order at the banks is the design's).
+  void note_writer(uint32_t addr, unsigned size, unsigned hart) {
+    for (uint32_t a = addr & ~3u; a < addr + size; a += 4) writer_[a] = static_cast<uint8_t>(hart);
+  }
+  bool written_by_other(uint32_t addr, unsigned size, unsigned hart) const {
+    for (uint32_t a = addr & ~3u; a < addr + size; a += 4) {
+      auto it = writer_.find(a);
+      if (it != writer_.end() && it->second != hart) return true;
+    }
+    return false;
+  }
+  unsigned running_harts() const {
+    unsigned n = 0;
+    for (const auto &h : harts_) n += h->running() ? 1u : 0u;
+    return n;
+  }
+  // The cluster's reset: harts and the control block to reset values; TCDM contents and
+  // the map of defined bytes are kept (as in the SRAM).
+  void reset_keep_memory();
+  // External interrupt lines irq_ext_i (bit per hart).
+  void set_ext_irq(uint32_t mask) { ext_irq_ = mask; }
+  // External-memory image (NJX1: magic, count, then per section address, length and the
+  // bytes padded to 8) into the external memory; the bytes also go to *bytes when given.
+  bool load_ext_image(const std::string &path,
+                      std::vector<std::pair<uint32_t, uint8_t>> *bytes = nullptr);
+  uint32_t ext_irq() const { return ext_irq_; }
   uint64_t steps() const { return steps_; }
   std::string log_path;  // commit log in Spike's format (stand-alone runs)
   void log_step(const Step &st, unsigned h);
@@ -298,6 +350,8 @@ class Cluster {
   Cfg cfg_;
   Memory mem_;
   Ctrl ctrl_;
+  uint32_t ext_irq_ = 0;
+  std::unordered_map<uint32_t, uint8_t> writer_;
   std::vector<std::unique_ptr<Hart>> harts_;
   uint64_t steps_ = 0;
   unsigned rr_ = 0;

@@ -10,9 +10,15 @@
 // Values the model cannot know (counters, timer, stream status, peripheral errors) are
 // taken from the design and written into the model's register.
 //
-// A trap record that the model does not reproduce as an exception is an interrupt (the
-// core reports an interrupt as a trap record for the instruction it displaced); the model
-// then takes its highest-priority pending and enabled interrupt.
+// Interrupts: the core reports an interrupt as a trap record for the instruction it
+// displaced, and the monitor passes the core's mcause, which holds the trap's cause in that
+// cycle. A trap record with an interrupt cause makes the model take that same interrupt
+// before the displaced instruction, at the same point of the program as the design, after
+// checking that the model's state allows it (mstatus.MIE, mie, outside an frep window, and
+// pending where the model knows the source: MSIP written by a hart, MEIP from the bench).
+// The model's vector is compared with the PC of the next commit; the handler's reads of
+// mcause and mepc compare the cause and the return address. Timer and local interrupts
+// come from design timing (mtime, FP idle, bus error), which the model does not follow.
 #include <cinttypes>
 #include <cstdarg>
 #include <cstdio>
@@ -30,6 +36,10 @@ struct LateWrite {
   uint32_t data;
   bool vol;
   uint32_t pc;
+  bool amo = false;  // deferred atomic: apply its memory effect with the design's value
+  uint32_t amo_addr = 0;
+  uint32_t amo_f5 = 0;
+  uint32_t amo_src = 0;
 };
 
 struct HartSb {
@@ -45,6 +55,10 @@ struct HartSb {
   uint64_t irqs = 0;
   uint64_t stream_pops = 0;
   uint64_t fp_ooo = 0;
+  uint64_t irq_class[4] = {};  // MSI, MTI, MEI, local
+  uint64_t irq_nested = 0;
+  uint64_t irq_in_wfi = 0;
+  unsigned irq_depth = 0;
 };
 
 std::unique_ptr<nj::Cluster> g_cl;
@@ -52,6 +66,8 @@ std::vector<HartSb> g_sb;
 int g_errors = 0;
 unsigned g_flen = 64;
 constexpr int kMaxMessages = 20;
+int g_mem_mismatches = 0;
+constexpr int kMaxMemMessages = 32;
 
 void error(unsigned h, const char *fmt, ...) __attribute__((format(printf, 2, 3)));
 
@@ -131,6 +147,7 @@ int nj_sb_init(int cfg_sel, int hart_id_base) {
   for (unsigned h = 0; h < cfg.num_harts; h++) g_cl->hart(h).set_lockstep(true);
   g_sb.assign(cfg.num_harts, HartSb());
   g_errors = 0;
+  g_mem_mismatches = 0;
   nj_host_set_ref_read(ref_read);
   return static_cast<int>(cfg.num_harts);
 }
@@ -143,7 +160,8 @@ void nj_sb_host_write(int addr, int size, long long data) {
 }
 
 // One integer commit or trap record.
-int nj_sb_int(int hart, int pc, int insn, int trap, int rd_we, int rd_late, int rd, int data) {
+int nj_sb_int(int hart, int pc, int insn, int trap, int cause, int rd_we, int rd_late, int rd,
+              int data) {
   if (!g_cl) return 0;
   const unsigned h = static_cast<unsigned>(hart);
   HartSb &s = g_sb[h];
@@ -151,14 +169,26 @@ int nj_sb_int(int hart, int pc, int insn, int trap, int rd_we, int rd_late, int 
   const int before = g_errors;
   s.commits++;
   nj::Step st;
-  if (trap && ht.irq_would_be_taken() && !ht.in_frep_window()) {
-    ht.take_interrupt(st);
+  const uint32_t ucause = static_cast<uint32_t>(cause);
+  if (trap && (ucause >> 31)) {
+    const unsigned code = ucause & 0x1fu;
+    const bool wfi = ht.sleeping();
+    const char *why = nullptr;
+    if (!ht.take_interrupt_code(code, st, &why)) {
+      error(h, "design took interrupt %u displacing pc 0x%08x; model: %s", code, pc, why);
+      return g_errors - before;
+    }
     s.irqs++;
+    s.irq_class[code == 3 ? 0 : code == 7 ? 1 : code == 11 ? 2 : 3]++;
+    if (s.irq_depth > 0) s.irq_nested++;
+    if (wfi) s.irq_in_wfi++;
+    s.irq_depth++;
     if (st.pc != static_cast<uint32_t>(pc)) {
-      error(h, "interrupt at pc 0x%08x, model pc 0x%08" PRIx32, pc, st.pc);
+      error(h, "interrupt %u displaced pc 0x%08x, model's next pc 0x%08" PRIx32, code, pc, st.pc);
     }
     return g_errors - before;
   }
+  if (!trap && static_cast<uint32_t>(insn) == 0x30200073u && s.irq_depth > 0) s.irq_depth--;
   if (!ht.running()) {
     error(h, "commit at pc 0x%08x while the model's hart is parked", pc);
     return g_errors - before;
@@ -171,6 +201,9 @@ int nj_sb_int(int hart, int pc, int insn, int trap, int rd_we, int rd_late, int 
   if (st.pc != static_cast<uint32_t>(pc) || st.insn != static_cast<uint32_t>(insn)) {
     error(h, "commit pc 0x%08x insn 0x%08x, model pc 0x%08" PRIx32 " insn 0x%08" PRIx32, pc,
           insn, st.pc, st.insn);
+  }
+  if (trap && st.trap && st.cause != ucause) {
+    error(h, "pc 0x%08x: exception cause design %u, model %" PRIu32, pc, ucause, st.cause);
   }
   if (static_cast<bool>(trap) != st.trap) {
     if (trap && !st.trap) {
@@ -186,8 +219,12 @@ int nj_sb_int(int hart, int pc, int insn, int trap, int rd_we, int rd_late, int 
       error(h, "pc 0x%08x: rd write design %d x%d, model %d x%" PRIu32, pc, design_we ? 1 : 0,
             rd, model_we ? 1 : 0, st.rd);
     } else if (rd_late) {
-      s.late.push_back(LateWrite{st.rd, st.rd_val, st.rd_volatile, st.pc});
+      s.late.push_back(LateWrite{st.rd, st.rd_val, st.rd_volatile, st.pc, st.amo_deferred,
+                                 st.amo_addr, st.amo_f5, st.amo_src});
     } else if (rd_we) {
+      if (st.amo_deferred) {
+        ht.apply_amo(st.amo_addr, st.amo_f5, st.amo_src, static_cast<uint32_t>(data));
+      }
       if (st.rd_volatile) {
         ht.set_x(st.rd, static_cast<uint32_t>(data));
       } else if (st.rd_val != static_cast<uint32_t>(data)) {
@@ -212,6 +249,10 @@ int nj_sb_int_wb(int hart, int rd, int data) {
   s.late_writes++;
   for (auto it = s.late.begin(); it != s.late.end(); ++it) {
     if (it->rd != static_cast<uint32_t>(rd)) continue;
+    if (it->amo) {
+      g_cl->hart(h).apply_amo(it->amo_addr, it->amo_f5, it->amo_src,
+                              static_cast<uint32_t>(data));
+    }
     if (it->vol) {
       g_cl->hart(h).set_x(it->rd, static_cast<uint32_t>(data));
     } else if (it->data != static_cast<uint32_t>(data)) {
@@ -292,6 +333,11 @@ long long nj_sb_cover(int point) {
       case 1: n += static_cast<long long>(s.late_writes); break;
       case 2: n += static_cast<long long>(s.irqs); break;
       case 3: n += static_cast<long long>(s.stream_pops); break;
+      case 4: case 5: case 6: case 7:
+        n += static_cast<long long>(s.irq_class[point - 4]);
+        break;
+      case 8: n += static_cast<long long>(s.irq_nested); break;
+      case 9: n += static_cast<long long>(s.irq_in_wfi); break;
       default: break;
     }
   }
@@ -299,6 +345,40 @@ long long nj_sb_cover(int point) {
 }
 
 int nj_sb_errors() { return g_errors; }
+
+// The cluster's reset under traffic: the model's harts and control block return to reset
+// (TCDM contents kept), every pending comparison is dropped; errors so far are kept.
+void nj_sb_reset() {
+  if (!g_cl) return;
+  g_cl->reset_keep_memory();
+  g_sb.assign(g_cl->cfg().num_harts, HartSb());
+}
+
+// External interrupt lines driven by the bench (bit per hart).
+void nj_sb_ext_irq(int mask) {
+  if (g_cl) g_cl->set_ext_irq(static_cast<uint32_t>(mask));
+}
+
+int nj_sb_mem_mismatches() { return g_mem_mismatches; }
+
+// External-memory image for the narrow master's memory agent and the model: loads the
+// file into the model; nj_sb_ext_byte hands its bytes to the agent one at a time.
+std::vector<std::pair<uint32_t, uint8_t>> g_ext_bytes;
+int nj_sb_ext_image(const char *path) {
+  g_ext_bytes.clear();
+  if (!g_cl || !g_cl->load_ext_image(path, &g_ext_bytes)) return -1;
+  return static_cast<int>(g_ext_bytes.size());
+}
+int nj_sb_ext_byte(int i, int *addr, int *data) {
+  if (i < 0 || static_cast<size_t>(i) >= g_ext_bytes.size()) return 0;
+  *addr = static_cast<int>(g_ext_bytes[static_cast<size_t>(i)].first);
+  *data = g_ext_bytes[static_cast<size_t>(i)].second;
+  return 1;
+}
+// An external range the memory agent answers with an error.
+void nj_sb_ext_err(int lo, int hi) {
+  if (g_cl) g_cl->mem().add_ext_err(static_cast<uint32_t>(lo), static_cast<uint32_t>(hi));
+}
 
 // Next run of 64-bit TCDM words with at least one byte the model has defined, at or after
 // byte address from: [lo, hi) as byte addresses. Returns 0 when there is none.
@@ -335,10 +415,12 @@ int nj_sb_mem_check(int addr, long long data) {
     if (m != d) bad++;
   }
   if (bad) {
-    g_errors++;
-    if (g_errors <= kMaxMessages) {
-      std::printf("SB ERROR: memory 0x%08" PRIx32 ": design 0x%016llx, model 0x%016" PRIx64 "\n",
+    g_mem_mismatches++;
+    if (g_mem_mismatches <= kMaxMemMessages) {
+      std::printf("MEM SB ERROR: 0x%08" PRIx32 ": design 0x%016llx, model 0x%016" PRIx64 "\n",
                   a, static_cast<unsigned long long>(data), g_cl->mem().read_tcdm(a, 8));
+    } else if (g_mem_mismatches == kMaxMemMessages + 1) {
+      std::printf("MEM SB: further mismatching words are counted, not printed\n");
     }
   }
   return bad ? 1 : 0;

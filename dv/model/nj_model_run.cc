@@ -4,7 +4,8 @@
 // compared with Spike). Writes the commit log in Spike's --log-commits format.
 //
 //   nj_model_run --cfg <edge_main|sensor_node> --image <bin> [--host <so>] [--dir <dir>]
-//                [--log <file>] [--boot] [--max-steps <n>] [--peek <addr>]...
+//                [--log <file>] [--boot] [--wake <mask>] [--max-steps <n>] [--peek <addr>]...
+//                [--ext-image <njx>] [--ext-err <lo>:<hi>]...
 #include <cinttypes>
 #include <cstdio>
 #include <cstdlib>
@@ -51,6 +52,9 @@ bool load_image(nj::Cluster &cl, const std::string &path) {
 int main(int argc, char **argv) {
   std::string cfg_name = "edge_main", image, host, dir = ".", log;
   bool boot = false;
+  std::string ext_image;
+  std::vector<std::string> ext_errs;
+  uint32_t wake_mask = 1;
   std::vector<uint32_t> peeks;
   uint64_t max_steps = 50000000;
   for (int i = 1; i < argc; i++) {
@@ -62,6 +66,9 @@ int main(int argc, char **argv) {
     else if (a == "--dir") dir = next();
     else if (a == "--log") log = next();
     else if (a == "--boot") boot = true;
+    else if (a == "--ext-image") ext_image = next();
+    else if (a == "--ext-err") ext_errs.push_back(next());
+    else if (a == "--wake") wake_mask = static_cast<uint32_t>(std::strtoul(next().c_str(), nullptr, 0));
     else if (a == "--peek")
       peeks.push_back(static_cast<uint32_t>(std::strtoul(next().c_str(), nullptr, 0)));
     else if (a == "--max-steps") max_steps = std::strtoull(next().c_str(), nullptr, 0);
@@ -74,6 +81,16 @@ int main(int argc, char **argv) {
   nj::Cluster cl(nj::Cfg::select(sel));
   g_cl = &cl;
   if (!log.empty()) cl.log_file = std::fopen(log.c_str(), "w");
+  if (!ext_image.empty() && !cl.load_ext_image(ext_image)) {
+    std::printf("TEST FAILED: cannot read external image %s\n", ext_image.c_str());
+    return 1;
+  }
+  for (const std::string &r : ext_errs) {
+    const size_t c = r.find(':');
+    if (c == std::string::npos) continue;
+    cl.mem().add_ext_err(static_cast<uint32_t>(std::strtoul(r.substr(0, c).c_str(), nullptr, 16)),
+                         static_cast<uint32_t>(std::strtoul(r.substr(c + 1).c_str(), nullptr, 16)));
+  }
   int failures = 0;
   std::string reason;
 
@@ -83,7 +100,7 @@ int main(int argc, char **argv) {
       std::printf("TEST FAILED: cannot read image %s\n", image.c_str());
       return 1;
     }
-    cl.wake(1);
+    cl.wake(wake_mask);
     uint64_t n = 0;
     uint32_t eoc = 0;
     while (n < max_steps) {
@@ -134,6 +151,23 @@ int main(int argc, char **argv) {
         }
         case NJ_HOST_DELAY:
           for (uint32_t k = 0; k < addr / 2 + 1; k++) cl.step_all();
+          break;
+        case NJ_HOST_WRITE_BURST:
+          for (int b = 0; b < size && resp == 0; b++) {
+            resp = static_cast<int>(cl.host_write(addr + 8u * static_cast<uint32_t>(b), 8,
+                                                  nj_host_burst_word(b)));
+          }
+          break;
+        case NJ_HOST_RESET:
+          // The cluster's reset: harts parked, the control block's state cleared, TCDM
+          // contents kept (the host reloads the image).
+          cl.reset_keep_memory();
+          break;
+        case NJ_HOST_EXT_IRQ:
+          cl.set_ext_irq(addr);
+          break;
+        case NJ_HOST_NOW:
+          rdata = cl.steps();
           break;
         case NJ_HOST_DONE:
           if (static_cast<int64_t>(wdata) != 0) {

@@ -30,11 +30,12 @@ class nj_env #(
           .IW(4)
       ) d_vif,
       virtual nj_irq_if irq_vif,
+      virtual nj_tb_ctl_if ctl_vif,
       virtual nj_trace_if trace_vifs[NumHarts], int unsigned cfg_sel, int unsigned cluster_base);
     this.cfg_sel = cfg_sel;
     this.cluster_base = cluster_base;
     irq = new(irq_vif);
-    host = new(s_vif, irq);
+    host = new(s_vif, irq, ctl_vif);
     narrow = new("axi_m", m_vif);
     dma = new("axi_d", d_vif);
     for (int h = 0; h < NumHarts; h++) tmon[h] = new(trace_vifs[h], h);
@@ -64,7 +65,36 @@ class nj_env #(
     $fdisplay(fd, "trace.int_late_wb %0d", nj_sb_cover(1));
     $fdisplay(fd, "trace.irq_taken %0d", nj_sb_cover(2));
     $fdisplay(fd, "trace.stream_pop %0d", nj_sb_cover(3));
+    $fdisplay(fd, "trace.irq_taken.msi %0d", nj_sb_cover(4));
+    $fdisplay(fd, "trace.irq_taken.mti %0d", nj_sb_cover(5));
+    $fdisplay(fd, "trace.irq_taken.mei %0d", nj_sb_cover(6));
+    $fdisplay(fd, "trace.irq_taken.local %0d", nj_sb_cover(7));
+    $fdisplay(fd, "trace.irq_nested %0d", nj_sb_cover(8));
+    $fdisplay(fd, "trace.irq_in_wfi %0d", nj_sb_cover(9));
+    $fdisplay(fd, "tcdm.bank_sb_reads %0d", bank_sb_reads);
+    $fdisplay(fd, "axi_s.burst_write %0d", host.bursts_written);
+    $fdisplay(fd, "env.reset_under_traffic %0d", host.resets);
     $fclose(fd);
+  endfunction
+
+  // +ext_image=<njx>: code and data in external memory, into the narrow master's memory
+  // agent and the model; the agent's error ranges also go to the model (instruction fetches
+  // there fault).
+  function void load_ext();
+    string path;
+    int n;
+    int a;
+    int d;
+    if (narrow.cfg.slverr_en) nj_sb_ext_err(int'(narrow.cfg.slverr_lo), int'(narrow.cfg.slverr_hi));
+    if (narrow.cfg.decerr_en) nj_sb_ext_err(int'(narrow.cfg.decerr_lo), int'(narrow.cfg.decerr_hi));
+    if (!$value$plusargs("ext_image=%s", path)) return;
+    n = nj_sb_ext_image(path);
+    if (n < 0) fail({"cannot read the external image ", path});
+    for (int i = 0; i < n; i++) begin
+      void'(nj_sb_ext_byte(i, a, d));
+      narrow.mem[32'(a)] = 8'(d);
+    end
+    $display("ENV: %0d bytes of external image loaded", n);
   endfunction
 
   task automatic run();
@@ -79,6 +109,7 @@ class nj_env #(
     if (!$value$plusargs("test_dir=%s", test_dir)) test_dir = ".";
     void'($value$plusargs("timeout_us=%d", timeout_us));
     void'(nj_sb_init(int'(cfg_sel), 0));
+    load_ext();
     if (nj_host_start(so_path, image, test_dir, cfg_sel, cluster_base) != 0) begin
       fail("cannot start the host program");
     end
@@ -109,9 +140,19 @@ class nj_env #(
     if (dma.errors) reasons = {reasons, $sformatf(" %0d axi_d protocol errors;", dma.errors)};
     if (irq.errors) reasons = {reasons, " unexpected error interrupt;"};
     if (msb.errors) reasons = {reasons, $sformatf(" %0d final-memory read errors;", msb.errors)};
+    if (msb.mismatches) begin
+      reasons = {reasons, $sformatf(" %0d final-memory words differ from the model;",
+                                    msb.mismatches)};
+    end
+    if (bank_sb_errors) begin
+      reasons = {reasons, $sformatf(" %0d TCDM bank reads differ from the last write;",
+                                    bank_sb_errors)};
+    end
     dump_cover();
     $display("ENV: %0d host accesses, axi_m bursts outstanding at end %0d", host.accesses,
              narrow.busy());
+    $display("ENV: TCDM bank scoreboard checked %0d reads, %0d mismatches", bank_sb_reads,
+             bank_sb_errors);
     if (reasons != "") fail(reasons);
     $display("TEST PASSED");
     $finish;

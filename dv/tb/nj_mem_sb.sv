@@ -2,11 +2,16 @@
 // of TCDM words holding bytes the model has defined (loaded or written) through the host
 // slave with INCR bursts of up to 256 beats within 4 KiB, and compares every word with the
 // model. An error response inside a defined run is an error (words outside the runs were
-// never written and may hold uncorrectable random contents).
+// never written and may hold uncorrectable random contents). Every mismatching word is
+// counted (mismatches) and the first ones are printed with address, design and model value;
+// the closing line gives the count and the address range of all mismatches.
 class nj_mem_sb;
   nj_axi_host_agent host;
   int unsigned errors = 0;
   int unsigned words = 0;
+  int unsigned mismatches = 0;
+  bit [31:0] first_bad = 0;
+  bit [31:0] last_bad = 0;
 
   function new(nj_axi_host_agent host);
     this.host = host;
@@ -25,6 +30,10 @@ class nj_mem_sb;
       from = hi;
     end
     $display("MEM SB: compared %0d words in %0d runs", words, runs);
+    if (mismatches) begin
+      $display("MEM SB: %0d words differ from the model, first 0x%08h, last 0x%08h", mismatches,
+               first_bad, last_bad);
+    end
   endtask
 
   task automatic read_run(int lo, int hi);
@@ -44,7 +53,11 @@ class nj_mem_sb;
         $display("MEM SB ERROR: burst read 0x%08h response %0d", a, resp);
       end
       foreach (data[i]) begin
-        errors += nj_tb_pkg::nj_sb_mem_check(int'(a + 8 * i), longint'(data[i]));
+        if (nj_tb_pkg::nj_sb_mem_check(int'(a + 8 * i), longint'(data[i])) != 0) begin
+          if (mismatches == 0) first_bad = a + 8 * i;
+          last_bad = a + 8 * i;
+          mismatches++;
+        end
         words++;
       end
       a += beats * 8;

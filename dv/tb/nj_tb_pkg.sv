@@ -8,8 +8,16 @@ package nj_tb_pkg;
     HostWrite = 1,
     HostWaitIrq = 2,
     HostDelay = 3,
-    HostDone = 4
+    HostDone = 4,
+    HostWriteBurst = 5,
+    HostReset = 6,
+    HostExtIrq = 7,
+    HostNow = 8
   } nj_host_kind_e;
+
+  // Counts of the TCDM bank shadow-memory scoreboard (nj_tcdm_bank_sb, bound in every bank).
+  int unsigned bank_sb_reads = 0;
+  int unsigned bank_sb_errors = 0;
 
   // Host mailbox (dv/tb/dpi/nj_host_harness.cc).
   import "DPI-C" function int nj_host_start(
@@ -30,6 +38,7 @@ package nj_tb_pkg;
     input int resp
   );
   import "DPI-C" function void nj_host_join();
+  import "DPI-C" function longint unsigned nj_host_burst_word(input int i);
   import "DPI-C" function string nj_host_fail_reason_sv();
 
   // Model and scoreboards (dv/model/nj_model_dpi.cc).
@@ -47,6 +56,7 @@ package nj_tb_pkg;
     input int pc,
     input int insn,
     input int trap,
+    input int cause,
     input int rd_we,
     input int rd_late,
     input int rd,
@@ -67,6 +77,19 @@ package nj_tb_pkg;
     input longint data
   );
   import "DPI-C" function int nj_sb_final();
+  import "DPI-C" function void nj_sb_reset();
+  import "DPI-C" function void nj_sb_ext_irq(input int mask);
+  import "DPI-C" function int nj_sb_mem_mismatches();
+  import "DPI-C" function int nj_sb_ext_image(input string path);
+  import "DPI-C" function int nj_sb_ext_byte(
+    input int i,
+    output int addr,
+    output int data
+  );
+  import "DPI-C" function void nj_sb_ext_err(
+    input int lo,
+    input int hi
+  );
   import "DPI-C" function longint nj_sb_cover(input int point);
   import "DPI-C" function int nj_sb_mem_range(
     input int from,

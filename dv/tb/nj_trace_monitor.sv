@@ -34,6 +34,7 @@ class nj_trace_monitor;
             int'(vif.int_rec.pc),
             int'(vif.int_rec.instr),
             int'(vif.int_rec.trap),
+            int'(vif.mcause),
             int'(vif.int_rec.rd_we),
             int'(vif.int_rec.rd_late),
             int'(vif.int_rec.rd),

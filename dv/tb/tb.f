@@ -4,5 +4,7 @@
 ../agents/axi/nj_axi_if.sv
 ../agents/irq/nj_irq_if.sv
 nj_trace_if.sv
+nj_tb_ctl_if.sv
 nj_tb_pkg.sv
+nj_tcdm_bank_sb.sv
 tb_top.sv

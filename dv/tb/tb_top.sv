@@ -6,6 +6,9 @@
 // values of the Q-channel, DMI, MBIST, external interrupt and RTC inputs, and connects the
 // three AXI ports, the interrupt lines and each hart's commit trace
 // (u_cluster.u_body.gen_hart[h].u_core_complex.trace_*) to the environment nj_tb_pkg::nj_env.
+// The test-bench control interface lets the host program assert the cluster's resets in the
+// middle of a run and drive the external interrupt lines; a shadow-memory checker is bound
+// into every TCDM bank (nj_tcdm_bank_sb).
 // The configuration comes from the macro NJ_CFG_SEL (0 edge_main, 1 sensor_node).
 `ifndef NJ_CFG_SEL
 `define NJ_CFG_SEL 0
@@ -85,6 +88,45 @@ module tb_top;
     soc_rst_n <= 1'b1;
   end
 
+  // Reset under traffic: a request from the host program asserts both resets at once
+  // (asynchronously) and each is released at an edge of its own clock.
+  nj_tb_ctl_if u_ctl_if (.clk(clk));
+  logic rst_hold;
+  logic soc_rst_hold;
+  logic dut_rst_n;
+  logic dut_soc_rst_n;
+
+  always @(posedge clk or posedge u_ctl_if.rst_req) begin
+    if (u_ctl_if.rst_req) rst_hold <= 1'b1;
+    else rst_hold <= 1'b0;
+  end
+  always @(posedge soc_clk or posedge u_ctl_if.rst_req) begin
+    if (u_ctl_if.rst_req) soc_rst_hold <= 1'b1;
+    else soc_rst_hold <= 1'b0;
+  end
+  initial begin
+    rst_hold = 1'b0;
+    soc_rst_hold = 1'b0;
+  end
+  assign dut_rst_n = rst_n && !rst_hold;
+  assign dut_soc_rst_n = soc_rst_n && !soc_rst_hold;
+
+  // Shadow-memory checker in every TCDM bank: each read returns the last word written.
+  bind nj_tcdm_bank nj_tcdm_bank_sb #(
+      .Words(Words)
+  ) u_bank_sb (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .sram_req_i(sram_req),
+      .sram_we_i(sram_we),
+      .sram_row_i(row_s1_q),
+      .sram_wdata_i(encode_data),
+      .read_s2_i(read_checked_s2),
+      .row_s2_i(row_s2_q),
+      .rdata_s2_i(rsp_o.rdata),
+      .double_err_s2_i(dec_double_err)
+  );
+
   // ---------------------------------------------------------------------------------------
   // Interfaces
   // ---------------------------------------------------------------------------------------
@@ -93,25 +135,25 @@ module tb_top;
       .IW(4)
   ) u_s_axi_if (
       .clk  (soc_clk),
-      .rst_n(soc_rst_n)
+      .rst_n(dut_soc_rst_n)
   );
   nj_axi_if #(
       .DW(64),
       .IW(8)
   ) u_m_axi_if (
       .clk  (soc_clk),
-      .rst_n(soc_rst_n)
+      .rst_n(dut_soc_rst_n)
   );
   nj_axi_if #(
       .DW(DmaDW),
       .IW(4)
   ) u_d_axi_if (
       .clk  (soc_clk),
-      .rst_n(soc_rst_n)
+      .rst_n(dut_soc_rst_n)
   );
   nj_irq_if u_irq_if (
       .clk  (clk),
-      .rst_n(rst_n)
+      .rst_n(dut_rst_n)
   );
 
   // ---------------------------------------------------------------------------------------
@@ -132,9 +174,9 @@ module tb_top;
   ) u_cluster (
       // clocks, resets, straps
       .clk_i(clk),
-      .rst_ni(rst_n),
+      .rst_ni(dut_rst_n),
       .soc_clk_i(soc_clk),
-      .soc_rst_ni(soc_rst_n),
+      .soc_rst_ni(dut_soc_rst_n),
       .test_mode_i(test_mode),
       .hart_id_base_i(32'h0),
       // host slave, SoC clock
@@ -252,7 +294,7 @@ module tb_top;
       .d_axi_rvalid(u_d_axi_if.rvalid),
       .d_axi_rready(u_d_axi_if.rready),
       // interrupts and time
-      .irq_ext_i('0),
+      .irq_ext_i(u_ctl_if.irq_ext[NumHarts-1:0]),
       .rtc_i(rtc),
       .irq_eoc_o(u_irq_if.eoc),
       .irq_dma_o(u_irq_if.dma),
@@ -291,12 +333,13 @@ module tb_top;
   for (genvar h = 0; h < NumHarts; h++) begin : gen_trace
     nj_trace_if u_trace_if (
         .clk  (clk),
-        .rst_n(rst_n)
+        .rst_n(dut_rst_n)
     );
     assign u_trace_if.int_rec = u_cluster.u_body.gen_hart[h].u_core_complex.trace_int_o;
     assign u_trace_if.int_wb_rec = u_cluster.u_body.gen_hart[h].u_core_complex.trace_int_wb_o;
     assign u_trace_if.fp_issue_rec = u_cluster.u_body.gen_hart[h].u_core_complex.trace_fp_issue_o;
     assign u_trace_if.fp_wb_rec = u_cluster.u_body.gen_hart[h].u_core_complex.trace_fp_wb_o;
+    assign u_trace_if.mcause = u_cluster.u_body.gen_hart[h].u_core_complex.u_core.u_csr.mcause_q;
     initial trace_vifs[h] = u_trace_if;
   end
 
@@ -310,7 +353,8 @@ module tb_top;
 
   initial begin
     #2;
-    env = new(u_s_axi_if, u_m_axi_if, u_d_axi_if, u_irq_if, trace_vifs, CfgSel, Cfg.ClusterBase);
+    env = new(u_s_axi_if, u_m_axi_if, u_d_axi_if, u_irq_if, u_ctl_if, trace_vifs, CfgSel,
+              Cfg.ClusterBase);
     env.run();
   end
 endmodule

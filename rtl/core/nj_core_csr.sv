@@ -256,7 +256,10 @@ module nj_core_csr #(
       mcycle_lo_q <= count_next(mcycle_lo_q, mcycle_lo_wr, wdata, wdata_plus1, 1'b1);
       mcycle_hi_q <= count_next(mcycle_hi_q, mcycle_hi_wr, wdata, wdata_plus1,
                                 mcycle_lo_ones_q && !mcycle_lo_wr);
-      minstret_lo_q <= count_next(minstret_lo_q, minstret_lo_wr, wdata, wdata_plus1, retire_i);
+      // A write to minstreth is a write to minstret too: it suppresses the increment of the
+      // writing instruction's retirement in both halves (privileged spec, Zicntr).
+      minstret_lo_q <= count_next(minstret_lo_q, minstret_lo_wr, wdata, wdata_plus1,
+                                  retire_i && !minstret_hi_wr);
       minstret_hi_q <= count_next(minstret_hi_q, minstret_hi_wr, wdata, wdata_plus1,
                                   minstret_lo_ones_q && retire_i && !minstret_lo_wr);
       if (mcycle_lo_wr) begin
@@ -266,7 +269,7 @@ module nj_core_csr #(
       end
       if (minstret_lo_wr) begin
         minstret_lo_ones_q <= &wdata;
-      end else if (retire_i) begin
+      end else if (retire_i && !minstret_hi_wr) begin
         minstret_lo_ones_q <= &minstret_lo_q.plus1;
       end
     end

@@ -2,7 +2,7 @@
  * nj_ral.h: register-access layer of the Nightjar-CC host driver.
  *
  * The driver (nj_driver.h) never touches the bus itself: every access goes through an
- * nj_ral_t, a table of five functions plus an opaque context pointer that the back end owns.
+ * nj_ral_t, a table of six functions plus an opaque context pointer that the back end owns.
  * Two back ends exist:
  *   - memory-mapped (nj_ral_mmio.c): volatile pointer accesses at the cluster's base address,
  *     interrupts by polling IRQ_STATUS;
@@ -19,6 +19,10 @@
  *     half of the 64-bit bus).
  *   - read_block/write_block: len bytes at any offset (TCDM contents, never registers); the
  *     back end may use any access sizes and bursts that cover exactly those bytes.
+ *   - write_burst: len bytes of TCDM contents at an 8-byte aligned offset, len a multiple of
+ *     8 (the driver's image load). On the AXI slave: INCR bursts of 64-bit beats (size 3,
+ *     full strobes), at most 256 beats each and none crossing a 4 KiB boundary; the
+ *     memory-mapped back end writes 64-bit words in a loop.
  *   - wait_irq(line, timeout): return NJ_OK once the host interrupt `line` is pending, or
  *     NJ_ERR_TIMEOUT after `timeout` steps. A step is one poll of IRQ_STATUS for the MMIO back
  *     end and one cluster clock cycle for the DPI back end. timeout 0 checks once without
@@ -73,6 +77,7 @@ typedef struct nj_ral {
     nj_status_t (*read_block)(void *ctx, uint32_t offset, void *dst, size_t len);
     nj_status_t (*write_block)(void *ctx, uint32_t offset, const void *src, size_t len);
     nj_status_t (*wait_irq)(void *ctx, nj_irq_t line, uint64_t timeout);
+    nj_status_t (*write_burst)(void *ctx, uint32_t offset, const void *src, size_t len);
 } nj_ral_t;
 
 /* Memory-mapped back end (nj_ral_mmio.c). */

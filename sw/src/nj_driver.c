@@ -32,7 +32,8 @@ static uint32_t get_le32(const uint8_t *p)
 static int ral_valid(const nj_ral_t *ral)
 {
     return ral != NULL && ral->read32 != NULL && ral->write32 != NULL &&
-           ral->read_block != NULL && ral->write_block != NULL && ral->wait_irq != NULL;
+           ral->read_block != NULL && ral->write_block != NULL && ral->wait_irq != NULL &&
+           ral->write_burst != NULL;
 }
 
 /* [offset, offset + len) inside the window; len 0 is allowed. */
@@ -157,6 +158,31 @@ nj_status_t nj_load_at(nj_t *c, uint32_t tcdm_offset, const void *data, size_t l
     return c->ral.write_block(c->ral.ctx, NJ_TCDM_OFFSET + tcdm_offset, data, len);
 }
 
+/* Writes TCDM contents with the back end's bursts: the 8-byte aligned middle of the range
+ * as one write_burst call (the back end splits it into bursts), an unaligned head or tail
+ * with write_block. */
+static nj_status_t write_tcdm(nj_t *c, uint32_t offset, const uint8_t *src, size_t len)
+{
+    uint32_t head = (uint32_t)((8u - (offset & 7u)) & 7u);
+    size_t mid;
+    nj_status_t st = NJ_OK;
+    if (head > len) {
+        head = (uint32_t)len;
+    }
+    if (head != 0) {
+        st = c->ral.write_block(c->ral.ctx, offset, src, head);
+    }
+    mid = (len - head) & ~(size_t)7u;
+    if (st == NJ_OK && mid != 0) {
+        st = c->ral.write_burst(c->ral.ctx, offset + head, src + head, mid);
+    }
+    if (st == NJ_OK && len - head - mid != 0) {
+        st = c->ral.write_block(c->ral.ctx, offset + head + (uint32_t)mid, src + head + mid,
+                                len - head - mid);
+    }
+    return st;
+}
+
 /* Walks the image's sections; with `write` 0 it only checks them. */
 static nj_status_t image_walk(nj_t *c, const uint8_t *img, size_t len, int write)
 {
@@ -184,8 +210,7 @@ static nj_status_t image_walk(nj_t *c, const uint8_t *img, size_t len, int write
             return NJ_ERR_IMAGE_RANGE;
         }
         if (write && length != 0) {
-            nj_status_t st = c->ral.write_block(c->ral.ctx, NJ_TCDM_OFFSET + offset,
-                                                img + pos, length);
+            nj_status_t st = write_tcdm(c, NJ_TCDM_OFFSET + offset, img + pos, length);
             if (st != NJ_OK) {
                 return st;
             }

@@ -75,6 +75,23 @@ static nj_status_t mmio_write_block(void *ctx, uint32_t offset, const void *src,
     return NJ_OK;
 }
 
+/* 8-byte aligned, len a multiple of 8: 64-bit words in a loop (two 32-bit stores each where
+ * the host has no 64-bit store to the window; the order of the halves does not matter for
+ * TCDM contents). */
+static nj_status_t mmio_write_burst(void *ctx, uint32_t offset, const void *src, size_t len)
+{
+    const uint8_t *in = src;
+    for (size_t i = 0; i + 8 <= len; i += 8) {
+        uint32_t lo = (uint32_t)in[i] | ((uint32_t)in[i + 1] << 8) |
+                      ((uint32_t)in[i + 2] << 16) | ((uint32_t)in[i + 3] << 24);
+        uint32_t hi = (uint32_t)in[i + 4] | ((uint32_t)in[i + 5] << 8) |
+                      ((uint32_t)in[i + 6] << 16) | ((uint32_t)in[i + 7] << 24);
+        *word_ptr(ctx, offset + (uint32_t)i) = lo;
+        *word_ptr(ctx, offset + (uint32_t)i + 4u) = hi;
+    }
+    return NJ_OK;
+}
+
 static nj_status_t mmio_wait_irq(void *ctx, nj_irq_t line, uint64_t timeout)
 {
     uint32_t bit = 1u << (unsigned)line;
@@ -102,5 +119,6 @@ nj_status_t nj_ral_mmio_init(nj_ral_t *ral, nj_ral_mmio_ctx_t *ctx, uintptr_t ba
     ral->read_block = mmio_read_block;
     ral->write_block = mmio_write_block;
     ral->wait_irq = mmio_wait_irq;
+    ral->write_burst = mmio_write_burst;
     return NJ_OK;
 }

@@ -80,6 +80,14 @@ static nj_status_t fake_write_block(void *ctx, uint32_t offset, const void *src,
     return NJ_OK;
 }
 
+static nj_status_t fake_write_burst(void *ctx, uint32_t offset, const void *src, size_t len)
+{
+    fake_t *f = ctx;
+    f->block_writes++;
+    memcpy(&f->mem[offset], src, len);
+    return NJ_OK;
+}
+
 static nj_status_t fake_wait_irq(void *ctx, nj_irq_t line, uint64_t timeout)
 {
     fake_t *f = ctx;
@@ -90,6 +98,7 @@ static nj_status_t fake_wait_irq(void *ctx, nj_irq_t line, uint64_t timeout)
 
 static const nj_ral_t fake_ral = {
     &fake, fake_read32, fake_write32, fake_read_block, fake_write_block, fake_wait_irq,
+    fake_write_burst,
 };
 
 static void reset_counts(void)

@@ -6,13 +6,22 @@
 // valid; a write is reported to the model (nj_sb_host_write) at its W handshake, in host
 // order, so the model sees a wake before the design's hart can commit anything. Interrupt
 // waits poll the interrupt monitor's lines; delays count SoC cycles. The completion
-// (nj_host_complete) wakes the host thread. burst_read serves the final-memory scoreboard.
+// (nj_host_complete) wakes the host thread. A burst write request (the driver's image load)
+// becomes one INCR burst of 64-bit beats with random W valid gaps, each beat reported to the
+// model at its W handshake. A reset request asserts both cluster resets through the
+// test-bench control interface (the model resets with the design); an external-interrupt
+// request drives irq_ext_i (and the model's lines). burst_read serves the final-memory
+// scoreboard.
 //
 // Timing convention as the memory agent: handshakes are evaluated at the falling edge and
 // take effect at the next rising edge.
 class nj_axi_host_agent;
   virtual nj_axi_if #(.DW(64), .IW(4)) vif;
+  virtual nj_tb_ctl_if ctl;
   nj_irq_monitor irq;
+  int unsigned wvalid_gap = 10;
+  int unsigned resets = 0;
+  int unsigned bursts_written = 0;
   nj_axi_cov cov;
   int unsigned max_delay = 3;
   int unsigned timeout = 200000;
@@ -27,9 +36,10 @@ class nj_axi_host_agent;
       .DW(64),
       .IW(4)
   ) vif,
-  nj_irq_monitor irq);
+  nj_irq_monitor irq, virtual nj_tb_ctl_if ctl);
     int unsigned v;
     this.vif = vif;
+    this.ctl = ctl;
     this.irq = irq;
     cov = new("axi_s");
     if ($value$plusargs("host_delay=%d", v)) max_delay = v;
@@ -166,6 +176,92 @@ class nj_axi_host_agent;
     @(posedge vif.clk);
   endtask
 
+  // INCR write of beats 64-bit words (at most 256, not crossing 4 KiB) from the pending
+  // burst request's buffer; random gaps in W valid.
+  task automatic burst_write(bit [31:0] addr, int unsigned beats, output bit [1:0] resp);
+    int unsigned n = 0;
+    int unsigned sent = 0;
+    random_delay();
+    @(posedge vif.clk);
+    vif.awid <= 4'($urandom);
+    vif.awaddr <= addr;
+    vif.awlen <= 8'(beats - 1);
+    vif.awsize <= 3'd3;
+    vif.awburst <= 2'b01;
+    vif.awvalid <= 1'b1;
+    vif.wdata <= nj_tb_pkg::nj_host_burst_word(0);
+    vif.wstrb <= 8'hff;
+    vif.wlast <= (beats == 1);
+    vif.wvalid <= 1'b1;
+    fork
+      begin
+        do begin
+          @(negedge vif.clk);
+          n++;
+        end while (!vif.awready && n < timeout);
+        @(posedge vif.clk);
+        vif.awvalid <= 1'b0;
+        if (n >= timeout) error($sformatf("burst write 0x%08h: AW timeout", addr));
+      end
+      begin
+        int unsigned w = 0;
+        while (sent < beats && w < timeout) begin
+          @(negedge vif.clk);
+          if (vif.wvalid && vif.wready) begin
+            // The beat reaches the design at this edge: the model sees it now.
+            nj_tb_pkg::nj_sb_host_write(int'(addr + 8 * sent), 8,
+                                        longint'(nj_tb_pkg::nj_host_burst_word(int'(sent))));
+            sent++;
+            w = 0;
+            @(posedge vif.clk);
+            if (sent == beats || $urandom_range(99) < wvalid_gap) begin
+              vif.wvalid <= 1'b0;
+            end else begin
+              vif.wdata <= nj_tb_pkg::nj_host_burst_word(int'(sent));
+              vif.wlast <= (sent == beats - 1);
+            end
+          end else begin
+            w++;
+            @(posedge vif.clk);
+            if (!vif.wvalid) begin
+              vif.wdata <= nj_tb_pkg::nj_host_burst_word(int'(sent));
+              vif.wlast <= (sent == beats - 1);
+              vif.wvalid <= 1'b1;
+            end
+          end
+        end
+        vif.wvalid <= 1'b0;
+        vif.wlast <= 1'b0;
+        if (sent < beats) error($sformatf("burst write 0x%08h: %0d of %0d beats", addr, sent,
+                                          beats));
+      end
+    join
+    cov.burst(1, beats - 1, 3, 1);
+    n = 0;
+    do begin
+      @(negedge vif.clk);
+      n++;
+    end while (!(vif.bvalid && vif.bready) && n < timeout);
+    if (n >= timeout) error($sformatf("B timeout for burst write 0x%08h", addr));
+    resp = vif.bresp;
+    cov.resp(1, resp);
+    bursts_written++;
+    @(posedge vif.clk);
+  endtask
+
+  // Both cluster resets asserted for cycles SoC cycles; the model resets with them.
+  task automatic reset_cluster(int unsigned cycles);
+    @(posedge vif.clk);
+    ctl.rst_req <= 1'b1;
+    nj_tb_pkg::nj_sb_reset();
+    resets++;
+    repeat (cycles) @(posedge vif.clk);
+    ctl.rst_req <= 1'b0;
+    idle();
+    // Released in each domain at its next edge; let the synchronizers settle.
+    repeat (8) @(posedge vif.clk);
+  endtask
+
   // INCR read of beats 64-bit words (at most 256, not crossing 4 KiB).
   task automatic burst_read(bit [31:0] addr, int unsigned beats, ref bit [63:0] data[$],
                             output bit [1:0] resp);
@@ -238,6 +334,13 @@ class nj_axi_host_agent;
           end
         end
         nj_tb_pkg::HostDelay: repeat (addr) @(posedge vif.clk);
+        nj_tb_pkg::HostWriteBurst: burst_write(addr, size, resp);
+        nj_tb_pkg::HostReset: reset_cluster(addr);
+        nj_tb_pkg::HostExtIrq: begin
+          ctl.irq_ext <= 8'(addr);
+          nj_tb_pkg::nj_sb_ext_irq(int'(addr));
+        end
+        nj_tb_pkg::HostNow: rdata = 64'(ctl.cycles);
         nj_tb_pkg::HostDone: begin
           host_rc = longint'(wdata);
           done = 1;

@@ -23,7 +23,12 @@ enum nj_host_kind {
   NJ_HOST_WRITE = 1,    /* write size bytes at addr */
   NJ_HOST_WAIT_IRQ = 2, /* wait until an interrupt line in mask addr is high */
   NJ_HOST_DELAY = 3,    /* let addr SoC clock cycles pass */
-  NJ_HOST_DONE = 4      /* the host program returned wdata (0 pass) */
+  NJ_HOST_DONE = 4,     /* the host program returned wdata (0 pass) */
+  NJ_HOST_WRITE_BURST = 5, /* INCR write of size 64-bit beats at addr (8-byte aligned, at
+                              most 256 beats, not crossing 4 KiB); wdata points to the data */
+  NJ_HOST_RESET = 6,    /* assert the cluster's resets for addr SoC cycles, then release */
+  NJ_HOST_EXT_IRQ = 7,  /* drive irq_ext_i to the hart mask addr */
+  NJ_HOST_NOW = 8       /* read data: cluster clock cycles since the start of simulation */
 };
 
 /* AXI responses. */

@@ -178,6 +178,19 @@ void nj_host_complete(uint64_t rdata, int resp) {
   pthread_mutex_unlock(&g_mb.mu);
 }
 
+// Beat i (64 bits, little endian) of the pending NJ_HOST_WRITE_BURST request: wdata holds
+// the host program's buffer address, valid while the host thread waits for completion.
+uint64_t nj_host_burst_word(int i) {
+  pthread_mutex_lock(&g_mb.mu);
+  const uint8_t *p = reinterpret_cast<const uint8_t *>(static_cast<uintptr_t>(g_mb.wdata));
+  uint64_t v = 0;
+  if (g_mb.req_taken && g_mb.kind == NJ_HOST_WRITE_BURST && i >= 0 && i < g_mb.size) {
+    for (unsigned k = 0; k < 8; k++) v |= static_cast<uint64_t>(p[8 * i + k]) << (8 * k);
+  }
+  pthread_mutex_unlock(&g_mb.mu);
+  return v;
+}
+
 const char *nj_host_fail_reason(void) { return g_fail.empty() ? nullptr : g_fail.c_str(); }
 
 void nj_host_join(void) {

@@ -17,6 +17,8 @@ int nj_host_start(const char *so_path, const char *image_path, const char *test_
 int nj_host_poll(int *kind, uint32_t *addr, int *size, uint64_t *wdata);
 /* Blocking variant for the stand-alone runner. */
 int nj_host_poll_wait(int *kind, uint32_t *addr, int *size, uint64_t *wdata);
+/* Beat i of the pending NJ_HOST_WRITE_BURST request. */
+uint64_t nj_host_burst_word(int i);
 /* Completes the pending request and wakes the host thread. */
 void nj_host_complete(uint64_t rdata, int resp);
 /* Failure reasons recorded through env->fail; NULL when none. */

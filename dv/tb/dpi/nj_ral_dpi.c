@@ -6,7 +6,9 @@
  * bench has completed it: read32/write32 as one 4-byte access; read_block/write_block as
  * 8-byte accesses where offset and length allow, else 4-, 2- and 1-byte accesses (the host
  * agent sets the strobes of the addressed bytes); wait_irq as a wait on the interrupt line
- * for `timeout` cluster cycles. An AXI error response returns NJ_ERR_BUS.
+ * for `timeout` cluster cycles; write_burst as INCR bursts of 64-bit beats (at most 256
+ * beats, split at 4 KiB boundaries), one mailbox request per burst. An AXI error response
+ * returns NJ_ERR_BUS.
  */
 #include <stddef.h>
 #include <stdint.h>
@@ -100,6 +102,32 @@ static nj_status_t dpi_write_block(void *ctx, uint32_t offset, const void *src, 
     return st;
 }
 
+static nj_status_t dpi_write_burst(void *ctx, uint32_t offset, const void *src, size_t len)
+{
+    const uint8_t *in = src;
+    size_t i = 0;
+    nj_status_t st = NJ_OK;
+    (void)ctx;
+    while (i + 8 <= len) {
+        unsigned resp = 0;
+        uint32_t a = addr_of(offset + (uint32_t)i);
+        size_t beats = (0x1000u - (a & 0xfffu)) / 8u;
+        if (beats > 256u) {
+            beats = 256u;
+        }
+        if (beats > (len - i) / 8u) {
+            beats = (len - i) / 8u;
+        }
+        nj_host_env->access(NJ_HOST_WRITE_BURST, a, (unsigned)beats,
+                            (uint64_t)(uintptr_t)(in + i), &resp);
+        if (resp != NJ_HOST_OKAY) {
+            st = status_of(resp);
+        }
+        i += beats * 8u;
+    }
+    return st;
+}
+
 static nj_status_t dpi_wait_irq(void *ctx, nj_irq_t line, uint64_t timeout)
 {
     unsigned resp = 0;
@@ -120,6 +148,7 @@ nj_status_t nj_ral_dpi_init(nj_ral_t *ral)
     ral->read_block = dpi_read_block;
     ral->write_block = dpi_write_block;
     ral->wait_irq = dpi_wait_irq;
+    ral->write_burst = dpi_write_burst;
     return NJ_OK;
 }
 
