@@ -9,10 +9,11 @@ package nj_tb_pkg;
     HostWaitIrq = 2,
     HostDelay = 3,
     HostDone = 4,
-    HostWriteBurst = 5,
-    HostReset = 6,
-    HostExtIrq = 7,
-    HostNow = 8
+    HostQch = 5,
+    HostWriteBurst = 6,
+    HostReset = 7,
+    HostExtIrq = 8,
+    HostNow = 9
   } nj_host_kind_e;
 
   // Counts of the TCDM bank shadow-memory scoreboard (nj_tcdm_bank_sb, bound in every bank).
@@ -105,6 +106,7 @@ package nj_tb_pkg;
   `include "nj_axi_cov.sv"
   `include "nj_irq_monitor.sv"
   `include "nj_axi_mem_agent.sv"
+  `include "nj_qch_driver.sv"
   `include "nj_axi_host_agent.sv"
   `include "nj_trace_monitor.sv"
   `include "nj_mem_sb.sv"

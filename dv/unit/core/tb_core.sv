@@ -72,6 +72,10 @@ module tb_core;
   logic sync_ready;
   logic fpss_idle;
   logic caq_pop;
+  // Credits and CAQ retirements reach the gated core as wrapping counts kept in the ungated
+  // domain, as in nj_core_complex.
+  logic [$clog2(Cfg.OffloadDepth):0] credit_cnt;
+  logic [CaqCntWidth-1:0] caq_retire_cnt;
   logic scfg_valid;
   nj_scfg_req_t scfg_req;
   logic scfg_ready;
@@ -79,6 +83,13 @@ module tb_core;
   nj_perf_event_t perf;
   nj_trace_int_t trace_int;
   nj_trace_int_wb_t trace_int_wb;
+  // Debug port (driven by the debug sequence of nj_core_tb_ctrl.svh) and mtime (the
+  // cycle count divided by 4, as a slow timer).
+  logic [63:0] mtime;
+  nj_dbg_req_t dbg_req;
+  nj_dbg_rsp_t dbg_rsp;
+  nj_fp_dbg_req_t fp_dbg_req;
+  logic fpss_dbg_abort;
 
   logic p_wr_valid, e_wr_valid;
   logic [31:0] p_wr_addr, p_wr_data, e_wr_addr, e_wr_data;
@@ -104,7 +115,9 @@ module tb_core;
   // `disable iff` of the bound assertions at clock edges only, so the clock must run
   // while reset is applied for attempts that straddle the reset to be disabled.
   logic rst_clk_en;
-  assign cg_en = ungated || rst_clk_en || (hart_ctrl.run && !(sleep && ((irq & irq_enable) == '0)));
+  assign cg_en = ungated || rst_clk_en || dbg_req.haltreq || dbg_rsp.halted ||
+      ((hart_ctrl.run || !status.parked) && !(sleep && ((irq & irq_enable) == '0)));
+  assign mtime = {2'b00, cyc[63:2]};
 
   nj_tech_clk_gate u_cg (
       .clk_i    (clk),
@@ -125,6 +138,13 @@ module tb_core;
       .hart_ctrl_i       (hart_ctrl),
       .irq_i             (irq),
       .irq_enable_o      (irq_enable),
+      .mtime_i           (mtime),
+      .dbg_req_i         (dbg_req),
+      .dbg_rsp_o         (dbg_rsp),
+      .fp_dbg_req_o      (fp_dbg_req),
+      .fp_dbg_rdata_i    (64'd0),
+      .frep_active_i     (1'b0),
+      .fpss_dbg_abort_o  (fpss_dbg_abort),
       .sleep_o           (sleep),
       .status_o          (status),
       .fetch_req_o       (fetch_req),
@@ -145,13 +165,13 @@ module tb_core;
       .ext_rsp_i         (ext_rsp),
       .offload_valid_o   (offload_valid),
       .offload_req_o     (offload_req),
-      .offload_credit_i  (offload_credit),
+      .offload_credit_cnt_i(credit_cnt),
       .sync_valid_i      (sync_valid),
       .sync_rsp_i        (sync_rsp),
       .sync_ready_o      (sync_ready),
       .fpss_idle_i       (fpss_idle),
       .streams_drained_i (1'b1),
-      .caq_pop_i         (caq_pop),
+      .caq_retire_cnt_i  (caq_retire_cnt),
       .scfg_valid_o      (scfg_valid),
       .scfg_req_o        (scfg_req),
       .scfg_ready_i      (scfg_ready),
@@ -225,6 +245,16 @@ module tb_core;
       .proto_err_o(e_perr)
   );
 
+  always_ff @(posedge clk or negedge rst_n) begin : proc_count_regs
+    if (!rst_n) begin
+      credit_cnt <= '0;
+      caq_retire_cnt <= '0;
+    end else begin
+      credit_cnt <= credit_cnt + ($clog2(Cfg.OffloadDepth) + 1)'(offload_credit);
+      caq_retire_cnt <= caq_retire_cnt + CaqCntWidth'(caq_pop);
+    end
+  end
+
   nj_core_tb_offload #(
       .OffloadDepth(Cfg.OffloadDepth)
   ) u_offload (
@@ -269,5 +299,6 @@ module tb_core;
   );
 
   `include "nj_core_tb_ctrl.svh"
+  `include "nj_core_tb_dbg.svh"
 
 endmodule
