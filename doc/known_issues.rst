@@ -86,19 +86,33 @@ Missed targets
 Verification not yet complete
 -----------------------------
 
-* The top-level environment has no Q-channel or DMI agents, no interrupt test under the
-  lock-step scoreboard, and the model has no DMA, ECC or debug (it does not follow halts,
+* The top-level environment has no DMI agent, and the model has no DMA, ECC or debug (it does not follow halts,
   steps or abstract writes yet). The debug module and Debug Mode are exercised only by the
   core bench's directed debug sequence (``dbg_seq``: the core's debug port driven as the
   debug module drives it); no top-level debug test exists yet, so the DMI crossing, the
   debug module's registers, FPR and FP CSR accesses and the FREP abort on halt have run
   in no test.
-* Cover counts are dumped per test but not merged or compared with the test plan.
-* Planted-bug runs showed two weak spots: a stale TCDM read in ``dot_fp64`` is caught only
-  by the host program's result check (the traces and the final-memory comparison agree,
-  because later accesses refresh the bank's read register), and the final-memory
-  scoreboard stops printing mismatching addresses after its message limit.
-* The host driver loads images one 32-bit access at a time (no burst path).
+* Cover report (``make cover-report``): most unit-bench cover points of the test plan are
+  not collected under their plan names (the benches' covergroups and cover properties carry
+  other names), and the environment's AXI counters report only bins that were hit; the
+  report lists each plan point as hit, not hit or not collected.
+* riscv-tests that cannot pass on the M-mode-only hart (in ``dv/tests/known_failures.txt``):
+  ``rv32ui-p-ma_data`` (needs misaligned loads and stores in hardware; the hart raises
+  misaligned exceptions, and so does Spike), ``rv32mi-p-breakpoint`` (needs the trigger
+  CSRs ``tselect``/``tdata1``; no trigger module), ``rv32mi-p-pmpaddr`` (no PMP);
+  ``rv32mi-p-csr``, ``-ma_fetch``, ``-scall``, ``-sbreak`` cannot be built (they include
+  ``rv64si`` sources the fixture does not hold).
+* Interrupts in lock step: the model checks that an interrupt the design takes is enabled
+  and, for MSIP and MEIP, pending, but not its priority against simultaneous sources.
+* With several harts running, AMO and LR results, SC outcomes and loads of words another
+  hart stored last are taken from the design by the lock-step model (the final-memory and
+  bank scoreboards still compare every word); the random programs use commutative AMOs on
+  contended words.
+* Narrow master: data loads from an error range (imprecise bus-error interrupt) are not in a
+  top-level test; ``ext_traffic`` covers backpressure, external code and data and refill
+  errors (precise instruction access fault). FP loads and stores reach the TCDM only.
+* The planted DMA realignment bug is not run (the DMA has no top-level test in this
+  branch); FREP staggering and crossbar aging plants ran on their unit benches only.
 * The model and the final-memory scoreboard still treat never-written TCDM bytes as
   undefined, although the TCDM now reads zero there after its initialization.
 * In simulation the testbench holds ``test_mode_i`` high for the first reset cycles so that

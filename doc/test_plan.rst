@@ -39,6 +39,32 @@ test                   configurations      checks
 ``isa_exceptions``     both                ecall, ebreak, illegal instruction, misaligned
                                            load and store, access fault; ``mcause``,
                                            ``mepc``, ``mtval``; ``mret``
+``riscv-tests:<suite>`` edge_main (rv32ui,  the official ISA suite in the project's
+                       um, ua, uf, ud, mi), environment, one entry per test: model
+                       sensor_node (all     (TESTNUM 1), Spike (exit 0, commit logs equal
+                       but rv32ud)          to the model's), design (EOC code 1, trace and
+                                            memory scoreboards)
+``rnd_multi.<n>``      both, n = 1 to 3     random multi-hart program (gen.py, seed n):
+                                            private integer and FP phase per hart against
+                                            Spike (all harts) and the model in lock step;
+                                            shared phase with commutative AMOs, an LR/SC
+                                            loop and the barrier; final memory and bank
+                                            scoreboards
+``irq_lockstep``       both                 timer, software (MSIP from the next hart) and
+                                            external interrupts on every hart, one nested
+                                            in the timer handler, taken from WFI, under the
+                                            lock-step scoreboard; the host polls TCDM
+                                            flags while the harts run
+``ext_traffic``        both                 code and data in external memory over the
+                                            narrow master with 40% backpressure and
+                                            latency 8; a function in an SLVERR range:
+                                            precise instruction access fault on the refill
+                                            error
+``reset_rerun.<n>``    both                 both resets asserted while the random program
+                                            runs on every hart, reload, rerun to a pass
+``host_load_64k``      both (16 KiB at      image load cycles: single accesses
+                       sensor_node)         (``write_block``) against bursts (``nj_load``);
+                                            every word against the model
 =====================  ==================  ================================================
 
 Planned top-level tests, added as their units land (each lists its units): ``axpy_fp64``,
@@ -79,7 +105,18 @@ cover point                   meaning
 ``trace.int_late_wb``         integer commits with a late write-back (load, mul, div, sync)
 ``trace.irq_taken``           interrupt entry seen in a commit trace
 ``trace.stream_pop``          FP instructions issued with a stream operand
+``trace.irq_taken.<src>``     interrupts taken per source: ``msi``, ``mti``, ``mei``,
+                              ``local``
+``trace.irq_nested``          interrupt taken inside another interrupt's handler
+``trace.irq_in_wfi``          interrupt taken while the hart slept in WFI
+``tcdm.bank_sb_reads``        TCDM reads checked by the bank scoreboard
+``axi_s.burst_write``         host INCR write bursts (image loads)
+``env.reset_under_traffic``   resets asserted in the middle of a run
 ============================  ============================================================
+
+``make cover-report`` merges these counts and the Verilator user coverage of every run and
+unit bench and lists each cover point of this plan as hit, not hit or not collected
+(``build/cover/report.txt``).
 
 Units
 -----

@@ -438,6 +438,34 @@ is installed. A test passes when the simulation prints ``TEST PASSED``, exits wi
 ``TEST FAILED``, ``%Error`` or assertion failure appears in its log. Logs are in
 ``build/dv/<cfg>/<test>_<seed>/``.
 
+Planted bugs
+------------
+
+Each bug below was planted in a scratch copy of the design (``build/plants/<name>``, never
+committed) and run against the checks named; the table records which checks caught it. The
+copies were taken from this branch before main's debug and power units were merged.
+
+================  ==========================================  ===============================
+plant             change                                      caught by
+================  ==========================================  ===============================
+bypass compare    ``nj_core_decode``: the execute-stage        PLANT_BYPASS
+of 4 bits         bypass compares ``rd[3:0] == rs[3:0]``
+                  (x1 and x17 alias)
+dropped stream    ``nj_stream_fifo``: a push in a cycle with   PLANT_STREAM
+element           a pop and two entries held is dropped
+stale bank read   ``nj_tech_sram_sp`` (72-bit TCDM arrays):    PLANT_STALE
+                  the read register keeps its value when
+                  the row equals the previous read's, even
+                  if the row was written in between
+FREP staggering   ``nj_fpss_seq``: the stagger index wraps     PLANT_FREP
+                  one step early (``stg + 1 == scnt``)
+crossbar aging    ``nj_tcdm_arbiter``: old requests win only   PLANT_AGING
+                  above the last winner (aging loses its
+                  priority over the round-robin pointer)
+DMA realignment   not planted: the DMA has no top-level test   not run
+                  in this branch yet
+================  ==========================================  ===============================
+
 What was run
 ------------
 

@@ -179,8 +179,8 @@ void Hart::step(Step &st) {
   exec(insn, st);
   if (st.trap) return;
   if (pc_ == old_pc && st.valid == false) return;
-  mcycle_++;
-  minstret_++;
+  if (!(mcountinhibit_ & 1u)) mcycle_++;
+  if (!(mcountinhibit_ & 4u)) minstret_++;
 }
 
 Access Hart::load(uint32_t addr, unsigned size, uint64_t &data, bool &vol) {
@@ -610,12 +610,21 @@ bool Hart::csr_read(uint32_t csr, uint32_t &v, bool &vol) {
     case 0x342: v = mcause_; return true;
     case 0x343: v = mtval_; return true;
     case 0x344: v = pending_irqs(); vol = true; return true;
+    case 0x320: v = mcountinhibit_; return true;
     case 0x7c2: v = memerr_addr_; return true;
     case 0x7c3: v = memerr_; return true;
     case 0xb00: case 0xc00: v = static_cast<uint32_t>(mcycle_); vol = true; return true;
     case 0xb80: case 0xc80: v = static_cast<uint32_t>(mcycle_ >> 32); vol = true; return true;
     case 0xb02: case 0xc02: v = static_cast<uint32_t>(minstret_); vol = true; return true;
     case 0xb82: case 0xc82: v = static_cast<uint32_t>(minstret_ >> 32); vol = true; return true;
+    case 0xc01: case 0xc81: {
+      // time, timeh: the control block's mtime (the design's value in lock step).
+      uint32_t d = 0;
+      cl_.ctrl().read(-1, csr == 0xc01 ? 0x140 : 0x144, d);
+      v = d;
+      vol = true;
+      return true;
+    }
     case 0xf11: case 0xf12: v = 0; return true;
     case 0xf13: v = 1; return true;
     case 0xf14: v = c.hart_id_base + index_; return true;
@@ -637,6 +646,7 @@ bool Hart::csr_write(uint32_t csr, uint32_t v) {
     case 0x342: mcause_ = v & 0x8000001fu; return true;
     case 0x343: mtval_ = v; return true;
     case 0x344: return true;
+    case 0x320: mcountinhibit_ = v & 0x5u; return true;  // CY and IR
     case 0x7c2: return true;
     case 0x7c3: memerr_ = 0; memerr_addr_ = 0; return true;
     case 0xb00: mcycle_ = (mcycle_ & ~0xffffffffull) | v; return true;

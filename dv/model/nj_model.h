@@ -279,6 +279,7 @@ class Hart {
   uint32_t mtval_ = 0;
   uint64_t mcycle_ = 0;
   uint64_t minstret_ = 0;
+  uint32_t mcountinhibit_ = 0;
   uint64_t fp_ops_ = 0;
   uint32_t ssr_ = 0;
   uint32_t fpstat_ = 0;

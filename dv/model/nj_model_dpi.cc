@@ -59,6 +59,7 @@ struct HartSb {
   uint64_t irq_nested = 0;
   uint64_t irq_in_wfi = 0;
   unsigned irq_depth = 0;
+  bool after_wfi = false;  // the last commit was a WFI (the hart sleeps until a wake-up)
 };
 
 std::unique_ptr<nj::Cluster> g_cl;
@@ -172,7 +173,8 @@ int nj_sb_int(int hart, int pc, int insn, int trap, int cause, int rd_we, int rd
   const uint32_t ucause = static_cast<uint32_t>(cause);
   if (trap && (ucause >> 31)) {
     const unsigned code = ucause & 0x1fu;
-    const bool wfi = ht.sleeping();
+    const bool wfi = s.after_wfi;
+    s.after_wfi = false;
     const char *why = nullptr;
     if (!ht.take_interrupt_code(code, st, &why)) {
       error(h, "design took interrupt %u displacing pc 0x%08x; model: %s", code, pc, why);
@@ -189,6 +191,7 @@ int nj_sb_int(int hart, int pc, int insn, int trap, int cause, int rd_we, int rd
     return g_errors - before;
   }
   if (!trap && static_cast<uint32_t>(insn) == 0x30200073u && s.irq_depth > 0) s.irq_depth--;
+  s.after_wfi = !trap && static_cast<uint32_t>(insn) == 0x10500073u;
   if (!ht.running()) {
     error(h, "commit at pc 0x%08x while the model's hart is parked", pc);
     return g_errors - before;

@@ -16,6 +16,8 @@ Every hart of the configuration runs at once:
    hardware barrier, then every hart reads the shared words (deterministic after the
    barrier) into its region and checks the LR/SC total. Hart 0 waits for a software
    count of harts past their private phase before it returns (Spike has no barrier).
+3. A host scratch area (rnd_host_area) that the host program writes and reads back while
+   the harts compute.
 
 Writes rnd_prog.S into the output folder (included by kernel.S).
 """
@@ -248,10 +250,17 @@ def main():
     # Data: private regions (initial register values, operands), shared words.
     w("  .data")
     w("  .balign 64")
+    w("  .globl rnd_priv")
     w("rnd_priv:")
     for h in range(harts):
         for i in range(PRIV_BYTES // 4):
             w(f"  .word {special_word(rng, flen):#010x}")
+    # Host scratch area: written and read back by the host while the harts compute (no hart
+    # touches it).
+    w("  .balign 64")
+    w("  .globl rnd_host_area")
+    w("rnd_host_area:")
+    w("  .fill 128, 4, 0")
     w("  .balign 64")
     w("  .globl rnd_shared")
     w("rnd_shared:")
