@@ -304,3 +304,23 @@ assertions on).
   element every two cycles, as the stream chapter states).
 * Not run yet: the planned tests of the units that are not in the cluster (DMA, power,
   debug), coverage closure, and the cover points of the units' own benches.
+* System-level tests (``riscv-tests:*``, ``rnd_multi.*``, ``irq_lockstep``, ``ext_traffic``,
+  ``reset_rerun.*``, ``host_load_64k``), on the branch with main merged, sensor_node build:
+  every new test passes (``rnd_multi.1`` to ``.3``, ``irq_lockstep`` with 4 interrupts per
+  hart of which one nested, ``ext_traffic`` with 197 narrow-master reads under 40%
+  backpressure and the refill-error fault on both harts, ``reset_rerun.2`` with the reset
+  taken while no hart had finished, ``host_load_64k``, ``dot_fp64``, ``isa_ldst``); of the
+  87 riscv-tests 79 pass and the 8 failures are the ones listed in the known issues
+  (``rv32mi-p-instret_overflow`` failed there only because that build's model predated its
+  ``mcountinhibit``; the design returned TESTNUM 1). On the model and on Spike every
+  riscv-test passes at both configurations except those listed. The random programs match
+  Spike per hart over their private phases (1906 commits of 8 harts for ``rnd_multi.1`` at
+  edge_main). Before main was merged, the edge_main build ran the riscv-tests: 83 of 97
+  passed; six more failed on an instruction fetch of a never-written TCDM line (fixed in
+  the environment's linker script; they pass since) and the rest are the listed ones.
+* Measured: ``PERF host_load_16k_single_cycles = 44943 cycles`` and
+  ``PERF host_load_16k_burst_cycles = 3048 cycles`` at sensor_node (16 KiB: single 64-bit
+  accesses against INCR bursts of 256 beats); on the stand-alone model 65544 and 264 model
+  steps for 64 KiB (steps, not cycles). EDGE_LOAD_FIGURES
+* Not run: the top-level plants of the bypass, stream, FREP and aging bugs (unit benches
+  only), the DMA realignment plant, and ``make test`` as a whole (the lead runs it).

@@ -445,26 +445,42 @@ Each bug below was planted in a scratch copy of the design (``build/plants/<name
 committed) and run against the checks named; the table records which checks caught it. The
 copies were taken from this branch before main's debug and power units were merged.
 
-================  ==========================================  ===============================
-plant             change                                      caught by
-================  ==========================================  ===============================
-bypass compare    ``nj_core_decode``: the execute-stage        PLANT_BYPASS
-of 4 bits         bypass compares ``rd[3:0] == rs[3:0]``
-                  (x1 and x17 alias)
-dropped stream    ``nj_stream_fifo``: a push in a cycle with   PLANT_STREAM
-element           a pop and two entries held is dropped
-stale bank read   ``nj_tech_sram_sp`` (72-bit TCDM arrays):    PLANT_STALE
-                  the read register keeps its value when
-                  the row equals the previous read's, even
-                  if the row was written in between
-FREP staggering   ``nj_fpss_seq``: the stagger index wraps     PLANT_FREP
-                  one step early (``stg + 1 == scnt``)
-crossbar aging    ``nj_tcdm_arbiter``: old requests win only   PLANT_AGING
-                  above the last winner (aging loses its
-                  priority over the round-robin pointer)
-DMA realignment   not planted: the DMA has no top-level test   not run
-                  in this branch yet
-================  ==========================================  ===============================
+.. list-table::
+   :header-rows: 1
+   :widths: 14 40 46
+
+   * - plant
+     - change
+     - caught by
+   * - bypass compare of 4 bits
+     - ``nj_core_decode``: the execute-stage bypass compares ``rd[3:0] == rs[3:0]`` (x1 and
+       x17 alias)
+     - core bench: ``isa_rv32i`` and the nine ``rand_*`` runs (commit trace against the
+       model); the other 15 core tests pass. Top level not run.
+   * - dropped stream element
+     - ``nj_stream_fifo``: a push in a cycle with a pop while two entries are held is dropped
+     - stream bench: eight of ten tests (element and write-data values against the bench's
+       model, jobs left incomplete); ``stream_perf`` and ``stream_same_cycle_push`` pass.
+       Top level not run.
+   * - stale bank read
+     - ``nj_tech_sram_sp`` (72-bit TCDM arrays only): the read register keeps its value when
+       the row equals the previous read's row, even if the row was written in between
+     - ``dot_fp64`` at edge_main (seed 7): the bank scoreboard (one read of row 259 of bank 17
+       returned zero where 0x138a had been written: the host's read of ``dot_loop_cycles``,
+       so ``PERF dot_fp64_loop_cycles`` printed 0). The trace scoreboard, the final-memory
+       scoreboard and the host program's result check all passed: the dot product itself
+       was exact and the final-memory burst found the row refreshed.
+   * - FREP staggering
+     - ``nj_fpss_seq``: the stagger index wraps one step early (``stg + 1 == scnt``)
+     - FP subsystem bench: all nine ``fpss_*`` tests (FP register writes against the bench's
+       model). Top level not run (no FREP kernel in this branch).
+   * - crossbar aging
+     - ``nj_tcdm_arbiter``: old requests win only above the last winner (aging loses its
+       priority over the round-robin pointer)
+     - PLANT_AGING
+   * - DMA realignment
+     - not planted: the DMA has no top-level test in this branch yet
+     - not run
 
 What was run
 ------------
