@@ -111,6 +111,9 @@ Verification not yet complete
 * Narrow master: data loads from an error range (imprecise bus-error interrupt) are not in a
   top-level test; ``ext_traffic`` covers backpressure, external code and data and refill
   errors (precise instruction access fault). FP loads and stores reach the TCDM only.
+* A planted crossbar-aging bug (old requests win only above the round-robin pointer)
+  survives the TCDM bench: it has no starvation-bound check for aged requests
+  (``tcdm_aging`` of the test plan is not written).
 * The planted DMA realignment bug is not run (the DMA has no top-level test in this
   branch); FREP staggering and crossbar aging plants ran on their unit benches only.
 * The model and the final-memory scoreboard still treat never-written TCDM bytes as

@@ -477,7 +477,9 @@ copies were taken from this branch before main's debug and power units were merg
    * - crossbar aging
      - ``nj_tcdm_arbiter``: old requests win only above the last winner (aging loses its
        priority over the round-robin pointer)
-     - PLANT_AGING
+     - not caught: both TCDM bench tests (``tcdm_edge_main_s1``, ``_s2``) pass. The bench has
+       no starvation-bound check for aged requests; the top level was not run with this
+       plant.
    * - DMA realignment
      - not planted: the DMA has no top-level test in this branch yet
      - not run
