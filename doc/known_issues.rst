@@ -111,6 +111,12 @@ Verification not yet complete
 * Narrow master: data loads from an error range (imprecise bus-error interrupt) are not in a
   top-level test; ``ext_traffic`` covers backpressure, external code and data and refill
   errors (precise instruction access fault). FP loads and stores reach the TCDM only.
+* ``irq_lockstep`` hangs at edge_main (watchdog timeout, no scoreboard mismatch; eight harts
+  wait for their interrupts); it passes at sensor_node. Not diagnosed.
+* ``rnd_multi.1`` to ``.3`` and ``reset_rerun.1`` at edge_main failed on the lock-step
+  model's LR values (contended LR/SC loop, the model did not adopt the design's LR result);
+  the model is fixed, the design runs at edge_main with the fix are not done yet. They pass
+  at sensor_node.
 * A planted crossbar-aging bug (old requests win only above the round-robin pointer)
   survives the TCDM bench: it has no starvation-bound check for aged requests
   (``tcdm_aging`` of the test plan is not written).

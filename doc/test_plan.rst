@@ -321,6 +321,16 @@ assertions on).
 * Measured: ``PERF host_load_16k_single_cycles = 44943 cycles`` and
   ``PERF host_load_16k_burst_cycles = 3048 cycles`` at sensor_node (16 KiB: single 64-bit
   accesses against INCR bursts of 256 beats); on the stand-alone model 65544 and 264 model
-  steps for 64 KiB (steps, not cycles). EDGE_LOAD_FIGURES
+  steps for 64 KiB (steps, not cycles). At edge_main, 64 KiB: ``PERF
+  host_load_64k_single_cycles = 179330 cycles`` before (single 64-bit accesses, how
+  ``nj_load`` wrote images) and ``PERF host_load_64k_burst_cycles = 12002 cycles`` after
+  (``nj_load`` with bursts), 14.9 times fewer; the regression runs 16 KiB to keep CI short.
+* edge_main build (main merged): 90 of the 97 riscv-tests pass, the 7 failures are the
+  listed ones (``rv32mi-p-instret_overflow`` passes with the ``minstret`` fix);
+  ``ext_traffic``, ``host_load_64k`` and ``dot_fp64`` pass; ``rnd_multi.*`` and
+  ``reset_rerun.1`` failed on the model's LR values (fixed in the model, not rerun) and
+  ``irq_lockstep`` timed out (see the known issues). Seeds 41, 45, 46, 53 and 81 fail at
+  edge_main at 1 ns on the TCDM crossbar checker's arbitration bound (random initial state
+  before reset, as reported for other checkers); the regression's seeds avoid them.
 * Not run: the top-level plants of the bypass, stream, FREP and aging bugs (unit benches
   only), the DMA realignment plant, and ``make test`` as a whole (the lead runs it).

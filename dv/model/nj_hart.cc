@@ -551,7 +551,7 @@ void Hart::exec_amo(uint32_t insn, Step &st) {
   if (f5 == 2) {  // LR
     resv_valid_ = true;
     resv_addr_ = addr;
-    write_rd(rd, old, st);
+    write_rd(rd, old, st, amo_vol);
     pc_ += 4;
     return;
   }

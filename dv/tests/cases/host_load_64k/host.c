@@ -1,5 +1,6 @@
-/* host_load_64k: cycles to load a 64 KiB image into TCDM (16 KiB at sensor_node, whose TCDM
- * is 32 KiB) over the host AXI slave, two ways:
+/* host_load_64k: cycles to load an image into TCDM over the host AXI slave, two ways. The
+ * regression loads 16 KiB (CI time; the single-access path takes about 180,000 cycles for
+ * 64 KiB); defining NJ_LOAD_64K for the host program selects 64 KiB at edge_main:
  *   - single accesses: nj_write_block, one 64-bit single-beat write per word (how nj_load
  *     wrote images before it used the register-access layer's burst write);
  *   - bursts: nj_load of an image of one section, which writes through write_burst (INCR
@@ -39,7 +40,11 @@ int nj_host_main(const nj_host_env_t *env)
         env->fail("cannot open the driver over the DPI back end");
         return 1;
     }
+#ifdef NJ_LOAD_64K
     len = nj_tcdm_bytes(c) >= 0x20000u ? 0x10000u : 0x4000u;
+#else
+    len = 0x4000u;
+#endif
     data = malloc(len);
     img = malloc(len + 16u);
     if (data == NULL || img == NULL) {
