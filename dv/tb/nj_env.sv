@@ -17,21 +17,21 @@ class nj_env #(
   int unsigned cluster_base;
 
   function new(
-      virtual nj_axi_if #(
-          .DW(64),
-          .IW(4)
-      ) s_vif,
-      virtual nj_axi_if #(
-          .DW(64),
-          .IW(8)
-      ) m_vif,
-      virtual nj_axi_if #(
-          .DW(DmaDW),
-          .IW(4)
-      ) d_vif,
-      virtual nj_irq_if irq_vif,
-      virtual nj_tb_ctl_if ctl_vif,
-      virtual nj_trace_if trace_vifs[NumHarts], int unsigned cfg_sel, int unsigned cluster_base);
+  virtual nj_axi_if #(
+      .DW(64),
+      .IW(4)
+  ) s_vif,
+               virtual nj_axi_if #(
+                   .DW(64),
+                   .IW(8)
+               ) m_vif,
+               virtual nj_axi_if #(
+                   .DW(DmaDW),
+                   .IW(4)
+               ) d_vif,
+               virtual nj_irq_if irq_vif,
+               virtual nj_tb_ctl_if ctl_vif, virtual nj_trace_if trace_vifs[NumHarts],
+               int unsigned cfg_sel, int unsigned cluster_base);
     this.cfg_sel = cfg_sel;
     this.cluster_base = cluster_base;
     irq = new(irq_vif);
@@ -141,12 +141,14 @@ class nj_env #(
     if (irq.errors) reasons = {reasons, " unexpected error interrupt;"};
     if (msb.errors) reasons = {reasons, $sformatf(" %0d final-memory read errors;", msb.errors)};
     if (msb.mismatches) begin
-      reasons = {reasons, $sformatf(" %0d final-memory words differ from the model;",
-                                    msb.mismatches)};
+      reasons = {
+        reasons, $sformatf(" %0d final-memory words differ from the model;", msb.mismatches)
+      };
     end
     if (bank_sb_errors) begin
-      reasons = {reasons, $sformatf(" %0d TCDM bank reads differ from the last write;",
-                                    bank_sb_errors)};
+      reasons = {
+        reasons, $sformatf(" %0d TCDM bank reads differ from the last write;", bank_sb_errors)
+      };
     end
     dump_cover();
     $display("ENV: %0d host accesses, axi_m bursts outstanding at end %0d", host.accesses,

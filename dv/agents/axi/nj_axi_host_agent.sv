@@ -37,7 +37,8 @@ class nj_axi_host_agent;
       .DW(64),
       .IW(4)
   ) vif,
-  nj_irq_monitor irq, virtual nj_tb_ctl_if ctl);
+  nj_irq_monitor irq,
+               virtual nj_tb_ctl_if ctl);
     int unsigned v;
     this.vif = vif;
     this.ctl = ctl;
@@ -233,8 +234,8 @@ class nj_axi_host_agent;
         end
         vif.wvalid <= 1'b0;
         vif.wlast <= 1'b0;
-        if (sent < beats) error($sformatf("burst write 0x%08h: %0d of %0d beats", addr, sent,
-                                          beats));
+        if (sent < beats)
+          error($sformatf("burst write 0x%08h: %0d of %0d beats", addr, sent, beats));
       end
     join
     cov.burst(1, beats - 1, 3, 1);
