@@ -139,11 +139,6 @@ Verification not yet complete
   running hart, accept after WFI, host accesses after the exit) runs. Not written: a host
   access arriving while stopped, a quiesce with DMA bursts outstanding behind a stalled
   slave, an interrupt in the cycle a core's gate closes, DMI activity.
-* Cover counts are dumped per test but not merged or compared with the test plan.
-* Planted-bug runs showed two weak spots: a stale TCDM read in ``dot_fp64`` is caught only
-  by the host program's result check (the traces and the final-memory comparison agree,
-  because later accesses refresh the bank's read register), and the final-memory
-  scoreboard stops printing mismatching addresses after its message limit.
 * DMA model: timing is not modelled; launched transfers execute when their completion can
   be observed (status read, interrupt, full queue, end of test). In lock step the values of
   ``LAUNCH``, ``LAST_ID`` and the status registers are taken from the design, and the model
@@ -158,7 +153,36 @@ Verification not yet complete
   rewrites the same bytes with the same values from transfers in flight.
 * ``dma_bw`` checks the 0.9 read target at edge_main only (the requirement states no target
   for sensor_node); the write figure is printed, not checked.
-* The host driver loads images one 32-bit access at a time (no burst path).
+* Cover report (``make cover-report``): most unit-bench cover points of the test plan are
+  not collected under their plan names (the benches' covergroups and cover properties carry
+  other names), and the environment's AXI counters report only bins that were hit; the
+  report lists each plan point as hit, not hit or not collected.
+* riscv-tests that cannot pass on the M-mode-only hart (in ``dv/tests/known_failures.txt``):
+  ``rv32ui-p-ma_data`` (needs misaligned loads and stores in hardware; the hart raises
+  misaligned exceptions, and so does Spike), ``rv32mi-p-breakpoint`` (needs the trigger
+  CSRs ``tselect``/``tdata1``; no trigger module), ``rv32mi-p-pmpaddr`` (no PMP);
+  ``rv32mi-p-csr``, ``-ma_fetch``, ``-scall``, ``-sbreak`` cannot be built (they include
+  ``rv64si`` sources the fixture does not hold).
+* Interrupts in lock step: the model checks that an interrupt the design takes is enabled
+  and, for MSIP and MEIP, pending, but not its priority against simultaneous sources.
+* With several harts running, AMO and LR results, SC outcomes and loads of words another
+  hart stored last are taken from the design by the lock-step model (the final-memory and
+  bank scoreboards still compare every word); the random programs use commutative AMOs on
+  contended words.
+* Narrow master: data loads from an error range (imprecise bus-error interrupt) are not in a
+  top-level test; ``ext_traffic`` covers backpressure, external code and data and refill
+  errors (precise instruction access fault). FP loads and stores reach the TCDM only.
+* ``irq_lockstep`` hangs at edge_main (watchdog timeout, no scoreboard mismatch; eight harts
+  wait for their interrupts); it passes at sensor_node. Not diagnosed.
+* ``rnd_multi.1`` to ``.3`` and ``reset_rerun.1`` at edge_main failed on the lock-step
+  model's LR values (contended LR/SC loop, the model did not adopt the design's LR result);
+  the model is fixed, the design runs at edge_main with the fix are not done yet. They pass
+  at sensor_node.
+* A planted crossbar-aging bug (old requests win only above the round-robin pointer)
+  survives the TCDM bench: it has no starvation-bound check for aged requests
+  (``tcdm_aging`` of the test plan is not written).
+* The planted DMA realignment bug is not run (the DMA has no top-level test in this
+  branch); FREP staggering and crossbar aging plants ran on their unit benches only.
 * The model and the final-memory scoreboard still treat never-written TCDM bytes as
   undefined, although the TCDM now reads zero there after its initialization.
 * The control block's unit bench runs at edge_main only: the absent-hart entries of the

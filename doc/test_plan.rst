@@ -143,6 +143,32 @@ test                   configurations      checks
                                            NumPy bit for bit and the model; results copied
                                            out and compared with the model; ``PERF
                                            dma_double_buffer_cycles``
+``riscv-tests:<suite>`` edge_main (rv32ui,  the official ISA suite in the project's
+                       um, ua, uf, ud, mi), environment, one entry per test: model
+                       sensor_node (all     (TESTNUM 1), Spike (exit 0, commit logs equal
+                       but rv32ud)          to the model's), design (EOC code 1, trace and
+                                            memory scoreboards)
+``rnd_multi.<n>``      both, n = 1 to 3     random multi-hart program (gen.py, seed n):
+                                            private integer and FP phase per hart against
+                                            Spike (all harts) and the model in lock step;
+                                            shared phase with commutative AMOs, an LR/SC
+                                            loop and the barrier; final memory and bank
+                                            scoreboards
+``irq_lockstep``       both                 timer, software (MSIP from the next hart) and
+                                            external interrupts on every hart, one nested
+                                            in the timer handler, taken from WFI, under the
+                                            lock-step scoreboard; the host polls TCDM
+                                            flags while the harts run
+``ext_traffic``        both                 code and data in external memory over the
+                                            narrow master with 40% backpressure and
+                                            latency 8; a function in an SLVERR range:
+                                            precise instruction access fault on the refill
+                                            error
+``reset_rerun.<n>``    both                 both resets asserted while the random program
+                                            runs on every hart, reload, rerun to a pass
+``host_load_64k``      both (16 KiB at      image load cycles: single accesses
+                       sensor_node)         (``write_block``) against bursts (``nj_load``);
+                                            every word against the model
 =====================  ==================  ================================================
 
 Planned top-level tests, added as their units land (each lists its units): ``axpy_fp64``,
@@ -226,7 +252,18 @@ cover point                   meaning
 ``trace.int_late_wb``         integer commits with a late write-back (load, mul, div, sync)
 ``trace.irq_taken``           interrupt entry seen in a commit trace
 ``trace.stream_pop``          FP instructions issued with a stream operand
+``trace.irq_taken.<src>``     interrupts taken per source: ``msi``, ``mti``, ``mei``,
+                              ``local``
+``trace.irq_nested``          interrupt taken inside another interrupt's handler
+``trace.irq_in_wfi``          interrupt taken while the hart slept in WFI
+``tcdm.bank_sb_reads``        TCDM reads checked by the bank scoreboard
+``axi_s.burst_write``         host INCR write bursts (image loads)
+``env.reset_under_traffic``   resets asserted in the middle of a run
 ============================  ============================================================
+
+``make cover-report`` merges these counts and the Verilator user coverage of every run and
+unit bench and lists each cover point of this plan as hit, not hit or not collected
+(``build/cover/report.txt``).
 
 Units
 -----
@@ -488,3 +525,33 @@ assertions on).
   Verilator build did not fit in the time available on the loaded machine).
 * Not run yet: the planned tests of the units that are not in the cluster (DMA, power,
   debug), coverage closure, and the cover points of the units' own benches.
+* System-level tests (``riscv-tests:*``, ``rnd_multi.*``, ``irq_lockstep``, ``ext_traffic``,
+  ``reset_rerun.*``, ``host_load_64k``), on the branch with main merged, sensor_node build:
+  every new test passes (``rnd_multi.1`` to ``.3``, ``irq_lockstep`` with 4 interrupts per
+  hart of which one nested, ``ext_traffic`` with 197 narrow-master reads under 40%
+  backpressure and the refill-error fault on both harts, ``reset_rerun.2`` with the reset
+  taken while no hart had finished, ``host_load_64k``, ``dot_fp64``, ``isa_ldst``); of the
+  87 riscv-tests 79 pass and the 8 failures are the ones listed in the known issues
+  (``rv32mi-p-instret_overflow`` failed there only because that build's model predated its
+  ``mcountinhibit``; the design returned TESTNUM 1). On the model and on Spike every
+  riscv-test passes at both configurations except those listed. The random programs match
+  Spike per hart over their private phases (1906 commits of 8 harts for ``rnd_multi.1`` at
+  edge_main). Before main was merged, the edge_main build ran the riscv-tests: 83 of 97
+  passed; six more failed on an instruction fetch of a never-written TCDM line (fixed in
+  the environment's linker script; they pass since) and the rest are the listed ones.
+* Measured: ``PERF host_load_16k_single_cycles = 44943 cycles`` and
+  ``PERF host_load_16k_burst_cycles = 3048 cycles`` at sensor_node (16 KiB: single 64-bit
+  accesses against INCR bursts of 256 beats); on the stand-alone model 65544 and 264 model
+  steps for 64 KiB (steps, not cycles). At edge_main, 64 KiB: ``PERF
+  host_load_64k_single_cycles = 179330 cycles`` before (single 64-bit accesses, how
+  ``nj_load`` wrote images) and ``PERF host_load_64k_burst_cycles = 12002 cycles`` after
+  (``nj_load`` with bursts), 14.9 times fewer; the regression runs 16 KiB to keep CI short.
+* edge_main build (main merged): 90 of the 97 riscv-tests pass, the 7 failures are the
+  listed ones (``rv32mi-p-instret_overflow`` passes with the ``minstret`` fix);
+  ``ext_traffic``, ``host_load_64k`` and ``dot_fp64`` pass; ``rnd_multi.*`` and
+  ``reset_rerun.1`` failed on the model's LR values (fixed in the model, not rerun) and
+  ``irq_lockstep`` timed out (see the known issues). Seeds 41, 45, 46, 53 and 81 fail at
+  edge_main at 1 ns on the TCDM crossbar checker's arbitration bound (random initial state
+  before reset, as reported for other checkers); the regression's seeds avoid them.
+* Not run: the top-level plants of the bypass, stream, FREP and aging bugs (unit benches
+  only), the DMA realignment plant, and ``make test`` as a whole (the lead runs it).

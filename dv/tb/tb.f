@@ -5,6 +5,8 @@
 ../agents/irq/nj_irq_if.sv
 nj_qch_if.sv
 nj_trace_if.sv
+nj_tb_ctl_if.sv
 nj_tb_pkg.sv
 nj_tb_ecc_inject.sv
+nj_tcdm_bank_sb.sv
 tb_top.sv

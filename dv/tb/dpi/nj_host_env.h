@@ -24,8 +24,13 @@ enum nj_host_kind {
   NJ_HOST_WAIT_IRQ = 2, /* wait until an interrupt line in mask addr is high */
   NJ_HOST_DELAY = 3,    /* let addr SoC clock cycles pass */
   NJ_HOST_DONE = 4,     /* the host program returned wdata (0 pass) */
-  NJ_HOST_QCH = 5       /* Q-channel: addr 0 quiesce, 1 resume; wdata timeout in cluster
+  NJ_HOST_QCH = 5,      /* Q-channel: addr 0 quiesce, 1 resume; wdata timeout in cluster
                            cycles; read data: cluster cycles to QACCEPTn or QDENY */
+  NJ_HOST_WRITE_BURST = 6, /* INCR write of size 64-bit beats at addr (8-byte aligned, at
+                              most 256 beats, not crossing 4 KiB); wdata points to the data */
+  NJ_HOST_RESET = 7,    /* assert the cluster's resets for addr SoC cycles, then release */
+  NJ_HOST_EXT_IRQ = 8,  /* drive irq_ext_i to the hart mask addr */
+  NJ_HOST_NOW = 9       /* read data: cluster clock cycles since the start of simulation */
 };
 
 /* AXI responses. */
