@@ -155,7 +155,7 @@ the synchronizer's first flop samples the new QREQn value:
   20). The figure measured at the top level is printed as ``PERF qch_accept_cycles``
   (cluster cycles from QREQn falling to QACCEPTn falling, counted by the bench at falling
   edges of ``clk_i``, so it includes the asynchronous sampling phase): 7 at edge_main and 6
-  at sensor_node in ``power_quiesce``. A denial by the timeout of 256 measured 263.
+  to 7 at sensor_node in ``power_quiesce``. A denial by the timeout of 256 measured 263.
 * STOPPED to EXIT: 3 after QREQn is sampled high; QACCEPTn rises 1 cycle later (4), and the
   gate reopens with EXIT.
 * Denial: QDENY rises 1 cycle after the deny reason is registered; for the timeout that is

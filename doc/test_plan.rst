@@ -269,6 +269,6 @@ assertions on).
   instructions per 32 FMAs, and the counters show 767 stream-stall and 897 bank-conflict
   cycles); ``4089 cycles`` and ``0.5009`` at sensor_node (2-entry stream FIFOs deliver one
   element every two cycles, as the stream chapter states).
-* Measured: ``PERF qch_accept_cycles`` = 7 (edge_main) and 6 (sensor_node), target 20.
+* Measured: ``PERF qch_accept_cycles`` = 7 (edge_main) and 6 to 7 (sensor_node), target 20.
 * Not run yet: the planned tests of the units that are not in the cluster (DMA, debug), the
   planned Q-channel agent tests (power), coverage closure, and the cover points of the units' own benches.

@@ -63,7 +63,7 @@ results are below; a figure not listed was not measured.
 | TCDM accepted requests per cycle under uniform random traffic, worst wait | edge_main (41 ports, 32 banks) | 21.2 per cycle, 12 cycles (bound 130) | -- |
 | control block register read / write from a hart | both | 4 / 3 cycles | -- |
 | synthesis at the ASAP7 slow corner, 2.0 ns, before placement: FMA, core, L1, TCDM crossbar with one bank | edge_main | +228, +295, +780, +474 ps worst slack | 0 or more |
-| Q-channel idle accept, QREQn falling to QACCEPTn falling, cluster cycles (`make sim CFG=edge_main TEST=power_quiesce SEED=5`, `CFG=sensor_node ... SEED=6`) | edge_main / sensor_node | 7 / 6 cycles | 20 cycles or fewer |
+| Q-channel idle accept, QREQn falling to QACCEPTn falling, cluster cycles (`make sim CFG=edge_main TEST=power_quiesce SEED=5`, `CFG=sensor_node ... SEED=6`) | edge_main / sensor_node | 7 / 6 to 7 cycles (the SoC clock phase varies with the build and seed) | 20 cycles or fewer |
 | Q-channel denial with a running hart, QREQn falling to QDENY rising (drain timeout 256) | both | 263 cycles | -- |
 | eight-core GEMM utilization, DMA read beats per cycle, `make pnr` | -- | not measured (DMA and GEMM kernel not in this release) | 85%, 0.9 |
 
