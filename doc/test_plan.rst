@@ -143,44 +143,37 @@ test                   configurations      checks
                                            NumPy bit for bit and the model; results copied
                                            out and compared with the model; ``PERF
                                            dma_double_buffer_cycles``
-``riscv-tests:<suite>`` edge_main (rv32ui,  the official ISA suite in the project's
-                       um, ua, uf, ud, mi), environment, one entry per test: model
-                       sensor_node (all     (TESTNUM 1), Spike (exit 0, commit logs equal
-                       but rv32ud)          to the model's), design (EOC code 1, trace and
-                                            memory scoreboards)
-``rnd_multi.<n>``      both, n = 1 to 3     random multi-hart program (gen.py, seed n):
-                                            private integer and FP phase per hart against
-                                            Spike (all harts) and the model in lock step;
-                                            shared phase with commutative AMOs, an LR/SC
-                                            loop and the barrier; final memory and bank
-                                            scoreboards
-``irq_lockstep``       both                 timer, software (MSIP from the next hart) and
-                                            external interrupts on every hart, one nested
-                                            in the timer handler, taken from WFI, under the
-                                            lock-step scoreboard; the host polls TCDM
-                                            flags while the harts run
-``ext_traffic``        both                 code and data in external memory over the
-                                            narrow master with 40% backpressure and
-                                            latency 8; a function in an SLVERR range:
-                                            precise instruction access fault on the refill
-                                            error
-``reset_rerun.<n>``    both                 both resets asserted while the random program
-                                            runs on every hart, reload, rerun to a pass
-``host_load_64k``      both (16 KiB at      image load cycles: single accesses
-                       sensor_node)         (``write_block``) against bursts (``nj_load``);
-                                            every word against the model
+``riscv-tests:*``      edge_main (rv32ui,  the official ISA suite in the project's
+                       um, ua, uf, ud,     environment, one entry per test: model
+                       mi),
+                       sensor_node (all    (TESTNUM 1), Spike (exit 0, commit logs equal
+                       but rv32ud)         to the model's), design (EOC code 1, trace and
+                                           memory scoreboards)
+``rnd_multi.<n>``      both, n = 1 to 3    random multi-hart program (gen.py, seed n):
+                                           private integer and FP phase per hart against
+                                           Spike (all harts) and the model in lock step;
+                                           shared phase with commutative AMOs, an LR/SC
+                                           loop and the barrier; final memory and bank
+                                           scoreboards
+``irq_lockstep``       both                timer, software (MSIP from the next hart) and
+                                           external interrupts on every hart, one nested
+                                           in the timer handler, taken from WFI, under the
+                                           lock-step scoreboard; the host polls TCDM
+                                           flags while the harts run
+``ext_traffic``        both                code and data in external memory over the
+                                           narrow master with 40% backpressure and
+                                           latency 8; a function in an SLVERR range:
+                                           precise instruction access fault on the refill
+                                           error
+``reset_rerun.<n>``    both                both resets asserted while the random program
+                                           runs on every hart, reload, rerun to a pass
+``host_load_64k``      both (16 KiB at     image load cycles: single accesses
+                       sensor_node)        (``write_block``) against bursts (``nj_load``);
+                                           every word against the model
 =====================  ==================  ================================================
 
-Planned top-level tests, added as their units land (each lists its units): ``axpy_fp64``,
-``gemm_fp64`` (8 harts, element repeat, counters, target 85%), ``relu``, ``conv2d``,
-``fft``, ``knn``, ``mc_pi`` (NumPy kernels of the reference documents, our versions);
-``stream_ecc_prefetch``
-Planned top-level tests, added as their units land (each lists its units):
-``frep_stagger`` (inner and outer repeat, staggering of each field, back-to-back loops);
-``frep_sync`` (compare and move while the buffer replays); ``stream_fence`` (write-stream
-data queued when the core loads the address after a fence); ``stream_ecc_prefetch``
-(uncorrectable word prefetched and never consumed: no fault); ``dma_64k`` (zero-wait memory,
-target 0.9 read beats per SoC cycle), ``dma_err`` (SLVERR and DECERR by range);
+Planned top-level tests, not written yet: ``stream_ecc_prefetch``
+(uncorrectable word prefetched and never consumed: no fault);
 ``wfi_wake_latency`` (target 10 cycles), ``irq_gate_close`` (interrupt in the cycle the gate
 closes); ``qchannel_idle`` (accept within 20 cycles), ``qchannel_dma_busy`` (quiesce with DMA
 bursts outstanding behind a stalled slave: deny, nothing dropped); ``debug_halt_frep`` (halt
@@ -467,8 +460,6 @@ assertions on).
   loads returned the old value (same). ``frep_abort_stream``: partial sum 820 (3240) and
   ``nj_fpstat`` 0x0a (ABORTED, CAUSE 2).
 * Measured: ``PERF qch_accept_cycles`` = 7 (edge_main) and 6 (sensor_node), target 20.
-* Not run yet: the planned tests of the units that are not in the cluster (DMA, debug), the
-  planned Q-channel agent tests (power), coverage closure, and the cover points of the units' own benches.
 * Measured: ``PERF dot_fp64_loop_cycles = 5002 cycles`` and
   ``PERF dot_fp64_fpu_ops_per_cycle = 0.8189`` at edge_main (target 0.9: missed; the loop
   is an unrolled ``fmadd.d`` sequence without ``frep``, so the integer core issues 34
@@ -481,7 +472,8 @@ assertions on).
   NumPy within its bound. Stand-alone model runs of the 14 pass too. Loop cycles and
   aggregate FPU utilization (FPU-busy counters over harts x cycles):
 
-  ==================  ======  =============================  ======================  kernel              harts   edge_main (FP64)               sensor_node (FP32)
+  ==================  ======  =============================  =============================
+  kernel              harts   edge_main (FP64)               sensor_node (FP32)
   ==================  ======  =============================  =============================
   ``axpy`` (512)      1       915 cycles, 0.560              2068 cycles, 0.248
   ``gemm`` (2x 32^3)  all     8648 cycles, 0.947 (target     67469 cycles, 0.486
@@ -498,7 +490,6 @@ assertions on).
   integer core for ``knn`` and ``monte_carlo_pi``). Wall time per run on a shared machine
   with a load of about 25 on 8 cores: 18 to 52 s at edge_main (``gemm`` the longest, most of
   it the host's word-by-word image load and result reads), 2 to 40 s at sensor_node.
-=======
 * DMA unit bench (``dv/unit/dma``, ``dv/unit/dma_sensor_node``, RTL of the DMA branch with
   its bound checkers): every test of both ``tests.txt`` passes. ``align``: 4096 transfers at edge_main (every source and destination offset
   modulo 64 with every length residue), 256 at sensor_node; ``idwrap``: 65636 launches,
@@ -523,8 +514,6 @@ assertions on).
   equal NumPy bit for bit, ``PERF dma_double_buffer_cycles = 3803 cycles`` for eight
   chunks on eight harts) The sensor_node runs were not made on the design (its
   Verilator build did not fit in the time available on the loaded machine).
-* Not run yet: the planned tests of the units that are not in the cluster (DMA, power,
-  debug), coverage closure, and the cover points of the units' own benches.
 * System-level tests (``riscv-tests:*``, ``rnd_multi.*``, ``irq_lockstep``, ``ext_traffic``,
   ``reset_rerun.*``, ``host_load_64k``), on the branch with main merged, sensor_node build:
   every new test passes (``rnd_multi.1`` to ``.3``, ``irq_lockstep`` with 4 interrupts per
@@ -555,3 +544,4 @@ assertions on).
   before reset, as reported for other checkers); the regression's seeds avoid them.
 * Not run: the top-level plants of the bypass, stream, FREP and aging bugs (unit benches
   only), the DMA realignment plant, and ``make test`` as a whole (the lead runs it).
+* Measured: ``PERF qch_accept_cycles`` = 7 (edge_main) and 6 to 7 (sensor_node), target 20.
