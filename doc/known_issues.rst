@@ -65,11 +65,6 @@ Departures and limitations of built units
 * sensor_node: a 2-deep stream FIFO covers half of the four-cycle TCDM round trip, so one
   stream sustains one element every two cycles (``dot_fp64`` at sensor_node: 0.498 FPU
   operations per cycle).
-* Top level: at some seeds (``frep_sync_stall`` sensor_node 36, ``frep_abort_stream``
-  sensor_node 46, both listed as expected failures) the AXI protocol checker of the external
-  bridge fails at the first clock edge (W beat count, B without AW) from random initial
-  state: the system reset (``nj_rst_sync`` fed by ``rst_ni && !ndmreset``) is not seen
-  asserted by the checker before that edge. Both tests pass at other seeds.
 * ``frep_abort_stream`` makes its TCDM word uncorrectable through the SRAM wrapper's
   ``inject_flip`` hook from the testbench (``nj_tb_ecc_inject``, driven by the test's
   ``ecc_inject.txt``), not yet through the TCDM's error-injection registers.
