@@ -824,6 +824,9 @@ def prebuild(build, benches, cfgs, jobs):
     cache."""
     workers = max(1, min(len(benches) + len(cfgs), jobs // 2))
     per_build = max(1, jobs // workers)
+    # The cluster builds are the longest by far: each gets half the jobs, so they end
+    # while the unit benches build beside them.
+    per_top = max(per_build, jobs // 2)
 
     def unit(bench):
         try:
@@ -833,7 +836,7 @@ def prebuild(build, benches, cfgs, jobs):
 
     def top(cfg):
         try:
-            verilator_build(build, cfg, per_build)
+            verilator_build(build, cfg, per_top)
         except Failure:
             pass
 

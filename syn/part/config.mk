@@ -36,3 +36,4 @@ export MACRO_PLACE_HALO = 2 2
 export WORK_HOME ?= $(NJ_ROOT)/build/syn/$(NJ_TOP)
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.5
+export SYNTH_MEMORY_MAX_BITS = 262144

@@ -106,6 +106,7 @@ module tb_axi_path;
   nj_tcdm_req_t [P-1:0] tcdm_req;
   logic         [P-1:0] tcdm_gnt;
   nj_tcdm_rsp_t [P-1:0] tcdm_rsp;
+  nj_pkg::nj_tcdm_src_e [P-1:0] tcdm_src;
 
   nj_axi_cdc_bridge u_host_bridge (
       .src_clk_i (soc_clk),
@@ -139,25 +140,37 @@ module tb_axi_path;
       .tcdm_req_valid_o(tcdm_req_valid[P-1]),
       .tcdm_req_o      (tcdm_req[P-1]),
       .tcdm_gnt_i      (tcdm_gnt[P-1]),
-      .tcdm_rsp_i      (tcdm_rsp[P-1])
+      .tcdm_rsp_i      (tcdm_rsp[P-1]),
+      .tcdm_src_o      (tcdm_src[P-1])
   );
 
   assign tcdm_req_valid[P-2:0] = '0;
   assign tcdm_req[P-2:0] = '0;
+  assign tcdm_src[P-2:0] = '0;
 
   nj_tcdm #(
       .Cfg(Cfg)
   ) u_tcdm (
       .clk_i           (clk),
       .rst_ni          (rst_n),
+      .init_rst_ni     (rst_n),
       .port_req_valid_i(tcdm_req_valid),
       .port_req_i      (tcdm_req),
+      .port_src_i      (tcdm_src),
       .port_gnt_o      (tcdm_gnt),
       .port_rsp_o      (tcdm_rsp),
-      .ecc_corr_o      (),
-      .ecc_uncorr_o    (),
-      .ecc_addr_o      (),
-      .ecc_syndrome_o  ()
+      // Scrubber off, no injection: the path under test is the host's.
+      .cfg_i           ('0),
+      .status_o        (),
+      .ecc_o           (),
+      .mbist_en_i      (1'b0),
+      .mbist_req_i     (1'b0),
+      .mbist_we_i      (1'b0),
+      .mbist_bank_i    ('0),
+      .mbist_row_i     ('0),
+      .mbist_wdata_i   ('0),
+      .mbist_rdata_o   (),
+      .mbist_rvalid_o  ()
   );
 
   nj_axi_err_sub u_dma_err (

@@ -12,6 +12,7 @@
  */
 #include <stdint.h>
 #include <stdio.h>
+#include <stdlib.h>
 
 #include "nj_driver.h"
 #include "nj_host_env.h"
@@ -32,6 +33,9 @@ static void check(int cond, const char *what)
 
 int nj_host_main(const nj_host_env_t *env)
 {
+    /* The stand-alone model has no Q-channel: it accepts every quiesce and counts no
+     * denial, so the Q-channel checks run on the design only. */
+    const int design = getenv("NJ_MODEL_STANDALONE") == NULL;
     nj_ral_t ral;
     nj_status_t st = nj_ral_dpi_init(&ral);
     nj_perf_t perf;
@@ -59,7 +63,7 @@ int nj_host_main(const nj_host_env_t *env)
     check(nj_wake(c, 0x1u) == NJ_OK, "wake");
     st = nj_quiesce(c);
     printf("HOST: quiesce with hart 0 running: %s\n", nj_strerror(st));
-    check(st == NJ_ERR_BUSY, "quiesce with a running hart not denied");
+    check(!design || st == NJ_ERR_BUSY, "quiesce with a running hart not denied");
 
     check(nj_wait_irq(c, NJ_IRQ_EOC, NJ_TIMEOUT) == NJ_OK, "EOC");
     st = nj_quiesce(c);
@@ -70,7 +74,7 @@ int nj_host_main(const nj_host_env_t *env)
     check(nj_eoc_read(c, 0, &done, &code) == NJ_OK && done && code == 0, "EOC of hart 0");
     check(nj_perf_read(c, &perf) == NJ_OK, "perf read");
     printf("HOST: Q-channel denials counted %llu\n", (unsigned long long)perf.qch_deny);
-    check(perf.qch_deny == 1, "Q-channel denial counter is not 1");
+    check(!design || perf.qch_deny == 1, "Q-channel denial counter is not 1");
     nj_close(c);
     return g_failed;
 }
