@@ -143,6 +143,37 @@ test                   configurations      checks
                                            NumPy bit for bit and the model; results copied
                                            out and compared with the model; ``PERF
                                            dma_double_buffer_cycles``
+``dbg_halt_resume``    both                DMI agent: halt of a running hart (``dmstatus``
+                                           allhalted, ``haltsum0``, ``dcsr`` cause 3,
+                                           debugver, prv, ``dpc`` inside the loop);
+                                           abstract reads of GPRs, ``mscratch`` and an FPR
+                                           (64-bit through ``data0``/``data1`` at
+                                           edge_main) holding kernel constants; writes of
+                                           two GPRs and an FPR that the kernel uses after
+                                           the resume (model follows; lock-step and
+                                           final-memory checks), ``x0``, ``dscratch0``;
+                                           ``cmderr`` 2, 3 and 4 cases with W1C, a command
+                                           ignored while ``cmderr`` is set, ``transfer`` =
+                                           0; resume ack; halt and resume of a hart in WFI
+                                           (``dpc`` after the ``wfi``); nonexistent hart
+``dbg_ebreak_step``    both                halt of a parked hart (``dcsr`` reset value,
+                                           ``dpc`` = boot address), ``ebreak`` with
+                                           ``dcsr.ebreakm`` (cause 1, ``dpc`` = the
+                                           ``ebreak``), ``dpc`` write (model follows), five
+                                           single steps (cause 4, ``dpc`` + 4, a GPR counts,
+                                           ``minstret`` + 5), run to the end
+``wake_latency``       both                four wakes of hart 0 from a clock-gated WFI by
+                                           ``MSIP``; ``PERF wake_latency_cycles``
+                                           (interrupt at the sleeping core complex to the
+                                           trap-vector commit, target 10, the test fails
+                                           above it); interrupt entries against the model
+``qch_host_stopped``   both                idle accept (``PERF qch_idle_accept_cycles``,
+                                           target 20); a host read and a host write issued
+                                           while stopped wait (no response while QACCEPTn
+                                           is low), raise QACTIVE and complete after the
+                                           exit with correct data; three denials with a
+                                           running hart and the control block's denial
+                                           counter; accept after the hart's WFI
 =====================  ==================  ================================================
 
 Planned top-level tests, added as their units land (each lists its units): ``axpy_fp64``,
@@ -226,6 +257,10 @@ cover point                   meaning
 ``trace.int_late_wb``         integer commits with a late write-back (load, mul, div, sync)
 ``trace.irq_taken``           interrupt entry seen in a commit trace
 ``trace.stream_pop``          FP instructions issued with a stream operand
+``dmi.<register>.<op>``       DMI agent: read and write of every DM register used
+``dmi.command.<class>.<r|w>`` DMI agent: Access Register commands per register class
+                              (``csr``, ``gpr``, ``fpr32``, ``fpr64``), unsupported
+                              command types, nonexistent registers
 ============================  ============================================================
 
 Units

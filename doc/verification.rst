@@ -81,8 +81,9 @@ cluster's reset synchronizers start from random state, so their outputs may be l
 and never fall; flops behind a closed clock gate (parked cores) would then keep random state
 through reset. The core complex therefore opens every clock gate while its reset is
 asserted, so those flops see clock edges during reset, as the ungated ones do. The bench
-holds ``test_mode_i`` low throughout, as an SoC does; ``mbist_en_i`` and the DMI inputs are
-held inactive unless a test's agent drives them. QREQn is driven by the bench's Q-channel
+holds ``test_mode_i`` low throughout, as an SoC does; ``mbist_en_i`` is held inactive and the
+DMI inputs are driven by the DMI agent (idle unless a host program calls it). QREQn is
+driven by the bench's Q-channel
 driver (``nj_qch_driver``) when the host program calls ``nj_quiesce`` or ``nj_unquiesce``,
 and is high otherwise. The configuration is
 chosen at build time by the macro ``NJ_CFG_SEL`` (0 edge_main, 1 sensor_node), passed to
@@ -200,6 +201,49 @@ The monitor samples ``irq_eoc_o``, ``irq_dma_o`` and ``irq_err_o`` every cluster
 rising edges, serves the driver's interrupt waits, and flags an error interrupt the test did
 not expect (``+expect_err_irq`` allows it).
 
+DMI agent
+~~~~~~~~~
+
+``nj_dmi_agent`` (``dv/agents/dmi/``, interface ``nj_dmi_if`` on ``soc_clk_i``) is the
+debugger's transport on the ``dmi_*`` ports of ``nj_cluster`` (debug chapter, "Debug Module
+Interface"). The host program reaches it through the host mailbox with the test-bench calls
+of ``dv/tb/dpi/nj_tb_dmi.h`` (``nj_tb_dmi_read``, ``nj_tb_dmi_write``; mailbox kinds
+``NJ_HOST_DMI_READ`` and ``NJ_HOST_DMI_WRITE``), so the driver library ``sw/`` has no
+test-bench code. Each access offers one request after a random delay of 0 to 2 SoC cycles
+(``+dmi_delay=<n>``), holds address, op and data stable until ``dmi_req_ready_o``, then
+takes the response with random ``dmi_rsp_ready_i`` gaps (20 percent, ``+dmi_rsp_bp=<n>``);
+one request is outstanding at a time. A request not accepted or a response not returned
+within 10000 SoC cycles is an agent error and fails the test. The covergroups
+``cg_access`` (register address x op) and ``cg_command`` (command type, register class
+CSR/GPR/FPR/none, ``aarsize``, read/write) sample every access; the same points are counted
+as ``dmi.<register>.<op>`` and ``dmi.command.<class>.<r|w>`` in ``cover_counts.txt``.
+Debugger sequences used by the tests (activate, halt and resume with the ``dmstatus``
+handshake, Access Register reads and writes, ``cmderr`` W1C) are in
+``dv/tb/host/nj_tb_dbg.h`` (host programs only).
+
+Q-channel driver
+~~~~~~~~~~~~~~~~
+
+``nj_qch_driver`` (``dv/tb``) serves ``nj_quiesce``/``nj_unquiesce`` (mailbox kind
+``NJ_HOST_QCH``, ops 0 and 1). Op 2 requests a quiesce and, after an accept, acts as the
+SoC's power controller: it waits for QACTIVE, records the cluster cycles from the accept to
+QACTIVE, records a host-slave response (R or B valid) seen while QACCEPTn is low, and ends
+the stop (QREQn high, QACCEPTn high). Op 3 returns these observations (bit 0 QACTIVE seen,
+bit 1 stop ended, bit 2 response while stopped, bits 63:32 cycles). This lets a host
+program issue an access while the cluster is stopped and check that it waits, raises
+QACTIVE and completes after the exit.
+
+Wake-latency monitor
+~~~~~~~~~~~~~~~~~~~~
+
+``nj_tb_wake_mon`` (``dv/tb``, hart 0, enabled by ``+wake_mon``) starts counting in the first
+cluster cycle in which an enabled interrupt is pending at the core complex (``irq &
+irq_enable``) while the core clock-gate enable was low in the cycle before (clock-gated
+WFI), and stops at the hart's next integer trace record (the interrupt's trap-vector
+commit). It prints ``WAKE: hart 0 latency <n> cycles`` per wake and ``PERF
+wake_latency_cycles <n>`` (the largest) at the end; ``+wake_latency_max=<n>`` fails the
+test when a wake is slower or none was seen.
+
 Scoreboards
 ~~~~~~~~~~~
 
@@ -230,6 +274,16 @@ in lock step with the design at commit granularity:
   makes the model take its highest-priority pending and enabled interrupt and checks that the
   model's vector matches.
 * At the end every queue must be empty.
+* Debug following: the model does not model Debug Mode. A halt produces no trace record
+  (the halt point is re-executed after the resume), so the model stays in step through
+  halts, resumes and single steps without help. Values a debugger writes into a halted
+  hart are passed to the model by the host program after the abstract command completed
+  without ``cmderr`` (``nj_tb_model_gpr``, ``nj_tb_model_fpr``, ``nj_tb_model_pc`` for a
+  ``dpc`` write; DPI ``nj_sb_dbg_gpr``, ``nj_sb_dbg_fpr``, ``nj_sb_dbg_pc``), so the
+  instructions after the resume that use them are compared as usual. An ``ebreak`` that
+  enters Debug Mode does not retire and has no record; the test moves ``dpc`` past it and
+  the model follows. CSR writes other than ``dpc`` are not followed (the tests write only
+  ``dcsr``, ``dpc`` and ``dscratch0``, which no kernel instruction reads).
 
 The SystemVerilog side (``nj_trace_monitor``, one per hart) samples the registered trace
 ports at the falling edge of ``clk_i`` and forwards each record to the C++ comparison

@@ -171,7 +171,7 @@ def build_host(out, src, log):
         raise Failure("driver sources sw/src/nj_driver.c missing")
     cmd = ["gcc", "-shared", "-fPIC", "-O1", "-g", "-Wall", "-std=gnu11",
            "-I", os.path.join(ROOT, "sw", "include"), "-I", os.path.join(DV, "tb", "dpi"),
-           "-I", out, "-I", src, "-DNJ_RAL_DPI",
+           "-I", os.path.join(DV, "tb", "host"), "-I", out, "-I", src, "-DNJ_RAL_DPI",
            host] + sorted(glob.glob(os.path.join(ROOT, "sw", "src", "*.c"))) + [
            os.path.join(DV, "tb", "dpi", "nj_ral_dpi.c"), "-lm",
            "-o", os.path.join(out, "host.so")]

@@ -282,6 +282,8 @@ class Hart {
   bool in_frep_window() const { return frep_.active; }
   uint32_t fpstat() const { return fpstat_; }
   uint64_t f(unsigned r) const { return f_[r]; }
+  // Debug following: a value a debugger wrote into the halted hart's FP register.
+  void set_f(unsigned r, uint64_t v) { f_[r & 31u] = v; }
   bool lockstep = false;
   uint64_t stream_accesses = 0;  // stream pops and pushes (cover point)
   void set_lockstep(bool l) {

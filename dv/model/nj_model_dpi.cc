@@ -416,4 +416,25 @@ int nj_sb_dma_ext_final() {
   return missing;
 }
 
+// Debug following: a debugger wrote a GPR (or FPR) of the halted hart through an abstract
+// command that completed without cmderr; the model's hart adopts the value, so that the
+// lock-step comparison of the instructions after the resume stays valid.
+void nj_sb_dbg_gpr(int hart, int rd, int data) {
+  if (!g_cl || hart < 0 || static_cast<size_t>(hart) >= g_sb.size()) return;
+  g_cl->hart(static_cast<unsigned>(hart)).set_x(static_cast<unsigned>(rd) & 31u,
+                                                static_cast<uint32_t>(data));
+}
+
+void nj_sb_dbg_fpr(int hart, int rd, long long data) {
+  if (!g_cl || hart < 0 || static_cast<size_t>(hart) >= g_sb.size()) return;
+  g_cl->hart(static_cast<unsigned>(hart)).set_f(static_cast<unsigned>(rd) & 31u,
+                                                static_cast<uint64_t>(data));
+}
+
+// Debug following: the debugger wrote dpc of the halted hart; it resumes there.
+void nj_sb_dbg_pc(int hart, int pc) {
+  if (!g_cl || hart < 0 || static_cast<size_t>(hart) >= g_sb.size()) return;
+  g_cl->hart(static_cast<unsigned>(hart)).start(static_cast<uint32_t>(pc));
+}
+
 }  // extern "C"

@@ -60,6 +60,7 @@ class nj_env #(
     narrow.cov.dump(fd);
     dma.cov.dump(fd);
     irq.dump(fd);
+    if (host.dmi != null) host.dmi.dump(fd);
     $fdisplay(fd, "trace.fp_ooo_wb %0d", nj_sb_cover(0));
     $fdisplay(fd, "trace.int_late_wb %0d", nj_sb_cover(1));
     $fdisplay(fd, "trace.irq_taken %0d", nj_sb_cover(2));
@@ -151,6 +152,10 @@ class nj_env #(
     if (host.errors) reasons = {reasons, $sformatf(" %0d host agent errors;", host.errors)};
     if (narrow.errors) reasons = {reasons, $sformatf(" %0d axi_m protocol errors;", narrow.errors)};
     if (dma.errors) reasons = {reasons, $sformatf(" %0d axi_d protocol errors;", dma.errors)};
+    if (host.qch != null && host.qch.errors)
+      reasons = {reasons, $sformatf(" %0d Q-channel driver errors;", host.qch.errors)};
+    if (host.dmi != null && host.dmi.errors)
+      reasons = {reasons, $sformatf(" %0d DMI agent errors;", host.dmi.errors)};
     if (irq.errors) reasons = {reasons, " unexpected error interrupt;"};
     if (msb.errors) reasons = {reasons, $sformatf(" %0d final-memory read errors;", msb.errors)};
     dump_cover();

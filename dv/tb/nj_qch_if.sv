@@ -10,4 +10,10 @@ interface nj_qch_if (
   logic qacceptn;
   logic qdeny;
   logic qactive;
+  // Test bench observation: a host-slave response (R or B valid) and the cluster cycle count.
+  logic host_rsp_valid;
+  longint unsigned cycles;
+
+  initial cycles = 0;
+  always @(posedge clk) cycles <= cycles + 1;
 endinterface

@@ -9,7 +9,12 @@ package nj_tb_pkg;
     HostWaitIrq = 2,
     HostDelay = 3,
     HostDone = 4,
-    HostQch = 5
+    HostQch = 5,
+    HostDmiRead = 6,
+    HostDmiWrite = 7,
+    HostModelGpr = 8,
+    HostModelFpr = 9,
+    HostModelPc = 10
   } nj_host_kind_e;
 
   // Host mailbox (dv/tb/dpi/nj_host_harness.cc).
@@ -96,11 +101,29 @@ package nj_tb_pkg;
   );
   import "DPI-C" function int nj_sb_dma_ext_final();
 
+  // Debug following of the model (dv/model/nj_model_dpi.cc): register values a debugger
+  // wrote into a halted hart through abstract commands.
+  import "DPI-C" function void nj_sb_dbg_gpr(
+    input int hart,
+    input int rd,
+    input int data
+  );
+  import "DPI-C" function void nj_sb_dbg_fpr(
+    input int hart,
+    input int rd,
+    input longint data
+  );
+  import "DPI-C" function void nj_sb_dbg_pc(
+    input int hart,
+    input int pc
+  );
+
   `include "nj_axi_mem_cfg.sv"
   `include "nj_axi_cov.sv"
   `include "nj_irq_monitor.sv"
   `include "nj_axi_mem_agent.sv"
   `include "nj_qch_driver.sv"
+  `include "nj_dmi_agent.sv"
   `include "nj_axi_host_agent.sv"
   `include "nj_trace_monitor.sv"
   `include "nj_mem_sb.sv"

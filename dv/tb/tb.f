@@ -1,10 +1,13 @@
 +incdir+../agents/axi
 +incdir+../agents/irq
++incdir+../agents/dmi
 +incdir+.
 ../agents/axi/nj_axi_if.sv
 ../agents/irq/nj_irq_if.sv
 nj_qch_if.sv
+../agents/dmi/nj_dmi_if.sv
 nj_trace_if.sv
 nj_tb_pkg.sv
 nj_tb_ecc_inject.sv
+nj_tb_wake_mon.sv
 tb_top.sv

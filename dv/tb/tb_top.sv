@@ -3,9 +3,9 @@
 // Drives the 500 MHz cluster clock and the 400 MHz SoC clock (phase offset from the seed),
 // both resets (falling at 1 ps, released in their own domain after 20 cycles; test mode
 // low throughout), the straps and the idle
-// values of the DMI, MBIST, external interrupt and RTC inputs, and connects the
-// three AXI ports, the Q-channel (nj_qch_driver), the interrupt lines and each hart's commit trace
-// (u_cluster.u_body.gen_hart[h].u_core_complex.trace_*) to the environment nj_tb_pkg::nj_env.
+// values of the MBIST, external interrupt and RTC inputs, and connects the
+// three AXI ports, the Q-channel (nj_qch_driver), the DMI (nj_dmi_agent), the interrupt
+// lines and each hart's commit trace (u_cluster.u_body.gen_hart[h].u_core_complex.trace_*) to the environment nj_tb_pkg::nj_env.
 // The configuration comes from the macro NJ_CFG_SEL (0 edge_main, 1 sensor_node).
 `ifndef NJ_CFG_SEL
 `define NJ_CFG_SEL 0
@@ -58,6 +58,7 @@ module tb_top;
 
   initial test_mode = 1'b0;
   initial u_qch_if.qreqn = 1'b1;
+  assign u_qch_if.host_rsp_valid = u_s_axi_if.rvalid | u_s_axi_if.bvalid;
 
   initial begin
     rst_n = 1'b1;
@@ -108,14 +109,14 @@ module tb_top;
       .soc_clk(soc_clk),
       .rst_n  (soc_rst_n)
   );
+  nj_dmi_if u_dmi_if (
+      .clk  (soc_clk),
+      .rst_n(soc_rst_n)
+  );
 
   // ---------------------------------------------------------------------------------------
   // Device under test
   // ---------------------------------------------------------------------------------------
-  logic dmi_req_ready;
-  logic dmi_rsp_valid;
-  logic [31:0] dmi_rsp_data;
-  logic [1:0] dmi_rsp_resp;
   logic [71:0] mbist_rdata;
   logic mbist_rvalid;
 
@@ -254,16 +255,16 @@ module tb_top;
       .qacceptn_o(u_qch_if.qacceptn),
       .qdeny_o(u_qch_if.qdeny),
       .qactive_o(u_qch_if.qactive),
-      // debug module interface: idle
-      .dmi_req_valid_i(1'b0),
-      .dmi_req_ready_o(dmi_req_ready),
-      .dmi_req_addr_i(7'h0),
-      .dmi_req_op_i(2'b00),
-      .dmi_req_data_i(32'h0),
-      .dmi_rsp_valid_o(dmi_rsp_valid),
-      .dmi_rsp_ready_i(1'b1),
-      .dmi_rsp_data_o(dmi_rsp_data),
-      .dmi_rsp_resp_o(dmi_rsp_resp),
+      // debug module interface: driven by the host program's nj_tb_dmi_* calls (nj_dmi_agent)
+      .dmi_req_valid_i(u_dmi_if.req_valid),
+      .dmi_req_ready_o(u_dmi_if.req_ready),
+      .dmi_req_addr_i(u_dmi_if.req_addr),
+      .dmi_req_op_i(u_dmi_if.req_op),
+      .dmi_req_data_i(u_dmi_if.req_data),
+      .dmi_rsp_valid_o(u_dmi_if.rsp_valid),
+      .dmi_rsp_ready_i(u_dmi_if.rsp_ready),
+      .dmi_rsp_data_o(u_dmi_if.rsp_data),
+      .dmi_rsp_resp_o(u_dmi_if.rsp_resp),
       // MBIST: off
       .mbist_en_i(1'b0),
       .mbist_req_i(1'b0),
@@ -300,6 +301,17 @@ module tb_top;
       .run_i(u_cluster.u_body.hart_ctrl[0].run)
   );
 
+  // Wake latency of hart 0 after a clock-gated WFI (+wake_mon; idle otherwise).
+  nj_tb_wake_mon #(
+      .Hart(0)
+  ) u_wake_mon (
+      .clk_i(clk),
+      .gate_en_i(u_cluster.u_body.gen_hart[0].u_core_complex.core_gate_en),
+      .irq_pending_i(|(u_cluster.u_body.gen_hart[0].u_core_complex.irq &
+                       u_cluster.u_body.gen_hart[0].u_core_complex.irq_enable)),
+      .trace_valid_i(u_cluster.u_body.gen_hart[0].u_core_complex.trace_int_o.valid)
+  );
+
   // ---------------------------------------------------------------------------------------
   // Environment
   // ---------------------------------------------------------------------------------------
@@ -312,6 +324,7 @@ module tb_top;
     #2;
     env = new(u_s_axi_if, u_m_axi_if, u_d_axi_if, u_irq_if, trace_vifs, CfgSel, Cfg.ClusterBase);
     env.host.qch = new(u_qch_if);
+    env.host.dmi = new(u_dmi_if);
     env.run();
   end
 endmodule

@@ -15,6 +15,7 @@ class nj_axi_host_agent;
   nj_irq_monitor irq;
   nj_axi_cov cov;
   nj_qch_driver qch;  // Q-channel requests of the host program (set by the test bench)
+  nj_dmi_agent dmi;  // DMI accesses of the host program (set by the test bench)
   int unsigned max_delay = 3;
   int unsigned timeout = 200000;
   int unsigned rready_bp = 10;
@@ -251,12 +252,37 @@ class nj_axi_host_agent;
             cycles = 0;
           end else if (addr == 0) begin
             qch.request(wdata, cycles, qresp);
+          end else if (addr == 2) begin
+            qch.request_auto_exit(wdata, cycles, qresp);
+          end else if (addr == 3) begin
+            cycles = longint'(qch.status());
+            qresp = 0;
           end else begin
             qch.release_stop(wdata, cycles, qresp);
           end
           nj_tb_pkg::nj_host_complete(64'(cycles), qresp);
           continue;
         end
+        nj_tb_pkg::HostDmiRead, nj_tb_pkg::HostDmiWrite: begin
+          // addr: DMI register address; wdata: write data. Read data: the DMI response.
+          bit [31:0] drd;
+          bit [1:0] dresp;
+          if (dmi == null) begin
+            error("DMI access without a DMI agent");
+            dresp = 2'b11;
+            drd = '0;
+          end else begin
+            dmi.access(7'(addr), (kind == nj_tb_pkg::HostDmiRead) ? 2'd1 : 2'd2, 32'(wdata), drd,
+                       dresp);
+          end
+          nj_tb_pkg::nj_host_complete(64'(drd), int'(dresp));
+          continue;
+        end
+        nj_tb_pkg::HostModelGpr: nj_tb_pkg::nj_sb_dbg_gpr(int'(addr >> 8), int'(addr[4:0]),
+                                                          int'(wdata));
+        nj_tb_pkg::HostModelFpr: nj_tb_pkg::nj_sb_dbg_fpr(int'(addr >> 8), int'(addr[4:0]),
+                                                          longint'(wdata));
+        nj_tb_pkg::HostModelPc: nj_tb_pkg::nj_sb_dbg_pc(int'(addr), int'(wdata));
         nj_tb_pkg::HostDone: begin
           host_rc = longint'(wdata);
           done = 1;

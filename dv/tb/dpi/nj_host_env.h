@@ -24,8 +24,13 @@ enum nj_host_kind {
   NJ_HOST_WAIT_IRQ = 2, /* wait until an interrupt line in mask addr is high */
   NJ_HOST_DELAY = 3,    /* let addr SoC clock cycles pass */
   NJ_HOST_DONE = 4,     /* the host program returned wdata (0 pass) */
-  NJ_HOST_QCH = 5       /* Q-channel: addr 0 quiesce, 1 resume; wdata timeout in cluster
+  NJ_HOST_QCH = 5,      /* Q-channel: addr 0 quiesce, 1 resume; wdata timeout in cluster
                            cycles; read data: cluster cycles to QACCEPTn or QDENY */
+  NJ_HOST_DMI_READ = 6,  /* DMI read of register addr (nj_dmi_agent); read data: rsp data */
+  NJ_HOST_DMI_WRITE = 7, /* DMI write of wdata to register addr */
+  NJ_HOST_MODEL_GPR = 8, /* model debug following: addr = hart << 8 | reg, wdata value */
+  NJ_HOST_MODEL_FPR = 9, /* the same for an FP register (64-bit value) */
+  NJ_HOST_MODEL_PC = 10  /* model debug following: hart addr resumes at pc wdata (dpc) */
 };
 
 /* AXI responses. */
