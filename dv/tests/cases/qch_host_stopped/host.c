@@ -9,6 +9,7 @@
  *     (csrr a0, mhartid, encoded 0xf1402573).
  *  3. The same for a host write (host_word), read back after the stop; the final-memory
  *     scoreboard compares it with the model.
+ *     A DMI read of dmstatus while stopped raises QACTIVE as well.
  *  4. Hart 0 spins: three quiesce requests are denied (NJ_ERR_BUSY) and the control block's
  *     Q-channel denial counter reads 3; the hart's result is unchanged (checked against the
  *     model's memory).
@@ -23,6 +24,7 @@
 #include "nj_driver.h"
 #include "nj_host_env.h"
 #include "nj_ral_dpi.h"
+#include "nj_tb_dmi.h"
 
 #define TIMEOUT 4000000u
 #define QCH_TIMEOUT 100000u
@@ -112,6 +114,12 @@ int nj_host_main(const nj_host_env_t *env)
         check_stop_status("write while stopped");
         check(nj_read32(c, NJ_SYM_host_word - NJ_SYM__start, &v) == NJ_OK, "read back");
         check(v == HOST_WORD_VALUE, "host_word after the write while stopped");
+
+        /* A DMI request while stopped raises QACTIVE too (dmstatus version 3). */
+        check(qch_request_auto_exit(&cycles) == NJ_HOST_OKAY, "third idle quiesce");
+        check(nj_tb_dmi_read(NJ_DM_DMSTATUS, &v) == 0, "DMI read while stopped");
+        check((v & 0xfu) == 3u, "dmstatus.version read while stopped");
+        check_stop_status("DMI read while stopped");
     }
 
     check(nj_wake(c, 0x1u) == NJ_OK, "wake");

@@ -1,0 +1,115 @@
+/*
+ * qch_dma_drain: a quiesce request while DMA bursts are outstanding behind a slow slave
+ * (plusargs: DMA port memory latency 100 to 600 SoC cycles per response, 30 percent
+ * backpressure), with every hart parked.
+ *
+ * For each of six transfers (AXI to TCDM and TCDM to AXI, 64 bytes to 4 KiB) the host
+ * launches it and requests a quiesce at once. The power controller may accept after the
+ * drain (then the transfer must already be complete: STATUS shows it done) or deny at its
+ * timeout (NJ_ERR_BUSY); either is allowed, nothing else. After an accept the host ends the
+ * stop; then it waits for the transfer, which must complete without error. At the end the
+ * control block's denial counter must equal the denials seen, a final quiesce of the idle
+ * cluster is accepted, and the final-memory scoreboards compare the TCDM and the DMA
+ * port's memory with the model (nothing lost or duplicated). PERF lines: accepts and
+ * denials.
+ */
+#include <stdint.h>
+#include <stdio.h>
+#include <stdlib.h>
+
+#include "kernel_syms.h"
+#include "nj_dma.h"
+#include "nj_driver.h"
+#include "nj_host_env.h"
+#include "nj_ral_dpi.h"
+
+#define TIMEOUT 4000000u
+#define EXT 0x80010000u
+
+static const nj_host_env_t *g_env;
+static int g_failed;
+
+static void check(int cond, const char *what)
+{
+    if (!cond) {
+        g_env->fail(what);
+        g_failed = 1;
+    }
+}
+
+int nj_host_main(const nj_host_env_t *env)
+{
+    nj_ral_t ral;
+    nj_status_t st = nj_ral_dpi_init(&ral);
+    nj_perf_t perf;
+    nj_t *c;
+    nj_dma_desc_t d;
+    nj_dma_xfer_t x;
+    uint32_t id = 0;
+    unsigned denials = 0;
+    unsigned accepts = 0;
+    const int standalone = getenv("NJ_MODEL_STANDALONE") != NULL;
+    /* {to TCDM (1) or to AXI (0), TCDM offset, external offset, length} */
+    static const uint32_t xfers[][4] = {
+        {1, 0, 0x0000, 64},   {0, 0, 0x1000, 512},    {1, 4096, 0x2000, 4096},
+        {0, 0, 0x4000, 4096}, {1, 512, 0x1000, 512}, {1, 1024, 0x4000, 2048},
+    };
+    g_env = env;
+    if (st != NJ_OK) {
+        env->fail("nj_ral_dpi_init failed");
+        return 1;
+    }
+    c = nj_open_ral(&ral, &st);
+    if (c == NULL) {
+        env->fail("nj_open_ral failed");
+        return 1;
+    }
+    check(nj_load(c, env->image, env->image_len) == NJ_OK, "load");
+    check(nj_perf_clear(c) == NJ_OK, "perf clear");
+    for (unsigned i = 0; i < sizeof(xfers) / sizeof(xfers[0]); i++) {
+        char m[120];
+        const uint32_t tcdm = (xfers[i][0] ? NJ_SYM_dma_dst : NJ_SYM_dma_src) + xfers[i][1];
+        const uint32_t ext = EXT + xfers[i][2];
+        if (xfers[i][0]) {
+            nj_dma_desc_1d(&d, tcdm, ext, xfers[i][3]);
+        } else {
+            nj_dma_desc_1d(&d, ext, tcdm, xfers[i][3]);
+        }
+        st = nj_dma_copy(c, &d, &id);
+        snprintf(m, sizeof(m), "transfer %u launch: %s", i, nj_dma_strerror(st));
+        check(st == NJ_OK, m);
+        if (!standalone) {
+            st = nj_quiesce(c);
+            printf("HOST: transfer %u (%u bytes) outstanding: quiesce %s\n", i, xfers[i][3],
+                   nj_strerror(st));
+            if (st == NJ_OK) {
+                accepts++;
+                check(nj_dma_status(c, id, &x) == NJ_OK, "status read after the accept");
+                snprintf(m, sizeof(m), "transfer %u not complete at the accept (state %d)", i,
+                         (int)x.state);
+                check(x.state == NJ_DMA_DONE, m);
+                check(nj_unquiesce(c) == NJ_OK, "unquiesce");
+            } else {
+                snprintf(m, sizeof(m), "transfer %u: quiesce neither accepted nor denied", i);
+                check(st == NJ_ERR_BUSY, m);
+                denials++;
+            }
+        }
+        st = nj_dma_wait(c, id, TIMEOUT);
+        snprintf(m, sizeof(m), "transfer %u: %s", i, nj_dma_strerror(st));
+        check(st == NJ_OK, m);
+    }
+    if (!standalone) {
+        check(nj_perf_read(c, &perf) == NJ_OK, "perf read");
+        printf("HOST: quiesce with DMA outstanding: %u accepted, %u denied; counter %llu\n",
+               accepts, denials, (unsigned long long)perf.qch_deny);
+        printf("PERF qch_dma_drain_accepts %u\n", accepts);
+        printf("PERF qch_dma_drain_denials %u\n", denials);
+        check(perf.qch_deny == denials, "Q-channel denial counter differs from the denials");
+        st = nj_quiesce(c);
+        check(st == NJ_OK, "quiesce of the idle cluster after the transfers");
+        check(nj_unquiesce(c) == NJ_OK, "final unquiesce");
+    }
+    nj_close(c);
+    return g_failed;
+}
