@@ -128,17 +128,24 @@ Verification not yet complete
   64 commits of the cluster model takes the design's value without a comparison (the
   model performs stores at commit, before the design's bank is written; polling loops need
   this). Data exchanged after the hardware barrier or a fence is compared.
-* The top-level environment has a minimal Q-channel driver (``nj_qch_driver``, serving
-  ``nj_quiesce``/``nj_unquiesce``) but no Q-channel agent with covergroups and no DMI
-  agent, and the model has no ECC or debug (it does not follow halts, steps or abstract
-  writes). The debug module and Debug Mode are exercised only by the core bench's directed
-  debug sequence (``dbg_seq``) and designer smoke runs; no top-level debug test exists, so
-  the DMI crossing, FPR and FP CSR accesses and the FREP abort on halt run in no
-  self-checking top-level test.
-* Q-channel tests: only ``power_quiesce`` (idle accept with its latency, denial with a
-  running hart, accept after WFI, host accesses after the exit) runs. Not written: a host
-  access arriving while stopped, a quiesce with DMA bursts outstanding behind a stalled
-  slave, an interrupt in the cycle a core's gate closes, DMI activity.
+* The top-level environment has a DMI agent (``nj_dmi_agent``, covergroups) and the
+  designer's minimal Q-channel driver extended by an auto-exit on QACTIVE; a Q-channel
+  agent with covergroups (``dv/agents/qch``) is not written. The model follows abstract
+  GPR and FPR writes and ``dpc`` writes (host-program calls after the command succeeded);
+  it does not follow abstract CSR writes other than the debug CSRs, which no kernel reads.
+* Debug tests not written: halt inside an FREP loop (FP state after the resume), single
+  step compared with Spike's commit log (the steps are checked against the lock-step model
+  and the expected ``dpc``/``minstret`` instead), ``ndmreset`` under traffic, FP CSR
+  abstract accesses, and ``cmderr`` 1 (busy): an abstract command takes 5 to 7 cluster
+  cycles and the next DMI access arrives about 7 SoC cycles later, so the DMI agent cannot
+  reach the DM while ``busy`` is set.
+* Q-channel tests not written: an interrupt arriving in the exact cycle a core's clock gate
+  closes (needs an interrupt source the bench can time to the cycle; the external
+  interrupt inputs are tied low in ``tb_top`` and the model has no external-interrupt
+  hook). ``wake_latency`` covers the wake from a clock-gated WFI by ``MSIP``.
+* The bench does not stop the cluster clock after a Q-channel accept (the SoC's clock
+  gate is not modelled), so the tests check the protocol and the host gate, not clock
+  stopping.
 * Cover counts are dumped per test but not merged or compared with the test plan.
 * Planted-bug runs showed two weak spots: a stale TCDM read in ``dot_fp64`` is caught only
   by the host program's result check (the traces and the final-memory comparison agree,

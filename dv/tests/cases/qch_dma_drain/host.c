@@ -4,10 +4,12 @@
  * backpressure), with every hart parked.
  *
  * For each of six transfers (AXI to TCDM and TCDM to AXI, 64 bytes to 4 KiB) the host
- * launches it and requests a quiesce at once. The power controller may accept after the
- * drain (then the transfer must already be complete: STATUS shows it done) or deny at its
- * timeout (NJ_ERR_BUSY); either is allowed, nothing else. After an accept the host ends the
- * stop; then it waits for the transfer, which must complete without error. At the end the
+ * launches it and requests a quiesce at once. With the reset drain timeout (QCH_TIMEOUT
+ * 256, first three transfers) the power controller may accept after the drain or deny at
+ * its timeout (NJ_ERR_BUSY); with QCH_TIMEOUT 65535 (last three, far above the drain time)
+ * it must accept after the drain. After an accept the transfer must already be complete
+ * (STATUS shows it done) and the host ends the stop; then it waits for the transfer, which
+ * must complete without error. At the end the
  * control block's denial counter must equal the denials seen, a final quiesce of the idle
  * cluster is accepted, and the final-memory scoreboards compare the TCDM and the DMA
  * port's memory with the model (nothing lost or duplicated). PERF lines: accepts and
@@ -25,6 +27,8 @@
 
 #define TIMEOUT 4000000u
 #define EXT 0x80010000u
+#define OFF_QCH_TIMEOUT 0x80060u
+#define LONG_TIMEOUT 65535u
 
 static const nj_host_env_t *g_env;
 static int g_failed;
@@ -75,6 +79,9 @@ int nj_host_main(const nj_host_env_t *env)
         } else {
             nj_dma_desc_1d(&d, ext, tcdm, xfers[i][3]);
         }
+        if (i == 3) {
+            check(nj_write32(c, OFF_QCH_TIMEOUT, LONG_TIMEOUT) == NJ_OK, "QCH_TIMEOUT write");
+        }
         st = nj_dma_copy(c, &d, &id);
         snprintf(m, sizeof(m), "transfer %u launch: %s", i, nj_dma_strerror(st));
         check(st == NJ_OK, m);
@@ -92,6 +99,9 @@ int nj_host_main(const nj_host_env_t *env)
             } else {
                 snprintf(m, sizeof(m), "transfer %u: quiesce neither accepted nor denied", i);
                 check(st == NJ_ERR_BUSY, m);
+                snprintf(m, sizeof(m), "transfer %u: denied with QCH_TIMEOUT %u", i,
+                         LONG_TIMEOUT);
+                check(i < 3, m);
                 denials++;
             }
         }
