@@ -3,7 +3,7 @@
  * reads and writes, and the cmderr cases that need a halted or a running hart.
  *
  *  1. Harts 0 and 1 are woken; hart 1 returns at once and sleeps in WFI, hart 0 counts in
- *     dbg_loop (kernel.S). The DM is activated (dmstatus version 3, abstractcs datacount 2).
+ *     dbg_loop (kernel.S) after setting dbg_started, which the host polls. The DM is activated (dmstatus version 3, abstractcs datacount 2).
  *  2. Hart 0 is halted while running: dmstatus allhalted and not allrunning, haltsum0 bit
  *     0, dcsr.cause 3 (halt request), debugver 4, prv 3, dpc inside dbg_loop. Abstract
  *     reads of values the kernel set: s2, mscratch, and f9 (64 bits through data0/data1
@@ -189,6 +189,14 @@ int nj_host_main(const nj_host_env_t *env)
     dbg_checkv((v & NJ_DMS_ALLRUNNING) != 0, "dmstatus allrunning of the running hart 0", v,
                NJ_DMS_ALLRUNNING);
 
+    for (n = 0; n < 2000; n++) {
+        dbg_check(nj_read32(c, NJ_SYM_dbg_started - NJ_SYM__start, &v) == NJ_OK,
+                  "dbg_started read");
+        if (v == 1u) {
+            break;
+        }
+    }
+    dbg_check(v == 1u, "hart 0 did not reach dbg_loop");
     n = dbg_halt(0);
     printf("HOST: hart 0 halted after %u dmstatus polls\n", n);
     halted_checks(flen64);

@@ -1,7 +1,8 @@
 /* dbg_halt_resume: kernel of the top-level halt/resume and abstract-access test.
  *
  * Hart 0 sets registers to constants the debugger reads (s2, mscratch, and f9 from
- * dbg_fconst), clears the debugger's targets s4 and f10, and counts t0 up to
+ * dbg_fconst), clears the debugger's targets s4 and f10, sets dbg_started (the host
+ * halts the hart only after it reads it) and counts t0 up to
  * DBG_LOOP_N in dbg_loop .. dbg_loop_end. The debugger halts it inside the loop, writes
  * s4, f10 and t0 (t0 = DBG_LOOP_N - 16, so the loop ends soon after the resume) and
  * resumes it. After the loop the hart stores s4, s2, t0 and f10 into dbg_result, where
@@ -27,6 +28,9 @@ main:
 #endif
   li      t0, 0
   li      t1, DBG_LOOP_N
+  la      t2, dbg_started
+  li      t3, 1
+  sw      t3, 0(t2)
   .globl  dbg_loop
 dbg_loop:
   addi    t0, t0, 1
@@ -56,6 +60,10 @@ dbg_fconst:
   .word   0x40490fdb
   .word   0
 #endif
+  .globl  dbg_started
+dbg_started:
+  .word   0
+  .word   0
   .globl  dbg_result
 dbg_result:
   .dword  0
