@@ -419,16 +419,22 @@ Features: clock-gate enables, Q-channel accept and deny with timeout, QACTIVE; D
 resume, step, ``ebreak`` into debug, abstract register access (GPR, FPR, CSR), halt during
 FREP.
 
-Tests: ``power_gate_enables``, ``qchannel_accept_deny``; ``debug_halt_resume``,
-``debug_step``, ``debug_abstract_regs``; top level ``qchannel_*``, ``irq_gate_close``,
-``debug_halt_frep``. Bring-up test written by the power controller's designer (not a
+Tests (top level, written from the power and debug chapters by someone other than the
+designers): ``dbg_halt_resume``, ``dbg_ebreak_step``, ``wake_latency``,
+``qch_host_stopped``, ``qch_dma_drain`` (table above). Not written yet: unit benches
+``power_gate_enables`` and ``qchannel_accept_deny``, top level ``irq_gate_close`` (an
+interrupt in the cycle a core's clock gate closes), ``debug_halt_frep``, ``ndmreset``
+under traffic. Bring-up test written by the power controller's designer (not a
 substitute for the above): ``power_quiesce`` (accept with parked harts, denial with a
 running hart by the drain timeout, accept with the hart in WFI, host accesses and the
 denial counter after the exits), edge_main and sensor_node. Bound checkers of the
 Q-channel rules in ``dv/assert/power`` run in every top-level test.
 
 Cover points: ``power.gate_close_irq``, ``q.accept``, ``q.deny_busy``, ``q.deny_timeout``,
-``dbg.halt_in_frep``, ``dbg.step``, ``dbg.abstract_fpr``.
+``dbg.halt_in_frep``, ``dbg.step``, ``dbg.abstract_fpr``; counted today: the DMI agent's
+``dmi.*`` points (``dmi.command.fpr64.w``, ``dmi.command.gpr.w``, ``dmi.command.csr.r``,
+``dmi.command.unsupported_type`` among them). The Q-channel points need the Q-channel agent
+(not written).
 
 Status
 ------

@@ -7,9 +7,11 @@
  * launches it and requests a quiesce at once. With the reset drain timeout (QCH_TIMEOUT
  * 256, first three transfers) the power controller may accept after the drain or deny at
  * its timeout (NJ_ERR_BUSY); with QCH_TIMEOUT 65535 (last three, far above the drain time)
- * it must accept after the drain. After an accept the transfer must already be complete
- * (STATUS shows it done) and the host ends the stop; then it waits for the transfer, which
- * must complete without error. At the end the
+ * it must accept after the drain. The request is the bench's auto-exit request (mailbox
+ * Q-channel op 2): after an accept the host reads the transfer's STATUS, which waits while
+ * stopped, raises QACTIVE and makes the bench end the stop; the transfer must show done
+ * (it completed before the accept). Then the host waits for the transfer, which must
+ * complete without error. At the end the
  * control block's denial counter must equal the denials seen, a final quiesce of the idle
  * cluster is accepted, and the final-memory scoreboards compare the TCDM and the DMA
  * port's memory with the model (nothing lost or duplicated). PERF lines: accepts and
@@ -29,6 +31,7 @@
 #define EXT 0x80010000u
 #define OFF_QCH_TIMEOUT 0x80060u
 #define LONG_TIMEOUT 65535u
+#define QCH_WAIT 200000u
 
 static const nj_host_env_t *g_env;
 static int g_failed;
@@ -86,19 +89,20 @@ int nj_host_main(const nj_host_env_t *env)
         snprintf(m, sizeof(m), "transfer %u launch: %s", i, nj_dma_strerror(st));
         check(st == NJ_OK, m);
         if (!standalone) {
-            st = nj_quiesce(c);
-            printf("HOST: transfer %u (%u bytes) outstanding: quiesce %s\n", i, xfers[i][3],
-                   nj_strerror(st));
-            if (st == NJ_OK) {
+            unsigned resp = 0;
+            uint64_t cycles = nj_host_env->access(NJ_HOST_QCH, 2u, 0, QCH_WAIT, &resp);
+            printf("HOST: transfer %u (%u bytes) outstanding: quiesce response %u after %llu "
+                   "cycles\n", i, xfers[i][3], resp, (unsigned long long)cycles);
+            if (resp == NJ_HOST_OKAY) {
                 accepts++;
+                /* Issued while stopped: QACTIVE rises, the bench ends the stop. */
                 check(nj_dma_status(c, id, &x) == NJ_OK, "status read after the accept");
                 snprintf(m, sizeof(m), "transfer %u not complete at the accept (state %d)", i,
                          (int)x.state);
                 check(x.state == NJ_DMA_DONE, m);
-                check(nj_unquiesce(c) == NJ_OK, "unquiesce");
             } else {
                 snprintf(m, sizeof(m), "transfer %u: quiesce neither accepted nor denied", i);
-                check(st == NJ_ERR_BUSY, m);
+                check(resp == NJ_HOST_QCH_DENIED, m);
                 snprintf(m, sizeof(m), "transfer %u: denied with QCH_TIMEOUT %u", i,
                          LONG_TIMEOUT);
                 check(i < 3, m);
