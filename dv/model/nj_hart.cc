@@ -66,6 +66,7 @@ uint32_t Hart::pending_irqs() const {
   if (c.mtip(index_)) mip |= 1u << 7;
   if (c.wake_irq(index_)) mip |= 1u << 19;
   if (cl_.dma().hart_irq(index_)) mip |= 1u << 18;
+  if ((cl_.ext_irq() >> index_) & 1u) mip |= 1u << 11;
   if (memerr_ & 1u) mip |= 1u << 17;
   mip |= 1u << 16;  // the model's FP subsystem is always idle between instructions
   return mip;
@@ -108,6 +109,31 @@ bool Hart::take_interrupt(Step &st) {
   return false;
 }
 
+void Hart::apply_amo(uint32_t addr, uint32_t f5, uint32_t src, uint32_t design_rd) {
+  // SC (the only deferred atomic): 0 is success.
+  if (f5 == 3 && design_rd == 0) store(addr, 4, src);
+}
+
+bool Hart::take_interrupt_code(unsigned code, Step &st, const char **why) {
+  *why = nullptr;
+  if (!((mstatus_ >> 3) & 1u)) {
+    *why = "mstatus.MIE is 0";
+  } else if (!((mie_ >> code) & 1u)) {
+    *why = "the interrupt is not enabled in mie";
+  } else if (frep_.active) {
+    *why = "inside an frep window";
+  } else if ((code == 3 || code == 11) && !((pending_irqs() >> code) & 1u)) {
+    *why = "the model has no such interrupt pending";
+  }
+  if (*why) return false;
+  st.valid = true;
+  st.irq = true;
+  st.pc = pc_;
+  trap(0x80000000u | code, 0, st);
+  sleeping_ = false;
+  return true;
+}
+
 void Hart::step(Step &st) {
   st = Step();
   if (!running_) return;
@@ -139,6 +165,11 @@ void Hart::step(Step &st) {
       trap(kInstrFault, pc_, st);
       return;
     }
+    if (cl_.mem().ext_err(pc_, 4)) {
+      // The line's refill answered with an AXI error: precise fault on execution.
+      trap(kInstrFault, pc_, st);
+      return;
+    }
     w = cl_.mem().read_ext(pc_, 4);
   } else {
     w = cl_.mem().read_tcdm(pc_, 4);
@@ -151,8 +182,8 @@ void Hart::step(Step &st) {
   cl_.commit_seq++;
   if (st.trap) return;
   if (pc_ == old_pc && st.valid == false) return;
-  mcycle_++;
-  minstret_++;
+  if (!(mcountinhibit_ & 1u)) mcycle_++;
+  if (!(mcountinhibit_ & 4u)) minstret_++;
 }
 
 Access Hart::load(uint32_t addr, unsigned size, uint64_t &data, bool &vol) {
@@ -172,6 +203,11 @@ Access Hart::load(uint32_t addr, unsigned size, uint64_t &data, bool &vol) {
       vol = true;
     }
     if (lockstep && cl_.racy_load(index_, addr, size)) vol = true;
+    // Lock step with several harts: data another hart stored last may reach this hart's
+    // load earlier or later than the commit traces say (polling loops): the design's value.
+    if (lockstep && cl_.running_harts() > 1 && cl_.written_by_other(addr, size, index_)) {
+      vol = true;
+    }
     return Access::Ok;
   }
   if (off < kCtrlOffset || off >= kReservedOffset) return Access::Fault;
@@ -202,6 +238,7 @@ Access Hart::store(uint32_t addr, unsigned size, uint64_t data) {
   if (off < c.tcdm_bytes) {
     cl_.mem().write_tcdm(addr, size, data);
     if (lockstep) cl_.note_store(index_, addr, size);
+    cl_.note_writer(addr, size, index_);
     // A store clears any hart's reservation on that word.
     for (unsigned h = 0; h < c.num_harts; h++) {
       Hart &o = cl_.hart(h);
@@ -513,16 +550,37 @@ void Hart::exec_amo(uint32_t insn, Step &st) {
   st.mem_valid = true;
   st.mem_addr = addr;
   st.mem_size = 4;
+  // Lock step with several harts: the harts' atomics meet in the bank in an order the
+  // commit traces do not give. The values they return are the design's (volatile); an AMO
+  // updates the model's memory with the model's value (the tests use commutative
+  // operations on contended words, so the final memory does not depend on the order); an
+  // SC writes when the design's write-back reports success.
+  bool amo_vol = false;
+  if (lockstep && cl_.running_harts() > 1) {
+    if (f5 == 3 && rd != 0) {
+      st.amo_deferred = true;
+      st.amo_addr = addr;
+      st.amo_f5 = f5;
+      st.amo_src = src;
+      resv_valid_ = false;
+      write_rd(rd, 1u, st, true);
+      pc_ += 4;
+      return;
+    }
+    amo_vol = true;
+  }
   if (f5 == 2) {  // LR
     resv_valid_ = true;
     resv_addr_ = addr;
-    write_rd(rd, old, st);
+    write_rd(rd, old, st, amo_vol);
     pc_ += 4;
     return;
   }
   if (f5 == 3) {  // SC
     const bool ok = resv_valid_ && resv_addr_ == addr;
     resv_valid_ = false;
+    // A failed SC accesses no memory (and is logged without an address, as Spike does).
+    st.mem_valid = ok;
     if (ok) {
       st.mem_store = true;
       st.mem_data = src;
@@ -550,7 +608,7 @@ void Hart::exec_amo(uint32_t insn, Step &st) {
   st.mem_store = true;
   st.mem_data = r;
   store(addr, 4, r);
-  write_rd(rd, old, st, racy);
+  write_rd(rd, old, st, racy || amo_vol);
   pc_ += 4;
 }
 
@@ -575,12 +633,21 @@ bool Hart::csr_read(uint32_t csr, uint32_t &v, bool &vol) {
     case 0x342: v = mcause_; return true;
     case 0x343: v = mtval_; return true;
     case 0x344: v = pending_irqs(); vol = true; return true;
+    case 0x320: v = mcountinhibit_; return true;
     case 0x7c2: v = memerr_addr_; return true;
     case 0x7c3: v = memerr_; return true;
     case 0xb00: case 0xc00: v = static_cast<uint32_t>(mcycle_); vol = true; return true;
     case 0xb80: case 0xc80: v = static_cast<uint32_t>(mcycle_ >> 32); vol = true; return true;
     case 0xb02: case 0xc02: v = static_cast<uint32_t>(minstret_); vol = true; return true;
     case 0xb82: case 0xc82: v = static_cast<uint32_t>(minstret_ >> 32); vol = true; return true;
+    case 0xc01: case 0xc81: {
+      // time, timeh: the control block's mtime (the design's value in lock step).
+      uint32_t d = 0;
+      cl_.ctrl().read(-1, csr == 0xc01 ? 0x140 : 0x144, d);
+      v = d;
+      vol = true;
+      return true;
+    }
     case 0xf11: case 0xf12: v = 0; return true;
     case 0xf13: v = 1; return true;
     case 0xf14: v = c.hart_id_base + index_; return true;
@@ -602,6 +669,7 @@ bool Hart::csr_write(uint32_t csr, uint32_t v) {
     case 0x342: mcause_ = v & 0x8000001fu; return true;
     case 0x343: mtval_ = v; return true;
     case 0x344: return true;
+    case 0x320: mcountinhibit_ = v & 0x5u; return true;  // CY and IR
     case 0x7c2: return true;
     case 0x7c3: memerr_ = 0; memerr_addr_ = 0; return true;
     case 0xb00: mcycle_ = (mcycle_ & ~0xffffffffull) | v; return true;

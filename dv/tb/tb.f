@@ -7,7 +7,9 @@
 nj_qch_if.sv
 ../agents/dmi/nj_dmi_if.sv
 nj_trace_if.sv
+nj_tb_ctl_if.sv
 nj_tb_pkg.sv
 nj_tb_ecc_inject.sv
+nj_tcdm_bank_sb.sv
 nj_tb_wake_mon.sv
 tb_top.sv

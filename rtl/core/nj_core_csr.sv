@@ -240,7 +240,9 @@ module nj_core_csr #(
   assign minstret_hi_wr = wr && (csr_addr_i == CsrMinstreth);
   assign wdata_plus1 = wdata + 32'd1;
   assign mcycle_inc = !inhibit_cy_q && !cycle_stop_i;
-  assign minstret_inc = retire_i && !inhibit_ir_q;
+  // A write to minstreth is a write to minstret too: it suppresses the increment of the
+  // writing instruction's retirement in both halves (privileged spec, Zicntr).
+  assign minstret_inc = retire_i && !inhibit_ir_q && !minstret_hi_wr;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : proc_inhibit
     if (!rst_ni) begin

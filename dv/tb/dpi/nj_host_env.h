@@ -26,11 +26,16 @@ enum nj_host_kind {
   NJ_HOST_DONE = 4,     /* the host program returned wdata (0 pass) */
   NJ_HOST_QCH = 5,      /* Q-channel: addr 0 quiesce, 1 resume; wdata timeout in cluster
                            cycles; read data: cluster cycles to QACCEPTn or QDENY */
-  NJ_HOST_DMI_READ = 6,  /* DMI read of register addr (nj_dmi_agent); read data: rsp data */
-  NJ_HOST_DMI_WRITE = 7, /* DMI write of wdata to register addr */
-  NJ_HOST_MODEL_GPR = 8, /* model debug following: addr = hart << 8 | reg, wdata value */
-  NJ_HOST_MODEL_FPR = 9, /* the same for an FP register (64-bit value) */
-  NJ_HOST_MODEL_PC = 10  /* model debug following: hart addr resumes at pc wdata (dpc) */
+  NJ_HOST_WRITE_BURST = 6, /* INCR write of size 64-bit beats at addr (8-byte aligned, at
+                              most 256 beats, not crossing 4 KiB); wdata points to the data */
+  NJ_HOST_RESET = 7,    /* assert the cluster's resets for addr SoC cycles, then release */
+  NJ_HOST_EXT_IRQ = 8,  /* drive irq_ext_i to the hart mask addr */
+  NJ_HOST_NOW = 9,      /* read data: cluster clock cycles since the start of simulation */
+  NJ_HOST_DMI_READ = 10,  /* DMI read of register addr (nj_dmi_agent); read data: rsp data */
+  NJ_HOST_DMI_WRITE = 11, /* DMI write of wdata to register addr */
+  NJ_HOST_MODEL_GPR = 12, /* model debug following: addr = hart << 8 | reg, wdata value */
+  NJ_HOST_MODEL_FPR = 13, /* the same for an FP register (64-bit value) */
+  NJ_HOST_MODEL_PC = 14  /* model debug following: hart addr resumes at pc wdata (dpc) */
 };
 
 /* AXI responses. */
