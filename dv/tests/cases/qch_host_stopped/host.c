@@ -9,7 +9,8 @@
  *     (csrr a0, mhartid, encoded 0xf1402573).
  *  3. The same for a host write (host_word), read back after the stop; the final-memory
  *     scoreboard compares it with the model.
- *     A DMI read of dmstatus while stopped raises QACTIVE as well.
+ *     A DMI read of dmstatus while stopped raises QACTIVE as well (the DM is not behind
+ *     the host gate and the bench does not stop the clock, so the read itself completes).
  *  4. Hart 0 spins: three quiesce requests are denied (NJ_ERR_BUSY) and the control block's
  *     Q-channel denial counter reads 3; the hart's result is unchanged (checked against the
  *     model's memory).
@@ -119,6 +120,12 @@ int nj_host_main(const nj_host_env_t *env)
         check(qch_request_auto_exit(&cycles) == NJ_HOST_OKAY, "third idle quiesce");
         check(nj_tb_dmi_read(NJ_DM_DMSTATUS, &v) == 0, "DMI read while stopped");
         check((v & 0xfu) == 3u, "dmstatus.version read while stopped");
+        /* The DM is not behind the host gate and the bench does not stop the cluster clock:
+         * the DMI read may complete before the bench has ended the stop. */
+        {
+            unsigned resp = 0;
+            nj_host_env->access(NJ_HOST_DELAY, 50u, 0, 0, &resp);
+        }
         check_stop_status("DMI read while stopped");
     }
 
