@@ -586,3 +586,19 @@ assertions on).
 * Not run: the top-level plants of the bypass, stream, FREP and aging bugs (unit benches
   only), the DMA realignment plant, and ``make test`` as a whole (the lead runs it).
 * Measured: ``PERF qch_accept_cycles`` = 7 (edge_main) and 6 to 7 (sensor_node), target 20.
+* Debug, wake and Q-channel tests (DMI agent, Q-channel driver with auto-exit, wake
+  monitor; Verilator builds with ``-O0`` C++ on a loaded machine, seeds of
+  ``dv/tests/top.list``). Before main was merged: ``dbg_halt_resume``, ``dbg_ebreak_step``,
+  ``wake_latency``, ``qch_host_stopped`` and ``qch_dma_drain`` pass at edge_main;
+  ``dbg_halt_resume``, ``dbg_ebreak_step``, ``wake_latency`` and ``qch_dma_drain`` pass
+  at sensor_node (``qch_host_stopped`` there failed on a race of the test, fixed). Measured:
+  ``PERF qch_idle_accept_cycles`` 7 (edge_main) and 6 (sensor_node), target 20; ``PERF
+  wake_latency_cycles`` 3 at both (enabled interrupt at the sleeping core complex to the
+  interrupt's trap record, target 10), ``PERF wake_to_handler_cycles`` 26 (first wake,
+  handler fetch misses; 6 on later wakes); QACTIVE 4 to 7 cluster cycles after an accept
+  when a host read, host write or DMI read is waiting; with DMA bursts outstanding behind a
+  slave of 100 to 600 SoC cycles latency, QCH_TIMEOUT 256 gave denials after 263 cycles or
+  accepts after the drain, and QCH_TIMEOUT 65535 accepts after the drain (172 to 648
+  cycles); final memory and the DMA port's memory match the model. A mutant of
+  ``dbg_halt_resume`` without the model's debug following of ``s4`` fails (final-memory
+  scoreboard), so the abstract write is checked through the kernel's store.
