@@ -588,10 +588,9 @@ assertions on).
 * Measured: ``PERF qch_accept_cycles`` = 7 (edge_main) and 6 to 7 (sensor_node), target 20.
 * Debug, wake and Q-channel tests (DMI agent, Q-channel driver with auto-exit, wake
   monitor; Verilator builds with ``-O0`` C++ on a loaded machine, seeds of
-  ``dv/tests/top.list``). Before main was merged: ``dbg_halt_resume``, ``dbg_ebreak_step``,
-  ``wake_latency``, ``qch_host_stopped`` and ``qch_dma_drain`` pass at edge_main;
-  ``dbg_halt_resume``, ``dbg_ebreak_step``, ``wake_latency`` and ``qch_dma_drain`` pass
-  at sensor_node (``qch_host_stopped`` there failed on a race of the test, fixed). Measured:
+  ``dv/tests/top.list``), with main merged: ``dbg_halt_resume``, ``dbg_ebreak_step``,
+  ``wake_latency``, ``qch_host_stopped`` and ``qch_dma_drain`` pass at edge_main and
+  sensor_node. Measured:
   ``PERF qch_idle_accept_cycles`` 7 (edge_main) and 6 (sensor_node), target 20; ``PERF
   wake_latency_cycles`` 3 at both (enabled interrupt at the sleeping core complex to the
   interrupt's trap record, target 10), ``PERF wake_to_handler_cycles`` 26 (first wake,
