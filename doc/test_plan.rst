@@ -597,7 +597,7 @@ assertions on).
   handler fetch misses; 6 on later wakes); QACTIVE 4 to 7 cluster cycles after an accept
   when a host read, host write or DMI read is waiting; with DMA bursts outstanding behind a
   slave of 100 to 600 SoC cycles latency, QCH_TIMEOUT 256 gave denials after 263 cycles or
-  accepts after the drain, and QCH_TIMEOUT 65535 accepts after the drain (172 to 648
+  accepts after the drain, and QCH_TIMEOUT 65535 accepts after the drain (172 to 719
   cycles); final memory and the DMA port's memory match the model. A mutant of
   ``dbg_halt_resume`` without the model's debug following of ``s4`` fails (final-memory
   scoreboard), so the abstract write is checked through the kernel's store.
