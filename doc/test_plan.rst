@@ -170,6 +170,37 @@ test                   configurations      checks
 ``host_load_64k``      both (16 KiB at     image load cycles: single accesses
                        sensor_node)        (``write_block``) against bursts (``nj_load``);
                                            every word against the model
+``dbg_halt_resume``    both                DMI agent: halt of a running hart (``dmstatus``
+                                           allhalted, ``haltsum0``, ``dcsr`` cause 3,
+                                           debugver, prv, ``dpc`` inside the loop);
+                                           abstract reads of GPRs, ``mscratch`` and an FPR
+                                           (64-bit through ``data0``/``data1`` at
+                                           edge_main) holding kernel constants; writes of
+                                           two GPRs and an FPR that the kernel uses after
+                                           the resume (model follows; lock-step and
+                                           final-memory checks), ``x0``, ``dscratch0``;
+                                           ``cmderr`` 2, 3 and 4 cases with W1C, a command
+                                           ignored while ``cmderr`` is set, ``transfer`` =
+                                           0; resume ack; halt and resume of a hart in WFI
+                                           (``dpc`` after the ``wfi``); nonexistent hart
+``dbg_ebreak_step``    both                halt of a parked hart (``dcsr`` reset value,
+                                           ``dpc`` = boot address), ``ebreak`` with
+                                           ``dcsr.ebreakm`` (cause 1, ``dpc`` = the
+                                           ``ebreak``), ``dpc`` write (model follows), five
+                                           single steps (cause 4, ``dpc`` + 4, a GPR counts,
+                                           ``minstret`` + 5), run to the end
+``wake_latency``       both                four wakes of hart 0 from a clock-gated WFI by
+                                           ``MSIP``; ``PERF wake_latency_cycles``
+                                           (interrupt at the sleeping core complex to the
+                                           trap-vector commit, target 10, the test fails
+                                           above it); interrupt entries against the model
+``qch_host_stopped``   both                idle accept (``PERF qch_idle_accept_cycles``,
+                                           target 20); a host read and a host write issued
+                                           while stopped wait (no response while QACCEPTn
+                                           is low), raise QACTIVE and complete after the
+                                           exit with correct data; three denials with a
+                                           running hart and the control block's denial
+                                           counter; accept after the hart's WFI
 =====================  ==================  ================================================
 
 Planned top-level tests, not written yet: ``stream_ecc_prefetch``
@@ -252,6 +283,10 @@ cover point                   meaning
 ``tcdm.bank_sb_reads``        TCDM reads checked by the bank scoreboard
 ``axi_s.burst_write``         host INCR write bursts (image loads)
 ``env.reset_under_traffic``   resets asserted in the middle of a run
+``dmi.<register>.<op>``       DMI agent: read and write of every DM register used
+``dmi.command.<class>.<r|w>`` DMI agent: Access Register commands per register class
+                              (``csr``, ``gpr``, ``fpr32``, ``fpr64``), unsupported
+                              command types, nonexistent registers
 ============================  ============================================================
 
 ``make cover-report`` merges these counts and the Verilator user coverage of every run and
@@ -414,16 +449,22 @@ Features: clock-gate enables, Q-channel accept and deny with timeout, QACTIVE; D
 resume, step, ``ebreak`` into debug, abstract register access (GPR, FPR, CSR), halt during
 FREP.
 
-Tests: ``power_gate_enables``, ``qchannel_accept_deny``; ``debug_halt_resume``,
-``debug_step``, ``debug_abstract_regs``; top level ``qchannel_*``, ``irq_gate_close``,
-``debug_halt_frep``. Bring-up test written by the power controller's designer (not a
+Tests (top level, written from the power and debug chapters by someone other than the
+designers): ``dbg_halt_resume``, ``dbg_ebreak_step``, ``wake_latency``,
+``qch_host_stopped``, ``qch_dma_drain`` (table above). Not written yet: unit benches
+``power_gate_enables`` and ``qchannel_accept_deny``, top level ``irq_gate_close`` (an
+interrupt in the cycle a core's clock gate closes), ``debug_halt_frep``, ``ndmreset``
+under traffic. Bring-up test written by the power controller's designer (not a
 substitute for the above): ``power_quiesce`` (accept with parked harts, denial with a
 running hart by the drain timeout, accept with the hart in WFI, host accesses and the
 denial counter after the exits), edge_main and sensor_node. Bound checkers of the
 Q-channel rules in ``dv/assert/power`` run in every top-level test.
 
 Cover points: ``power.gate_close_irq``, ``q.accept``, ``q.deny_busy``, ``q.deny_timeout``,
-``dbg.halt_in_frep``, ``dbg.step``, ``dbg.abstract_fpr``.
+``dbg.halt_in_frep``, ``dbg.step``, ``dbg.abstract_fpr``; counted today: the DMI agent's
+``dmi.*`` points (``dmi.command.fpr64.w``, ``dmi.command.gpr.w``, ``dmi.command.csr.r``,
+``dmi.command.unsupported_type`` among them). The Q-channel points need the Q-channel agent
+(not written).
 
 Status
 ------
@@ -545,3 +586,18 @@ assertions on).
 * Not run: the top-level plants of the bypass, stream, FREP and aging bugs (unit benches
   only), the DMA realignment plant, and ``make test`` as a whole (the lead runs it).
 * Measured: ``PERF qch_accept_cycles`` = 7 (edge_main) and 6 to 7 (sensor_node), target 20.
+* Debug, wake and Q-channel tests (DMI agent, Q-channel driver with auto-exit, wake
+  monitor; Verilator builds with ``-O0`` C++ on a loaded machine, seeds of
+  ``dv/tests/top.list``), with main merged: ``dbg_halt_resume``, ``dbg_ebreak_step``,
+  ``wake_latency``, ``qch_host_stopped`` and ``qch_dma_drain`` pass at edge_main and
+  sensor_node. Measured:
+  ``PERF qch_idle_accept_cycles`` 7 (edge_main) and 6 (sensor_node), target 20; ``PERF
+  wake_latency_cycles`` 3 at both (enabled interrupt at the sleeping core complex to the
+  interrupt's trap record, target 10), ``PERF wake_to_handler_cycles`` 26 (first wake,
+  handler fetch misses; 6 on later wakes); QACTIVE 4 to 7 cluster cycles after an accept
+  when a host read, host write or DMI read is waiting; with DMA bursts outstanding behind a
+  slave of 100 to 600 SoC cycles latency, QCH_TIMEOUT 256 gave denials after 263 cycles or
+  accepts after the drain, and QCH_TIMEOUT 65535 accepts after the drain (172 to 719
+  cycles); final memory and the DMA port's memory match the model. A mutant of
+  ``dbg_halt_resume`` without the model's debug following of ``s4`` fails (final-memory
+  scoreboard), so the abstract write is checked through the kernel's store.

@@ -307,6 +307,8 @@ class Hart {
   // the design returned.
   void apply_amo(uint32_t addr, uint32_t f5, uint32_t src, uint32_t design_rd);
   uint64_t f(unsigned r) const { return f_[r]; }
+  // Debug following: a value a debugger wrote into the halted hart's FP register.
+  void set_f(unsigned r, uint64_t v) { f_[r & 31u] = v; }
   bool lockstep = false;
   uint64_t stream_accesses = 0;  // stream pops and pushes (cover point)
   void set_lockstep(bool l) {

@@ -30,7 +30,12 @@ enum nj_host_kind {
                               most 256 beats, not crossing 4 KiB); wdata points to the data */
   NJ_HOST_RESET = 7,    /* assert the cluster's resets for addr SoC cycles, then release */
   NJ_HOST_EXT_IRQ = 8,  /* drive irq_ext_i to the hart mask addr */
-  NJ_HOST_NOW = 9       /* read data: cluster clock cycles since the start of simulation */
+  NJ_HOST_NOW = 9,      /* read data: cluster clock cycles since the start of simulation */
+  NJ_HOST_DMI_READ = 10,  /* DMI read of register addr (nj_dmi_agent); read data: rsp data */
+  NJ_HOST_DMI_WRITE = 11, /* DMI write of wdata to register addr */
+  NJ_HOST_MODEL_GPR = 12, /* model debug following: addr = hart << 8 | reg, wdata value */
+  NJ_HOST_MODEL_FPR = 13, /* the same for an FP register (64-bit value) */
+  NJ_HOST_MODEL_PC = 14  /* model debug following: hart addr resumes at pc wdata (dpc) */
 };
 
 /* AXI responses. */
