@@ -21,15 +21,14 @@ Departures and limitations of built units
 * FPU: compare, classify and conversions are defined for FP32 and FP64 only; the 2xFP32
   SIMD instructions (ISA chapter) have no compare, classify or conversion.
 * FPU: a second division behind a busy divider holds FPU issue until the divider takes it.
-* Fetch: loops of more than four lines miss in the L0 every iteration and are served by L1
-  hits (four cycles each); loops of up to four lines run from the L0.
+* Fetch: a loop of more than four lines takes one L0 miss per iteration (its first line,
+  four stall cycles from the L1); loops of up to four lines run from the L0 after their
+  first iteration (fetch chapter, running loop).
 * Fetch: an L1 response is not forwarded to the core in its arrival cycle (one cycle of
   every L0 miss).
 * Fetch: both prefetchers stop at a 4 KiB boundary; straight-line code crossing it takes a
   demand miss.
 * Fetch: parity detects one error per 32-bit word or tag, not two.
-* DMA: ``launch_stop_i`` is tied low and ``idle_o`` is not used (no power controller yet),
-  so a quiesce cannot hold DMA launches.
 * DMA: the register map has nine staging sets in every configuration; the sets of absent
   harts (6 of them in sensor_node) keep their storage and can be written.
 * DMA: all AXI bursts use ID 0 (responses in order); a slow subordinate therefore delays
@@ -177,17 +176,14 @@ Verification not yet complete
 * Narrow master: data loads from an error range (imprecise bus-error interrupt) are not in a
   top-level test; ``ext_traffic`` covers backpressure, external code and data and refill
   errors (precise instruction access fault). FP loads and stores reach the TCDM only.
-* ``irq_lockstep`` hangs at edge_main (watchdog timeout, no scoreboard mismatch; eight harts
-  wait for their interrupts); it passes at sensor_node. Not diagnosed.
-* ``rnd_multi.1`` to ``.3`` and ``reset_rerun.1`` at edge_main failed on the lock-step
-  model's LR values (contended LR/SC loop, the model did not adopt the design's LR result);
-  the model is fixed, the design runs at edge_main with the fix are not done yet. They pass
-  at sensor_node.
+* ``irq_lockstep`` hangs at edge_main (watchdog timeout at 200 us, no scoreboard mismatch;
+  the eight harts wait for their interrupts); it passes at sensor_node. Not diagnosed; listed
+  as an expected failure.
 * A planted crossbar-aging bug (old requests win only above the round-robin pointer)
   survives the TCDM bench: it has no starvation-bound check for aged requests
   (``tcdm_aging`` of the test plan is not written).
-* The planted DMA realignment bug is not run (the DMA has no top-level test in this
-  branch); FREP staggering and crossbar aging plants ran on their unit benches only.
+* The planted DMA realignment bug is not run; the FREP staggering and crossbar aging plants
+  ran on their unit benches only.
 * The model and the final-memory scoreboard still treat never-written TCDM bytes as
   undefined, although the TCDM now reads zero there after its initialization.
 * The control block's unit bench runs at edge_main only: the absent-hart entries of the
