@@ -80,6 +80,18 @@ Departures and limitations of built units
   bridge fails at the first clock edge (W beat count, B without AW) from random initial
   state: the system reset (``nj_rst_sync`` fed by ``rst_ni && !ndmreset``) is not seen
   asserted by the checker before that edge. Both tests pass at other seeds.
+* TCDM ECC log: ``ECC_STATUS.overflow`` is set by any third uncorrectable error, also when
+  the replaced ``ECC_LAST_*`` entry equalled ``ECC_FIRST_*`` (no description lost), against
+  the registers chapter; ``ecc_inject_selftest`` fails on it at both configurations (listed
+  as an expected failure; every other check of the test passes).
+* The ECC tests (``ecc_inject_selftest``, ``ecc_stream_prefetch``, ``ecc_scrub_repair``) pass
+  in lock step only: the model follows the injection registers (it marks a word written under
+  an armed mask of two or more bits uncorrectable) but takes the ECC log, counters, scrubber
+  registers and ``INJ_STATUS`` from the design, so stand-alone model runs fail at the first
+  read of them.
+* Not yet tested at the top level: MBIST (March C- through the ``mbist_*`` ports, raw corrupted
+  words), instruction fetch from a TCDM line holding an uncorrectable word, the FP load of a
+  bad word, the DMA's TCDM-to-AXI abort, and the scrubber under load (``SCRUB_WAIT`` claim).
 * ``frep_abort_stream`` makes its TCDM word uncorrectable through the SRAM wrapper's
   ``inject_flip`` hook from the testbench (``nj_tb_ecc_inject``, driven by the test's
   ``ecc_inject.txt``), not yet through the TCDM's error-injection registers.

@@ -143,6 +143,38 @@ test                   configurations      checks
                                            NumPy bit for bit and the model; results copied
                                            out and compared with the model; ``PERF
                                            dma_double_buffer_cycles``
+ecc_inject_selftest    both                software self-test through the injection
+                                           registers from hart 0: single-bit error on a
+                                           merge (data corrected, ``ECC_CORR_COUNT`` 1,
+                                           repair written, no log); double-bit error
+                                           (check bits 0, 1: syndrome 3) on a core load:
+                                           ``ECC_UNCORR_COUNT``, ``ECC_STATUS``,
+                                           ``ECC_FIRST/LAST_ADDR/INFO`` (syndrome, class 0,
+                                           bank), ``IRQ_STATUS.err``, ``nj_memerr`` and its
+                                           address, ``mip`` bit 17; clear semantics
+                                           (``nj_memerr`` write, ``ECC_CLEAR.log`` and
+                                           ``.counts`` independent, ``IRQ_CLEAR``);
+                                           ``multiple`` without ``overflow`` on repeated
+                                           errors of one word; partial store and AMO on a
+                                           bad word (error response, ``STORE``, no write);
+                                           64-bit store heals (edge_main). Host side: the
+                                           ``irq_err_o`` line, SLVERR on a host read of a
+                                           bad word (logged with class 3), OKAY on the
+                                           repaired word. The model follows the injections
+                                           through its ``INJ_*`` register model
+ecc_stream_prefetch    both                uncorrectable word prefetched by a read stream
+                                           and never consumed: no FREP abort, consumed sum
+                                           correct, the TCDM logs the read (class 1), no
+                                           ``nj_memerr``; the flushed stream runs a clean
+                                           second loop
+``ecc_scrub_repair``   edge_main           injected single-bit error found by the
+                                           background sweep at the default interval
+                                           (``ECC_CORR_COUNT`` 1, ``SCRUB_REPAIRS`` 1, no
+                                           log), nothing more found in a second sweep;
+                                           register reset values; ``PERF
+                                           scrub_sweep_cycles`` (specified 131,072);
+                                           every run prints ``PERF tcdm_init_cycles``
+                                           (test bench, specified 512, checked)
 =====================  ==================  ================================================
 
 Planned top-level tests, added as their units land (each lists its units): ``axpy_fp64``,

@@ -23,6 +23,8 @@ void Ctrl::eoc_event() {
   if (run_ != 0 && (eoc_done_ & run_) == run_) irq_status_ |= 1u;
 }
 
+void Ctrl::ecc_err_event() { irq_status_ |= 4u; }
+
 void Ctrl::dma_event(bool err) {
   irq_status_ |= 2u;
   if (err) irq_status_ |= 4u;
@@ -162,6 +164,17 @@ Access Ctrl::write(int hart, uint32_t off, uint32_t d, uint8_t be) {
     case 0x0c8: irq_status_ &= ~(d & 7u); break;
     case 0x200: barrier_mask_ = d & 0xff; break;
     case 0x060: qch_timeout_ = d & 0xffffu; break;
+    case 0xa00: cl_.mem().inj_bank(d); break;
+    case 0xa04: cl_.mem().inj_mask(0, d); break;
+    case 0xa08: cl_.mem().inj_mask(1, d); break;
+    case 0xa0c: cl_.mem().inj_mask(2, d); break;
+    case 0xa10:
+      if (d & 1u) {
+        cl_.mem().inj_arm(true);
+      } else if (d & 2u) {
+        cl_.mem().inj_arm(false);
+      }
+      break;
     case 0x300:
       perf_ctrl_ = d & 1u;
       if (d & 4u) {

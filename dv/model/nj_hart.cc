@@ -164,8 +164,16 @@ Access Hart::load(uint32_t addr, unsigned size, uint64_t &data, bool &vol) {
     data = cl_.mem().read_ext(addr, size);
     return Access::Ok;
   }
+  err_src_ = 1;
   if (off < c.tcdm_bytes) {
     data = cl_.mem().read_tcdm(addr, size);
+    if (cl_.mem().poisoned(addr)) {
+      // Uncorrectable word: error response, undefined data (the design's value).
+      err_src_ = 0;
+      cl_.ctrl().ecc_err_event();
+      vol = true;
+      return Access::BusError;
+    }
     if (!unfenced_stream_words_.empty() &&
         (unfenced_stream_words_.count(addr >> 3) ||
          unfenced_stream_words_.count((addr + size - 1) >> 3))) {
@@ -199,8 +207,13 @@ Access Hart::store(uint32_t addr, unsigned size, uint64_t data) {
     cl_.mem().write_ext(addr, size, data);
     return Access::Ok;
   }
+  err_src_ = 1;
   if (off < c.tcdm_bytes) {
-    cl_.mem().write_tcdm(addr, size, data);
+    if (!cl_.mem().write_tcdm(addr, size, data)) {
+      err_src_ = 0;  // partial write of an uncorrectable word: nothing written
+      cl_.ctrl().ecc_err_event();
+      return Access::BusError;
+    }
     if (lockstep) cl_.note_store(index_, addr, size);
     // A store clears any hart's reservation on that word.
     for (unsigned h = 0; h < c.num_harts; h++) {
@@ -444,7 +457,7 @@ void Hart::exec_mem(uint32_t insn, Step &st) {
       return;
     }
     if (a == Access::BusError) {
-      memerr_ = (memerr_ & 1u) ? (memerr_ | 2u) : (1u | (1u << 2) | (1u << 4));
+      memerr_ = (memerr_ & 1u) ? (memerr_ | 2u) : (1u | (err_src_ << 2) | (1u << 4));
       if (!(memerr_ & 2u)) memerr_addr_ = addr;
     }
     pc_ += 4;
@@ -467,7 +480,7 @@ void Hart::exec_mem(uint32_t insn, Step &st) {
     if (memerr_ & 1u) {
       memerr_ |= 2u;
     } else {
-      memerr_ = 1u | (1u << 2);
+      memerr_ = 1u | (err_src_ << 2);
       memerr_addr_ = addr;
     }
     vol = true;
@@ -513,6 +526,21 @@ void Hart::exec_amo(uint32_t insn, Step &st) {
   st.mem_valid = true;
   st.mem_addr = addr;
   st.mem_size = 4;
+  if (f5 != 3 && m.poisoned(addr)) {
+    // Uncorrectable word: an LR or AMO gets an error response and undefined data (the
+    // design's value); an AMO writes nothing (TCDM chapter, error reporting).
+    const uint32_t is_st = (f5 == 2) ? 0u : 1u;
+    if (memerr_ & 1u) {
+      memerr_ |= 2u;
+    } else {
+      memerr_ = 1u | (is_st << 4);
+      memerr_addr_ = addr;
+    }
+    cl_.ctrl().ecc_err_event();
+    write_rd(rd, old, st, true);
+    pc_ += 4;
+    return;
+  }
   if (f5 == 2) {  // LR
     resv_valid_ = true;
     resv_addr_ = addr;

@@ -23,13 +23,23 @@ uint64_t Memory::read_tcdm(uint32_t addr, unsigned size) const {
   return v;
 }
 
-void Memory::write_tcdm(uint32_t addr, unsigned size, uint64_t data) {
-  if (!poisoned_.empty()) poisoned_.erase(addr >> 3);
+bool Memory::write_tcdm(uint32_t addr, unsigned size, uint64_t data) {
   const uint32_t off = addr - cfg_.cluster_base;
+  // A partial write of an uncorrectable word writes nothing (error response); a full write
+  // heals it.
+  if (size < 8 && poisoned(addr)) return false;
+  if (!poisoned_.empty()) poisoned_.erase(addr >> 3);
+  if (inj_armed_ && ((off >> 3) % cfg_.tcdm_banks) == inj_bank_) {
+    const unsigned n = __builtin_popcount(inj_mask_[0]) + __builtin_popcount(inj_mask_[1]) +
+                       __builtin_popcount(inj_mask_[2] & 0xffu);
+    if (n >= 2) poison(addr);
+    inj_armed_ = false;
+  }
   for (unsigned i = 0; i < size; i++) {
     tcdm_[off + i] = static_cast<uint8_t>(data >> (8 * i));
     defined_[off + i] = 1;
   }
+  return true;
 }
 
 void Memory::undefine_tcdm(uint32_t addr) { defined_[addr - cfg_.cluster_base] = 0; }

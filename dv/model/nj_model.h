@@ -85,7 +85,15 @@ class Memory {
   explicit Memory(const Cfg &cfg);
   bool in_tcdm(uint32_t addr, unsigned size) const;
   uint64_t read_tcdm(uint32_t addr, unsigned size) const;
-  void write_tcdm(uint32_t addr, unsigned size, uint64_t data);
+  // Returns false (and writes nothing) for a partial write of an uncorrectable word (the
+  // design answers it with an error). A write takes an armed injection (INJ_* registers).
+  bool write_tcdm(uint32_t addr, unsigned size, uint64_t data);
+  // Error-injection registers of the control block (registers chapter): INJ_BANK, the three
+  // masks (0 lo, 1 hi, 2 check) and INJ_CTRL arm/disarm. Two or more mask bits make the next
+  // master write to the bank store an uncorrectable word; one bit a corrected one.
+  void inj_bank(uint32_t b) { inj_bank_ = b & 0xffu; }
+  void inj_mask(unsigned i, uint32_t m) { inj_mask_[i] = m; }
+  void inj_arm(bool a) { inj_armed_ = a; }
   bool tcdm_defined(uint32_t addr) const;
   void undefine_tcdm(uint32_t addr);  // value left open by the specification (DMA errors)
   uint64_t read_ext(uint32_t addr, unsigned size) const;
@@ -104,6 +112,9 @@ class Memory {
   std::vector<uint8_t> defined_;
   std::unordered_map<uint32_t, uint8_t> ext_;
   std::unordered_set<uint32_t> poisoned_;
+  uint32_t inj_bank_ = 0;
+  uint32_t inj_mask_[3] = {0, 0, 0};
+  bool inj_armed_ = false;
 };
 
 class Cluster;
@@ -125,6 +136,7 @@ class Ctrl {
   void tick(uint64_t n) { mtime_ += n; }
   void eoc_event();
   void dma_event(bool err);  // a DMA transfer completed (failed when err)
+  void ecc_err_event();      // an uncorrectable TCDM word was read (IRQ_STATUS.err)
   uint32_t boot_addr() const { return boot_addr_; }
   bool barrier_waiting(unsigned h) const { return (barrier_arrived_ >> h) & 1u; }
 
@@ -341,6 +353,7 @@ class Hart {
   uint32_t fpstat_ = 0;
   bool fp_aborted_ = false;  // a consumed stream error aborted the running repetition
   uint32_t memerr_ = 0;
+  uint32_t err_src_ = 1;  // nj_memerr.SOURCE of the last BusError: 0 TCDM, 1 peripheral
   uint32_t memerr_addr_ = 0;
   bool resv_valid_ = false;
   uint32_t resv_addr_ = 0;

@@ -300,6 +300,29 @@ module tb_top;
       .run_i(u_cluster.u_body.hart_ctrl[0].run)
   );
 
+  // Figures of the memory initialization (TCDM chapter): cycles from the release of the
+  // power-on reset to the first cycle with status_o.init_done high. tcdm_init_cycles counts
+  // from the TCDM's init_rst_ni (cycle 0, the first cycle with it high), specified as 512 at
+  // both configurations and checked; tcdm_init_cycles_from_pin counts from the cluster's
+  // rst_ni pin, which adds the two-flop reset synchronizer (integration chapter): 514.
+  // Cycle j is sampled at its falling edge (no race with the flops of the rising edge).
+  task automatic count_init(input string name, input int unsigned spec, input bit from_pin);
+    int unsigned n;
+    if (from_pin) @(posedge rst_n);
+    else @(posedge u_cluster.u_body.rst_n);
+    n = 0;
+    @(negedge clk);
+    while (!u_cluster.u_body.tcdm_status.init_done) begin
+      @(negedge clk);
+      n++;
+    end
+    $display("PERF %s = %0d cycles", name, n);
+    if (n != spec) $error("%s %0d, specified %0d", name, n, spec);
+  endtask
+
+  initial count_init("tcdm_init_cycles", 512, 1'b0);
+  initial count_init("tcdm_init_cycles_from_pin", 514, 1'b1);
+
   // ---------------------------------------------------------------------------------------
   // Environment
   // ---------------------------------------------------------------------------------------
