@@ -167,14 +167,23 @@ ecc_stream_prefetch    both                uncorrectable word prefetched by a re
                                            correct, the TCDM logs the read (class 1), no
                                            ``nj_memerr``; the flushed stream runs a clean
                                            second loop
-``ecc_scrub_repair``   edge_main           injected single-bit error found by the
+``ecc_inject_ctrl``    both                injection controls: ``INJ_CTRL.disarm``
+                                           (nothing injected), ``INJ_BANK`` out of range
+                                           (stays armed, never matches), arm wins over
+                                           disarm, the mask is read at the write (syndrome
+                                           0x24 from check bits 2 and 5), a single
+                                           check-bit error leaves the data and counts 1
+``ecc_scrub_repair``   both                injected single-bit error found by the
                                            background sweep at the default interval
                                            (``ECC_CORR_COUNT`` 1, ``SCRUB_REPAIRS`` 1, no
                                            log), nothing more found in a second sweep;
                                            register reset values; ``PERF
-                                           scrub_sweep_cycles`` (specified 131,072);
-                                           every run prints ``PERF tcdm_init_cycles``
-                                           (test bench, specified 512, checked)
+                                           scrub_sweep_cycles`` (specified 131,072;
+                                           measured 131,069 at edge_main and sensor_node,
+                                           within the polling loop); every run prints
+                                           ``PERF tcdm_init_cycles`` (test bench, from
+                                           ``init_rst_ni``, specified 512, checked: 512 at
+                                           both) and ``tcdm_init_cycles_from_pin`` (514)
 =====================  ==================  ================================================
 
 Planned top-level tests, added as their units land (each lists its units): ``axpy_fp64``,
