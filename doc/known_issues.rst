@@ -89,8 +89,7 @@ Departures and limitations of built units
   an armed mask of two or more bits uncorrectable) but takes the ECC log, counters, scrubber
   registers and ``INJ_STATUS`` from the design, so stand-alone model runs fail at the first
   read of them.
-* Not yet tested at the top level: MBIST (March C- through the ``mbist_*`` ports, raw corrupted
-  words), instruction fetch from a TCDM line holding an uncorrectable word, the FP load of a
+* Not yet tested at the top level: instruction fetch from a TCDM line holding an uncorrectable word, the FP load of a
   bad word, the DMA's TCDM-to-AXI abort, and the scrubber under load (``SCRUB_WAIT`` claim).
 * ``frep_abort_stream`` makes its TCDM word uncorrectable through the SRAM wrapper's
   ``inject_flip`` hook from the testbench (``nj_tb_ecc_inject``, driven by the test's

@@ -173,6 +173,16 @@ ecc_stream_prefetch    both                uncorrectable word prefetched by a re
                                            disarm, the mask is read at the write (syndrome
                                            0x24 from check bits 2 and 5), a single
                                            check-bit error leaves the data and counts 1
+``mbist_march``        both                test-bench MBIST driver (``+nj_mbist``, before
+                                           the host starts): ``mbist_en_i`` ignored without
+                                           test mode (``mbist_active`` 0); in test mode a
+                                           March C- over every row of every bank, one access
+                                           per cycle, reads compared in order (40,970
+                                           cycles at sensor_node); raw words at row 300:
+                                           one data bit (host read OKAY, corrected to 0,
+                                           ``ECC_CORR_COUNT`` 1) and two (SLVERR, logged
+                                           with class 3, bank 2); the model is told of the
+                                           double
 ``ecc_scrub_repair``   both                injected single-bit error found by the
                                            background sweep at the default interval
                                            (``ECC_CORR_COUNT`` 1, ``SCRUB_REPAIRS`` 1, no

@@ -118,6 +118,12 @@ module tb_top;
   logic [1:0] dmi_rsp_resp;
   logic [71:0] mbist_rdata;
   logic mbist_rvalid;
+  logic mbist_en = 1'b0;
+  logic mbist_req = 1'b0;
+  logic mbist_we = 1'b0;
+  logic [7:0] mbist_bank = '0;
+  logic [8:0] mbist_row = '0;
+  logic [71:0] mbist_wdata = '0;
 
   nj_cluster #(
       .CfgSel(`NJ_CFG_SEL)
@@ -264,13 +270,13 @@ module tb_top;
       .dmi_rsp_ready_i(1'b1),
       .dmi_rsp_data_o(dmi_rsp_data),
       .dmi_rsp_resp_o(dmi_rsp_resp),
-      // MBIST: off
-      .mbist_en_i(1'b0),
-      .mbist_req_i(1'b0),
-      .mbist_we_i(1'b0),
-      .mbist_bank_i(8'h0),
-      .mbist_addr_i(9'h0),
-      .mbist_wdata_i(72'h0),
+      // MBIST: driven by the MBIST driver below (+nj_mbist), idle otherwise
+      .mbist_en_i(mbist_en),
+      .mbist_req_i(mbist_req),
+      .mbist_we_i(mbist_we),
+      .mbist_bank_i(mbist_bank),
+      .mbist_addr_i(mbist_row),
+      .mbist_wdata_i(mbist_wdata),
       .mbist_rdata_o(mbist_rdata),
       .mbist_rvalid_o(mbist_rvalid)
   );
@@ -324,6 +330,141 @@ module tb_top;
   initial count_init("tcdm_init_cycles_from_pin", 514, 1'b1);
 
   // ---------------------------------------------------------------------------------------
+  // MBIST driver (+nj_mbist; TCDM chapter, MBIST port). After the memory initialization and
+  // before the environment starts (no TCDM traffic): mbist_en_i without test mode must not
+  // take the TCDM (mbist_active stays 0); then, in test mode, a March C- over every row of
+  // every bank, one access per cycle, reads compared in order (3-cycle latency) with the
+  // all-zero and all-one 72-bit patterns; finally two raw words written with inconsistent
+  // check bits, at row MbistRow of banks 1 (data bit 3 flipped: single error) and 2 (data
+  // bits 0 and 1: double error). The model is told of the double (nj_sb_tcdm_poison); the
+  // host program reads both through the normal path.
+  // ---------------------------------------------------------------------------------------
+  import "DPI-C" function void nj_sb_tcdm_poison(input int addr);
+  localparam int unsigned MbistRow = 300;
+  localparam int unsigned MbistBanks = Cfg.TcdmBanks;
+  localparam int unsigned MbistRows = Cfg.TcdmBytes / 8 / Cfg.TcdmBanks;
+  logic mbist_done = 1'b0;
+  int unsigned mbist_errors = 0;
+  logic [71:0] mbist_exp_q[$];
+
+  always @(posedge clk) begin : mbist_checker
+    if (mbist_rvalid) begin
+      if (mbist_exp_q.size() == 0) begin
+        $error("MBIST: unexpected read data");
+        mbist_errors++;
+      end else begin
+        automatic logic [71:0] e = mbist_exp_q.pop_front();
+        if (mbist_rdata !== e) begin
+          if (mbist_errors < 10) $error("MBIST: read 0x%018x, expected 0x%018x", mbist_rdata, e);
+          mbist_errors++;
+        end
+      end
+    end
+  end
+
+  task automatic mbist_op(input bit we, input int unsigned bank, input int unsigned row,
+                          input logic [71:0] d);
+    mbist_req   <= 1'b1;
+    mbist_we    <= we;
+    mbist_bank  <= 8'(bank);
+    mbist_row   <= 9'(row);
+    mbist_wdata <= d;
+    if (!we) mbist_exp_q.push_back(d);
+    @(posedge clk);
+  endtask
+
+  // One March element over every (bank, row): up or down, read expecting r (if rd), then
+  // write w (if wr).
+  task automatic march(input bit up, input bit rd, input logic [71:0] r, input bit wr,
+                       input logic [71:0] w);
+    for (int unsigned k = 0; k < MbistBanks * MbistRows; k++) begin
+      automatic int unsigned a = up ? k : MbistBanks * MbistRows - 1 - k;
+      if (rd) mbist_op(1'b0, a % MbistBanks, a / MbistBanks, r);
+      if (wr) mbist_op(1'b1, a % MbistBanks, a / MbistBanks, w);
+    end
+  endtask
+
+  // With +nj_mbist the environment starts after the MBIST run: its AXI agents' handshake
+  // outputs are held idle until then.
+  initial begin : mbist_axi_idle
+    if ($test$plusargs("nj_mbist")) begin
+      u_s_axi_if.awvalid = 1'b0;
+      u_s_axi_if.wvalid  = 1'b0;
+      u_s_axi_if.arvalid = 1'b0;
+      u_s_axi_if.bready  = 1'b0;
+      u_s_axi_if.rready  = 1'b0;
+      u_m_axi_if.awready = 1'b0;
+      u_m_axi_if.wready  = 1'b0;
+      u_m_axi_if.arready = 1'b0;
+      u_m_axi_if.bvalid  = 1'b0;
+      u_m_axi_if.rvalid  = 1'b0;
+      u_d_axi_if.awready = 1'b0;
+      u_d_axi_if.wready  = 1'b0;
+      u_d_axi_if.arready = 1'b0;
+      u_d_axi_if.bvalid  = 1'b0;
+      u_d_axi_if.rvalid  = 1'b0;
+    end
+  end
+
+  initial begin : mbist_driver
+    int unsigned t0;
+    logic [71:0] z = '0;
+    logic [71:0] o = '1;
+    if ($test$plusargs("nj_mbist")) begin
+      @(posedge rst_n);
+      while (!u_cluster.u_body.tcdm_status.init_done) @(posedge clk);
+      repeat (4) @(posedge clk);
+      // Functional mode: the enable is gated off.
+      mbist_en <= 1'b1;
+      repeat (6) @(posedge clk);
+      if (u_cluster.u_body.tcdm_status.mbist_active !== 1'b0) begin
+        $error("MBIST: mbist_en_i took effect without test mode");
+        mbist_errors++;
+      end
+      mbist_en <= 1'b0;
+      @(posedge clk);
+      test_mode <= 1'b1;
+      @(posedge clk);
+      mbist_en <= 1'b1;
+      @(posedge clk);
+      t0 = $time / (2 * ClkHalfPs);
+      march(1'b1, 1'b0, z, 1'b1, z);  // up (w0)
+      march(1'b1, 1'b1, z, 1'b1, o);  // up (r0, w1)
+      march(1'b1, 1'b1, o, 1'b1, z);  // up (r1, w0)
+      march(1'b0, 1'b1, z, 1'b1, o);  // down (r0, w1)
+      march(1'b0, 1'b1, o, 1'b1, z);  // down (r1, w0)
+      march(1'b1, 1'b1, z, 1'b0, z);  // up (r0)
+      mbist_op(1'b1, 1, MbistRow, 72'h8);  // single: data bit 3, check bits of zero
+      mbist_op(1'b1, 2, MbistRow, 72'h3);  // double: data bits 0 and 1
+      mbist_op(1'b0, 1, MbistRow, 72'h8);  // raw read back
+      mbist_op(1'b0, 2, MbistRow, 72'h3);
+      mbist_req <= 1'b0;
+      repeat (6) @(posedge clk);
+      if (u_cluster.u_body.tcdm_status.mbist_active !== 1'b1) begin
+        $error("MBIST: mbist_active not set in test mode");
+        mbist_errors++;
+      end
+      if (mbist_exp_q.size() != 0) begin
+        $error("MBIST: %0d reads unanswered", mbist_exp_q.size());
+        mbist_errors++;
+      end
+      $display("MBIST: March C- over %0d banks x %0d rows in %0d cycles, %0d errors", MbistBanks,
+               MbistRows, $time / (2 * ClkHalfPs) - t0, mbist_errors);
+      mbist_en <= 1'b0;
+      @(posedge clk);
+      test_mode <= 1'b0;
+      repeat (4) @(posedge clk);
+      if (mbist_errors != 0) $fatal(1, "MBIST: %0d errors", mbist_errors);
+    end
+    mbist_done = 1'b1;
+    // The model exists once the environment has started (nj_sb_init, in zero time).
+    #10;
+    if ($test$plusargs("nj_mbist")) begin
+      nj_sb_tcdm_poison(int'(Cfg.ClusterBase + (MbistRow * MbistBanks + 2) * 8));
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
   // Environment
   // ---------------------------------------------------------------------------------------
   nj_tb_pkg::nj_env #(
@@ -333,6 +474,7 @@ module tb_top;
 
   initial begin
     #2;
+    wait (mbist_done);
     env = new(u_s_axi_if, u_m_axi_if, u_d_axi_if, u_irq_if, trace_vifs, CfgSel, Cfg.ClusterBase);
     env.host.qch = new(u_qch_if);
     env.run();
