@@ -314,8 +314,10 @@ module tb_top;
   // Cycle j is sampled at its falling edge (no race with the flops of the rising edge).
   task automatic count_init(input string name, input int unsigned spec, input bit from_pin);
     int unsigned n;
-    if (from_pin) @(posedge rst_n);
-    else @(posedge u_cluster.u_body.rst_n);
+    // The synchronized reset starts from random state: wait for the pin's release first,
+    // then for the synchronizer's output to follow (it rises at a clock edge).
+    @(posedge rst_n);
+    if (!from_pin) wait (u_cluster.u_body.rst_n === 1'b1);
     n = 0;
     @(negedge clk);
     while (!u_cluster.u_body.tcdm_status.init_done) begin
