@@ -89,9 +89,6 @@ Departures and limitations of built units
   an armed mask of two or more bits uncorrectable) but takes the ECC log, counters, scrubber
   registers and ``INJ_STATUS`` from the design, so stand-alone model runs fail at the first
   read of them.
-* ``mbist_march`` was run at sensor_node only before the deadline of its branch (edge_main
-  in ``top.list``, not yet run: 32 banks x 512 rows x 10 March operations, about 164,000
-  cycles).
 * Not yet tested at the top level: instruction fetch from a TCDM line holding an uncorrectable word, the FP load of a
   bad word, the DMA's TCDM-to-AXI abort, and the scrubber under load (``SCRUB_WAIT`` claim).
 * ``frep_abort_stream`` makes its TCDM word uncorrectable through the SRAM wrapper's

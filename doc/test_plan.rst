@@ -178,7 +178,8 @@ ecc_stream_prefetch    both                uncorrectable word prefetched by a re
                                            test mode (``mbist_active`` 0); in test mode a
                                            March C- over every row of every bank, one access
                                            per cycle, reads compared in order (40,970
-                                           cycles at sensor_node); raw words at row 300:
+                                           cycles at sensor_node, 163,850 at edge_main);
+                                           raw words at row 300:
                                            one data bit (host read OKAY, corrected to 0,
                                            ``ECC_CORR_COUNT`` 1) and two (SLVERR, logged
                                            with class 3, bank 2); the model is told of the
