@@ -201,6 +201,58 @@ test                   configurations      checks
                                            exit with correct data; three denials with a
                                            running hart and the control block's denial
                                            counter; accept after the hart's WFI
+ecc_inject_selftest    both                software self-test through the injection
+                                           registers from hart 0: single-bit error on a
+                                           merge (data corrected, ``ECC_CORR_COUNT`` 1,
+                                           repair written, no log); double-bit error
+                                           (check bits 0, 1: syndrome 3) on a core load:
+                                           ``ECC_UNCORR_COUNT``, ``ECC_STATUS``,
+                                           ``ECC_FIRST/LAST_ADDR/INFO`` (syndrome, class 0,
+                                           bank), ``IRQ_STATUS.err``, ``nj_memerr`` and its
+                                           address, ``mip`` bit 17; clear semantics
+                                           (``nj_memerr`` write, ``ECC_CLEAR.log`` and
+                                           ``.counts`` independent, ``IRQ_CLEAR``);
+                                           ``multiple`` without ``overflow`` on repeated
+                                           errors of one word; partial store and AMO on a
+                                           bad word (error response, ``STORE``, no write);
+                                           64-bit store heals (edge_main). Host side: the
+                                           ``irq_err_o`` line, SLVERR on a host read of a
+                                           bad word (logged with class 3), OKAY on the
+                                           repaired word. The model follows the injections
+                                           through its ``INJ_*`` register model
+ecc_stream_prefetch    both                uncorrectable word prefetched by a read stream
+                                           and never consumed: no FREP abort, consumed sum
+                                           correct, the TCDM logs the read (class 1), no
+                                           ``nj_memerr``; the flushed stream runs a clean
+                                           second loop
+``ecc_inject_ctrl``    both                injection controls: ``INJ_CTRL.disarm``
+                                           (nothing injected), ``INJ_BANK`` out of range
+                                           (stays armed, never matches), arm wins over
+                                           disarm, the mask is read at the write (syndrome
+                                           0x24 from check bits 2 and 5), a single
+                                           check-bit error leaves the data and counts 1
+``mbist_march``        both                test-bench MBIST driver (``+nj_mbist``, before
+                                           the host starts): ``mbist_en_i`` ignored without
+                                           test mode (``mbist_active`` 0); in test mode a
+                                           March C- over every row of every bank, one access
+                                           per cycle, reads compared in order (40,970
+                                           cycles at sensor_node, 163,850 at edge_main);
+                                           raw words at row 300:
+                                           one data bit (host read OKAY, corrected to 0,
+                                           ``ECC_CORR_COUNT`` 1) and two (SLVERR, logged
+                                           with class 3, bank 2); the model is told of the
+                                           double
+``ecc_scrub_repair``   both                injected single-bit error found by the
+                                           background sweep at the default interval
+                                           (``ECC_CORR_COUNT`` 1, ``SCRUB_REPAIRS`` 1, no
+                                           log), nothing more found in a second sweep;
+                                           register reset values; ``PERF
+                                           scrub_sweep_cycles`` (specified 131,072;
+                                           measured 131,069 at edge_main and sensor_node,
+                                           within the polling loop); every run prints
+                                           ``PERF tcdm_init_cycles`` (test bench, from
+                                           ``init_rst_ni``, specified 512, checked: 512 at
+                                           both) and ``tcdm_init_cycles_from_pin`` (514)
 =====================  ==================  ================================================
 
 Planned top-level tests, not written yet: ``stream_ecc_prefetch``

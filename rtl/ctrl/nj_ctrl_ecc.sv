@@ -4,8 +4,8 @@
 // Inputs are the TCDM's registered ECC events and status, registered once more here: an
 // event in cycle t is in the log at the end of t+1 and readable from t+2. Counts saturate at
 // 2**32-1. The log keeps the first and the latest uncorrectable error since its clear; when
-// an error's description is lost (a third error replaces LAST, or two banks report in the
-// same cycle: the lowest bank is logged) overflow is set. Clears (single-cycle pulses from
+// an error's description is lost (a third error replaces a LAST that differs from FIRST, or
+// two banks report in the same cycle: the lowest bank is logged) overflow is set. Clears (single-cycle pulses from
 // the register block) act before the events of the same cycle, so an event in the clear
 // cycle is recorded. The error interrupt source is any uncorrectable error.
 module nj_ctrl_ecc #(
@@ -122,7 +122,10 @@ module nj_ctrl_ecc #(
     end else begin
       log_valid_q    <= valid_base || ecc_q.uncorr_valid;
       log_multiple_q <= multiple_base || (ecc_q.uncorr_valid && valid_base);
-      log_overflow_q <= overflow_base || (ecc_q.uncorr_valid && multiple_base) ||
+      // A third or later error loses a description only when the LAST entry it replaces
+      // differs from FIRST (the same error again is still described by FIRST).
+      log_overflow_q <= overflow_base ||
+          (ecc_q.uncorr_valid && multiple_base && (last_q != first_q)) ||
           (ecc_q.uncorr_count > TcdmEvtCountWidth'(1));
     end
   end
