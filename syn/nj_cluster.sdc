@@ -16,9 +16,9 @@ create_clock -name soc_clk -period $soc_clk_period [get_ports soc_clk_i]
 # Gray pointers into the synchronizers and the CDC FIFO storage read by the other domain:
 # bounded to the shorter clock period in both directions, so the bits of one gray pointer
 # arrive within one period of either clock. No set_false_path on these paths.
-set_max_delay -datapath_only $clk_period \
+set_max_delay $clk_period \
   -from [get_clocks soc_clk] -to [get_clocks clk]
-set_max_delay -datapath_only $clk_period \
+set_max_delay $clk_period \
   -from [get_clocks clk] -to [get_clocks soc_clk]
 
 # Asynchronous level inputs go straight into two-flop synchronizers.

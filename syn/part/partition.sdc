@@ -26,9 +26,10 @@ if {[llength [get_ports -quiet soc_clk_i]]} {
   }
   # Crossings: gray pointers and synchronizer inputs, bounded to the shorter period (the
   # bits of one gray pointer arrive within one period of either clock). The clocks are not
-  # declared asynchronous, so these maximum delays are checked and reported.
-  set_max_delay -datapath_only $clk_period -from [get_clocks soc_clk] -to [get_clocks clk]
-  set_max_delay -datapath_only $clk_period -from [get_clocks clk] -to [get_clocks soc_clk]
+  # declared asynchronous, so these maximum delays are checked and reported (before
+  # placement the clocks are ideal, so the bound is on the data path alone).
+  set_max_delay $clk_period -from [get_clocks soc_clk] -to [get_clocks clk]
+  set_max_delay $clk_period -from [get_clocks clk] -to [get_clocks soc_clk]
   # SoC-side ports (soc_* and the DMI): a fraction of the SoC period.
   set soc_in [get_ports -quiet {soc_*_i soc_*_i[*] dmi_*_i dmi_*_i[*]}]
   set soc_in [delete_from_list $soc_in [get_ports -quiet {soc_clk_i soc_rst_ni}]]
