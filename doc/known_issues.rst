@@ -8,7 +8,7 @@ as expected failures.
 Units not in this release
 -------------------------
 
-
+* None: every unit of the first release is in ``nj_cluster`` at both configurations.
 
 Departures and limitations of built units
 -----------------------------------------
@@ -38,9 +38,9 @@ Departures and limitations of built units
   very long rows takes time proportional to its remaining length before the queue moves on.
 * DMA: a TCDM write answered with ``err`` (partial write to an uncorrectable word) does not
   fail the transfer; the TCDM's own ECC reporting records it.
-* DMA: not synthesized; the realignment shifter (two shift stages of 1024 and 576 bits at
-  edge_main), the launch unit's 16x16 multipliers and the lane arbitration are the paths
-  to watch at 2 ns.
+* DMA: synthesis of ``nj_dma`` runs in ``make synth``; its figures are in the README only
+  when that run finished (the realignment shifter, the launch unit's 16x16 multipliers and
+  the lane arbitration are the paths to watch at 2 ns).
 * AXI: the first W beat of a burst arriving with its AW on an idle interconnect path waits
   one cycle for its route (an isolated 16-beat write takes 17 cycles).
 * AXI: exclusive accesses are performed as normal accesses and answered OKAY (the
@@ -74,31 +74,29 @@ Departures and limitations of built units
 * sensor_node: a 2-deep stream FIFO covers half of the four-cycle TCDM round trip, so one
   stream sustains one element every two cycles (``dot_fp64`` at sensor_node: 0.498 FPU
   operations per cycle).
-* Top level: at some seeds (``frep_sync_stall`` sensor_node 36, ``frep_abort_stream``
-  sensor_node 46, both listed as expected failures) the AXI protocol checker of the external
-  bridge fails at the first clock edge (W beat count, B without AW) from random initial
-  state: the system reset (``nj_rst_sync`` fed by ``rst_ni && !ndmreset``) is not seen
-  asserted by the checker before that edge. Both tests pass at other seeds.
-* TCDM ECC log: ``ECC_STATUS.overflow`` is set by any third uncorrectable error, also when
-  the replaced ``ECC_LAST_*`` entry equalled ``ECC_FIRST_*`` (no description lost), against
-  the registers chapter; ``ecc_inject_selftest`` fails on it at both configurations (listed
-  as an expected failure; every other check of the test passes).
-* The ECC tests (``ecc_inject_selftest``, ``ecc_stream_prefetch``, ``ecc_scrub_repair``) pass
-  in lock step only: the model follows the injection registers (it marks a word written under
-  an armed mask of two or more bits uncorrectable) but takes the ECC log, counters, scrubber
-  registers and ``INJ_STATUS`` from the design, so stand-alone model runs fail at the first
-  read of them.
-* Not yet tested at the top level: instruction fetch from a TCDM line holding an uncorrectable word, the FP load of a
-  bad word, the DMA's TCDM-to-AXI abort, and the scrubber under load (``SCRUB_WAIT`` claim).
+* The ECC and MBIST tests (``ecc_inject_selftest``, ``ecc_inject_ctrl``,
+  ``ecc_stream_prefetch``, ``ecc_scrub_repair``, ``mbist_march``) pass in lock step only:
+  the model follows the injection registers (it marks a word written under an armed mask of
+  two or more bits uncorrectable) but takes the ECC log, counters, scrubber registers and
+  ``INJ_STATUS`` from the design, so their stand-alone model runs fail at the first read of
+  them (listed as expected failures).
+* Not yet tested at the top level: instruction fetch from a TCDM line holding an
+  uncorrectable word, the FP load of a bad word, the DMA's TCDM-to-AXI abort, and the
+  scrubber under load (``SCRUB_WAIT`` claim).
 * ``frep_abort_stream`` makes its TCDM word uncorrectable through the SRAM wrapper's
   ``inject_flip`` hook from the testbench (``nj_tb_ecc_inject``, driven by the test's
   ``ecc_inject.txt``), not yet through the TCDM's error-injection registers.
-* FP subsystem and core complex: not synthesized; two paths to watch are the late-forward
-  mux in front of FPU stage 1 and the stream pop feeding the stream request enable.
+* FP subsystem: the core complex misses 2.0 ns at the ASAP7 slow corner before placement
+  (worst slack -362 ps, ``make synth CFG=edge_main``, partition ``nj_core_complex``). All
+  failing endpoints are in the FP subsystem's issue stage and sequencer: the data port's
+  response error bit (an FP load error) aborts the sequencer and the issue stage in the
+  cycle it arrives. The fix is to register the load error before the abort (one cycle later
+  abort, with the discard of the instruction issued in that cycle); not done in this
+  release. The core, the stream units and the L0 meet the clock in the same run.
 * FP subsystem: after an abort, the consistency address queue entries of discarded FP loads
   and stores are retired only once the FP LSU is idle, so a core access to one of those
   words can wait a few cycles longer than needed (ordering is never violated).
-* Timing figures of single units are from synthesis only (ideal clocks, no wires).
+* Timing figures are from synthesis only (ideal clocks, no wires); ``make pnr`` is not run.
 * Stream units: a write stream's FIFO slot is reserved when the producing instruction
   issues and freed when the element leaves for memory about seven cycles later, so a write
   stream sustains about ``StreamFifoDepth`` / 7 elements per cycle: ``axpy`` reaches 0.56
@@ -212,5 +210,5 @@ Verification and sign-off not yet run
 -------------------------------------
 
 * Coverage, formal and mutation targets of the requirements are not set up yet.
-* ``make pnr`` and ``make synth`` are not part of this release; single-unit synthesis
-  figures are in the README.
+* ``make pnr`` is not run (sensor_node is synthesized and timed as a whole by ``make synth
+  CFG=sensor_node`` only when that run is made; the README lists what was run).

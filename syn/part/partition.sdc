@@ -34,15 +34,19 @@ if {[llength [get_ports -quiet soc_clk_i]]} {
   set soc_in [get_ports -quiet {soc_*_i soc_*_i[*] dmi_*_i dmi_*_i[*]}]
   set soc_in [delete_from_list $soc_in [get_ports -quiet {soc_clk_i soc_rst_ni}]]
   set soc_out [get_ports -quiet {soc_*_o soc_*_o[*] dmi_*_o dmi_*_o[*]}]
-  set_input_delay  [expr $soc_clk_period * $io_delay_frac] -clock soc_clk $soc_in
-  set_output_delay [expr $soc_clk_period * $io_delay_frac] -clock soc_clk $soc_out
+  if {[llength $soc_in]} {
+    set_input_delay [expr $soc_clk_period * $io_delay_frac] -clock soc_clk $soc_in
+  }
+  if {[llength $soc_out]} {
+    set_output_delay [expr $soc_clk_period * $io_delay_frac] -clock soc_clk $soc_out
+  }
   set clocked_inputs [delete_from_list $clocked_inputs [get_ports -quiet {soc_* dmi_*}]]
 }
 
 set clk_inputs [delete_from_list $clocked_inputs $resets]
 set_input_delay  [expr $clk_period * $io_delay_frac] -clock clk $clk_inputs
 set clk_outputs [all_outputs]
-if {[llength [get_ports -quiet soc_clk_i]]} {
+if {[llength [get_ports -quiet soc_clk_i]] && [llength $soc_out]} {
   set clk_outputs [delete_from_list $clk_outputs $soc_out]
 }
 set_output_delay [expr $clk_period * $io_delay_frac] -clock clk $clk_outputs
