@@ -23,9 +23,9 @@ set_max_delay $clk_period \
 
 # Asynchronous level inputs go straight into two-flop synchronizers.
 # The resets are asynchronous at the reset synchronizers; test_mode_i is static in function.
-set_false_path -from [get_ports {irq_ext_i[*] rtc_i rst_ni soc_rst_ni test_mode_i}]
+set_false_path -from [get_ports {irq_ext_i rtc_i rst_ni soc_rst_ni test_mode_i}]
 # hart_id_base_i is a strap, constant while the cluster runs.
-set_false_path -from [get_ports {hart_id_base_i[*]}]
+set_false_path -from [get_ports {hart_id_base_i}]
 
 # SoC-side ports: delays on every port, a fraction of the SoC period.
 set soc_inputs  [get_ports {s_axi_aw* s_axi_w* s_axi_bready s_axi_ar* s_axi_rready \
@@ -41,6 +41,6 @@ set_output_delay [expr $soc_clk_period * $io_delay_frac] -clock soc_clk $soc_out
 
 # Cluster-side ports.
 set clk_inputs  [get_ports {mbist_*_i}]
-set clk_outputs [get_ports {irq_eoc_o irq_dma_o irq_err_o mbist_rdata_o[*] mbist_rvalid_o}]
+set clk_outputs [get_ports {irq_eoc_o irq_dma_o irq_err_o mbist_rdata_o mbist_rvalid_o}]
 set_input_delay  [expr $clk_period * $io_delay_frac] -clock clk $clk_inputs
 set_output_delay [expr $clk_period * $io_delay_frac] -clock clk $clk_outputs

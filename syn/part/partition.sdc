@@ -31,9 +31,9 @@ if {[llength [get_ports -quiet soc_clk_i]]} {
   set_max_delay $clk_period -from [get_clocks soc_clk] -to [get_clocks clk]
   set_max_delay $clk_period -from [get_clocks clk] -to [get_clocks soc_clk]
   # SoC-side ports (soc_* and the DMI): a fraction of the SoC period.
-  set soc_in [get_ports -quiet {soc_*_i soc_*_i[*] dmi_*_i dmi_*_i[*]}]
+  set soc_in [get_ports -quiet {soc_*_i dmi_*_i}]
   set soc_in [delete_from_list $soc_in [get_ports -quiet {soc_clk_i soc_rst_ni}]]
-  set soc_out [get_ports -quiet {soc_*_o soc_*_o[*] dmi_*_o dmi_*_o[*]}]
+  set soc_out [get_ports -quiet {soc_*_o dmi_*_o}]
   if {[llength $soc_in]} {
     set_input_delay [expr $soc_clk_period * $io_delay_frac] -clock soc_clk $soc_in
   }
