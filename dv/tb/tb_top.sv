@@ -62,6 +62,14 @@ module tb_top;
 
   initial test_mode = 1'b0;
   initial u_qch_if.qreqn = 1'b1;
+  // The DMI is idle until the environment's DMI agent drives it (after a +nj_mbist run too).
+  initial begin
+    u_dmi_if.req_valid = 1'b0;
+    u_dmi_if.req_addr  = '0;
+    u_dmi_if.req_op    = '0;
+    u_dmi_if.req_data  = '0;
+    u_dmi_if.rsp_ready = 1'b1;
+  end
   assign u_qch_if.host_rsp_valid = u_s_axi_if.rvalid | u_s_axi_if.bvalid;
 
   initial begin
@@ -408,8 +416,9 @@ module tb_top;
   int unsigned mbist_errors = 0;
   logic [71:0] mbist_exp_q[$];
 
+  // Only after the reset: the port's output register holds random state before it.
   always @(posedge clk) begin : mbist_checker
-    if (mbist_rvalid) begin
+    if (rst_n && (mbist_rvalid === 1'b1)) begin
       if (mbist_exp_q.size() == 0) begin
         $error("MBIST: unexpected read data");
         mbist_errors++;
