@@ -82,7 +82,8 @@ elab:
 
 # Synthesis (OpenROAD flow, slang front end) and OpenSTA at the ASAP7 slow corner, one
 # partition at a time: edge_main by its distinct units (each once, with the port budgets of
-# syn/part/partition.sdc), sensor_node whole (syn/nj_cluster.sdc). Reports per partition in
+# syn/part/partition.sdc, or syn/part/<unit>.sdc where a unit's neighbours give it other
+# budgets), sensor_node whole (syn/nj_cluster.sdc). Reports per partition in
 # $(BUILD)/syn/<cfg>/<partition>/timing.rpt and a summary in $(BUILD)/syn/<cfg>/summary.txt.
 SYN_PARTS_edge_main   := nj_core_complex nj_l1_icache nj_tcdm_xbar nj_tcdm_bank \
                          nj_axi_interconnect nj_axi_to_tcdm nj_ctrl nj_dma nj_power nj_debug
@@ -97,13 +98,14 @@ synth:
 	@: > $(BUILD)/syn/$(CFG)/summary.txt
 	@for p in $(SYN_PARTS_$(CFG)); do \
 	  w=$(abspath $(BUILD))/syn/$(CFG)/$$p; echo "synth: $(CFG) $$p"; \
+	  sdc=syn/part/$$p.sdc; [ -f $$sdc ] || sdc=$(SYN_SDC_$(CFG)); \
 	  $(MAKE) --no-print-directory -f $$FLOW_HOME/Makefile DESIGN_CONFIG=syn/part/config.mk \
-	    NJ_TOP=$$p NJ_PARAMS="$(SYN_PARAMS_$(CFG))" NJ_SDC=$(abspath $(SYN_SDC_$(CFG))) \
+	    NJ_TOP=$$p NJ_PARAMS="$(SYN_PARAMS_$(CFG))" NJ_SDC=$(abspath $$sdc) \
 	    WORK_HOME=$$w synth > $$w.log 2>&1 || { echo "synth: $$p FAILED (see $$w.log)"; exit 1; }; \
 	  NJ_TOP=$$p NJ_NETLIST=$$w/results/asap7/$$p/base/1_2_yosys.v \
-	    NJ_SDC=$(SYN_SDC_$(CFG)) sta -no_init -exit syn/part/sta.tcl > $$w/timing.rpt 2>&1; \
-	  printf "%-22s %s %s, %s cells, area %s um2\n" $$p \
-	    "$$(grep -m1 '^wns' $$w/timing.rpt)" "$$(grep -m1 '^tns' $$w/timing.rpt)" \
+	    NJ_SDC=$$sdc sta -no_init -exit syn/part/sta.tcl > $$w/timing.rpt 2>&1; \
+	  printf "%-22s worst setup slack %s ps, %s cells, area %s um2\n" $$p \
+	    "$$(awk 'NF>=5 && /\((MET|VIOLATED)\)$$/ {print $$(NF-1)}' $$w/timing.rpt | sort -g | head -1)" \
 	    "$$(grep -E ' cells$$' $$w/reports/asap7/$$p/base/synth_stat.txt | tail -1 | awk '{print $$1}')" \
 	    "$$(grep -m1 'Chip area for top module' $$w/reports/asap7/$$p/base/synth_stat.txt | awk '{print $$NF}')" \
 	    | tee -a $(BUILD)/syn/$(CFG)/summary.txt; \

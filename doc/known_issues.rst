@@ -38,9 +38,10 @@ Departures and limitations of built units
   very long rows takes time proportional to its remaining length before the queue moves on.
 * DMA: a TCDM write answered with ``err`` (partial write to an uncorrectable word) does not
   fail the transfer; the TCDM's own ECC reporting records it.
-* DMA: synthesis of ``nj_dma`` runs in ``make synth``; its figures are in the README only
-  when that run finished (the realignment shifter, the launch unit's 16x16 multipliers and
-  the lane arbitration are the paths to watch at 2 ns).
+* DMA: the synthesized ``nj_dma`` (edge_main) meets 2.0 ns (+389 ps, on the launch unit's
+  extent multipliers) but takes 223,448 cells and 30,647 um2, more than a core complex: its
+  FIFOs (the 512-bit CDC FIFOs, the per-lane buffers, the realignment stages) are flops; no
+  SRAM macro of the platform fits them.
 * AXI: the first W beat of a burst arriving with its AW on an idle interconnect path waits
   one cycle for its route (an isolated 16-beat write takes 17 cycles).
 * AXI: exclusive accesses are performed as normal accesses and answered OKAY (the
@@ -52,8 +53,6 @@ Departures and limitations of built units
   wiring); the execute units' instances are to move into their own file.
 * TCDM: a bank's repair queue has one entry; a row corrected while it is full is repaired
   by the next sweep only (the scrubber is off after reset).
-* TCDM: the crossbar with the reliability additions (hold gating, master-class mux) has
-  not been synthesized again; one bank with them was (+418 ps at 2.0 ns, TCDM chapter).
 * TCDM: enabling the MBIST port while TCDM accesses are in flight gives those accesses
   undefined results (MBIST is for test mode with the cluster idle).
 * Core: PMP is not implemented and traps as illegal; ``mstatus.FS`` becomes Dirty on any FP
@@ -125,9 +124,30 @@ Departures and limitations of built units
 Missed targets
 --------------
 
-* None. (The one-core FP64 dot product, ``dot_fp64`` with FREP, measures 0.996 FPU
-  operations per cycle at edge_main against the 0.9 target; the unrolled comparison kernel
-  ``dot_fp64_unrolled``, 0.819, is not the target kernel.)
+* Clock, 2.0 ns at the ASAP7 slow corner before placement: the ``nj_core_complex``
+  partition misses by 362 ps (``make synth CFG=edge_main``; 216 failing endpoints, all in the
+  FP subsystem's issue stage and sequencer, reached from the data port's response error bit
+  through the FP load-error abort). One attempt: the RTL fix (register the load error and
+  discard the instruction issued in that cycle) is not made. Every other edge_main
+  partition meets the clock (README; the crossbar with the budgets of its neighbours,
+  ``syn/part/nj_tcdm_xbar.sdc``).
+* CI time: ``.ci/run`` from a clean clone took 14 min 49 s and 16 min 39 s on the 8-core
+  machine, each with a synthesis running beside it (aim: ten minutes); most of it is the two
+  Verilator builds of the cluster and the edge_main simulations. Not measured on a 2-core
+  machine.
+* Clock at the cluster level: the whole sensor_node cluster (``make synth CFG=sensor_node``)
+  misses 2.0 ns by 767 ps, on the same FP subsystem paths; there the TCDM response arrives
+  after the bank's correction and the crossbar's response mux, and the FP subsystem (and,
+  by up to a few tens of picoseconds, the stream units) uses it in the same cycle instead of
+  taking it into an input register first, as the interfaces chapter requires. Fix: register
+  the response at the FP LSU's and the stream units' inputs. Not done.
+* Wake latency from a clock-gated WFI on the first wake after a program start: 26 cycles to
+  the handler's first instruction, whose fetch misses the L0 and the L1 (6 cycles with the
+  handler in the L0, target 10).
+
+(The one-core FP64 dot product with FREP measures 0.996 FPU operations per cycle against
+0.9, the eight-core GEMM 94.7 % against 85 %, the DMA 0.999 read beats per SoC cycle against
+0.9, the idle Q-channel accept 7 cycles against 20: all met.)
 
 Verification not yet complete
 -----------------------------

@@ -1,6 +1,9 @@
 # OpenSTA timing of one synthesized partition at the ASAP7 slow corner (before placement:
 # ideal clocks, no wires). Environment: NJ_TOP (module), NJ_NETLIST (yosys netlist),
-# NJ_SDC (constraints). Reports worst slack, the ten worst endpoints and path details.
+# NJ_SDC (constraints). Reports, per clock (cluster clk, and soc_clk where the partition has
+# it), every endpoint's worst setup slack and the ten worst paths. Only data pins are timed:
+# the reset trees are unbuffered before placement, so the asynchronous (recovery and removal)
+# group is left to the placed design.
 set platform $::env(FLOW_HOME)/platforms/asap7
 foreach lib [glob $platform/lib/NLDM/*RVT_SS*.lib*] {
   read_liberty $lib
@@ -11,7 +14,12 @@ foreach lib {fakeram7_64x256 fakeram7_128x64 fakeram_256x64 fakeram_512x8} {
 read_verilog $::env(NJ_NETLIST)
 link_design $::env(NJ_TOP)
 read_sdc $::env(NJ_SDC)
-report_checks -path_delay max -group_path_count 2000 -endpoint_path_count 1 -format end
-report_checks -path_delay max -group_path_count 3 -fields {fanout} -digits 1
-report_wns
-report_tns
+foreach group {clk soc_clk} {
+  if {[llength [get_clocks -quiet $group]]} {
+    puts "CLOCK $group"
+    report_checks -path_delay max -path_group $group -group_path_count 2000 \
+      -endpoint_path_count 1 -format end
+    report_checks -path_delay max -path_group $group -group_path_count 10 -fields {fanout} \
+      -digits 1
+  }
+}

@@ -63,7 +63,11 @@ make lint test elab                           # what CI runs (.ci/run installs t
 merges the cover counts of a regression; `make synth CFG=edge_main` synthesizes and times
 the edge_main partitions (`CFG=sensor_node`: the whole cluster) with the OpenROAD flow.
 
-CI_TIME_LINE
+`.ci/run` from a clean clone took 16 min 39 s on this 8-core machine (the installs, lint and
+elab, 18 unit benches, and 854 model, Spike and simulation runs of `dv/tests/top.list`,
+including the riscv-tests; 801 passed, 0 failed, 53 expected failures), with a synthesis
+running beside it (14 min 49 s in an earlier run); the aim is ten minutes. It was not
+measured on a 2-core machine (`make test JOBS=2`).
 
 ## Status
 
@@ -93,7 +97,8 @@ not measured.
 | L1 hit latency, L1 miss latency (memory first beat after 6 cycles), L0 miss with L1 hit | both | 2, 14, 4 stall cycles | -- |
 | FMA latency and throughput; FP64 divide and square root; FP32 divide and square root | edge_main | 4 cycles, 1 per cycle; 62 and 61; 33 and 32 cycles | four-stage FMA |
 | TCDM accepted requests per cycle under uniform random traffic, worst wait | edge_main (41 ports, 32 banks) | 21.2 per cycle, 12 cycles (bound 130) | -- |
-SYNTH_LINES
+| synthesis at the ASAP7 slow corner, 2.0 ns, before placement (`make synth CFG=edge_main`, one partition per distinct unit): worst setup slack, cells, area | edge_main | `nj_core_complex` -362 ps, 194,546 cells, 25,424 um2 (every failing endpoint in the FP subsystem's issue stage and sequencer); `nj_dma` +389 ps, 223,448 cells, 30,647 um2; `nj_tcdm_xbar` +490 ps, 189,476 cells, 23,001 um2; `nj_tcdm_bank` +422 ps, 3,681 cells; `nj_l1_icache` +457 ps, 61,188 cells; `nj_ctrl` +662 ps, 68,893 cells; `nj_axi_to_tcdm` +1,022 ps; `nj_debug` +1,036 ps; `nj_power` +1,089 ps; `nj_axi_interconnect` +1,101 ps | 0 or more (missed by `nj_core_complex`) |
+| synthesis of the whole cluster (`make synth CFG=sensor_node`, `syn/nj_cluster.sdc`, crossings bounded by maximum delays alone) | sensor_node | 465,640 cells, 77,482 um2; cluster clock -767 ps (1,103 failing endpoints: 1,078 in the FP subsystems, 15 in stream units; the worst path runs from a bank's SRAM macro through correction and the crossbar's response mux into the FP subsystem's issue stage in one cycle); SoC clock +1,019 ps | 0 or more (missed) |
 | `make pnr` of sensor_node | -- | not run | closes at both clocks |
 
 ## Package substitutions
