@@ -198,9 +198,10 @@ Verification not yet complete
 * riscv-tests that cannot pass on the M-mode-only hart (in ``dv/tests/known_failures.txt``):
   ``rv32ui-p-ma_data`` (needs misaligned loads and stores in hardware; the hart raises
   misaligned exceptions, and so does Spike), ``rv32mi-p-breakpoint`` (needs the trigger
-  CSRs ``tselect``/``tdata1``; no trigger module), ``rv32mi-p-pmpaddr`` (no PMP);
-  ``rv32mi-p-csr``, ``-ma_fetch``, ``-scall``, ``-sbreak`` cannot be built (they include
-  ``rv64si`` sources the fixture does not hold).
+  CSRs ``tselect``/``tdata1``; no trigger module), ``rv32mi-p-pmpaddr`` (no PMP). The
+  Spike comparison of ``rv32mi-p-csr`` differs at the instruction after its ``misa`` read:
+  ``misa.X`` (non-standard extensions present) is set on the cluster's harts and not in
+  Spike, and the test shifts that value (model and design pass the test itself).
 * Interrupts in lock step: the model checks that an interrupt the design takes is enabled
   and, for MSIP and MEIP, pending, but not its priority against simultaneous sources.
 * With several harts running, AMO and LR results, SC outcomes and loads of words another

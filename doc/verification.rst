@@ -528,7 +528,10 @@ Independent checks
   with the model). rv32ui, rv32um, rv32ua, rv32uf, rv32ud and rv32mi run at edge_main; all
   but rv32ud at sensor_node (FLEN 32). Spike runs with ``--isa=rv32imafd_zicntr``
   (``rv32imaf_zicntr`` at sensor_node); ``misa.X`` (set on the cluster's harts) and reads of
-  ``marchid`` and ``mimpid`` are not compared. The tests that cannot pass on the M-mode-only
+  ``marchid`` and ``mimpid`` are not compared (``rv32mi-p-csr`` shifts ``misa`` and uses the
+  result, so its Spike comparison differs one commit later: an expected failure). The
+  ``rv32mi`` tests ``csr``, ``ma_fetch``, ``scall`` and ``sbreak`` include the ``rv64si``
+  sources, copied unchanged into the fixture. The tests that cannot pass on the M-mode-only
   hart are listed in ``dv/tests/known_failures.txt`` and the known issues with their reasons.
 * **Random multi-hart programs.** ``rnd_multi.<n>`` and ``reset_rerun.<n>`` (variant ``n``:
   ``gen.py --variant n``, its own build folder) run a program that ``gen.py`` draws from seed
