@@ -4,8 +4,8 @@
 // rd_req_i reads rd_addr_i; rd_data_o shows the word from the next cycle on, held until
 // the next read. A read and a write of the same address in one cycle return the old
 // word. Behavioural flops in simulation and for arrays of at most 4,096 bits on ASAP7;
-// the platform's register-file macros have one address port, so larger two-port arrays
-// are refused on ASAP7 at elaboration (use two one-port banks instead).
+// larger arrays on ASAP7 (NJ_TECH_ASAP7) are tiled from the platform's one-read one-write
+// register-file macros by nj_tech_sram_tp_asap7.
 module nj_tech_sram_tp #(
     parameter int unsigned Words = 64,
     parameter int unsigned Width = 64,
@@ -28,26 +28,39 @@ module nj_tech_sram_tp #(
 
 `ifdef NJ_TECH_ASAP7
   localparam int unsigned MacroMinBits = 4096;
-  if (Words * Width > MacroMinBits) begin : gen_size_check
-    $error("nj_tech_sram_tp: arrays over 4,096 bits have no two-port ASAP7 macro");
-  end
+  if (Words * Width > MacroMinBits) begin : gen_macro
+    nj_tech_sram_tp_asap7 #(
+        .Words(Words),
+        .Width(Width)
+    ) u_tiles (
+        .clk_i    (clk_i),
+        .wr_req_i (wr_req_i),
+        .wr_addr_i(wr_addr_i),
+        .wr_data_i(wr_data_i),
+        .rd_req_i (rd_req_i),
+        .rd_addr_i(rd_addr_i),
+        .rd_data_o(rd_data_o)
+    );
+  end else begin : gen_flops
+`else
+  begin : gen_flops
 `endif
+    logic [Width-1:0] mem_q[Words];
+    logic [Width-1:0] rd_data_q;
 
-  logic [Width-1:0] mem_q[Words];
-  logic [Width-1:0] rd_data_q;
-
-  always_ff @(posedge clk_i) begin : proc_write
-    if (wr_req_i) begin
-      mem_q[wr_addr_i] <= wr_data_i;
+    always_ff @(posedge clk_i) begin : proc_write
+      if (wr_req_i) begin
+        mem_q[wr_addr_i] <= wr_data_i;
+      end
     end
-  end
 
-  always_ff @(posedge clk_i) begin : proc_read
-    if (rd_req_i) begin
-      rd_data_q <= mem_q[rd_addr_i];
+    always_ff @(posedge clk_i) begin : proc_read
+      if (rd_req_i) begin
+        rd_data_q <= mem_q[rd_addr_i];
+      end
     end
-  end
 
-  assign rd_data_o = rd_data_q;
+    assign rd_data_o = rd_data_q;
+  end
 
 endmodule
