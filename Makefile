@@ -22,7 +22,8 @@ FMT_FLAGS := --flagfile=lint/verible_format.flags
 
 export OBJCACHE ?= $(shell command -v ccache 2>/dev/null)
 
-.PHONY: all sim test cover-report lint lint-verilator lint-slang lint-format elab formal regs synth clean help
+.PHONY: all sim test cover-report lint lint-verilator lint-slang lint-format elab formal regs synth \
+        sta-cluster pnr pnr-table pnr-smoke clean help
 
 all: lint test elab
 
@@ -80,11 +81,13 @@ elab:
 	    || exit 1; \
 	done
 
-# Synthesis (OpenROAD flow, slang front end) and OpenSTA at the ASAP7 slow corner, one
-# partition at a time: edge_main by its distinct units (each once, with the port budgets of
+# Synthesis (OpenROAD flow, slang front end) and OpenSTA before placement, one partition at
+# a time: edge_main by its distinct units (each once, with the port budgets of
 # syn/part/partition.sdc, or syn/part/<unit>.sdc where a unit's neighbours give it other
-# budgets), sensor_node whole (syn/nj_cluster.sdc). Reports per partition in
-# $(BUILD)/syn/<cfg>/<partition>/timing.rpt and a summary in $(BUILD)/syn/<cfg>/summary.txt.
+# budgets), sensor_node whole (syn/nj_cluster.sdc). Setup at the slow corner (WC), hold at
+# the fast corner (BC). Reports per partition in $(BUILD)/syn/<cfg>/<partition>/timing.rpt
+# (WC) and timing_bc.rpt (BC), a summary in $(BUILD)/syn/<cfg>/summary.txt. SYN_PART=<unit>
+# runs one partition.
 SYN_PARTS_edge_main   := nj_core_complex nj_l1_icache nj_tcdm_xbar nj_tcdm_bank \
                          nj_axi_interconnect nj_axi_to_tcdm nj_ctrl nj_dma nj_power nj_debug
 SYN_PARTS_sensor_node := nj_cluster
@@ -92,24 +95,126 @@ SYN_PARAMS_edge_main   :=
 SYN_PARAMS_sensor_node := -G CfgSel=1
 SYN_SDC_edge_main      := syn/part/partition.sdc
 SYN_SDC_sensor_node    := syn/nj_cluster.sdc
+SYN_PART ?= $(SYN_PARTS_$(CFG))
+SYN_WORST = awk 'NF>=5 && /\((MET|VIOLATED)\)$$/ {print $$(NF-1)}' $$1 | sort -g | head -1
 
 synth:
 	@mkdir -p $(BUILD)/syn/$(CFG)
-	@: > $(BUILD)/syn/$(CFG)/summary.txt
-	@for p in $(SYN_PARTS_$(CFG)); do \
+	@for p in $(SYN_PART); do \
 	  w=$(abspath $(BUILD))/syn/$(CFG)/$$p; echo "synth: $(CFG) $$p"; \
 	  sdc=syn/part/$$p.sdc; [ -f $$sdc ] || sdc=$(SYN_SDC_$(CFG)); \
 	  $(MAKE) --no-print-directory -f $$FLOW_HOME/Makefile DESIGN_CONFIG=syn/part/config.mk \
 	    NJ_TOP=$$p NJ_PARAMS="$(SYN_PARAMS_$(CFG))" NJ_SDC=$(abspath $$sdc) \
 	    WORK_HOME=$$w synth > $$w.log 2>&1 || { echo "synth: $$p FAILED (see $$w.log)"; exit 1; }; \
-	  NJ_TOP=$$p NJ_NETLIST=$$w/results/asap7/$$p/base/1_2_yosys.v \
-	    NJ_SDC=$$sdc sta -no_init -exit syn/part/sta.tcl > $$w/timing.rpt 2>&1; \
-	  printf "%-22s worst setup slack %s ps, %s cells, area %s um2\n" $$p \
-	    "$$(awk 'NF>=5 && /\((MET|VIOLATED)\)$$/ {print $$(NF-1)}' $$w/timing.rpt | sort -g | head -1)" \
-	    "$$(grep -E ' cells$$' $$w/reports/asap7/$$p/base/synth_stat.txt | tail -1 | awk '{print $$1}')" \
-	    "$$(grep -m1 'Chip area for top module' $$w/reports/asap7/$$p/base/synth_stat.txt | awk '{print $$NF}')" \
-	    | tee -a $(BUILD)/syn/$(CFG)/summary.txt; \
+	  for c in WC BC; do \
+	    NJ_TOP=$$p NJ_NETLIST=$$w/results/asap7/$$p/base/1_2_yosys.v NJ_SDC=$$sdc NJ_CORNER=$$c \
+	      sta -no_init -exit syn/part/sta.tcl > $$w/timing$$([ $$c = BC ] && echo _bc).rpt 2>&1; \
+	  done; \
+	  st=$$w/reports/asap7/$$p/base/synth_stat.txt; \
+	  printf "%-22s WC setup %s ps, BC hold %s ps, %s cells, area %s um2\n" $$p \
+	    "$$(set -- $$w/timing.rpt; $(SYN_WORST))" "$$(set -- $$w/timing_bc.rpt; $(SYN_WORST))" \
+	    "$$(grep -E ' cells$$' $$st | tail -1 | awk '{print $$1}')" \
+	    "$$(grep -m1 'Chip area for top module' $$st | awk '{print $$NF}')" \
+	    > $$w/summary.txt; cat $$w/summary.txt; \
+	done; cat $(foreach p,$(SYN_PARTS_$(CFG)),$(BUILD)/syn/$(CFG)/$(p)/summary.txt) \
+	  > $(BUILD)/syn/$(CFG)/summary.txt 2>/dev/null || true
+
+# Assembled timing (syn/sta_cluster.tcl): the top level of nj_cluster synthesized with the
+# partitions of make synth as black boxes, linked with their netlists from
+# $(BUILD)/syn/<cfg>/<partition>/ (make synth first) and timed by OpenSTA with
+# syn/nj_cluster.sdc, setup at the slow corner and hold at the fast one. Reports in
+# $(BUILD)/syn/<cfg>/cluster_<corner>.rpt, run time and peak memory in cluster_<corner>.time.
+STA_PARTS_edge_main := $(SYN_PARTS_edge_main)
+
+sta-cluster:
+	@d=$(abspath $(BUILD))/syn/$(CFG); w=$$d/top; mkdir -p $$w; echo "sta-cluster: $(CFG) top level"; \
+	$(MAKE) --no-print-directory -f $$FLOW_HOME/Makefile DESIGN_CONFIG=syn/part/config.mk \
+	  NJ_TOP=nj_cluster NJ_PARAMS="$(SYN_PARAMS_$(CFG))" NJ_SDC=$(abspath syn/nj_cluster.sdc) \
+	  SYNTH_BLACKBOXES="$(STA_PARTS_$(CFG))" WORK_HOME=$$w synth > $$w.log 2>&1 || \
+	  { echo "sta-cluster: top level FAILED (see $$w.log)"; exit 1; }; \
+	nl=$$w/results/asap7/nj_cluster/base/1_2_yosys.v; \
+	for p in $(STA_PARTS_$(CFG)); do \
+	  f=$$d/$$p/results/asap7/$$p/base/1_2_yosys.v; \
+	  [ -f $$f ] || { echo "sta-cluster: no netlist of $$p (make synth CFG=$(CFG))"; exit 1; }; \
+	  nl="$$nl $$f"; \
+	done; \
+	for c in WC BC; do \
+	  echo "sta-cluster: $(CFG) $$c"; \
+	  NJ_NETLISTS="$$nl" NJ_SDC=syn/nj_cluster.sdc NJ_CORNER=$$c /usr/bin/time -v \
+	    -o $$d/cluster_$$c.time sta -no_init -exit syn/sta_cluster.tcl > $$d/cluster_$$c.rpt 2>&1; \
+	  grep -E '^(WORST|CORNER)' $$d/cluster_$$c.rpt; \
+	  grep -E 'Maximum resident|Elapsed' $$d/cluster_$$c.time; \
 	done
+
+# Layout of sensor_node (outside CI): the stock OpenROAD flow takes each partition
+# (syn/pnr/<partition>/config.mk and its SDC) from RTL to a routed and extracted design at
+# both corners, one partition at a time; PART=<partition> runs one. Results in
+# $(BUILD)/pnr/<partition>/; pnr-table reads them (syn/pnr/report.tcl) into
+# $(BUILD)/pnr/table.txt and fails unless every row has no negative slack, no DRC
+# violation and no unrouted net.
+PNR_PARTS := $(patsubst syn/pnr/%/config.mk,%,$(sort $(wildcard syn/pnr/*/config.mk)))
+PART      ?= $(PNR_PARTS)
+PNR_CORES ?= 4
+PNR_FLOW   = $(MAKE) --no-print-directory -f $$FLOW_HOME/Makefile \
+             DESIGN_CONFIG=$(abspath syn/pnr)/$$p/config.mk WORK_HOME=$(abspath $(BUILD))/pnr/$$p
+
+pnr:
+	@fail=0; for p in $(PART); do \
+	  w=$(abspath $(BUILD))/pnr/$$p; rm -rf $$w; mkdir -p $$w; echo "pnr: $$p"; \
+	  git describe --always --dirty > $$w/commit.txt; \
+	  TMPDIR=/tmp /usr/bin/time -v -o $$w/time.txt $(PNR_FLOW) NUM_CORES=$(PNR_CORES) \
+	    > $$w/flow.log 2>&1 || { echo "pnr: $$p FAILED (see $$w/flow.log)"; fail=1; }; \
+	done; $(MAKE) --no-print-directory pnr-table PART="$(PART)" || fail=1; exit $$fail
+
+pnr-table:
+	@mkdir -p $(BUILD)/pnr
+	@t=$(BUILD)/pnr/table.txt; fail=0; \
+	echo "partition commit cells macros area_um2 util_% WC_setup WC_hold BC_setup BC_hold" \
+	  "drc unrouted time peak_GB" > $$t; \
+	for p in $(PART); do \
+	  row=$$($(PNR_FLOW) run RUN_SCRIPT=$(abspath syn/pnr/report.tcl) 2>/dev/null | \
+	    sed -n 's/^ROW //p'); \
+	  [ -n "$$row" ] || row="$$p not-finished"; echo "$$row" >> $$t; \
+	  echo "$$row" | awk '$$2 == "not-finished" || $$7 < 0 || $$8 < 0 || $$9 < 0 || \
+	    $$10 < 0 || $$11 != 0 || $$12 != 0 {exit 1}' || fail=1; \
+	done; column -t $$t; exit $$fail
+
+# Netlist smoke test (after make pnr PART=<p>): the routed netlist of partition <p>
+# replaces its RTL in the unit bench PNR_SMOKE_<p> names, with the platform's standard-cell
+# models and the macro models of rtl/tech/asap7_models, and the bench's tests run on it.
+# The netlist comes first on Verilator's command line, so its module is the one elaborated
+# (-Wno-MODDUP keeps the first definition); the bench's checkers bound into that unit are
+# left out (PNR_SMOKE_SKIP_<p>), as they read its RTL internals.
+PNR_SMOKE_nj_tcdm_xbar      := tcdm_sensor_node
+PNR_SMOKE_SKIP_nj_tcdm_xbar := assert/tcdm/assert.f
+ASAP7_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*_RVT_*.v) \
+              $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+
+pnr-smoke:
+	@[ -n "$(PNR_SMOKE_$(PART))" ] || { echo "pnr-smoke: no bench for PART=$(PART)"; exit 1; }; \
+	b=dv/unit/$(PNR_SMOKE_$(PART)); w=$(abspath $(BUILD))/pnr-smoke/$(PART); mkdir -p $$w; \
+	n=$$(ls $(abspath $(BUILD))/pnr/$(PART)/results/asap7/*/base/6_final.v 2>/dev/null); \
+	[ -n "$$n" ] || { echo "pnr-smoke: no routed netlist of $(PART) (make pnr PART=$(PART))"; \
+	  exit 1; }; \
+	sed -e '\|$(PNR_SMOKE_SKIP_$(PART))|d' \
+	  -e 's|^\(-[Fv] \)\?\([^-+/][^ ]*\)$$|\1$(CURDIR)/'$$b'/\2|' $$b/bench.f > $$w/bench.f; \
+	echo "pnr-smoke: $(PART) netlist in $$b"; \
+	verilator --binary --timing --assert --x-assign unique --x-initial unique -Wno-fatal \
+	  -Wno-lint -Wno-style -Wno-MODDUP -Wno-PINNOTFOUND $$n $(ASAP7_CELLS) \
+	  rtl/tech/asap7_models/*.sv -f $$w/bench.f -Mdir $$w/obj -o Vsmoke -j $(JOBS) \
+	  --build-jobs $(JOBS) > $$w/build.log 2>&1 || { echo "pnr-smoke: build FAILED ($$w/build.log)"; \
+	  exit 1; }; \
+	grep -q DFFHQNx1_ASAP7_75t_R $$w/obj/*.h || { echo "pnr-smoke: netlist not elaborated"; \
+	  exit 1; }; \
+	fail=0; while read -r name args; do \
+	  case "$$name" in ''|\#*) continue;; esac; \
+	  (cd $$w && ./obj/Vsmoke +verilator+rand+reset+2 $$args +bench_dir=$(CURDIR)/$$b \
+	    > $$name.log 2>&1); \
+	  if grep -q '^TEST PASSED' $$w/$$name.log && \
+	    ! grep -Eqi 'TEST FAILED|%Error|%Fatal|assertion failed' $$w/$$name.log; then \
+	    echo "PASS  pnr-smoke/$(PART)/$$name"; \
+	  else echo "FAIL  pnr-smoke/$(PART)/$$name ($$w/$$name.log)"; fail=1; fi; \
+	done < $$b/tests.txt; exit $$fail
 
 # SymbiYosys proofs of the small control cells (FIFO, arbiter).
 formal:

@@ -11,8 +11,8 @@ export DESIGN_NAME = $(NJ_TOP)
 export DESIGN_NICKNAME = $(NJ_TOP)
 
 # The whole cluster file list goes to slang, which elaborates only NJ_TOP's hierarchy; the
-# ASAP7 macro tiling of the SRAM wrapper is the one file outside it.
-export VERILOG_FILES = $(NJ_ROOT)/rtl/tech/nj_tech_sram_sp_asap7.sv
+# ASAP7 macro tilings of the SRAM wrappers are the files outside it.
+export VERILOG_FILES = $(addprefix $(NJ_ROOT)/rtl/tech/,$(shell cat $(NJ_ROOT)/rtl/tech/tech_asap7.f))
 export SYNTH_SLANG_ARGS = -F $(NJ_ROOT)/rtl/nj_cluster.f $(NJ_PARAMS) \
 	--suppress-warnings $(NJ_ROOT)/rtl/ctrl/gen
 export VERILOG_DEFINES = -D NJ_TECH_ASAP7 -D SYNTHESIS
@@ -25,7 +25,8 @@ export SYNTH_HIERARCHICAL = 1
 export CORNER = WC
 export CORNERS = WC BC
 
-NJ_MACROS := fakeram7_64x256 fakeram7_128x64 fakeram_256x64 fakeram_512x8
+NJ_MACROS := fakeram7_64x256 fakeram7_128x64 fakeram_256x64 fakeram_512x8 \
+	fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
 export ADDITIONAL_LEFS = $(foreach m,$(NJ_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS = $(foreach m,$(NJ_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)

@@ -7,6 +7,8 @@
 # signals between units that do not leave a register).
 set clk_period 2000
 create_clock -name clk -period $clk_period [get_ports clk_i]
+# The reset is asynchronous at the flops and leaves the cluster's reset synchronizer; its
+# tree is built after placement, so synthesis does not time it.
 set_false_path -from [get_ports rst_ni]
 set_input_delay 100 -clock clk [delete_from_list [all_inputs -no_clocks] [get_ports {rst_ni}]]
 set_input_delay 900 -clock clk [get_ports {bank_rsp_i}]

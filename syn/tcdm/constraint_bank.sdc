@@ -18,4 +18,5 @@ set_output_delay 1000 -clock clk [get_ports {busy_o}]
 set_output_delay 400 -clock clk [get_ports {res_clear_o*}]
 set_output_delay 100 -clock clk [delete_from_list [all_outputs] \
     [get_ports {rsp_o* busy_o res_clear_o*}]]
+# The reset is asynchronous; its tree is built after placement.
 set_false_path -from [get_ports rst_ni]

@@ -1,0 +1,13 @@
+# Layout of the sensor_node narrow AXI4 interconnect:
+# nj_axi_interconnect with the sensor_node configuration record.
+NJ_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
+NJ_TOP := nj_axi_interconnect
+NJ_PARAMS := -G Cfg=nj_cfg_pkg::NjCfgSensorNode
+NJ_SDC := $(NJ_ROOT)/syn/pnr/nj_axi_interconnect/nj_axi_interconnect.sdc
+include $(NJ_ROOT)/syn/part/config.mk
+
+# Floorplan from the area: standard cells only.
+export CORE_UTILIZATION = 45
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY = 0.6

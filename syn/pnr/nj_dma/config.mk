@@ -1,0 +1,14 @@
+# Layout of the sensor_node DMA engine (queue, 3-D rows, bursts, realignment, TCDM lanes,
+# CDC bridge):
+# nj_dma with the sensor_node configuration record.
+NJ_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
+NJ_TOP := nj_dma
+NJ_PARAMS := -G Cfg=nj_cfg_pkg::NjCfgSensorNode
+NJ_SDC := $(NJ_ROOT)/syn/pnr/nj_dma/nj_dma.sdc
+include $(NJ_ROOT)/syn/part/config.mk
+
+# Floorplan from the area: standard cells only.
+export CORE_UTILIZATION = 45
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY = 0.6

@@ -1,0 +1,12 @@
+# Layout constraints of nj_l1_icache (ASAP7, units ps): the 500 MHz cluster clock. Budgets
+# (integration guide, partition budgets): delays from the clock root; the sender's output
+# delay plus the receiver's input delay of a signal between partitions is at least the
+# period. Every port not named below is a register output of its sender: in at 500, out by
+# 500 (output delay 1500).
+#   l0_req_ready_o: the lookup arbiter's grant of an L0 request (in at 500), out by 1400;
+#   the L0 takes it at 1400 into its request register and entry state.
+set clk_period 2000
+create_clock -name clk -period $clk_period [get_ports clk_i]
+set_input_delay 500 -clock clk [delete_from_list [all_inputs] [get_ports clk_i]]
+set_output_delay 1500 -clock clk [all_outputs]
+set_output_delay 600 -clock clk [get_ports {l0_req_ready_o*}]
