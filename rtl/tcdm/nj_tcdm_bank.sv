@@ -15,7 +15,8 @@
 // of masters XOR inj_mask_i into the code word while inj_en_i. Reservations: one per hart;
 // an LR sets its hart's, res_clear_o broadcasts LR and SC harts, a master write clears the
 // row's. init_i writes zero to init_row_i; mbist_en_i gives the SRAM to the MBIST inputs.
-// ECC events (not of repairs) leave registers one cycle after s2.
+// ECC events (not of repairs) leave registers one cycle after s2; sweep_wrap_o (the last
+// row's sweep read issued) one cycle after the issue.
 module nj_tcdm_bank #(
     parameter int unsigned NumBanks = 32,
     parameter int unsigned Words = 512,
@@ -110,6 +111,8 @@ module nj_tcdm_bank #(
   logic [RowWidth-1:0]            scrub_issue_row;
   logic                           repair_push;
   logic [RowWidth-1:0]            repair_push_row;
+  logic                           scrub_sweep_wrap;
+  logic                           sweep_wrap_q;
 
   nj_tcdm_bank_scrub #(
       .Words(Words)
@@ -127,8 +130,21 @@ module nj_tcdm_bank #(
       .issue_o       (scrub_issue),
       .issue_repair_o(scrub_issue_repair),
       .issue_row_o   (scrub_issue_row),
-      .sweep_wrap_o  (sweep_wrap_o)
+      .sweep_wrap_o  (scrub_sweep_wrap)
   );
+
+  // The wrap is known only late in the cycle (a sweep read issues when the crossbar grants
+  // nothing): registered here so that nj_tcdm_ctrl's sweep tracking is not a path from the
+  // crossbar's arbitration through the bank.
+  always_ff @(posedge clk_i or negedge rst_ni) begin : proc_sweep_wrap
+    if (!rst_ni) begin
+      sweep_wrap_q <= 1'b0;
+    end else begin
+      sweep_wrap_q <= scrub_sweep_wrap;
+    end
+  end
+
+  assign sweep_wrap_o = sweep_wrap_q;
 
   // The input register holds from a grant to the next grant; during a merge the crossbar
   // grants nothing and the scrubber issues nothing for two cycles, so s3 reads the merging
