@@ -98,14 +98,111 @@ Clocks, resets and crossings
   for the narrow master, and the DMA manager's own bridge (``nj_dma_cdc_bridge``: AW, W, AR
   and B depth 8, R depth 16, data ``Cfg.DmaDataWidth``); two-flop synchronizers for
   ``irq_ext_i`` and ``rtc_i``.
-* Constraints (``syn/nj_cluster.sdc``): the gray pointers and the FIFO storage read paths
-  between the domains are ``set_max_delay -datapath_only`` of one destination clock period;
-  the synchronizer flops are kept together (no retiming); the level inputs are
+* Constraints (``syn/nj_cluster.sdc``, next section): the gray pointers and the FIFO storage
+  read paths between the domains are bounded by ``set_max_delay`` of the shorter clock
+  period; the synchronizer flops are kept together (no retiming); the level inputs are
   ``set_false_path`` into their first synchronizer flop.
 * Reset: assert ``rst_ni`` and ``soc_rst_ni`` together for at least four cycles of the slower
   clock with both clocks running; release in any order. Each is deasserted synchronously
   inside. AXI transactions in flight across a reset are lost; the host must not reset one
   side alone while traffic is open.
+
+Timing constraints
+------------------
+
+``syn/nj_cluster.sdc`` constrains the whole cluster (units ps, ASAP7): ``clk`` on ``clk_i``
+at 2000 (500 MHz) and ``soc_clk`` on ``soc_clk_i`` at 2500 (400 MHz), both met at the slow
+corner (``WC``: SS libraries) for setup and at the fast corner (``BC``: FF libraries) for
+hold. Every port has a delay: the SoC-side ports (``s_axi_*``, ``m_axi_*``, ``d_axi_*``,
+``qreqn_i``, ``qacceptn_o``, ``qdeny_o``, ``qactive_o``, ``dmi_*``) 30 % of the SoC period
+on ``soc_clk`` in each direction, the cluster-side outputs and the MBIST port 30 % of the
+cluster period on ``clk``; the remaining inputs are timing exceptions. The clocks are not
+declared asynchronous: a clock-group declaration would cut the crossings, whose bound is
+then never checked.
+
+Timing exceptions
+~~~~~~~~~~~~~~~~~
+
+Every exception in ``syn/`` has its reason beside it in the SDC; this is the list.
+
+* ``set_max_delay`` 2000 from ``soc_clk`` to ``clk`` and from ``clk`` to ``soc_clk``
+  (``syn/nj_cluster.sdc``, the partition SDCs with both clocks): the gray pointers into
+  their synchronizers and the CDC FIFO storage read by the other domain. One period of the
+  faster clock, so the bits of one pointer value arrive within one period of either clock;
+  the synchronizer resolves the rest. Not a false path, so the bound is checked.
+* ``set_false_path -from irq_ext_i rtc_i``: asynchronous levels, each straight into a
+  two-flop synchronizer (``nj_cdc_sync``).
+* ``set_false_path -from rst_ni soc_rst_ni``: asynchronous resets into the reset
+  synchronizers (``nj_rst_sync``); the synchronized trees are timed after placement
+  (recovery and removal).
+* ``set_false_path -from test_mode_i``: static in function (0); it only bypasses the reset
+  synchronizers and opens the clock gates in test.
+* ``set_false_path -from hart_id_base_i``: a strap, constant while the cluster runs.
+* ``set_false_path -from`` the unit's ``rst_ni``, ``init_rst_ni`` and ``soc_rst_ni`` in the
+  unit and partition synthesis constraints (``syn/part``, ``syn/core``, ``syn/fetch``,
+  ``syn/fpu``, ``syn/tcdm``): as for the cluster resets, the reset trees are unbuffered
+  before placement; the layouts (``syn/pnr``) time them.
+
+There is no multicycle path and no ``set_min_delay``. The layouts' SDCs (``syn/pnr``)
+carry no exception but the crossing bound: their resets have input delays and are timed
+(recovery and removal) with the clock tree built.
+
+Partition budgets
+~~~~~~~~~~~~~~~~~
+
+``make synth`` times each unit alone and ``make pnr`` lays out sensor_node in partitions,
+each with the port delays of its own SDC. Delays are from the clock root: a partition's
+budget includes its own clock insertion delay, and its capture registers gain theirs. The
+rule: for every signal from partition A to partition B, A's output delay plus B's input
+delay is at least the period, so A's budget (period minus output delay) and B's budget
+(period minus input delay) add up to no more than one cycle. The assembled timing
+(``make sta-cluster``) checks the sum on the real paths. Classes (cluster clock, 2000):
+
+=======================================  ========  ========  ===========================
+signal                                   sender    receiver  budgets (sender + receiver)
+                                         out       in
+=======================================  ========  ========  ===========================
+register output (the default between     1500      500       500 + 1500
+units: every signal leaves a register)
+TCDM request (master register to the     1500      500       500 + 1500 (arbitration,
+crossbar)                                                    request mux)
+TCDM grant, crossbar to the master's     500       1500      1500 + 500
+request queue (combinational from the
+request)
+crossbar request mux to the bank         600       1400      1400 + 600
+input register
+bank response (SRAM output and           600       1400      1400 + 600
+correction) into the crossbar's
+response mux
+crossbar response mux to the master's    300       1700      1700 + 300
+input register
+bank reservation clear, ORed over the    1400      800       600 + 200 (OR) + 1200
+banks and back into every bank
+SoC-side register output (``soc_clk``,   1900      600       600 + 1900
+2500)
+=======================================  ========  ========  ===========================
+
+A partition whose own path is longer than its side of a class fails its layout's timing
+(the budget is not moved to hide it); the partition SDCs give the few signals inside a unit
+that do not leave a register their own figures beside them.
+
+Layout partitions
+~~~~~~~~~~~~~~~~~
+
+``make pnr`` lays out sensor_node by unit, each distinct unit once (the eight banks are one
+layout, the two core complexes would be one), each under 40,000 cells, with a floorplan
+sized from its area (``CORE_UTILIZATION``) and the SRAM wrappers' platform macros
+(``MACRO_PLACE_HALO = 2 2``). Configured: ``nj_tcdm_bank`` (two ``fakeram_256x64`` and one
+``fakeram_512x8``), ``nj_tcdm_xbar``, ``nj_l1_icache`` (one ``fakeram7_64x256`` per way),
+``nj_ctrl``, ``nj_dma``, ``nj_axi_interconnect``, ``nj_axi_to_tcdm``, ``nj_debug`` and
+``nj_power``. The core complex is larger than a partition (edge_main's has 195,593 cells
+after synthesis: FPU 78,165, FP register file 21,503, integer core 34,834, L0 9,333, each
+stream unit about 9,000) and is to be laid out along its sub-units (``nj_core``, ``nj_l0``,
+``nj_stream``, the FPU and the FP subsystem's sequencer, issue stage, register file and
+LSU); those layouts, ``nj_tcdm_ctrl``, ``nj_tcdm_ecc_report``, the AXI CDC bridges, the
+host gate, the peripheral demultiplexers and the narrow-master converter have no
+configuration yet, and the top-level glue (reset and level synchronizers, the TCDM
+reservation OR and source mux) is not laid out. The README gives what has been run.
 
 Boot and wake flow
 ------------------

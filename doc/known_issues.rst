@@ -95,7 +95,8 @@ Departures and limitations of built units
 * FP subsystem: after an abort, the consistency address queue entries of discarded FP loads
   and stores are retired only once the FP LSU is idle, so a core access to one of those
   words can wait a few cycles longer than needed (ordering is never violated).
-* Timing figures are from synthesis only (ideal clocks, no wires); ``make pnr`` is not run.
+* Timing figures are from synthesis only (ideal clocks, no wires) but for the one TCDM bank
+  layout that reached global route (README).
 * Stream units: a write stream's FIFO slot is reserved when the producing instruction
   issues and freed when the element leaves for memory about seven cycles later, so a write
   stream sustains about ``StreamFifoDepth`` / 7 elements per cycle: ``axpy`` reaches 0.56
@@ -230,5 +231,17 @@ Verification and sign-off not yet run
 -------------------------------------
 
 * Coverage, formal and mutation targets of the requirements are not set up yet.
-* ``make pnr`` is not run (sensor_node is synthesized and timed as a whole by ``make synth
-  CFG=sensor_node`` only when that run is made; the README lists what was run).
+* ``make pnr`` has not closed: of the configured sensor_node partitions only the TCDM bank
+  was run, and its detailed routing was stopped by the machine running out of memory (339
+  router violations left, global route clean, setup -13.7 ps on one port whose budget is
+  fixed since); the other partitions were queued. The core complex's sub-units, the TCDM
+  control and ECC report, the CDC bridges, the host gate, the peripheral demultiplexers
+  and the narrow-master converter have no layout configuration yet (integration guide,
+  layout partitions).
+* ``make pnr-smoke`` has a bench only for the crossbar (``tcdm_sensor_node``) and has not
+  run (no routed crossbar yet); the bank benches read the bank's RTL internals (the SRAM
+  fault-injection hook, the s1 row), so a bank netlist cannot replace the bank there. The
+  assembled-cluster netlist simulation is not built.
+* ``make sta-cluster`` (assembled timing of edge_main) has not run: it needs every
+  edge_main partition netlist of ``make synth`` (about a million cells). Hold at the fast
+  corner before placement (``make synth``, BC) has not run either.
