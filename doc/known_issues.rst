@@ -244,4 +244,6 @@ Verification and sign-off not yet run
   assembled-cluster netlist simulation is not built.
 * ``make sta-cluster`` (assembled timing of edge_main) has not run: it needs every
   edge_main partition netlist of ``make synth`` (about a million cells). Hold at the fast
-  corner before placement (``make synth``, BC) has not run either.
+  corner before placement (``make synth``, BC) has run for the edge_main TCDM bank only
+  (+42 ps, the scrub wrap register; +45 ps at the SRAM macro's chip enable); the other
+  partitions and the whole sensor_node cluster are not yet timed at BC.
