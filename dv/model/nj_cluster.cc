@@ -102,6 +102,7 @@ bool Cluster::load_ext_image(const std::string &path,
 
 void Cluster::reset_keep_memory() {
   ctrl_.reset();
+  dma_.reset();
   ext_irq_ = 0;
   for (unsigned h = 0; h < cfg_.num_harts; h++) {
     const bool ls = harts_[h]->lockstep;

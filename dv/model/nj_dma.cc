@@ -44,6 +44,18 @@ Dma::Dma(Cluster &cl) : cl_(cl), sets_(kNumSets) {
   xfer_status_.assign(kStatusEntries, 0);
 }
 
+// Reset with the cluster (power-on reset or ndmreset): staging sets, queue, status and IDs
+// return to their reset values; transfers not yet performed are dropped, as the design's
+// are. The memory behind the DMA port and the agent's settings are kept.
+void Dma::reset() {
+  sets_.assign(kNumSets, Set());
+  queue_.clear();
+  recent_.clear();
+  xfer_status_.assign(kStatusEntries, 0);
+  next_seq_ = 0;
+  done_id_ = 0xffff;
+}
+
 uint8_t Dma::fill_byte(uint32_t a) {
   const uint32_t h = a * 0x9e3779b1u;
   return static_cast<uint8_t>((h >> 24) ^ (a & 0xffu));

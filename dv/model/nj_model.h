@@ -190,6 +190,8 @@ class Dma {
   bool hart_irq(unsigned h);
   // Completes every launched transfer (end of test, observations of completion).
   void flush();
+  // Cluster reset: registers, queue and IDs to their reset values (memory kept).
+  void reset();
   // Memory behind the DMA port: the test bench agent's settings.
   void set_fill(bool f) { fill_ = f; }
   void add_error_range(uint32_t lo, uint32_t hi, unsigned resp);
