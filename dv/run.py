@@ -690,8 +690,25 @@ def test_plusargs(test):
     return open(pfile).read().split() if os.path.isfile(pfile) else []
 
 
+def spike_commit_log(out, cfg, test, log):
+    """Spike's commit log of a test's kernel (spike_commits.log in its build folder) for a
+    host program that compares the design with it (a test folder holding spike_steps)."""
+    need("spike", "pip install spike")
+    c = CFGS[cfg]
+    isa = spike_isa(cfg, test)
+    slog = os.path.join(out, "spike_commits.log")
+    cmd = ["spike", f"--isa={isa}", "--priv=m", f"--dtb={spike_dtb(out, cfg, isa)}",
+           f"-m0x10000000:{c['tcdm']:#x},0x10080000:0x2000", "--log-commits",
+           f"--log={slog}", "--instructions=2000000", os.path.join(out, "kernel.elf")]
+    run(cmd, log=log, timeout=MODEL_TIMEOUT)
+    if not os.path.isfile(slog) or os.path.getsize(slog) == 0:
+        raise Failure(f"Spike wrote no commit log (see {log})")
+
+
 def run_sim(build, cfg, test, seed, jobs, log, extra=()):
     out = build_kernel(build, cfg, test)
+    if os.path.isfile(os.path.join(CASES, case_of(test)[0], "spike_steps")):
+        spike_commit_log(out, cfg, test, log)
     exe = verilator_build(build, cfg, jobs)
     rundir = os.path.join(build, "dv", cfg, f"{test}_{seed}")
     os.makedirs(rundir, exist_ok=True)
