@@ -323,6 +323,8 @@ class Hart {
   uint64_t f(unsigned r) const { return f_[r]; }
   // Debug following: a value a debugger wrote into the halted hart's FP register.
   void set_f(unsigned r, uint64_t v) { f_[r & 31u] = v; }
+  // Debug following: a CSR a debugger wrote (as an M-mode csrrw, with its side effects).
+  bool dbg_csr_write(uint32_t csr, uint32_t v) { return csr_write(csr, v); }
   bool lockstep = false;
   uint64_t stream_accesses = 0;  // stream pops and pushes (cover point)
   void set_lockstep(bool l) {

@@ -61,6 +61,10 @@ struct HartSb {
   uint64_t irq_in_wfi = 0;
   unsigned irq_depth = 0;
   bool after_wfi = false;  // the last commit was a WFI (the hart sleeps until a wake-up)
+  // Debug following of a halt that aborts an FREP loop: the last FP write of each register
+  // the design showed (and the comparison accepted).
+  uint64_t last_fpwb[32] = {};
+  bool have_fpwb[32] = {};
 };
 
 std::unique_ptr<nj::Cluster> g_cl;
@@ -124,6 +128,8 @@ void match_fpwb(unsigned h) {
         error(h, "FP write f%u: design 0x%016" PRIx64 ", model 0x%016" PRIx64, g->rd, g->data,
               e->data);
       }
+      s.last_fpwb[g->rd & 31u] = g->data;
+      s.have_fpwb[g->rd & 31u] = true;
       s.exp_fpwb.erase(e);
       found = true;
       break;
@@ -516,10 +522,54 @@ void nj_sb_dbg_fpr(int hart, int rd, long long data) {
                                                 static_cast<uint64_t>(data));
 }
 
+// Debug following of a halt (debug chapter, "FP subsystem and FREP on halt"): called once
+// the hart reports halted, when its FP subsystem is idle. The FP instructions a halt request
+// discarded (an aborted FREP loop and what was queued behind it) are exactly the expected FP
+// issue records the design has not shown; they are dropped with their expected register
+// writes, and every FP register whose expected writes were dropped takes the value of its
+// last write the design showed (already compared). A register of the loop that the design
+// never wrote cannot be followed: an error. Returns the number of dropped issue records.
+int nj_sb_dbg_halt(int hart) {
+  if (!g_cl || hart < 0 || static_cast<size_t>(hart) >= g_sb.size()) return 0;
+  const unsigned h = static_cast<unsigned>(hart);
+  HartSb &s = g_sb[h];
+  match_issue(h);
+  match_fpwb(h);
+  if (!s.got_issue.empty() || !s.got_fpwb.empty()) {
+    error(h, "halt: %zu FP issue and %zu FP write records of the design not matched",
+          s.got_issue.size(), s.got_fpwb.size());
+  }
+  const int dropped = static_cast<int>(s.exp_issue.size());
+  for (const nj::FpWrite &w : s.exp_fpwb) {
+    const unsigned r = w.rd & 31u;
+    if (!s.have_fpwb[r]) {
+      error(h, "halt: f%u discarded before the design wrote it; the model cannot follow", r);
+      continue;
+    }
+    g_cl->hart(h).set_f(r, s.last_fpwb[r]);
+  }
+  if (dropped) {
+    std::printf("SB: hart %u: halt discarded %d FP instructions and %zu FP writes\n", h,
+                dropped, s.exp_fpwb.size());
+  }
+  s.exp_issue.clear();
+  s.exp_fpwb.clear();
+  return dropped;
+}
+
 // Debug following: the debugger wrote dpc of the halted hart; it resumes there.
 void nj_sb_dbg_pc(int hart, int pc) {
   if (!g_cl || hart < 0 || static_cast<size_t>(hart) >= g_sb.size()) return;
   g_cl->hart(static_cast<unsigned>(hart)).start(static_cast<uint32_t>(pc));
+}
+
+// Debug following: the debugger wrote a CSR of the halted hart (fcsr, frm, fflags, ...)
+// through an abstract command that completed without cmderr; the model's hart performs the
+// same write as an M-mode csrrw would (side effects included).
+void nj_sb_dbg_csr(int hart, int csr, int data) {
+  if (!g_cl || hart < 0 || static_cast<size_t>(hart) >= g_sb.size()) return;
+  g_cl->hart(static_cast<unsigned>(hart)).dbg_csr_write(static_cast<uint32_t>(csr) & 0xfffu,
+                                                        static_cast<uint32_t>(data));
 }
 
 }  // extern "C"

@@ -62,6 +62,8 @@ class nj_env #(
     dma.cov.dump(fd);
     irq.dump(fd);
     if (host.dmi != null) host.dmi.dump(fd);
+    if (host.qch != null) host.qch.dump(fd);
+    $fdisplay(fd, "env.ndmreset_dropped_host %0d", host.dropped_by_reset);
     $fdisplay(fd, "trace.fp_ooo_wb %0d", nj_sb_cover(0));
     $fdisplay(fd, "trace.int_late_wb %0d", nj_sb_cover(1));
     $fdisplay(fd, "trace.irq_taken %0d", nj_sb_cover(2));
@@ -164,6 +166,11 @@ class nj_env #(
       dma.run();
       watchdog(timeout_us);
     join_none
+    if (host.qch != null) begin
+      fork
+        host.qch.run();
+      join_none
+    end
     for (int h = 0; h < NumHarts; h++) begin
       automatic int hh = h;
       fork
@@ -172,6 +179,13 @@ class nj_env #(
     end
     host.run();
     nj_host_join();
+    // The final checks read the TCDM through the host slave: the cluster must run.
+    if (host.qch != null && host.qch.stopped) begin
+      longint c;
+      int r;
+      host.qch.error("the host program ended with the cluster in Q_STOPPED");
+      host.qch.release_stop(100000, c, r);
+    end
     // Let outstanding trace records and write-backs arrive.
     repeat (500) @(posedge host.vif.clk);
     msb.run();
@@ -184,8 +198,8 @@ class nj_env #(
     if (host.errors) reasons = {reasons, $sformatf(" %0d host agent errors;", host.errors)};
     if (narrow.errors) reasons = {reasons, $sformatf(" %0d axi_m protocol errors;", narrow.errors)};
     if (dma.errors) reasons = {reasons, $sformatf(" %0d axi_d protocol errors;", dma.errors)};
-    if (host.qch != null && host.qch.errors)
-      reasons = {reasons, $sformatf(" %0d Q-channel driver errors;", host.qch.errors)};
+    if (host.qch != null && host.qch.all_errors())
+      reasons = {reasons, $sformatf(" %0d Q-channel agent errors;", host.qch.all_errors())};
     if (host.dmi != null && host.dmi.errors)
       reasons = {reasons, $sformatf(" %0d DMI agent errors;", host.dmi.errors)};
     if (irq.errors) reasons = {reasons, " unexpected error interrupt;"};

@@ -1,12 +1,16 @@
 // nj_tb_ctl_if: test-bench controls the host program reaches through the host agent: a
 // reset request (asserts both cluster resets at once; each is released at an edge of its
-// own clock), the external interrupt lines and the cluster cycle count.
+// own clock), the external interrupt lines and the cluster cycle count (clk: the cluster
+// clock at its source, which runs while the SoC has stopped the cluster's clock). sys_rst_n
+// and soc_sys_rst_n are the cluster's system resets (power-on reset or ndmreset), observed.
 interface nj_tb_ctl_if (
     input logic clk
 );
   logic rst_req;
   logic [7:0] irq_ext;
   longint unsigned cycles;
+  logic sys_rst_n;
+  logic soc_sys_rst_n;
 
   initial begin
     rst_req = 1'b0;

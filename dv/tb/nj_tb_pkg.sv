@@ -18,7 +18,11 @@ package nj_tb_pkg;
     HostDmiWrite = 11,
     HostModelGpr = 12,
     HostModelFpr = 13,
-    HostModelPc = 14
+    HostModelPc = 14,
+    HostDmiSeq = 15,
+    HostDmiPost = 16,
+    HostModelCsr = 17,
+    HostModelHalt = 18
   } nj_host_kind_e;
 
   // Counts of the TCDM bank shadow-memory scoreboard (nj_tcdm_bank_sb, bound in every bank).
@@ -140,12 +144,20 @@ package nj_tb_pkg;
     input int hart,
     input int pc
   );
+  import "DPI-C" function int nj_sb_dbg_halt(input int hart);
+  import "DPI-C" function void nj_sb_dbg_csr(
+    input int hart,
+    input int csr,
+    input int data
+  );
 
   `include "nj_axi_mem_cfg.sv"
   `include "nj_axi_cov.sv"
   `include "nj_irq_monitor.sv"
   `include "nj_axi_mem_agent.sv"
-  `include "nj_qch_driver.sv"
+  `include "nj_qch_cov.sv"
+  `include "nj_qch_monitor.sv"
+  `include "nj_qch_agent.sv"
   `include "nj_dmi_agent.sv"
   `include "nj_axi_host_agent.sv"
   `include "nj_trace_monitor.sv"

@@ -1,10 +1,11 @@
 +incdir+../agents/axi
 +incdir+../agents/irq
 +incdir+../agents/dmi
++incdir+../agents/qch
 +incdir+.
 ../agents/axi/nj_axi_if.sv
 ../agents/irq/nj_irq_if.sv
-nj_qch_if.sv
+../agents/qch/nj_qch_if.sv
 ../agents/dmi/nj_dmi_if.sv
 nj_trace_if.sv
 nj_tb_ctl_if.sv
@@ -12,4 +13,6 @@ nj_tb_pkg.sv
 nj_tb_ecc_inject.sv
 nj_tcdm_bank_sb.sv
 nj_tb_wake_mon.sv
+nj_tb_irq_gate_src.sv
+nj_tb_dbg_mon.sv
 tb_top.sv

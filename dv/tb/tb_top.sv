@@ -4,12 +4,14 @@
 // both resets (falling at 1 ps, released in their own domain after 20 cycles; test mode
 // low throughout), the straps and the idle
 // values of the MBIST, external interrupt and RTC inputs, and connects the
-// three AXI ports, the Q-channel (nj_qch_driver), the DMI (nj_dmi_agent), the interrupt
-// lines and each hart's commit trace
+// three AXI ports, the Q-channel (nj_qch_agent, which also stops and restarts the cluster
+// clock as the SoC's clock controller), the DMI (nj_dmi_agent), the interrupt lines and each
+// hart's commit trace
 // (u_cluster.u_body.gen_hart[h].u_core_complex.trace_*) to the environment nj_tb_pkg::nj_env.
 // The test-bench control interface lets the host program assert the cluster's resets in the
 // middle of a run and drive the external interrupt lines; a shadow-memory checker is bound
-// into every TCDM bank (nj_tcdm_bank_sb).
+// into every TCDM bank (nj_tcdm_bank_sb). An ndmreset of the debug module resets the model
+// and the memory agents with the cluster's system reset.
 // The configuration comes from the macro NJ_CFG_SEL (0 edge_main, 1 sensor_node).
 `ifndef NJ_CFG_SEL
 `define NJ_CFG_SEL 0
@@ -27,6 +29,8 @@ module tb_top;
   localparam int unsigned RtcHalfPs = 500_000;  // 1 MHz real-time clock
   localparam int unsigned ResetCycles = 20;
 
+  logic clk_free;
+  logic clk_run_q;
   logic clk;
   logic soc_clk;
   logic rst_n;
@@ -37,9 +41,15 @@ module tb_top;
   // Clocks and resets
   // ---------------------------------------------------------------------------------------
   initial begin
-    clk = 1'b0;
-    forever #(ClkHalfPs) clk = ~clk;
+    clk_free = 1'b0;
+    forever #(ClkHalfPs) clk_free = ~clk_free;
   end
+
+  // The SoC's clock gate of the cluster clock (enable from the Q-channel agent), glitch-free:
+  // the enable changes only while the source clock is low.
+  initial clk_run_q = 1'b1;
+  always @(negedge clk_free) clk_run_q <= u_qch_if.clk_run;
+  assign clk = clk_free & clk_run_q;
 
   initial begin
     int unsigned phase;
@@ -59,6 +69,7 @@ module tb_top;
   // stays low, as in an SoC: the cluster opens its clock gates while reset is asserted, so
   // flops behind a gate are reset at the clock edges of the reset period.
   logic test_mode;
+  logic gate_src_irq;
 
   initial test_mode = 1'b0;
   initial u_qch_if.qreqn = 1'b1;
@@ -71,6 +82,8 @@ module tb_top;
     u_dmi_if.rsp_ready = 1'b1;
   end
   assign u_qch_if.host_rsp_valid = u_s_axi_if.rvalid | u_s_axi_if.bvalid;
+  assign u_qch_if.dmi_rsp_valid = u_dmi_if.rsp_valid;
+  assign u_qch_if.drain_timeout = u_cluster.u_body.qch_timeout;
 
   initial begin
     rst_n = 1'b1;
@@ -90,7 +103,7 @@ module tb_top;
 
   // Reset under traffic: a request from the host program asserts both resets at once
   // (asynchronously) and each is released at an edge of its own clock.
-  nj_tb_ctl_if u_ctl_if (.clk(clk));
+  nj_tb_ctl_if u_ctl_if (.clk(clk_free));
   logic rst_hold;
   logic soc_rst_hold;
   logic dut_rst_n;
@@ -110,6 +123,19 @@ module tb_top;
   end
   assign dut_rst_n = rst_n && !rst_hold;
   assign dut_soc_rst_n = soc_rst_n && !soc_rst_hold;
+
+  // The cluster's system resets (power-on reset or the debug module's ndmreset): the
+  // managers of the narrow and DMA ports and the harts' traces restart with them.
+  logic sys_rst_n;
+  logic soc_sys_rst_n;
+  logic mgr_rst_n;
+  logic hart_rst_n;
+  assign sys_rst_n = u_cluster.u_body.sys_rst_n;
+  assign soc_sys_rst_n = u_cluster.u_body.soc_sys_rst_n;
+  assign mgr_rst_n = dut_soc_rst_n && (soc_sys_rst_n !== 1'b0);
+  assign hart_rst_n = dut_rst_n && (sys_rst_n !== 1'b0);
+  assign u_ctl_if.sys_rst_n = sys_rst_n;
+  assign u_ctl_if.soc_sys_rst_n = soc_sys_rst_n;
 
   // Shadow-memory checker in every TCDM bank: each read returns the last word written.
   bind nj_tcdm_bank nj_tcdm_bank_sb #(
@@ -145,23 +171,24 @@ module tb_top;
       .IW(8)
   ) u_m_axi_if (
       .clk  (soc_clk),
-      .rst_n(dut_soc_rst_n)
+      .rst_n(mgr_rst_n)
   );
   nj_axi_if #(
       .DW(DmaDW),
       .IW(4)
   ) u_d_axi_if (
       .clk  (soc_clk),
-      .rst_n(dut_soc_rst_n)
+      .rst_n(mgr_rst_n)
   );
   nj_irq_if u_irq_if (
       .clk  (clk),
-      .rst_n(dut_rst_n)
+      .rst_n(hart_rst_n)
   );
   nj_qch_if u_qch_if (
-      .clk    (clk),
-      .soc_clk(soc_clk),
-      .rst_n  (dut_soc_rst_n)
+      .clk     (clk),
+      .clk_free(clk_free),
+      .soc_clk (soc_clk),
+      .rst_n   (dut_soc_rst_n)
   );
   nj_dmi_if u_dmi_if (
       .clk  (soc_clk),
@@ -305,12 +332,12 @@ module tb_top;
       .d_axi_rvalid(u_d_axi_if.rvalid),
       .d_axi_rready(u_d_axi_if.rready),
       // interrupts and time
-      .irq_ext_i(u_ctl_if.irq_ext[NumHarts-1:0]),
+      .irq_ext_i(u_ctl_if.irq_ext[NumHarts-1:0] | NumHarts'(gate_src_irq)),
       .rtc_i(rtc),
       .irq_eoc_o(u_irq_if.eoc),
       .irq_dma_o(u_irq_if.dma),
       .irq_err_o(u_irq_if.err),
-      // Q-channel: driven by the host program's nj_quiesce/nj_unquiesce (nj_qch_driver)
+      // Q-channel: driven by the host program's nj_quiesce/nj_unquiesce (nj_qch_agent)
       .qreqn_i(u_qch_if.qreqn),
       .qacceptn_o(u_qch_if.qacceptn),
       .qdeny_o(u_qch_if.qdeny),
@@ -344,7 +371,7 @@ module tb_top;
   for (genvar h = 0; h < NumHarts; h++) begin : gen_trace
     nj_trace_if u_trace_if (
         .clk  (clk),
-        .rst_n(dut_rst_n)
+        .rst_n(hart_rst_n)
     );
     assign u_trace_if.int_rec = u_cluster.u_body.gen_hart[h].u_core_complex.trace_int_o;
     assign u_trace_if.int_wb_rec = u_cluster.u_body.gen_hart[h].u_core_complex.trace_int_wb_o;
@@ -372,6 +399,32 @@ module tb_top;
                        u_cluster.u_body.gen_hart[0].u_core_complex.irq_enable)),
       .trace_valid_i(u_cluster.u_body.gen_hart[0].u_core_complex.trace_int_o.valid)
   );
+
+  // Interrupt source timed to hart 0's clock gate (+irq_gate_src; idle otherwise): raises
+  // hart 0's external interrupt line at a swept offset from the cycle the core's clock-gate
+  // enable falls.
+  nj_tb_irq_gate_src u_irq_gate_src (
+      .clk_i        (clk),
+      .gate_en_i    (u_cluster.u_body.gen_hart[0].u_core_complex.core_gate_en),
+      .irq_cc_i     (u_cluster.u_body.hart_ctrl[0].meip),
+      .trace_valid_i(u_cluster.u_body.gen_hart[0].u_core_complex.trace_int_o.valid),
+      .trace_instr_i(u_cluster.u_body.gen_hart[0].u_core_complex.trace_int_o.instr),
+      .trace_trap_i (u_cluster.u_body.gen_hart[0].u_core_complex.trace_int_o.trap),
+      .mcause_i     (u_cluster.u_body.gen_hart[0].u_core_complex.u_core.u_csr.mcause_q),
+      .irq_o        (gate_src_irq)
+  );
+
+  // Halt latency of every hart (debug request to halted; printed per halt).
+  for (genvar h = 0; h < NumHarts; h++) begin : gen_dbg_mon
+    nj_tb_dbg_mon #(
+        .Hart(h)
+    ) u_dbg_mon (
+        .clk_i    (clk),
+        .rst_ni   (hart_rst_n),
+        .haltreq_i(u_cluster.u_body.gen_hart[h].u_core_complex.dbg_req_i.haltreq),
+        .halted_i (u_cluster.u_body.gen_hart[h].u_core_complex.core_dbg_rsp.halted)
+    );
+  end
 
   // Figures of the memory initialization (TCDM chapter): cycles from the release of the
   // power-on reset to the first cycle with status_o.init_done high. tcdm_init_cycles counts
@@ -540,7 +593,18 @@ module tb_top;
   nj_tb_pkg::nj_env #(
       .DmaDW   (DmaDW),
       .NumHarts(NumHarts)
-  ) env;
+  ) env = null;
+  int unsigned ndmresets = 0;
+
+  // An ndmreset (system reset while the reset pins are released) resets the model's harts
+  // and control block with the design's; the memory is kept, as in the design.
+  always @(negedge sys_rst_n) begin
+    if (env != null && rst_n && !u_ctl_if.rst_req && !rst_hold) begin
+      $display("ENV: ndmreset: the model resets with the cluster");
+      nj_tb_pkg::nj_sb_reset();
+      ndmresets++;
+    end
+  end
 
   initial begin
     #2;

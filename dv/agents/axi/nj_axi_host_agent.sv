@@ -11,7 +11,10 @@
 // model at its W handshake. A reset request asserts both cluster resets through the
 // test-bench control interface (the model resets with the design); an external-interrupt
 // request drives irq_ext_i (and the model's lines). burst_read serves the final-memory
-// scoreboard.
+// scoreboard. A transaction in flight when the cluster's system reset asserts (an ndmreset
+// of the debug module resets both sides of the AXI bridges, debug chapter) is dropped: the
+// agent withdraws it and completes the request with the timeout code 4, counted in
+// dropped_by_reset; the test expects it.
 //
 // Timing convention as the memory agent: handshakes are evaluated at the falling edge and
 // take effect at the next rising edge.
@@ -23,13 +26,15 @@ class nj_axi_host_agent;
   int unsigned resets = 0;
   int unsigned bursts_written = 0;
   nj_axi_cov cov;
-  nj_qch_driver qch;  // Q-channel requests of the host program (set by the test bench)
+  nj_qch_agent qch;  // Q-channel requests of the host program (set by the test bench)
   nj_dmi_agent dmi;  // DMI accesses of the host program (set by the test bench)
   int unsigned max_delay = 3;
   int unsigned timeout = 200000;
   int unsigned rready_bp = 10;
   int unsigned errors = 0;
   int unsigned accesses = 0;
+  int unsigned dropped_by_reset = 0;
+  bit dropped = 0;
   bit done = 0;
   longint host_rc = 0;
 
@@ -83,6 +88,22 @@ class nj_axi_host_agent;
     vif.arqos <= '0;
   endtask
 
+  // The cluster's SoC-side system reset is asserted (ndmreset): the transaction in flight is
+  // dropped by the design.
+  function bit sys_reset();
+    if (ctl.soc_sys_rst_n === 1'b0 && ctl.rst_req !== 1'b1) dropped = 1;
+    return dropped;
+  endfunction
+
+  task automatic drop(string what, bit [31:0] addr);
+    dropped_by_reset++;
+    $display("HOST AGENT: %s 0x%08h dropped by the cluster's system reset", what, addr);
+    idle();
+    // Let the system reset end before the next access.
+    while (ctl.soc_sys_rst_n !== 1'b1) @(posedge vif.clk);
+    repeat (4) @(posedge vif.clk);
+  endtask
+
   // AXI size code of an access of 1, 2, 4 or 8 bytes.
   function bit [2:0] size_code(int unsigned size);
     return (size >= 8) ? 3'd3 : (size >= 4) ? 3'd2 : (size >= 2) ? 3'd1 : 3'd0;
@@ -117,6 +138,7 @@ class nj_axi_host_agent;
         do begin
           @(negedge vif.clk);
           if (!vif.awready) aw_waited++;
+          if (sys_reset()) break;
         end while (!vif.awready && aw_waited < timeout);
         @(posedge vif.clk);
         vif.awvalid <= 1'b0;
@@ -125,13 +147,18 @@ class nj_axi_host_agent;
         do begin
           @(negedge vif.clk);
           if (!vif.wready) w_waited++;
+          if (sys_reset()) break;
         end while (!vif.wready && w_waited < timeout);
         // The write reaches the design at this edge: the model sees it now.
-        nj_tb_pkg::nj_sb_host_write(int'(addr), int'(size), longint'(data));
+        if (!dropped) nj_tb_pkg::nj_sb_host_write(int'(addr), int'(size), longint'(data));
         @(posedge vif.clk);
         vif.wvalid <= 1'b0;
       end
     join
+    if (dropped) begin
+      drop("write", addr);
+      return;
+    end
     if (aw_waited >= timeout || w_waited >= timeout) error($sformatf("write 0x%08h timeout", addr));
     cov.burst(1, 0, size_code(size), 1);
     cov.stall(0, aw_waited);
@@ -139,7 +166,12 @@ class nj_axi_host_agent;
     do begin
       @(negedge vif.clk);
       n++;
+      if (sys_reset()) break;
     end while (!(vif.bvalid && vif.bready) && n < timeout);
+    if (dropped) begin
+      drop("write", addr);
+      return;
+    end
     if (n >= timeout) error($sformatf("B timeout for write 0x%08h", addr));
     resp = vif.bresp;
     cov.resp(1, resp);
@@ -161,15 +193,25 @@ class nj_axi_host_agent;
     do begin
       @(negedge vif.clk);
       if (!vif.arready) waited++;
+      if (sys_reset()) break;
     end while (!vif.arready && waited < timeout);
     @(posedge vif.clk);
     vif.arvalid <= 1'b0;
+    if (dropped) begin
+      drop("read", addr);
+      return;
+    end
     cov.burst(0, 0, size_code(size), 1);
     cov.stall(2, waited);
     do begin
       @(negedge vif.clk);
       n++;
+      if (sys_reset()) break;
     end while (!(vif.rvalid && vif.rready) && n < timeout);
+    if (dropped) begin
+      drop("read", addr);
+      return;
+    end
     if (n >= timeout || waited >= timeout) error($sformatf("read 0x%08h timeout", addr));
     data = vif.rdata >> (8 * addr[2:0]);
     if (size < 8) data = data & ((64'(1) << (8 * size)) - 1);
@@ -321,10 +363,17 @@ class nj_axi_host_agent;
       if (nj_tb_pkg::nj_host_poll(kind, addr, size, wdata) == 0) continue;
       rdata = '0;
       resp = 2'b00;
+      dropped = 0;
       accesses++;
       case (kind)
-        nj_tb_pkg::HostRead: read(addr, size, rdata, resp);
-        nj_tb_pkg::HostWrite: write(addr, size, wdata, resp);
+        nj_tb_pkg::HostRead, nj_tb_pkg::HostWrite: begin
+          if (kind == nj_tb_pkg::HostRead) read(addr, size, rdata, resp);
+          else write(addr, size, wdata, resp);
+          if (dropped) begin
+            nj_tb_pkg::nj_host_complete(64'h0, 4);
+            continue;
+          end
+        end
         nj_tb_pkg::HostWaitIrq: begin
           // wdata: timeout in cluster cycles (all ones: none; the watchdog ends a hang).
           longint unsigned waited = 0;
@@ -387,6 +436,42 @@ class nj_axi_host_agent;
         nj_tb_pkg::HostModelFpr: nj_tb_pkg::nj_sb_dbg_fpr(int'(addr >> 8), int'(addr[4:0]),
                                                           longint'(wdata));
         nj_tb_pkg::HostModelPc: nj_tb_pkg::nj_sb_dbg_pc(int'(addr), int'(wdata));
+        nj_tb_pkg::HostModelCsr: nj_tb_pkg::nj_sb_dbg_csr(int'(addr >> 12), int'(addr[11:0]),
+                                                          int'(wdata));
+        nj_tb_pkg::HostModelHalt: rdata = 64'(nj_tb_pkg::nj_sb_dbg_halt(int'(addr)));
+        nj_tb_pkg::HostDmiSeq: begin
+          // size accesses (2 or 3) back to back: addr byte i = register address (bits 6:0)
+          // and write (bit 7) of access i; write data: wdata[31:0] for the first access,
+          // wdata[63:32] for the others. Read data: the last response.
+          bit [6:0] addrs[];
+          bit [1:0] ops[];
+          bit [31:0] wds[];
+          bit [31:0] drd;
+          bit [1:0] dresp;
+          addrs = new[size];
+          ops = new[size];
+          wds = new[size];
+          for (int i = 0; i < size; i++) begin
+            addrs[i] = 7'(addr >> (8 * i));
+            ops[i] = addr[8*i+7] ? 2'd2 : 2'd1;
+            wds[i] = (i == 0) ? wdata[31:0] : wdata[63:32];
+          end
+          if (dmi == null) begin
+            error("DMI access without a DMI agent");
+            drd = '0;
+            dresp = 2'b11;
+          end else begin
+            dmi.access_seq(addrs, ops, wds, drd, dresp);
+          end
+          nj_tb_pkg::nj_host_complete(64'(drd), int'(dresp));
+          continue;
+        end
+        nj_tb_pkg::HostDmiPost: begin
+          // A DMI write of wdata to register addr, issued after size SoC cycles in the
+          // background; completes at once.
+          if (dmi == null) error("DMI access without a DMI agent");
+          else dmi.post_write(7'(addr), 32'(wdata), size);
+        end
         nj_tb_pkg::HostDone: begin
           host_rc = longint'(wdata);
           done = 1;

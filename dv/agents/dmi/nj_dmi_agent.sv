@@ -4,12 +4,17 @@
 // access(): offers one request (address, op 1 read or 2 write, data) after a random delay of
 // 0 to max_delay SoC cycles, holds it stable until req_ready, then waits for the response
 // with rsp_ready high (random backpressure of rsp_bp percent) and returns the read data and
-// the response code. One request outstanding at a time (doc/debug.rst, Debug Module
+// the response code; access() has one request outstanding at a time (doc/debug.rst, Debug Module
 // Interface). A request or response not seen within `timeout` SoC cycles is an agent error
 // (the test fails). Every access is sampled in a covergroup over register address and op
 // (and, for abstract commands, the command type and register class); the same points are
 // counted by name for cover_counts.txt. Handshakes are evaluated at the falling edge and
 // take effect at the next rising edge, as in the AXI agents.
+//
+// access_seq(): several accesses back to back (each request offered in the cycle after the
+// previous one was accepted, responses taken in order), so a debugger's access can arrive
+// while an abstract command runs (abstractcs.busy, cmderr 1). post_write(): a write issued
+// in the background after a delay, while the host program goes on with other traffic.
 class nj_dmi_agent;
   virtual nj_dmi_if vif;
   int unsigned max_delay = 2;
@@ -17,6 +22,7 @@ class nj_dmi_agent;
   int unsigned timeout = 10000;
   int unsigned errors = 0;
   int unsigned accesses = 0;
+  bit posted_busy = 0;
   int unsigned counts[string];
 
   // Register addresses of the debug module (doc/debug.rst, Debug Module registers).
@@ -115,13 +121,11 @@ class nj_dmi_agent;
     end
   endfunction
 
-  // One DMI access. op: 1 read, 2 write. Returns the response data and code.
-  task automatic access (bit [6:0] addr, bit [1:0] op, bit [31:0] wdata, output bit [31:0] rdata,
-                         output bit [1:0] resp);
+  // Offers one request (valid from the next rising edge) and holds it until accepted.
+  // With keep_valid the caller drives the next request right after the handshake.
+  task automatic offer(bit [6:0] addr, bit [1:0] op, bit [31:0] wdata, bit keep_valid,
+                       output bit ok);
     int unsigned n = 0;
-    rdata = '0;
-    resp = 2'b00;
-    repeat ($urandom_range(max_delay)) @(posedge vif.clk);
     @(posedge vif.clk);
     vif.req_valid <= 1'b1;
     vif.req_addr <= addr;
@@ -131,13 +135,20 @@ class nj_dmi_agent;
       @(negedge vif.clk);
       n++;
     end while (!vif.req_ready && n < timeout);
-    @(posedge vif.clk);
-    vif.req_valid <= 1'b0;
-    if (n >= timeout) begin
-      error($sformatf("request to 0x%02h not accepted", addr));
-      return;
+    ok = (n < timeout);
+    if (!keep_valid || !ok) begin
+      @(posedge vif.clk);
+      vif.req_valid <= 1'b0;
     end
-    n = 0;
+    if (!ok) error($sformatf("request to 0x%02h not accepted", addr));
+  endtask
+
+  // Takes one response (random rsp_ready gaps).
+  task automatic take(bit [6:0] addr, output bit [31:0] rdata, output bit [1:0] resp,
+                      output bit ok);
+    int unsigned n = 0;
+    rdata = '0;
+    resp = 2'b00;
     forever begin
       @(negedge vif.clk);
       n++;
@@ -146,7 +157,8 @@ class nj_dmi_agent;
       @(posedge vif.clk);
       vif.rsp_ready <= ($urandom_range(99) >= rsp_bp);
     end
-    if (n >= timeout) begin
+    ok = (n < timeout);
+    if (!ok) begin
       error($sformatf("no response to the request to 0x%02h", addr));
       return;
     end
@@ -154,8 +166,81 @@ class nj_dmi_agent;
     resp = vif.rsp_resp;
     @(posedge vif.clk);
     vif.rsp_ready <= 1'b1;
+  endtask
+
+  // One DMI access. op: 1 read, 2 write. Returns the response data and code.
+  task automatic access (bit [6:0] addr, bit [1:0] op, bit [31:0] wdata, output bit [31:0] rdata,
+                         output bit [1:0] resp);
+    bit ok;
+    rdata = '0;
+    resp = 2'b00;
+    while (posted_busy) @(posedge vif.clk);
+    repeat ($urandom_range(max_delay)) @(posedge vif.clk);
+    offer(addr, op, wdata, 1'b0, ok);
+    if (!ok) return;
+    take(addr, rdata, resp, ok);
+    if (!ok) return;
     accesses++;
     note_access(addr, op, wdata);
+  endtask
+
+  // Back-to-back accesses: each request is offered in the cycle after the previous one was
+  // accepted (no delay, without waiting for its response), so a request can reach the debug
+  // module while the previous one is still being answered or while an abstract command it
+  // started runs. Responses are taken in order; returns the last response's data and the OR
+  // of the response codes.
+  task automatic access_seq(bit [6:0] addrs[], bit [1:0] ops[], bit [31:0] wdatas[],
+                            output bit [31:0] rdata, output bit [1:0] resp);
+    bit ok_req = 1'b1;
+    bit [1:0] resp_all = 2'b00;
+    bit [31:0] rd_last = '0;
+    while (posted_busy) @(posedge vif.clk);
+    fork
+      begin
+        for (int i = 0; i < addrs.size() && ok_req; i++) begin
+          offer(addrs[i], ops[i], wdatas[i], i + 1 < addrs.size(), ok_req);
+        end
+      end
+      begin
+        for (int i = 0; i < addrs.size(); i++) begin
+          bit [31:0] rd;
+          bit [1:0] rs;
+          bit ok;
+          take(addrs[i], rd, rs, ok);
+          if (!ok) break;
+          rd_last = rd;
+          resp_all |= rs;
+          accesses++;
+          note_access(addrs[i], ops[i], wdatas[i]);
+        end
+      end
+    join
+    if (addrs.size() > 1) hit("dmi.back_to_back");
+    rdata = rd_last;
+    resp = resp_all;
+  endtask
+
+  // A write issued in the background after delay SoC cycles (the host program continues at
+  // once, e.g. with host accesses that are in flight when the write takes effect). Later
+  // accesses wait until it has completed.
+  task automatic post_write(bit [6:0] addr, bit [31:0] wdata, int unsigned delay);
+    posted_busy = 1;
+    fork
+      begin
+        bit [31:0] rd;
+        bit [1:0] rs;
+        bit ok;
+        repeat (delay) @(posedge vif.clk);
+        offer(addr, 2'd2, wdata, 1'b0, ok);
+        if (ok) take(addr, rd, rs, ok);
+        if (ok) begin
+          accesses++;
+          note_access(addr, 2'd2, wdata);
+          if (rs != 0) error($sformatf("posted write to 0x%02h: response %0d", addr, rs));
+        end
+        posted_busy = 0;
+      end
+    join_none
   endtask
 
   function void dump(int fd);

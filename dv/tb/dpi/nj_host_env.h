@@ -35,7 +35,15 @@ enum nj_host_kind {
   NJ_HOST_DMI_WRITE = 11, /* DMI write of wdata to register addr */
   NJ_HOST_MODEL_GPR = 12, /* model debug following: addr = hart << 8 | reg, wdata value */
   NJ_HOST_MODEL_FPR = 13, /* the same for an FP register (64-bit value) */
-  NJ_HOST_MODEL_PC = 14  /* model debug following: hart addr resumes at pc wdata (dpc) */
+  NJ_HOST_MODEL_PC = 14, /* model debug following: hart addr resumes at pc wdata (dpc) */
+  NJ_HOST_DMI_SEQ = 15,  /* size (2, 3) DMI accesses back to back: byte i of addr = register
+                            address (bits 6:0) and write (bit 7) of access i; write data
+                            wdata[31:0] (first), wdata[63:32] (others); read data: the last */
+  NJ_HOST_DMI_POST = 16, /* DMI write of wdata to register addr after size SoC cycles, in the
+                            background (completes at once) */
+  NJ_HOST_MODEL_CSR = 17, /* model debug following: addr = hart << 12 | csr, wdata value */
+  NJ_HOST_MODEL_HALT = 18 /* model debug following: hart addr halted (FREP abort); read
+                             data: FP instructions the halt discarded */
 };
 
 /* AXI responses. */

@@ -138,7 +138,7 @@ static nj_status_t dpi_wait_irq(void *ctx, nj_irq_t line, uint64_t timeout)
     return status_of(resp);
 }
 
-/* Q-channel: served by the test bench's Q-channel driver (nj_qch_driver). */
+/* Q-channel: served by the test bench's Q-channel agent (nj_qch_agent). */
 static nj_status_t dpi_qchannel(void *ctx, nj_qch_op_t op, uint64_t timeout)
 {
     unsigned resp = 0;

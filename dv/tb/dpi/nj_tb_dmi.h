@@ -8,6 +8,11 @@
  *   nj_tb_model_gpr(h, r, v)   the model's hart h adopts GPR value v (after an abstract
  *   nj_tb_model_fpr(h, r, v)   write that completed without cmderr), FPR likewise
  *   nj_tb_model_pc(h, pc)      the model's hart h continues at pc (a dpc write)
+ *   nj_tb_model_csr(h, a, v)   the model's hart h performs the CSR write of v to a
+ *   nj_tb_model_halt(h)        the model follows a halt of hart h (an aborted FREP loop);
+ *                              returns the FP instructions the halt discarded
+ *   nj_tb_dmi_seq(n, a, w, d)  n (2, 3) DMI accesses back to back (NJ_HOST_DMI_SEQ)
+ *   nj_tb_dmi_post(a, v, d)    DMI write issued in the background after d SoC cycles
  *   nj_tb_dmi_available()      0 when no design runs (stand-alone model run)
  */
 #ifndef NJ_TB_DMI_H
@@ -91,6 +96,37 @@ static inline void nj_tb_model_pc(unsigned hart, uint32_t pc)
 {
     unsigned resp = 0;
     nj_host_env->access(NJ_HOST_MODEL_PC, hart, 4, pc, &resp);
+}
+
+static inline void nj_tb_model_csr(unsigned hart, uint32_t csr, uint32_t value)
+{
+    unsigned resp = 0;
+    nj_host_env->access(NJ_HOST_MODEL_CSR, (hart << 12) | (csr & 0xfffu), 4, value, &resp);
+}
+
+static inline uint64_t nj_tb_model_halt(unsigned hart)
+{
+    unsigned resp = 0;
+    return nj_host_env->access(NJ_HOST_MODEL_HALT, hart, 4, 0, &resp);
+}
+
+/* Back-to-back DMI accesses: addr[i] with write[i]; the first write takes d0, the others
+ * d1. Returns the last access's read data; *resp the OR of the response codes. */
+static inline uint32_t nj_tb_dmi_seq(unsigned n, const uint32_t *addr, const int *write,
+                                     uint32_t d0, uint32_t d1, unsigned *resp)
+{
+    uint32_t a = 0;
+    for (unsigned i = 0; i < n && i < 4; i++) {
+        a |= ((addr[i] & 0x7fu) | (write[i] ? 0x80u : 0u)) << (8 * i);
+    }
+    return (uint32_t)nj_host_env->access(NJ_HOST_DMI_SEQ, a, n,
+                                         ((uint64_t)d1 << 32) | d0, resp);
+}
+
+static inline void nj_tb_dmi_post(uint32_t addr, uint32_t value, unsigned delay)
+{
+    unsigned resp = 0;
+    nj_host_env->access(NJ_HOST_DMI_POST, addr, delay, value, &resp);
 }
 
 #endif

@@ -1,0 +1,188 @@
+// nj_qch_agent: Q-channel agent of the test bench. Plays the SoC's power controller (QREQn)
+// and its clock controller (the cluster clock enable clk_run), serving the host mailbox's
+// Q-channel requests (nj_ral_dpi.c: the driver's nj_quiesce and nj_unquiesce, and the
+// bench's own ops), and holds the protocol monitor and the covergroups (nj_qch_monitor,
+// nj_qch_cov). Every wait counts cycles of the free-running cluster clock (clk_free),
+// sampled at its falling edge, so the agent works while the cluster clock is stopped.
+//
+// request() (op 0): in Q_RUN, lowers QREQn at a SoC clock edge and waits for QACCEPTn low
+// (accept: returns 0; the clock controller then stops the cluster clock after 1 to 4
+// cycles) or QDENY high (denial: raises QREQn, waits for QDENY low, returns 5), or the
+// timeout (returns 4, QREQn left low: the protocol allows no withdrawal). release_stop()
+// (op 1): in Q_STOPPED, restarts the cluster clock, lets 2 to 8 cycles pass, raises QREQn
+// and waits for QACCEPTn high. Every accept prints "PERF qch_accept_cycles = <n> cycles".
+// +qch_no_clock_stop keeps the clock running through Q_STOPPED.
+//
+// Op 2 (request_auto_exit): a request as op 0; after an accept a watcher waits for QACTIVE
+// (a host access, DMI request or external interrupt waiting while stopped), records the
+// cycles from the accept, records any host-slave response (R or B valid) or DMI response
+// while QACCEPTn is low, and ends the stop as release_stop() does. Op 3 (status): bit 0
+// QACTIVE seen while stopped, bit 1 the watcher ended the stop, bit 2 a host or DMI
+// response appeared while stopped, bit 3 the cluster clock was stopped, bits 63:32 the
+// cycles from the accept to QACTIVE.
+class nj_qch_agent;
+  virtual nj_qch_if vif;
+  nj_qch_cov cov;
+  nj_qch_monitor mon;
+  bit clock_stop = 1;
+  int unsigned accepts = 0;
+  int unsigned denials = 0;
+  int unsigned errors = 0;
+  bit stopped = 0;
+  bit clock_stopped = 0;
+  bit qactive_seen = 0;
+  bit auto_exited = 0;
+  bit rsp_while_stopped = 0;
+  longint unsigned qactive_cycles = 0;
+  longint unsigned stopped_cycles = 0;
+
+  function new(virtual nj_qch_if vif);
+    this.vif = vif;
+    cov = new();
+    mon = new(vif, cov);
+    clock_stop = !$test$plusargs("qch_no_clock_stop");
+    vif.qreqn = 1'b1;
+    vif.clk_run = 1'b1;
+  endfunction
+
+  function void error(string msg);
+    errors++;
+    if (errors <= 10) $display("QCH AGENT ERROR: %s", msg);
+  endfunction
+
+  task automatic run();
+    mon.run();
+  endtask
+
+  // Waits until the QACCEPTn/QDENY condition holds; cycles is the count waited or -1.
+  task automatic wait_outputs(bit want_acceptn, bit want_deny, bit any_of, longint unsigned limit,
+                              output longint cycles);
+    cycles = 0;
+    forever begin
+      @(negedge vif.clk_free);
+      cycles++;
+      if (any_of ? (vif.qacceptn == want_acceptn || vif.qdeny == want_deny) :
+          (vif.qacceptn == want_acceptn && vif.qdeny == want_deny)) begin
+        return;
+      end
+      if (limit != '1 && cycles > limit) begin
+        cycles = -1;
+        return;
+      end
+    end
+  endtask
+
+  // Clock controller: stops the cluster clock in Q_STOPPED.
+  task automatic stop_clock();
+    if (!clock_stop) return;
+    repeat ($urandom_range(4, 1)) @(negedge vif.clk_free);
+    vif.clk_run <= 1'b0;
+    clock_stopped = 1;
+    stopped_cycles = vif.cycles;
+  endtask
+
+  // Clock controller: restarts the cluster clock before QREQn rises.
+  task automatic start_clock();
+    if (vif.clk_run) return;
+    vif.clk_run <= 1'b1;
+    $display("QCH: cluster clock restarted after %0d stopped cycles", vif.cycles - stopped_cycles);
+    repeat ($urandom_range(8, 2)) @(negedge vif.clk_free);
+  endtask
+
+  task automatic request(longint unsigned timeout, output longint cycles, output int resp);
+    longint waited;
+    wait_outputs(1'b1, 1'b0, 1'b0, timeout, waited);
+    if (waited < 0) begin
+      resp = 4;
+      cycles = 0;
+      return;
+    end
+    @(posedge vif.soc_clk);
+    vif.qreqn <= 1'b0;
+    wait_outputs(1'b0, 1'b1, 1'b1, timeout, cycles);
+    if (cycles < 0) begin
+      resp = 4;
+      return;
+    end
+    if (vif.qdeny) begin
+      denials++;
+      $display("QCH: denied after %0d cluster cycles", cycles);
+      @(posedge vif.soc_clk);
+      vif.qreqn <= 1'b1;
+      wait_outputs(1'b1, 1'b0, 1'b0, '1, waited);
+      resp = 5;
+      return;
+    end
+    accepts++;
+    stopped = 1;
+    clock_stopped = 0;
+    $display("PERF qch_accept_cycles = %0d cycles", cycles);
+    cov.accept(longint'(cycles), clock_stop);
+    stop_clock();
+    resp = 0;
+  endtask
+
+  task automatic request_auto_exit(longint unsigned timeout, output longint cycles,
+                                   output int resp);
+    qactive_seen = 0;
+    auto_exited = 0;
+    rsp_while_stopped = 0;
+    request(timeout, cycles, resp);
+    if (resp != 0) return;
+    fork
+      watch_stopped();
+    join_none
+  endtask
+
+  task automatic watch_stopped();
+    longint unsigned t0;
+    longint exit_cycles;
+    int exit_resp;
+    t0 = vif.cycles;
+    forever begin
+      @(negedge vif.clk_free);
+      if (vif.qacceptn === 1'b0 &&
+          (vif.host_rsp_valid === 1'b1 || vif.dmi_rsp_valid === 1'b1)) begin
+        rsp_while_stopped = 1;
+      end
+      if (!stopped) return;  // ended by the host program
+      if (vif.qactive === 1'b1) break;
+    end
+    qactive_seen = 1;
+    qactive_cycles = vif.cycles - t0;
+    $display("QCH: QACTIVE %0d cluster cycles after the accept; ending the stop", qactive_cycles);
+    mon.leave_by_qactive = 1;
+    release_stop(100000, exit_cycles, exit_resp);
+    mon.leave_by_qactive = 0;
+    if (exit_resp != 0) error("QACCEPTn did not rise after QREQn");
+    auto_exited = 1;
+  endtask
+
+  function longint unsigned status();
+    return {
+      32'(qactive_cycles), 28'h0, clock_stopped, rsp_while_stopped, auto_exited, qactive_seen
+    };
+  endfunction
+
+  task automatic release_stop(longint unsigned timeout, output longint cycles, output int resp);
+    if (vif.qacceptn) begin
+      resp = 0;
+      cycles = 0;
+      return;
+    end
+    start_clock();
+    @(posedge vif.soc_clk);
+    vif.qreqn <= 1'b1;
+    wait_outputs(1'b1, 1'b0, 1'b0, timeout, cycles);
+    stopped = 0;
+    resp = (cycles < 0) ? 4 : 0;
+  endtask
+
+  function int unsigned all_errors();
+    return errors + mon.errors;
+  endfunction
+
+  function void dump(int fd);
+    cov.dump(fd);
+  endfunction
+endclass
