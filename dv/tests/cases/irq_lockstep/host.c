@@ -2,6 +2,7 @@
  * ready flag in TCDM and raises that hart's external interrupt line once it is set; after
  * the EOC interrupt it lowers the lines and checks every hart's code (nj_host_all.c). */
 #include <stdint.h>
+#include <stdio.h>
 
 #include "kernel_syms.h"
 #include "nj_driver.h"
@@ -29,7 +30,19 @@ static int irq_raise_ext(const nj_host_env_t *env, nj_t *c)
         }
         env->access(NJ_HOST_DELAY, 50, 0, 0, &resp);
     }
-    return raised == (1u << harts) - 1u ? 0 : 1;
+    if (raised != (1u << harts) - 1u) {
+        /* Report each hart's block (kernel.S): where a hart stopped. */
+        for (uint32_t h = 0; h < harts; h++) {
+            uint32_t b[7] = {0};
+            for (unsigned i = 0; i < 7; i++) {
+                nj_read32(c, NJ_SYM_irq_blocks - env->cluster_base + 32u * h + 4u * i, &b[i]);
+            }
+            printf("HOST: hart %u: msi %u mti %u mei %u nested %u in_mti %u ready %u tdone %u\n",
+                   h, b[0], b[1], b[2], b[3], b[4], b[5], b[6]);
+        }
+        return 1;
+    }
+    return 0;
 }
 
 #define NJ_HOST_ALL_AFTER_WAKE(env, c) irq_raise_ext(env, c)

@@ -81,20 +81,26 @@ main:
   li      t3, 1
   sw      t3, NJ_CTRL_MSIP(t2)
   li      t3, 2
-4:
+  .globl  msi_wait
+msi_wait:
   lw      t2, MSI_CNT(s7)
   bge     t2, t3, 5f
+  .globl  msi_wfi
+msi_wfi:
   wfi
-  j       4b
+  j       msi_wait
 5:
   /* 3. external interrupt from the host */
   li      t2, 1
   sw      t2, READY(s7)
-6:
+  .globl  mei_wait
+mei_wait:
   lw      t2, MEI_CNT(s7)
   bnez    t2, 7f
+  .globl  mei_wfi
+mei_wfi:
   wfi
-  j       6b
+  j       mei_wait
 7:
   csrci   mstatus, 8
   li      a0, 0
@@ -115,17 +121,19 @@ main:
   mv      ra, s1
   ret
 
-/* An interrupt that displaces the WFI of a wait loop (it arrived after the loop's check)
- * would return to that WFI and sleep with nothing left to wake it: the software and
- * external handlers step over a WFI at mepc. One taken while the hart sleeps in WFI
- * returns after it (mepc = WFI + 4). */
-  .macro SKIP_WFI
+/* A wait loop reads its count, tests it and sleeps in WFI. An interrupt taken at the test
+ * (after the load read the old count) or at the WFI itself returns there: the test uses the
+ * stale count and the hart sleeps with nothing left to wake it. The software and external
+ * handlers therefore restart an interrupted wait loop at its load (mepc in [wait, wfi] ->
+ * wait), so the count is read again after the handler has updated it. One taken while the
+ * hart sleeps in WFI returns after it (mepc = WFI + 4), which loops back to the load. */
+  .macro RESTART_WAIT wait, wfi
   csrr    t6, mepc
-  lw      t5, 0(t6)
-  li      t6, 0x10500073
-  bne     t5, t6, 91f
-  csrr    t6, mepc
-  addi    t6, t6, 4
+  la      t5, \wait
+  bltu    t6, t5, 91f
+  la      t5, \wfi
+  bgtu    t6, t5, 91f
+  la      t6, \wait
   csrw    mepc, t6
 91:
   .endm
@@ -143,7 +151,8 @@ irq_handler:
   beq     t5, t6, h_mei
   j       nj_trap_default
 h_msi:
-  SKIP_WFI
+  RESTART_WAIT msi_wait, msi_wfi
+  RESTART_WAIT mei_wait, mei_wfi
   lw      t6, MSI_CNT(s7)
   addi    t6, t6, 1
   sw      t6, MSI_CNT(s7)
@@ -163,7 +172,8 @@ h_msi:
   bnez    t6, 2b
   mret
 h_mei:
-  SKIP_WFI
+  RESTART_WAIT msi_wait, msi_wfi
+  RESTART_WAIT mei_wait, mei_wfi
   lw      t6, MEI_CNT(s7)
   addi    t6, t6, 1
   sw      t6, MEI_CNT(s7)
