@@ -2,15 +2,16 @@
  * qch_host_stopped: Q-channel behaviour at the top level.
  *
  *  1. Every hart parked: a quiesce request is accepted (QREQn low to QACCEPTn low printed
- *     as PERF qch_idle_accept_cycles); the bench's Q-channel driver then acts as the SoC's
- *     power controller (mailbox op 2): it ends the stop when QACTIVE rises.
- *  2. A host read while stopped: it waits (no host-slave response while QACCEPTn is low),
- *     QACTIVE rises, the stop ends, the read completes with the image's first word
- *     (csrr a0, mhartid, encoded 0xf1402573).
+ *     as PERF qch_idle_accept_cycles); the bench's Q-channel agent then acts as the SoC's
+ *     power and clock controller (mailbox op 2): it stops the cluster clock, and when
+ *     QACTIVE rises it restarts the clock and ends the stop.
+ *  2. A host read while stopped: it waits in the host bridge's CDC FIFO (no host-slave
+ *     response while QACCEPTn is low), QACTIVE rises, the clock restarts, the stop ends,
+ *     the read completes with the image's first word (csrr a0, mhartid, 0xf1402573).
  *  3. The same for a host write (host_word), read back after the stop; the final-memory
  *     scoreboard compares it with the model.
- *     A DMI read of dmstatus while stopped raises QACTIVE as well (the DM is not behind
- *     the host gate and the bench does not stop the clock, so the read itself completes).
+ *     A DMI read of dmstatus while stopped raises QACTIVE as well; with the cluster clock
+ *     stopped the debug module cannot answer, so the response comes after the exit.
  *  4. Hart 0 spins: three quiesce requests are denied (NJ_ERR_BUSY) and the control block's
  *     Q-channel denial counter reads 3; the hart's result is unchanged (checked against the
  *     model's memory).
@@ -69,8 +70,10 @@ static void check_stop_status(const char *what)
     check((s & 1u) != 0, m);
     snprintf(m, sizeof(m), "%s: the stop was not ended", what);
     check((s & 2u) != 0, m);
-    snprintf(m, sizeof(m), "%s: host-slave response while stopped", what);
+    snprintf(m, sizeof(m), "%s: host-slave or DMI response while stopped", what);
     check((s & 4u) == 0, m);
+    snprintf(m, sizeof(m), "%s: the cluster clock was not stopped", what);
+    check((s & 8u) != 0, m);
 }
 
 int nj_host_main(const nj_host_env_t *env)
@@ -120,12 +123,6 @@ int nj_host_main(const nj_host_env_t *env)
         check(qch_request_auto_exit(&cycles) == NJ_HOST_OKAY, "third idle quiesce");
         check(nj_tb_dmi_read(NJ_DM_DMSTATUS, &v) == 0, "DMI read while stopped");
         check((v & 0xfu) == 3u, "dmstatus.version read while stopped");
-        /* The DM is not behind the host gate and the bench does not stop the cluster clock:
-         * the DMI read may complete before the bench has ended the stop. */
-        {
-            unsigned resp = 0;
-            nj_host_env->access(NJ_HOST_DELAY, 50u, 0, 0, &resp);
-        }
         check_stop_status("DMI read while stopped");
     }
 
