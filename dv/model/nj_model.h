@@ -323,8 +323,16 @@ class Hart {
   uint64_t f(unsigned r) const { return f_[r]; }
   // Debug following: a value a debugger wrote into the halted hart's FP register.
   void set_f(unsigned r, uint64_t v) { f_[r & 31u] = v; }
-  // Debug following: a CSR a debugger wrote (as an M-mode csrrw, with its side effects).
-  bool dbg_csr_write(uint32_t csr, uint32_t v) { return csr_write(csr, v); }
+  // Debug following: a CSR a debugger wrote (as an M-mode csrrw, with its side effects;
+  // an FP CSR write sets mstatus.FS to Dirty unless it is Off, debug chapter).
+  bool dbg_csr_write(uint32_t csr, uint32_t v) {
+    if (csr < 0x001 || csr > 0x003) return csr_write(csr, v);
+    if (csr != 0x002) fflags_ = v & 0x1fu;
+    if (csr == 0x002) frm_ = v & 7u;
+    if (csr == 0x003) frm_ = (v >> 5) & 7u;
+    if (mstatus_ & (3u << 13)) mstatus_ |= 3u << 13;
+    return true;
+  }
   bool lockstep = false;
   uint64_t stream_accesses = 0;  // stream pops and pushes (cover point)
   void set_lockstep(bool l) {
