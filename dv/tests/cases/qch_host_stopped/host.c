@@ -11,7 +11,9 @@
  *  3. The same for a host write (host_word), read back after the stop; the final-memory
  *     scoreboard compares it with the model.
  *     A DMI read of dmstatus while stopped raises QACTIVE as well; with the cluster clock
- *     stopped the debug module cannot answer, so the response comes after the exit.
+ *     stopped the debug module cannot answer, so the response comes after the clock has
+ *     restarted (the debug module is not behind the host gate: it may answer before
+ *     QACCEPTn has risen).
  *  4. Hart 0 spins: three quiesce requests are denied (NJ_ERR_BUSY) and the control block's
  *     Q-channel denial counter reads 3; the hart's result is unchanged (checked against the
  *     model's memory).
@@ -64,6 +66,13 @@ static void check_stop_status(const char *what)
 {
     char m[160];
     uint64_t s = qch_status();
+    /* The access completes once the clock runs again; the agent ends the stop a few cycles
+     * later (QACCEPTn rises after QREQn has been synchronized). */
+    for (unsigned n = 0; n < 100 && (s & 2u) == 0; n++) {
+        unsigned resp = 0;
+        nj_host_env->access(NJ_HOST_DELAY, 10u, 0, 0, &resp);
+        s = qch_status();
+    }
     printf("HOST: %s: QACTIVE %llu cluster cycles after the accept\n", what,
            (unsigned long long)(s >> 32));
     snprintf(m, sizeof(m), "%s: QACTIVE did not rise while stopped", what);
