@@ -156,27 +156,42 @@ Verification not yet complete
   64 commits of the cluster model takes the design's value without a comparison (the
   model performs stores at commit, before the design's bank is written; polling loops need
   this). Data exchanged after the hardware barrier or a fence is compared.
-* The top-level environment has a DMI agent (``nj_dmi_agent``, covergroups) and the
-  designer's minimal Q-channel driver extended by an auto-exit on QACTIVE; a Q-channel
-  agent with covergroups (``dv/agents/qch``) is not written. The model follows abstract
-  GPR and FPR writes and ``dpc`` writes (host-program calls after the command succeeded);
-  it does not follow abstract CSR writes other than the debug CSRs, which no kernel reads.
-* Debug tests not written: halt inside an FREP loop (FP state after the resume), single
-  step compared with Spike's commit log (the steps are checked against the lock-step model
-  and the expected ``dpc``/``minstret`` instead), ``ndmreset`` under traffic, FP CSR
-  abstract accesses, and ``cmderr`` 1 (busy): an abstract command takes 5 to 7 cluster
-  cycles and the next DMI access arrives about 7 SoC cycles later, so the DMI agent cannot
-  reach the DM while ``busy`` is set.
-* Q-channel tests not written: an interrupt arriving in the exact cycle a core's clock gate
-  closes (needs an interrupt source timed to the cycle of the gate's closing; the host
-  program's external-interrupt control is not cycle-exact). ``wake_latency`` covers the
-  wake from a clock-gated WFI by ``MSIP``.
+* The model follows a debugger's abstract GPR, FPR and CSR writes, ``dpc`` writes and the
+  FP abort of a halt only when the host program tells it (``nj_tb_model_*`` after the
+  command succeeded); ``dcsr`` and ``dscratch0`` writes are not followed (no kernel reads
+  them).
+* Unit benches of the power controller (``power_gate_enables``, ``qchannel_accept_deny``)
+  are not written; the Q-channel is tested at the top level only.
+* ``cmderr`` 1 (busy) cannot be reached over the DMI: with the DMI agent offering each
+  request in the cycle after the previous one was accepted (``dbg_abstract_fp``), the next
+  access still reaches the debug module only after the request crossing's four-phase
+  handshake has completed, later than the 7 cycles an FP CSR command keeps ``busy`` high;
+  all back-to-back accesses of the test arrived after the command (``PERF dbg_busy_hits``
+  0). The test checks that they then behave as accesses to an idle module; the busy rules
+  are covered by the designer's debug-module bench only.
+* The new debug, Q-channel and clock-gate tests (``qch_irq_stopped``, ``irq_gate_close``,
+  ``dbg_halt_frep``, ``dbg_step_spike``, ``dbg_ndmreset``, ``dbg_abstract_fp``) and the
+  reworked ``qch_host_stopped`` pass at sensor_node; their edge_main runs, and those of
+  ``irq_lockstep`` seeds 54 and 57, were not completed (the edge_main rebuild with the final
+  test bench did not finish in the time on the loaded machine); ``irq_lockstep`` seed 51
+  passes at edge_main.
+* The Q-channel agent keeps the cluster clock stopped only until the stop is ended; it has
+  no minimum stopped time, so ``nj_quiesce`` followed at once by ``nj_unquiesce``
+  (``power_quiesce``) stops the clock for a cycle at most; the auto-exit tests stop it for
+  1 to 56 cycles.
+* The Q-channel agent's covergroup point ``q.deny_busy`` (a denial by activity: a host
+  access waiting at the closed gate or a DMI request during ``Q_REQUEST``) is not hit by any
+  test; every denial of the tests comes from the drain timeout.
+* The runner's rebuild check covers the files of the file lists, not the class files the
+  test-bench package includes (``dv/agents/*/*.sv``): after a change to an agent alone the
+  simulation is not rebuilt until another listed file changes.
+* ``dbg_ebreak_halt`` fails (expected failure): an ``ebreak`` waiting in execute while a
+  halt request arrives enters Debug Mode with cause 1, where the specification's priority
+  table gives the halt request (cause 3) first. The core's fix is on its own branch; with
+  it merged locally the test passes (test plan, status).
 * ``wake_latency``: the interrupt is taken 3 cycles after it reaches the sleeping core
   complex (target 10, met); the handler's first instruction retires 6 cycles after it,
   26 on the first wake, whose handler fetch misses the instruction caches.
-* The bench does not stop the cluster clock after a Q-channel accept (the SoC's clock
-  gate is not modelled), so the tests check the protocol and the host gate, not clock
-  stopping.
 * DMA model: timing is not modelled; launched transfers execute when their completion can
   be observed (status read, interrupt, full queue, end of test). In lock step the values of
   ``LAUNCH``, ``LAST_ID`` and the status registers are taken from the design, and the model
@@ -210,9 +225,6 @@ Verification not yet complete
 * Narrow master: data loads from an error range (imprecise bus-error interrupt) are not in a
   top-level test; ``ext_traffic`` covers backpressure, external code and data and refill
   errors (precise instruction access fault). FP loads and stores reach the TCDM only.
-* ``irq_lockstep`` hangs at edge_main (watchdog timeout at 200 us, no scoreboard mismatch;
-  the eight harts wait for their interrupts); it passes at sensor_node. Not diagnosed; listed
-  as an expected failure.
 * A planted crossbar-aging bug (old requests win only above the round-robin pointer)
   survives the TCDM bench: it has no starvation-bound check for aged requests
   (``tcdm_aging`` of the test plan is not written).

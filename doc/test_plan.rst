@@ -155,8 +155,8 @@ test                   configurations      checks
                                            shared phase with commutative AMOs, an LR/SC
                                            loop and the barrier; final memory and bank
                                            scoreboards
-``irq_lockstep``       both                timer, software (MSIP from the next hart) and
-                                           external interrupts on every hart, one nested
+``irq_lockstep``       both (edge_main at  timer, software (MSIP from the next hart) and
+                       three seeds)        external interrupts on every hart, one nested
                                            in the timer handler, taken from WFI, under the
                                            lock-step scoreboard; the host polls TCDM
                                            flags while the harts run
@@ -194,13 +194,71 @@ test                   configurations      checks
                                            (interrupt at the sleeping core complex to the
                                            trap-vector commit, target 10, the test fails
                                            above it); interrupt entries against the model
-``qch_host_stopped``   both                idle accept (``PERF qch_idle_accept_cycles``,
-                                           target 20); a host read and a host write issued
-                                           while stopped wait (no response while QACCEPTn
-                                           is low), raise QACTIVE and complete after the
-                                           exit with correct data; three denials with a
-                                           running hart and the control block's denial
-                                           counter; accept after the hart's WFI
+``qch_host_stopped``   both                Q-channel agent with the cluster clock stopped
+                                           after each accept: idle accept (``PERF
+                                           qch_idle_accept_cycles``, target 20); a host
+                                           read and a host write issued while stopped wait
+                                           in the host bridge's CDC FIFO (no response while
+                                           QACCEPTn is low), raise QACTIVE, the agent
+                                           restarts the clock and ends the stop, they
+                                           complete with correct data; a DMI read while
+                                           stopped likewise; three denials with a running
+                                           hart and the control block's denial counter;
+                                           accept after the hart's WFI
+``qch_dma_drain``      both                quiesce with DMA bursts outstanding behind a
+                                           slave of 100 to 600 SoC cycles latency: accept
+                                           after the drain (clock then stopped) or denial
+                                           at the timeout, never with a burst outstanding;
+                                           a STATUS read while stopped raises QACTIVE;
+                                           every transfer completes, the denial counter,
+                                           TCDM and DMA-port memory against the model
+``qch_irq_stopped``    both                an external interrupt raised while stopped
+                                           (clock stopped, hart 0 asleep in WFI): QACTIVE
+                                           rises, the agent restarts the clock and exits,
+                                           the hart takes the interrupt once (lock step,
+                                           ``irq_seen`` against the model)
+``irq_gate_close``     both                an interrupt at each offset -4 to +4 cycles
+                                           from the cycle hart 0's core clock-gate enable
+                                           falls (bench source ``nj_tb_irq_gate_src``):
+                                           never lost, taken where the model takes it,
+                                           wake latency per offset (``PERF
+                                           irq_gate_wake_cycles_offset_<k>``), cover
+                                           points ``power.gate_close_irq.offset_<k>``
+``dbg_halt_frep``      both                halt inside a running FREP loop: cause 3,
+                                           ``dpc`` in the core's spin loop, ``nj_fpstat``
+                                           ABORTED with CAUSE 4, partial sums in the four
+                                           staggered accumulators (abstract FPR reads)
+                                           against the staggering rule, the model drops
+                                           exactly the repetitions not issued; the loop is
+                                           not resumed; stored results against the model
+``dbg_step_spike``     both                single step over a program (ALU, multiply and
+                                           divide, loop, loads and stores, jumps, CSR, FP)
+                                           from a parked hart: after every step ``dpc`` and
+                                           the register written against Spike's commit
+                                           log (``--log-commits``); then the whole kernel
+                                           from ``_start`` in lock step
+``dbg_ndmreset``       both                ``ndmreset`` while every hart runs stream and
+                                           FREP dot products, a DMA transfer from a slow
+                                           memory is outstanding and the host keeps
+                                           accessing the TCDM (accesses in flight
+                                           dropped); ``ndmresetpending``, have-reset and
+                                           its acknowledge, EOC cleared; reload and rerun:
+                                           exact results against the host and the model, a
+                                           new DMA transfer
+``dbg_abstract_fp``    both                Access Register on ``fflags``, ``frm`` and
+                                           ``fcsr`` (reads after an inexact division,
+                                           writes read back through the other two, the
+                                           model follows); back-to-back DMI accesses
+                                           during a command (``abstractcs`` read,
+                                           ``data0`` write and read, second command):
+                                           ``cmderr`` 1 with the write ignored, or the
+                                           access after the command; the debugger's
+                                           ``frm`` rounds the kernel's addition up
+``dbg_ebreak_halt``    both                ``ebreak`` with ``dcsr.ebreakm`` waiting in
+                                           execute while a halt request arrives: ``dcsr``
+                                           cause 3 and ``dpc`` the ``ebreak`` (the
+                                           specification's priority, halt request first),
+                                           then the ``ebreak`` halts with cause 1
 ecc_inject_selftest    both                software self-test through the injection
                                            registers from hart 0: single-bit error on a
                                            merge (data corrected, ``ECC_CORR_COUNT`` 1,
@@ -257,10 +315,7 @@ ecc_stream_prefetch    both                uncorrectable word prefetched by a re
 
 Planned top-level tests, not written yet: ``stream_ecc_prefetch``
 (uncorrectable word prefetched and never consumed: no fault);
-``wfi_wake_latency`` (target 10 cycles), ``irq_gate_close`` (interrupt in the cycle the gate
-closes); ``qchannel_idle`` (accept within 20 cycles), ``qchannel_dma_busy`` (quiesce with DMA
-bursts outstanding behind a stalled slave: deny, nothing dropped); ``debug_halt_frep`` (halt
-aborts a replay, abstract register access); ``barrier_8`` (hardware barrier, all harts);
+``barrier_8`` (hardware barrier, all harts);
 ``host_decerr`` (host access outside the window); ``ext_mem_err`` (core load from the narrow
 master with SLVERR: bus-error interrupt).
 
@@ -502,21 +557,25 @@ resume, step, ``ebreak`` into debug, abstract register access (GPR, FPR, CSR), h
 FREP.
 
 Tests (top level, written from the power and debug chapters by someone other than the
-designers): ``dbg_halt_resume``, ``dbg_ebreak_step``, ``wake_latency``,
-``qch_host_stopped``, ``qch_dma_drain`` (table above). Not written yet: unit benches
-``power_gate_enables`` and ``qchannel_accept_deny``, top level ``irq_gate_close`` (an
-interrupt in the cycle a core's clock gate closes), ``debug_halt_frep``, ``ndmreset``
-under traffic. Bring-up test written by the power controller's designer (not a
+designers): ``dbg_halt_resume``, ``dbg_ebreak_step``, ``dbg_halt_frep``,
+``dbg_step_spike``, ``dbg_ndmreset``, ``dbg_abstract_fp``, ``dbg_ebreak_halt``,
+``wake_latency``, ``irq_gate_close``, ``qch_host_stopped``, ``qch_dma_drain``,
+``qch_irq_stopped`` (table above), with the Q-channel agent (protocol monitor, SoC clock
+controller) and the DMI agent. Not written yet: unit benches ``power_gate_enables`` and
+``qchannel_accept_deny``. Bring-up test written by the power controller's designer (not a
 substitute for the above): ``power_quiesce`` (accept with parked harts, denial with a
 running hart by the drain timeout, accept with the hart in WFI, host accesses and the
 denial counter after the exits), edge_main and sensor_node. Bound checkers of the
 Q-channel rules in ``dv/assert/power`` run in every top-level test.
 
-Cover points: ``power.gate_close_irq``, ``q.accept``, ``q.deny_busy``, ``q.deny_timeout``,
-``dbg.halt_in_frep``, ``dbg.step``, ``dbg.abstract_fpr``; counted today: the DMI agent's
+Cover points: ``power.gate_close_irq`` (``.offset_m4`` to ``.offset_p4``), ``q.accept``,
+``q.deny_busy``, ``q.deny_timeout``, ``q.exit``, ``q.continue``, ``q.exit_on_qactive``,
+``q.qactive_stopped``, ``q.qactive_clock_stopped``, ``q.request_while_active``,
+``dbg.halt_in_frep``, ``dbg.step``, ``dbg.abstract_fpr``; counted: the Q-channel agent's
+``q.*`` points, the interrupt source's ``power.gate_close_irq.*``, the DMI agent's
 ``dmi.*`` points (``dmi.command.fpr64.w``, ``dmi.command.gpr.w``, ``dmi.command.csr.r``,
-``dmi.command.unsupported_type`` among them). The Q-channel points need the Q-channel agent
-(not written).
+``dmi.command.unsupported_type``, ``dmi.back_to_back`` among them). ``dbg.*`` are not
+collected under these names (the tests check them; ``dmi.command.*`` count the accesses).
 
 Status
 ------
@@ -653,3 +712,35 @@ assertions on).
   cycles); final memory and the DMA port's memory match the model. A mutant of
   ``dbg_halt_resume`` without the model's debug following of ``s4`` fails (final-memory
   scoreboard), so the abstract write is checked through the kernel's store.
+* ``irq_lockstep`` root cause: the test kernel, not the design. Its wait loops load a count,
+  test it and sleep in ``wfi``; an interrupt taken at the test (after the load had read the
+  old count) returned there, so the hart slept with no interrupt left to wake it. At
+  edge_main seed 51 three of the eight harts (1, 6 and 7) hung so after counting both
+  software interrupts (the host program's counter dump); with two harts the window was
+  never hit. The handlers now restart an interrupted wait loop at its load.
+* Debug, Q-channel, wake and clock-gate interrupt tests on this branch's sensor_node build
+  (Q-channel agent stopping the cluster clock in ``Q_STOPPED``; Verilator builds with
+  ``-O0`` C++ on a machine loaded 25 to 45): ``qch_host_stopped`` 58, ``qch_dma_drain`` 60,
+  ``power_quiesce`` 6, ``qch_irq_stopped`` 64, ``irq_gate_close`` 66 (and seed 3),
+  ``dbg_halt_frep`` 68, ``dbg_step_spike`` 70, ``dbg_abstract_fp`` 76, ``dbg_ndmreset`` 74,
+  ``irq_lockstep`` 52, ``dbg_halt_resume`` 52, ``dbg_ebreak_step`` 54 and ``wake_latency``
+  56 pass. ``dbg_ebreak_halt`` 78 fails as expected (cause 1); with the core's branch
+  merged into a scratch copy it passes (cause 3, the ``ebreak`` then halts with cause 1).
+  At edge_main ``irq_lockstep`` 51 passes with the kernel fix; the edge_main runs of the
+  other tests of this list were not completed (the edge_main rebuild did not finish on the
+  loaded machine).
+* Measured (sensor_node): ``irq_gate_close``: the core's clock-gate enable falls 22 cycles
+  after the marker (24 in the first round, with L0 misses), the pin reaches the core complex
+  in 3 cycles; at offsets -4 to 0 the gate never closes (the pending interrupt holds the
+  enable), at +1 to +4 it closed and reopened; at every offset the interrupt is taken 3
+  cycles after it reaches the core complex (``PERF irq_gate_wake_cycles_offset_*`` 3).
+  Q-channel: idle accept 6 to 7 cycles; ``qch_irq_stopped``: QACTIVE 56 cycles after the
+  accept for an interrupt raised 40 SoC cycles after it, the clock restarted and the
+  interrupt taken once; ``qch_dma_drain``: accepts after 256 to 750 cycles of drain, three
+  denials at the timeout. Debug (halt request to halted, ``nj_tb_dbg_mon``): 2 cycles for
+  a parked hart, 4 for a running hart or one in WFI, 6 in a load loop, 14 with an FREP
+  abort (``dbg_halt_frep``: 30 of 6000 repetitions issued, the model dropped the other
+  5970), 13 for the ``ebreak`` and halt request meeting with the core's fix;
+  ``dbg_step_spike``: 54 single steps equal to Spike's commit log; ``dbg_ndmreset``: 1 of
+  40 host accesses in flight dropped, rerun exact; ``dbg_abstract_fp``: 0 of 4
+  back-to-back accesses reached the debug module while ``busy`` (known issues).

@@ -31,7 +31,8 @@ path                        content
                             the test-bench package, the environment, scoreboards, the
                             DPI glue in C (``dv/tb/dpi/``)
 ``dv/agents/``              AXI interface and agents (host, memory), interrupt monitor,
-                            covergroups; one class per file
+                            DMI agent, Q-channel agent (controller, SoC clock controller,
+                            protocol monitor), covergroups; one class per file
 ``dv/model/``               C++ instruction-level cluster model, its DPI entry points and
                             the stand-alone model runner ``nj_model_run``
 ``dv/sw/``                  kernel start-up file, linker script, ``nj_custom.h``
@@ -87,9 +88,12 @@ through reset. The core complex therefore opens every clock gate while its reset
 asserted, so those flops see clock edges during reset, as the ungated ones do. The bench
 holds ``test_mode_i`` low throughout, as an SoC does; ``mbist_en_i`` is held inactive and the
 DMI inputs are driven by the DMI agent (idle unless a host program calls it). QREQn is
-driven by the bench's Q-channel
-driver (``nj_qch_driver``) when the host program calls ``nj_quiesce`` or ``nj_unquiesce``,
-and is high otherwise. The configuration is
+driven by the Q-channel agent (``nj_qch_agent``) when the host program calls
+``nj_quiesce`` or ``nj_unquiesce``, and is high otherwise. The cluster clock ``clk_i`` is
+the 500 MHz source through the SoC's clock gate, which the Q-channel agent closes in
+``Q_STOPPED`` (the gate changes its enable only while the source is low, so the clock never
+glitches); the agent, the cycle counter of the control interface and the watchdog run on
+the source clock. The configuration is
 chosen at build time by the macro ``NJ_CFG_SEL`` (0 edge_main, 1 sensor_node), passed to
 ``nj_cluster`` as ``.CfgSel(`NJ_CFG_SEL)``.
 
@@ -238,17 +242,55 @@ Debugger sequences used by the tests (activate, halt and resume with the ``dmsta
 handshake, Access Register reads and writes, ``cmderr`` W1C) are in
 ``dv/tb/host/nj_tb_dbg.h`` (host programs only).
 
-Q-channel driver
-~~~~~~~~~~~~~~~~
+Two further modes let a debugger's accesses overlap the debug module's work: a sequence of
+two or three accesses back to back (``nj_tb_dmi_seq``, mailbox kind ``NJ_HOST_DMI_SEQ``):
+each request is offered in the cycle after the previous one was accepted, without waiting
+for its response, and the responses are taken in order, so an access can reach the debug
+module while an abstract command it just started is busy (``cmderr`` 1); and a write issued
+in the background after a delay (``nj_tb_dmi_post``, ``NJ_HOST_DMI_POST``), with which a
+host program keeps host accesses in flight while an ``ndmreset`` takes effect. The point
+``dmi.back_to_back`` counts the sequences.
 
-``nj_qch_driver`` (``dv/tb``) serves ``nj_quiesce``/``nj_unquiesce`` (mailbox kind
-``NJ_HOST_QCH``, ops 0 and 1). Op 2 requests a quiesce and, after an accept, acts as the
-SoC's power controller: it waits for QACTIVE, records the cluster cycles from the accept to
-QACTIVE, records a host-slave response (R or B valid) seen while QACCEPTn is low, and ends
-the stop (QREQn high, QACCEPTn high). Op 3 returns these observations (bit 0 QACTIVE seen,
-bit 1 stop ended, bit 2 response while stopped, bits 63:32 cycles). This lets a host
-program issue an access while the cluster is stopped and check that it waits, raises
-QACTIVE and completes after the exit.
+Q-channel agent
+~~~~~~~~~~~~~~~
+
+``nj_qch_agent`` (``dv/agents/qch/``, interface ``nj_qch_if``; classes ``nj_qch_agent``,
+``nj_qch_monitor``, ``nj_qch_cov``) plays the SoC's power controller and its clock
+controller on the cluster's Q-channel, written from the power chapter and the AMBA Low
+Power Interface Specification (Q-Channel interface). It serves ``nj_quiesce`` and
+``nj_unquiesce`` (mailbox kind ``NJ_HOST_QCH``, ops 0 and 1): a request lowers QREQn at a SoC
+clock edge in ``Q_RUN`` and waits for QACCEPTn low (accept) or QDENY high (denial; QREQn
+rises and the agent waits for QDENY low). After an accept the clock controller stops the
+cluster clock 1 to 4 cycles later; to leave ``Q_STOPPED`` it restarts the clock, lets 2 to 8
+cycles pass and only then raises QREQn (``+qch_no_clock_stop`` keeps the clock running).
+The clock stays stopped until the stop is ended: for the QACTIVE of a waiting access that
+is a few to a few tens of cycles; ``nj_quiesce`` followed at once by ``nj_unquiesce``
+stops it for a cycle at most.
+Op 2 requests a quiesce and, after an accept, waits for QACTIVE as the SoC's controller
+would: on QACTIVE it restarts the clock and ends the stop, recording the cycles from the
+accept to QACTIVE and any host-slave or DMI response that appeared between the accept and
+QACTIVE.
+Op 3 returns these observations (bit 0 QACTIVE seen, bit 1 stop ended, bit 2 a response
+while stopped, bit 3 the clock was stopped, bits 63:32 cycles). Every accept prints
+``PERF qch_accept_cycles``. Everything is timed on the source clock, so the agent works
+while the cluster clock is stopped.
+
+The monitor samples QREQn, QACCEPTn, QDENY and QACTIVE at every falling edge of the source
+clock and checks the specification's rules, each violation an error that fails the test:
+QACCEPTn low with QDENY high never occurs; QREQn falls only in ``Q_RUN`` and rises only in
+``Q_STOPPED`` or ``Q_DENIED``; QACCEPTn falls only with QREQn and QDENY low and rises only
+with QREQn high; QDENY rises only with QREQn low and QACCEPTn high and falls only with
+QREQn high; the device is in ``Q_RUN`` out of reset; QACCEPTn and QDENY do not change while
+the cluster clock is stopped, and the clock is stopped only in ``Q_STOPPED``. The
+covergroups sample request timing against activity (QACTIVE at the fall of QREQn and the
+cycles since QACTIVE last changed, crossed with the outcome), the accept latency with and
+without a clock stop, denials by activity or by the drain timeout (``QCH_TIMEOUT``, read
+from the control block), exit and continue with what ended them (QACTIVE or the host) and
+QACTIVE rising per channel state with the clock running or stopped. The same points are
+counted as ``q.<point>`` in ``cover_counts.txt`` (``q.accept``, ``q.deny_busy``,
+``q.deny_timeout``, ``q.exit``, ``q.continue``, ``q.exit_on_qactive``,
+``q.qactive_stopped``, ``q.qactive_clock_stopped`` among them). The agent replaces the
+designer's minimal Q-channel driver of the test bench, with the same mailbox operations.
 
 Wake-latency monitor
 ~~~~~~~~~~~~~~~~~~~~
@@ -260,6 +302,31 @@ WFI), and stops at the hart's next integer trace record (the interrupt's trap-ve
 commit). It prints ``WAKE: hart 0 latency <n> cycles`` per wake and ``PERF
 wake_latency_cycles <n>`` (the largest) at the end; ``+wake_latency_max=<n>`` fails the
 test when a wake is slower or none was seen.
+
+Interrupt source at the clock gate
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``nj_tb_irq_gate_src`` (``dv/tb``, hart 0, enabled by ``+irq_gate_src``) times hart 0's
+external interrupt line to the cycle its core clock-gate enable falls, for the corner case
+"an interrupt in the cycle the gate closes". The kernel (``irq_gate_close``) runs rounds of
+a marker instruction (``xori x0, x0, 0x5a5``, seen in the commit trace), a fixed run of nops
+and a ``wfi``, so the enable falls a fixed number of cycles after the marker. Two
+calibration rounds measure that distance and the cycles from the pin to the interrupt at
+the core complex; each following round drives the pin so that the interrupt reaches the
+core complex at offset ``k`` from the enable's predicted fall, for ``k`` from
+``+irq_gate_lo`` to ``+irq_gate_hi`` (-4 to +4), and checks that the offset was met, that
+the interrupt is taken (its trap record within 200 cycles) and, where the gate closed, that
+it closed in the calibrated cycle. It prints the wake latency (interrupt at the core complex
+to the trap record) per offset as ``PERF irq_gate_wake_cycles_offset_<k>`` and counts
+``power.gate_close_irq.offset_<k>``. The model is told of the line (``nj_sb_ext_irq``) and
+checks each interrupt entry in lock step.
+
+Halt-latency monitor
+~~~~~~~~~~~~~~~~~~~~
+
+``nj_tb_dbg_mon`` (``dv/tb``, one per hart, always on) counts the cluster cycles from a
+hart's halt request (the debug module's register) to the hart reporting halted, prints each
+halt and, at the end, ``PERF dbg_halt_latency_hart<h>_cycles`` (the largest).
 
 Scoreboards
 ~~~~~~~~~~~
@@ -299,8 +366,17 @@ in lock step with the design at commit granularity:
   ``dpc`` write; DPI ``nj_sb_dbg_gpr``, ``nj_sb_dbg_fpr``, ``nj_sb_dbg_pc``), so the
   instructions after the resume that use them are compared as usual. An ``ebreak`` that
   enters Debug Mode does not retire and has no record; the test moves ``dpc`` past it and
-  the model follows. CSR writes other than ``dpc`` are not followed (the tests write only
-  ``dcsr``, ``dpc`` and ``dscratch0``, which no kernel instruction reads).
+  the model follows. CSR writes the kernel depends on (``fcsr``, ``frm``, ``fflags``,
+  ``mstatus``) are passed with ``nj_tb_model_csr`` (DPI ``nj_sb_dbg_csr``: the model's hart
+  performs the same write as an M-mode ``csrrw``); ``dcsr`` and ``dscratch0`` writes are not
+  followed (no kernel instruction reads them). A halt that aborts an FREP loop is followed
+  with ``nj_tb_model_halt`` (DPI ``nj_sb_dbg_halt``, once the hart reports halted): the FP
+  instructions the abort discarded are exactly the expected FP issue records the design has
+  not shown; they are dropped with their expected register writes, and each FP register
+  whose writes were dropped takes the value of its last write the design showed (which the
+  scoreboard compared), so the kernel's later use of the registers is compared as usual.
+  The count of dropped instructions is returned to the host program, which checks it
+  against the partial sums it reads.
 
 The SystemVerilog side (``nj_trace_monitor``, one per hart) samples the registered trace
 ports at the falling edge of ``clk_i`` and forwards each record to the C++ comparison
@@ -382,6 +458,15 @@ The memory agents and the trace monitors drop their state while reset is low. Th
 its harts and control block and keeps the TCDM contents (``Cluster::reset_keep_memory``); the
 scoreboard drops every pending comparison but keeps the errors found so far. The host program
 then reopens the driver, reloads the image and reruns the kernel, which must pass.
+
+The debug module's ``ndmreset`` resets the cluster but not its reset pins: the bench
+watches the cluster's system resets (``sys_rst_n``, ``soc_sys_rst_n``). When the system
+reset asserts with the pins released, the model resets its harts, control block and DMA
+engine (memory kept, ``nj_sb_reset``), the narrow and DMA memory agents and the trace and
+interrupt monitors drop their state (their interfaces take the system reset), and a host
+access in flight is withdrawn and completed with the timeout code 4 (counted as
+``env.ndmreset_dropped_host``): the debug chapter lets outstanding transactions be
+dropped.
 
 Covergroups
 ~~~~~~~~~~~
@@ -505,7 +590,10 @@ Independent checks
   (``spike --isa=rv32imafd --priv=m --log-commits``) and on the cluster model, and the commit
   logs (PC, instruction, integer and FP register writes, memory addresses) are compared up
   to the program's store to ``tohost``; values read from counter CSRs are not compared.
-  Spike is the real Spike, packaged for Python as the PyPI package ``spike``. Spike places a
+  Spike is the real Spike, packaged for Python as the PyPI package ``spike``. A test folder
+  holding ``spike_steps`` also gets Spike's commit log of its kernel written into its build
+  folder before the simulation (``spike_commits.log``), which its host program compares
+  with the design step by step (``dbg_step_spike``). Spike places a
   UART at ``0x1000_0000``, the cluster base, so the runner takes Spike's own device tree
   (``--dump-dts``), removes the UART, declares the TCDM and the register windows as memory and
   compiles it with ``dtc`` (Debian ``device-tree-compiler``) for ``--dtb``. On the design the same
