@@ -169,12 +169,10 @@ Verification not yet complete
   all back-to-back accesses of the test arrived after the command (``PERF dbg_busy_hits``
   0). The test checks that they then behave as accesses to an idle module; the busy rules
   are covered by the designer's debug-module bench only.
-* The new debug, Q-channel and clock-gate tests (``qch_irq_stopped``, ``irq_gate_close``,
-  ``dbg_halt_frep``, ``dbg_step_spike``, ``dbg_ndmreset``, ``dbg_abstract_fp``) and the
-  reworked ``qch_host_stopped`` pass at sensor_node; their edge_main runs, and those of
-  ``irq_lockstep`` seeds 54 and 57, were not completed (the edge_main rebuild with the final
-  test bench did not finish in the time on the loaded machine); ``irq_lockstep`` seed 51
-  passes at edge_main.
+* ``dbg_abstract_fp`` was run at sensor_node only; at edge_main the other new tests were
+  run on a build without the model's following of FP CSR writes (its rebuild did not
+  finish on the loaded machine), which ``dbg_abstract_fp`` needs; ``dbg_halt_resume`` and
+  ``dbg_ebreak_step`` were not rerun at edge_main with the new test bench.
 * The Q-channel agent keeps the cluster clock stopped only until the stop is ended; it has
   no minimum stopped time, so ``nj_quiesce`` followed at once by ``nj_unquiesce``
   (``power_quiesce``) stops the clock for a cycle at most; the auto-exit tests stop it for

@@ -726,18 +726,25 @@ assertions on).
   ``irq_lockstep`` 52, ``dbg_halt_resume`` 52, ``dbg_ebreak_step`` 54 and ``wake_latency``
   56 pass. ``dbg_ebreak_halt`` 78 fails as expected (cause 1); with the core's branch
   merged into a scratch copy it passes (cause 3, the ``ebreak`` then halts with cause 1).
-  At edge_main ``irq_lockstep`` 51 passes with the kernel fix; the edge_main runs of the
-  other tests of this list were not completed (the edge_main rebuild did not finish on the
-  loaded machine).
+  At edge_main, with the build of this test bench before the last model change (the
+  rebuild with it did not finish on the loaded machine): ``irq_lockstep`` 51, 54 and 57,
+  ``irq_gate_close`` 65, ``qch_irq_stopped`` 63, ``qch_dma_drain`` 59, ``dbg_step_spike``
+  69, ``dbg_ndmreset`` 73, ``dbg_halt_frep`` 67 (halt latency 15 cycles, 29 repetitions
+  issued), ``qch_host_stopped`` 57, ``power_quiesce`` 5 and ``wake_latency`` 55 pass; ``dbg_ebreak_halt`` 77 fails as
+  expected (cause 1: the ``ebreak`` waited past the 1024-cycle FP time-out, which aborted
+  the loop; 1978 repetitions discarded and followed by the model). ``dbg_abstract_fp`` was
+  not run at edge_main (it needs the model's FP CSR following, which that build lacks);
+  ``dbg_halt_resume`` and ``dbg_ebreak_step`` were run at sensor_node only.
 * Measured (sensor_node): ``irq_gate_close``: the core's clock-gate enable falls 22 cycles
   after the marker (24 in the first round, with L0 misses), the pin reaches the core complex
   in 3 cycles; at offsets -4 to 0 the gate never closes (the pending interrupt holds the
   enable), at +1 to +4 it closed and reopened; at every offset the interrupt is taken 3
   cycles after it reaches the core complex (``PERF irq_gate_wake_cycles_offset_*`` 3).
-  Q-channel: idle accept 6 to 7 cycles; ``qch_irq_stopped``: QACTIVE 56 cycles after the
+  The same figures at edge_main (calibration 22 cycles, 3-cycle pin latency, 3-cycle wake
+  at every offset). Q-channel: idle accept 6 to 7 cycles; ``qch_irq_stopped``: QACTIVE 56 cycles after the
   accept for an interrupt raised 40 SoC cycles after it, the clock restarted and the
   interrupt taken once; ``qch_dma_drain``: accepts after 256 to 750 cycles of drain, three
-  denials at the timeout. Debug (halt request to halted, ``nj_tb_dbg_mon``): 2 cycles for
+  denials at the timeout (edge_main: 147 to 737 cycles, three denials). Debug (halt request to halted, ``nj_tb_dbg_mon``): 2 cycles for
   a parked hart, 4 for a running hart or one in WFI, 6 in a load loop, 14 with an FREP
   abort (``dbg_halt_frep``: 30 of 6000 repetitions issued, the model dropped the other
   5970), 13 for the ``ebreak`` and halt request meeting with the core's fix;
