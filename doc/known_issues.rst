@@ -171,8 +171,7 @@ Verification not yet complete
   are covered by the designer's debug-module bench only.
 * ``dbg_abstract_fp`` was run at sensor_node only; at edge_main the other new tests were
   run on a build without the model's following of FP CSR writes (its rebuild did not
-  finish on the loaded machine), which ``dbg_abstract_fp`` needs; ``dbg_halt_resume`` and
-  ``dbg_ebreak_step`` were not rerun at edge_main with the new test bench.
+  finish on the loaded machine), which ``dbg_abstract_fp`` needs.
 * The Q-channel agent keeps the cluster clock stopped only until the stop is ended; it has
   no minimum stopped time, so ``nj_quiesce`` followed at once by ``nj_unquiesce``
   (``power_quiesce``) stops the clock for a cycle at most; the auto-exit tests stop it for

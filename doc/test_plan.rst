@@ -730,11 +730,12 @@ assertions on).
   rebuild with it did not finish on the loaded machine): ``irq_lockstep`` 51, 54 and 57,
   ``irq_gate_close`` 65, ``qch_irq_stopped`` 63, ``qch_dma_drain`` 59, ``dbg_step_spike``
   69, ``dbg_ndmreset`` 73, ``dbg_halt_frep`` 67 (halt latency 15 cycles, 29 repetitions
-  issued), ``qch_host_stopped`` 57, ``power_quiesce`` 5 and ``wake_latency`` 55 pass; ``dbg_ebreak_halt`` 77 fails as
-  expected (cause 1: the ``ebreak`` waited past the 1024-cycle FP time-out, which aborted
-  the loop; 1978 repetitions discarded and followed by the model). ``dbg_abstract_fp`` was
-  not run at edge_main (it needs the model's FP CSR following, which that build lacks);
-  ``dbg_halt_resume`` and ``dbg_ebreak_step`` were run at sensor_node only.
+  issued), ``qch_host_stopped`` 57, ``power_quiesce`` 5, ``wake_latency`` 55,
+  ``dbg_halt_resume`` 51 (halt latency 5 cycles for the running hart 0, 4 for hart 1 in
+  WFI) and ``dbg_ebreak_step`` 53 pass; ``dbg_ebreak_halt`` 77 fails as expected (cause 1:
+  the ``ebreak`` waited past the 1024-cycle FP time-out, which aborted the loop; 1978
+  repetitions discarded and followed by the model). ``dbg_abstract_fp`` was not run at
+  edge_main (it needs the model's FP CSR following, which that build lacks).
 * Measured (sensor_node): ``irq_gate_close``: the core's clock-gate enable falls 22 cycles
   after the marker (24 in the first round, with L0 misses), the pin reaches the core complex
   in 3 cycles; at offsets -4 to 0 the gate never closes (the pending interrupt holds the
