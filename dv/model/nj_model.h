@@ -190,6 +190,8 @@ class Dma {
   bool hart_irq(unsigned h);
   // Completes every launched transfer (end of test, observations of completion).
   void flush();
+  // Cluster reset: registers, queue and IDs to their reset values (memory kept).
+  void reset();
   // Memory behind the DMA port: the test bench agent's settings.
   void set_fill(bool f) { fill_ = f; }
   void add_error_range(uint32_t lo, uint32_t hi, unsigned resp);
@@ -321,6 +323,16 @@ class Hart {
   uint64_t f(unsigned r) const { return f_[r]; }
   // Debug following: a value a debugger wrote into the halted hart's FP register.
   void set_f(unsigned r, uint64_t v) { f_[r & 31u] = v; }
+  // Debug following: a CSR a debugger wrote (as an M-mode csrrw, with its side effects;
+  // an FP CSR write sets mstatus.FS to Dirty unless it is Off, debug chapter).
+  bool dbg_csr_write(uint32_t csr, uint32_t v) {
+    if (csr < 0x001 || csr > 0x003) return csr_write(csr, v);
+    if (csr != 0x002) fflags_ = v & 0x1fu;
+    if (csr == 0x002) frm_ = v & 7u;
+    if (csr == 0x003) frm_ = (v >> 5) & 7u;
+    if (mstatus_ & (3u << 13)) mstatus_ |= 3u << 13;
+    return true;
+  }
   bool lockstep = false;
   uint64_t stream_accesses = 0;  // stream pops and pushes (cover point)
   void set_lockstep(bool l) {
