@@ -14,14 +14,18 @@ file                             content
 ===============================  ==========================================================
 ``nj_core_pkg.sv``               core-internal types: decoded instruction, enums, CSR
                                  numbers
-``nj_core.sv``                   top: decode/execute register, execute muxes, status and
-                                 trace registers, wiring
+``nj_core.sv``                   top: decode/execute register, stage and unit instances,
+                                 register-file and CSR access muxes of Debug Mode
 ``nj_core_fetch.sv``             fetch stage: PC, park, redirects, fetch/decode register
 ``nj_core_decoder.sv``           instruction decoder (combinational)
 ``nj_core_decode.sv``            decode stage: bypass, hazards, interrupt insertion,
                                  static prediction
 ``nj_core_regfile.sv``           31 x 32 flop register file, two read and two write ports
 ``nj_core_scoreboard.sv``        busy bit per register and count of outstanding entries
+``nj_core_exec.sv``              execute stage: operand and result muxes, address adder,
+                                 and the instances of the ALU, execute control, data port,
+                                 CAQ, multiplier, divider, offload and stream configuration
+                                 registers, sync skid buffer and late write-back arbiter
 ``nj_core_alu.sv``               ALU and branch comparator
 ``nj_core_exec_ctrl.sv``         execute-stage control: exceptions, stalls, commit, fence,
                                  WFI, ``frep`` body window

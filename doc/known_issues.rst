@@ -49,8 +49,6 @@ Departures and limitations of built units
 * AXI: a manager's outstanding reads (and writes) go to one subordinate at a time, so the
   harts' shared external manager serializes when harts switch targets.
 * Control block: L1 misses are counted for the cluster, not per core (the L1 is shared).
-* Core: ``nj_core.sv`` is past the 600-line guideline (about 730 lines with the Debug Mode
-  wiring); the execute units' instances are to move into their own file.
 * TCDM: a bank's repair queue has one entry; a row corrected while it is full is repaired
   by the next sweep only (the scrubber is off after reset).
 * TCDM: enabling the MBIST port while TCDM accesses are in flight gives those accesses

@@ -15,5 +15,6 @@ nj_core_wb.sv
 nj_core_offload.sv
 nj_core_scfg.sv
 nj_core_status.sv
+nj_core_exec.sv
 nj_core_debug.sv
 nj_core.sv

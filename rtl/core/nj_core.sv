@@ -1,10 +1,11 @@
 // nj_core: RV32IMA/Zicsr machine-mode integer core, single issue, in order, three stages
 // (fetch, decode, execute), with FP offload, stream configuration port and late write-back.
 //
-// This file holds the decode/execute register, the execute operand and result muxes, the
-// registered status, performance and trace outputs, and the instances of the stages and
-// units. Latencies and hazards are described in
-// the core chapter: ALU back to back, multiply 3, TCDM load 5, branch penalties 0/1/2.
+// This file holds the decode/execute register and the instances of the fetch, decode and
+// execute stages (nj_core_exec: ALU, data port, multiplier, divider, offload, write-back),
+// the register file, CSR file, scoreboard, Debug Mode unit and the registered status,
+// performance and trace outputs. Latencies and hazards are described in the core chapter:
+// ALU back to back, multiply 3, TCDM load 5, branch penalties 0/1/2.
 // Handshakes: fetch (same-cycle L0 hit), TCDM (req/gnt, fixed-latency response), 32-bit
 // ports (valid/ready, in-order responses), offload (credits), sync (valid/ready through a
 // skid buffer), stream configuration (valid/ready, read data one cycle after acceptance),
@@ -73,9 +74,6 @@ module nj_core #(
 
   import nj_core_pkg::*;
 
-  localparam int unsigned MemOutstanding = 4;
-  localparam int unsigned CaqDepth = nj_pkg::CaqDepth;
-
   if (!nj_cfg_pkg::cfg_check(Cfg)) begin : gen_cfg_check
     $error("nj_core: invalid configuration");
   end
@@ -104,11 +102,6 @@ module nj_core #(
   logic             valid_e_q;
   nj_core_de_t      de_e_q;
   nj_core_de_t      de_d;
-  logic      [31:0] op_a_e;
-  logic      [31:0] op_b_e;
-  logic      [31:0] alu_result_e;
-  logic      [31:0] alu_sum_e;
-  logic             br_taken_e;
   logic      [31:0] result_e;
   logic             stall_e;
   logic             commit_e;
@@ -120,7 +113,6 @@ module nj_core #(
   logic      [31:0] redirect_target_e;
   logic             early_we_e;
   logic             sb_alloc_e;
-  logic             scfg_zero_e;
 
   // late write-back
   logic             wb_we;
@@ -151,52 +143,9 @@ module nj_core #(
   logic             fcsr_write;
   nj_core_memerr_t  memerr;
 
-  // units
-  logic             lsu_push;
-  nj_core_lsu_req_t lsu_req;
-  logic             lsu_push_ready;
-  logic             lsu_queue_empty;
-  logic             lsu_idle;
-  logic             lsu_wb_valid;
-  logic      [ 4:0] lsu_wb_rd;
-  logic      [31:0] lsu_wb_data;
-  logic             mul_start;
-  logic             mul_ready;
-  logic             mul_res_valid;
-  logic             mul_res_ready;
-  logic      [ 4:0] mul_res_rd;
-  logic      [31:0] mul_res_data;
-  logic             mul_busy;
-  logic             div_start;
-  logic             div_ready;
-  logic             div_res_valid;
-  logic             div_res_ready;
-  logic      [ 4:0] div_res_rd;
-  logic      [31:0] div_res_data;
-  logic             div_busy;
-  logic             off_push;
-  nj_pkg::nj_offload_req_t off_req;
-  logic             off_can_push;
-  logic             off_abort;
-  logic             off_abort_pending;
+  // execute units
+  logic             units_idle;
   logic             off_credits_all;
-  logic             caq_push;
-  nj_pkg::nj_tcdm_addr_t caq_addr;
-  logic [CaqDepth-1:0] caq_valid;
-  nj_pkg::nj_tcdm_addr_t [CaqDepth-1:0] caq_entries;
-  logic             caq_full;
-  logic             caq_empty;
-  logic             scfg_push;
-  nj_pkg::nj_scfg_req_t scfg_push_req;
-  logic             scfg_can_push;
-  logic             scfg_wb_valid;
-  logic             scfg_wb_ready;
-  logic      [ 4:0] scfg_wb_rd;
-  logic      [31:0] scfg_wb_data;
-  logic             scfg_busy;
-  logic             sync_out_valid;
-  logic             sync_out_ready;
-  nj_pkg::nj_sync_rsp_t sync_out;
   logic             wfi;
   logic             frep_window;
   logic             offload_stall;
@@ -323,111 +272,91 @@ module nj_core #(
   end
 
   // ---------------------------------------------------------------------------------------
-  // Execute
+  // Execute stage and its units
   // ---------------------------------------------------------------------------------------
-  always_comb begin : proc_operands_e
-    unique case (de_e_q.dec.op_a_sel)
-      OpASelPc: op_a_e = de_e_q.pc;
-      OpASelZero: op_a_e = '0;
-      default: op_a_e = de_e_q.rs1_val;
-    endcase
-    op_b_e = de_e_q.dec.op_b_imm ? de_e_q.dec.imm : de_e_q.rs2_val;
-  end
-
-  nj_core_alu u_alu (
-      .alu_op_i   (de_e_q.dec.alu_op),
-      .op_a_i     (op_a_e),
-      .op_b_i     (op_b_e),
-      .result_o   (alu_result_e),
-      .br_funct3_i(de_e_q.dec.funct3),
-      .br_a_i     (de_e_q.rs1_val),
-      .br_b_i     (de_e_q.rs2_val),
-      .br_taken_o (br_taken_e)
-  );
-
-  // Memory address and jalr target: a dedicated adder on the operand registers, without the
-  // ALU operand muxes in front of it (the address check and the trap redirect follow it).
-  assign alu_sum_e = de_e_q.rs1_val + de_e_q.dec.imm;
-
-  always_comb begin : proc_result_e
-    unique case (de_e_q.dec.fu)
-      FuJal, FuJalr: result_e = de_e_q.pc4;
-      FuCsr: result_e = csr_rdata;
-      FuScfg: result_e = '0;
-      default: result_e = alu_result_e;
-    endcase
-  end
-
-  nj_core_exec_ctrl #(
+  nj_core_exec #(
       .Cfg(Cfg)
-  ) u_exec_ctrl (
-      .clk_i              (clk_i),
-      .rst_ni             (rst_ni),
-      .valid_i            (valid_e_q),
-      .de_i               (de_e_q),
-      .alu_sum_i          (alu_sum_e),
-      .br_taken_i         (br_taken_e),
-      .fs_i               (fs),
-      .frm_i              (frm),
-      .trap_target_i      (trap_target),
-      .mepc_i             (mepc),
-      .irq_wake_i         (irq_wake),
-      .ebreakm_i          (dbg_ebreakm),
-      .halt_quiet_i       (dbg_halt_quiet),
-      .dbg_wake_i         (dbg_halt_pending),
-      .dbg_resume_i       (dbg_resume),
-      .dpc_i              (dbg_dpc),
-      .dbg_entry_wait_o   (dbg_entry_wait),
-      .dbg_entry_ebreak_o (dbg_entry_ebreak),
-      .dbg_enter_o        (dbg_enter),
-      .lsu_push_ready_i   (lsu_push_ready),
-      .lsu_queue_empty_i  (lsu_queue_empty),
-      .lsu_idle_i         (lsu_idle),
-      .mul_ready_i        (mul_ready),
-      .div_ready_i        (div_ready),
-      .sb_full_i          (sb_full),
-      .off_can_push_i     (off_can_push),
-      .off_abort_pending_i(off_abort_pending),
-      .off_credits_all_i  (off_credits_all),
-      .caq_full_i         (caq_full),
-      .scfg_can_push_i    (scfg_can_push),
-      .fpss_idle_i        (fpss_idle_i),
-      .streams_drained_i  (streams_drained_i),
-      .fetch_flush_done_i (fetch_flush_done_i),
-      .stall_o            (stall_e),
-      .commit_o           (commit_e),
-      .trap_o             (trap_e),
-      .trap_irq_o         (trap_irq_e),
-      .trap_code_o        (trap_code_e),
-      .trap_tval_o        (trap_tval_e),
-      .redirect_o         (redirect_e),
-      .redirect_target_o  (redirect_target_e),
-      .early_we_o         (early_we_e),
-      .sb_alloc_o         (sb_alloc_e),
-      .scfg_zero_o        (scfg_zero_e),
-      .lsu_push_o         (lsu_push),
-      .lsu_req_o          (lsu_req),
-      .off_push_o         (off_push),
-      .off_req_o          (off_req),
-      .off_abort_o        (off_abort),
-      .caq_push_o         (caq_push),
-      .caq_addr_o         (caq_addr),
-      .scfg_push_o        (scfg_push),
-      .scfg_req_o         (scfg_push_req),
-      .mul_start_o        (mul_start),
-      .div_start_o        (div_start),
-      .csr_en_o           (csr_en),
-      .csr_operand_o      (csr_operand),
-      .mret_o             (mret_e),
-      .fs_dirty_o         (fs_dirty),
-      .frm_write_o        (frm_write),
-      .fcsr_write_o       (fcsr_write),
-      .wfi_o              (wfi),
-      .frep_window_o      (frep_window),
-      .fetch_flush_o      (fetch_flush_o),
-      .offload_stall_o    (offload_stall)
+  ) u_exec (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .hart_idx_i          (hart_id_i[nj_pkg::HartIdxWidth-1:0]),
+      .valid_i             (valid_e_q),
+      .de_i                (de_e_q),
+      .stall_o             (stall_e),
+      .commit_o            (commit_e),
+      .redirect_o          (redirect_e),
+      .redirect_target_o   (redirect_target_e),
+      .result_o            (result_e),
+      .early_we_o          (early_we_e),
+      .sb_alloc_o          (sb_alloc_e),
+      .wfi_o               (wfi),
+      .frep_window_o       (frep_window),
+      .offload_stall_o     (offload_stall),
+      .units_idle_o        (units_idle),
+      .off_credits_all_o   (off_credits_all),
+      .wb_we_o             (wb_we),
+      .wb_rd_o             (wb_rd),
+      .wb_data_o           (wb_data),
+      .wb_release_o        (wb_release),
+      .wb_release_rd_o     (wb_release_rd),
+      .csr_rdata_i         (csr_rdata),
+      .fs_i                (fs),
+      .frm_i               (frm),
+      .trap_target_i       (trap_target),
+      .mepc_i              (mepc),
+      .irq_wake_i          (irq_wake),
+      .csr_en_o            (csr_en),
+      .csr_operand_o       (csr_operand),
+      .mret_o              (mret_e),
+      .fs_dirty_o          (fs_dirty),
+      .frm_write_o         (frm_write),
+      .fcsr_write_o        (fcsr_write),
+      .trap_o              (trap_e),
+      .trap_irq_o          (trap_irq_e),
+      .trap_code_o         (trap_code_e),
+      .trap_tval_o         (trap_tval_e),
+      .memerr_o            (memerr),
+      .sb_full_i           (sb_full),
+      .dbg_ebreakm_i       (dbg_ebreakm),
+      .dbg_halt_quiet_i    (dbg_halt_quiet),
+      .dbg_wake_i          (dbg_halt_pending),
+      .dbg_resume_i        (dbg_resume),
+      .dbg_dpc_i           (dbg_dpc),
+      .dbg_entry_wait_o    (dbg_entry_wait),
+      .dbg_entry_ebreak_o  (dbg_entry_ebreak),
+      .dbg_enter_o         (dbg_enter),
+      .fetch_flush_o       (fetch_flush_o),
+      .fetch_flush_done_i  (fetch_flush_done_i),
+      .tcdm_req_valid_o    (tcdm_req_valid_o),
+      .tcdm_req_o          (tcdm_req_o),
+      .tcdm_gnt_i          (tcdm_gnt_i),
+      .tcdm_rsp_i          (tcdm_rsp_i),
+      .periph_req_valid_o  (periph_req_valid_o),
+      .periph_req_o        (periph_req_o),
+      .periph_req_ready_i  (periph_req_ready_i),
+      .periph_rsp_i        (periph_rsp_i),
+      .ext_req_valid_o     (ext_req_valid_o),
+      .ext_req_o           (ext_req_o),
+      .ext_req_ready_i     (ext_req_ready_i),
+      .ext_rsp_i           (ext_rsp_i),
+      .offload_valid_o     (offload_valid_o),
+      .offload_req_o       (offload_req_o),
+      .offload_credit_cnt_i(offload_credit_cnt_i),
+      .sync_valid_i        (sync_valid_i),
+      .sync_rsp_i          (sync_rsp_i),
+      .sync_ready_o        (sync_ready_o),
+      .fpss_idle_i         (fpss_idle_i),
+      .streams_drained_i   (streams_drained_i),
+      .caq_retire_cnt_i    (caq_retire_cnt_i),
+      .scfg_valid_o        (scfg_valid_o),
+      .scfg_req_o          (scfg_req_o),
+      .scfg_ready_i        (scfg_ready_i),
+      .scfg_rsp_i          (scfg_rsp_i)
   );
 
+  // ---------------------------------------------------------------------------------------
+  // CSR file and scoreboard (shared with decode and Debug Mode)
+  // ---------------------------------------------------------------------------------------
   nj_core_csr #(
       .Cfg(Cfg)
   ) u_csr (
@@ -479,166 +408,9 @@ module nj_core #(
   );
 
   // ---------------------------------------------------------------------------------------
-  // Execute units
-  // ---------------------------------------------------------------------------------------
-  nj_core_lsu #(
-      .MemOutstanding(MemOutstanding),
-      .CaqDepth      (CaqDepth)
-  ) u_lsu (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .hart_idx_i        (hart_id_i[nj_pkg::HartIdxWidth-1:0]),
-      .push_valid_i      (lsu_push),
-      .push_ready_o      (lsu_push_ready),
-      .push_req_i        (lsu_req),
-      .caq_valid_i       (caq_valid),
-      .caq_addr_i        (caq_entries),
-      .tcdm_req_valid_o  (tcdm_req_valid_o),
-      .tcdm_req_o        (tcdm_req_o),
-      .tcdm_gnt_i        (tcdm_gnt_i),
-      .tcdm_rsp_i        (tcdm_rsp_i),
-      .periph_req_valid_o(periph_req_valid_o),
-      .periph_req_o      (periph_req_o),
-      .periph_req_ready_i(periph_req_ready_i),
-      .periph_rsp_i      (periph_rsp_i),
-      .ext_req_valid_o   (ext_req_valid_o),
-      .ext_req_o         (ext_req_o),
-      .ext_req_ready_i   (ext_req_ready_i),
-      .ext_rsp_i         (ext_rsp_i),
-      .wb_valid_o        (lsu_wb_valid),
-      .wb_rd_o           (lsu_wb_rd),
-      .wb_data_o         (lsu_wb_data),
-      .memerr_o          (memerr),
-      .queue_empty_o     (lsu_queue_empty),
-      .idle_o            (lsu_idle)
-  );
-
-  nj_core_caq #(
-      .Depth(CaqDepth)
-  ) u_caq (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .push_i     (caq_push),
-      .push_addr_i(caq_addr),
-      .retire_cnt_i(caq_retire_cnt_i),
-      .valid_o    (caq_valid),
-      .addr_o     (caq_entries),
-      .full_o     (caq_full),
-      .empty_o    (caq_empty)
-  );
-
-  nj_core_mul u_mul (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .start_i       (mul_start),
-      .start_ready_o (mul_ready),
-      .op_i          (de_e_q.dec.funct3[1:0]),
-      .op_a_i        (de_e_q.rs1_val),
-      .op_b_i        (de_e_q.rs2_val),
-      .rd_i          (de_e_q.dec.rd),
-      .result_valid_o(mul_res_valid),
-      .result_ready_i(mul_res_ready),
-      .result_rd_o   (mul_res_rd),
-      .result_data_o (mul_res_data),
-      .busy_o        (mul_busy)
-  );
-
-  nj_core_div u_div (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .start_i       (div_start),
-      .start_ready_o (div_ready),
-      .op_i          (de_e_q.dec.funct3[1:0]),
-      .op_a_i        (de_e_q.rs1_val),
-      .op_b_i        (de_e_q.rs2_val),
-      .rd_i          (de_e_q.dec.rd),
-      .result_valid_o(div_res_valid),
-      .result_ready_i(div_res_ready),
-      .result_rd_o   (div_res_rd),
-      .result_data_o (div_res_data),
-      .busy_o        (div_busy)
-  );
-
-  nj_core_offload #(
-      .Depth(Cfg.OffloadDepth)
-  ) u_offload (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .push_i         (off_push),
-      .push_req_i     (off_req),
-      .can_push_o     (off_can_push),
-      .abort_req_i    (off_abort),
-      .abort_pending_o(off_abort_pending),
-      .offload_valid_o(offload_valid_o),
-      .offload_req_o  (offload_req_o),
-      .credit_cnt_i   (offload_credit_cnt_i),
-      .credits_all_o  (off_credits_all)
-  );
-
-  nj_core_scfg u_scfg (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_i      (scfg_push),
-      .push_req_i  (scfg_push_req),
-      .push_rd_i   (de_e_q.dec.rd),
-      .can_push_o  (scfg_can_push),
-      .scfg_valid_o(scfg_valid_o),
-      .scfg_req_o  (scfg_req_o),
-      .scfg_ready_i(scfg_ready_i),
-      .scfg_rsp_i  (scfg_rsp_i),
-      .wb_valid_o  (scfg_wb_valid),
-      .wb_ready_i  (scfg_wb_ready),
-      .wb_rd_o     (scfg_wb_rd),
-      .wb_data_o   (scfg_wb_data),
-      .busy_o      (scfg_busy)
-  );
-
-  nj_skid_buffer #(
-      .data_t(nj_pkg::nj_sync_rsp_t)
-  ) u_sync_skid (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (sync_valid_i),
-      .in_ready_o (sync_ready_o),
-      .in_data_i  (sync_rsp_i),
-      .out_valid_o(sync_out_valid),
-      .out_ready_i(sync_out_ready),
-      .out_data_o (sync_out)
-  );
-
-  nj_core_wb u_wb (
-      .lsu_valid_i   (lsu_wb_valid),
-      .lsu_rd_i      (lsu_wb_rd),
-      .lsu_data_i    (lsu_wb_data),
-      .mul_valid_i   (mul_res_valid),
-      .mul_ready_o   (mul_res_ready),
-      .mul_rd_i      (mul_res_rd),
-      .mul_data_i    (mul_res_data),
-      .div_valid_i   (div_res_valid),
-      .div_ready_o   (div_res_ready),
-      .div_rd_i      (div_res_rd),
-      .div_data_i    (div_res_data),
-      .scfg_valid_i  (scfg_wb_valid),
-      .scfg_ready_o  (scfg_wb_ready),
-      .scfg_rd_i     (scfg_wb_rd),
-      .scfg_data_i   (scfg_wb_data),
-      .sync_valid_i  (sync_out_valid),
-      .sync_ready_o  (sync_out_ready),
-      .sync_rd_i     (sync_out.rd),
-      .sync_data_i   (sync_out.data),
-      .sync_discard_i(sync_out.discard),
-      .rf_we_o       (wb_we),
-      .rf_rd_o       (wb_rd),
-      .rf_data_o     (wb_data),
-      .release_o     (wb_release),
-      .release_rd_o  (wb_release_rd)
-  );
-
-  // ---------------------------------------------------------------------------------------
   // Debug Mode: halt points, dcsr/dpc/dscratch0, abstract register accesses
   // ---------------------------------------------------------------------------------------
-  assign core_quiet = sb_empty && lsu_idle && !mul_busy && !div_busy && !scfg_busy &&
-      off_credits_all;
+  assign core_quiet = sb_empty && units_idle && off_credits_all;
 
   nj_core_debug #(
       .Cfg(Cfg)
@@ -694,7 +466,7 @@ module nj_core #(
       .rst_ni        (rst_ni),
       .wfi_i         (wfi),
       .irq_wake_i    (irq_wake || dbg_halt_pending),
-      .quiet_i       (sb_empty && lsu_idle && !mul_busy && !div_busy && !scfg_busy && !valid_e_q),
+      .quiet_i       (sb_empty && units_idle && !valid_e_q),
       .parked_i      (parked),
       .commit_i      (commit_e),
       .trap_i        (trap_e),
@@ -717,7 +489,7 @@ module nj_core #(
 
   // Inputs the core does not use.
   logic unused_inputs;
-  assign unused_inputs = caq_empty ^ scfg_zero_e ^ ^hart_ctrl_i.msip ^ ^hart_ctrl_i.mtip ^
+  assign unused_inputs = ^hart_ctrl_i.msip ^ ^hart_ctrl_i.mtip ^
       hart_ctrl_i.meip ^ hart_ctrl_i.wake_irq ^ hart_ctrl_i.dma_irq ^ ^hart_id_i[31:3];
 
 endmodule

@@ -17,10 +17,12 @@ bind nj_core nj_core_checker #(
     .scfg_req_i        (scfg_req_o),
     .scfg_ready_i      (scfg_ready_i),
     .offload_valid_i   (offload_valid_o),
-    .credits_i         (($clog2(Cfg.OffloadDepth + 1))'(Cfg.OffloadDepth) - u_offload.held),
+    .credits_i         (($clog2(Cfg.OffloadDepth + 1))'(Cfg.OffloadDepth) -
+                        u_exec.u_offload.held),
     .fetch_valid_i     (fetch_req_o.valid),
     .parked_i          (status_o.parked),
-    .wb_grants_i       ({mul_res_ready, div_res_ready, scfg_wb_ready, sync_out_ready}),
+    .wb_grants_i       ({u_exec.mul_res_ready, u_exec.div_res_ready, u_exec.scfg_wb_ready,
+                         u_exec.sync_out_ready}),
     .sb_alloc_i        (sb_alloc_e),
     .sb_alloc_rd_i     (de_e_q.dec.rd),
     .sb_release_i      (wb_release),
@@ -32,7 +34,7 @@ bind nj_core nj_core_checker #(
     .rf_wr1_rd_i       (wb_rd),
     .commit_i          (commit_e),
     .trap_i            (trap_e),
-    .caq_push_i        (caq_push),
-    .caq_full_i        (caq_full),
-    .caq_used_i        (u_caq.used)
+    .caq_push_i        (u_exec.caq_push),
+    .caq_full_i        (u_exec.caq_full),
+    .caq_used_i        (u_exec.u_caq.used)
 );
