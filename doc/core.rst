@@ -408,7 +408,10 @@ Specified in the debug chapter; summary of the core's side. Ports: ``dbg_req_i``
   ``dcsr.ebreakm`` is a halt point in execute. A halt point neither traps nor commits: it
   waits in execute until the core is quiet (scoreboard empty, data port idle, multiplier,
   divider and stream configuration idle, all offload credits back, FP subsystem idle for
-  two registered cycles), then writes ``dpc`` and ``dcsr.cause``, redirects fetch (which
+  two registered cycles), then writes ``dpc`` (its PC) and ``dcsr.cause`` (3 if the
+  registered halt request is high at entry, also for an ``ebreak`` or a step's halt point
+  it reached while waiting; else 1 for an ``ebreak``; else the cause of the mark), as the
+  specification's priority of entry causes requires, redirects fetch (which
   discards fetch and decode) and sets the halted state. A halt request also ends WFI.
   A parked hart with a halt request enters Debug Mode at once with ``dpc`` = the boot
   address and leaves the park state.

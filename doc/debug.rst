@@ -330,10 +330,15 @@ The core enters Debug Mode at an instruction boundary, from one of:
   rule), and the step completes when the loop has finished. A stepped ``wfi`` completes
   at once (it acts as ``nop``).
 
-Priority when several causes meet at the same instruction: ``ebreak`` (1) over halt
-request (3) over step (4); the specification's table puts halt request above ``ebreak``,
-but here the ``ebreak`` in execute is always decided before the next instruction, which
-carries the halt request, can enter execute. A pending interrupt is never taken on an
+Priority when several causes meet at the same instruction, as in the specification's table
+of the reasons for entering Debug Mode: halt request (3) over ``ebreak`` (1) over step (4).
+The cause is decided when the halt point enters Debug Mode: if the registered halt request
+is high then, ``dcsr.cause`` is 3, whether the request marked the instruction in decode or
+rose while an ``ebreak`` (or the halt point that ends a step) waited in execute for the core
+to be quiet. ``dpc`` is the halt point's PC in every case: the ``ebreak`` has not executed,
+so after the resume it executes and, with ``ebreakm`` still set, enters Debug Mode again
+with cause 1. A halt point that enters with cause 3 counts as a halt request for the FP
+abort below. A pending interrupt is never taken on an
 instruction marked as a halt point: Debug Mode has priority over interrupts, and
 interrupts are masked while halted.
 
@@ -359,7 +364,7 @@ without writing it), instructions already issued complete, the stream units are 
 loop is not resumed: after the resume the hart continues at ``dpc`` (after the loop body);
 FP registers hold the results of the repetitions that issued before the abort.
 
-On ``ebreak`` and step no abort is raised: the FP subsystem completes everything offloaded,
+On ``ebreak`` and step without a pending halt request no abort is raised: the FP subsystem completes everything offloaded,
 including an FREP loop, before the hart reports halted. On any cause, if the FP subsystem is
 still not idle 1024 cycles after the halt point reached execute (for example an FP
 instruction waits for a stream element that never arrives), the abort is raised as above,
@@ -474,7 +479,12 @@ What was run
   ``mhartid``, ``dscratch0``, ``ebreak`` with ``ebreakm`` (cause 1, ``dpc`` = the
   ``ebreak``), a single step (cause 4, ``dpc`` = the next instruction, exactly one
   instruction executed), halt in a clock-gated WFI (the ``wfi`` completes); the program
-  checks what the bench saw.
+  checks what the bench saw. ``dbg_prio`` checks the entry priority at one instruction with
+  ``ebreakm`` set: a halt request rising while the ``ebreak`` waits in decode (behind a
+  divide stalled in execute) and one rising while the ``ebreak`` already waits in execute
+  (for the divider) both give cause 3 with ``dpc`` = the ``ebreak``; resumed there, the
+  ``ebreak`` enters with cause 1 and the same ``dpc``. Before the fix of the priority the
+  second order gave cause 1.
 * Designer smoke benches (build area, not in the suite): ``nj_debug`` alone with
   behavioural harts and two clocks (every ``dmcontrol``/``dmstatus`` field used here,
   ``hartsel`` width, nonexistent harts, have-reset and its acknowledge, halt, ``haltsum0``,

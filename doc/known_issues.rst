@@ -114,8 +114,6 @@ Departures and limitations of built units
   Access and no Access Memory command, so the module does not meet that document's
   minimum of one memory access mechanism; a debugger reaches memory through the host AXI
   slave. No triggers, hart array mask, halt groups, halt on reset or hart reset.
-* Debug: ``ebreak`` with ``dcsr.ebreakm`` takes priority over a halt request arriving at
-  the same instruction (the specification's table puts the halt request first).
 * Debug: transactions outstanding on the cluster's AXI ports when ``ndmreset`` rises are
   dropped (both sides of the AXI CDC bridges are reset).
 

@@ -4,7 +4,7 @@
 //
 // Halt points: haltreq (registered once) or a completed single step mark the next
 // instruction entering execute (halt_pending_o, decided in decode); ebreak with
-// dcsr.ebreakm is decided in execute. Execute holds the halt point until halt_quiet_i, then
+// dcsr.ebreakm is decided in execute. dcsr.cause at entry: haltreq over ebreak over step. Execute holds the halt point until halt_quiet_i, then
 // pulses enter_i; a parked hart halts directly. Resume: once per rising resumereq level,
 // one-cycle resume_o (execute redirects fetch to dpc). Abstract accesses: four-phase with
 // the debug module (cmd_valid held until cmd_ack, cmd_ack held until cmd_valid falls);
@@ -102,6 +102,7 @@ module nj_core_debug #(
   logic            [63:0] fp_wdata_q;
 
   logic                   park_halt;
+  logic             [2:0] entry_cause;
   logic                   resume;
   logic                   cmd_start;
   logic                   is_gpr;
@@ -122,6 +123,11 @@ module nj_core_debug #(
   // Halt, resume and step
   // ---------------------------------------------------------------------------------------
   assign park_halt = parked_i && haltreq_q && !halted_q;
+  // Cause of the halt point in execute, in the specification's priority: a halt request
+  // pending at entry (also one that arrived while an ebreak or a step's halt point waited
+  // for the core to be quiet), then ebreak, then the cause recorded with the mark.
+  assign entry_cause = haltreq_q ? DbgCauseHaltreq :
+                       (entry_ebreak_i ? DbgCauseEbreak : mark_cause_q);
   assign resume = halted_q && dbg_req_i.resumereq && !resume_seen_q && (state_q == CmdIdle);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : proc_halt_regs
@@ -157,8 +163,7 @@ module nj_core_debug #(
         halted_q    <= 1'b1;
         step_q      <= 1'b0;
         step_sent_q <= 1'b0;
-        cause_q     <= park_halt ? DbgCauseHaltreq :
-                       (entry_ebreak_i ? DbgCauseEbreak : mark_cause_q);
+        cause_q     <= park_halt ? DbgCauseHaltreq : entry_cause;
       end else if (resume) begin
         halted_q      <= 1'b0;
         resume_seen_q <= 1'b1;
@@ -192,7 +197,7 @@ module nj_core_debug #(
       end
       if (halted_q || !entry_wait_i) begin
         abort_q <= 1'b0;
-      end else if ((!entry_ebreak_i && (mark_cause_q == DbgCauseHaltreq) && frep_active_q) ||
+      end else if (((entry_cause == DbgCauseHaltreq) && frep_active_q) ||
                    (drain_cnt_q == DrainWidth'(DrainLimit))) begin
         abort_q <= 1'b1;
       end

@@ -1,4 +1,4 @@
-// Debug sequence of tb_core (included in the module; +dbg with the dbg_seq program): drives
+// Debug sequence of tb_core (included in the module; +dbg_seq with the dbg_seq program): drives
 // the core's debug port as the debug module does (levels, four-phase abstract access) and
 // checks what the debug chapter specifies; reports halt, resume and access latencies.
 
@@ -84,7 +84,7 @@ initial begin
   longint unsigned c0;
   dbg_errors = 0;
   dbg_req = '0;
-  if ($test$plusargs("dbg")) begin
+  if ($test$plusargs("dbg_seq")) begin
     // 1: halt the parked hart right after reset
     @(posedge rst_n);
     repeat (1) @(posedge clk);

@@ -300,5 +300,6 @@ module tb_core;
 
   `include "nj_core_tb_ctrl.svh"
   `include "nj_core_tb_dbg.svh"
+  `include "nj_core_tb_dbg_prio.svh"
 
 endmodule

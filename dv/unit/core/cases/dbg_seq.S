@@ -1,5 +1,5 @@
 /* bench: no-spike. Debug Mode bring-up (debug chapter), with the bench's debug sequence
-   (+dbg): halt of the parked hart (dpc = boot address), halt request on a running loop
+   (+dbg_seq): halt of the parked hart (dpc = boot address), halt request on a running loop
    (cause 3), abstract GPR and CSR reads and writes, ebreak with dcsr.ebreakm (cause 1,
    dpc = the ebreak), single step (cause 4, dpc = next instruction), halt in WFI (the wfi
    completes, dpc = wfi + 4). The bench reports what it saw in registers: s5 cause of the
