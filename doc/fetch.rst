@@ -111,7 +111,7 @@ no other line can go and the same line also missed in the previous cycle, so the
 fall-through fetch never replaces the loop's first line. A loop of up to ``Cfg.L0Lines``
 lines therefore runs from the L0 after its first iteration (the fetch bench measures zero
 misses and zero stall cycles in iterations three to six of a four-line loop, and one miss of
-four stall cycles per iteration for a six-line loop), and a real exit from a loop that fills
+three stall cycles per iteration for a six-line loop), and a real exit from a loop that fills
 the L0 pays one extra cycle on its first miss.
 
 The request register (``l1_req_valid_o``, ``l1_req_o``) is a flop pair. When it is empty
@@ -123,8 +123,14 @@ The loaded entry becomes Requested; an allocated entry that is not loaded become
 
 A response (``l1_rsp_i.valid``) whose address matches a Requested entry writes the line,
 its ``err`` bit and the Valid state; responses are never back-pressured. A response that
-matches no Requested entry is ignored (the checker flags it). The response is not
-forwarded to the core in its arrival cycle: the line is hit from the next cycle on.
+matches no Requested entry is ignored (the checker flags it). When the core's fetch waits
+for that entry's line (the entry matches the fetch PC's line and is not yet Valid), the
+response is forwarded to the core in its arrival cycle: ``fetch_rsp_o`` is valid with word
+``addr[4:2]`` of ``l1_rsp_i.data`` and ``err`` = ``l1_rsp_i.err``. The forward comes from
+the L1's response register and uses the entry comparison that writes the line, so it adds
+a 256-to-32-bit word select beside the hit path, not a tag compare. A forward is not a hit
+for the running loop, recency and ``pf`` bookkeeping; the line is hit from the next cycle
+on.
 
 ``l0_miss_o`` is a registered pulse, one per demand allocation (case 1).
 
@@ -235,13 +241,17 @@ Write cycle: when an entry is in Write (the lowest-numbered one is taken), no lo
 granted in s0 in that cycle (the signal comes from the entry state flops). Without an
 error, the victim way of the set is written (data and meta with freshly computed parity),
 its valid bit set and the pseudo-LRU updated. With an error nothing is written or
-allocated. The entry moves to Respond. In the next cycle s1 is empty (nothing was
-granted), so the Respond entry loads the response register: its line, address and error
-to every port in its mask (an empty mask sends nothing). The entry becomes Free.
+allocated. If s1 is empty in the write cycle and no entry is in Respond, the entry loads
+the response register in the write cycle itself, from its line buffer (a register): its
+line, address and error to every port in its mask (an empty mask sends nothing), and the
+entry becomes Free. Otherwise (s1 holds a lookup, whose hit response or merge into this
+entry is decided in this cycle) the entry moves to Respond; in the next cycle s1 is empty
+(nothing was granted in the write cycle), so the Respond entry loads the response register
+and becomes Free.
 
 A lookup in s1 during the write cycle read the SRAMs before the write, so for the line
-being written it misses and merges into the entry, which still receives it in the
-response. A lookup granted after the write cycle reads the written line. Hence a line is
+being written it misses and merges into the entry, which then responds from Respond and
+still includes it in the response. A lookup granted after the write cycle reads the written line. Hence a line is
 never in two ways and never in the cache and a miss entry at once, except for this one
 merge window.
 
@@ -309,16 +319,20 @@ L0 hit                                  0                   combinational
 ``l1_req_valid_o``, granted (s0)        1
 s1 compare                              2
 ``l0_rsp_o`` valid (L1 hit)             3                   L1 hit latency 2 cycles
-L0 hit after an L1 hit                  4                   L0 miss penalty 4 cycles
+fetch answered (forward of the          3                   L0 miss penalty 3 cycles
+response), after an L1 hit
 ``ar_valid`` (L1 miss), accepted        3
 R beats                                 3+d .. 6+d
 write cycle                             7+d
-``l0_rsp_o`` valid (L1 miss)            9+d                 L1 miss latency 8+d
-L0 hit after an L1 miss                 10+d
+``l0_rsp_o`` valid (L1 miss)            8+d                 L1 miss latency 7+d
+fetch answered (forward), after an      8+d                 L0 miss penalty 8+d
+L1 miss
 ======================================  ==================  ==========================
 
-L1 hit latency is counted from the request handshake to the response valid cycle (2);
-L1 miss latency likewise (``8 + d``). A lookup that merges into an entry receives the
+The miss rows assume s1 is empty in the write cycle (no lookup granted in the cycle
+before it); otherwise the response and the forward come one cycle later. L1 hit latency is
+counted from the request handshake to the response valid cycle (2); L1 miss latency
+likewise (``7 + d``). A lookup that merges into an entry receives the
 entry's response, at least two cycles after its own handshake. Back-to-back L0 hits
 sustain one instruction per cycle; L1 hits sustain one lookup per cycle across all ports.
 
@@ -373,11 +387,8 @@ in a bench) check:
 Limitations
 -----------
 
-* With its own prefetch the L0 holds loops of up to three lines (24 instructions)
-  without misses; a loop of four or more lines misses in the L0 each iteration and is
-  served by L1 hits (4 cycles each).
-* A response is not forwarded to the core in its arrival cycle (one cycle of the miss
-  penalty).
+* A loop of more than ``Cfg.L0Lines`` lines misses in the L0 at its head in each
+  iteration and is served by an L1 hit (3 stall cycles).
 * Both prefetchers stop at a 4 KiB boundary; straight-line code crossing it takes a
   demand miss.
 * Parity detects single-bit errors per word or tag; two errors in one word, or in a word
@@ -400,9 +411,12 @@ What a unit bench can rely on
   ``gen_way[w].u_meta_sram`` of the L1 (one bit in one way and set until that line is
   refilled: a data bit and its parity bit in the meta word cancel) is detected and
   repaired by a refill; the core still receives the correct instruction.
-* Measured by the designer's smoke run (sensor_node and edge_main, AXI memory with an AR
-  handshake to first beat of 6 cycles, beats back to back): L0 miss with L1 hit 4 stall
-  cycles, L0 miss with L1 miss 16 stall cycles (``10 + d``), the next line after a miss
-  0 stall cycles; 512 straight-line instructions (64 lines) at one fetch per cycle take
-  574 cycles cold (62 stall cycles, edge_main) and 516 cycles from the L1 (4 stall
-  cycles). The unit bench measures these independently.
+* Measured by the fetch unit bench (``dv/unit/fetch`` and ``dv/unit/fetch_sensor_node``,
+  seeds 1, 4 and 2, AXI memory with an AR handshake to first beat of ``d`` = 6 cycles,
+  beats back to back), the same at both configurations: L0 miss with L1 hit 3 stall
+  cycles, L0 miss with L1 miss 14 stall cycles (``8 + d``), the next line after a miss 0
+  stall cycles, L1 hit latency 2 and L1 miss latency 13 cycles (``7 + d``), a six-line
+  loop one L0 miss of 3 stall cycles per iteration. Before the forward of the response
+  and the write-cycle response the same runs gave 4, 16, 0, 2, 14 and 4 cycles. The
+  designer's earlier smoke figures for 512 straight-line instructions (574 cycles cold,
+  516 from the L1, edge_main) are from before the change and were not measured again.

@@ -22,10 +22,12 @@ Departures and limitations of built units
   SIMD instructions (ISA chapter) have no compare, classify or conversion.
 * FPU: a second division behind a busy divider holds FPU issue until the divider takes it.
 * Fetch: a loop of more than four lines takes one L0 miss per iteration (its first line,
-  four stall cycles from the L1); loops of up to four lines run from the L0 after their
+  three stall cycles from the L1); loops of up to four lines run from the L0 after their
   first iteration (fetch chapter, running loop).
-* Fetch: an L1 response is not forwarded to the core in its arrival cycle (one cycle of
-  every L0 miss).
+* Fetch: the forward of an L1 response to the core in its arrival cycle (L0) and the refill
+  response in the write cycle (L1) are not yet timed by synthesis (``nj_core_complex`` and
+  ``nj_l1_icache`` partitions not rerun); both start at registers (the L1 response
+  register, the miss entry's line buffer).
 * Fetch: both prefetchers stop at a 4 KiB boundary; straight-line code crossing it takes a
   demand miss.
 * Fetch: parity detects one error per 32-bit word or tag, not two.

@@ -7,13 +7,14 @@
 // every L1 response (never back-pressured) has a home; a line is requested at most once.
 // L1 requests leave the request register (valid/ready, stable until accepted); an
 // allocation is sent in the next cycle when the register is free. A response writes its
-// entry and hits from the next cycle on. Error lines return err with the instruction.
-// Loops: a hit on a lower line than the previous hit records the running loop (that line
-// to the previous one) when it has at most Cfg.L0Lines lines; a hit outside it ends it. Its lines are never replaced by a
-// prefetch, and by a demand miss only when no other line can go and the miss is held for a
-// second cycle: the core's one-cycle fetch past the loop's backward branch (redirected at
-// decode) never evicts the loop, so a loop of Cfg.L0Lines lines runs from the L0 after its
-// first iteration. A real loop exit pays one cycle for it.
+// entry, is forwarded to the core in its arrival cycle when the core waits for that line
+// (from the L1's response register) and hits from the next cycle on. Error lines return
+// err with the instruction. Loops: a hit on a lower line than the previous hit records the
+// running loop (that line to the previous one) if it has at most Cfg.L0Lines lines; a hit
+// outside it ends it. Its lines are never replaced by a prefetch, and by a demand miss only
+// when no other line can go and the miss is held for a second cycle: the core's one-cycle
+// fetch past the loop's backward branch never evicts the loop, so a loop of Cfg.L0Lines
+// lines runs from the L0 after its first iteration (a real loop exit pays one cycle).
 // flush_i (level, fence.i): drain outstanding responses, invalidate, raise
 // l1_flush_req_o until the l1_flush_ack_i pulse, then pulse flush_done_o. l0_miss_o
 // pulses once per demand allocation.
@@ -138,11 +139,24 @@ module nj_l0
   assign hit_pf = hit && (|(cur_hit & entry_pf_q));
 
   // ---------------------------------------------------------------------------------------
-  // Same-cycle answer to the core
+  // Same-cycle answer to the core: a Valid entry, or the L1 response arriving for the entry
+  // the core waits for (forwarded from the L1's response register in its arrival cycle; the
+  // response match is the entry compare the write of the line uses, so the forward adds
+  // only the word select of the response line). A forward is not a hit for the loop,
+  // recency and prefetch bookkeeping: the line is hit from the next cycle on, as before.
   // ---------------------------------------------------------------------------------------
+  logic [Lines-1:0] rsp_match;
+  logic             fwd;
+
+  assign fwd = lookup_en && (|(cur_wait & rsp_match));
+
   always_comb begin : proc_fetch_rsp
     fetch_rsp_o = '0;
-    fetch_rsp_o.valid = hit;
+    fetch_rsp_o.valid = hit || fwd;
+    if (fwd) begin
+      fetch_rsp_o.instr = l1_rsp_i.data[32*fetch_word+:32];
+      fetch_rsp_o.err   = l1_rsp_i.err;
+    end
     for (int unsigned e = 0; e < Lines; e++) begin
       if (cur_hit[e]) begin
         fetch_rsp_o.instr = fetch_rsp_o.instr | entry_data_q[e][32*fetch_word+:32];
@@ -360,8 +374,7 @@ module nj_l0
   // ---------------------------------------------------------------------------------------
   // Entry state
   // ---------------------------------------------------------------------------------------
-  logic [Lines-1:0] rsp_match;
-  logic             drain_done;
+  logic drain_done;
 
   always_comb begin : proc_rsp_match
     for (int unsigned e = 0; e < Lines; e++) begin

@@ -7,11 +7,14 @@
 // register (bypassed in the allocation cycle when the register is free and nothing is
 // queued), collects R beats into its line buffer (r_ready is always high), then requests
 // the write cycle (wr_valid_o, from entry state flops only). The cache performs the write
-// in that same cycle and grants no lookup, so in the next cycle the entry answers through
-// rsp_* (rsp_valid_o) to every requester in its mask and becomes free. An SLVERR or
-// DECERR beat makes the line an error line (wr_err_o, rsp_err_o); wr_pf_o marks a line no
-// L0 asked for. Latency: AR register one cycle after allocation; write cycle one cycle
-// after the last beat; response one cycle later.
+// in that same cycle and grants no lookup. When s1 is empty in the write cycle (no hit
+// response and no merge can come from it) and no entry responds, the entry answers through
+// rsp_* (rsp_valid_o) in the write cycle itself, from its line buffer, and becomes free;
+// otherwise it answers in the next cycle, when s1 is empty. The response goes to every
+// requester in the mask. An SLVERR or DECERR beat makes the line an error line (wr_err_o,
+// rsp_err_o); wr_pf_o marks a line no L0 asked for. Latency: AR register one cycle after
+// allocation; write cycle and response one cycle after the last beat (one more when s1 was
+// busy in the write cycle).
 module nj_l1_icache_mshr
   import nj_pkg::*;
 #(
@@ -120,6 +123,12 @@ module nj_l1_icache_mshr
       free_count      = free_count + CountWidth'(is_free[e]);
     end
   end
+
+  // The write-cycle entry responds at once unless s1 holds a lookup (a hit response or a
+  // merge into the entry is decided there in this cycle) or an entry responds already.
+  logic rsp_in_write;
+
+  assign rsp_in_write = (|is_write) && !s1_valid_i && !(|is_respond);
 
   // A lookup in s1 may claim one entry at the end of this cycle; a lookup granted now
   // reaches s1 in the next cycle and must still find one.
@@ -239,7 +248,7 @@ module nj_l1_icache_mshr
         end
         MissWrite: begin
           if (write_first[e]) begin
-            state_d[e] = MissRespond;
+            state_d[e] = rsp_in_write ? MissFree : MissRespond;
           end
         end
         MissRespond: begin
@@ -319,7 +328,7 @@ module nj_l1_icache_mshr
         // No L0 has asked for the line yet: it was brought in by a prefetch.
         wr_pf_o   = wr_pf_o | !(|mask_q[e]);
       end
-      if (is_respond[e]) begin
+      if (is_respond[e] || (rsp_in_write && write_first[e])) begin
         rsp_line_o = rsp_line_o | line_q[e];
         rsp_data_o = rsp_data_o | data_q[e];
         rsp_err_o  = rsp_err_o | err_q[e];
@@ -329,6 +338,6 @@ module nj_l1_icache_mshr
   end
 
   assign wr_valid_o  = |is_write;
-  assign rsp_valid_o = |is_respond;
+  assign rsp_valid_o = (|is_respond) || rsp_in_write;
 
 endmodule

@@ -3,7 +3,8 @@
 // Checks the L1 request handshake (valid held, payload stable until ready), the one-hot
 // selects (hit entry, response match, allocation victim, queued request), that no line is
 // held by two entries, that every L1 response answers a Requested entry, that a hit is only
-// answered to a valid fetch, and the flush handshake with the core and the L1.
+// answered to a valid fetch, that an answer without a Valid entry is the forward of the
+// arriving response, and the flush handshake with the core and the L1.
 module nj_l0_checker
   import nj_pkg::*;
 #(
@@ -32,6 +33,21 @@ module nj_l0_checker
 );
 
   localparam logic [1:0] StateInvalid = 2'd0;
+  localparam logic [1:0] StateValid = 2'd3;
+
+  // A fetch answered without a Valid entry of its line is the forward of the L1 response
+  // arriving in this cycle for that line, with the response's word and error bit.
+  logic       cur_valid;
+  logic [2:0] fetch_word;
+
+  assign fetch_word = fetch_req_i.addr[4:2];
+
+  always_comb begin : proc_cur_valid
+    cur_valid = 1'b0;
+    for (int unsigned e = 0; e < Lines; e++) begin
+      cur_valid = cur_valid || (cur_match[e] && (entry_state[e] == StateValid));
+    end
+  end
 
   // Two entries that are not Invalid never hold the same line.
   logic line_twice;
@@ -70,6 +86,11 @@ module nj_l0_checker
   assert property (!line_twice);
   a_hit_needs_fetch :
   assert property (fetch_rsp_o.valid |-> fetch_req_i.valid);
+  a_forward_is_response :
+  assert property (fetch_rsp_o.valid && !cur_valid |-> l1_rsp_i.valid &&
+                   (l1_rsp_i.addr == fetch_req_i.addr[XLen-1:5]) &&
+                   (fetch_rsp_o.instr == l1_rsp_i.data[32*fetch_word+:32]) &&
+                   (fetch_rsp_o.err == l1_rsp_i.err));
   a_flush_held :
   assert property (flush_i && !flush_done_o |=> flush_i);
   a_flush_done_pulse :

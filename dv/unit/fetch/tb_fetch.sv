@@ -407,11 +407,11 @@ module tb_fetch;
     $display("PERF l1_hit_latency = %0d cycles (request handshake to response)", l1_hit_latency);
     $display("PERF l1_miss_latency = %0d cycles (request handshake to response)", l1_miss_latency);
     // The documented values (fetch chapter, latency table).
-    if (s_l1hit != 4)
-      fail($sformatf("L0 miss with L1 hit stalled %0d cycles, documented 4", s_l1hit));
-    if (s_miss != 10 + FixedLatency) begin
+    if (s_l1hit != 3)
+      fail($sformatf("L0 miss with L1 hit stalled %0d cycles, documented 3", s_l1hit));
+    if (s_miss != 8 + FixedLatency) begin
       fail($sformatf(
-           "L0 miss with L1 miss stalled %0d cycles, documented %0d", s_miss, 10 + FixedLatency));
+           "L0 miss with L1 miss stalled %0d cycles, documented %0d", s_miss, 8 + FixedLatency));
     end
     fixed_latency_mode = 1'b0;
     manual_mode = 1'b0;
