@@ -59,9 +59,14 @@ The 4 KiB DMA window is at cluster offset ``0x8_1000``. The registers come from
 ``rtl/dma/nj_dma_regs.rdl`` through PeakRDL (``rtl/dma/regen.sh``, ``make regs``): the
 register block ``rtl/dma/gen/nj_dma_regs.sv`` and the C header ``sw/include/nj_dma_regs.h``.
 Nine staging sets of 0x40 bytes: set *h* (0 to 7) at ``0x40*h`` belongs to hart *h*, set 8 at
-``0x200`` to the host. Sets of harts that do not exist in a configuration still exist in the
-map. Every requester may access every set; by convention hart *h* uses set *h* and the host
-set 8. The set a transfer was launched from receives its completion events.
+``0x200`` to the host. The address layout is the same in every configuration, but only the
+sets of the configuration's harts and the host's set hold registers (``Cfg.NumHarts`` + 1
+sets; at sensor_node sets 0, 1 and 8). The set of a hart the configuration lacks has no
+storage: each of its registers reads 0 and ignores writes (both answer OKAY), so a read of
+its ``LAUNCH`` register is refused as a zero-length descriptor (error ID ``0x8100_0000``,
+nothing runs, no sequence number is used, its ``LAST_ID`` stays 0). Every requester may
+access every set; by convention hart *h* uses set *h* and the host set 8. The set a
+transfer was launched from receives its completion events.
 
 .. include:: gen/nj_dma_regs_table.rst
 
@@ -221,7 +226,11 @@ Front end (``nj_dma_front``)
    access at a time, two per 64-bit beat); each hart has a ``nj_dma_hart_port`` (one request
    at a time). Each access is routed by offset: a read of a ``LAUNCH`` register goes to the
    launch arbiter, everything else to a round-robin register arbiter (``nj_ctrl_reg_arb``)
-   in front of the PeakRDL block. The launch unit (``nj_dma_launch``) takes one launch at a
+   in front of the PeakRDL block. The staging sets are the block's external ``STAGE``
+   region, served by ``nj_dma_stage``: per present set the descriptor words,
+   ``IRQ_ENABLE``, ``IRQ_STATUS``, ``LAST_ID`` and the hart's interrupt level, every access
+   acknowledged in its request cycle; absent sets answer 0 from no storage and give the
+   launch unit a zero descriptor. The launch unit (``nj_dma_launch``) takes one launch at a
    time: it arbitrates round-robin among waiting launches when the queue has room, copies
    the set's staging registers, computes the extents (four 16x16 multiplies in a registered
    stage, then sums), checks them and enqueues. A launch read answers 12 cycles after its

@@ -31,8 +31,6 @@ Departures and limitations of built units
 * Fetch: both prefetchers stop at a 4 KiB boundary; straight-line code crossing it takes a
   demand miss.
 * Fetch: parity detects one error per 32-bit word or tag, not two.
-* DMA: the register map has nine staging sets in every configuration; the sets of absent
-  harts (6 of them in sensor_node) keep their storage and can be written.
 * DMA: all AXI bursts use ID 0 (responses in order); a slow subordinate therefore delays
   every later burst of the DMA.
 * DMA: the bursts of a killed transfer that were never issued still pass their beats

@@ -1,4 +1,5 @@
-// DMA engine behaviour (DMA chapter): nine staging sets (harts 0-7, host 8), launch with the
+// DMA engine behaviour (DMA chapter): nine staging sets (harts 0-7, host 8; the sets of harts
+// the configuration lacks read 0 and ignore writes), launch with the
 // descriptor checks and transfer IDs, the shared queue, 3-D copies between the TCDM and the
 // DMA port's memory, AXI error responses by address range (the test bench's memory agent
 // settings), abort, per-ID status, DONE_ID, the per-set and host interrupts.
@@ -34,6 +35,9 @@ enum SetReg : uint32_t {
   kIrqEnable = 0x24, kIrqStatus = 0x28, kIrqClear = 0x2c, kLaunch = 0x30, kLastId = 0x34
 };
 constexpr uint32_t kStateLaunched = 1, kStateDone = 2, kStateFailed = 3;
+
+// The map keeps nine sets; only the configuration's harts and the host have storage.
+bool set_present(const Cfg &c, unsigned set) { return set == kHostSet || set < c.num_harts; }
 }  // namespace
 
 Dma::Dma(Cluster &cl) : cl_(cl), sets_(kNumSets) {
@@ -245,6 +249,13 @@ Access Dma::read(int requester, uint32_t off, uint32_t &d, bool &vol) {
   if (off < kNumSets * kSetBytes) {
     Set &s = sets_[off / kSetBytes];
     const unsigned set = off / kSetBytes;
+    if (!set_present(c, set)) {
+      // No storage: every register reads 0, so a launch is refused as zero length.
+      const uint32_t r = off % kSetBytes;
+      if (r > kLastId || (r & 3u) != 0) return Access::BusError;
+      if (r == kLaunch) d = 0x80000000u | (1u << 24);
+      return Access::Ok;
+    }
     switch (off % kSetBytes) {
       case kSrc: d = s.src; return Access::Ok;
       case kDst: d = s.dst; return Access::Ok;
@@ -307,6 +318,10 @@ Access Dma::write(int requester, uint32_t off, uint32_t v) {
   (void)requester;
   if (off < kNumSets * kSetBytes) {
     Set &s = sets_[off / kSetBytes];
+    if (!set_present(cl_.cfg(), off / kSetBytes)) {
+      const uint32_t r = off % kSetBytes;
+      return (r > kLastId || (r & 3u) != 0) ? Access::BusError : Access::Ok;
+    }
     switch (off % kSetBytes) {
       case kSrc: s.src = v; return Access::Ok;
       case kDst: s.dst = v; return Access::Ok;

@@ -2,6 +2,7 @@ nj_dma_pkg.sv
 gen/nj_dma_regs_pkg.sv
 gen/nj_dma_regs.sv
 nj_dma_hart_port.sv
+nj_dma_stage.sv
 nj_dma_launch.sv
 nj_dma_front.sv
 nj_dma_agen.sv

@@ -4,8 +4,10 @@
 // per hart produce register accesses. Each is routed by offset: a read of a set's LAUNCH
 // register goes to the launch unit (nj_dma_launch), everything else to a round-robin
 // register arbiter (nj_ctrl_reg_arb) in front of the PeakRDL register block nj_dma_regs.
-// The wrapper holds what the block cannot: completion state (DONE_ID, the per-set interrupt
-// events, XFER_STATUS writes at launch and completion) and the per-hart interrupt levels.
+// The staging sets are the block's external STAGE region, held by nj_dma_stage for the
+// configuration's harts and the host only (the sets of absent harts read 0). The wrapper
+// holds what the block cannot: completion state (DONE_ID, XFER_STATUS writes at launch and
+// completion) and, in nj_dma_stage, the per-set interrupt events and hart interrupt levels.
 // Latency and handshakes: see the ports; a hart's register read answers 4 cycles after its
 // handshake, a launch about 14 cycles. Every output is a register except gnt/rsp routing
 // inside the unit.
@@ -183,9 +185,10 @@ module nj_dma_front #(
   );
 
   // ---------------------------------------------------------------------------------------
-  // Launch unit
+  // Staging sets (the register block's external STAGE region), sized by the configuration
   // ---------------------------------------------------------------------------------------
   nj_dma_stage_t [MaxSets-1:0] stage;
+  nj_dma_regs_pkg::nj_dma_regs__STAGEx__in_t stage_rsp[MaxSets];
   logic last_id_we;
   nj_dma_set_t last_id_set;
   logic [31:0] last_id;
@@ -193,19 +196,26 @@ module nj_dma_front #(
   logic launch_active;
   nj_dma_seq_t next_seq;
 
-  always_comb begin : proc_stage
-    for (int unsigned s = 0; s < MaxSets; s++) begin
-      stage[s].src = hwif_out.STAGE[s].SRC.value.value;
-      stage[s].dst = hwif_out.STAGE[s].DST.value.value;
-      stage[s].len = hwif_out.STAGE[s].LEN.value.value;
-      stage[s].reps1 = hwif_out.STAGE[s].REPS1.count.value;
-      stage[s].src_stride1 = hwif_out.STAGE[s].SRC_STRIDE1.value.value;
-      stage[s].dst_stride1 = hwif_out.STAGE[s].DST_STRIDE1.value.value;
-      stage[s].reps2 = hwif_out.STAGE[s].REPS2.count.value;
-      stage[s].src_stride2 = hwif_out.STAGE[s].SRC_STRIDE2.value.value;
-      stage[s].dst_stride2 = hwif_out.STAGE[s].DST_STRIDE2.value.value;
-    end
-  end
+  nj_dma_stage #(
+      .Cfg(Cfg)
+  ) u_stage (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .ext_req_i    (hwif_out.STAGE),
+      .ext_rsp_o    (stage_rsp),
+      .stage_o      (stage),
+      .last_id_we_i (last_id_we),
+      .last_id_set_i(last_id_set),
+      .last_id_i    (last_id),
+      .done_valid_i (done_valid_i),
+      .done_set_i   (done_set_i),
+      .done_failed_i(done_failed_i),
+      .hart_irq_o   (hart_irq_o)
+  );
+
+  // ---------------------------------------------------------------------------------------
+  // Launch unit
+  // ---------------------------------------------------------------------------------------
 
   nj_dma_launch #(
       .Cfg   (Cfg),
@@ -235,43 +245,20 @@ module nj_dma_front #(
   );
 
   // ---------------------------------------------------------------------------------------
-  // Completion state, interrupts, status
+  // Completion state and status
   // ---------------------------------------------------------------------------------------
-  logic [MaxSets-1:0] irq_done_q;
-  logic [MaxSets-1:0] irq_err_q;
   nj_dma_seq_t done_id_q;
-  logic [NumHarts-1:0] hart_irq_q;
   logic busy_q;
   logic idle_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : proc_cpl_state
     if (!rst_ni) begin
-      irq_done_q <= '0;
-      irq_err_q  <= '0;
-      done_id_q  <= '1;
-      hart_irq_q <= '0;
-      busy_q     <= 1'b0;
-      idle_q     <= 1'b1;
+      done_id_q <= '1;
+      busy_q    <= 1'b0;
+      idle_q    <= 1'b1;
     end else begin
-      for (int unsigned s = 0; s < MaxSets; s++) begin
-        // A new event wins over a clear in the same cycle.
-        if (done_valid_i && (done_set_i == SetWidth'(s))) begin
-          irq_done_q[s] <= 1'b1;
-        end else if (hwif_out.STAGE[s].IRQ_CLEAR.done.value) begin
-          irq_done_q[s] <= 1'b0;
-        end
-        if (done_valid_i && done_failed_i && (done_set_i == SetWidth'(s))) begin
-          irq_err_q[s] <= 1'b1;
-        end else if (hwif_out.STAGE[s].IRQ_CLEAR.err.value) begin
-          irq_err_q[s] <= 1'b0;
-        end
-      end
       if (done_valid_i) begin
         done_id_q <= done_seq_i;
-      end
-      for (int unsigned h = 0; h < NumHarts; h++) begin
-        hart_irq_q[h] <= (irq_done_q[h] && hwif_out.STAGE[h].IRQ_ENABLE.done.value) ||
-                         (irq_err_q[h] && hwif_out.STAGE[h].IRQ_ENABLE.err.value);
       end
       busy_q <= (count != '0);
       idle_q <= (count == '0) && !launch_active;
@@ -290,11 +277,7 @@ module nj_dma_front #(
     hwif_in.DONE_ID.id.next = done_id_q;
     hwif_in.NEXT_ID.id.next = next_seq;
     for (int unsigned s = 0; s < MaxSets; s++) begin
-      hwif_in.STAGE[s].IRQ_STATUS.done.next = irq_done_q[s];
-      hwif_in.STAGE[s].IRQ_STATUS.err.next = irq_err_q[s];
-      hwif_in.STAGE[s].LAUNCH.id.next = '0;
-      hwif_in.STAGE[s].LAST_ID.id.next = last_id;
-      hwif_in.STAGE[s].LAST_ID.id.we = last_id_we && (last_id_set == SetWidth'(s));
+      hwif_in.STAGE[s] = stage_rsp[s];
     end
     // Entry t is written at the launch of its tag (pending) and at its completion; the two
     // never hit the same entry in one cycle (at most 8 transfers in flight, 16 entries).
@@ -333,16 +316,5 @@ module nj_dma_front #(
   assign abort_seq_o = hwif_out.ABORT.id.value;
   assign busy_o = busy_q;
   assign idle_o = idle_q;
-  assign hart_irq_o = hart_irq_q;
-
-  // Interrupt enables of the host set and of absent harts' sets drive no output.
-  logic unused_enables;
-  always_comb begin : proc_unused
-    unused_enables = 1'b0;
-    for (int unsigned s = NumHarts; s < MaxSets; s++) begin
-      unused_enables ^= hwif_out.STAGE[s].IRQ_ENABLE.done.value ^
-                        hwif_out.STAGE[s].IRQ_ENABLE.err.value;
-    end
-  end
 
 endmodule

@@ -1,11 +1,13 @@
 // Nightjar-CC DMA front-end register map (4 KiB window at cluster offset 0x8_1000).
 //
 // Every register is 32 bits wide. Nine staging sets of 0x40 bytes: set h (0 to 7) belongs
-// to hart h, set 8 to the host. A read of a set's LAUNCH register is served by the
-// hand-written wrapper nj_dma_front (it waits while the queue is full and returns the
-// transfer ID); it never reaches this block. Fields marked hw=w without storage are driven
-// by the wrapper. Offsets not listed answer with an error (AXI SLVERR, err on a hart port).
-// The DMA chapter of the documentation describes the semantics.
+// to hart h, set 8 to the host. The staging sets are an external region: the hand-written
+// nj_dma_stage holds them for the configuration's harts and the host only (the sets of
+// harts a configuration lacks read 0 and ignore writes). A read of a set's LAUNCH register
+// is served by the hand-written wrapper nj_dma_front (it waits while the queue is full and
+// returns the transfer ID); it never reaches this block. Fields marked hw=w without storage
+// are driven by the wrapper. Offsets not listed answer with an error (AXI SLVERR, err on a
+// hart port). The DMA chapter of the documentation describes the semantics.
 
 addrmap nj_dma_regs {
     name = "Nightjar-CC DMA engine";
@@ -105,7 +107,7 @@ addrmap nj_dma_regs {
             } id[31:0] = 32'h0;
         } LAST_ID @ 0x34;
     };
-    stage_rf STAGE[9] @ 0x000 += 0x40;
+    external stage_rf STAGE[9] @ 0x000 += 0x40;
 
     // ------------------------------------------------------------------------------------
     // Configuration and global status

@@ -220,10 +220,13 @@ task automatic check_reset_state();
   reg_rd(HostSet, RWidth, v);
   if (v[15:0] != DW) fail($sformatf("DATA_WIDTH %0d, configuration %0d", v[15:0], DW));
   for (int s = 0; s < 9; s += 4) begin
+    // A set of a hart the configuration lacks has no storage and reads 0.
+    logic [31:0] reps;
+    reps = ((s < NumHarts) || (s == HostSet)) ? 32'h1 : 32'h0;
     reg_rd(HostSet, set_reg(s, RReps1), v);
-    if (v[15:0] != 16'h1) fail($sformatf("set %0d REPS1 %0d after reset", s, v));
+    if (v != reps) fail($sformatf("set %0d REPS1 %0d after reset", s, v));
     reg_rd(HostSet, set_reg(s, RReps2), v);
-    if (v[15:0] != 16'h1) fail($sformatf("set %0d REPS2 %0d after reset", s, v));
+    if (v != reps) fail($sformatf("set %0d REPS2 %0d after reset", s, v));
     reg_rd(HostSet, set_reg(s, RIrqSt), v);
     if (v[1:0] != 2'b00) fail($sformatf("set %0d IRQ_STATUS %0d after reset", s, v));
   end

@@ -2,6 +2,7 @@
 // between causes: the launch read returns 0x8000_0000 | cause << 24, LAST_ID holds it,
 // NEXT_ID does not move, nothing is accessed on AXI or TCDM and no event fires; a good
 // transfer afterwards runs. REPS fields are 16 bits: 0x1_0000 reads as 0 and is refused.
+// At sensor_node the sets of harts 2 to 7 read 0 after writes and refuse launches.
 task automatic test_baddesc();
   desc_t bad[$];
   logic [31:0] tb = Base + TcdmBytes;
@@ -55,6 +56,33 @@ task automatic test_baddesc();
       end
       check_events("baddesc");
     end
+  end
+  // Sets of harts the configuration lacks hold no storage (DMA chapter, register map):
+  // after writes from a hart and from the host every register reads 0, and a launch from
+  // such a set is refused as zero length without a sequence number or any access.
+  for (int unsigned s = NumHarts; s < HostSet; s++) begin
+    logic [31:0] v;
+    longint unsigned axi0 = agent.ar_count + agent.aw_count;
+    for (int unsigned off = 0; off < RLaunch; off += 4) begin
+      reg_wr(0, set_reg(s, 12'(off)), 32'hffff_ffff);
+      reg_wr(HostSet, set_reg(s, 12'(off)), 32'h1234_5678);
+    end
+    for (int unsigned off = 0; off <= RLastId; off += 4) begin
+      if (off == RLaunch) continue;
+      reg_rd(HostSet, set_reg(s, 12'(off)), v);
+      if (v != 0) fail($sformatf("absent set %0d offset 0x%02h reads 0x%08h", s, off, v));
+    end
+    reg_rd(0, set_reg(s, RLaunch), v);
+    if (v != 32'h8100_0000) fail($sformatf("launch from absent set %0d returned 0x%08h", s, v));
+    reg_rd(HostSet, set_reg(s, RLastId), v);
+    if (v != 0) fail($sformatf("absent set %0d LAST_ID 0x%08h after a launch", s, v));
+    reg_rd(HostSet, RNextId, v);
+    if (v[15:0] != next_seq) fail($sformatf("NEXT_ID moved to %0d on an absent set", v[15:0]));
+    repeat (30) @(posedge clk);
+    if (agent.ar_count + agent.aw_count != axi0 || !idle) begin
+      fail($sformatf("launch from absent set %0d accessed memory", s));
+    end
+    check_events("absent set");
   end
   begin
     xs.delete();

@@ -54,6 +54,7 @@ module nj_dma_regs (
     assign s_cpuif_wr_err = cpuif_wr_err;
 
     logic cpuif_req_masked;
+    logic external_pending;
 
     // Read latency > write latency. May need to delay next write that follows a read
     logic [0:0] cpuif_req_stall_sr;
@@ -66,8 +67,8 @@ module nj_dma_regs (
             cpuif_req_stall_sr <= (cpuif_req_stall_sr >> 'd1);
         end
     end
-    assign cpuif_req_stall_rd = '0;
-    assign cpuif_req_stall_wr = cpuif_req_stall_sr[0];
+    assign cpuif_req_stall_rd = external_pending;
+    assign cpuif_req_stall_wr = cpuif_req_stall_sr[0] | external_pending;
     assign cpuif_req_masked = cpuif_req
                             & !(!cpuif_req_is_wr & cpuif_req_stall_rd)
                             & !(cpuif_req_is_wr & cpuif_req_stall_wr);
@@ -76,22 +77,7 @@ module nj_dma_regs (
     // Address Decode
     //--------------------------------------------------------------------------
     typedef struct {
-        struct {
-            logic SRC;
-            logic DST;
-            logic LEN;
-            logic REPS1;
-            logic SRC_STRIDE1;
-            logic DST_STRIDE1;
-            logic REPS2;
-            logic SRC_STRIDE2;
-            logic DST_STRIDE2;
-            logic IRQ_ENABLE;
-            logic IRQ_STATUS;
-            logic IRQ_CLEAR;
-            logic LAUNCH;
-            logic LAST_ID;
-        } STAGE[9];
+        logic STAGE[9];
         logic INFO;
         logic DATA_WIDTH;
         logic STATUS;
@@ -102,6 +88,8 @@ module nj_dma_regs (
     } decoded_reg_strb_t;
     decoded_reg_strb_t decoded_reg_strb;
     logic decoded_err;
+    logic decoded_req_is_external;
+
     logic [11:0] decoded_addr;
     logic decoded_req;
     logic decoded_req_is_wr;
@@ -111,37 +99,15 @@ module nj_dma_regs (
     always_comb begin
         automatic logic is_valid_addr;
         automatic logic is_valid_rw;
+        automatic logic is_external;
+        is_external = '0;
         is_valid_addr = '0;
         is_valid_rw = '1; // No valid RW check
         for(int i0=0; i0<9; i0++) begin
-            decoded_reg_strb.STAGE[i0].SRC = cpuif_req_masked & (cpuif_addr == 12'h0 + (12)'(i0) * 12'h40);
-            is_valid_addr |= cpuif_req_masked & (cpuif_addr == 12'h0 + (12)'(i0) * 12'h40);
-            decoded_reg_strb.STAGE[i0].DST = cpuif_req_masked & (cpuif_addr == 12'h4 + (12)'(i0) * 12'h40);
-            is_valid_addr |= cpuif_req_masked & (cpuif_addr == 12'h4 + (12)'(i0) * 12'h40);
-            decoded_reg_strb.STAGE[i0].LEN = cpuif_req_masked & (cpuif_addr == 12'h8 + (12)'(i0) * 12'h40);
-            is_valid_addr |= cpuif_req_masked & (cpuif_addr == 12'h8 + (12)'(i0) * 12'h40);
-            decoded_reg_strb.STAGE[i0].REPS1 = cpuif_req_masked & (cpuif_addr == 12'hc + (12)'(i0) * 12'h40);
-            is_valid_addr |= cpuif_req_masked & (cpuif_addr == 12'hc + (12)'(i0) * 12'h40);
-            decoded_reg_strb.STAGE[i0].SRC_STRIDE1 = cpuif_req_masked & (cpuif_addr == 12'h10 + (12)'(i0) * 12'h40);
-            is_valid_addr |= cpuif_req_masked & (cpuif_addr == 12'h10 + (12)'(i0) * 12'h40);
-            decoded_reg_strb.STAGE[i0].DST_STRIDE1 = cpuif_req_masked & (cpuif_addr == 12'h14 + (12)'(i0) * 12'h40);
-            is_valid_addr |= cpuif_req_masked & (cpuif_addr == 12'h14 + (12)'(i0) * 12'h40);
-            decoded_reg_strb.STAGE[i0].REPS2 = cpuif_req_masked & (cpuif_addr == 12'h18 + (12)'(i0) * 12'h40);
-            is_valid_addr |= cpuif_req_masked & (cpuif_addr == 12'h18 + (12)'(i0) * 12'h40);
-            decoded_reg_strb.STAGE[i0].SRC_STRIDE2 = cpuif_req_masked & (cpuif_addr == 12'h1c + (12)'(i0) * 12'h40);
-            is_valid_addr |= cpuif_req_masked & (cpuif_addr == 12'h1c + (12)'(i0) * 12'h40);
-            decoded_reg_strb.STAGE[i0].DST_STRIDE2 = cpuif_req_masked & (cpuif_addr == 12'h20 + (12)'(i0) * 12'h40);
-            is_valid_addr |= cpuif_req_masked & (cpuif_addr == 12'h20 + (12)'(i0) * 12'h40);
-            decoded_reg_strb.STAGE[i0].IRQ_ENABLE = cpuif_req_masked & (cpuif_addr == 12'h24 + (12)'(i0) * 12'h40);
-            is_valid_addr |= cpuif_req_masked & (cpuif_addr == 12'h24 + (12)'(i0) * 12'h40);
-            decoded_reg_strb.STAGE[i0].IRQ_STATUS = cpuif_req_masked & (cpuif_addr == 12'h28 + (12)'(i0) * 12'h40) & !cpuif_req_is_wr;
-            is_valid_addr |= cpuif_req_masked & (cpuif_addr == 12'h28 + (12)'(i0) * 12'h40);
-            decoded_reg_strb.STAGE[i0].IRQ_CLEAR = cpuif_req_masked & (cpuif_addr == 12'h2c + (12)'(i0) * 12'h40) & cpuif_req_is_wr;
-            is_valid_addr |= cpuif_req_masked & (cpuif_addr == 12'h2c + (12)'(i0) * 12'h40);
-            decoded_reg_strb.STAGE[i0].LAUNCH = cpuif_req_masked & (cpuif_addr == 12'h30 + (12)'(i0) * 12'h40) & !cpuif_req_is_wr;
-            is_valid_addr |= cpuif_req_masked & (cpuif_addr == 12'h30 + (12)'(i0) * 12'h40);
-            decoded_reg_strb.STAGE[i0].LAST_ID = cpuif_req_masked & (cpuif_addr == 12'h34 + (12)'(i0) * 12'h40) & !cpuif_req_is_wr;
-            is_valid_addr |= cpuif_req_masked & (cpuif_addr == 12'h34 + (12)'(i0) * 12'h40);
+            decoded_reg_strb.STAGE[i0] = cpuif_req_masked & (cpuif_addr >= 12'h0 + (12)'(i0) * 12'h40) & (cpuif_addr <= 12'h0 + (12)'(i0) * 12'h40 + 12'h37);
+            is_external |= cpuif_req_masked & (cpuif_addr >= 12'h0 + (12)'(i0) * 12'h40) & (cpuif_addr <= 12'h0 + (12)'(i0) * 12'h40 + 12'h37);
+            is_valid_addr |= cpuif_req_masked & (cpuif_addr >= 12'h0 + (12)'(i0) * 12'h40) & (cpuif_addr <= 12'h0 + (12)'(i0) * 12'h40 + 12'h37);
+            is_valid_rw |= cpuif_req_masked & (cpuif_addr >= 12'h0 + (12)'(i0) * 12'h40) & (cpuif_addr <= 12'h0 + (12)'(i0) * 12'h40 + 12'h37);
         end
         decoded_reg_strb.INFO = cpuif_req_masked & (cpuif_addr == 12'h400) & !cpuif_req_is_wr;
         is_valid_addr |= cpuif_req_masked & (cpuif_addr == 12'h400);
@@ -160,6 +126,23 @@ module nj_dma_regs (
             is_valid_addr |= cpuif_req_masked & (cpuif_addr == 12'h480 + (12)'(i0) * 12'h4);
         end
         decoded_err = ~is_valid_addr & decoded_req;
+        decoded_req_is_external = is_external;
+    end
+    logic external_wr_ack;
+    logic external_rd_ack;
+    always_ff @(posedge clk or negedge arst_n) begin
+        if(~arst_n) begin
+            external_pending <= '0;
+        end else begin
+            if(decoded_req_is_external & ~external_wr_ack & ~external_rd_ack) external_pending <= '1;
+            else if(external_wr_ack | external_rd_ack) external_pending <= '0;
+            `ifndef SYNTHESIS
+                assert_bad_ext_wr_ack: assert(!external_wr_ack || (external_pending | decoded_req_is_external))
+                    else $error("An external wr_ack strobe was asserted when no external request was active");
+                assert_bad_ext_rd_ack: assert(!external_rd_ack || (external_pending | decoded_req_is_external))
+                    else $error("An external rd_ack strobe was asserted when no external request was active");
+            `endif
+        end
     end
 
     // Pass down signals to next stage
@@ -173,88 +156,6 @@ module nj_dma_regs (
     // Field logic
     //--------------------------------------------------------------------------
     typedef struct {
-        struct {
-            struct {
-                struct {
-                    logic [31:0] next;
-                    logic load_next;
-                } value;
-            } SRC;
-            struct {
-                struct {
-                    logic [31:0] next;
-                    logic load_next;
-                } value;
-            } DST;
-            struct {
-                struct {
-                    logic [31:0] next;
-                    logic load_next;
-                } value;
-            } LEN;
-            struct {
-                struct {
-                    logic [15:0] next;
-                    logic load_next;
-                } count;
-            } REPS1;
-            struct {
-                struct {
-                    logic [31:0] next;
-                    logic load_next;
-                } value;
-            } SRC_STRIDE1;
-            struct {
-                struct {
-                    logic [31:0] next;
-                    logic load_next;
-                } value;
-            } DST_STRIDE1;
-            struct {
-                struct {
-                    logic [15:0] next;
-                    logic load_next;
-                } count;
-            } REPS2;
-            struct {
-                struct {
-                    logic [31:0] next;
-                    logic load_next;
-                } value;
-            } SRC_STRIDE2;
-            struct {
-                struct {
-                    logic [31:0] next;
-                    logic load_next;
-                } value;
-            } DST_STRIDE2;
-            struct {
-                struct {
-                    logic next;
-                    logic load_next;
-                } done;
-                struct {
-                    logic next;
-                    logic load_next;
-                } err;
-            } IRQ_ENABLE;
-            struct {
-                struct {
-                    logic next;
-                    logic load_next;
-                } done;
-                struct {
-                    logic next;
-                    logic load_next;
-                } err;
-            } IRQ_CLEAR;
-            struct {
-                struct {
-                    logic [31:0] next;
-                    logic load_next;
-                } id;
-            } LAST_ID;
-        } STAGE[9];
         struct {
             struct {
                 logic [15:0] next;
@@ -281,74 +182,6 @@ module nj_dma_regs (
     typedef struct {
         struct {
             struct {
-                struct {
-                    logic [31:0] value;
-                } value;
-            } SRC;
-            struct {
-                struct {
-                    logic [31:0] value;
-                } value;
-            } DST;
-            struct {
-                struct {
-                    logic [31:0] value;
-                } value;
-            } LEN;
-            struct {
-                struct {
-                    logic [15:0] value;
-                } count;
-            } REPS1;
-            struct {
-                struct {
-                    logic [31:0] value;
-                } value;
-            } SRC_STRIDE1;
-            struct {
-                struct {
-                    logic [31:0] value;
-                } value;
-            } DST_STRIDE1;
-            struct {
-                struct {
-                    logic [15:0] value;
-                } count;
-            } REPS2;
-            struct {
-                struct {
-                    logic [31:0] value;
-                } value;
-            } SRC_STRIDE2;
-            struct {
-                struct {
-                    logic [31:0] value;
-                } value;
-            } DST_STRIDE2;
-            struct {
-                struct {
-                    logic value;
-                } done;
-                struct {
-                    logic value;
-                } err;
-            } IRQ_ENABLE;
-            struct {
-                struct {
-                    logic value;
-                } done;
-                struct {
-                    logic value;
-                } err;
-            } IRQ_CLEAR;
-            struct {
-                struct {
-                    logic [31:0] value;
-                } id;
-            } LAST_ID;
-        } STAGE[9];
-        struct {
-            struct {
                 logic [15:0] value;
             } id;
         } ABORT;
@@ -367,333 +200,12 @@ module nj_dma_regs (
     field_storage_t field_storage;
 
     for(genvar i0=0; i0<9; i0++) begin
-        // Field: nj_dma_regs.STAGE[].SRC.value
-        always_comb begin
-            automatic logic [31:0] next_c;
-            automatic logic load_next_c;
-            next_c = field_storage.STAGE[i0].SRC.value.value;
-            load_next_c = '0;
-            if(decoded_reg_strb.STAGE[i0].SRC && decoded_req_is_wr) begin // SW write
-                next_c = (field_storage.STAGE[i0].SRC.value.value & ~decoded_wr_biten[31:0]) | (decoded_wr_data[31:0] & decoded_wr_biten[31:0]);
-                load_next_c = '1;
-            end
-            field_combo.STAGE[i0].SRC.value.next = next_c;
-            field_combo.STAGE[i0].SRC.value.load_next = load_next_c;
-        end
-        always_ff @(posedge clk or negedge arst_n) begin
-            if(~arst_n) begin
-                field_storage.STAGE[i0].SRC.value.value <= 32'h0;
-            end else begin
-                if(field_combo.STAGE[i0].SRC.value.load_next) begin
-                    field_storage.STAGE[i0].SRC.value.value <= field_combo.STAGE[i0].SRC.value.next;
-                end
-            end
-        end
-        assign hwif_out.STAGE[i0].SRC.value.value = field_storage.STAGE[i0].SRC.value.value;
-        // Field: nj_dma_regs.STAGE[].DST.value
-        always_comb begin
-            automatic logic [31:0] next_c;
-            automatic logic load_next_c;
-            next_c = field_storage.STAGE[i0].DST.value.value;
-            load_next_c = '0;
-            if(decoded_reg_strb.STAGE[i0].DST && decoded_req_is_wr) begin // SW write
-                next_c = (field_storage.STAGE[i0].DST.value.value & ~decoded_wr_biten[31:0]) | (decoded_wr_data[31:0] & decoded_wr_biten[31:0]);
-                load_next_c = '1;
-            end
-            field_combo.STAGE[i0].DST.value.next = next_c;
-            field_combo.STAGE[i0].DST.value.load_next = load_next_c;
-        end
-        always_ff @(posedge clk or negedge arst_n) begin
-            if(~arst_n) begin
-                field_storage.STAGE[i0].DST.value.value <= 32'h0;
-            end else begin
-                if(field_combo.STAGE[i0].DST.value.load_next) begin
-                    field_storage.STAGE[i0].DST.value.value <= field_combo.STAGE[i0].DST.value.next;
-                end
-            end
-        end
-        assign hwif_out.STAGE[i0].DST.value.value = field_storage.STAGE[i0].DST.value.value;
-        // Field: nj_dma_regs.STAGE[].LEN.value
-        always_comb begin
-            automatic logic [31:0] next_c;
-            automatic logic load_next_c;
-            next_c = field_storage.STAGE[i0].LEN.value.value;
-            load_next_c = '0;
-            if(decoded_reg_strb.STAGE[i0].LEN && decoded_req_is_wr) begin // SW write
-                next_c = (field_storage.STAGE[i0].LEN.value.value & ~decoded_wr_biten[31:0]) | (decoded_wr_data[31:0] & decoded_wr_biten[31:0]);
-                load_next_c = '1;
-            end
-            field_combo.STAGE[i0].LEN.value.next = next_c;
-            field_combo.STAGE[i0].LEN.value.load_next = load_next_c;
-        end
-        always_ff @(posedge clk or negedge arst_n) begin
-            if(~arst_n) begin
-                field_storage.STAGE[i0].LEN.value.value <= 32'h0;
-            end else begin
-                if(field_combo.STAGE[i0].LEN.value.load_next) begin
-                    field_storage.STAGE[i0].LEN.value.value <= field_combo.STAGE[i0].LEN.value.next;
-                end
-            end
-        end
-        assign hwif_out.STAGE[i0].LEN.value.value = field_storage.STAGE[i0].LEN.value.value;
-        // Field: nj_dma_regs.STAGE[].REPS1.count
-        always_comb begin
-            automatic logic [15:0] next_c;
-            automatic logic load_next_c;
-            next_c = field_storage.STAGE[i0].REPS1.count.value;
-            load_next_c = '0;
-            if(decoded_reg_strb.STAGE[i0].REPS1 && decoded_req_is_wr) begin // SW write
-                next_c = (field_storage.STAGE[i0].REPS1.count.value & ~decoded_wr_biten[15:0]) | (decoded_wr_data[15:0] & decoded_wr_biten[15:0]);
-                load_next_c = '1;
-            end
-            field_combo.STAGE[i0].REPS1.count.next = next_c;
-            field_combo.STAGE[i0].REPS1.count.load_next = load_next_c;
-        end
-        always_ff @(posedge clk or negedge arst_n) begin
-            if(~arst_n) begin
-                field_storage.STAGE[i0].REPS1.count.value <= 16'h1;
-            end else begin
-                if(field_combo.STAGE[i0].REPS1.count.load_next) begin
-                    field_storage.STAGE[i0].REPS1.count.value <= field_combo.STAGE[i0].REPS1.count.next;
-                end
-            end
-        end
-        assign hwif_out.STAGE[i0].REPS1.count.value = field_storage.STAGE[i0].REPS1.count.value;
-        // Field: nj_dma_regs.STAGE[].SRC_STRIDE1.value
-        always_comb begin
-            automatic logic [31:0] next_c;
-            automatic logic load_next_c;
-            next_c = field_storage.STAGE[i0].SRC_STRIDE1.value.value;
-            load_next_c = '0;
-            if(decoded_reg_strb.STAGE[i0].SRC_STRIDE1 && decoded_req_is_wr) begin // SW write
-                next_c = (field_storage.STAGE[i0].SRC_STRIDE1.value.value & ~decoded_wr_biten[31:0]) | (decoded_wr_data[31:0] & decoded_wr_biten[31:0]);
-                load_next_c = '1;
-            end
-            field_combo.STAGE[i0].SRC_STRIDE1.value.next = next_c;
-            field_combo.STAGE[i0].SRC_STRIDE1.value.load_next = load_next_c;
-        end
-        always_ff @(posedge clk or negedge arst_n) begin
-            if(~arst_n) begin
-                field_storage.STAGE[i0].SRC_STRIDE1.value.value <= 32'h0;
-            end else begin
-                if(field_combo.STAGE[i0].SRC_STRIDE1.value.load_next) begin
-                    field_storage.STAGE[i0].SRC_STRIDE1.value.value <= field_combo.STAGE[i0].SRC_STRIDE1.value.next;
-                end
-            end
-        end
-        assign hwif_out.STAGE[i0].SRC_STRIDE1.value.value = field_storage.STAGE[i0].SRC_STRIDE1.value.value;
-        // Field: nj_dma_regs.STAGE[].DST_STRIDE1.value
-        always_comb begin
-            automatic logic [31:0] next_c;
-            automatic logic load_next_c;
-            next_c = field_storage.STAGE[i0].DST_STRIDE1.value.value;
-            load_next_c = '0;
-            if(decoded_reg_strb.STAGE[i0].DST_STRIDE1 && decoded_req_is_wr) begin // SW write
-                next_c = (field_storage.STAGE[i0].DST_STRIDE1.value.value & ~decoded_wr_biten[31:0]) | (decoded_wr_data[31:0] & decoded_wr_biten[31:0]);
-                load_next_c = '1;
-            end
-            field_combo.STAGE[i0].DST_STRIDE1.value.next = next_c;
-            field_combo.STAGE[i0].DST_STRIDE1.value.load_next = load_next_c;
-        end
-        always_ff @(posedge clk or negedge arst_n) begin
-            if(~arst_n) begin
-                field_storage.STAGE[i0].DST_STRIDE1.value.value <= 32'h0;
-            end else begin
-                if(field_combo.STAGE[i0].DST_STRIDE1.value.load_next) begin
-                    field_storage.STAGE[i0].DST_STRIDE1.value.value <= field_combo.STAGE[i0].DST_STRIDE1.value.next;
-                end
-            end
-        end
-        assign hwif_out.STAGE[i0].DST_STRIDE1.value.value = field_storage.STAGE[i0].DST_STRIDE1.value.value;
-        // Field: nj_dma_regs.STAGE[].REPS2.count
-        always_comb begin
-            automatic logic [15:0] next_c;
-            automatic logic load_next_c;
-            next_c = field_storage.STAGE[i0].REPS2.count.value;
-            load_next_c = '0;
-            if(decoded_reg_strb.STAGE[i0].REPS2 && decoded_req_is_wr) begin // SW write
-                next_c = (field_storage.STAGE[i0].REPS2.count.value & ~decoded_wr_biten[15:0]) | (decoded_wr_data[15:0] & decoded_wr_biten[15:0]);
-                load_next_c = '1;
-            end
-            field_combo.STAGE[i0].REPS2.count.next = next_c;
-            field_combo.STAGE[i0].REPS2.count.load_next = load_next_c;
-        end
-        always_ff @(posedge clk or negedge arst_n) begin
-            if(~arst_n) begin
-                field_storage.STAGE[i0].REPS2.count.value <= 16'h1;
-            end else begin
-                if(field_combo.STAGE[i0].REPS2.count.load_next) begin
-                    field_storage.STAGE[i0].REPS2.count.value <= field_combo.STAGE[i0].REPS2.count.next;
-                end
-            end
-        end
-        assign hwif_out.STAGE[i0].REPS2.count.value = field_storage.STAGE[i0].REPS2.count.value;
-        // Field: nj_dma_regs.STAGE[].SRC_STRIDE2.value
-        always_comb begin
-            automatic logic [31:0] next_c;
-            automatic logic load_next_c;
-            next_c = field_storage.STAGE[i0].SRC_STRIDE2.value.value;
-            load_next_c = '0;
-            if(decoded_reg_strb.STAGE[i0].SRC_STRIDE2 && decoded_req_is_wr) begin // SW write
-                next_c = (field_storage.STAGE[i0].SRC_STRIDE2.value.value & ~decoded_wr_biten[31:0]) | (decoded_wr_data[31:0] & decoded_wr_biten[31:0]);
-                load_next_c = '1;
-            end
-            field_combo.STAGE[i0].SRC_STRIDE2.value.next = next_c;
-            field_combo.STAGE[i0].SRC_STRIDE2.value.load_next = load_next_c;
-        end
-        always_ff @(posedge clk or negedge arst_n) begin
-            if(~arst_n) begin
-                field_storage.STAGE[i0].SRC_STRIDE2.value.value <= 32'h0;
-            end else begin
-                if(field_combo.STAGE[i0].SRC_STRIDE2.value.load_next) begin
-                    field_storage.STAGE[i0].SRC_STRIDE2.value.value <= field_combo.STAGE[i0].SRC_STRIDE2.value.next;
-                end
-            end
-        end
-        assign hwif_out.STAGE[i0].SRC_STRIDE2.value.value = field_storage.STAGE[i0].SRC_STRIDE2.value.value;
-        // Field: nj_dma_regs.STAGE[].DST_STRIDE2.value
-        always_comb begin
-            automatic logic [31:0] next_c;
-            automatic logic load_next_c;
-            next_c = field_storage.STAGE[i0].DST_STRIDE2.value.value;
-            load_next_c = '0;
-            if(decoded_reg_strb.STAGE[i0].DST_STRIDE2 && decoded_req_is_wr) begin // SW write
-                next_c = (field_storage.STAGE[i0].DST_STRIDE2.value.value & ~decoded_wr_biten[31:0]) | (decoded_wr_data[31:0] & decoded_wr_biten[31:0]);
-                load_next_c = '1;
-            end
-            field_combo.STAGE[i0].DST_STRIDE2.value.next = next_c;
-            field_combo.STAGE[i0].DST_STRIDE2.value.load_next = load_next_c;
-        end
-        always_ff @(posedge clk or negedge arst_n) begin
-            if(~arst_n) begin
-                field_storage.STAGE[i0].DST_STRIDE2.value.value <= 32'h0;
-            end else begin
-                if(field_combo.STAGE[i0].DST_STRIDE2.value.load_next) begin
-                    field_storage.STAGE[i0].DST_STRIDE2.value.value <= field_combo.STAGE[i0].DST_STRIDE2.value.next;
-                end
-            end
-        end
-        assign hwif_out.STAGE[i0].DST_STRIDE2.value.value = field_storage.STAGE[i0].DST_STRIDE2.value.value;
-        // Field: nj_dma_regs.STAGE[].IRQ_ENABLE.done
-        always_comb begin
-            automatic logic [0:0] next_c;
-            automatic logic load_next_c;
-            next_c = field_storage.STAGE[i0].IRQ_ENABLE.done.value;
-            load_next_c = '0;
-            if(decoded_reg_strb.STAGE[i0].IRQ_ENABLE && decoded_req_is_wr) begin // SW write
-                next_c = (field_storage.STAGE[i0].IRQ_ENABLE.done.value & ~decoded_wr_biten[0:0]) | (decoded_wr_data[0:0] & decoded_wr_biten[0:0]);
-                load_next_c = '1;
-            end
-            field_combo.STAGE[i0].IRQ_ENABLE.done.next = next_c;
-            field_combo.STAGE[i0].IRQ_ENABLE.done.load_next = load_next_c;
-        end
-        always_ff @(posedge clk or negedge arst_n) begin
-            if(~arst_n) begin
-                field_storage.STAGE[i0].IRQ_ENABLE.done.value <= 1'h0;
-            end else begin
-                if(field_combo.STAGE[i0].IRQ_ENABLE.done.load_next) begin
-                    field_storage.STAGE[i0].IRQ_ENABLE.done.value <= field_combo.STAGE[i0].IRQ_ENABLE.done.next;
-                end
-            end
-        end
-        assign hwif_out.STAGE[i0].IRQ_ENABLE.done.value = field_storage.STAGE[i0].IRQ_ENABLE.done.value;
-        // Field: nj_dma_regs.STAGE[].IRQ_ENABLE.err
-        always_comb begin
-            automatic logic [0:0] next_c;
-            automatic logic load_next_c;
-            next_c = field_storage.STAGE[i0].IRQ_ENABLE.err.value;
-            load_next_c = '0;
-            if(decoded_reg_strb.STAGE[i0].IRQ_ENABLE && decoded_req_is_wr) begin // SW write
-                next_c = (field_storage.STAGE[i0].IRQ_ENABLE.err.value & ~decoded_wr_biten[1:1]) | (decoded_wr_data[1:1] & decoded_wr_biten[1:1]);
-                load_next_c = '1;
-            end
-            field_combo.STAGE[i0].IRQ_ENABLE.err.next = next_c;
-            field_combo.STAGE[i0].IRQ_ENABLE.err.load_next = load_next_c;
-        end
-        always_ff @(posedge clk or negedge arst_n) begin
-            if(~arst_n) begin
-                field_storage.STAGE[i0].IRQ_ENABLE.err.value <= 1'h0;
-            end else begin
-                if(field_combo.STAGE[i0].IRQ_ENABLE.err.load_next) begin
-                    field_storage.STAGE[i0].IRQ_ENABLE.err.value <= field_combo.STAGE[i0].IRQ_ENABLE.err.next;
-                end
-            end
-        end
-        assign hwif_out.STAGE[i0].IRQ_ENABLE.err.value = field_storage.STAGE[i0].IRQ_ENABLE.err.value;
-        // Field: nj_dma_regs.STAGE[].IRQ_CLEAR.done
-        always_comb begin
-            automatic logic [0:0] next_c;
-            automatic logic load_next_c;
-            next_c = field_storage.STAGE[i0].IRQ_CLEAR.done.value;
-            load_next_c = '0;
-            if(decoded_reg_strb.STAGE[i0].IRQ_CLEAR && decoded_req_is_wr) begin // SW write
-                next_c = (field_storage.STAGE[i0].IRQ_CLEAR.done.value & ~decoded_wr_biten[0:0]) | (decoded_wr_data[0:0] & decoded_wr_biten[0:0]);
-                load_next_c = '1;
-            end else begin // singlepulse clears back to 0
-                next_c = '0;
-                load_next_c = '1;
-            end
-            field_combo.STAGE[i0].IRQ_CLEAR.done.next = next_c;
-            field_combo.STAGE[i0].IRQ_CLEAR.done.load_next = load_next_c;
-        end
-        always_ff @(posedge clk or negedge arst_n) begin
-            if(~arst_n) begin
-                field_storage.STAGE[i0].IRQ_CLEAR.done.value <= 1'h0;
-            end else begin
-                if(field_combo.STAGE[i0].IRQ_CLEAR.done.load_next) begin
-                    field_storage.STAGE[i0].IRQ_CLEAR.done.value <= field_combo.STAGE[i0].IRQ_CLEAR.done.next;
-                end
-            end
-        end
-        assign hwif_out.STAGE[i0].IRQ_CLEAR.done.value = field_storage.STAGE[i0].IRQ_CLEAR.done.value;
-        // Field: nj_dma_regs.STAGE[].IRQ_CLEAR.err
-        always_comb begin
-            automatic logic [0:0] next_c;
-            automatic logic load_next_c;
-            next_c = field_storage.STAGE[i0].IRQ_CLEAR.err.value;
-            load_next_c = '0;
-            if(decoded_reg_strb.STAGE[i0].IRQ_CLEAR && decoded_req_is_wr) begin // SW write
-                next_c = (field_storage.STAGE[i0].IRQ_CLEAR.err.value & ~decoded_wr_biten[1:1]) | (decoded_wr_data[1:1] & decoded_wr_biten[1:1]);
-                load_next_c = '1;
-            end else begin // singlepulse clears back to 0
-                next_c = '0;
-                load_next_c = '1;
-            end
-            field_combo.STAGE[i0].IRQ_CLEAR.err.next = next_c;
-            field_combo.STAGE[i0].IRQ_CLEAR.err.load_next = load_next_c;
-        end
-        always_ff @(posedge clk or negedge arst_n) begin
-            if(~arst_n) begin
-                field_storage.STAGE[i0].IRQ_CLEAR.err.value <= 1'h0;
-            end else begin
-                if(field_combo.STAGE[i0].IRQ_CLEAR.err.load_next) begin
-                    field_storage.STAGE[i0].IRQ_CLEAR.err.value <= field_combo.STAGE[i0].IRQ_CLEAR.err.next;
-                end
-            end
-        end
-        assign hwif_out.STAGE[i0].IRQ_CLEAR.err.value = field_storage.STAGE[i0].IRQ_CLEAR.err.value;
-        // Field: nj_dma_regs.STAGE[].LAST_ID.id
-        always_comb begin
-            automatic logic [31:0] next_c;
-            automatic logic load_next_c;
-            next_c = field_storage.STAGE[i0].LAST_ID.id.value;
-            load_next_c = '0;
-            if(hwif_in.STAGE[i0].LAST_ID.id.we) begin // HW Write - we
-                next_c = hwif_in.STAGE[i0].LAST_ID.id.next;
-                load_next_c = '1;
-            end
-            field_combo.STAGE[i0].LAST_ID.id.next = next_c;
-            field_combo.STAGE[i0].LAST_ID.id.load_next = load_next_c;
-        end
-        always_ff @(posedge clk or negedge arst_n) begin
-            if(~arst_n) begin
-                field_storage.STAGE[i0].LAST_ID.id.value <= 32'h0;
-            end else begin
-                if(field_combo.STAGE[i0].LAST_ID.id.load_next) begin
-                    field_storage.STAGE[i0].LAST_ID.id.value <= field_combo.STAGE[i0].LAST_ID.id.next;
-                end
-            end
-        end
+        // External region: nj_dma_regs.STAGE[]
+        assign hwif_out.STAGE[i0].req = decoded_reg_strb.STAGE[i0];
+        assign hwif_out.STAGE[i0].addr = decoded_addr[5:0];
+        assign hwif_out.STAGE[i0].req_is_wr = decoded_req_is_wr;
+        assign hwif_out.STAGE[i0].wr_data = decoded_wr_data;
+        assign hwif_out.STAGE[i0].wr_biten = decoded_wr_biten;
     end
     // Field: nj_dma_regs.ABORT.id
     always_comb begin
@@ -791,16 +303,51 @@ module nj_dma_regs (
     //--------------------------------------------------------------------------
     // Write response
     //--------------------------------------------------------------------------
-    assign cpuif_wr_ack = decoded_req & decoded_req_is_wr;
+    always_comb begin
+        automatic logic wr_ack;
+        wr_ack = '0;
+        for(int i0=0; i0<9; i0++) begin
+            wr_ack |= hwif_in.STAGE[i0].wr_ack;
+        end
+        external_wr_ack = wr_ack;
+    end
+    assign cpuif_wr_ack = external_wr_ack | (decoded_req & decoded_req_is_wr & ~decoded_req_is_external);
     // Writes are always granted with no error response
     assign cpuif_wr_err = decoded_err;
 
     //--------------------------------------------------------------------------
     // Readback
     //--------------------------------------------------------------------------
+    logic readback_external_rd_ack_c;
+    always_comb begin
+        automatic logic rd_ack;
+        rd_ack = '0;
+        for(int i0=0; i0<9; i0++) begin
+            rd_ack |= hwif_in.STAGE[i0].rd_ack;
+        end
+        readback_external_rd_ack_c = rd_ack;
+    end
+
+    logic readback_external_rd_ack;
+    always_ff @(posedge clk or negedge arst_n) begin
+        if(~arst_n) begin
+            readback_external_rd_ack <= '0;
+        end else begin
+            readback_external_rd_ack <= readback_external_rd_ack_c;
+        end
+    end
 
     logic [11:0] rd_mux_addr;
-    assign rd_mux_addr = decoded_addr;
+    logic [11:0] pending_rd_addr;
+    // Hold read mux address to guarantee it is stable throughout any external accesses
+    always_ff @(posedge clk or negedge arst_n) begin
+        if(~arst_n) begin
+            pending_rd_addr <= '0;
+        end else begin
+            if(decoded_req) pending_rd_addr <= decoded_addr;
+        end
+    end
+    assign rd_mux_addr = decoded_req ? decoded_addr : pending_rd_addr;
 
     logic readback_err;
     logic readback_done;
@@ -817,49 +364,6 @@ module nj_dma_regs (
     always_comb begin
         automatic logic [31:0] readback_data_var[32];
         for(int i=0; i<32; i++) readback_data_var[i] = '0;
-        for(int i0=0; i0<9; i0++) begin
-            if(ad_low(rd_mux_addr) == ad_low(12'h0 + (12)'(i0) * 12'h40)) begin
-                readback_data_var[ad_hi(12'h0 + (12)'(i0) * 12'h40)][31:0] = field_storage.STAGE[i0].SRC.value.value;
-            end
-            if(ad_low(rd_mux_addr) == ad_low(12'h4 + (12)'(i0) * 12'h40)) begin
-                readback_data_var[ad_hi(12'h4 + (12)'(i0) * 12'h40)][31:0] = field_storage.STAGE[i0].DST.value.value;
-            end
-            if(ad_low(rd_mux_addr) == ad_low(12'h8 + (12)'(i0) * 12'h40)) begin
-                readback_data_var[ad_hi(12'h8 + (12)'(i0) * 12'h40)][31:0] = field_storage.STAGE[i0].LEN.value.value;
-            end
-            if(ad_low(rd_mux_addr) == ad_low(12'hc + (12)'(i0) * 12'h40)) begin
-                readback_data_var[ad_hi(12'hc + (12)'(i0) * 12'h40)][15:0] = field_storage.STAGE[i0].REPS1.count.value;
-            end
-            if(ad_low(rd_mux_addr) == ad_low(12'h10 + (12)'(i0) * 12'h40)) begin
-                readback_data_var[ad_hi(12'h10 + (12)'(i0) * 12'h40)][31:0] = field_storage.STAGE[i0].SRC_STRIDE1.value.value;
-            end
-            if(ad_low(rd_mux_addr) == ad_low(12'h14 + (12)'(i0) * 12'h40)) begin
-                readback_data_var[ad_hi(12'h14 + (12)'(i0) * 12'h40)][31:0] = field_storage.STAGE[i0].DST_STRIDE1.value.value;
-            end
-            if(ad_low(rd_mux_addr) == ad_low(12'h18 + (12)'(i0) * 12'h40)) begin
-                readback_data_var[ad_hi(12'h18 + (12)'(i0) * 12'h40)][15:0] = field_storage.STAGE[i0].REPS2.count.value;
-            end
-            if(ad_low(rd_mux_addr) == ad_low(12'h1c + (12)'(i0) * 12'h40)) begin
-                readback_data_var[ad_hi(12'h1c + (12)'(i0) * 12'h40)][31:0] = field_storage.STAGE[i0].SRC_STRIDE2.value.value;
-            end
-            if(ad_low(rd_mux_addr) == ad_low(12'h20 + (12)'(i0) * 12'h40)) begin
-                readback_data_var[ad_hi(12'h20 + (12)'(i0) * 12'h40)][31:0] = field_storage.STAGE[i0].DST_STRIDE2.value.value;
-            end
-            if(ad_low(rd_mux_addr) == ad_low(12'h24 + (12)'(i0) * 12'h40)) begin
-                readback_data_var[ad_hi(12'h24 + (12)'(i0) * 12'h40)][0] = field_storage.STAGE[i0].IRQ_ENABLE.done.value;
-                readback_data_var[ad_hi(12'h24 + (12)'(i0) * 12'h40)][1] = field_storage.STAGE[i0].IRQ_ENABLE.err.value;
-            end
-            if(ad_low(rd_mux_addr) == ad_low(12'h28 + (12)'(i0) * 12'h40)) begin
-                readback_data_var[ad_hi(12'h28 + (12)'(i0) * 12'h40)][0] = hwif_in.STAGE[i0].IRQ_STATUS.done.next;
-                readback_data_var[ad_hi(12'h28 + (12)'(i0) * 12'h40)][1] = hwif_in.STAGE[i0].IRQ_STATUS.err.next;
-            end
-            if(ad_low(rd_mux_addr) == ad_low(12'h30 + (12)'(i0) * 12'h40)) begin
-                readback_data_var[ad_hi(12'h30 + (12)'(i0) * 12'h40)][31:0] = hwif_in.STAGE[i0].LAUNCH.id.next;
-            end
-            if(ad_low(rd_mux_addr) == ad_low(12'h34 + (12)'(i0) * 12'h40)) begin
-                readback_data_var[ad_hi(12'h34 + (12)'(i0) * 12'h40)][31:0] = field_storage.STAGE[i0].LAST_ID.id.value;
-            end
-        end
         if(ad_low(rd_mux_addr) == ad_low(12'h400)) begin
             readback_data_var[ad_hi(12'h400)][7:0] = hwif_in.INFO.lanes.next;
             readback_data_var[ad_hi(12'h400)][15:8] = hwif_in.INFO.queue_depth.next;
@@ -903,21 +407,55 @@ module nj_dma_regs (
         end else begin
             readback_data_rt <= readback_data_rt_c;
             readback_err_rt <= decoded_err;
-            readback_done_rt <= decoded_req & ~decoded_req_is_wr;
+            readback_done_rt <= decoded_req & ~decoded_req_is_wr & ~decoded_req_is_external;
             readback_addr_rt <= rd_mux_addr;
         end
     end
 
 
+    logic [31:0] readback_ext_block_data_rt_c;
+    logic readback_is_ext_block_c;
+    always_comb begin
+        automatic logic [31:0] readback_data_var;
+        automatic logic is_external_block_var;
+        readback_data_var = '0;
+        is_external_block_var = '0;
+        for(int i0=0; i0<9; i0++) begin
+            if((rd_mux_addr >= 12'h0 + (12)'(i0) * 12'h40) && (rd_mux_addr <= 12'h0 + (12)'(i0) * 12'h40 + 12'h37)) begin
+                readback_data_var = hwif_in.STAGE[i0].rd_data;
+                is_external_block_var = 1'b1;
+            end
+        end
+        readback_ext_block_data_rt_c = readback_data_var;
+        readback_is_ext_block_c = is_external_block_var;
+    end
+
+    logic [31:0] readback_ext_block_data_rt;
+    logic readback_is_ext_block;
+    always_ff @(posedge clk or negedge arst_n) begin
+        if(~arst_n) begin
+            readback_ext_block_data_rt <= '0;
+            readback_is_ext_block <= '0;
+        end else begin
+            readback_ext_block_data_rt <= readback_ext_block_data_rt_c;
+            readback_is_ext_block <= readback_is_ext_block_c;
+        end
+    end
+
 
     // readback stage 2
     always_comb begin
-        readback_data = readback_data_rt[readback_addr_rt[11:7]];
+        if(readback_is_ext_block) begin
+            readback_data = readback_ext_block_data_rt;
+        end else begin
+            readback_data = readback_data_rt[readback_addr_rt[11:7]];
+        end
         readback_done = readback_done_rt;
         readback_err = readback_err_rt;
     end
 
-    assign cpuif_rd_ack = readback_done;
+    assign external_rd_ack = readback_external_rd_ack;
+    assign cpuif_rd_ack = readback_done | readback_external_rd_ack;
     assign cpuif_rd_data = readback_data;
     assign cpuif_rd_err = readback_err;
 endmodule

@@ -8,39 +8,9 @@ package nj_dma_regs_pkg;
     localparam NJ_DMA_REGS_SIZE = 'h4c0;
 
     typedef struct {
-        logic next;
-    } nj_dma_regs__STAGEx__IRQ_STATUS__done__in_t;
-
-    typedef struct {
-        logic next;
-    } nj_dma_regs__STAGEx__IRQ_STATUS__err__in_t;
-
-    typedef struct {
-        nj_dma_regs__STAGEx__IRQ_STATUS__done__in_t done;
-        nj_dma_regs__STAGEx__IRQ_STATUS__err__in_t err;
-    } nj_dma_regs__STAGEx__IRQ_STATUS__in_t;
-
-    typedef struct {
-        logic [31:0] next;
-    } nj_dma_regs__STAGEx__LAUNCH__id__in_t;
-
-    typedef struct {
-        nj_dma_regs__STAGEx__LAUNCH__id__in_t id;
-    } nj_dma_regs__STAGEx__LAUNCH__in_t;
-
-    typedef struct {
-        logic [31:0] next;
-        logic we;
-    } nj_dma_regs__STAGEx__LAST_ID__id__in_t;
-
-    typedef struct {
-        nj_dma_regs__STAGEx__LAST_ID__id__in_t id;
-    } nj_dma_regs__STAGEx__LAST_ID__in_t;
-
-    typedef struct {
-        nj_dma_regs__STAGEx__IRQ_STATUS__in_t IRQ_STATUS;
-        nj_dma_regs__STAGEx__LAUNCH__in_t LAUNCH;
-        nj_dma_regs__STAGEx__LAST_ID__in_t LAST_ID;
+        logic rd_ack;
+        logic [31:0] rd_data;
+        logic wr_ack;
     } nj_dma_regs__STAGEx__in_t;
 
     typedef struct {
@@ -140,115 +110,11 @@ package nj_dma_regs_pkg;
     } nj_dma_regs__in_t;
 
     typedef struct {
-        logic [31:0] value;
-    } nj_dma_regs__STAGEx__SRC__value__out_t;
-
-    typedef struct {
-        nj_dma_regs__STAGEx__SRC__value__out_t value;
-    } nj_dma_regs__STAGEx__SRC__out_t;
-
-    typedef struct {
-        logic [31:0] value;
-    } nj_dma_regs__STAGEx__DST__value__out_t;
-
-    typedef struct {
-        nj_dma_regs__STAGEx__DST__value__out_t value;
-    } nj_dma_regs__STAGEx__DST__out_t;
-
-    typedef struct {
-        logic [31:0] value;
-    } nj_dma_regs__STAGEx__LEN__value__out_t;
-
-    typedef struct {
-        nj_dma_regs__STAGEx__LEN__value__out_t value;
-    } nj_dma_regs__STAGEx__LEN__out_t;
-
-    typedef struct {
-        logic [15:0] value;
-    } nj_dma_regs__STAGEx__REPS1__count__out_t;
-
-    typedef struct {
-        nj_dma_regs__STAGEx__REPS1__count__out_t count;
-    } nj_dma_regs__STAGEx__REPS1__out_t;
-
-    typedef struct {
-        logic [31:0] value;
-    } nj_dma_regs__STAGEx__SRC_STRIDE1__value__out_t;
-
-    typedef struct {
-        nj_dma_regs__STAGEx__SRC_STRIDE1__value__out_t value;
-    } nj_dma_regs__STAGEx__SRC_STRIDE1__out_t;
-
-    typedef struct {
-        logic [31:0] value;
-    } nj_dma_regs__STAGEx__DST_STRIDE1__value__out_t;
-
-    typedef struct {
-        nj_dma_regs__STAGEx__DST_STRIDE1__value__out_t value;
-    } nj_dma_regs__STAGEx__DST_STRIDE1__out_t;
-
-    typedef struct {
-        logic [15:0] value;
-    } nj_dma_regs__STAGEx__REPS2__count__out_t;
-
-    typedef struct {
-        nj_dma_regs__STAGEx__REPS2__count__out_t count;
-    } nj_dma_regs__STAGEx__REPS2__out_t;
-
-    typedef struct {
-        logic [31:0] value;
-    } nj_dma_regs__STAGEx__SRC_STRIDE2__value__out_t;
-
-    typedef struct {
-        nj_dma_regs__STAGEx__SRC_STRIDE2__value__out_t value;
-    } nj_dma_regs__STAGEx__SRC_STRIDE2__out_t;
-
-    typedef struct {
-        logic [31:0] value;
-    } nj_dma_regs__STAGEx__DST_STRIDE2__value__out_t;
-
-    typedef struct {
-        nj_dma_regs__STAGEx__DST_STRIDE2__value__out_t value;
-    } nj_dma_regs__STAGEx__DST_STRIDE2__out_t;
-
-    typedef struct {
-        logic value;
-    } nj_dma_regs__STAGEx__IRQ_ENABLE__done__out_t;
-
-    typedef struct {
-        logic value;
-    } nj_dma_regs__STAGEx__IRQ_ENABLE__err__out_t;
-
-    typedef struct {
-        nj_dma_regs__STAGEx__IRQ_ENABLE__done__out_t done;
-        nj_dma_regs__STAGEx__IRQ_ENABLE__err__out_t err;
-    } nj_dma_regs__STAGEx__IRQ_ENABLE__out_t;
-
-    typedef struct {
-        logic value;
-    } nj_dma_regs__STAGEx__IRQ_CLEAR__done__out_t;
-
-    typedef struct {
-        logic value;
-    } nj_dma_regs__STAGEx__IRQ_CLEAR__err__out_t;
-
-    typedef struct {
-        nj_dma_regs__STAGEx__IRQ_CLEAR__done__out_t done;
-        nj_dma_regs__STAGEx__IRQ_CLEAR__err__out_t err;
-    } nj_dma_regs__STAGEx__IRQ_CLEAR__out_t;
-
-    typedef struct {
-        nj_dma_regs__STAGEx__SRC__out_t SRC;
-        nj_dma_regs__STAGEx__DST__out_t DST;
-        nj_dma_regs__STAGEx__LEN__out_t LEN;
-        nj_dma_regs__STAGEx__REPS1__out_t REPS1;
-        nj_dma_regs__STAGEx__SRC_STRIDE1__out_t SRC_STRIDE1;
-        nj_dma_regs__STAGEx__DST_STRIDE1__out_t DST_STRIDE1;
-        nj_dma_regs__STAGEx__REPS2__out_t REPS2;
-        nj_dma_regs__STAGEx__SRC_STRIDE2__out_t SRC_STRIDE2;
-        nj_dma_regs__STAGEx__DST_STRIDE2__out_t DST_STRIDE2;
-        nj_dma_regs__STAGEx__IRQ_ENABLE__out_t IRQ_ENABLE;
-        nj_dma_regs__STAGEx__IRQ_CLEAR__out_t IRQ_CLEAR;
+        logic req;
+        logic [5:0] addr;
+        logic req_is_wr;
+        logic [31:0] wr_data;
+        logic [31:0] wr_biten;
     } nj_dma_regs__STAGEx__out_t;
 
     typedef struct {
