@@ -345,6 +345,68 @@ own ``PERF`` lines):
   realignment and the lanes move one beat of B bytes per cluster cycle, 1.25 times the SoC
   side.
 
+Synthesis and area (edge_main)
+------------------------------
+
+``nj_dma`` synthesized alone as a partition (OpenROAD flow synthesis with the slang front
+end, ``syn/part/config.mk``, hierarchical, constraints ``syn/part/partition.sdc``) and timed
+with OpenSTA (``syn/part/sta.tcl``: ASAP7 slow corner, ideal clocks, no wires, data pins
+only): worst setup slack +398 ps on the cluster clock (the launch unit's extent products
+``prod_lo_q``/``prod_hi_q``), +1,019 ps on the SoC clock, no violating endpoint; 221,707
+cells, 30,542 um2, 38,103 flops (46 % of the area sequential). Where the cells go
+(hierarchical ``synth_stat.txt``):
+
+==========================================  ========  =====  ======  ========================
+part                                        cells     share  flops   largest array
+==========================================  ========  =====  ======  ========================
+CDC bridge: R FIFO                          43,111    19 %   8,342   16 x 519 (data, ID,
+                                                                     resp, last)
+CDC bridge: W FIFO                          25,051    11 %   4,646   8 x 577 (data, strobes,
+                                                                     last)
+CDC bridge: AW, AR, B FIFOs                 5,870     3 %    1,114   8 x 61 (AW, AR)
+TCDM lanes (8 x about 4,750) and their      38,859    18 %   7,449   per lane: write FIFO
+splitter                                                             4 x 93, response FIFO
+                                                                     4 x 69, read FIFO 2
+realignment: shifter stages                 22,310    10 %   3,430   pipeline registers of
+                                                                     512 to 576 bits
+realignment: row FIFO                       12,289    6 %    2,295   20 x 114
+staging sets (``nj_dma_stage``, 9 sets)     17,410    8 %    2,636   9 x 292 (descriptor,
+                                                                     IRQ, LAST_ID)
+register block, arbiter, host port, front   9,874     4 %    1,589
+launch unit (extent multiplies, checks)     14,534    7 %    802
+descriptor queue                            12,294    6 %    2,226   8 x 278
+address generator, AXI engines, burst       20,105    9 %    3,574   side row FIFOs 4 deep
+splitters, completion, side row FIFOs
+==========================================  ========  =====  ======  ========================
+
+Platform macros (the flow's ASAP7 platform): ``fakeram`` is one-port without write mask;
+``fakeregfile`` (32x46, 64x64, 128x64; 82, 229 and 275 um2 in their Liberty files) has
+one read and one write port with separate addresses, enables and clocks (``rclk``,
+``wclk``), a bit write mask and a synchronous read (data after the ``rclk`` edge). For each
+large flop array:
+
+* R and W CDC FIFOs: written in the SoC clock and read in the cluster clock, one push and
+  one pop per cycle. ``fakeram`` cannot hold them (one port, one clock). ``fakeregfile``
+  can, electrically: the pointers stay in flops and cross as today, only the payload moves
+  into the array (12 x 32x46 for the R FIFO, about 990 um2 against its 6,236 um2 today;
+  13 x 32x46 for the W FIFO, about 1,070 um2 against 3,450 um2, using 8 of 32 words). It
+  needs a read-ahead register at the output (synchronous read), a dual-clock 1R1W
+  technology wrapper and a macro-backed variant of the common CDC FIFO; the present
+  ``nj_tech_sram_tp`` has one clock and refuses two-port arrays above 4,096 bits on ASAP7.
+  The largest saving of the unit, not made here (technology wrappers are another owner's).
+* Realignment row FIFO (20 x 114, one clock): fits 3 x 32x46 (about 250 um2 against
+  1,720 um2) behind the 1R1W wrapper with a read-ahead register.
+* Descriptor queue (8 x 278): fits 7 x 32x46 (about 580 um2 against 1,700 um2) using a
+  quarter of the depth; a smaller saving.
+* Staging sets (9 x 292): a 64x64 or 128x64 with the write mask could hold the 81
+  descriptor words, but the map's reset values (REPS = 1) would need an initialization
+  walk or a written bit per word, the launch's copy of a set would become nine reads on
+  the shared read port, and the interrupt state stays in flops; not worth the change at
+  about 2,000 um2.
+* Realignment stages and lane buffers: no. The shifter stages are pipeline registers read
+  in parallel every cycle, not arrays; the lane FIFOs are 2 to 4 words deep, an eighth of
+  the smallest macro.
+
 Errors
 ------
 

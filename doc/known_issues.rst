@@ -38,10 +38,12 @@ Departures and limitations of built units
   very long rows takes time proportional to its remaining length before the queue moves on.
 * DMA: a TCDM write answered with ``err`` (partial write to an uncorrectable word) does not
   fail the transfer; the TCDM's own ECC reporting records it.
-* DMA: the synthesized ``nj_dma`` (edge_main) meets 2.0 ns (+389 ps, on the launch unit's
-  extent multipliers) but takes 223,448 cells and 30,647 um2, more than a core complex: its
-  FIFOs (the 512-bit CDC FIFOs, the per-lane buffers, the realignment stages) are flops; no
-  SRAM macro of the platform fits them.
+* DMA: the synthesized ``nj_dma`` (edge_main) meets 2.0 ns (+398 ps, on the launch unit's
+  extent multipliers) but takes 221,707 cells and 30,542 um2, more than a core complex: a
+  third of it is the 512-bit R and W CDC FIFOs in flops. The platform's 1R1W register-file
+  macros (separate read and write clocks) could hold them and the realignment row FIFO
+  (DMA chapter, synthesis and area); that needs a dual-clock 1R1W technology wrapper and
+  is not done.
 * AXI: the first W beat of a burst arriving with its AW on an idle interconnect path waits
   one cycle for its route (an isolated 16-beat write takes 17 cycles).
 * AXI: exclusive accesses are performed as normal accesses and answered OKAY (the

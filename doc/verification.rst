@@ -490,7 +490,8 @@ Tests (``+test=``): ``align`` (every source and destination offset modulo the bu
 every length residue for each), ``cross4k``, ``shapes`` (random 2-D and 3-D, negative and
 zero strides, overlapping rows), ``queue`` (all ports at once, ``launch_stop_i``, in-flight
 bound, interrupt enables and clear), ``idwrap`` (more than 2^16 launches), ``baddesc``
-(every refusal cause and their priority; nothing accessed), ``errors`` (SLVERR and DECERR on
+(every refusal cause and their priority; nothing accessed; at sensor_node the sets of the
+absent harts 2 to 7 read 0 after writes and refuse a launch as zero length), ``errors`` (SLVERR and DECERR on
 R and B at the first, a middle and the last beat of a burst; uncorrectable TCDM words at the
 first, a middle and the last word), ``abort`` (running, queued, completed and unknown IDs),
 ``reset`` (both resets under traffic), ``contention`` (low TCDM grant rates), ``perf``
