@@ -139,9 +139,10 @@ Missed targets
   by up to a few tens of picoseconds, the stream units) uses it in the same cycle instead of
   taking it into an input register first, as the interfaces chapter requires. Fix: register
   the response at the FP LSU's and the stream units' inputs. Not done.
-* Wake latency from a clock-gated WFI on the first wake after a program start: 26 cycles to
-  the handler's first instruction, whose fetch misses the L0 and the L1 (6 cycles with the
-  handler in the L0, target 10).
+* Wake latency from a clock-gated WFI on the first wake after a program start: 24 cycles to
+  the handler's first instruction (``wake_latency``, sensor_node seed 56; 26 before the
+  fetch forwards a response in its arrival cycle), whose fetch misses the L0 and the L1 (6
+  cycles with the handler in the L0, target 10).
 
 (The one-core FP64 dot product with FREP measures 0.996 FPU operations per cycle against
 0.9, the eight-core GEMM 94.7 % against 85 %, the DMA 0.999 read beats per SoC cycle against
@@ -171,7 +172,8 @@ Verification not yet complete
   wake from a clock-gated WFI by ``MSIP``.
 * ``wake_latency``: the interrupt is taken 3 cycles after it reaches the sleeping core
   complex (target 10, met); the handler's first instruction retires 6 cycles after it,
-  26 on the first wake, whose handler fetch misses the instruction caches.
+  24 on the first wake (sensor_node seed 56), whose handler fetch misses the instruction
+  caches.
 * The bench does not stop the cluster clock after a Q-channel accept (the SoC's clock
   gate is not modelled), so the tests check the protocol and the host gate, not clock
   stopping.
