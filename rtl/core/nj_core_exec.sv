@@ -7,8 +7,8 @@
 // register, the stream configuration register, the sync skid buffer and the late write-back
 // arbiter. The CSR file and the scoreboard stay in nj_core (shared with decode and Debug
 // Mode); their inputs and outputs pass through the CSR and scoreboard port groups here.
-// Latencies (core chapter): early results in the commit cycle (result_o, early_we_o);
-// multiply 2 cycles to the write-back port, divide 34, TCDM load 4 after the push.
+// Latencies (core chapter, producer to dependent in execute): early results (result_o,
+// early_we_o in the commit cycle) 1, multiply 3, divide 35, TCDM load 5.
 // Handshakes: TCDM (req/gnt, fixed-latency response), 32-bit ports (valid/ready, in-order
 // responses), offload (credits, levels), sync (valid/ready through the skid buffer), stream
 // configuration (valid/ready, read data one cycle after acceptance). Every stall of the
