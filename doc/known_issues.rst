@@ -31,6 +31,13 @@ Departures and limitations of built units
 * Fetch: both prefetchers stop at a 4 KiB boundary; straight-line code crossing it takes a
   demand miss.
 * Fetch: parity detects one error per 32-bit word or tag, not two.
+* Core, fetch, DMA: after the execute-stage split, the debug-entry priority, the fetch
+  forwards and the configuration-sized staging sets, the unit benches (core, fetch, DMA,
+  both configurations) and the sensor_node top-level tests (``isa_rv32i_arith``,
+  ``isa_ldst``, ``dma_copy``, ``dma_errors``, ``dma_bw``, ``dma_double_buffer``,
+  ``wake_latency``, ``dbg_halt_resume``, ``dbg_ebreak_step``, ``qch_dma_drain``) pass; the
+  edge_main top-level runs of these changes (``isa_*``, ``dma_*``, ``dbg_*``,
+  ``wake_latency`` seed 55, ``dma_bw`` against its 0.9 target) have not been run yet.
 * DMA: all AXI bursts use ID 0 (responses in order); a slow subordinate therefore delays
   every later burst of the DMA.
 * DMA: the bursts of a killed transfer that were never issued still pass their beats
