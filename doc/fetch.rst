@@ -421,6 +421,7 @@ What a unit bench can rely on
   designer's earlier smoke figures for 512 straight-line instructions (574 cycles cold,
   516 from the L1, edge_main) are from before the change and were not measured again.
 * Measured at the top level (``wake_latency``, a clock-gated WFI woken by ``MSIP``):
-  sensor_node seed 56, the first wake's handler, whose fetch misses the L0 and the L1,
+  edge_main seed 55 and sensor_node seed 56 alike, the first wake's handler, whose fetch
+  misses the L0 and the L1,
   retires 24 cycles after the interrupt reaches the core complex (26 before the forwards),
   6 with the handler in the L0; the interrupt is taken after 3 cycles.

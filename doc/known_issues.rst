@@ -31,13 +31,6 @@ Departures and limitations of built units
 * Fetch: both prefetchers stop at a 4 KiB boundary; straight-line code crossing it takes a
   demand miss.
 * Fetch: parity detects one error per 32-bit word or tag, not two.
-* Core, fetch, DMA: after the execute-stage split, the debug-entry priority, the fetch
-  forwards and the configuration-sized staging sets, the unit benches (core, fetch, DMA,
-  both configurations) and the sensor_node top-level tests (``isa_rv32i_arith``,
-  ``isa_ldst``, ``dma_copy``, ``dma_errors``, ``dma_bw``, ``dma_double_buffer``,
-  ``wake_latency``, ``dbg_halt_resume``, ``dbg_ebreak_step``, ``qch_dma_drain``) pass; the
-  edge_main top-level runs of these changes (``isa_*``, ``dma_*``, ``dbg_*``,
-  ``wake_latency`` seed 55, ``dma_bw`` against its 0.9 target) have not been run yet.
 * DMA: all AXI bursts use ID 0 (responses in order); a slow subordinate therefore delays
   every later burst of the DMA.
 * DMA: the bursts of a killed transfer that were never issued still pass their beats
@@ -147,9 +140,9 @@ Missed targets
   taking it into an input register first, as the interfaces chapter requires. Fix: register
   the response at the FP LSU's and the stream units' inputs. Not done.
 * Wake latency from a clock-gated WFI on the first wake after a program start: 24 cycles to
-  the handler's first instruction (``wake_latency``, sensor_node seed 56; 26 before the
-  fetch forwards a response in its arrival cycle), whose fetch misses the L0 and the L1 (6
-  cycles with the handler in the L0, target 10).
+  the handler's first instruction (``wake_latency``, edge_main seed 55 and sensor_node seed
+  56; 26 before the fetch forwards a response in its arrival cycle), whose fetch misses the
+  L0 and the L1 (6 cycles with the handler in the L0, target 10).
 
 (The one-core FP64 dot product with FREP measures 0.996 FPU operations per cycle against
 0.9, the eight-core GEMM 94.7 % against 85 %, the DMA 0.999 read beats per SoC cycle against
@@ -179,8 +172,8 @@ Verification not yet complete
   wake from a clock-gated WFI by ``MSIP``.
 * ``wake_latency``: the interrupt is taken 3 cycles after it reaches the sleeping core
   complex (target 10, met); the handler's first instruction retires 6 cycles after it,
-  24 on the first wake (sensor_node seed 56), whose handler fetch misses the instruction
-  caches.
+  24 on the first wake (edge_main seed 55, sensor_node seed 56), whose handler fetch misses
+  the instruction caches.
 * The bench does not stop the cluster clock after a Q-channel accept (the SoC's clock
   gate is not modelled), so the tests check the protocol and the host gate, not clock
   stopping.
