@@ -422,6 +422,6 @@ What a unit bench can rely on
   516 from the L1, edge_main) are from before the change and were not measured again.
 * Measured at the top level (``wake_latency``, a clock-gated WFI woken by ``MSIP``):
   edge_main seed 55 and sensor_node seed 56 alike, the first wake's handler, whose fetch
-  misses the L0 and the L1,
-  retires 24 cycles after the interrupt reaches the core complex (26 before the forwards),
-  6 with the handler in the L0; the interrupt is taken after 3 cycles.
+  misses the L0 and the L1, retires 24 cycles after the interrupt reaches the core complex
+  (26 before the forwards), 6 with the handler in the L0; the interrupt is taken after 3
+  cycles.
