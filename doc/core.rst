@@ -14,14 +14,18 @@ file                             content
 ===============================  ==========================================================
 ``nj_core_pkg.sv``               core-internal types: decoded instruction, enums, CSR
                                  numbers
-``nj_core.sv``                   top: decode/execute register, execute muxes, status and
-                                 trace registers, wiring
+``nj_core.sv``                   top: decode/execute register, stage and unit instances,
+                                 register-file and CSR access muxes of Debug Mode
 ``nj_core_fetch.sv``             fetch stage: PC, park, redirects, fetch/decode register
 ``nj_core_decoder.sv``           instruction decoder (combinational)
 ``nj_core_decode.sv``            decode stage: bypass, hazards, interrupt insertion,
                                  static prediction
 ``nj_core_regfile.sv``           31 x 32 flop register file, two read and two write ports
 ``nj_core_scoreboard.sv``        busy bit per register and count of outstanding entries
+``nj_core_exec.sv``              execute stage: operand and result muxes, address adder,
+                                 and the instances of the ALU, execute control, data port,
+                                 CAQ, multiplier, divider, offload and stream configuration
+                                 registers, sync skid buffer and late write-back arbiter
 ``nj_core_alu.sv``               ALU and branch comparator
 ``nj_core_exec_ctrl.sv``         execute-stage control: exceptions, stalls, commit, fence,
                                  WFI, ``frep`` body window
@@ -404,7 +408,10 @@ Specified in the debug chapter; summary of the core's side. Ports: ``dbg_req_i``
   ``dcsr.ebreakm`` is a halt point in execute. A halt point neither traps nor commits: it
   waits in execute until the core is quiet (scoreboard empty, data port idle, multiplier,
   divider and stream configuration idle, all offload credits back, FP subsystem idle for
-  two registered cycles), then writes ``dpc`` and ``dcsr.cause``, redirects fetch (which
+  two registered cycles), then writes ``dpc`` (its PC) and ``dcsr.cause`` (3 if the
+  registered halt request is high at entry, also for an ``ebreak`` or a step's halt point
+  it reached while waiting; else 1 for an ``ebreak``; else the cause of the mark), as the
+  specification's priority of entry causes requires, redirects fetch (which
   discards fetch and decode) and sets the halted state. A halt request also ends WFI.
   A parked hart with a halt request enters Debug Mode at once with ``dpc`` = the boot
   address and leaves the park state.

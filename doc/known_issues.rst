@@ -22,15 +22,15 @@ Departures and limitations of built units
   SIMD instructions (ISA chapter) have no compare, classify or conversion.
 * FPU: a second division behind a busy divider holds FPU issue until the divider takes it.
 * Fetch: a loop of more than four lines takes one L0 miss per iteration (its first line,
-  four stall cycles from the L1); loops of up to four lines run from the L0 after their
+  three stall cycles from the L1); loops of up to four lines run from the L0 after their
   first iteration (fetch chapter, running loop).
-* Fetch: an L1 response is not forwarded to the core in its arrival cycle (one cycle of
-  every L0 miss).
+* Fetch: the forward of an L1 response to the core in its arrival cycle (L0) and the refill
+  response in the write cycle (L1) are not yet timed by synthesis (``nj_core_complex`` and
+  ``nj_l1_icache`` partitions not rerun); both start at registers (the L1 response
+  register, the miss entry's line buffer).
 * Fetch: both prefetchers stop at a 4 KiB boundary; straight-line code crossing it takes a
   demand miss.
 * Fetch: parity detects one error per 32-bit word or tag, not two.
-* DMA: the register map has nine staging sets in every configuration; the sets of absent
-  harts (6 of them in sensor_node) keep their storage and can be written.
 * DMA: all AXI bursts use ID 0 (responses in order); a slow subordinate therefore delays
   every later burst of the DMA.
 * DMA: the bursts of a killed transfer that were never issued still pass their beats
@@ -38,10 +38,12 @@ Departures and limitations of built units
   very long rows takes time proportional to its remaining length before the queue moves on.
 * DMA: a TCDM write answered with ``err`` (partial write to an uncorrectable word) does not
   fail the transfer; the TCDM's own ECC reporting records it.
-* DMA: the synthesized ``nj_dma`` (edge_main) meets 2.0 ns (+389 ps, on the launch unit's
-  extent multipliers) but takes 223,448 cells and 30,647 um2, more than a core complex: its
-  FIFOs (the 512-bit CDC FIFOs, the per-lane buffers, the realignment stages) are flops; no
-  SRAM macro of the platform fits them.
+* DMA: the synthesized ``nj_dma`` (edge_main) meets 2.0 ns (+398 ps, on the launch unit's
+  extent multipliers) but takes 221,707 cells and 30,542 um2, more than a core complex: a
+  third of it is the 512-bit R and W CDC FIFOs in flops. The platform's 1R1W register-file
+  macros (separate read and write clocks) could hold them and the realignment row FIFO
+  (DMA chapter, synthesis and area); that needs a dual-clock 1R1W technology wrapper and
+  is not done.
 * AXI: the first W beat of a burst arriving with its AW on an idle interconnect path waits
   one cycle for its route (an isolated 16-beat write takes 17 cycles).
 * AXI: exclusive accesses are performed as normal accesses and answered OKAY (the
@@ -49,8 +51,6 @@ Departures and limitations of built units
 * AXI: a manager's outstanding reads (and writes) go to one subordinate at a time, so the
   harts' shared external manager serializes when harts switch targets.
 * Control block: L1 misses are counted for the cluster, not per core (the L1 is shared).
-* Core: ``nj_core.sv`` is past the 600-line guideline (about 730 lines with the Debug Mode
-  wiring); the execute units' instances are to move into their own file.
 * TCDM: a bank's repair queue has one entry; a row corrected while it is full is repaired
   by the next sweep only (the scrubber is off after reset).
 * TCDM: enabling the MBIST port while TCDM accesses are in flight gives those accesses
@@ -117,8 +117,6 @@ Departures and limitations of built units
   Access and no Access Memory command, so the module does not meet that document's
   minimum of one memory access mechanism; a debugger reaches memory through the host AXI
   slave. No triggers, hart array mask, halt groups, halt on reset or hart reset.
-* Debug: ``ebreak`` with ``dcsr.ebreakm`` takes priority over a halt request arriving at
-  the same instruction (the specification's table puts the halt request first).
 * Debug: transactions outstanding on the cluster's AXI ports when ``ndmreset`` rises are
   dropped (both sides of the AXI CDC bridges are reset).
 
@@ -142,9 +140,10 @@ Missed targets
   by up to a few tens of picoseconds, the stream units) uses it in the same cycle instead of
   taking it into an input register first, as the interfaces chapter requires. Fix: register
   the response at the FP LSU's and the stream units' inputs. Not done.
-* Wake latency from a clock-gated WFI on the first wake after a program start: 26 cycles to
-  the handler's first instruction, whose fetch misses the L0 and the L1 (6 cycles with the
-  handler in the L0, target 10).
+* Wake latency from a clock-gated WFI on the first wake after a program start: 24 cycles to
+  the handler's first instruction (``wake_latency``, edge_main seed 55 and sensor_node seed
+  56; 26 before the fetch forwards a response in its arrival cycle), whose fetch misses the
+  L0 and the L1 (6 cycles with the handler in the L0, target 10).
 
 (The one-core FP64 dot product with FREP measures 0.996 FPU operations per cycle against
 0.9, the eight-core GEMM 94.7 % against 85 %, the DMA 0.999 read beats per SoC cycle against
@@ -189,7 +188,8 @@ Verification not yet complete
   it merged locally the test passes (test plan, status).
 * ``wake_latency``: the interrupt is taken 3 cycles after it reaches the sleeping core
   complex (target 10, met); the handler's first instruction retires 6 cycles after it,
-  26 on the first wake, whose handler fetch misses the instruction caches.
+  24 on the first wake (edge_main seed 55, sensor_node seed 56), whose handler fetch misses
+  the instruction caches.
 * DMA model: timing is not modelled; launched transfers execute when their completion can
   be observed (status read, interrupt, full queue, end of test). In lock step the values of
   ``LAUNCH``, ``LAST_ID`` and the status registers are taken from the design, and the model
