@@ -182,10 +182,6 @@ Verification not yet complete
 * The runner's rebuild check covers the files of the file lists, not the class files the
   test-bench package includes (``dv/agents/*/*.sv``): after a change to an agent alone the
   simulation is not rebuilt until another listed file changes.
-* ``dbg_ebreak_halt`` fails (expected failure): an ``ebreak`` waiting in execute while a
-  halt request arrives enters Debug Mode with cause 1, where the specification's priority
-  table gives the halt request (cause 3) first. The core's fix is on its own branch; with
-  it merged locally the test passes (test plan, status).
 * ``wake_latency``: the interrupt is taken 3 cycles after it reaches the sleeping core
   complex (target 10, met); the handler's first instruction retires 6 cycles after it,
   24 on the first wake (edge_main seed 55, sensor_node seed 56), whose handler fetch misses
