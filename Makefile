@@ -1,7 +1,7 @@
 # Nightjar-CC: build, lint, test and elaboration entry points.
 #
 #   make sim CFG=edge_main TEST=dot_fp64 SEED=7   one top-level test
-#   make lint test elab                           what CI runs
+#   make lint test elab coverage formal mutants   what CI runs (.ci/run)
 #   make cover-report                             cover points of the last test run
 #   make regs                                     regenerate the register block and header
 
@@ -10,6 +10,8 @@ TEST  ?= dot_fp64
 SEED  ?= 1
 BUILD ?= build
 JOBS  ?= $(shell nproc 2>/dev/null || echo 4)
+# C++ compile jobs of each mutant's bench rebuild (the mutants' lanes run side by side).
+MUTANT_JOBS ?= 2
 
 # Shipped configurations as name:CfgSel pairs.
 CONFIGS   := edge_main:0 sensor_node:1
@@ -22,7 +24,7 @@ FMT_FLAGS := --flagfile=lint/verible_format.flags
 
 export OBJCACHE ?= $(shell command -v ccache 2>/dev/null)
 
-.PHONY: all sim test cover-report lint lint-verilator lint-slang lint-format elab formal regs synth clean help
+.PHONY: all sim test coverage mutants cover-report lint lint-verilator lint-slang lint-format elab formal regs synth clean help
 
 all: lint test elab
 
@@ -34,6 +36,18 @@ sim:
 
 test:
 	python3 dv/run.py test --build $(BUILD) --jobs $(JOBS)
+
+# Line and branch coverage of rtl/ merged over the last regression (make test builds every
+# bench and both cluster configurations instrumented), overall and per unit folder against
+# 90%, and the test plan's cover points: $(BUILD)/coverage/summary.txt, rtl.info (lcov),
+# $(BUILD)/cover/report.txt. Scope and exclusions: dv/coverage/coverage.vlt.
+coverage:
+	python3 dv/run.py coverage --build $(BUILD)
+
+# The mutation table dv/mutants/mutants.tsv on one copy of the sources, each mutant
+# against its unit's tests (benches rebuilt incrementally): $(BUILD)/mutants/report.txt.
+mutants:
+	python3 dv/run.py mutants --build $(BUILD) --jobs $(MUTANT_JOBS)
 
 # Merges the cover points of the last regression (top level and unit benches) and reports
 # which of the test plan's cover points are hit (build/cover/report.txt).

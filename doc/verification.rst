@@ -394,16 +394,8 @@ out-of-order FP write-backs, late integer write-backs, interrupts and stream acc
 Verilator computes plain crosses but ``get_coverage()`` returns 0, so the environment dumps
 the hit count of every cover point at the end of the test into ``cover_counts.txt`` in the
 run folder (Verilator writes ``coverage.dat`` beside it; each unit-bench test writes
-``build/unit/<bench>/cov/<test>.dat``). ``make cover-report`` (``run.py cover-report``)
-merges every run's counts and every coverage file (``verilator_coverage --write
-build/cover/merged.dat``) and lists each cover point of the test plan as ``HIT``, ``NOT HIT``
-or ``NOT COLLECTED`` with its count (``build/cover/report.txt``). A plan point
-``<group>.<point>`` is collected by a top-level count of that name (or ``<group>.<point>.<bin>``),
-or by a bench's or checker's cover property or covergroup point named ``c_<point>`` or
-``<point>`` under a hierarchy or name containing the group; the environment's groups
-(``axi_s``, ``axi_m``, ``axi_d``, ``irq``, ``trace``) are counted in every run, so a point
-of theirs without a count is not hit. Counts that the plan does not name are listed at the
-end. Coverage closure starts from this list.
+``build/unit/<bench>/cov/<test>.dat``). ``make coverage`` (section "Coverage" below)
+reports each cover point of the test plan under its plan name.
 
 C++ cluster model
 -----------------
@@ -586,7 +578,9 @@ Test runner
 * ``python3 dv/run.py spike --cfg <cfg> --test <isa_test>`` compares model and Spike commit
   logs;
 * ``python3 dv/run.py build --cfg <cfg>`` only builds the simulation;
-* ``python3 dv/run.py cover-report`` merges the cover points of the last regression.
+* ``python3 dv/run.py coverage`` merges the line, branch and cover-point coverage of the
+  last regression (``make coverage``); ``cover-report`` the cover points alone;
+* ``python3 dv/run.py mutants`` runs the mutation table (``make mutants``).
 
 Entry kinds of ``dv/tests/top.list``: ``<test> <cfg> <seed>`` (a folder of
 ``dv/tests/cases``); ``<test>.<n> <cfg> <seed>`` (variant ``n`` of a generated test);
@@ -603,8 +597,15 @@ runner take the RTL file lists from a copy of ``rtl/`` (for example under
 ``build/dv/standin/``); CI never sets it.
 
 One Verilator build per configuration (``build/dv/<cfg>/``) is reused by every test; it is
-rebuilt only when a source file changed. The C++ compile uses ``-j 4`` and ``ccache`` when it
-is installed. A test passes when the simulation prints ``TEST PASSED``, exits with 0 and no
+rebuilt only when a source file changed. ``run.py test`` runs the regression as one
+pipeline: both cluster builds start first (half the C++ jobs each), the unit benches build
+beside them (two jobs each), every unit test starts as soon as its bench is built, the model
+runs and Spike comparisons of the top-level tests run during the builds, and each
+configuration's simulations start as soon as it is built; at most ``--jobs``
+single-threaded runs at a time. ``--filter <regex>`` runs only the runs whose names match.
+Verilator runs in the repository with relative source paths and the C++ compile goes
+through ``ccache`` with ``CCACHE_BASEDIR`` at the repository, so a fresh clone compiles from
+the cache of an earlier one. A test passes when the simulation prints ``TEST PASSED``, exits with 0 and no
 ``TEST FAILED``, ``%Error`` or assertion failure appears in its log. Logs are in
 ``build/dv/<cfg>/<test>_<seed>/``.
 

@@ -54,6 +54,13 @@ RISCV_CFLAGS = ["-march=rv32imafd", "-mabi=ilp32d", "-O2", "-nostdlib", "-ffrees
 PASS_RE = re.compile(r"^TEST PASSED\s*$", re.M)
 FAIL_RE = re.compile(r"TEST FAILED|%Error|%Fatal|Assertion failed|failed assertion", re.I)
 SIM_TIMEOUT = 1800
+# Coverage: every regression build is instrumented for line and branch coverage of rtl/
+# (--coverage-line) and the benches' cover points (--coverage-user); the scope and every
+# exclusion are in one configuration file.
+COV_VLT = os.path.join("dv", "coverage", "coverage.vlt")
+COV_SV = os.path.join("dv", "coverage", "nj_plan_cover.sv")  # plan cover points (binds)
+COV_MAP = os.path.join(DV, "coverage", "cover_points.txt")
+COV_FLAGS = ["--coverage-line", "--coverage-user"]
 MODEL_TIMEOUT = 300
 
 
@@ -644,7 +651,8 @@ def _verilator_build(build, cfg, jobs):
         deps += list_files(l)
     deps += cxx + glob.glob(os.path.join(DV, "model", "*.h")) + \
         glob.glob(os.path.join(DV, "tb", "dpi", "*.h")) + \
-        sorted(glob.glob(os.path.join(ROOT, "lint", "*.vlt")))
+        sorted(glob.glob(os.path.join(ROOT, "lint", "*.vlt"))) + \
+        [os.path.join(ROOT, COV_VLT), os.path.join(ROOT, COV_SV)]
     h = hashlib.sha1()
     for d in sorted(set(deps)):
         h.update(d.encode())
@@ -661,19 +669,17 @@ def _verilator_build(build, cfg, jobs):
     log = os.path.join(out, "verilator.log")
     open(log, "w").close()
     cmd = ["verilator", "--binary", "--timing", "--assert", "--x-assign", "unique",
-           "--x-initial", "unique", "-Wno-fatal", "-Wno-lint", "-Wno-style", "--coverage-user",
-           f"+define+NJ_CFG_SEL={c['sel']}", "--top-module", "tb_top", "-Mdir", obj,
+           "--x-initial", "unique", "-Wno-fatal", "-Wno-lint", "-Wno-style"] + COV_FLAGS + [
+           COV_VLT, f"+define+NJ_CFG_SEL={c['sel']}", "--top-module", "tb_top", "-Mdir", obj,
            "-o", "Vtb_top", f"-j", str(jobs), "--build-jobs", str(jobs)]
     for l in lists:
-        cmd += ["-F", l]
+        cmd += ["-F", os.path.relpath(l, ROOT)]
+    cmd += [COV_SV]
     cmd += cxx
     cmd += ["-CFLAGS", f"-std=c++17 -I{inc} -I{os.path.join(DV, 'model')} "
             f"-I{os.path.join(DV, 'tb', 'dpi')}",
             "-LDFLAGS", f"-L{lib} -lriscv -Wl,-rpath,{lib} -lpthread -ldl"]
-    env = dict(os.environ)
-    if shutil.which("ccache"):
-        env["OBJCACHE"] = "ccache"
-    rc, o = run(cmd, log=log, env=env)
+    rc, o = run(cmd, log=log, cwd=ROOT, env=verilator_env(ROOT))
     if rc or not os.path.isfile(exe):
         errs = [l for l in o.splitlines() if "%Error" in l][:8]
         raise Failure("Verilator build failed (" + (errs[0] if errs else f"see {log}") + ")")
@@ -700,7 +706,8 @@ def run_sim(build, cfg, test, seed, jobs, log, extra=()):
         plus.append(f"+ext_image={os.path.join(out, 'ext.njx')}")
     cmd = [exe, "+verilator+rand+reset+2", f"+verilator+seed+{seed}", f"+seed={seed}",
            f"+host={os.path.join(out, 'host.so')}", f"+image={os.path.join(out, 'kernel.nji')}",
-           f"+test_dir={out}", f"+test={test}"] + plus + list(extra)
+           f"+test_dir={out}", f"+test={test}",
+           f"+verilator+coverage+file+{os.path.join(rundir, 'coverage.dat')}"] + plus + list(extra)
     rc, o = run(cmd, log=log, cwd=rundir, timeout=SIM_TIMEOUT)
     sys.stdout.write("".join(l + "\n" for l in o.splitlines() if l.startswith("PERF")))
     if rc or not PASS_RE.search(o) or FAIL_RE.search(o):
@@ -718,8 +725,21 @@ def unit_benches():
                   for p in glob.glob(os.path.join(DV, "unit", "*", "tests.txt")))
 
 
-def unit_build(build, bench, jobs):
-    src = os.path.join(DV, "unit", bench)
+def verilator_env(root):
+    """ccache for the C++ compile; paths under the source tree hash as relative ones, so a
+    fresh clone of the repository hits the cache of an earlier one."""
+    env = dict(os.environ)
+    if shutil.which("ccache"):
+        env["OBJCACHE"] = "ccache"
+        env["CCACHE_BASEDIR"] = root
+    return env
+
+
+def unit_build(build, bench, jobs, root=ROOT):
+    """Builds a unit bench from the source tree root (the repository, or the mutation
+    copy). Verilator runs in root with relative source paths: the generated code names
+    rtl/... as in the repository, whatever the tree's location."""
+    src = os.path.join(root, "dv", "unit", bench)
     out = os.path.join(build, "unit", bench)
     obj = os.path.join(out, "obj")
     os.makedirs(obj, exist_ok=True)
@@ -736,17 +756,14 @@ def unit_build(build, bench, jobs):
     if m:
         top = m.group(1)
     cmd = ["verilator", "--binary", "--timing", "--assert", "--x-assign", "unique",
-           "--x-initial", "unique", "-Wno-fatal", "-Wno-lint", "-Wno-style", "--coverage-user",
-           "-F", flist, "-Mdir", obj, "-o", "V" + top, "-j", str(jobs),
-           "--build-jobs", str(jobs)]
+           "--x-initial", "unique", "-Wno-fatal", "-Wno-lint", "-Wno-style"] + COV_FLAGS + [
+           COV_VLT, "-F", os.path.relpath(flist, root), COV_SV, "-Mdir", obj, "-o", "V" + top,
+           "-j", str(jobs), "--build-jobs", str(jobs)]
     if "--top-module" not in open(flist).read():
         cmd += ["--top-module", top]
     cxx = sorted(glob.glob(os.path.join(src, "*.cc")) + glob.glob(os.path.join(src, "*.cpp")))
     cmd += cxx
-    env = dict(os.environ)
-    if shutil.which("ccache"):
-        env["OBJCACHE"] = "ccache"
-    rc, o = run(cmd, log=log, env=env)
+    rc, o = run(cmd, log=log, cwd=root, env=verilator_env(root))
     exe = os.path.join(obj, "V" + top)
     if rc or not os.path.isfile(exe):
         errs = [l for l in o.splitlines() if "%Error" in l][:3]
@@ -754,9 +771,9 @@ def unit_build(build, bench, jobs):
     return exe, out
 
 
-def unit_tests(bench):
+def unit_tests(bench, root=ROOT):
     tests = []
-    for line in open(os.path.join(DV, "unit", bench, "tests.txt")):
+    for line in open(os.path.join(root, "dv", "unit", bench, "tests.txt")):
         line = line.split("#", 1)[0].strip()
         if line:
             parts = line.split()
@@ -817,105 +834,117 @@ def read_top_list():
     return entries
 
 
-def prebuild(build, benches, cfgs, jobs):
-    """Builds every unit bench and every top-level configuration in parallel, jobs C++
-    compile jobs in all, so the regression waits for the longest build, not their sum.
-    Returns {bench: (exe, out) or Failure}; top-level results stay in verilator_build's
-    cache."""
-    workers = max(1, min(len(benches) + len(cfgs), jobs // 2))
-    per_build = max(1, jobs // workers)
-    # The cluster builds are the longest by far: each gets half the jobs, so they end
-    # while the unit benches build beside them.
-    per_top = max(per_build, jobs // 2)
+def cmd_test(args):
+    """The regression as one pipeline: the two cluster builds start first (half the C++
+    jobs each) and the unit benches build beside them (two jobs each, a quarter of the
+    jobs in benches at a time); each unit test runs as soon as its bench is built, and the
+    model runs and Spike comparisons of the top-level tests run during the builds, the
+    simulations as soon as their configuration is built. Runs are single-threaded
+    processes, at most --jobs at a time."""
+    build = os.path.abspath(args.build)
+    res = Results(read_known_failures())
+    sel = re.compile(args.filter) if args.filter else None
+    want = (lambda name: sel is None or sel.search(name) is not None)
+    benches = [b for b in unit_benches()
+               if any(want(f"unit/{b}/{n}") for n, _ in unit_tests(b))]
+    entries = [e for e in read_top_list() if want(f"sim/{e[1]}/{e[0]}/{e[2]}") or
+               want(f"model/{e[1]}/{e[0]}") or want(f"spike/{e[1]}/{e[0]}")]
+    sim_cfgs = sorted({c for t, c, s in entries if want(f"sim/{c}/{t}/{s}")})
+    jobs = max(1, args.jobs)
+    runs = concurrent.futures.ThreadPoolExecutor(max_workers=jobs)
+    tops = concurrent.futures.ThreadPoolExecutor(max_workers=max(1, len(sim_cfgs)))
+    units = concurrent.futures.ThreadPoolExecutor(max_workers=max(1, jobs // 4))
+    pending = []
+    plock = threading.Lock()
 
-    def unit(bench):
+    def submit(name, fn):
+        with plock:
+            pending.append(runs.submit(res.report, name, fn))
+
+    def unit_test_fn(exe, out, bench, name, plus):
+        log = os.path.join(out, f"{name}.log")
+        open(log, "w").close()
+
+        def one():
+            # Each test writes its own coverage file (merged by make coverage).
+            cov = os.path.join(out, "cov", f"{name}.dat")
+            os.makedirs(os.path.dirname(cov), exist_ok=True)
+            rc, o = run([exe, "+verilator+rand+reset+2"] + plus +
+                        [f"+bench_dir={os.path.join(DV, 'unit', bench)}",
+                         f"+verilator+coverage+file+{cov}"],
+                        log=log, cwd=out, timeout=SIM_TIMEOUT)
+            if rc or not PASS_RE.search(o) or FAIL_RE.search(o):
+                m = re.search(r"TEST FAILED: (.*)", o)
+                raise Failure((m.group(1) if m else f"rc {rc}") + f" (log {log})")
+        return one
+
+    def unit_bench(bench):
+        tests = [(n, p) for n, p in unit_tests(bench) if want(f"unit/{bench}/{n}")]
         try:
-            return unit_build(build, bench, per_build)
+            exe, out = unit_build(build, bench, 2)
         except Failure as e:
-            return e
+            for name, _ in tests:
+                submit(f"unit/{bench}/{name}", lambda e=e: (_ for _ in ()).throw(Failure(str(e))))
+            return
+        for name, plus in tests:
+            submit(f"unit/{bench}/{name}", unit_test_fn(exe, out, bench, name, plus))
+
+    # Top-level: per (test, configuration) the model run first (it builds the kernel), the
+    # Spike comparison, then the simulations once the configuration is built.
+    sims = {c: [] for c in sim_cfgs}
+    model_done = {}
+    for t, c, s in entries:
+        if (t, c) not in model_done:
+            model_done[(t, c)] = threading.Event()
+            log = os.path.join(build, "dv", c, f"{t}_model.log")
+            os.makedirs(os.path.dirname(log), exist_ok=True)
+            open(log, "w").close()
+            group = [(f"model/{c}/{t}", lambda t=t, c=c, log=log: run_model(build, c, t, log))]
+            if t.startswith("isa_") or RVTEST_RE.match(t) or t.startswith("rnd_"):
+                log2 = os.path.join(build, "dv", c, f"{t}_spike.log")
+                open(log2, "w").close()
+                fn = run_spike_multi if t.startswith("rnd_") else run_spike
+                group.append((f"spike/{c}/{t}",
+                              lambda t=t, c=c, log=log2, fn=fn: fn(build, c, t, log)))
+
+            def pre(group=group, ev=model_done[(t, c)]):
+                try:
+                    for name, fn in group:
+                        if want(name):
+                            res.report(name, fn)
+                finally:
+                    ev.set()
+            with plock:
+                pending.append(runs.submit(pre))
+        if want(f"sim/{c}/{t}/{s}"):
+            log3 = os.path.join(build, "dv", c, f"{t}_{s}.log")
+            open(log3, "w").close()
+
+            def sim(t=t, c=c, s=s, log=log3, ev=model_done[(t, c)]):
+                ev.wait()  # the kernel of this test is built by its model job
+                run_sim(build, c, t, s, 1, log)
+            sims[c].append((f"sim/{c}/{t}/{s}", sim))
 
     def top(cfg):
         try:
-            verilator_build(build, cfg, per_top)
+            verilator_build(build, cfg, max(1, jobs // 2))
         except Failure:
-            pass
+            pass  # each simulation of cfg reports the build's failure
+        for name, fn in sims[cfg]:
+            submit(name, fn)
 
-    with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as ex:
-        # The top-level builds are the longest: start them first.
-        tops = [ex.submit(top, c) for c in cfgs]
-        units = {b: ex.submit(unit, b) for b in benches}
-        concurrent.futures.wait(tops)
-        return {b: f.result() for b, f in units.items()}
-
-
-def cmd_test(args):
-    build = os.path.abspath(args.build)
-    res = Results(read_known_failures())
-    benches = unit_benches()
-    built = prebuild(build, benches, sorted({c for _, c, _ in read_top_list()}), args.jobs)
-    jobs = []
-    for bench in benches:
-        try:
-            if isinstance(built[bench], Failure):
-                raise built[bench]
-            exe, out = built[bench]
-        except Failure as e:
-            err = e
-            for name, _ in unit_tests(bench):
-                res.report(f"unit/{bench}/{name}", lambda: (_ for _ in ()).throw(Failure(str(err))))
-            continue
-        group = []
-        for name, plus in unit_tests(bench):
-            log = os.path.join(out, f"{name}.log")
-            open(log, "w").close()
-
-            def one(exe=exe, plus=plus, log=log, out=out, bench=bench):
-                # Each test writes its own coverage file (merged by cover-report).
-                cov = os.path.join(out, "cov", f"{name}.dat")
-                os.makedirs(os.path.dirname(cov), exist_ok=True)
-                rc, o = run([exe, "+verilator+rand+reset+2"] + plus +
-                            [f"+bench_dir={os.path.join(DV, 'unit', bench)}",
-                             f"+verilator+coverage+file+{cov}"],
-                            log=log, cwd=out, timeout=SIM_TIMEOUT)
-                if rc or not PASS_RE.search(o) or FAIL_RE.search(o):
-                    m = re.search(r"TEST FAILED: (.*)", o)
-                    raise Failure((m.group(1) if m else f"rc {rc}") + f" (log {log})")
-            group.append((f"unit/{bench}/{name}", one))
-        jobs.append(group)
-    entries = read_top_list()
-    # Unit runs, kernel builds, model runs, Spike comparisons and simulations are independent
-    # once the Verilator builds exist: run them in parallel, one single-threaded process per
-    # job. A unit bench's tests run in order (they share its run folder); each (test,
-    # configuration) pair is built once, before its runs, by its model job.
-    done_model = set()
-    for t, c, s in entries:
-        if (t, c) in done_model:
-            continue
-        done_model.add((t, c))
-        log = os.path.join(build, "dv", c, f"{t}_model.log")
-        os.makedirs(os.path.dirname(log), exist_ok=True)
-        open(log, "w").close()
-        group = [(f"model/{c}/{t}", lambda t=t, c=c, log=log: run_model(build, c, t, log))]
-        if t.startswith("isa_") or RVTEST_RE.match(t) or t.startswith("rnd_"):
-            log2 = os.path.join(build, "dv", c, f"{t}_spike.log")
-            open(log2, "w").close()
-            fn = run_spike_multi if t.startswith("rnd_") else run_spike
-            group.append((f"spike/{c}/{t}",
-                          lambda t=t, c=c, log=log2, fn=fn: fn(build, c, t, log2)))
-        for t2, c2, s2 in entries:
-            if (t2, c2) == (t, c):
-                log3 = os.path.join(build, "dv", c, f"{t}_{s2}.log")
-                open(log3, "w").close()
-                group.append((f"sim/{c}/{t}/{s2}", lambda t=t, c=c, s=s2, log=log3:
-                              run_sim(build, c, t, s, 1, log)))
-        jobs.append(group)
-
-    def run_group(group):
-        for name, fn in group:
-            res.report(name, fn)
-
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as ex:
-        list(ex.map(run_group, jobs))
+    # The cluster builds are the longest by far: they start first.
+    top_futs = [tops.submit(top, c) for c in sim_cfgs]
+    unit_futs = [units.submit(unit_bench, b) for b in benches]
+    for f in top_futs + unit_futs:
+        f.result()
+    while True:
+        with plock:
+            left = [f for f in pending if not f.done()]
+        if not left:
+            break
+        concurrent.futures.wait(left)
+    runs.shutdown()
     if res.xfail:
         print(f"{res.xfail} known failures reported as XFAIL (dv/tests/known_failures.txt)")
     print(f"{res.passed} passed, {res.failed} failed")
@@ -960,14 +989,25 @@ def coverage_dat_points(path):
     return out
 
 
-def cmd_cover_report(args):
-    """Merges the cover counts of every top-level run (cover_counts.txt) and the Verilator
-    user coverage of the top-level runs and unit benches (coverage.dat files, merged with
-    verilator_coverage), and reports each cover point of the test plan as hit, not hit or
-    not collected. A plan point <group>.<point> is collected by a top-level count named
-    <group>.<point> or <group>.<point>.<bin>, or by a cover property or covergroup point
-    of a bench or checker named c_<point> or <point> whose hierarchy or name contains the
-    group. Writes <build>/cover/report.txt and <build>/cover/merged.dat."""
+def read_cover_map():
+    """dv/coverage/cover_points.txt: per plan point, the name it is collected under
+    (a top-level count or a user cover point), or "-" and the reason it is not collected."""
+    cmap = {}
+    if os.path.isfile(COV_MAP):
+        for line in open(COV_MAP):
+            if line.strip() and not line.startswith("#"):
+                parts = line.rstrip("\n").split(None, 2)
+                cmap[parts[0]] = (parts[1], parts[2] if len(parts) > 2 else "")
+    return cmap
+
+
+def cmd_cover_report(args, merged=None):
+    """Reports each cover point of the test plan as hit, not hit or missed (not collected,
+    with the reason from dv/coverage/cover_points.txt). A plan point <group>.<point> is
+    collected under its plan name: a top-level count <group>.<point>[.<bin>] of the
+    environment (cover_counts.txt of every run), or a user cover point (cover property,
+    covergroup bin) named <group>_<point> in the merged Verilator coverage of the
+    regression, or under the name the map gives it. Writes <build>/cover/report.txt."""
     build = os.path.abspath(args.build)
     outdir = os.path.join(build, "cover")
     os.makedirs(outdir, exist_ok=True)
@@ -978,61 +1018,324 @@ def cmd_cover_report(args):
             parts = line.split()
             if len(parts) == 2 and parts[1].isdigit():
                 counts[parts[0]] = counts.get(parts[0], 0) + int(parts[1])
-    dats = glob.glob(os.path.join(build, "dv", "*", "*", "coverage.dat")) + \
-        glob.glob(os.path.join(build, "unit", "*", "cov", "*.dat")) + \
-        glob.glob(os.path.join(build, "unit", "*", "coverage.dat"))
-    merged = os.path.join(outdir, "merged.dat")
-    dat_pts = []
-    if dats:
-        need("verilator_coverage", "Verilator 5")
-        rc, o = run(["verilator_coverage", "--write", merged] + dats)
-        if rc:
-            raise Failure(f"verilator_coverage failed: {o[-500:]}")
-        dat_pts = coverage_dat_points(merged)
-    lines = [f"Cover report: {len(runs)} top-level runs, {len(dats)} coverage files "
-             f"({len(dat_pts)} user cover points in the merged file)", ""]
-    stats = {"hit": 0, "not hit": 0, "not collected": 0}
+    if merged is None:
+        dats = coverage_dats(build)
+        merged = os.path.join(outdir, "merged.dat")
+        if dats:
+            need("verilator_coverage", "Verilator 5")
+            rc, o = run(["verilator_coverage", "--write", merged] + dats)
+            if rc:
+                raise Failure(f"verilator_coverage failed: {o[-500:]}")
+    dat_pts = coverage_dat_points(merged) if os.path.isfile(merged) else []
+    user = {}
+    for hier, name, v in dat_pts:
+        user[name] = user.get(name, 0) + v
+        user[hier.rsplit(".", 1)[-1]] = user.get(hier.rsplit(".", 1)[-1], 0) + v
+    cmap = read_cover_map()
+    lines = [f"Cover report: {len(runs)} top-level runs, {len(dat_pts)} user cover points "
+             f"in the merged coverage", ""]
+    stats = {"hit": 0, "not hit": 0, "missed": 0}
     for p in plan_points():
-        group, _, point = p.partition(".")
-        hits = 0 if (group in ENV_GROUPS and runs) else None
-        name = COUNT_ALIASES.get(p, p)
+        alias, reason = cmap.get(p, (p, ""))
+        if alias == "-":
+            stats["missed"] += 1
+            lines.append(f"{'MISSED':<8} {p:<32} {reason}")
+            continue
+        names = {alias, COUNT_ALIASES.get(p, p)}
+        hits = None
         for k, v in counts.items():
-            if k == name or k.startswith(name + "."):
+            if any(k == n or k.startswith(n + ".") for n in names):
                 hits = (hits or 0) + v
-        leaf = point.split(".")[-1]
-        for hier, name, v in dat_pts:
-            base = name[2:] if name.startswith("c_") else name
-            if base == leaf and (group in hier or group in name or group in hier.lower()):
-                hits = (hits or 0) + v
-        state = "not collected" if hits is None else ("hit" if hits > 0 else "not hit")
+        for n in names:
+            u = n.replace(".", "_")
+            if u in user:
+                hits = (hits or 0) + user[u]
+        if hits is None and p.split(".")[0] in ENV_GROUPS and runs:
+            hits = 0  # the environment counts its groups in every run
+        if hits is None:
+            stats["missed"] += 1
+            lines.append(f"{'MISSED':<8} {p:<32} not collected: no count or cover point "
+                         f"named {alias} ({reason or 'no reason in the map'})")
+            continue
+        state = "hit" if hits > 0 else "not hit"
         stats[state] += 1
-        lines.append(f"{state.upper():<14} {p:<32} {'' if hits is None else hits}")
-    lines += ["", f"{stats['hit']} hit, {stats['not hit']} not hit, "
-              f"{stats['not collected']} not collected of {sum(stats.values())} plan points"]
-    names = [COUNT_ALIASES.get(p, p) for p in plan_points()]
-    extra = sorted(k for k in counts if not any(k == p or k.startswith(p + ".") for p in names))
-    if extra:
-        lines += ["", "Top-level counts not named in the plan:"]
-        lines += [f"  {k} {counts[k]}" for k in extra]
+        lines.append(f"{state.upper():<8} {p:<32} {hits}" + (f"  ({reason})" if reason else ""))
+    lines += ["", f"{stats['hit']} hit, {stats['not hit']} not hit, {stats['missed']} missed "
+              f"of {sum(stats.values())} plan points"]
     with open(os.path.join(outdir, "report.txt"), "w") as f:
         f.write("\n".join(lines) + "\n")
     print("\n".join(lines))
     return 0
 
 
+# ---------------------------------------------------------------------------------------
+# Line and branch coverage of rtl/ over the last regression
+# ---------------------------------------------------------------------------------------
+COV_TARGET = 90.0
+LCOV_RC = ["--rc", "branch_coverage=1", "--ignore-errors", "unused,empty,inconsistent"]
+
+
+def coverage_dats(build):
+    """Coverage files of the last regression: one per unit test and per top-level run."""
+    return sorted(glob.glob(os.path.join(build, "unit", "*", "cov", "*.dat")) +
+                  glob.glob(os.path.join(build, "dv", "*", "*", "coverage.dat")))
+
+
+def lcov_summary(info):
+    """(lines hit, lines, branches hit, branches) of an lcov trace file."""
+    rc, o = run(["lcov", "--summary", info] + LCOV_RC)
+    if rc:
+        raise Failure(f"lcov --summary {info} failed: {o[-300:]}")
+    res = []
+    for kind in ("lines", "branches"):
+        m = re.search(kind + r"\.*: [\d.]+% \((\d+) of (\d+)", o)
+        res += [int(m.group(1)), int(m.group(2))] if m else [0, 0]
+    return tuple(res)
+
+
+def pct(hit, total):
+    return 100.0 * hit / total if total else 100.0
+
+
+def cmd_coverage(args):
+    """Merges the coverage files of the last regression (verilator_coverage), writes an
+    lcov trace of rtl/ (paths as in the repository), and reports line and branch coverage
+    overall and per unit folder of rtl/ against the target; then the test plan's cover
+    points (cover-report). Fails when a figure is below the target or nothing was run."""
+    build = os.path.abspath(args.build)
+    out = os.path.join(build, "coverage")
+    os.makedirs(out, exist_ok=True)
+    dats = coverage_dats(build)
+    if not dats:
+        raise Failure(f"no coverage files under {build}: run make test first")
+    need("verilator_coverage", "Verilator 5")
+    need("lcov", "apt-get install lcov")
+    merged = os.path.join(out, "merged.dat")
+    rc, o = run(["verilator_coverage", "--write", merged] + dats)
+    if rc:
+        raise Failure(f"verilator_coverage --write failed: {o[-500:]}")
+    raw = os.path.join(out, "raw.info")
+    rc, o = run(["verilator_coverage", "--write-info", raw, merged])
+    if rc:
+        raise Failure(f"verilator_coverage --write-info failed: {o[-500:]}")
+    # A unit bench names rtl/x.sv as dv/unit/<bench>/../../../rtl/x.sv: one name per file.
+    info = os.path.join(out, "rtl.info")
+    rc, o = run(["lcov", "--extract", raw, "*rtl/*", "--substitute", r"s#^.*/\.\./rtl/#rtl/#",
+                 "-o", info] + LCOV_RC)
+    if rc:
+        raise Failure(f"lcov --extract failed: {o[-500:]}")
+    units = sorted(d for d in os.listdir(os.path.join(ROOT, "rtl"))
+                   if os.path.isdir(os.path.join(ROOT, "rtl", d)))
+    rows = [("rtl (all)", lcov_summary(info))]
+    for u in units:
+        ui = os.path.join(out, f"{u}.info")
+        rc, o = run(["lcov", "--extract", info, f"rtl/{u}/*", "-o", ui] + LCOV_RC)
+        if rc:
+            raise Failure(f"lcov --extract rtl/{u} failed: {o[-300:]}")
+        rows.append((f"rtl/{u}", lcov_summary(ui)))
+    lines = [f"Coverage of rtl/ over {len(dats)} runs (line and branch, target "
+             f"{COV_TARGET:.0f}% each; exclusions in {COV_VLT})", "",
+             f"{'unit':<14} {'lines':>22} {'branches':>22}"]
+    below = []
+    for name, (lh, lt, bh, bt) in rows:
+        lp, bp = pct(lh, lt), pct(bh, bt)
+        flag = ""
+        if lp < COV_TARGET or bp < COV_TARGET:
+            below.append(name)
+            flag = "  BELOW TARGET"
+        lines.append(f"{name:<14} {lp:6.1f}% ({lh:>6}/{lt:<6}) {bp:6.1f}% ({bh:>6}/{bt:<6}){flag}")
+    lines += ["", f"lcov trace: {info}; per-file figures: lcov --list {info} "
+              "--rc branch_coverage=1"]
+    with open(os.path.join(out, "summary.txt"), "w") as f:
+        f.write("\n".join(lines) + "\n")
+    print("\n".join(lines))
+    rc = cmd_cover_report(args, merged)
+    if below:
+        print(f"FAIL  coverage: below {COV_TARGET:.0f}%: {', '.join(below)}")
+        return 1
+    print("PASS  coverage")
+    return rc
+
+
+# ---------------------------------------------------------------------------------------
+# Mutation table (dv/mutants/mutants.tsv)
+# ---------------------------------------------------------------------------------------
+MUTANT_TABLE = os.path.join(DV, "mutants", "mutants.tsv")
+MUTANT_TIMEOUT = 600
+
+
+def read_mutants():
+    rows = []
+    with open(MUTANT_TABLE) as f:
+        head = f.readline().rstrip("\n").split("\t")
+        for line in f:
+            if line.strip() and not line.startswith("#"):
+                rows.append(dict(zip(head, line.rstrip("\n").split("\t"))))
+    return rows
+
+
+def apply_mutant(path, line_no, original, mutant):
+    """Replaces the statement text original by mutant on the line of path that holds it
+    (the one nearest line_no when several do; the RTL moves as it is edited). Returns the
+    file's previous text, or None when no line holds the original any more."""
+    text = open(path).read()
+    lines = text.splitlines(keepends=True)
+    hits = [i for i, l in enumerate(lines) if l.split("//", 1)[0].strip() == original]
+    if not hits:
+        return None
+    i = min(hits, key=lambda k: abs(k + 1 - line_no))
+    lines[i] = lines[i].replace(original, mutant, 1)
+    with open(path, "w") as f:
+        f.write("".join(lines))
+    return text
+
+
+def bench_folders(root, bench):
+    """The rtl/ unit folders a unit bench reads (through its file lists)."""
+    files = list_files(os.path.join(root, "dv", "unit", bench, "bench.f"))
+    rels = [os.path.relpath(f, root).split(os.sep) for f in files]
+    return {r[1] for r in rels if len(r) > 2 and r[0] == "rtl"}
+
+
+def run_mutant(r, copy, base, jobs):
+    """One row: apply, rebuild the row's benches, run its tests until one fails, restore.
+    Returns (result, killed_by)."""
+    path = os.path.join(copy, r["file"])
+    old = apply_mutant(path, int(r["line"]), r["original"], r["mutant"])
+    if old is None:
+        return "skipped", "original text not found"
+    try:
+        for pair in r["tests"].split(","):
+            bench, name = pair.split("/")
+            try:
+                exe, out = unit_build(base, bench, jobs, root=copy)
+            except Failure as e:
+                return "invalid", f"{bench} build: {e}"
+            plus = dict(unit_tests(bench, copy))[name]
+            log = os.path.join(out, f"{r['id']}_{name}.log")
+            open(log, "w").close()
+            rc, o = run([exe, "+verilator+rand+reset+2"] + plus +
+                        [f"+bench_dir={os.path.join(copy, 'dv', 'unit', bench)}",
+                         f"+verilator+coverage+file+{os.path.join(out, 'mutant.dat')}"],
+                        log=log, cwd=out, timeout=MUTANT_TIMEOUT)
+            if rc or not PASS_RE.search(o) or FAIL_RE.search(o):
+                return "killed", pair
+        return "survived", "-"
+    finally:
+        with open(path, "w") as f:
+            f.write(old)
+
+
+def cmd_mutants(args):
+    """Runs every row of the mutation table on one copy of the sources
+    (<build>/mutants/src): applies the mutant, rebuilds the row's unit benches
+    incrementally (their object folders persist; ccache) and runs the row's tests in
+    order until one fails (killed); the file is restored before the row's lane moves on.
+    Rows of unit folders that no bench of another row reads run at the same time (lanes,
+    each its own rows in turn); rows of folders every bench reads (common cells) run
+    first, alone. A row whose original text is no longer in its file is skipped and
+    reported. Fails when a mutant survives that the table does not list as waived or
+    proved equivalent, when a row does not build, or when a result differs from the
+    table's."""
+    build = os.path.abspath(args.build)
+    base = os.path.join(build, "mutants")
+    copy = os.path.join(base, "src")
+    if os.path.isdir(copy):
+        shutil.rmtree(copy)
+    for d in ("rtl", "dv", "lint"):
+        shutil.copytree(os.path.join(ROOT, d), os.path.join(copy, d),
+                        ignore=shutil.ignore_patterns("__pycache__", "*.pyc"))
+    sel = re.compile(args.filter) if args.filter else None
+    rows = [r for r in read_mutants() if not sel or sel.search(r["id"])]
+    reads = {}
+    for r in rows:
+        reads[r["id"]] = set()
+        for pair in r["tests"].split(","):
+            reads[r["id"]] |= bench_folders(copy, pair.split("/")[0])
+    folder = {r["id"]: r["file"].split("/")[1] for r in rows}
+    shared = set.intersection(*reads.values()) if rows else set()
+    first = [r for r in rows if folder[r["id"]] in shared]
+    rest = [r for r in rows if folder[r["id"]] not in shared]
+    # Lanes: connected groups of rows whose benches read each other's folders.
+    lane = {r["id"]: i for i, r in enumerate(rest)}
+
+    def find(i):
+        while lane[rest[i]["id"]] != i:
+            i = lane[rest[i]["id"]]
+        return i
+    for i, a in enumerate(rest):
+        for j, b in enumerate(rest[:i]):
+            if folder[a["id"]] in reads[b["id"]] or folder[b["id"]] in reads[a["id"]]:
+                lane[rest[find(i)]["id"]] = find(j)
+    lanes = {}
+    for i, r in enumerate(rest):
+        lanes.setdefault(find(i), []).append(r)
+    results = {}
+    lock = threading.Lock()
+
+    def do(r):
+        res, by = run_mutant(r, copy, base, args.jobs)
+        with lock:
+            results[r["id"]] = (res, by)
+            print(f"      {r['id']} {r['file']} {res}" + (f" by {by}" if by != "-" else ""),
+                  flush=True)
+
+    for r in first:
+        do(r)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, len(lanes))) as ex:
+        list(ex.map(lambda group: [do(r) for r in group], lanes.values()))
+    counts = {"killed": 0, "survived": 0, "skipped": 0, "invalid": 0}
+    bad = []
+    report = []
+    for r in rows:
+        res, by = results[r["id"]]
+        counts[res] += 1
+        expect = r.get("result", "-")
+        excused = res == "survived" and expect in ("waived", "equivalent")
+        ok = res in ("killed", "skipped") or excused
+        if expect not in ("-", "", "waived", "equivalent") and expect != res:
+            ok = False
+        if not ok:
+            bad.append(r["id"])
+        line = (f"{'PASS' if ok else 'FAIL':<5} {r['id']} {r['class']:<8} {r['file']}:"
+                f"{r['line']} {res}" + (f" by {by}" if by != "-" else "") +
+                (f" ({expect} in the table)" if expect not in ("-", "", res) else ""))
+        report.append(line)
+    summary = (f"mutants: {counts['killed']} killed, {counts['survived']} survived, "
+               f"{counts['skipped']} skipped (original text gone: redraw), "
+               f"{counts['invalid']} invalid, of {len(rows)} rows")
+    print("\n".join(report + [summary]))
+    with open(os.path.join(base, "report.txt"), "w") as f:
+        f.write("\n".join(report + [summary]) + "\n")
+    if bad:
+        print(f"FAIL  mutants: {', '.join(bad)}")
+        return 1
+    print("PASS  mutants")
+    return 0
+
+
 def main():
     ap = argparse.ArgumentParser(description=__doc__.split("\n")[0])
-    ap.add_argument("cmd", choices=["sim", "model", "spike", "build", "test", "cover-report"])
+    ap.add_argument("cmd", choices=["sim", "model", "spike", "build", "test", "cover-report",
+                                    "coverage", "mutants"])
     ap.add_argument("--cfg", default="edge_main", choices=sorted(CFGS))
     ap.add_argument("--test", default="dot_fp64")
     ap.add_argument("--seed", type=int, default=1)
     ap.add_argument("--build", default=os.path.join(ROOT, "build"))
     ap.add_argument("--jobs", type=int, default=4)
+    ap.add_argument("--filter", default=None,
+                    help="test: only the runs whose name matches this regular expression")
     ap.add_argument("plusargs", nargs="*", help="extra plusargs for sim")
     args = ap.parse_args()
     build = os.path.abspath(args.build)
     if args.cmd == "test":
         return cmd_test(args)
+    if args.cmd in ("coverage", "mutants"):
+        try:
+            return cmd_coverage(args) if args.cmd == "coverage" else cmd_mutants(args)
+        except Failure as e:
+            print(f"FAIL  {args.cmd}: {e}")
+            return 1
     if args.cmd == "cover-report":
         try:
             return cmd_cover_report(args)

@@ -1,0 +1,11 @@
++define+NJ_CFG_SEL=1
+-F ../../../rtl/pkg/pkg.f
+-F ../../../rtl/common/common.f
+-F ../../../rtl/tech/tech.f
+-F ../../../rtl/tcdm/tcdm.f
+-F ../../../dv/assert/common/assert.f
+-F ../../../dv/assert/tcdm/assert.f
+../tcdm_aging/tb_tcdm_aging.sv
+--top-module tb_tcdm_aging
+// The reference model loops over every port and bank each cycle: kept as loops.
+--unroll-count 4
