@@ -441,6 +441,21 @@ Tests: ``tcdm_random_ports`` (all ports random traffic against a flat memory mod
 ``tcdm_aging`` (starvation bound), ``tcdm_partial_write``, ``tcdm_amo_lrsc``,
 ``tcdm_ecc_inject`` (``inject_flip``), ``tcdm_scrub``, ``tcdm_mbist``.
 
+``tcdm_aging`` (``dv/unit/tcdm_aging``, ``dv/unit/tcdm_aging_sensor_node``; written from the
+TCDM chapter's arbitration rules, not by the crossbar's designer) drives ``nj_tcdm_xbar``
+alone with a bank model that is busy for two cycles after a partial-write grant and
+answers two cycles after every grant. A reference model of the chapter's rules (age
+counter per port saturating at ``AgeThreshold``, old class first, round robin above the
+last winner, mask moved on a grant only, out-of-range requests granted at once, nothing
+granted under hold) predicts every grant of every cycle. Checks: the grants of each cycle
+equal the model's; while an old request waits at a bank every grant of that bank goes to
+an old request and at most ``P - 1`` others precede its own; every request is granted
+within ``AgeThreshold + 2 + 3 * (P - 1)`` cycles not counting hold (130 at edge_main, 34 at
+sensor_node). Phases: a request at port 0 left below the round-robin pointer while fresh
+requests arrive above it every cycle (the case aging exists for), every port saturating one
+bank, random traffic at 30, 70 and 100 % request rates with partial writes, out-of-range
+requests and hold bursts, and a reset under traffic.
+
 Cover points: ``tcdm.conflict_all_ports``, ``tcdm.aging_win``, ``tcdm.rmw_back_to_back``,
 ``tcdm.amo_each``, ``tcdm.sc_fail``, ``tcdm.ecc_corr``, ``tcdm.ecc_uncorr``,
 ``tcdm.scrub_write``.

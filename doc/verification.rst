@@ -609,6 +609,74 @@ the cache of an earlier one. A test passes when the simulation prints ``TEST PAS
 ``TEST FAILED``, ``%Error`` or assertion failure appears in its log. Logs are in
 ``build/dv/<cfg>/<test>_<seed>/``.
 
+Coverage
+--------
+
+Every build of the regression is instrumented: the unit benches and both cluster builds are
+compiled with ``--coverage-line`` (line and branch points of every statement block, ``if``
+and ``case`` arm) and ``--coverage-user`` (cover properties and covergroups), so coverage
+comes from the builds the tests use; there is no second set of builds. Each unit test writes
+``build/unit/<bench>/cov/<test>.dat`` and each top-level run ``build/dv/<cfg>/<test>_<seed>/
+coverage.dat``. ``make coverage`` (``run.py coverage``, after ``make test``):
+
+1. merges every coverage file of the last regression with ``verilator_coverage --write``
+   (``build/coverage/merged.dat``) and writes it in lcov format (``--write-info``);
+2. keeps the files of ``rtl/`` (``lcov --extract``; a unit bench names ``rtl/x.sv`` through
+   its file list as ``dv/unit/<bench>/../../../rtl/x.sv``, which ``lcov --substitute`` maps
+   to ``rtl/x.sv``, so the unit benches' and the cluster's counts of one file add up):
+   ``build/coverage/rtl.info``;
+3. reports lines and branches overall and for each unit folder of ``rtl/`` with ``lcov
+   --summary`` against the target of 90 % each (``build/coverage/summary.txt``; per file:
+   ``lcov --list build/coverage/rtl.info --rc branch_coverage=1``); a figure below the
+   target fails the target;
+4. reports the test plan's cover points (below).
+
+Scope and exclusions are in one file, ``dv/coverage/coverage.vlt``, each with its reason:
+the environment, agents, bound checkers and formal wrappers are not instrumented (speed);
+unit bench sources are instrumented but not reported. The only exclusions of RTL are the
+PeakRDL-generated register blocks (``rtl/ctrl/gen``, ``rtl/dma/gen``). A unit below the
+target gets tests, not exclusions.
+
+Cover points of the test plan are collected under their plan names: a plan point
+``<group>.<point>`` is a top-level count of the environment (``cover_counts.txt``), or a
+cover property or covergroup bin named ``<group>_<point>``. The cover properties of the
+plan points visible at module ports are in ``dv/coverage/nj_plan_cover.sv``, bound into
+``nj_fifo``, ``nj_rr_arbiter``, ``nj_cdc_fifo``, ``nj_stream_fifo``, ``nj_fpss_seq`` and
+``nj_power`` in every build of the regression (a bind whose module is not in a build is
+ignored); ``tcdm_aging`` counts ``tcdm.aging_win`` and ``tcdm.conflict_all_ports``. The one
+table ``dv/coverage/cover_points.txt`` names the points collected under another name and
+gives, for every point not collected, the reason. The report
+(``build/cover/report.txt``) lists each point as ``HIT``, ``NOT HIT`` or ``MISSED`` (with
+the reason).
+
+Mutation testing
+----------------
+
+``dv/mutants/mutants.tsv`` is the mutation table: 30 one-line faults drawn once by
+``dv/mutants/draw.py`` (Python's ``random`` on one fixed seed; the script was run once and
+its output committed), spread round robin over the unit folders that have a unit bench
+(``common``, ``core``, ``fetch``, ``fpss``, ``stream``, ``tcdm``, ``dma``, ``axi``,
+``ctrl``), alternately in control logic (a line naming a handshake, state, enable, counter
+or select) and in datapath logic, 15 of each; each applies one operator (relational,
+logical, bitwise, constant or arithmetic inversion, dropped negation). ``rtl/tech`` is
+tested by the common bench; ``rtl/power``, ``rtl/debug`` and ``rtl/top`` have no unit bench
+and are not drawn (known issues). The rows ``p1`` and ``p2`` are the planted bugs of the
+table below. Columns: id, unit, class, file, line, original statement, mutant, the unit
+tests run (``bench/test``, in order), result, the test that kills it.
+
+``make mutants`` (``run.py mutants``) copies ``rtl/``, ``dv/`` and ``lint/`` once into
+``build/mutants/src`` and runs each row there: the row's line is found by its original
+text (the nearest line to the recorded number that holds it, since the RTL moves as it is
+edited), mutated, the row's benches are rebuilt incrementally (object folders kept in
+``build/mutants/unit/<bench>``, ``ccache``), the tests run in order until one fails (the
+mutant is killed), and the file is restored. Rows of folders that no other row's benches
+read run side by side in lanes (each lane its rows in turn, on the same copy); rows of the
+common cells, which every bench reads, run first and alone. A row whose original text is
+gone is reported as skipped (it is redrawn after the merge that removed it). The target
+fails when a mutant survives that the table does not mark ``waived`` or ``equivalent``,
+when a mutant does not build, or when a result differs from the table's. Report:
+``build/mutants/report.txt``.
+
 Planted bugs
 ------------
 

@@ -52,7 +52,26 @@ module tb_tcdm_aging;
   logic         [B-1:0]                 bank_busy;
   nj_tcdm_rsp_t [B-1:0]                 bank_rsp;
 
-  assign bank_rsp = '0;
+  // Bank responses: valid two cycles after each grant (s0 to s2), as the banks answer.
+  logic [B-1:0] bank_valid_s1_q;
+  logic [B-1:0] bank_valid_s2_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bank_valid_s1_q <= '0;
+      bank_valid_s2_q <= '0;
+    end else begin
+      bank_valid_s1_q <= bank_req_valid;
+      bank_valid_s2_q <= bank_valid_s1_q;
+    end
+  end
+
+  for (genvar b = 0; b < B; b++) begin : gen_bank_rsp
+    always_comb begin
+      bank_rsp[b] = '0;
+      bank_rsp[b].valid = bank_valid_s2_q[b];
+    end
+  end
 
   nj_tcdm_xbar #(
       .NumPorts    (P),
@@ -87,6 +106,7 @@ module tb_tcdm_aging;
   int          aged_grants;
   int          aging_wins;
   string       first_error;
+  bit          trace;  // +trace: one line per cycle
   logic        aging_win_evt;
   logic        all_ports_evt;
 
@@ -213,7 +233,14 @@ module tb_tcdm_aging;
   // ---------------------------------------------------------------------------------------
   // Per port: request pending, and the request to start next (set by the phases).
   logic         [P-1:0] start_next;
+  logic         [P-1:0] granted_q;  // granted in this cycle: withdrawn after the clock edge
+  logic                 hold_next;  // hold for the next cycle (inputs change at negedges)
   nj_tcdm_req_t [P-1:0] start_req;
+
+  // A port can take a new request in the next cycle (idle, or granted in this one).
+  function automatic bit port_free(int p);
+    return !req_valid[p] || granted_q[p];
+  endfunction
 
   function automatic nj_tcdm_req_t make_req(int bank, bit partial, bit oor);
     nj_tcdm_req_t r;
@@ -232,6 +259,10 @@ module tb_tcdm_aging;
   task automatic cycle();
     logic [P-1:0] exp_gnt;
     @(negedge clk);
+    // Requests granted at the last clock edge leave their ports now.
+    req_valid = req_valid & ~granted_q;
+    granted_q = '0;
+    hold = hold_next;
     for (int p = 0; p < P; p++) begin
       if (!req_valid[p] && start_next[p]) begin
         req_valid[p] = 1'b1;
@@ -249,14 +280,18 @@ module tb_tcdm_aging;
     for (int b = 0; b < B; b++) bank_busy[b] = (busy_left[b] != 0);
     #0.5;
     exp_gnt = model_grants();
+    if (trace) begin
+      $display("%0t req %h gnt %h model %h hold %0b busy %h", $realtime, req_valid, gnt, exp_gnt,
+               hold, bank_busy);
+    end
     if (gnt !== exp_gnt) begin
       fail($sformatf("grants %h, model %h (requests %h, hold %0b)", gnt, exp_gnt, req_valid, hold));
     end
     model_step(exp_gnt);
+    granted_q = exp_gnt;
     for (int p = 0; p < P; p++) begin
       if (!req_valid[p]) continue;
       if (exp_gnt[p]) begin
-        req_valid[p] = 1'b0;
         age[p] = 0;
       end else begin
         if (age[p] < AgeThreshold) age[p]++;
@@ -269,7 +304,9 @@ module tb_tcdm_aging;
     @(negedge clk);
     rst_n = 1'b0;
     req_valid = '0;
+    granted_q = '0;
     hold = 1'b0;
+    hold_next = 1'b0;
     for (int p = 0; p < P; p++) age[p] = 0;
     for (int b = 0; b < B; b++) begin
       last_win[b] = -1;
@@ -299,7 +336,7 @@ module tb_tcdm_aging;
   task automatic phase_saturate(int cycles);
     for (int c = 0; c < cycles; c++) begin
       for (int p = 0; p < P; p++) begin
-        if (!req_valid[p]) begin
+        if (port_free(p)) begin
           start_req[p] = make_req(0, ($urandom_range(0, 9) == 0), 0);
           start_next[p] = 1'b1;
         end
@@ -310,10 +347,10 @@ module tb_tcdm_aging;
 
   task automatic phase_random(int cycles, int rate_pct, int banks);
     for (int c = 0; c < cycles; c++) begin
-      if (!hold && $urandom_range(0, 199) == 0) hold = 1'b1;
-      else if (hold && $urandom_range(0, 3) == 0) hold = 1'b0;
+      if (!hold && $urandom_range(0, 199) == 0) hold_next = 1'b1;
+      else if (hold && $urandom_range(0, 3) == 0) hold_next = 1'b0;
       for (int p = 0; p < P; p++) begin
-        if (!req_valid[p] && $urandom_range(0, 99) < rate_pct) begin
+        if (port_free(p) && $urandom_range(0, 99) < rate_pct) begin
           start_req[p] = make_req($urandom_range(0, banks - 1), ($urandom_range(0, 4) == 0),
                                   ($urandom_range(0, 49) == 0));
           start_next[p] = 1'b1;
@@ -321,7 +358,7 @@ module tb_tcdm_aging;
       end
       cycle();
     end
-    hold = 1'b0;
+    hold_next = 1'b0;
     repeat (StarveBound + 2) cycle();
   endtask
 
@@ -330,6 +367,7 @@ module tb_tcdm_aging;
     int cycles;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("cycles=%d", cycles)) cycles = 3000;
+    trace = $test$plusargs("trace");
     void'($urandom(seed));
     errors = 0;
     worst_wait = 0;
@@ -338,6 +376,8 @@ module tb_tcdm_aging;
     aging_win_evt = 1'b0;
     all_ports_evt = 1'b0;
     start_next = '0;
+    granted_q = '0;
+    hold_next = 1'b0;
     start_req = '0;
     req = '0;
     rst_n = 1'b1;
