@@ -131,10 +131,14 @@ Missed targets
   discard the instruction issued in that cycle) is not made. Every other edge_main
   partition meets the clock (README; the crossbar with the budgets of its neighbours,
   ``syn/part/nj_tcdm_xbar.sdc``).
-* CI time: ``.ci/run`` from a clean clone took 14 min 49 s and 16 min 39 s on the 8-core
-  machine, each with a synthesis running beside it (aim: ten minutes); most of it is the two
-  Verilator builds of the cluster and the edge_main simulations. Not measured on a 2-core
-  machine.
+* CI time: ``.ci/run`` now runs ``make lint test elab coverage formal mutants`` (lint,
+  elab, formal and the mutation lanes beside the regression, coverage after it; aim: half
+  an hour). It was not measured end to end from a clean clone: during this work the shared
+  machine ran at a load of 25 to 50 on 8 cores with its memory full (eight sessions and a
+  layout run), and the unit benches' instrumented builds alone took over 90 minutes there.
+  The earlier ``lint test elab`` took 14 min 49 s and 16 min 39 s. Not measured on a
+  2-core machine; ``make test JOBS=2`` is estimated at about the regression's CPU time
+  over two, not measured.
 * Clock at the cluster level: the whole sensor_node cluster (``make synth CFG=sensor_node``)
   misses 2.0 ns by 767 ps, on the same FP subsystem paths; there the TCDM response arrives
   after the bank's correction and the crossbar's response mux, and the FP subsystem (and,
@@ -191,10 +195,12 @@ Verification not yet complete
   rewrites the same bytes with the same values from transfers in flight.
 * ``dma_bw`` checks the 0.9 read target at edge_main only (the requirement states no target
   for sensor_node); the write figure is printed, not checked.
-* Cover report (``make cover-report``): most unit-bench cover points of the test plan are
-  not collected under their plan names (the benches' covergroups and cover properties carry
-  other names), and the environment's AXI counters report only bins that were hit; the
-  report lists each plan point as hit, not hit or not collected.
+* Cover points: of the 88 points of the test plan, the top-level environment's counts,
+  the binds of ``dv/coverage/nj_plan_cover.sv`` (FIFO, arbiter, CDC FIFO, stream FIFO,
+  sequencer abort, Q-channel) and ``tcdm_aging`` collect 40 under their plan names; the
+  other 48 are listed as misses with a reason each in ``dv/coverage/cover_points.txt``
+  (mostly internal states of the core, fetch, FPU, stream and TCDM units that no cover
+  property reaches yet). Hit counts of a whole regression were not taken in this session.
 * riscv-tests that cannot pass on the M-mode-only hart (in ``dv/tests/known_failures.txt``):
   ``rv32ui-p-ma_data`` (needs misaligned loads and stores in hardware; the hart raises
   misaligned exceptions, and so does Spike), ``rv32mi-p-breakpoint`` (needs the trigger
@@ -213,11 +219,21 @@ Verification not yet complete
 * ``irq_lockstep`` hangs at edge_main (watchdog timeout at 200 us, no scoreboard mismatch;
   the eight harts wait for their interrupts); it passes at sensor_node. Not diagnosed; listed
   as an expected failure.
-* A planted crossbar-aging bug (old requests win only above the round-robin pointer)
-  survives the TCDM bench: it has no starvation-bound check for aged requests
-  (``tcdm_aging`` of the test plan is not written).
-* The planted DMA realignment bug is not run; the FREP staggering and crossbar aging plants
-  ran on their unit benches only.
+* The planted crossbar-aging bug (old requests win only above the round-robin pointer,
+  mutation row ``p1``) survives the TCDM bench; ``tcdm_aging`` is written to catch it
+  (every grant of a bank while an old request waits must go to an old request) and passes
+  on the design, but its run against the plant had not finished in this session.
+* The planted DMA realignment bug (mutation row ``p2``) is in the table but was not run to
+  completion; the FREP staggering and crossbar aging plants ran on their unit benches only.
+* Mutation table (``make mutants``): of the 30 drawn mutants, 6 were run to a result in
+  this session, all killed (the four of ``nj_rr_arbiter`` by ``common_s1``, ``m03`` by
+  ``fetch_edge_main_s1``, ``m02`` by the core bench's ``isa_rv32i``); the other 24 and
+  both plants were still queued when the session ended (the shared machine's load). Their
+  result columns in ``dv/mutants/mutants.tsv`` are empty; ``make mutants`` fails on any
+  survivor until it has a test or an equivalence proof.
+* Mutants are drawn only from the units with a unit bench; ``rtl/power``, ``rtl/debug`` and
+  ``rtl/top`` are tested at the top level only, where a mutant would need a cluster build
+  per mutant.
 * The model and the final-memory scoreboard still treat never-written TCDM bytes as
   undefined, although the TCDM now reads zero there after its initialization.
 * The control block's unit bench runs at edge_main only: the absent-hart entries of the
@@ -229,6 +245,12 @@ Verification not yet complete
 Verification and sign-off not yet run
 -------------------------------------
 
-* Coverage, formal and mutation targets of the requirements are not set up yet.
+* The formal target of the requirements is not complete (formal section of the
+  verification chapter).
+* Coverage (``make coverage``): the target merges the regression's own coverage and
+  reports lines and branches per unit folder of ``rtl/`` against 90 %; a whole
+  regression with the instrumented builds was not completed in this session, so no
+  figures for the whole design are recorded. ``rtl/power``, ``rtl/debug`` and ``rtl/top``
+  are reached by the top-level tests only.
 * ``make pnr`` is not run (sensor_node is synthesized and timed as a whole by ``make synth
   CFG=sensor_node`` only when that run is made; the README lists what was run).

@@ -341,9 +341,21 @@ cover point                   meaning
                               command types, nonexistent registers
 ============================  ============================================================
 
-``make cover-report`` merges these counts and the Verilator user coverage of every run and
-unit bench and lists each cover point of this plan as hit, not hit or not collected
-(``build/cover/report.txt``).
+``make coverage`` (verification chapter, "Coverage") merges these counts and the Verilator
+user coverage of every run and unit bench and lists each cover point of this plan as hit,
+not hit or missed (``build/cover/report.txt``). Unit points are collected under their plan
+names by cover properties named ``<group>_<point>``; ``dv/coverage/cover_points.txt`` gives
+the other names some are collected under and the reason for each point not collected.
+
+Cover-point status: 40 of the plan's 88 points are collected under their plan names (the
+top-level groups ``axi_s``, ``axi_m``, ``axi_d``, ``irq``, ``trace``, ``tcdm.bank_sb_reads``,
+``env`` and ``dmi``; ``fifo.full_push_blocked``, ``fifo.flush_nonempty``,
+``arb.all_requesting``, ``cdc.full``, ``axi.cdc_full``, ``stream.fifo_full``,
+``fpss.abort_during_replay``, ``fpss.fp_ooo_wb``, ``q.accept``, ``q.deny_busy`` by binds;
+``tcdm.aging_win`` and ``tcdm.conflict_all_ports`` by ``tcdm_aging``, both hit: 2572 and 249
+in ``tcdm_aging`` at edge_main, seed 1). The other 48 are misses, each with its reason in
+``dv/coverage/cover_points.txt``. The hit counts of a whole regression were not taken
+(known issues).
 
 Units
 -----
@@ -652,6 +664,15 @@ assertions on).
   before reset, as reported for other checkers); the regression's seeds avoid them.
 * Not run: the top-level plants of the bypass, stream, FREP and aging bugs (unit benches
   only), the DMA realignment plant, and ``make test`` as a whole (the lead runs it).
+* ``tcdm_aging`` (``nj_tcdm_xbar`` against the chapter's arbitration rules, edge_main, seed
+  1, 3000 cycles per random rate): passes; every grant of about 20,000 cycles equals the
+  reference model's, 11,943 grants to old requests of which 2,572 were won over a young
+  request that round robin alone would have granted; ``PERF tcdm_aging_worst_wait_cycles
+  71`` (bound 130), 8 in the directed phase (a request below the pointer is granted when it
+  turns old). The sensor_node bench (``tcdm_aging_sn``) failed on its first run, before the
+  bench applied hold changes at the negative edge only (the same fix made edge_main pass);
+  not rerun.
+* Mutation table: 6 of 30 mutants run, all killed (verification chapter, known issues).
 * Measured: ``PERF qch_accept_cycles`` = 7 (edge_main) and 6 to 7 (sensor_node), target 20.
 * Debug, wake and Q-channel tests (DMI agent, Q-channel driver with auto-exit, wake
   monitor; Verilator builds with ``-O0`` C++ on a loaded machine, seeds of

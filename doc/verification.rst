@@ -682,7 +682,9 @@ Planted bugs
 
 Each bug below was planted in a scratch copy of the design (``build/plants/<name>``, never
 committed) and run against the checks named; the table records which checks caught it. The
-copies were taken from this branch before main's debug and power units were merged.
+copies were taken from this branch before main's debug and power units were merged. The
+crossbar-aging and DMA realignment plants are rows of the mutation table and run with
+``make mutants`` on its copy.
 
 .. list-table::
    :header-rows: 1
@@ -715,13 +717,20 @@ copies were taken from this branch before main's debug and power units were merg
        model). Top level not run (no FREP kernel in this branch).
    * - crossbar aging
      - ``nj_tcdm_arbiter``: old requests win only above the last winner (aging loses its
-       priority over the round-robin pointer)
-     - not caught: both TCDM bench tests (``tcdm_edge_main_s1``, ``_s2``) pass. The bench has
-       no starvation-bound check for aged requests; the top level was not run with this
-       plant.
+       priority over the round-robin pointer); row ``p1`` of the mutation table
+       (``end else if (|req_old) begin`` made ``end else if (1'b0) begin``)
+     - not caught by the TCDM bench (``tcdm_edge_main_s1``, ``_s2`` pass). Written to catch
+       it: ``tcdm_aging`` (aged requests: every grant of a bank while an old request waits
+       goes to an old request; the chapter's starvation bound). Its run against the plant
+       (``make mutants``, row ``p1``) was started but had not finished when this was
+       written (see the known issues).
    * - DMA realignment
-     - not planted: the DMA has no top-level test in this branch yet
-     - not run
+     - ``nj_dma_realign``: the lead beat is taken only when the source offset exceeds the
+       destination offset by two or more bytes (``p_d.lead = (d < a);`` made ``p_d.lead =
+       (d + 1'b1 < a);``); row ``p2`` of the mutation table, run against ``dma_shapes`` and
+       ``dma_align``
+     - not run to completion in this session (the mutation run's DMA lane had not reached
+       it; see the known issues)
 
 What was run
 ------------

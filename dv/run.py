@@ -1094,7 +1094,7 @@ def lcov_summary(info):
 
 
 def pct(hit, total):
-    return 100.0 * hit / total if total else 100.0
+    return 100.0 * hit / total if total else 0.0
 
 
 def cmd_coverage(args):
@@ -1140,6 +1140,10 @@ def cmd_coverage(args):
     for name, (lh, lt, bh, bt) in rows:
         lp, bp = pct(lh, lt), pct(bh, bt)
         flag = ""
+        if lt == 0:
+            below.append(name)
+            lines.append(f"{name:<14} not measured (no run reached its files)")
+            continue
         if lp < COV_TARGET or bp < COV_TARGET:
             below.append(name)
             flag = "  BELOW TARGET"
