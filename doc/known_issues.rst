@@ -225,12 +225,16 @@ Verification not yet complete
   on the design, but its run against the plant had not finished in this session.
 * The planted DMA realignment bug (mutation row ``p2``) is in the table but was not run to
   completion; the FREP staggering and crossbar aging plants ran on their unit benches only.
-* Mutation table (``make mutants``): of the 30 drawn mutants, 6 were run to a result in
-  this session, all killed (the four of ``nj_rr_arbiter`` by ``common_s1``, ``m03`` by
-  ``fetch_edge_main_s1``, ``m02`` by the core bench's ``isa_rv32i``); the other 24 and
-  both plants were still queued when the session ended (the shared machine's load). Their
-  result columns in ``dv/mutants/mutants.tsv`` are empty; ``make mutants`` fails on any
-  survivor until it has a test or an equivalence proof.
+* Mutation table (``make mutants``): of the 30 drawn mutants, 11 were run to a result in
+  this session: 9 killed (the four of ``nj_rr_arbiter`` by ``common_s1``, ``m03`` and
+  ``m21`` of ``nj_l0`` by ``fetch_edge_main_s1``, ``m02``, ``m11`` and ``m29`` by the core
+  bench's ``isa_rv32i``), ``m12`` survived and is waived (the L1's pseudo-LRU victim
+  choice: every way is a legal victim, only the hit rate changes), and ``m04`` survived
+  (``nj_fpss_issue``: the stream sequence counter counting down instead of up; no test
+  kills it yet and it is not proved equivalent). The other 19 and both plants were still
+  queued when the session ended (the shared machine's load); their result columns in
+  ``dv/mutants/mutants.tsv`` are empty. ``make mutants`` fails on ``m04`` until it has a
+  test or an equivalence proof.
 * Mutants are drawn only from the units with a unit bench; ``rtl/power``, ``rtl/debug`` and
   ``rtl/top`` are tested at the top level only, where a mutant would need a cluster build
   per mutant.
@@ -247,10 +251,14 @@ Verification and sign-off not yet run
 
 * The formal target of the requirements is not complete (formal section of the
   verification chapter).
-* Coverage (``make coverage``): the target merges the regression's own coverage and
-  reports lines and branches per unit folder of ``rtl/`` against 90 %; a whole
-  regression with the instrumented builds was not completed in this session, so no
-  figures for the whole design are recorded. ``rtl/power``, ``rtl/debug`` and ``rtl/top``
-  are reached by the top-level tests only.
+* Coverage (``make coverage``): measured over the unit benches only (89 unit test runs,
+  top level not run with the instrumented builds in this session), lines and branches:
+  ``rtl/axi`` 96.0 % and 93.4 %, ``rtl/common`` 100 % and 94.4 %, ``rtl/core`` 95.9 % and
+  96.7 %, ``rtl/ctrl`` 97.2 % and 91.7 %, ``rtl/dma`` 99.7 % and 99.5 %, ``rtl/fetch``
+  99.6 % and 99.3 %, ``rtl/fpss`` 96.8 % and 91.9 %, ``rtl/tcdm`` 95.4 % and 92.6 %,
+  ``rtl/tech`` 100 % and 96.5 %; all of these meet 90 %. Not measured: ``rtl/stream`` (its
+  benches' builds had not finished), ``rtl/power``, ``rtl/debug`` and ``rtl/top`` (top
+  level only); ``rtl/pkg`` holds declarations only and has no coverage points, which the
+  report lists as not measured. The whole-regression figures are not recorded.
 * ``make pnr`` is not run (sensor_node is synthesized and timed as a whole by ``make synth
   CFG=sensor_node`` only when that run is made; the README lists what was run).

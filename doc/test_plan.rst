@@ -669,10 +669,13 @@ assertions on).
   reference model's, 11,943 grants to old requests of which 2,572 were won over a young
   request that round robin alone would have granted; ``PERF tcdm_aging_worst_wait_cycles
   71`` (bound 130), 8 in the directed phase (a request below the pointer is granted when it
-  turns old). The sensor_node bench (``tcdm_aging_sn``) failed on its first run, before the
-  bench applied hold changes at the negative edge only (the same fix made edge_main pass);
-  not rerun.
-* Mutation table: 6 of 30 mutants run, all killed (verification chapter, known issues).
+  turns old). ``tcdm_aging_sn`` (sensor_node, 9 ports, bound 34) passes too.
+* Mutation table: 11 of 30 mutants run: 9 killed, ``m12`` waived, ``m04`` survived (known
+  issues); the plants ``p1`` and ``p2`` not yet run.
+* Coverage of ``rtl/`` over the unit benches alone (89 runs; lines, branches): axi 96.0 %,
+  93.4 %; common 100 %, 94.4 %; core 95.9 %, 96.7 %; ctrl 97.2 %, 91.7 %; dma 99.7 %,
+  99.5 %; fetch 99.6 %, 99.3 %; fpss 96.8 %, 91.9 %; tcdm 95.4 %, 92.6 %; tech 100 %,
+  96.5 %. stream, power, debug and top not measured (known issues).
 * Measured: ``PERF qch_accept_cycles`` = 7 (edge_main) and 6 to 7 (sensor_node), target 20.
 * Debug, wake and Q-channel tests (DMI agent, Q-channel driver with auto-exit, wake
   monitor; Verilator builds with ``-O0`` C++ on a loaded machine, seeds of

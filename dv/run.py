@@ -1072,7 +1072,7 @@ def cmd_cover_report(args, merged=None):
 # Line and branch coverage of rtl/ over the last regression
 # ---------------------------------------------------------------------------------------
 COV_TARGET = 90.0
-LCOV_RC = ["--rc", "branch_coverage=1", "--ignore-errors", "unused,empty,inconsistent"]
+LCOV_RC = ["--rc", "branch_coverage=1", "--ignore-errors", "unused,empty,inconsistent,mismatch"]
 
 
 def coverage_dats(build):
@@ -1114,14 +1114,17 @@ def cmd_coverage(args):
     rc, o = run(["verilator_coverage", "--write", merged] + dats)
     if rc:
         raise Failure(f"verilator_coverage --write failed: {o[-500:]}")
+    # A unit bench names rtl/x.sv through its file list as dv/unit/<b>/../../../rtl/x.sv:
+    # one name per file, so the benches' and the cluster's points of a line add up.
+    norm = os.path.join(out, "merged_rtl.dat")
+    with open(merged, "rb") as fi, open(norm, "wb") as fo:
+        fo.write(re.sub(rb"\x01f\x02[^\x01']*?/\.\./rtl/", b"\x01f\x02rtl/", fi.read()))
     raw = os.path.join(out, "raw.info")
-    rc, o = run(["verilator_coverage", "--write-info", raw, merged])
+    rc, o = run(["verilator_coverage", "--write-info", raw, norm])
     if rc:
         raise Failure(f"verilator_coverage --write-info failed: {o[-500:]}")
-    # A unit bench names rtl/x.sv as dv/unit/<bench>/../../../rtl/x.sv: one name per file.
     info = os.path.join(out, "rtl.info")
-    rc, o = run(["lcov", "--extract", raw, "*rtl/*", "--substitute", r"s#^.*/\.\./rtl/#rtl/#",
-                 "-o", info] + LCOV_RC)
+    rc, o = run(["lcov", "--extract", raw, "rtl/*", "-o", info] + LCOV_RC)
     if rc:
         raise Failure(f"lcov --extract failed: {o[-500:]}")
     units = sorted(d for d in os.listdir(os.path.join(ROOT, "rtl"))
