@@ -219,20 +219,17 @@ Verification not yet complete
 * ``irq_lockstep`` hangs at edge_main (watchdog timeout at 200 us, no scoreboard mismatch;
   the eight harts wait for their interrupts); it passes at sensor_node. Not diagnosed; listed
   as an expected failure.
-* The planted crossbar-aging bug (old requests win only above the round-robin pointer,
-  mutation row ``p1``) survives the TCDM bench; ``tcdm_aging`` is written to catch it
-  (every grant of a bank while an old request waits must go to an old request) and passes
-  on the design, but its run against the plant had not finished in this session.
 * The planted DMA realignment bug (mutation row ``p2``) is in the table but was not run to
   completion; the FREP staggering and crossbar aging plants ran on their unit benches only.
-* Mutation table (``make mutants``): of the 30 drawn mutants, 11 were run to a result in
-  this session: 9 killed (the four of ``nj_rr_arbiter`` by ``common_s1``, ``m03`` and
-  ``m21`` of ``nj_l0`` by ``fetch_edge_main_s1``, ``m02``, ``m11`` and ``m29`` by the core
+* Mutation table (``make mutants``): of the 30 drawn mutants, 12 were run to a result in
+  this session: 10 killed (the four of ``nj_rr_arbiter`` by ``common_s1``, ``m03`` and
+  ``m21`` of ``nj_l0`` by ``fetch_edge_main_s1``, ``m30`` by ``fetch_edge_main_s4``, ``m02``, ``m11`` and ``m29`` by the core
   bench's ``isa_rv32i``), ``m12`` survived and is waived (the L1's pseudo-LRU victim
   choice: every way is a legal victim, only the hit rate changes), and ``m04`` survived
   (``nj_fpss_issue``: the stream sequence counter counting down instead of up; no test
-  kills it yet and it is not proved equivalent). The other 19 and both plants were still
-  queued when the session ended (the shared machine's load); their result columns in
+  kills it yet and it is not proved equivalent). The planted crossbar-aging bug (row ``p1``) is
+  killed by ``tcdm_aging``. The other 18 and the DMA realignment plant were still queued
+  when the session ended (the shared machine's load); their result columns in
   ``dv/mutants/mutants.tsv`` are empty. ``make mutants`` fails on ``m04`` until it has a
   test or an equivalence proof.
 * Mutants are drawn only from the units with a unit bench; ``rtl/power``, ``rtl/debug`` and

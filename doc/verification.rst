@@ -721,9 +721,11 @@ crossbar-aging and DMA realignment plants are rows of the mutation table and run
        (``end else if (|req_old) begin`` made ``end else if (1'b0) begin``)
      - not caught by the TCDM bench (``tcdm_edge_main_s1``, ``_s2`` pass). Written to catch
        it: ``tcdm_aging`` (aged requests: every grant of a bank while an old request waits
-       goes to an old request; the chapter's starvation bound). Its run against the plant
-       (``make mutants``, row ``p1``) was started but had not finished when this was
-       written (see the known issues).
+       goes to an old request; the chapter's starvation bound). Against the plant
+       (``make mutants``, row ``p1``) ``tcdm_aging`` fails in its directed phase: with port
+       0 old below the pointer, bank 0 granted the young port 10 above it (grants against
+       the reference model), then the crossbar checker flagged the request the model had
+       seen granted. Killed.
    * - DMA realignment
      - ``nj_dma_realign``: the lead beat is taken only when the source offset exceeds the
        destination offset by two or more bytes (``p_d.lead = (d < a);`` made ``p_d.lead =
