@@ -248,7 +248,7 @@ Verification and sign-off not yet run
 
 * The formal target of the requirements is not complete (formal section of the
   verification chapter).
-* Coverage (``make coverage``): measured over the unit benches only (89 unit test runs,
+* Coverage (``make coverage``): measured over the unit benches only (90 unit test runs,
   top level not run with the instrumented builds in this session), lines and branches:
   ``rtl/axi`` 96.0 % and 93.4 %, ``rtl/common`` 100 % and 94.4 %, ``rtl/core`` 95.9 % and
   96.7 %, ``rtl/ctrl`` 97.2 % and 91.7 %, ``rtl/dma`` 99.7 % and 99.5 %, ``rtl/fetch``

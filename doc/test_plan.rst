@@ -673,7 +673,7 @@ assertions on).
 * Mutation table: 12 of 30 mutants run: 10 killed, ``m12`` waived, ``m04`` survived (known
   issues); the crossbar-aging plant ``p1`` is killed by ``tcdm_aging``; the DMA
   realignment plant ``p2`` not yet run.
-* Coverage of ``rtl/`` over the unit benches alone (89 runs; lines, branches): axi 96.0 %,
+* Coverage of ``rtl/`` over the unit benches alone (90 runs; lines, branches): axi 96.0 %,
   93.4 %; common 100 %, 94.4 %; core 95.9 %, 96.7 %; ctrl 97.2 %, 91.7 %; dma 99.7 %,
   99.5 %; fetch 99.6 %, 99.3 %; fpss 96.8 %, 91.9 %; tcdm 95.4 %, 92.6 %; tech 100 %,
   96.5 %. stream, power, debug and top not measured (known issues).
