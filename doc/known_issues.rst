@@ -221,17 +221,18 @@ Verification not yet complete
   as an expected failure.
 * The planted DMA realignment bug (mutation row ``p2``) is in the table but was not run to
   completion; the FREP staggering and crossbar aging plants ran on their unit benches only.
-* Mutation table (``make mutants``): of the 30 drawn mutants, 12 were run to a result in
-  this session: 10 killed (the four of ``nj_rr_arbiter`` by ``common_s1``, ``m03`` and
-  ``m21`` of ``nj_l0`` by ``fetch_edge_main_s1``, ``m30`` by ``fetch_edge_main_s4``, ``m02``, ``m11`` and ``m29`` by the core
-  bench's ``isa_rv32i``), ``m12`` survived and is waived (the L1's pseudo-LRU victim
-  choice: every way is a legal victim, only the hit rate changes), and ``m04`` survived
-  (``nj_fpss_issue``: the stream sequence counter counting down instead of up; no test
-  kills it yet and it is not proved equivalent). The planted crossbar-aging bug (row ``p1``) is
-  killed by ``tcdm_aging``. The other 18 and the DMA realignment plant were still queued
-  when the session ended (the shared machine's load); their result columns in
-  ``dv/mutants/mutants.tsv`` are empty. ``make mutants`` fails on ``m04`` until it has a
-  test or an equivalence proof.
+* Mutation table (``make mutants``): of the 30 drawn mutants, 18 were run to a result in
+  this session: 15 killed (by ``common_s1``, ``fetch_edge_main_s1`` and ``_s4``, the core
+  bench's ``isa_rv32i``, ``dma_baddesc``, ``fpss_prog1``, ``stream_errors``, ``ctrl_s1``),
+  ``m12`` survived and is waived (the L1's pseudo-LRU victim choice: every way is a legal
+  victim, only the hit rate changes), and two survived: ``m04`` (``nj_fpss_issue``: the
+  stream sequence counter counting down instead of up) and ``m13`` (``nj_fpss_seq``: the
+  capture count of the outer loop); no test kills them yet and neither is proved
+  equivalent. The planted crossbar-aging bug (row ``p1``) is killed by ``tcdm_aging``. The
+  other 12 mutants and the DMA realignment plant were still queued when the session ended
+  (the shared machine's load); their result columns in ``dv/mutants/mutants.tsv`` are
+  empty. ``make mutants`` fails on ``m04`` and ``m13`` until each has a test or an
+  equivalence proof.
 * Mutants are drawn only from the units with a unit bench; ``rtl/power``, ``rtl/debug`` and
   ``rtl/top`` are tested at the top level only, where a mutant would need a cluster build
   per mutant.

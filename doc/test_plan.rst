@@ -670,8 +670,8 @@ assertions on).
   request that round robin alone would have granted; ``PERF tcdm_aging_worst_wait_cycles
   71`` (bound 130), 8 in the directed phase (a request below the pointer is granted when it
   turns old). ``tcdm_aging_sn`` (sensor_node, 9 ports, bound 34) passes too.
-* Mutation table: 12 of 30 mutants run: 10 killed, ``m12`` waived, ``m04`` survived (known
-  issues); the crossbar-aging plant ``p1`` is killed by ``tcdm_aging``; the DMA
+* Mutation table: 18 of 30 mutants run: 15 killed, ``m12`` waived, ``m04`` and ``m13``
+  survived (known issues); the crossbar-aging plant ``p1`` is killed by ``tcdm_aging``; the DMA
   realignment plant ``p2`` not yet run.
 * Coverage of ``rtl/`` over the unit benches alone (90 runs; lines, branches): axi 96.0 %,
   93.4 %; common 100 %, 94.4 %; core 95.9 %, 96.7 %; ctrl 97.2 %, 91.7 %; dma 99.7 %,
