@@ -249,14 +249,15 @@ Verification and sign-off not yet run
 
 * The formal target of the requirements is not complete (formal section of the
   verification chapter).
-* Coverage (``make coverage``): measured over the unit benches only (90 unit test runs,
-  top level not run with the instrumented builds in this session), lines and branches:
-  ``rtl/axi`` 96.0 % and 93.4 %, ``rtl/common`` 100 % and 94.4 %, ``rtl/core`` 95.9 % and
-  96.7 %, ``rtl/ctrl`` 97.2 % and 91.7 %, ``rtl/dma`` 99.7 % and 99.5 %, ``rtl/fetch``
-  99.6 % and 99.3 %, ``rtl/fpss`` 96.8 % and 91.9 %, ``rtl/tcdm`` 95.4 % and 92.6 %,
-  ``rtl/tech`` 100 % and 96.5 %; all of these meet 90 %. Not measured: ``rtl/stream`` (its
-  benches' builds had not finished), ``rtl/power``, ``rtl/debug`` and ``rtl/top`` (top
-  level only); ``rtl/pkg`` holds declarations only and has no coverage points, which the
-  report lists as not measured. The whole-regression figures are not recorded.
+* Coverage (``make coverage``): measured over the unit benches only (108 unit test runs,
+  all passing; the top level was not run with the instrumented builds in this session),
+  lines and branches: ``rtl/axi`` 96.0 % and 93.4 %, ``rtl/common`` 100 % and 94.4 %,
+  ``rtl/core`` 95.9 % and 96.7 %, ``rtl/ctrl`` 97.2 % and 91.7 %, ``rtl/dma`` 99.7 % and
+  99.5 %, ``rtl/fetch`` 99.6 % and 99.3 %, ``rtl/fpss`` 96.8 % and 91.9 %, ``rtl/stream``
+  95.7 % and 92.8 %, ``rtl/tcdm`` 100 % and 93.7 %, ``rtl/tech`` 100 % and 96.8 %; all of
+  these meet 90 %. Not measured: ``rtl/power``, ``rtl/debug`` and ``rtl/top`` (reached by
+  the top-level tests only), so ``make coverage`` fails until a whole regression has run;
+  ``rtl/pkg`` holds declarations only and has no coverage points, which the report lists
+  as not measured. The whole-regression figures are not recorded.
 * ``make pnr`` is not run (sensor_node is synthesized and timed as a whole by ``make synth
   CFG=sensor_node`` only when that run is made; the README lists what was run).

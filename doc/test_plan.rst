@@ -673,10 +673,11 @@ assertions on).
 * Mutation table: 18 of 30 mutants run: 15 killed, ``m12`` waived, ``m04`` and ``m13``
   survived (known issues); the crossbar-aging plant ``p1`` is killed by ``tcdm_aging``; the DMA
   realignment plant ``p2`` not yet run.
-* Coverage of ``rtl/`` over the unit benches alone (90 runs; lines, branches): axi 96.0 %,
-  93.4 %; common 100 %, 94.4 %; core 95.9 %, 96.7 %; ctrl 97.2 %, 91.7 %; dma 99.7 %,
-  99.5 %; fetch 99.6 %, 99.3 %; fpss 96.8 %, 91.9 %; tcdm 95.4 %, 92.6 %; tech 100 %,
-  96.5 %. stream, power, debug and top not measured (known issues).
+* Coverage of ``rtl/`` over the unit benches alone (108 runs, all passing; lines,
+  branches): axi 96.0 %, 93.4 %; common 100 %, 94.4 %; core 95.9 %, 96.7 %; ctrl 97.2 %,
+  91.7 %; dma 99.7 %, 99.5 %; fetch 99.6 %, 99.3 %; fpss 96.8 %, 91.9 %; stream 95.7 %,
+  92.8 %; tcdm 100 %, 93.7 %; tech 100 %, 96.8 %. power, debug and top not measured (known
+  issues).
 * Measured: ``PERF qch_accept_cycles`` = 7 (edge_main) and 6 to 7 (sensor_node), target 20.
 * Debug, wake and Q-channel tests (DMI agent, Q-channel driver with auto-exit, wake
   monitor; Verilator builds with ``-O0`` C++ on a loaded machine, seeds of
