@@ -130,10 +130,14 @@ Missed targets
   discard the instruction issued in that cycle) is not made. Every other edge_main
   partition meets the clock (README; the crossbar with the budgets of its neighbours,
   ``syn/part/nj_tcdm_xbar.sdc``).
-* CI time: ``.ci/run`` from a clean clone took 14 min 49 s and 16 min 39 s on the 8-core
-  machine, each with a synthesis running beside it (aim: ten minutes); most of it is the two
-  Verilator builds of the cluster and the edge_main simulations. Not measured on a 2-core
-  machine.
+* CI time: ``.ci/run`` now runs ``make lint test elab coverage formal mutants`` (lint,
+  elab, formal and the mutation lanes beside the regression, coverage after it; aim: half
+  an hour). It was not measured end to end from a clean clone: during this work the shared
+  machine ran at a load of 25 to 50 on 8 cores with its memory full (eight sessions and a
+  layout run), and the unit benches' instrumented builds alone took over 90 minutes there.
+  The earlier ``lint test elab`` took 14 min 49 s and 16 min 39 s. Not measured on a
+  2-core machine; ``make test JOBS=2`` is estimated at about the regression's CPU time
+  over two, not measured.
 * Clock at the cluster level: the whole sensor_node cluster (``make synth CFG=sensor_node``)
   misses 2.0 ns by 767 ps, on the same FP subsystem paths; there the TCDM response arrives
   after the bank's correction and the crossbar's response mux, and the FP subsystem (and,
@@ -200,10 +204,12 @@ Verification not yet complete
   rewrites the same bytes with the same values from transfers in flight.
 * ``dma_bw`` checks the 0.9 read target at edge_main only (the requirement states no target
   for sensor_node); the write figure is printed, not checked.
-* Cover report (``make cover-report``): most unit-bench cover points of the test plan are
-  not collected under their plan names (the benches' covergroups and cover properties carry
-  other names), and the environment's AXI counters report only bins that were hit; the
-  report lists each plan point as hit, not hit or not collected.
+* Cover points: of the 88 points of the test plan, the top-level environment's counts,
+  the binds of ``dv/coverage/nj_plan_cover.sv`` (FIFO, arbiter, CDC FIFO, stream FIFO,
+  sequencer abort, Q-channel) and ``tcdm_aging`` collect 40 under their plan names; the
+  other 48 are listed as misses with a reason each in ``dv/coverage/cover_points.txt``
+  (mostly internal states of the core, fetch, FPU, stream and TCDM units that no cover
+  property reaches yet). Hit counts of a whole regression were not taken in this session.
 * riscv-tests that cannot pass on the M-mode-only hart (in ``dv/tests/known_failures.txt``):
   ``rv32ui-p-ma_data`` (needs misaligned loads and stores in hardware; the hart raises
   misaligned exceptions, and so does Spike), ``rv32mi-p-breakpoint`` (needs the trigger
@@ -220,11 +226,23 @@ Verification not yet complete
 * Narrow master: data loads from an error range (imprecise bus-error interrupt) are not in a
   top-level test; ``ext_traffic`` covers backpressure, external code and data and refill
   errors (precise instruction access fault). FP loads and stores reach the TCDM only.
-* A planted crossbar-aging bug (old requests win only above the round-robin pointer)
-  survives the TCDM bench: it has no starvation-bound check for aged requests
-  (``tcdm_aging`` of the test plan is not written).
-* The planted DMA realignment bug is not run; the FREP staggering and crossbar aging plants
-  ran on their unit benches only.
+* The planted DMA realignment bug (mutation row ``p2``) is in the table but was not run to
+  completion; the FREP staggering and crossbar aging plants ran on their unit benches only.
+* Mutation table (``make mutants``): of the 30 drawn mutants, 18 were run to a result in
+  this session: 15 killed (by ``common_s1``, ``fetch_edge_main_s1`` and ``_s4``, the core
+  bench's ``isa_rv32i``, ``dma_baddesc``, ``fpss_prog1``, ``stream_errors``, ``ctrl_s1``),
+  ``m12`` survived and is waived (the L1's pseudo-LRU victim choice: every way is a legal
+  victim, only the hit rate changes), and two survived: ``m04`` (``nj_fpss_issue``: the
+  stream sequence counter counting down instead of up) and ``m13`` (``nj_fpss_seq``: the
+  capture count of the outer loop); no test kills them yet and neither is proved
+  equivalent. The planted crossbar-aging bug (row ``p1``) is killed by ``tcdm_aging``. The
+  other 12 mutants and the DMA realignment plant were still queued when the session ended
+  (the shared machine's load); their result columns in ``dv/mutants/mutants.tsv`` are
+  empty. ``make mutants`` fails on ``m04`` and ``m13`` until each has a test or an
+  equivalence proof.
+* Mutants are drawn only from the units with a unit bench; ``rtl/power``, ``rtl/debug`` and
+  ``rtl/top`` are tested at the top level only, where a mutant would need a cluster build
+  per mutant.
 * The model and the final-memory scoreboard still treat never-written TCDM bytes as
   undefined, although the TCDM now reads zero there after its initialization.
 * The control block's unit bench runs at edge_main only: the absent-hart entries of the
@@ -236,7 +254,18 @@ Verification not yet complete
 Verification and sign-off not yet run
 -------------------------------------
 
-* Coverage, formal and mutation targets of the requirements are not set up yet.
+* The formal target of the requirements is not complete (formal section of the
+  verification chapter).
+* Coverage (``make coverage``): measured over the unit benches only (108 unit test runs,
+  all passing; the top level was not run with the instrumented builds in this session),
+  lines and branches: ``rtl/axi`` 96.0 % and 93.4 %, ``rtl/common`` 100 % and 94.4 %,
+  ``rtl/core`` 95.9 % and 96.7 %, ``rtl/ctrl`` 97.2 % and 91.7 %, ``rtl/dma`` 99.7 % and
+  99.5 %, ``rtl/fetch`` 99.6 % and 99.3 %, ``rtl/fpss`` 96.8 % and 91.9 %, ``rtl/stream``
+  95.7 % and 92.8 %, ``rtl/tcdm`` 100 % and 93.7 %, ``rtl/tech`` 100 % and 96.8 %; all of
+  these meet 90 %. Not measured: ``rtl/power``, ``rtl/debug`` and ``rtl/top`` (reached by
+  the top-level tests only), so ``make coverage`` fails until a whole regression has run;
+  ``rtl/pkg`` holds declarations only and has no coverage points, which the report lists
+  as not measured. The whole-regression figures are not recorded.
 * ``make pnr`` has not closed: of the configured sensor_node partitions only the TCDM bank
   was run, and its detailed routing was stopped by the machine running out of memory (339
   router violations left, global route clean, setup -13.7 ps on one port whose budget is

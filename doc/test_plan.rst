@@ -396,9 +396,21 @@ cover point                   meaning
                               command types, nonexistent registers
 ============================  ============================================================
 
-``make cover-report`` merges these counts and the Verilator user coverage of every run and
-unit bench and lists each cover point of this plan as hit, not hit or not collected
-(``build/cover/report.txt``).
+``make coverage`` (verification chapter, "Coverage") merges these counts and the Verilator
+user coverage of every run and unit bench and lists each cover point of this plan as hit,
+not hit or missed (``build/cover/report.txt``). Unit points are collected under their plan
+names by cover properties named ``<group>_<point>``; ``dv/coverage/cover_points.txt`` gives
+the other names some are collected under and the reason for each point not collected.
+
+Cover-point status: 40 of the plan's 88 points are collected under their plan names (the
+top-level groups ``axi_s``, ``axi_m``, ``axi_d``, ``irq``, ``trace``, ``tcdm.bank_sb_reads``,
+``env`` and ``dmi``; ``fifo.full_push_blocked``, ``fifo.flush_nonempty``,
+``arb.all_requesting``, ``cdc.full``, ``axi.cdc_full``, ``stream.fifo_full``,
+``fpss.abort_during_replay``, ``fpss.fp_ooo_wb``, ``q.accept``, ``q.deny_busy`` by binds;
+``tcdm.aging_win`` and ``tcdm.conflict_all_ports`` by ``tcdm_aging``, both hit: 2572 and 249
+in ``tcdm_aging`` at edge_main, seed 1). The other 48 are misses, each with its reason in
+``dv/coverage/cover_points.txt``. The hit counts of a whole regression were not taken
+(known issues).
 
 Units
 -----
@@ -495,6 +507,21 @@ counter, scrubber on idle cycles, MBIST port.
 Tests: ``tcdm_random_ports`` (all ports random traffic against a flat memory model),
 ``tcdm_aging`` (starvation bound), ``tcdm_partial_write``, ``tcdm_amo_lrsc``,
 ``tcdm_ecc_inject`` (``inject_flip``), ``tcdm_scrub``, ``tcdm_mbist``.
+
+``tcdm_aging`` (``dv/unit/tcdm_aging``, ``dv/unit/tcdm_aging_sensor_node``; written from the
+TCDM chapter's arbitration rules, not by the crossbar's designer) drives ``nj_tcdm_xbar``
+alone with a bank model that is busy for two cycles after a partial-write grant and
+answers two cycles after every grant. A reference model of the chapter's rules (age
+counter per port saturating at ``AgeThreshold``, old class first, round robin above the
+last winner, mask moved on a grant only, out-of-range requests granted at once, nothing
+granted under hold) predicts every grant of every cycle. Checks: the grants of each cycle
+equal the model's; while an old request waits at a bank every grant of that bank goes to
+an old request and at most ``P - 1`` others precede its own; every request is granted
+within ``AgeThreshold + 2 + 3 * (P - 1)`` cycles not counting hold (130 at edge_main, 34 at
+sensor_node). Phases: a request at port 0 left below the round-robin pointer while fresh
+requests arrive above it every cycle (the case aging exists for), every port saturating one
+bank, random traffic at 30, 70 and 100 % request rates with partial writes, out-of-range
+requests and hold bursts, and a reset under traffic.
 
 Cover points: ``tcdm.conflict_all_ports``, ``tcdm.aging_win``, ``tcdm.rmw_back_to_back``,
 ``tcdm.amo_each``, ``tcdm.sc_fail``, ``tcdm.ecc_corr``, ``tcdm.ecc_uncorr``,
@@ -696,6 +723,20 @@ assertions on).
   before reset, as reported for other checkers); the regression's seeds avoid them.
 * Not run: the top-level plants of the bypass, stream, FREP and aging bugs (unit benches
   only), the DMA realignment plant, and ``make test`` as a whole (the lead runs it).
+* ``tcdm_aging`` (``nj_tcdm_xbar`` against the chapter's arbitration rules, edge_main, seed
+  1, 3000 cycles per random rate): passes; every grant of about 20,000 cycles equals the
+  reference model's, 11,943 grants to old requests of which 2,572 were won over a young
+  request that round robin alone would have granted; ``PERF tcdm_aging_worst_wait_cycles
+  71`` (bound 130), 8 in the directed phase (a request below the pointer is granted when it
+  turns old). ``tcdm_aging_sn`` (sensor_node, 9 ports, bound 34) passes too.
+* Mutation table: 18 of 30 mutants run: 15 killed, ``m12`` waived, ``m04`` and ``m13``
+  survived (known issues); the crossbar-aging plant ``p1`` is killed by ``tcdm_aging``; the DMA
+  realignment plant ``p2`` not yet run.
+* Coverage of ``rtl/`` over the unit benches alone (108 runs, all passing; lines,
+  branches): axi 96.0 %, 93.4 %; common 100 %, 94.4 %; core 95.9 %, 96.7 %; ctrl 97.2 %,
+  91.7 %; dma 99.7 %, 99.5 %; fetch 99.6 %, 99.3 %; fpss 96.8 %, 91.9 %; stream 95.7 %,
+  92.8 %; tcdm 100 %, 93.7 %; tech 100 %, 96.8 %. power, debug and top not measured (known
+  issues).
 * Measured: ``PERF qch_accept_cycles`` = 7 (edge_main) and 6 to 7 (sensor_node), target 20.
 * Debug, wake and Q-channel tests (DMI agent, Q-channel driver with auto-exit, wake
   monitor; Verilator builds with ``-O0`` C++ on a loaded machine, seeds of

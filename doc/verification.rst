@@ -479,16 +479,8 @@ out-of-order FP write-backs, late integer write-backs, interrupts and stream acc
 Verilator computes plain crosses but ``get_coverage()`` returns 0, so the environment dumps
 the hit count of every cover point at the end of the test into ``cover_counts.txt`` in the
 run folder (Verilator writes ``coverage.dat`` beside it; each unit-bench test writes
-``build/unit/<bench>/cov/<test>.dat``). ``make cover-report`` (``run.py cover-report``)
-merges every run's counts and every coverage file (``verilator_coverage --write
-build/cover/merged.dat``) and lists each cover point of the test plan as ``HIT``, ``NOT HIT``
-or ``NOT COLLECTED`` with its count (``build/cover/report.txt``). A plan point
-``<group>.<point>`` is collected by a top-level count of that name (or ``<group>.<point>.<bin>``),
-or by a bench's or checker's cover property or covergroup point named ``c_<point>`` or
-``<point>`` under a hierarchy or name containing the group; the environment's groups
-(``axi_s``, ``axi_m``, ``axi_d``, ``irq``, ``trace``) are counted in every run, so a point
-of theirs without a count is not hit. Counts that the plan does not name are listed at the
-end. Coverage closure starts from this list.
+``build/unit/<bench>/cov/<test>.dat``). ``make coverage`` (section "Coverage" below)
+reports each cover point of the test plan under its plan name.
 
 C++ cluster model
 -----------------
@@ -678,7 +670,9 @@ Test runner
 * ``python3 dv/run.py spike --cfg <cfg> --test <isa_test>`` compares model and Spike commit
   logs;
 * ``python3 dv/run.py build --cfg <cfg>`` only builds the simulation;
-* ``python3 dv/run.py cover-report`` merges the cover points of the last regression.
+* ``python3 dv/run.py coverage`` merges the line, branch and cover-point coverage of the
+  last regression (``make coverage``); ``cover-report`` the cover points alone;
+* ``python3 dv/run.py mutants`` runs the mutation table (``make mutants``).
 
 Entry kinds of ``dv/tests/top.list``: ``<test> <cfg> <seed>`` (a folder of
 ``dv/tests/cases``); ``<test>.<n> <cfg> <seed>`` (variant ``n`` of a generated test);
@@ -695,17 +689,94 @@ runner take the RTL file lists from a copy of ``rtl/`` (for example under
 ``build/dv/standin/``); CI never sets it.
 
 One Verilator build per configuration (``build/dv/<cfg>/``) is reused by every test; it is
-rebuilt only when a source file changed. The C++ compile uses ``-j 4`` and ``ccache`` when it
-is installed. A test passes when the simulation prints ``TEST PASSED``, exits with 0 and no
+rebuilt only when a source file changed. ``run.py test`` runs the regression as one
+pipeline: both cluster builds start first (half the C++ jobs each), the unit benches build
+beside them (two jobs each), every unit test starts as soon as its bench is built, the model
+runs and Spike comparisons of the top-level tests run during the builds, and each
+configuration's simulations start as soon as it is built; at most ``--jobs``
+single-threaded runs at a time. ``--filter <regex>`` runs only the runs whose names match.
+Verilator runs in the repository with relative source paths and the C++ compile goes
+through ``ccache`` with ``CCACHE_BASEDIR`` at the repository, so a fresh clone compiles from
+the cache of an earlier one. A test passes when the simulation prints ``TEST PASSED``, exits with 0 and no
 ``TEST FAILED``, ``%Error`` or assertion failure appears in its log. Logs are in
 ``build/dv/<cfg>/<test>_<seed>/``.
+
+Coverage
+--------
+
+Every build of the regression is instrumented: the unit benches and both cluster builds are
+compiled with ``--coverage-line`` (line and branch points of every statement block, ``if``
+and ``case`` arm) and ``--coverage-user`` (cover properties and covergroups), so coverage
+comes from the builds the tests use; there is no second set of builds. Each unit test writes
+``build/unit/<bench>/cov/<test>.dat`` and each top-level run ``build/dv/<cfg>/<test>_<seed>/
+coverage.dat``. ``make coverage`` (``run.py coverage``, after ``make test``):
+
+1. merges every coverage file of the last regression with ``verilator_coverage --write``
+   (``build/coverage/merged.dat``) and writes it in lcov format (``--write-info``);
+2. keeps the files of ``rtl/`` (``lcov --extract``; a unit bench names ``rtl/x.sv`` through
+   its file list as ``dv/unit/<bench>/../../../rtl/x.sv``, which ``lcov --substitute`` maps
+   to ``rtl/x.sv``, so the unit benches' and the cluster's counts of one file add up):
+   ``build/coverage/rtl.info``;
+3. reports lines and branches overall and for each unit folder of ``rtl/`` with ``lcov
+   --summary`` against the target of 90 % each (``build/coverage/summary.txt``; per file:
+   ``lcov --list build/coverage/rtl.info --rc branch_coverage=1``); a figure below the
+   target fails the target;
+4. reports the test plan's cover points (below).
+
+Scope and exclusions are in one file, ``dv/coverage/coverage.vlt``, each with its reason:
+the environment, agents, bound checkers and formal wrappers are not instrumented (speed);
+unit bench sources are instrumented but not reported. The only exclusions of RTL are the
+PeakRDL-generated register blocks (``rtl/ctrl/gen``, ``rtl/dma/gen``). A unit below the
+target gets tests, not exclusions.
+
+Cover points of the test plan are collected under their plan names: a plan point
+``<group>.<point>`` is a top-level count of the environment (``cover_counts.txt``), or a
+cover property or covergroup bin named ``<group>_<point>``. The cover properties of the
+plan points visible at module ports are in ``dv/coverage/nj_plan_cover.sv``, bound into
+``nj_fifo``, ``nj_rr_arbiter``, ``nj_cdc_fifo``, ``nj_stream_fifo``, ``nj_fpss_seq`` and
+``nj_power`` in every build of the regression (a bind whose module is not in a build is
+ignored); ``tcdm_aging`` counts ``tcdm.aging_win`` and ``tcdm.conflict_all_ports``. The one
+table ``dv/coverage/cover_points.txt`` names the points collected under another name and
+gives, for every point not collected, the reason. The report
+(``build/cover/report.txt``) lists each point as ``HIT``, ``NOT HIT`` or ``MISSED`` (with
+the reason).
+
+Mutation testing
+----------------
+
+``dv/mutants/mutants.tsv`` is the mutation table: 30 one-line faults drawn once by
+``dv/mutants/draw.py`` (Python's ``random`` on one fixed seed; the script was run once and
+its output committed), spread round robin over the unit folders that have a unit bench
+(``common``, ``core``, ``fetch``, ``fpss``, ``stream``, ``tcdm``, ``dma``, ``axi``,
+``ctrl``), alternately in control logic (a line naming a handshake, state, enable, counter
+or select) and in datapath logic, 15 of each; each applies one operator (relational,
+logical, bitwise, constant or arithmetic inversion, dropped negation). ``rtl/tech`` is
+tested by the common bench; ``rtl/power``, ``rtl/debug`` and ``rtl/top`` have no unit bench
+and are not drawn (known issues). The rows ``p1`` and ``p2`` are the planted bugs of the
+table below. Columns: id, unit, class, file, line, original statement, mutant, the unit
+tests run (``bench/test``, in order), result, the test that kills it.
+
+``make mutants`` (``run.py mutants``) copies ``rtl/``, ``dv/`` and ``lint/`` once into
+``build/mutants/src`` and runs each row there: the row's line is found by its original
+text (the nearest line to the recorded number that holds it, since the RTL moves as it is
+edited), mutated, the row's benches are rebuilt incrementally (object folders kept in
+``build/mutants/unit/<bench>``, ``ccache``), the tests run in order until one fails (the
+mutant is killed), and the file is restored. Rows of folders that no other row's benches
+read run side by side in lanes (each lane its rows in turn, on the same copy); rows of the
+common cells, which every bench reads, run first and alone. A row whose original text is
+gone is reported as skipped (it is redrawn after the merge that removed it). The target
+fails when a mutant survives that the table does not mark ``waived`` or ``equivalent``,
+when a mutant does not build, or when a result differs from the table's. Report:
+``build/mutants/report.txt``.
 
 Planted bugs
 ------------
 
 Each bug below was planted in a scratch copy of the design (``build/plants/<name>``, never
 committed) and run against the checks named; the table records which checks caught it. The
-copies were taken from this branch before main's debug and power units were merged.
+copies were taken from this branch before main's debug and power units were merged. The
+crossbar-aging and DMA realignment plants are rows of the mutation table and run with
+``make mutants`` on its copy.
 
 .. list-table::
    :header-rows: 1
@@ -738,13 +809,22 @@ copies were taken from this branch before main's debug and power units were merg
        model). Top level not run (no FREP kernel in this branch).
    * - crossbar aging
      - ``nj_tcdm_arbiter``: old requests win only above the last winner (aging loses its
-       priority over the round-robin pointer)
-     - not caught: both TCDM bench tests (``tcdm_edge_main_s1``, ``_s2``) pass. The bench has
-       no starvation-bound check for aged requests; the top level was not run with this
-       plant.
+       priority over the round-robin pointer); row ``p1`` of the mutation table
+       (``end else if (|req_old) begin`` made ``end else if (1'b0) begin``)
+     - not caught by the TCDM bench (``tcdm_edge_main_s1``, ``_s2`` pass). Written to catch
+       it: ``tcdm_aging`` (aged requests: every grant of a bank while an old request waits
+       goes to an old request; the chapter's starvation bound). Against the plant
+       (``make mutants``, row ``p1``) ``tcdm_aging`` fails in its directed phase: with port
+       0 old below the pointer, bank 0 granted the young port 10 above it (grants against
+       the reference model), then the crossbar checker flagged the request the model had
+       seen granted. Killed.
    * - DMA realignment
-     - not planted: the DMA has no top-level test in this branch yet
-     - not run
+     - ``nj_dma_realign``: the lead beat is taken only when the source offset exceeds the
+       destination offset by two or more bytes (``p_d.lead = (d < a);`` made ``p_d.lead =
+       (d + 1'b1 < a);``); row ``p2`` of the mutation table, run against ``dma_shapes`` and
+       ``dma_align``
+     - not run to completion in this session (the mutation run's DMA lane had not reached
+       it; see the known issues)
 
 What was run
 ------------
