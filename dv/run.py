@@ -1114,6 +1114,11 @@ def pct(hit, total):
     return 100.0 * hit / total if total else 0.0
 
 
+# Unit folders that hold only declarations (packages of types, parameters and constant
+# functions evaluated at elaboration): Verilator gives them no coverage points.
+COV_DECL_ONLY = {"rtl/pkg"}
+
+
 def cmd_coverage(args):
     """Merges the coverage files of the last regression (verilator_coverage), writes an
     lcov trace of rtl/ (paths as in the repository), and reports line and branch coverage
@@ -1160,6 +1165,9 @@ def cmd_coverage(args):
     for name, (lh, lt, bh, bt) in rows:
         lp, bp = pct(lh, lt), pct(bh, bt)
         flag = ""
+        if lt == 0 and name in COV_DECL_ONLY:
+            lines.append(f"{name:<14} no coverage points (declarations only)")
+            continue
         if lt == 0:
             below.append(name)
             lines.append(f"{name:<14} not measured (no run reached its files)")
