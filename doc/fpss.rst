@@ -236,16 +236,34 @@ FP load/store unit
 
 ``nj_fpss_lsu``: a two-entry request queue (``nj_skid_buffer``: ``req`` and payload leave its
 output register, its ready towards S0 is a register, ``gnt`` only pops it) driving the TCDM
-master, and a two-stage record of granted requests (fixed latency 2) carrying load/store,
-``rd``, FP32 half select and box. The record always has room (a response arrives exactly two
-cycles after its grant and is written through its own register-file port), so a free queue
-slot is the only issue condition; one access per cycle is sustained. Word address ``op_a[18:3]``; ``flw``/``fsw`` use the half
-selected by ``op_a[2]`` (``be`` = ``8'h0f`` or ``8'hf0``, store data replicated in both
-halves); ``fld``/``fsd`` full word. ``hart`` is the hart index; ``amo`` none.
+master, a two-stage record of granted requests (fixed latency 2) carrying load/store, ``rd``,
+FP32 half select and box, and the response input register. The record always has room (a
+response arrives exactly two cycles after its grant and is written through its own
+register-file port), so a free queue slot is the only issue condition; one access per cycle
+is sustained. Word address ``op_a[18:3]``; ``flw``/``fsw`` use the half selected by
+``op_a[2]`` (``be`` = ``8'h0f`` or ``8'hf0``, store data replicated in both halves);
+``fld``/``fsd`` full word. ``hart`` is the hart index; ``amo`` none.
 
-* Load response: written through write-back port B (FP32 NaN-boxed), pending bit cleared.
-* ``caq_pop_o``: a registered pulse per completed FP load or store, in order (the LSU is in
-  order).
+Timing of one access, for a grant in cycle ``g``:
+
+* ``g + 2``: the response (``rdata``, ``err``) arrives from the crossbar's response mux, late
+  in the cycle (after the bank's correction), and only enters the input register, with the
+  record's entry. Nothing in the FP subsystem uses ``tcdm_rsp_i`` combinationally
+  (interfaces chapter, general rules; architecture, timing rules).
+* ``g + 3``, from the input register: a load writes port B (FP32 NaN-boxed, half selected
+  after the register), its value is on S0's bypass and its pending bit is cleared; or an
+  error response raises the load error (below); ``caq_pop_o`` pulses (the input register's
+  valid).
+
+Load-to-use latency: an FP load issued by S0 in cycle ``i`` requests from the queue register
+in ``i + 1``; with the port free it is granted then, and a dependent instruction issues in
+``i + 4`` through the bypass (4 cycles; without the input register it was 3). Measured by the
+unit bench's ``fpss_load_use`` (``PERF fpss_load_to_use``: 4 cycles at both configurations).
+Independent instructions behind the load keep issuing; only a consumer of the load's
+destination (RAW) or a second writer of it (WAW) waits.
+
+* ``caq_pop_o``: a registered pulse per completed FP load or store (``g + 3``), in order
+  (the LSU is in order).
 * ``caq_discard_cnt_o``: FP loads and stores discarded by an abort (a queue entry removed in
   discard mode whose opcode is ``LOAD-FP`` or ``STORE-FP``, or an S0 load or store discarded
   before it issued) never reach the LSU. They are collected in a pending count that is added
@@ -253,8 +271,9 @@ halves); ``fld``/``fsd`` full word. ``hart`` is the hart index; ``amo`` none.
   cycles where the LSU is idle. Every access in the LSU at an abort is older than the
   discarded ones, so the core's consistency address queue, which retires entries in offload
   order by count, never frees the entry of an access still in flight.
-* Error response: a load writes nothing and clears its pending bit; it raises the sticky bus
-  error and an abort with CAUSE 3. A store error raises the sticky bus error only.
+* Error response: a load writes nothing and clears its pending bit in ``g + 3``; in the same
+  cycle it raises the sticky bus error and an abort with CAUSE 3, both from the input
+  register (Abort, below). A store error raises the sticky bus error only (``g + 3``).
 
 Write-back
 ----------
@@ -302,15 +321,30 @@ Sources, with CAUSE: write of ``nj_fpstat`` with ``ABORT`` (written CAUSE or 1, 
 the core's synthetic abort with CAUSE 5), a stream element with ``err`` taken by S0 (2), an
 FP load error response (3), ``dbg_abort_i`` (4; a level from the core's Debug Mode unit,
 raised while a halt waits for an FREP loop or for the FP subsystem to drain, see the debug
-chapter; the abort is taken on its rising edge). In the abort cycle:
+chapter; the abort is taken on its rising edge). Every source is a register or S0's own
+instruction: the software abort is the ``nj_fpstat`` write issuing in S0, the stream error
+is the element S0 takes, the load error comes from the FP LSU's input register one cycle
+after the response reached the FP subsystem (``g + 3`` for a grant in ``g``, FP LSU above),
+and the debug abort from a register in the core. The abort cycle is the cycle the source
+is seen; in it:
 
 * the loop table, ring pointers and stagger state are reset (the loop and every captured
   body are discarded);
 * a discard count is loaded with the number of input-queue entries after this cycle's push,
   or with the number of body entries still to be captured if that is larger (the rest of a
   body being offloaded is discarded too);
-* S0's instruction, if it has not issued, is marked discarded (an instruction that took a
-  stream element with ``err`` is discarded);
+* S0 issues nothing, except the ``nj_fpstat`` write that is the abort itself. The
+  instruction S0 holds (the one that would have issued in that cycle, including one that
+  took a stream element with ``err`` or one waiting for the erroneous load's destination)
+  is marked discarded: it executes nothing, sets no pending bit and reserves no stream
+  slot, and with ``int_result`` it answers with a discard response (below), which releases
+  the core's scoreboard entry of its integer destination. An FP load or store discarded
+  there, or in the queue, is counted in ``caq_discard_cnt_o`` (FP LSU above), which
+  releases its entry in the core's consistency address queue. Instructions that issued in
+  an earlier cycle, including the cycle in which the load's error response arrived, are
+  not discarded and complete;
+* with an FP load error, the load's pending bit is cleared (no value is written), so no
+  later instruction waits for it;
 * ``ABORTED`` and ``CAUSE`` are written and a stream flush is requested.
 
 While the discard count is not zero the sequencer removes queue entries (credit returned

@@ -2,13 +2,14 @@
 //
 // S0 pushes an access into a two-entry request queue (nj_skid_buffer: the TCDM request and
 // its payload leave a register, ready_o is a register, gnt_i only pops the queue). Granted
-// accesses enter a two-stage record (TCDM latency 2); the response in the second stage is a
-// load write through write-back port B (FP32 NaN-boxed at Flen 64) or a store
-// acknowledgement. The record always has room (responses arrive exactly two cycles after
-// the grant), so the queue's free slot is the only issue condition and one access per
-// cycle is sustained. caq_pop_o pulses (registered) once per completed access, in order.
-// An error response: a load writes nothing, clears its pending bit and raises ld_err_o; a
-// store raises st_err_o.
+// accesses enter a two-stage record (TCDM latency 2). The response (data, error) enters the
+// input register together with its record in the cycle it arrives (cycle g + 2 for a grant
+// in g); nothing else uses tcdm_rsp_i. From that register, in g + 3: a load writes through
+// write-back port B (FP32 NaN-boxed at Flen 64), a store is acknowledged, caq_pop_o pulses.
+// The record always has room, so the queue's free slot is the only issue condition and one
+// access per cycle is sustained. An error response: a load writes nothing, clears its
+// pending bit and raises ld_err_o; a store raises st_err_o (both in g + 3, from the input
+// register).
 module nj_fpss_lsu #(
     parameter int unsigned Flen = 64
 ) (
@@ -65,10 +66,12 @@ module nj_fpss_lsu #(
   entry_t       head_entry;
   logic         head_valid;
   stage_t [1:0] stage_q;
-  logic         rsp_fire;
-  logic [63:0]  rsp_word;
+  // Input register of the response (stage 2 of the record).
+  logic         rsp_valid_q;
+  logic         rsp_err_q;
+  meta_t        rsp_meta_q;
+  logic [63:0]  rsp_data_q;
   logic [31:0]  rsp_half;
-  logic         caq_pop_q;
 
   always_comb begin : proc_push_entry
     push_entry.req.addr = addr_i[18:3];
@@ -100,38 +103,58 @@ module nj_fpss_lsu #(
   assign tcdm_req_valid_o = head_valid;
   assign tcdm_req_o = head_entry.req;
 
-  // Grant record: stage 1 is the cycle after the grant, stage 0 index holds stage 1.
+  // Grant record: stage 0 is the cycle after the grant, stage 1 the response cycle.
   always_ff @(posedge clk_i or negedge rst_ni) begin : proc_stage_regs
     if (!rst_ni) begin
       stage_q <= '0;
-      caq_pop_q <= 1'b0;
     end else begin
       stage_q[0].valid <= head_valid && tcdm_gnt_i;
       stage_q[0].meta <= head_entry.meta;
       stage_q[1] <= stage_q[0];
-      caq_pop_q <= rsp_fire;
     end
   end
 
-  assign rsp_fire = stage_q[1].valid;
-  assign rsp_word = tcdm_rsp_i.rdata;
-  assign rsp_half = stage_q[1].meta.half ? rsp_word[63:32] : rsp_word[31:0];
+  // Input register: the response arrives from the crossbar's response mux late in its cycle
+  // (after the bank's correction), so it is only registered here; write-back, the bypass,
+  // the pending-bit clear and the abort all start from this register.
+  always_ff @(posedge clk_i or negedge rst_ni) begin : proc_rsp_ctrl_regs
+    if (!rst_ni) begin
+      rsp_valid_q <= 1'b0;
+      rsp_err_q <= 1'b0;
+    end else begin
+      rsp_valid_q <= stage_q[1].valid;
+      rsp_err_q <= stage_q[1].valid && tcdm_rsp_i.err;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin : proc_rsp_data_regs
+    if (stage_q[1].valid) begin
+      rsp_meta_q <= stage_q[1].meta;
+    end
+    if (stage_q[1].valid && stage_q[1].meta.load) begin
+      rsp_data_q <= tcdm_rsp_i.rdata;
+    end
+  end
+
+  assign rsp_half = rsp_meta_q.half ? rsp_data_q[63:32] : rsp_data_q[31:0];
 
   always_comb begin : proc_wb
     logic [63:0] value;
-    value = stage_q[1].meta.single ? {32'hffff_ffff, rsp_half} : rsp_word;
-    if (!stage_q[1].meta.box) begin
-      value = stage_q[1].meta.single ? {32'h0, rsp_half} : rsp_word;
+    value = rsp_meta_q.single ? {32'hffff_ffff, rsp_half} : rsp_data_q;
+    if (!rsp_meta_q.box) begin
+      value = rsp_meta_q.single ? {32'h0, rsp_half} : rsp_data_q;
     end
     wb_data_o = Flen'(value);
-    wb_rd_o = stage_q[1].meta.rd;
-    wb_we_o = rsp_fire && stage_q[1].meta.load && !tcdm_rsp_i.err;
-    pend_clr_o = rsp_fire && stage_q[1].meta.load && tcdm_rsp_i.err;
-    ld_err_o = rsp_fire && stage_q[1].meta.load && tcdm_rsp_i.err;
-    st_err_o = rsp_fire && !stage_q[1].meta.load && tcdm_rsp_i.err;
+    wb_rd_o = rsp_meta_q.rd;
+    wb_we_o = rsp_valid_q && rsp_meta_q.load && !rsp_err_q;
+    pend_clr_o = rsp_valid_q && rsp_meta_q.load && rsp_err_q;
+    ld_err_o = rsp_valid_q && rsp_meta_q.load && rsp_err_q;
+    st_err_o = rsp_valid_q && !rsp_meta_q.load && rsp_err_q;
   end
 
-  assign caq_pop_o = caq_pop_q;
-  assign idle_o = !head_valid && !stage_q[0].valid && !stage_q[1].valid && ready_o;
+  // One pulse per completed access, in order, from the input register.
+  assign caq_pop_o = rsp_valid_q;
+  assign idle_o = !head_valid && !stage_q[0].valid && !stage_q[1].valid && !rsp_valid_q &&
+                  ready_o;
 
 endmodule

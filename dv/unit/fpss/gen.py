@@ -12,6 +12,9 @@ write of nj_fpstat, a stream element with err, an FP load error, the debug abort
 The expected values come from an instruction-level model written here from the RISC-V F and
 D extensions, the FP subsystem chapter and the custom instruction chapter; every arithmetic
 result and flag is computed by softfloatpy (Berkeley SoftFloat), all five rounding modes.
+Two directed programs: prog_dot.txt (the dot product of the performance target) and
+prog_ldu.txt (FP loads, each followed at once by an addition of its destination, for the
+load-to-use latency).
 
 Lines (hexadecimal numbers):
   I instr op_a int_result   offload        G maxgap   random gap before offloads
@@ -909,6 +912,9 @@ class Gen:
             if resets and i == n // 2:
                 self.reset_traffic()
             i += 1
+        self.finish()
+
+    def finish(self):
         self.csr(CSR_FFLAGS, 2, rd=10, rs1=0)
         self.csr(CSR_FCSR, 2, rd=11, rs1=0)
         # every register to memory
@@ -927,6 +933,21 @@ class Gen:
         for w in sorted(self.mem):
             self.emit(f"E {w:x} {self.mem[w]:016x}")
         self.emit(f"C {self.caq:x}")
+
+    def load_use_program(self, n):
+        # Load-to-use latency: from an idle subsystem (Q, no gaps), an FP load followed at
+        # once by an addition that reads its destination; the bench measures the cycles from
+        # the load's issue to the addition's issue.
+        for reg in range(32):
+            self.load(rd=reg)
+        for _ in range(n):
+            self.emit("Q")
+            self.emit("G 0")
+            lrd = self.r.randint(1, 31)
+            self.load(rd=lrd)
+            f = FD if self.kind[lrd] == "d" else FS
+            self.arith(f, ["add"], rd=self.r.randint(1, 31), srcs=[lrd, lrd])
+        self.finish()
 
     def dot_program(self, n):
         # Dot product as the requirements' kernel: two read streams (one at Flen 32, both
@@ -988,7 +1009,11 @@ def main():
     g.dot_program(256)
     with open(os.path.join(a.out, "prog_dot.txt"), "w") as f:
         f.write("\n".join(g.out) + "\n")
-    print(f"wrote {len(SEEDS) + 1} programs to {a.out}")
+    g = Gen(98, a.flen)
+    g.load_use_program(16)
+    with open(os.path.join(a.out, "prog_ldu.txt"), "w") as f:
+        f.write("\n".join(g.out) + "\n")
+    print(f"wrote {len(SEEDS) + 2} programs to {a.out}")
 
 
 if __name__ == "__main__":

@@ -10,7 +10,8 @@
 // discarded by strm_flush_o), expected write stream pushes (slots reserved, drained after
 // random delays), the TCDM data port served by a memory model with random grants, the final
 // TCDM words, and the number and order of caq_pop_o pulses. Inputs are driven at the falling
-// edge; monitors sample at the rising edge.
+// edge; monitors sample at the rising edge. PERF lines: FPU operations per cycle (checked
+// against +min_fpu_rate) and the FP load-to-use latency (checked against +max_load_use).
 `ifndef NJ_CFG_SEL
 `define NJ_CFG_SEL 0
 `endif
@@ -212,6 +213,14 @@ module tb_fpss;
   longint first_busy = -1;
   longint last_busy = 0;
   real min_fpu_rate = 0.0;
+  // Load-to-use latency (+max_load_use=N): cycles from an FP load's issue to the issue of the
+  // next instruction when that one is an OP-FP instruction reading the load's destination.
+  int max_load_use = 0;
+  longint ldu_issue_cyc = -1;
+  logic [4:0] ldu_rd;
+  int ldu_min = 0;
+  int ldu_max = 0;
+  int ldu_cnt = 0;
   string prog;
   bit trace = 1'b0;
   int unsigned seed;
@@ -467,7 +476,21 @@ module tb_fpss;
         if (first_busy < 0) first_busy = cyc;
         last_busy = cyc;
       end
-      if (trace_fp_issue.valid) issue_cnt++;
+      if (trace_fp_issue.valid) begin
+        logic [31:0] w;
+        w = trace_fp_issue.instr;
+        issue_cnt++;
+        if (ldu_issue_cyc >= 0 && w[6:0] == 7'h53 && (w[19:15] == ldu_rd || w[24:20] == ldu_rd))
+        begin
+          int lat;
+          lat = int'(cyc - ldu_issue_cyc);
+          ldu_min = (ldu_cnt == 0 || lat < ldu_min) ? lat : ldu_min;
+          ldu_max = (ldu_cnt == 0 || lat > ldu_max) ? lat : ldu_max;
+          ldu_cnt++;
+        end
+        ldu_issue_cyc = (w[6:0] == 7'h07) ? cyc : -1;
+        ldu_rd = w[11:7];
+      end
       if (trace && trace_fp_issue.valid) $display("%0d: issue %h", cyc, trace_fp_issue.instr);
       if (trace && trace_fp_wb.valid)
         $display("%0d: wb f%0d %h", cyc, trace_fp_wb.rd, trace_fp_wb.data);
@@ -580,6 +603,7 @@ module tb_fpss;
     if (!$value$plusargs("rd_valid_pct=%d", rd_valid_pct)) rd_valid_pct = 70;
     if (!$value$plusargs("gnt_pct=%d", u_mem.gnt_pct)) u_mem.gnt_pct = 60;
     if (!$value$plusargs("min_fpu_rate=%f", min_fpu_rate)) min_fpu_rate = 0.0;
+    if (!$value$plusargs("max_load_use=%d", max_load_use)) max_load_use = 0;
     void'($urandom(seed));
     u_mem.fill(seed);
     read_program(prog);
@@ -628,6 +652,14 @@ module tb_fpss;
       $display("PERF fpss_fpu_ops_per_cycle = %0.3f", rate);
       if (rate < min_fpu_rate) begin
         fail($sformatf("%0.3f FPU operations per cycle, target %0.2f", rate, min_fpu_rate));
+      end
+    end
+    if (max_load_use > 0) begin
+      if (ldu_cnt == 0) fail("no FP load followed by a dependent operation");
+      $display("PERF fpss_load_to_use = %0d cycles (min %0d over %0d loads)", ldu_max, ldu_min,
+               ldu_cnt);
+      if (ldu_max > max_load_use) begin
+        fail($sformatf("load-to-use latency %0d cycles, target %0d", ldu_max, max_load_use));
       end
     end
     $display("TEST PASSED");
