@@ -156,6 +156,8 @@ module nj_fpss_issue #(
   logic                         s0_leave;
   logic                         int_issue_fpu;
   logic                         csr_write;
+  logic                         csr_target_ok;
+  logic                         csr_issue;
   logic                         no_int_pending;
 
   assign is_fpu = (s0_q.kind == KindFpu);
@@ -304,13 +306,18 @@ module nj_fpss_issue #(
       end
       KindLoad, KindStore: target_ok = lsu_ready_i;
       KindMvXW: target_ok = !int_dest || (sync_free && no_int_pending);
-      KindCsr: begin
-        target_ok = (fpu_inflight_i == '0) && (!int_dest || sync_free) &&
-                    (!((s0_q.csr == CsrNjSsr) && csr_write) || streams_drained_i);
-      end
+      KindCsr: target_ok = csr_target_ok;
       default: target_ok = 1'b1;
     endcase
   end
+
+  // A CSR access has no FP source or destination, so its issue condition is built apart from
+  // the operand checks (equal to can_issue for a CSR access): the abort written through
+  // nj_fpstat then depends on S0's registers only, not on the write-back ports.
+  assign csr_target_ok = (fpu_inflight_i == '0) && (!int_dest || sync_free) &&
+                         (!((s0_q.csr == CsrNjSsr) && csr_write) || streams_drained_i);
+  assign csr_issue = s0_valid_q && !s0_discard_q && !flush_pending_i && !abort_ext_i &&
+                     (s0_q.kind == KindCsr) && csr_target_ok;
 
   assign can_issue = s0_valid_q && !s0_discard_q && !flush_pending_i && !abort_ext_i &&
                      !take_err && srcs_ok && dst_ok && target_ok;
@@ -415,7 +422,7 @@ module nj_fpss_issue #(
   assign lsu_rd_o = s0_q.rd;
   assign lsu_box_o = s0_q.box_dest;
 
-  assign csr_issue_o = issue && (s0_q.kind == KindCsr);
+  assign csr_issue_o = csr_issue;
   assign csr_addr_o = s0_q.csr;
   assign csr_funct3_o = s0_q.csr_funct3[1:0];
   assign csr_wdata_o = s0_q.op_a;
@@ -431,7 +438,7 @@ module nj_fpss_issue #(
       sync_push_o = 1'b1;
       sync_push_rsp_o.data = src_val[0][31:0];
     end
-    if (issue && int_dest && (s0_q.kind == KindCsr)) begin
+    if (csr_issue && int_dest) begin
       sync_push_o = 1'b1;
       sync_push_rsp_o.data = csr_rdata_i;
     end

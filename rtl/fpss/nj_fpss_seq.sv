@@ -308,13 +308,16 @@ module nj_fpss_seq #(
     end
   end
 
-  // Output to S0.
+  // Output to S0. The instruction word is selected by registers only (an entry not yet in
+  // the ring can only come from the queue head), never by abort_i or s0_ready_i, so the
+  // decode path into S0's register does not wait for the issue decision; s0_valid_o alone
+  // carries those.
   always_comb begin : proc_s0_out
     ring_entry_t src;
     logic [3:0]  smsk;
     src = ring_q[rd_idx];
     smsk = loop_q[0].smsk;
-    if (rd_from_queue || !loop_q[0].valid) begin
+    if (!rd_from_ring) begin
       src.instr = q_data_i.instr;
       src.op_a = q_data_i.op_a;
     end
