@@ -3,10 +3,11 @@
 // Accepts one operation per cycle (in_valid_i && in_ready_o) and routes it to the FMA,
 // the non-computational unit, the conversion unit (all pipelined, latency FmaLatency,
 // sharing one write slot per issue cycle) or the iterative divide/square-root unit.
-// Results enter an output queue (nj_fifo) and leave on out_valid_o/out_ready_i with the
-// request's tag, out of order between the divider and the pipelined units. A credit
-// counter reserves a queue entry for every pipelined operation at issue, so pipelines
-// never stall; the divider writes in a free slot when a credit is left. in_ready_o and
+// Results enter an output queue (a FIFO and a register slice: out_valid_o and out_rsp_o
+// leave a register) and leave on out_valid_o/out_ready_i with the request's tag, out of
+// order between the divider and the pipelined units. A credit counter reserves a queue
+// entry for every pipelined operation at issue, so pipelines never stall; the divider
+// writes in a free slot when a credit is left. in_ready_o and
 // busy_o are register outputs; in_ready_o does not depend on the operation presented.
 // With Cfg.Flen == 32 only FP32 datapaths are built.
 module nj_fpu #(
@@ -180,7 +181,10 @@ module nj_fpu #(
   logic queue_push_ready;
   nj_fpu_rsp_t queue_push_data;
   logic queue_pop;
-  logic [CountBits-1:0] queue_count;
+  logic [$clog2(OutDepth)-1:0] queue_count;
+  logic slice_valid;
+  logic slice_ready;
+  nj_fpu_rsp_t slice_data;
   logic div_bubble;
   logic in_ready_d;
 
@@ -191,10 +195,15 @@ module nj_fpu #(
   assign queue_push_data = pipe_push ? pipe_rsp : div_rsp;
   assign queue_pop = out_valid_o && out_ready_i;
 
+  // Output queue: a fall-through FIFO of OutDepth - 1 entries in front of a two-entry
+  // register slice, so out_valid_o and out_rsp_o leave a register with the latency of a
+  // plain FIFO (a result written in cycle t leaves in t + 1). The credits bound the results
+  // held in both to OutDepth, and the FIFO holds an entry only while the slice holds one, so
+  // the FIFO is never full at a push.
   nj_fifo #(
       .data_t     (nj_fpu_rsp_t),
-      .Depth      (OutDepth),
-      .FallThrough(1'b0)
+      .Depth      (OutDepth - 1),
+      .FallThrough(1'b1)
   ) i_out_queue (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
@@ -202,10 +211,23 @@ module nj_fpu #(
       .push_valid_i(queue_push),
       .push_ready_o(queue_push_ready),
       .push_data_i (queue_push_data),
-      .pop_valid_o (out_valid_o),
-      .pop_ready_i (out_ready_i),
-      .pop_data_o  (out_rsp_o),
+      .pop_valid_o (slice_valid),
+      .pop_ready_i (slice_ready),
+      .pop_data_o  (slice_data),
       .count_o     (queue_count)
+  );
+
+  nj_skid_buffer #(
+      .data_t(nj_fpu_rsp_t)
+  ) i_out_slice (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (slice_valid),
+      .in_ready_o (slice_ready),
+      .in_data_i  (slice_data),
+      .out_valid_o(out_valid_o),
+      .out_ready_i(out_ready_i),
+      .out_data_o (out_rsp_o)
   );
 
   // Credits in use: pipelined operations in flight plus queued results.
