@@ -492,11 +492,21 @@ What was run
   response (CAUSE 3, sticky bus error, destination released, cleared by ``nj_fpstat``).
   All pass.
 * The FP subsystem bench (``dv/unit/fpss``, written by another team member from this
-  chapter) built into this designer's build folder: 8 of its 9 tests pass (random programs
-  with streams, FREP, aborts, CSRs, NaN-boxing, back-pressure, reset under traffic; the dot
-  product at 1.000 FPU operations per cycle); ``fpss_prog8_nostream_reset`` stops on the
-  common FIFO checker inside the FPU's output queue during reset under traffic. The stream
-  bench (``dv/unit/stream``): all 10 tests pass.
+  chapter, at edge_main; ``dv/unit/fpss_sensor_node`` at sensor_node): all tests pass at
+  edge_main (random programs with streams, FREP, aborts, CSRs, NaN-boxing, back-pressure,
+  reset under traffic; the dot product at 1.000 FPU operations per cycle;
+  ``fpss_load_use``: load-to-use latency 4 cycles, 3 before the response input register).
+  The stream bench (``dv/unit/stream``): all 10 tests pass.
+* Timing: ``nj_core_complex`` synthesized as a partition with the project's flow
+  (``syn/part``), edge_main, timed with OpenSTA at the ASAP7 slow corner before placement.
+  Before the response input register: worst slack -362 ps, every failing endpoint in S0 and
+  the sequencer, the worst paths from the TCDM response's error bit and from the FPU's
+  output queue read pointer, both through the ``nj_fpstat`` abort into the sequencer's
+  instruction select. After it (input register, CSR issue apart from the operand checks,
+  instruction select from registers, FPU output from a register): S0 and the sequencer
+  have 465 ps or more, the load-error abort 620 ps; the worst FP subsystem path was the
+  FMA's result into the FPU output register slice (-22 ps), now one mux shorter (FPU
+  chapter) and not yet re-synthesized.
 * Measured at edge_main without conflicts: 64 ``fmadd.d`` fed by two streams issue in 64
   cycles (1.0 FPU operation per cycle, dependent FMA four cycles after its producer); a read
   stream delivers 64 elements in 64 cycles (1.0 element per cycle). At sensor_node

@@ -85,13 +85,15 @@ Departures and limitations of built units
 * ``frep_abort_stream`` makes its TCDM word uncorrectable through the SRAM wrapper's
   ``inject_flip`` hook from the testbench (``nj_tb_ecc_inject``, driven by the test's
   ``ecc_inject.txt``), not yet through the TCDM's error-injection registers.
-* FP subsystem: the core complex misses 2.0 ns at the ASAP7 slow corner before placement
-  (worst slack -362 ps, ``make synth CFG=edge_main``, partition ``nj_core_complex``). All
-  failing endpoints are in the FP subsystem's issue stage and sequencer: the data port's
-  response error bit (an FP load error) aborts the sequencer and the issue stage in the
-  cycle it arrives. The fix is to register the load error before the abort (one cycle later
-  abort, with the discard of the instruction issued in that cycle); not done in this
-  release. The core, the stream units and the L0 meet the clock in the same run.
+* FP subsystem timing (``nj_core_complex`` partition, edge_main, ASAP7 slow corner, before
+  placement): with the FP LSU's response input register and the issue and sequencer
+  changes, the issue stage and sequencer meet 2.0 ns with at least 465 ps of slack (they
+  failed by 362 ps). That run had the FPU's output queue ending in a register slice
+  (fall-through FIFO and skid buffer), which put two muxes behind the FMA's last stage:
+  worst slack -22 ps on 41 endpoints, all FMA result to the slice. The RTL now loads the
+  FPU's head register through one mux, the depth of the FIFO-entry write that had +22 ps
+  in the same run; this last change is not yet synthesized, and the sensor_node core
+  complex is not synthesized either.
 * FP subsystem: after an abort, the consistency address queue entries of discarded FP loads
   and stores are retired only once the FP LSU is idle, so a core access to one of those
   words can wait a few cycles longer than needed (ordering is never violated).
@@ -125,11 +127,12 @@ Missed targets
 --------------
 
 * Clock, 2.0 ns at the ASAP7 slow corner before placement: the ``nj_core_complex``
-  partition misses by 362 ps (``make synth CFG=edge_main``; 216 failing endpoints, all in the
-  FP subsystem's issue stage and sequencer, reached from the data port's response error bit
-  through the FP load-error abort). One attempt: the RTL fix (register the load error and
-  discard the instruction issued in that cycle) is not made. Every other edge_main
-  partition meets the clock (README; the crossbar with the budgets of its neighbours,
+  partition missed by 362 ps (216 endpoints in the FP subsystem's issue stage and
+  sequencer, from the FP load-error abort). After the FP subsystem's RTL fixes it misses by
+  22 ps (41 endpoints, FMA result into the FPU's output register; run with the partition
+  flow into a helper's build folder); the fix of that path (one mux instead of two) is in
+  the RTL and not yet synthesized (known issues above). Every other edge_main partition
+  meets the clock (README; the crossbar with the budgets of its neighbours,
   ``syn/part/nj_tcdm_xbar.sdc``).
 * CI time: ``.ci/run`` from a clean clone took 14 min 49 s and 16 min 39 s on the 8-core
   machine, each with a synthesis running beside it (aim: ten minutes); most of it is the two
@@ -139,8 +142,9 @@ Missed targets
   misses 2.0 ns by 767 ps, on the same FP subsystem paths; there the TCDM response arrives
   after the bank's correction and the crossbar's response mux, and the FP subsystem (and,
   by up to a few tens of picoseconds, the stream units) uses it in the same cycle instead of
-  taking it into an input register first, as the interfaces chapter requires. Fix: register
-  the response at the FP LSU's and the stream units' inputs. Not done.
+  taking it into an input register first, as the interfaces chapter requires. The FP LSU
+  now registers the response (write-back, bypass, pending-bit clear and load-error abort
+  start from its input register); the stream units do not yet. Not re-run.
 * Wake latency from a clock-gated WFI on the first wake after a program start: 26 cycles to
   the handler's first instruction, whose fetch misses the L0 and the L1 (6 cycles with the
   handler in the L0, target 10).
