@@ -506,7 +506,8 @@ What was run
   instruction select from registers, FPU output from a register): S0 and the sequencer
   have 465 ps or more, the load-error abort 620 ps; the worst FP subsystem path was the
   FMA's result into the FPU output register slice (-22 ps), now one mux shorter (FPU
-  chapter) and not yet re-synthesized.
+  chapter): ``nj_fpu`` synthesized alone with it has +39 ps on that path, every other
+  register-to-register path more; the core complex is not yet re-synthesized with it.
 * Measured at edge_main without conflicts: 64 ``fmadd.d`` fed by two streams issue in 64
   cycles (1.0 FPU operation per cycle, dependent FMA four cycles after its producer); a read
   stream delivers 64 elements in 64 cycles (1.0 element per cycle). At sensor_node

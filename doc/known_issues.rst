@@ -91,9 +91,10 @@ Departures and limitations of built units
   failed by 362 ps). That run had the FPU's output queue ending in a register slice
   (fall-through FIFO and skid buffer), which put two muxes behind the FMA's last stage:
   worst slack -22 ps on 41 endpoints, all FMA result to the slice. The RTL now loads the
-  FPU's head register through one mux, the depth of the FIFO-entry write that had +22 ps
-  in the same run; this last change is not yet synthesized, and the sensor_node core
-  complex is not synthesized either.
+  FPU's head register through one mux: ``nj_fpu`` synthesized alone with that change
+  meets 2.0 ns on every register-to-register path (worst +39 ps, FMA result into the head
+  register), but the core complex is not yet re-synthesized with it, and the sensor_node
+  core complex is not synthesized.
 * FP subsystem: after an abort, the consistency address queue entries of discarded FP loads
   and stores are retired only once the FP LSU is idle, so a core access to one of those
   words can wait a few cycles longer than needed (ordering is never violated).
@@ -131,7 +132,8 @@ Missed targets
   sequencer, from the FP load-error abort). After the FP subsystem's RTL fixes it misses by
   22 ps (41 endpoints, FMA result into the FPU's output register; run with the partition
   flow into a helper's build folder); the fix of that path (one mux instead of two) is in
-  the RTL and not yet synthesized (known issues above). Every other edge_main partition
+  the RTL, timed on ``nj_fpu`` alone (+39 ps) but not yet in the core complex (known issues
+  above). Every other edge_main partition
   meets the clock (README; the crossbar with the budgets of its neighbours,
   ``syn/part/nj_tcdm_xbar.sdc``).
 * CI time: ``.ci/run`` from a clean clone took 14 min 49 s and 16 min 39 s on the 8-core
