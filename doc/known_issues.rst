@@ -85,13 +85,16 @@ Departures and limitations of built units
 * ``frep_abort_stream`` makes its TCDM word uncorrectable through the SRAM wrapper's
   ``inject_flip`` hook from the testbench (``nj_tb_ecc_inject``, driven by the test's
   ``ecc_inject.txt``), not yet through the TCDM's error-injection registers.
-* FP subsystem: the core complex misses 2.0 ns at the ASAP7 slow corner before placement
-  (worst slack -362 ps, ``make synth CFG=edge_main``, partition ``nj_core_complex``). All
-  failing endpoints are in the FP subsystem's issue stage and sequencer: the data port's
-  response error bit (an FP load error) aborts the sequencer and the issue stage in the
-  cycle it arrives. The fix is to register the load error before the abort (one cycle later
-  abort, with the discard of the instruction issued in that cycle); not done in this
-  release. The core, the stream units and the L0 meet the clock in the same run.
+* FP subsystem timing (``nj_core_complex`` partition, edge_main, ASAP7 slow corner, before
+  placement): with the FP LSU's response input register and the issue and sequencer
+  changes, the issue stage and sequencer meet 2.0 ns with at least 465 ps of slack (they
+  failed by 362 ps). That run had the FPU's output queue ending in a register slice
+  (fall-through FIFO and skid buffer), which put two muxes behind the FMA's last stage:
+  worst slack -22 ps on 41 endpoints, all FMA result to the slice. The RTL now loads the
+  FPU's head register through one mux: ``nj_fpu`` synthesized alone with that change
+  meets 2.0 ns on every register-to-register path (worst +39 ps, FMA result into the head
+  register), but the core complex is not yet re-synthesized with it, and the sensor_node
+  core complex is not synthesized.
 * FP subsystem: after an abort, the consistency address queue entries of discarded FP loads
   and stores are retired only once the FP LSU is idle, so a core access to one of those
   words can wait a few cycles longer than needed (ordering is never violated).
@@ -124,11 +127,13 @@ Missed targets
 --------------
 
 * Clock, 2.0 ns at the ASAP7 slow corner before placement: the ``nj_core_complex``
-  partition misses by 362 ps (``make synth CFG=edge_main``; 216 failing endpoints, all in the
-  FP subsystem's issue stage and sequencer, reached from the data port's response error bit
-  through the FP load-error abort). One attempt: the RTL fix (register the load error and
-  discard the instruction issued in that cycle) is not made. Every other edge_main
-  partition meets the clock (README; the crossbar with the budgets of its neighbours,
+  partition missed by 362 ps (216 endpoints in the FP subsystem's issue stage and
+  sequencer, from the FP load-error abort). After the FP subsystem's RTL fixes it misses by
+  22 ps (41 endpoints, FMA result into the FPU's output register; run with the partition
+  flow into a helper's build folder); the fix of that path (one mux instead of two) is in
+  the RTL, timed on ``nj_fpu`` alone (+39 ps) but not yet in the core complex (known issues
+  above). Every other edge_main partition
+  meets the clock (README; the crossbar with the budgets of its neighbours,
   ``syn/part/nj_tcdm_xbar.sdc``).
 * CI time: ``.ci/run`` now runs ``make lint test elab coverage formal mutants`` (lint,
   elab, formal and the mutation lanes beside the regression, coverage after it; aim: half
@@ -142,8 +147,9 @@ Missed targets
   misses 2.0 ns by 767 ps, on the same FP subsystem paths; there the TCDM response arrives
   after the bank's correction and the crossbar's response mux, and the FP subsystem (and,
   by up to a few tens of picoseconds, the stream units) uses it in the same cycle instead of
-  taking it into an input register first, as the interfaces chapter requires. Fix: register
-  the response at the FP LSU's and the stream units' inputs. Not done.
+  taking it into an input register first, as the interfaces chapter requires. The FP LSU
+  now registers the response (write-back, bypass, pending-bit clear and load-error abort
+  start from its input register); the stream units do not yet. Not re-run.
 * Wake latency from a clock-gated WFI on the first wake after a program start: 24 cycles to
   the handler's first instruction (``wake_latency``, edge_main seed 55 and sensor_node seed
   56; 26 before the fetch forwards a response in its arrival cycle), whose fetch misses the
