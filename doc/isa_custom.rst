@@ -115,7 +115,12 @@ index      name            meaning
 6 + d      ``stride[d]``   signed byte stride of dimension ``d``: element address is
                            ``base + sum(i[d] * stride[d])`` (absolute, not relative to
                            the inner dimensions)
-10..23     reserved        read 0, writes ignored (indirect streams next release)
+10         ``idx_cfg``     indirect mode: bits ``[1:0]`` ``IDX_SIZE`` (0 8-bit, 1 16-bit,
+                           2 32-bit unsigned indices, 3 reserved), bits ``[6:4]``
+                           ``SHIFT`` (0..7), bit 8 ``INDIRECT``; other bits read 0;
+                           reset 0
+11         ``data_base``   indirect mode: byte address of element 0 of the data array
+12..23     reserved        read 0, writes ignored
 24 + d     ``rptr[d]``     write: launch a read job with ``d + 1`` dimensions from byte
                            address ``base`` = value; read: base of the last launch
 28 + d     ``wptr[d]``     write: launch a write job with ``d + 1`` dimensions; read:
@@ -128,6 +133,27 @@ index      name            meaning
 * The element is ``Cfg.Flen`` bits; base and strides must be multiples of ``Flen/8``. A job
   whose address leaves the TCDM or is misaligned sets ``error`` and accesses nothing past
   the check; behaviour and error reporting are in the stream chapter.
+* Indirect streams need no instruction of their own. A launch (``rptr[d]`` or ``wptr[d]``,
+  ``d`` = 0 or 1) made while ``idx_cfg.INDIRECT`` is 1 starts a gather (``rptr``) or a
+  scatter (``wptr``): the value written is the byte base of the index array, which
+  ``bound[0..d]`` and ``stride[0..d]`` walk (byte strides, index addresses aligned to the
+  index size); element ``k`` is at ``data_base + (index[k] << SHIFT)``. The job copies
+  ``idx_cfg`` and ``data_base`` at launch. ``d`` >= 2 with ``INDIRECT`` set, or an
+  ``IDX_SIZE`` of 3 (or one the configuration does not support), is a configuration error
+  (nothing accessed). An element whose address is outside the TCDM or misaligned, or whose
+  index word is uncorrectable, is an error element: a gather delivers it with ``err``
+  (raised only if popped), a scatter does not write it and sets ``error`` and the FP
+  subsystem's sticky bus error. ``status.BUSY`` covers index fetches in flight; ``fence``
+  waits for them (stream chapter).
+
+Typical gather of ``n`` FP64 elements through 32-bit indices on stream 0::
+
+  scfgw  (2 | 3 << 4 | 1 << 8), idx_cfg     # 32-bit indices, SHIFT 3, INDIRECT
+  scfgw  data,  data_base
+  scfgw  n - 1, bound[0]
+  scfgw  4,     stride[0]                   # index stride in bytes
+  scfgw  idx,   rptr[0]                     # launch: gather
+  scfgw  0,     idx_cfg                     # later launches are affine again
 
 Custom CSRs
 -----------

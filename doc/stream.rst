@@ -2,14 +2,49 @@ Stream units
 ============
 
 Each core complex has ``Cfg.NumStreams`` stream units (``nj_stream #(Cfg)``; 3 at edge_main,
-2 at sensor_node). A unit is a TCDM master that walks an affine address pattern and turns it
-into a FIFO of FP operands (read job) or writes a FIFO of FP results to memory (write job).
-With stream semantics enabled, FP register ``f<n>`` (``ft<n>``) for n < ``Cfg.NumStreams``
-is stream unit n in the FP subsystem (FP subsystem chapter, issue stage).
+2 at sensor_node). A unit is a TCDM master that walks an address pattern and turns it into a
+FIFO of FP operands (read job) or writes a FIFO of FP results to memory (write job). The
+pattern is affine (base, bound and stride per dimension) or indirect: the affine walk runs
+over an array of indices and each element lies at ``data_base + (index << SHIFT)`` (gather
+for a read job, scatter for a write job). With stream semantics enabled, FP register
+``f<n>`` (``ft<n>``) for n < ``Cfg.NumStreams`` is stream unit n in the FP subsystem (FP
+subsystem chapter, issue stage).
 
-Files (``rtl/stream/stream.f``): ``nj_stream`` (configuration registers, job and shadow job,
-request register, response tracking), ``nj_stream_agen`` (address generator),
-``nj_stream_fifo`` (data FIFO with per-entry error and repeat count).
+Files (``rtl/stream/stream.f``):
+
+=========================  ==============================================================
+module                     function
+=========================  ==============================================================
+``nj_stream``              job and shadow job, request register, grant records, response
+                           input registers, data FIFO control, credits, status
+``nj_stream_cfg``          configuration registers, launch decode, register read port
+``nj_stream_agen``         affine address generator (walks elements or index addresses)
+``nj_stream_idx``          indirect element pipeline: element queue, index word buffer,
+                           index unpack, shifted add
+``nj_stream_fifo``         data FIFO with per-entry error and repeat count
+``nj_stream_credit_cnt``   credit counter (read data credits, index word credits)
+``nj_stream_port_mux``     TCDM port of a unit shared with its neighbour's index fetches
+=========================  ==============================================================
+
+Configuration parameters
+------------------------
+
+=========================  ==========  ===========  ===========================================
+field of ``nj_cfg_t``      edge_main   sensor_node  meaning
+=========================  ==========  ===========  ===========================================
+``NumStreams``             3           2            stream units per core complex
+``StreamDims``             4           2            affine dimensions
+``StreamFifoDepth``        4           2            read FIFO entries (read credits: one more,
+                                                    for the response input register)
+``StreamWrFifoDepth``      8           2            write slots (power of two, 2 to 8)
+``StreamIdxSizes``         ``3'b111``  ``3'b111``   supported ``IDX_SIZE`` values (bit s:
+                                                    size s); 0 disables indirect mode
+=========================  ==========  ===========  ===========================================
+
+Derived in ``nj_stream``: ``RdCredits = StreamFifoDepth + 1``, ``IdxWords =
+StreamFifoDepth`` (index word buffer entries and index credits), ``ElemQueue = 2 *
+StreamFifoDepth`` (descriptors of walked indices), FIFO storage ``max(StreamFifoDepth,
+StreamWrFifoDepth)`` entries.
 
 Programmer's model
 ------------------
@@ -27,71 +62,144 @@ dimensions that are not implemented, and reserved indices, read 0 and ignore wri
 =========  ==============  =============================================================
 index      name            function
 =========  ==============  =============================================================
-0          ``status``      read: bit 0 ``BUSY`` (a job runs: elements still to be
-                           requested or responses outstanding), bit 1 ``SHADOW`` (the
-                           shadow job is full: a launch waits), bit 2 ``DONE`` (the last
-                           launched job completed; cleared by a launch), bit 3 ``ERROR``
-                           (sticky); ``IDLE`` is ``BUSY`` = 0 and ``SHADOW`` = 0. Write:
-                           bit 3 set clears ``ERROR``; other bits ignored.
-1          ``repeat``      bits [7:0]: element repeat count minus 1 (read jobs: each
-                           element is delivered ``repeat + 1`` times; ignored by write
-                           jobs); bits [31:8] read 0
+0          ``status``      read: bit 0 ``BUSY`` (a job runs: elements or index words
+                           still to be requested, or responses outstanding), bit 1
+                           ``SHADOW`` (the shadow job is full: a launch waits), bit 2
+                           ``DONE`` (the last launched job completed; cleared by a
+                           launch), bit 3 ``ERROR`` (sticky); ``IDLE`` is ``BUSY`` = 0
+                           and ``SHADOW`` = 0. Write: bit 3 set clears ``ERROR``; other
+                           bits ignored.
+1          ``repeat``      bits [7:0]: element repeat count minus 1 (read jobs, affine
+                           and gather: each element is delivered ``repeat + 1`` times;
+                           ignored by write jobs); bits [31:8] read 0
 2 + d      ``bound[d]``    iterations of dimension ``d`` minus 1 (32 bits)
 6 + d      ``stride[d]``   signed byte stride of dimension ``d`` (32 bits)
-10 .. 23   reserved
+10         ``idx_cfg``     indirect mode: bits [1:0] ``IDX_SIZE`` (0: 8-bit, 1: 16-bit,
+                           2: 32-bit unsigned indices; 3 reserved), bits [6:4]
+                           ``SHIFT`` (0 to 7), bit 8 ``INDIRECT`` (launches made while
+                           it is set start indirect jobs). Other bits read 0. Reset 0.
+11         ``data_base``   indirect mode: byte address of element 0 of the data array
+                           (32 bits). Reset 0.
+12 .. 23   reserved
 24 + d     ``rptr[d]``     write: launch a read job with ``d + 1`` dimensions at byte
-                           address ``base`` = value; read: base of the last launch
+                           address ``base`` = value (an indirect job: the base of the
+                           index array); read: base of the last launch
 28 + d     ``wptr[d]``     write: launch a write job with ``d + 1`` dimensions; read: base
                            of the last launch
 =========  ==============  =============================================================
 
-Element ``(i[0], .., i[D-1])`` of a job with ``D`` dimensions is at byte address
-``base + sum(i[d] * stride[d])``, ``0 <= i[d] <= bound[d]``, dimension 0 innermost. Elements
-are ``Cfg.Flen`` bits (64 at edge_main, 32 at sensor_node): word address ``addr[18:3]``; an
-FP32 element uses the half selected by ``addr[2]``. Number of elements:
+Affine job: element ``(i[0], .., i[D-1])`` of a job with ``D`` dimensions is at byte
+address ``base + sum(i[d] * stride[d])``, ``0 <= i[d] <= bound[d]``, dimension 0 innermost.
+Elements are ``Cfg.Flen`` bits (64 at edge_main, 32 at sensor_node): word address
+``addr[18:3]``; an FP32 element uses the half selected by ``addr[2]``. Number of elements:
 ``prod(bound[d] + 1)``; a zero-length job cannot be expressed (the bounds are minus one).
 
 Stream semantics enable: CSR ``nj_ssr`` (``0x7C0``), bit 0, offloaded to the FP subsystem in
 program order. Writing 0 (when it was 1) flushes every unit: jobs cancelled, FIFO entries
-discarded without fault, outstanding responses dropped on arrival. The FP subsystem waits for
-write streams to drain before it performs the write.
+and index words discarded without fault, outstanding responses dropped on arrival. The FP
+subsystem waits for write streams to drain before it performs the write.
+
+Indirect mode
+-------------
+
+A launch (``rptr[d]`` or ``wptr[d]``) made while ``idx_cfg.INDIRECT`` is 1 starts an
+indirect job: a gather for ``rptr``, a scatter for ``wptr``.
+
+* The affine walk of the job (``base`` = the value written, ``bound[0..d]``,
+  ``stride[0..d]``, strides in bytes, ``d`` = 0 or 1) gives the byte address ``a`` of each
+  index, in the same order as an affine job's elements. The index is the ``IDX_SIZE``
+  unsigned little-endian value at ``a`` (1, 2 or 4 bytes); ``a`` must be aligned to the
+  index size.
+* Element ``k`` of the job is at byte address ``e = data_base + (index << SHIFT)``, computed
+  exactly (no wrap at 2^32: a sum of 2^32 or more is outside the TCDM). ``SHIFT`` is 3 for
+  FP64 elements, 2 for FP32 elements. ``e`` must lie in the TCDM and be aligned to
+  ``Cfg.Flen/8`` bytes; an FP32 element uses the half selected by ``e[2]``.
+* Gather: element ``k`` of the job is delivered as an affine read job's element ``k``
+  (``repeat + 1`` times, in index order). Scatter: element ``k`` pushed by the FP subsystem
+  is written to ``e`` (a full word at Flen 64; the half ``e[2]`` with its byte enables at
+  Flen 32). Writes leave in index order through one request register and one port, so a
+  repeated index is written in index order and the later index wins.
+* The job copies ``idx_cfg`` and ``data_base`` at launch with the other fields, so the next
+  job can be configured while one runs (shadow as for affine jobs). A launch with
+  ``INDIRECT`` = 0 starts an affine job whatever ``IDX_SIZE``, ``SHIFT`` and ``data_base``
+  hold.
+* Index words: the index array is read in 64-bit TCDM words. Consecutive indices (in walk
+  order) in the same word share one fetch; a word visited again later is fetched again.
+  Index words are fetched ahead of the elements that use them (at most
+  ``IdxWords`` = ``Cfg.StreamFifoDepth`` words requested or buffered, at most
+  ``ElemQueue`` = ``2 * Cfg.StreamFifoDepth`` indices walked ahead of the element pipeline).
+  Index words and data have separate credits: an index fetch never waits for the FP
+  subsystem to pop data, and a data request never waits for an index credit.
+* Index fetch port: an index fetch goes through the TCDM port of the partner unit, unit
+  ``(n + 1) mod NumStreams`` of the same core complex, while the partner has no job (none
+  running, none in the shadow) and no request or response outstanding on its port, and
+  through the unit's own port otherwise. The partner's own job always comes first: once it
+  has a job, no further index fetch is put on its port, and its first request waits only
+  for an index fetch already presented there (at most until that fetch is granted). With
+  one stream unit per core complex the unit always uses its own port. A unit switches the
+  port of its index fetches only when no index fetch is outstanding on the other port, so
+  index words return in order.
+* Supported index sizes: ``Cfg.StreamIdxSizes`` (bit ``s`` set: ``IDX_SIZE`` = ``s``
+  supported); both shipped configurations support all three.
+
+Software contract (not checked by the hardware beyond the errors below): an indirect job
+reads its index array through the stream port; stores of the core or of another stream to
+the index array or to a gathered element are ordered against the job only by ``fence``
+before the launch (ordering section below). Indices are not checked against a bound other
+than the TCDM's extent.
 
 Jobs and the shadow
 -------------------
 
-A launch (write of ``rptr[d]`` or ``wptr[d]``) copies ``repeat``, ``bound[0..d]`` and
-``stride[0..d]`` with the base and direction into a job: into the running slot if it is free
-(or frees in this cycle), otherwise into the shadow slot. The shadow moves to the running
-slot in the cycle in which the running job loads its last element into the request
-register, so the next job's first element is requested in the following cycle (no bubble
-between jobs). ``scfg_ready_o`` is
-a register: it is low while the shadow is full, and then every access to that unit waits
-(the core's ``scfgw``/``scfgr`` stalls) until the running job has requested its last element.
-Read data (``scfg_rsp_o.valid``) returns in the cycle after a read is accepted; writes have
-no response.
+A launch (write of ``rptr[d]`` or ``wptr[d]``) copies ``repeat``, ``bound[0..d]``,
+``stride[0..d]``, ``idx_cfg`` and ``data_base`` with the base and direction into a job: into
+the running slot if it is free (or frees in this cycle), otherwise into the shadow slot.
+The running slot of an affine job frees in the cycle in which the job loads its last element
+into the request register, so the next job's first element is requested in the following
+cycle (no bubble between affine jobs). The running slot of an indirect job frees when its
+last index has been walked and its last element has left the element pipeline into the
+request register (the next job then starts after a gap of two to three cycles, the depth of
+the element pipeline). ``scfg_ready_o`` is a register: it is low while the shadow is full,
+and then every access to that unit waits (the core's ``scfgw``/``scfgr`` stalls) until the
+running slot frees. Read data (``scfg_rsp_o.valid``) returns in the cycle after a read is
+accepted; writes have no response.
 
-A read job's FIFO use and a write job's never overlap: a read job sends requests only while
-the FIFO holds no write data and no write slot is reserved; write slots are granted only
-while no read credit is in use. Jobs run in launch order.
+A read job's FIFO use and a write job's never overlap: a read job sends data requests only
+while the FIFO holds no write data and no write slot is reserved; write slots are granted
+only while no read credit is in use. Index fetches do not use the data FIFO and are not
+held by this rule. Jobs run in launch order.
 
 ``DONE`` is set when the unit goes from ``BUSY`` to idle without a flush (a job completed and
 no further job is queued), cleared by a launch. ``BUSY`` stays set until every response of
-the job has returned (read data in the FIFO, write acknowledged).
+the job has returned (read data in the FIFO, write acknowledged, index words received and
+used).
 
 Errors
 ------
 
-* Configuration error: an element address outside the TCDM (below ``Cfg.ClusterBase`` or at
-  or beyond ``ClusterBase + Cfg.TcdmBytes``) or not aligned to ``Flen/8`` bytes. The address
-  is checked before each request; the failing element is not accessed and ``ERROR`` is set.
-  A read job then writes one FIFO entry with ``err`` set (using its credit, no TCDM access)
-  and ends, so a consumer aborts instead of waiting; a write job accesses nothing more and
-  discards the rest of its elements as they are pushed. A launch whose base is misaligned or
-  outside the TCDM therefore accesses nothing.
+* Configuration error: an affine element address, or an index address of an indirect job,
+  outside the TCDM (below ``Cfg.ClusterBase`` or at or beyond ``ClusterBase +
+  Cfg.TcdmBytes``) or not aligned (to ``Flen/8`` bytes for an element, to the index size for
+  an index). The address is checked before it is used; the failing address is not accessed
+  and ``ERROR`` is set. A read job then writes one FIFO entry with ``err`` set (using its
+  credit, no TCDM access) after the elements before it, and ends, so a consumer aborts
+  instead of waiting; a write job accesses nothing more and discards the rest of its
+  elements as they are pushed. A launch whose base is misaligned or outside the TCDM
+  therefore accesses nothing. A launch with ``INDIRECT`` = 1 and ``d`` >= 2, or with an
+  ``IDX_SIZE`` of 3 or not in ``Cfg.StreamIdxSizes``, is a configuration error at its first
+  index (nothing is accessed).
+* Error element of an indirect job: an element whose address ``e`` lies outside the TCDM or
+  is not aligned to ``Flen/8`` bytes, and every element whose index comes from an index word
+  that returned with ``err`` (uncorrectable ECC). The element's data address is not
+  accessed and the job goes on with the next element. Gather: the element is a FIFO entry
+  with ``err`` set (using its credit); it is raised only when popped (below), never for an
+  element that is not consumed. Scatter: the pushed element is consumed and not written,
+  ``ERROR`` is set and ``wr_err_o`` pulses (the FP subsystem's sticky bus error).
 * Read error response (uncorrectable ECC, or address error from the crossbar): the FIFO
   entry carries ``err``; it is raised only when the entry is popped (``rd_err_o`` with the
   element), which sets ``ERROR`` and makes the FP subsystem abort (CAUSE 2). An erroneous
-  entry that is never consumed, or is discarded by a flush, causes nothing.
+  entry that is never consumed, or is discarded by a flush, causes nothing. An index word
+  with ``err`` that no consumed element uses causes nothing either.
 * Write error response: ``ERROR`` is set and ``wr_err_o`` pulses (the FP subsystem's sticky
   bus error).
 
@@ -99,44 +207,144 @@ Flush
 -----
 
 ``flush_i`` (a registered pulse from the FP subsystem: ``nj_ssr`` cleared, or an abort
-after the FPU drained): the running and shadow jobs are cancelled, the FIFO and the write
-reservations are emptied, and every request already granted or presented is marked: a
-presented request stays until granted (TCDM rule), and the responses of marked requests are
-dropped when they arrive (their read credits return then). ``BUSY`` stays set
-until they have arrived. ``DONE`` is not set by a flush. Configuration registers and
-``ERROR`` keep their values.
+after the FPU drained): the running and shadow jobs are cancelled; the FIFO, the response
+input registers, the write reservations, the element pipeline and the index word buffer
+are emptied; every request already granted or presented (data or index, on either port) is
+marked: a presented request stays until granted (TCDM rule), and the responses of marked
+requests are dropped when they arrive (their credits return then). No fault is raised for
+anything discarded. ``BUSY`` stays set until the marked responses have arrived. ``DONE``
+is not set by a flush. Configuration registers and ``ERROR`` keep their values.
+
+Ordering with ``fence``
+-----------------------
+
+Streams are ordered against the core's loads and stores only by a fence (architecture,
+ordering within a hart): ``fence`` waits until every older FP instruction has completed and
+``drained_o`` of every unit is 1. ``drained_o`` is 1 when the unit holds no write data and
+no write reservation, no write is unacknowledged, and no index fetch is in flight (index
+request presented or granted on either port, or its response not yet in the index word
+buffer). Index words already in the buffer and read elements already in the FIFO do not
+hold it. Index fetches, like affine reads, are ordered against the core's older stores
+only by a ``fence`` before the launch, and a core load of a scattered element only by a
+``fence`` after the stream's last element was produced.
+
+Throughput and FIFO depths
+--------------------------
+
+Read path (affine and gather): grant in ``t``, response in ``t + 2`` into the response input
+register (end of ``t + 2``), the element is at the head in ``t + 3`` (read from the input
+register while the FIFO is empty, else from the FIFO, which the input register enters at the
+end of ``t + 3``), pop in ``t + 3``, and the credit is used by the request presented in
+``t + 4`` (the pop is combinational into the request register's load enable): a round trip
+of four cycles. The input register is one more entry and one more credit:
+``RdCredits = Cfg.StreamFifoDepth + 1``, five at edge_main, one cycle of slack beyond the
+round trip. When a request loses one bank conflict, its element still arrives before it is
+popped, so two streams popped by the same instruction (``dot_fp64`` with ``y = x + 32 KiB``)
+drift one element apart after their first conflict and stop conflicting: one element per
+cycle per stream with any layout (target 0.95 FPU operations per cycle for the dot product
+with both arrays in the same bank order). At sensor_node three credits over the four-cycle
+round trip give 0.75 elements per cycle per stream.
+
+Write path: a write slot is reserved when the producing instruction issues and frees when
+the element leaves the FIFO into the request register, about seven cycles later with the FMA
+(issue, operand stage, four FMA stages, write-back, request). ``WrDepth =
+Cfg.StreamWrFifoDepth`` slots (8 at edge_main, 2 at sensor_node) cover that latency: one
+element per cycle per write stream at edge_main (target 0.9 FPU operations per cycle for
+``axpy``), about 2/7 at sensor_node, whose 2-deep FIFOs the requirements fix.
+
+FIFO storage: ``max(StreamFifoDepth, StreamWrFifoDepth)`` entries, shared in time by the two
+directions (a read job and a write job never use it at once). A read job uses at most
+``StreamFifoDepth`` of them (plus the input register): more would only prefetch further,
+which the round trip does not need and which costs bank cycles for elements a flush may
+discard.
+
+Indirect jobs: the element pipeline (index unpack, shifted add, address check) adds three
+cycles of latency ahead of the data request, not a round trip: a gather or a scatter
+sustains one element per cycle at edge_main while its index fetches use the partner's port
+(index words in flight for about six cycles per credit; four credits keep up with two or
+more indices per word). When they share the unit's own port, each index word costs one
+request cycle: with ``n`` indices per word (8, 4 or 2 for contiguous 8-, 16- or 32-bit
+indices) the rate is ``n / (n + 1)`` elements per cycle (at least the architecture's
+``1 - 1/n``). At sensor_node the data credits bound a gather to 0.75 elements per cycle
+and two index credits bound 32-bit indices to about 0.67.
 
 Datapath and timing
 -------------------
 
 Address generator (``nj_stream_agen``): per dimension an iteration counter and a pointer
-``ptr[d] = base + sum(k >= d) i[k] * stride[k]``; the current element address is ``ptr[0]``.
+``ptr[d] = base + sum(k >= d) i[k] * stride[k]``; the current address is ``ptr[0]``.
 A step finds the innermost dimension ``d`` whose counter is below its bound, increments it,
 clears the counters below it and loads ``ptr[0..d]`` with ``ptr[d] + stride[d]``: one 32-bit
-adder and a priority select per step, one element per cycle.
+adder and a priority select per step, one address per cycle. It walks elements (affine job)
+or index addresses (indirect job).
 
-Request register: one ``nj_tcdm_req_t`` with ``req``; it is loaded with the next element
-when it is empty or granted in this cycle, so ``gnt`` only frees it. A read request needs a
-credit (one per FIFO entry: credits in use = request register + responses outstanding +
-FIFO entries). Responses are matched through a two-stage record of grants (fixed latency
-2). A credit returns when an entry is popped for the last time (after its repeats).
+Request register: one ``nj_tcdm_req_t`` with ``req``; it is loaded when it is empty or
+granted in this cycle, so ``gnt`` only frees it. Sources, in priority order: an index fetch
+of an indirect job routed to the own port, the element pipeline's next element (indirect
+job), the address generator's element (affine job). A data read needs a read credit, an
+index fetch an index credit. Responses are matched through a two-stage record of grants
+(fixed latency 2) carrying the kind (data read, data write, index word), the FP32 half, the
+repeat count, the ``bad`` mark (checked and not presented: answered by the unit) and the
+``drop`` mark (flushed).
 
-Sustained rate, read job without bank conflicts: grant in ``t``, response in ``t + 2``,
-FIFO write at the end of ``t + 2``, pop in ``t + 3``, and the credit is used by the request
-presented in ``t + 4`` (the pop is combinational into the request register's load enable):
-``Cfg.StreamFifoDepth`` = 4 credits sustain one element per cycle. With 2 entries
-(sensor_node) the rate is one element every two cycles.
+Response input register (``rsp_q``): every response on the unit's own port (data or index
+word) is taken into a register first, straight from the port with only its load enable
+(from the grant record, a register), so the crossbar's response mux ends at a flop. The FIFO
+and the index word buffer are written from that register in the next cycle. Responses to
+index fetches on the partner's port go into a second input register (``lend_rsp_q``) in the
+same way.
+
+Read data credits (``nj_stream_credit_cnt`` instance ``u_rd_credit``): the count
+``rd_credit_used`` is taken by a data read loaded into the request register and given back
+when its entry leaves the FIFO after its last repeat, when its dropped response arrives, or
+at a flush for the entries and input register then discarded. Invariant: ``rd_credit_used``
+equals the data reads in the request register, in the grant record and in the input
+register plus the FIFO entries of a read job, and never exceeds ``RdCredits``; a data
+response arrives only for a grant that holds a credit (room reserved in the input register
+and FIFO). Index credits (``u_idx_credit``, ``idx_credit_used``): taken by an index fetch
+loaded into either request register, given back when the word leaves the index word buffer
+(its first element unpacked), when a dropped index response arrives, or at a flush for the
+words discarded; never more than ``IdxWords``.
+
+Element pipeline (``nj_stream_idx``, indirect jobs):
+
+1. Walk: the address generator's index address ``a`` is checked (TCDM, alignment to the
+   index size) and compared with the word of the previous index. A new word needs an index
+   fetch (an index credit and a free request register on the chosen port); the index's
+   descriptor ``{a[2:0], new word, bad}`` enters the element queue (``ElemQueue`` entries).
+2. Unpack: the head descriptor and its word (the head of the index word buffer for a new
+   word, which then leaves the buffer into the current-word register; else the current word)
+   give the index: byte, half-word or word select by ``a[2:0]`` and ``IDX_SIZE``, then the
+   left shift by ``SHIFT``, into the unpack register (39 bits, with the word's error bit).
+3. Add: ``data_base + (index << SHIFT)`` in 40 bits into the element address register
+   (32 bits and an overflow bit: one 40-bit adder, about 1.2 ns).
+4. Check: the element address register is checked as an affine element address and loaded
+   into the request register with its ``bad`` mark (overflow, outside, misaligned, index
+   word error, configuration error).
 
 Write job: the request register loads ``{address, FIFO head}`` when the FIFO head is valid
-and the generator has an element; the entry leaves the FIFO at that load. FIFO writes come
-from the FP subsystem's write-back into slots reserved at issue (``wr_reserve_i`` at issue,
-``wr_push_i`` with ``wr_data_i`` at write-back; a reserve and a push may be in the same
-cycle).
+and the generator or the element pipeline has an element; the entry leaves the FIFO at that
+load. FIFO writes come from the FP subsystem's write-back into slots reserved at issue
+(``wr_reserve_i`` at issue, ``wr_push_i`` with ``wr_data_i`` at write-back; a reserve and a
+push may be in the same cycle).
 
-FIFO (``nj_stream_fifo``): ``Cfg.StreamFifoDepth`` entries ``{data, err, repeat}``; flags
-``rd_valid_o`` and ``wr_ready_o`` are registers computed from the next state. ``rd_valid_o``
-is high when the head holds read data; ``rd_data_o``/``rd_err_o`` are the head entry.
-``rd_pop_i`` delivers the head once; the entry leaves after ``repeat + 1`` pops.
+FIFO (``nj_stream_fifo``): entries ``{data, err, repeat}``; flags ``rd_valid_o`` and
+``wr_ready_o`` are registers computed from the next state. ``rd_valid_o`` is high when the
+head (FIFO head or, with the FIFO empty, the input register) holds read data;
+``rd_data_o``/``rd_err_o`` are the head entry. ``rd_pop_i`` delivers the head once; the
+entry leaves after ``repeat + 1`` pops.
+
+Partner port (``nj_stream_port_mux``, one per stream port in the core complex, instantiated
+when ``NumStreams`` > 1): port ``1 + p`` carries unit ``p``'s own requests and the index
+fetches of unit ``(p - 1) mod NumStreams``. A register ``lent_q`` selects the source of the
+port's request and grant (so the mux adds one select level with an early select, and a
+presented request never changes before its grant): it is set when unit ``p`` reports
+``port_busy_o`` = 0 (no job running or in the shadow, nothing presented, no response
+outstanding), and cleared when ``port_busy_o`` is 1, no index fetch is presented on the
+port and ``lend_ok_o`` was 0 in this cycle. ``lend_ok_o`` (register: ``lent_q`` stays 1 and
+unit ``p`` was idle in this cycle) tells unit ``p - 1`` that it may load an index fetch for
+the port in the next cycle. A two-stage record of grants routes ``rsp.valid``; the response
+data go to both.
 
 Ports of ``nj_stream #(Cfg)``
 -----------------------------
@@ -150,7 +358,14 @@ port                        dir   function
 ``scfg_req_i``              in    ``nj_scfg_req_t`` (``stream`` field ignored)
 ``scfg_ready_o``            out   register: low while the shadow job is full
 ``scfg_rsp_o``              out   read data, valid one cycle after a read is accepted
-``tcdm_req_valid_o`` ..     out   TCDM master: ``_req_o``, ``_gnt_i``, ``_rsp_i``
+``tcdm_req_valid_o`` ..     out   TCDM master on the unit's own port: ``_req_o``,
+                                  ``_gnt_i``, ``_rsp_i`` (request from a register)
+``lend_req_valid_o`` ..     out   index fetches on the partner's port: ``_req_o`` (from a
+                                  register), ``lend_gnt_i``, ``lend_rsp_i``
+``lend_ok_i``               in    register of the partner's port mux: an index fetch may
+                                  be loaded for the partner's port in this cycle
+``port_busy_o``             out   register: the unit has a job (running or shadow) or
+                                  traffic on its own port (for its port mux)
 ``rd_valid_o``              out   head holds a read element (register)
 ``rd_data_o``               out   head element (64 bits; FP32 in bits [31:0])
 ``rd_err_o``                out   error bit of the head element
@@ -160,26 +375,24 @@ port                        dir   function
 ``wr_push_i``               in    write one element into a reserved slot
 ``wr_data_i``               in    the element (64 bits)
 ``flush_i``                 in    discard jobs and data (pulse)
-``drained_o``               out   no write data, reservation or write outstanding
+``drained_o``               out   no write data, reservation, write or index fetch
+                                  outstanding (register)
 ``active_o``                out   the unit needs its clock (job, data, response, read
                                   response pending); the core complex's clock enable
-``wr_err_o``                out   a write got an error response (pulse)
+``wr_err_o``                out   a write got an error response, or a scatter element was
+                                  an error element (pulse, register)
 ==========================  ====  ========================================================
+
+A unit without a partner (``NumStreams`` = 1, or a bench) ties ``lend_ok_i`` to 0 and
+``lend_gnt_i`` to 0; it then never presents ``lend_req_valid_o``.
 
 Clock: the core complex gates the stream units' leaf clock with enable = any unit
 ``active_o``, or ``scfg_valid`` from the core, or the FP subsystem's ``stream_clk_en_o``
 (stream semantics enabled or a flush pending). Pops, reservations and pushes only happen
-while stream semantics are enabled, so the clock runs for them.
+while stream semantics are enabled, so the clock runs for them. The port muxes run on the
+same leaf clock.
 
 What was run
 ------------
 
-Lint (Verilator ``-Wall``, slang) and Yosys elaboration of ``nj_stream`` at both
-configurations, and the FP subsystem chapter's smoke bench with the bound checkers of
-``dv/assert/stream``. Measured without bank conflicts: one element per cycle per read stream
-at edge_main (64 elements in 64 cycles, two streams in parallel), one element every two
-cycles at sensor_node. Write jobs, element repeat, a launch outside the TCDM (one erroneous
-element, ``ERROR``, clear by a status write), a second job in the shadow (no bubble between
-the jobs), two source fields popping the same stream, and flush by ``nj_ssr`` were
-exercised; multi-dimensional walks, negative strides, write error responses and flush with
-responses outstanding were not, and are left to the stream bench.
+To be completed with the measured figures.
