@@ -25,7 +25,9 @@ package nj_cfg_pkg;
     logic [31:0] Flen;  // FP register width: 64 (FP64, FP32, 2xFP32) or 32 (FP32)
     logic [31:0] NumStreams;  // stream units per core complex
     logic [31:0] StreamDims;  // affine dimensions per stream unit
-    logic [31:0] StreamFifoDepth;  // prefetch FIFO entries (one credit each)
+    logic [31:0] StreamFifoDepth;  // read FIFO entries (credits: one more, the input register)
+    logic [31:0] StreamWrFifoDepth;  // write slots (cover the issue-to-write latency)
+    logic [31:0] StreamIdxSizes;  // supported index sizes, bit s: IDX_SIZE s (8 << s bits)
     logic [31:0] RepBufEntries;  // repetition buffer entries
     logic [31:0] TcdmBytes;  // implemented TCDM size in bytes
     logic [31:0] TcdmBanks;  // word-interleaved banks, power of two
@@ -51,6 +53,8 @@ package nj_cfg_pkg;
       NumStreams: 32'd3,
       StreamDims: 32'd4,
       StreamFifoDepth: 32'd4,
+      StreamWrFifoDepth: 32'd8,
+      StreamIdxSizes: 32'h7,
       RepBufEntries: 32'd16,
       TcdmBytes: 32'd131072,
       TcdmBanks: 32'd32,
@@ -76,6 +80,8 @@ package nj_cfg_pkg;
       NumStreams: 32'd2,
       StreamDims: 32'd2,
       StreamFifoDepth: 32'd2,
+      StreamWrFifoDepth: 32'd2,
+      StreamIdxSizes: 32'h7,
       RepBufEntries: 32'd4,
       TcdmBytes: 32'd32768,
       TcdmBanks: 32'd8,
@@ -114,7 +120,8 @@ package nj_cfg_pkg;
     ok &= (cfg.Flen == 32) || (cfg.Flen == 64);
     ok &= (cfg.NumStreams >= 1) && (cfg.NumStreams <= MaxStreams);
     ok &= (cfg.StreamDims >= 1) && (cfg.StreamDims <= MaxStreamDims);
-    ok &= is_pow2(cfg.StreamFifoDepth);
+    ok &= is_pow2(cfg.StreamFifoDepth) && is_pow2(cfg.StreamWrFifoDepth);
+    ok &= (cfg.StreamIdxSizes <= 32'h7);
     ok &= is_pow2(cfg.RepBufEntries);
     ok &= is_pow2(cfg.TcdmBanks) && is_pow2(cfg.TcdmBankWords);
     ok &= (cfg.TcdmBytes == cfg.TcdmBanks * cfg.TcdmBankWords * 8);

@@ -289,6 +289,38 @@ package nj_pkg;
     logic [XLen-1:0] rdata;
   } nj_scfg_rsp_t;
 
+  // Grant record of a stream unit's own TCDM port (stream chapter): what a granted request
+  // was, so that its response (fixed latency) finds its way without a tag.
+  typedef struct packed {
+    logic read;  // data read
+    logic idx;  // index word fetch
+    logic half;  // FP32 element in the upper half of the word
+    logic [7:0] rep;  // element repeat count minus 1
+    logic bad;  // address check failed: not presented, answered by the unit
+    logic drop;  // flushed: the response is discarded
+  } nj_stream_meta_t;
+
+  typedef struct packed {
+    logic valid;
+    nj_stream_meta_t meta;
+  } nj_stream_stage_t;
+
+  // A stream job as launched (stream chapter): dimensions beyond the unit's StreamDims
+  // hold 0.
+  typedef struct packed {
+    logic [31:0] base;  // element (affine) or index array (indirect) base
+    logic [1:0] dims;  // dimensions minus 1
+    logic write;
+    logic [7:0] rep;  // element repeat count minus 1
+    logic [nj_cfg_pkg::MaxStreamDims-1:0][31:0] bound;
+    logic [nj_cfg_pkg::MaxStreamDims-1:0][31:0] stride;
+    logic indirect;
+    logic cfg_err;  // indirect launch with d >= 2 or an unsupported IDX_SIZE
+    logic [1:0] idx_size;
+    logic [2:0] idx_shift;
+    logic [31:0] data_base;
+  } nj_stream_job_t;
+
   // ---------------------------------------------------------------------------------------
   // Per-hart events the core complex reports to the control block's counters.
   // ---------------------------------------------------------------------------------------
