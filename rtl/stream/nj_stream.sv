@@ -1,17 +1,18 @@
-// nj_stream: stream unit (one TCDM master) of a core complex.
+// nj_stream: stream unit (one TCDM master, and index fetches on its partner's port).
 //
-// Configuration registers written and read over the scfg port (register map in the stream
-// chapter), a running job in the address generator and one shadow job behind it, a request
-// register (req and payload leave it; gnt only frees it), a two-stage record of grants
-// (TCDM latency 2) and the data FIFO with one credit per entry. Read job: the FIFO fills
-// from responses and the FP subsystem pops elements (each delivered repeat + 1 times);
-// write job: the FP subsystem reserves slots at issue and pushes results, the unit writes
-// them. Sustained rate one element per cycle with four credits: grant t, response t + 2,
-// FIFO write at the end of t + 2, pop t + 3, next request on that credit presented t + 4.
-// scfg_ready_o is a register (low while the shadow job is full); read data is valid one
-// cycle after acceptance. Errors: a bad element address is never accessed (status ERROR;
-// a read job ends with one erroneous entry), an error response is flagged in its entry and
-// raised only when popped; flush_i discards jobs and data and drops outstanding responses.
+// Configuration registers (nj_stream_cfg), a running job in the address generator and one
+// shadow job behind it, the indirect element pipeline (nj_stream_idx), a request register on
+// the own port (req and payload leave it; gnt only frees it) with a two-stage grant record
+// (TCDM latency 2), the lend requester for index fetches on the partner's port
+// (nj_stream_lend), the data side (nj_stream_rdata: response input register, FIFO, read
+// credits, write slots) and the index credits. Own port sources in priority order: an index
+// fetch routed to it, the next data element. Affine read job: grant t, response t + 2 into
+// the input register, pop t + 3, the credit used by the request presented t + 4. Indirect
+// job: the generator walks index addresses; index words and data have their own credits.
+// scfg_ready_o is a register (low while the shadow job is full); read data are valid one
+// cycle after acceptance. Errors: a bad address is never accessed; a read error is flagged
+// in its entry and raised only when popped; flush_i discards jobs, data and index words and
+// drops outstanding responses.
 module nj_stream #(
     parameter nj_cfg_pkg::nj_cfg_t Cfg = nj_cfg_pkg::NjCfgEdgeMain
 ) (
@@ -23,11 +24,18 @@ module nj_stream #(
     input  nj_pkg::nj_scfg_req_t scfg_req_i,
     output logic                 scfg_ready_o,
     output nj_pkg::nj_scfg_rsp_t scfg_rsp_o,
-    // TCDM master
+    // TCDM master on the own port
     output logic                 tcdm_req_valid_o,
     output nj_pkg::nj_tcdm_req_t tcdm_req_o,
     input  logic                 tcdm_gnt_i,
     input  nj_pkg::nj_tcdm_rsp_t tcdm_rsp_i,
+    // index fetches on the partner's port
+    output logic                 lend_req_valid_o,
+    output nj_pkg::nj_tcdm_req_t lend_req_o,
+    input  logic                 lend_gnt_i,
+    input  nj_pkg::nj_tcdm_rsp_t lend_rsp_i,
+    input  logic                 lend_ok_i,
+    output logic                 port_busy_o,
     // read elements to the FP subsystem
     output logic                 rd_valid_o,
     output logic [63:0]          rd_data_o,
@@ -48,9 +56,11 @@ module nj_stream #(
   import nj_pkg::*;
 
   localparam int unsigned Dims = Cfg.StreamDims;
-  localparam int unsigned Depth = Cfg.StreamFifoDepth;
+  localparam int unsigned RdDepth = Cfg.StreamFifoDepth;
+  localparam int unsigned WrDepth = Cfg.StreamWrFifoDepth;
+  localparam int unsigned IdxWords = RdDepth;
   localparam int unsigned DimWidth = (Dims > 1) ? $clog2(Dims) : 1;
-  localparam int unsigned CntWidth = $clog2(Depth + 1);
+  localparam int unsigned IdxCrWidth = $clog2(IdxWords + 1);
   localparam logic Flen64 = (Cfg.Flen == 64);
   localparam logic [11:0] WindowTag = Cfg.ClusterBase[31:20];
   localparam logic [19:0] TcdmLimit = 20'(Cfg.TcdmBytes);
@@ -58,74 +68,78 @@ module nj_stream #(
   if (Dims < 1 || Dims > 4) begin : gen_dims_check
     $error("nj_stream: StreamDims must be 1 to 4");
   end
-  if (Depth < 2 || Depth > 8 || !nj_cfg_pkg::is_pow2(Depth)) begin : gen_depth_check
+  if (RdDepth < 2 || RdDepth > 8 || !nj_cfg_pkg::is_pow2(RdDepth)) begin : gen_depth_check
     $error("nj_stream: StreamFifoDepth must be 2, 4 or 8");
+  end
+  if (WrDepth < 2 || WrDepth > 8 || !nj_cfg_pkg::is_pow2(WrDepth)) begin : gen_wr_depth_check
+    $error("nj_stream: StreamWrFifoDepth must be 2, 4 or 8");
   end
   if (Cfg.TcdmBytes >= 32'h10_0000) begin : gen_tcdm_check
     $error("nj_stream: TcdmBytes must fit the 1 MiB window");
   end
 
-  // Register indices (stream chapter).
-  localparam logic [4:0] RegStatus = 5'd0;
-  localparam logic [4:0] RegRepeat = 5'd1;
+  typedef nj_stream_meta_t meta_t;
+  typedef nj_stream_stage_t stage_t;
 
-  typedef struct packed {
-    logic       read;
-    logic       half;
-    logic [7:0] rep;
-    logic       bad;   // address check failed: not presented, answered by the unit
-    logic       drop;  // flushed: the response is discarded
-  } meta_t;
-
-  typedef struct packed {
-    logic  valid;
-    meta_t meta;
-  } stage_t;
-
-  typedef struct packed {
-    logic [31:0]           base;
-    logic [DimWidth-1:0]   dims;
-    logic                  write;
-    logic [7:0]            rep;
-    logic [Dims-1:0][31:0] bound;
-    logic [Dims-1:0][31:0] stride;
-  } job_t;
+  typedef nj_stream_job_t job_t;
 
   // Configuration and status.
-  logic [7:0]            rep_cfg_q;
-  logic [Dims-1:0][31:0] bound_cfg_q;
-  logic [Dims-1:0][31:0] stride_cfg_q;
-  logic [31:0]           last_base_q;
+  logic                  launch;
+  logic                  error_clear;
   logic                  error_q;
   logic                  done_q;
   logic                  flushed_q;
   logic                  busy_q;
   logic                  ready_q;
-  logic                  rsp_valid_q;
-  logic [31:0]           rsp_data_q;
-  logic [31:0]           rsp_data_d;
+  logic                  port_busy_q;
   // Jobs.
   logic                  shadow_valid_q;
   logic                  shadow_valid_d;
   job_t                  shadow_q;
+  job_t                  launch_job;
+  job_t                  agen_job;
   logic                  job_write_q;
   logic [7:0]            job_rep_q;
   logic                  job_err_q;
-  job_t                  launch_job;
-  job_t                  agen_job;
+  logic                  job_indirect_q;
+  logic                  job_cfg_err_q;
+  logic [1:0]            job_idx_size_q;
+  logic [2:0]            job_idx_shift_q;
+  logic [31:0]           job_data_base_q;
   logic                  agen_load;
   logic                  agen_valid;
+  logic                  agen_valid_d;
   logic [31:0]           agen_addr;
   logic                  agen_last;
+  logic                  agen_step;
   logic                  agen_stop;
   logic                  agen_free;
-  // Request register and grant record.
+  // Indirect element pipeline.
+  logic                  walk_step;
+  logic                  walk_stop;
+  logic                  fetch_valid;
+  logic [15:0]           fetch_word;
+  logic                  fetch_take;
+  logic                  word_valid;
+  logic [63:0]           word_data;
+  logic                  word_err;
+  logic                  word_pop;
+  logic [IdxCrWidth-1:0] word_count;
+  logic                  elem_valid;
+  logic [31:0]           elem_addr;
+  logic                  elem_bad;
+  logic                  elem_cfg_err;
+  logic                  idx_empty;
+  logic                  idx_busy_next;
+  // Request register, grant record, lend requester.
   logic                  req_valid_q;
   nj_tcdm_req_t          req_q;
   meta_t                 req_meta_q;
   logic                  req_gnt;
   logic                  req_free;
   logic                  req_load;
+  logic                  req_load_idx;
+  logic                  req_load_data;
   nj_tcdm_req_t          req_new;
   meta_t                 req_new_meta;
   stage_t [1:0]          stage_q;
@@ -133,127 +147,82 @@ module nj_stream #(
   logic                  req_valid_d;
   logic                  req_write_d;
   logic                  req_bad_d;
-  // Address check.
+  logic                  req_idx_d;
+  logic                  lend_free;
+  logic                  lend_load;
+  logic                  lend_lost;
+  logic                  lend_pending;
+  logic                  lend_pending_d;
+  logic                  lend_word_valid;
+  logic [63:0]           lend_word_data;
+  logic                  lend_word_err;
+  logic                  own_idx_pending;
+  logic                  route_lend;
+  // Element source and address check.
+  logic                  data_valid;
+  logic [31:0]           data_addr;
   logic                  addr_bad;
-  // FIFO.
-  logic                  fifo_push;
-  logic [63:0]           fifo_push_data;
-  logic                  fifo_push_err;
-  logic                  fifo_pop;
-  logic [63:0]           fifo_head_data;
-  logic                  fifo_head_err;
-  logic [7:0]            fifo_head_rep;
-  logic [CntWidth-1:0]   fifo_count;
-  logic [CntWidth-1:0]   fifo_count_d;
-  logic [7:0]            rep_cnt_q;
-  logic                  rd_last_rep;
-  logic                  mode_wr_q;
-  logic                  mode_wr_d;
-  logic [CntWidth-1:0]   wr_resv_q;
-  logic [CntWidth-1:0]   wr_resv_d;
-  logic                  rd_valid_q;
-  logic                  wr_ready_q;
-  logic                  drained_q;
-  logic                  wr_err_q;
-  // Credits.
-  logic [CntWidth:0]     rd_used;
-  logic [CntWidth:0]     rd_leave;
-  logic [CntWidth:0]     rd_used_d;
+  logic                  data_ok;
+  // Data side.
+  logic                  rsp_write_err;
+  logic                  scatter_err;
+  logic                  own_word_valid;
+  logic [63:0]           own_word_data;
+  logic                  own_word_err;
   logic                  rd_credit_ok;
   logic                  wr_data_ok;
-  // Response.
-  logic                  rsp_read_push;
-  logic                  rsp_write_err;
-  logic [63:0]           rsp_data;
-  // scfg decode.
-  logic                  acc;
-  logic                  acc_write;
-  logic                  launch;
-  logic [1:0]            launch_dim;
+  logic [63:0]           wr_head;
+  logic                  mode_wr_d;
+  logic                  pop_err;
+  logic                  data_held;
+  // Index credits and status.
+  logic [IdxCrWidth-1:0] idx_credit_give_many;
+  logic                  idx_credit_ok;
+  logic [IdxCrWidth-1:0] idx_credit_used;
+  logic [IdxCrWidth-1:0] idx_credit_used_next;
+  logic                  drained_q;
+  logic                  wr_err_q;
   logic                  busy;
   logic                  busy_d;
+  logic                  idx_inflight_d;
 
   // -------------------------------------------------------------------------------------
-  // Configuration port.
+  // Configuration registers and register port.
   // -------------------------------------------------------------------------------------
-  assign acc = scfg_valid_i && ready_q;
-  assign acc_write = acc && scfg_req_i.write;
-  assign launch_dim = scfg_req_i.reg_idx[1:0];
-  assign launch = acc_write && (scfg_req_i.reg_idx[4:3] == 2'b11) &&
-                  (32'(launch_dim) < Dims);
+  nj_stream_cfg #(
+      .Cfg(Cfg)
+  ) u_cfg (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .scfg_valid_i (scfg_valid_i),
+      .scfg_req_i   (scfg_req_i),
+      .ready_i      (ready_q),
+      .scfg_rsp_o   (scfg_rsp_o),
+      .busy_i       (busy_q),
+      .shadow_i     (shadow_valid_q),
+      .done_i       (done_q),
+      .error_i      (error_q),
+      .launch_o     (launch),
+      .launch_job_o (launch_job),
+      .error_clear_o(error_clear)
+  );
 
-  always_comb begin : proc_launch_job
-    launch_job.base = scfg_req_i.wdata;
-    launch_job.dims = DimWidth'(launch_dim);
-    launch_job.write = scfg_req_i.reg_idx[2];
-    launch_job.rep = rep_cfg_q;
-    launch_job.bound = bound_cfg_q;
-    launch_job.stride = stride_cfg_q;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin : proc_cfg_regs
-    if (!rst_ni) begin
-      rep_cfg_q <= '0;
-      bound_cfg_q <= '0;
-      stride_cfg_q <= '0;
-      last_base_q <= '0;
-    end else if (acc_write) begin
-      if (scfg_req_i.reg_idx == RegRepeat) begin
-        rep_cfg_q <= scfg_req_i.wdata[7:0];
-      end
-      for (int unsigned d = 0; d < Dims; d++) begin
-        if (scfg_req_i.reg_idx == 5'(2 + d)) bound_cfg_q[d] <= scfg_req_i.wdata;
-        if (scfg_req_i.reg_idx == 5'(6 + d)) stride_cfg_q[d] <= scfg_req_i.wdata;
-      end
-      if (launch) begin
-        last_base_q <= scfg_req_i.wdata;
-      end
-    end
-  end
-
-  always_comb begin : proc_read_data
-    logic [31:0] value;
-    value = '0;
-    if (scfg_req_i.reg_idx == RegStatus) begin
-      value = {28'h0, error_q, done_q, shadow_valid_q, busy_q};
-    end
-    if (scfg_req_i.reg_idx == RegRepeat) begin
-      value = {24'h0, rep_cfg_q};
-    end
-    for (int unsigned d = 0; d < Dims; d++) begin
-      if (scfg_req_i.reg_idx == 5'(2 + d)) value = bound_cfg_q[d];
-      if (scfg_req_i.reg_idx == 5'(6 + d)) value = stride_cfg_q[d];
-      if (scfg_req_i.reg_idx == 5'(24 + d)) value = last_base_q;
-      if (scfg_req_i.reg_idx == 5'(28 + d)) value = last_base_q;
-    end
-    rsp_data_d = value;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin : proc_rsp_regs
-    if (!rst_ni) begin
-      rsp_valid_q <= 1'b0;
-    end else begin
-      rsp_valid_q <= acc && !scfg_req_i.write;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin : proc_rsp_data
-    if (acc && !scfg_req_i.write) begin
-      rsp_data_q <= rsp_data_d;
-    end
-  end
-
-  assign scfg_rsp_o.valid = rsp_valid_q;
-  assign scfg_rsp_o.rdata = rsp_data_q;
   assign scfg_ready_o = ready_q;
 
   // -------------------------------------------------------------------------------------
-  // Jobs: running (address generator) and shadow.
+  // Jobs: running (address generator, element pipeline) and shadow.
   // -------------------------------------------------------------------------------------
-  assign agen_stop = flush_i || (req_load && addr_bad && !job_write_q);
-  assign agen_free = !agen_valid || agen_stop || (req_load && agen_last);
+  // An affine job frees the generator when its last element enters the request register;
+  // an indirect job when its walk has ended and its element pipeline is empty, so the next
+  // job's parameters never meet the previous job's elements.
+  assign agen_step = job_indirect_q ? walk_step : (req_load_data && !job_indirect_q);
+  assign agen_stop = flush_i || walk_stop ||
+                     (req_load_data && addr_bad && !job_write_q && !job_indirect_q);
+  assign agen_free = job_indirect_q ? (flush_i || (!agen_valid && idx_empty)) :
+                     (!agen_valid || agen_stop || (agen_step && agen_last));
   assign agen_load = (shadow_valid_q && agen_free && !flush_i) || (launch && agen_free);
   assign agen_job = (shadow_valid_q && !flush_i) ? shadow_q : launch_job;
+  assign agen_valid_d = agen_load || (agen_valid && !agen_stop && !(agen_step && agen_last));
 
   // The shadow empties into a free generator; a launch that finds the generator busy fills
   // it (a launch never finds the shadow full: scfg_ready_o is low then).
@@ -273,21 +242,32 @@ module nj_stream #(
       job_write_q <= 1'b0;
       job_rep_q <= '0;
       job_err_q <= 1'b0;
+      job_indirect_q <= 1'b0;
+      job_cfg_err_q <= 1'b0;
+      job_idx_size_q <= '0;
+      job_idx_shift_q <= '0;
     end else begin
       if (agen_load) begin
         job_write_q <= agen_job.write;
         job_rep_q <= agen_job.rep;
         job_err_q <= 1'b0;
-      end else if (req_load && addr_bad) begin
+        job_indirect_q <= agen_job.indirect;
+        job_cfg_err_q <= agen_job.cfg_err;
+        job_idx_size_q <= agen_job.idx_size;
+        job_idx_shift_q <= agen_job.idx_shift;
+      end else if (req_load_data && addr_bad && !job_indirect_q) begin
         job_err_q <= 1'b1;
       end
       shadow_valid_q <= shadow_valid_d;
     end
   end
 
-  always_ff @(posedge clk_i) begin : proc_shadow_data
+  always_ff @(posedge clk_i) begin : proc_job_data
     if (launch && !agen_free) begin
       shadow_q <= launch_job;
+    end
+    if (agen_load) begin
+      job_data_base_q <= agen_job.data_base;
     end
   end
 
@@ -298,72 +278,112 @@ module nj_stream #(
       .rst_ni  (rst_ni),
       .load_i  (agen_load),
       .base_i  (agen_job.base),
-      .dims_i  (agen_job.dims),
-      .bound_i (agen_job.bound),
-      .stride_i(agen_job.stride),
-      .step_i  (req_load),
+      .dims_i  (DimWidth'(agen_job.dims)),
+      .bound_i (agen_job.bound[Dims-1:0]),
+      .stride_i(agen_job.stride[Dims-1:0]),
+      .step_i  (agen_step),
       .stop_i  (agen_stop && !agen_load),
       .valid_o (agen_valid),
       .addr_o  (agen_addr),
       .last_o  (agen_last)
   );
 
+  nj_stream_idx #(
+      .Cfg(Cfg)
+  ) u_idx (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .flush_i        (flush_i),
+      .job_load_i     (agen_load),
+      .job_write_i    (job_write_q),
+      .job_cfg_err_i  (job_cfg_err_q),
+      .idx_size_i     (job_idx_size_q),
+      .idx_shift_i    (job_idx_shift_q),
+      .data_base_i    (job_data_base_q),
+      .walk_valid_i   (agen_valid && job_indirect_q),
+      .walk_addr_i    (agen_addr),
+      .walk_step_o    (walk_step),
+      .walk_stop_o    (walk_stop),
+      .idx_credit_ok_i(idx_credit_ok),
+      .fetch_valid_o  (fetch_valid),
+      .fetch_word_o   (fetch_word),
+      .fetch_take_i   (fetch_take),
+      .word_valid_i   (word_valid),
+      .word_data_i    (word_data),
+      .word_err_i     (word_err),
+      .word_pop_o     (word_pop),
+      .word_count_o   (word_count),
+      .elem_valid_o   (elem_valid),
+      .elem_addr_o    (elem_addr),
+      .elem_bad_o     (elem_bad),
+      .elem_cfg_err_o (elem_cfg_err),
+      .elem_take_i    (req_load_data && job_indirect_q),
+      .empty_o        (idx_empty),
+      .busy_next_o    (idx_busy_next)
+  );
+
   // -------------------------------------------------------------------------------------
-  // Request register.
+  // Request registers. Own port sources, in priority order: an index fetch routed here,
+  // the next data element (element pipeline or generator). Index fetches switch port only
+  // when none is outstanding on the other one, so index words return in fetch order.
   // -------------------------------------------------------------------------------------
+  assign data_valid = job_indirect_q ? elem_valid : agen_valid;
+  assign data_addr = job_indirect_q ? elem_addr : agen_addr;
+
   // An element is accessed only inside the implemented TCDM and aligned to Flen/8 bytes.
   always_comb begin : proc_addr_check
-    addr_bad = (agen_addr[31:20] != WindowTag) || (agen_addr[19:0] >= TcdmLimit);
+    addr_bad = (data_addr[31:20] != WindowTag) || (data_addr[19:0] >= TcdmLimit);
     if (Flen64) begin
-      addr_bad = addr_bad || (agen_addr[2:0] != 3'b000);
+      addr_bad = addr_bad || (data_addr[2:0] != 3'b000);
     end else begin
-      addr_bad = addr_bad || (agen_addr[1:0] != 2'b00);
+      addr_bad = addr_bad || (data_addr[1:0] != 2'b00);
     end
-    addr_bad = addr_bad || (job_write_q && job_err_q);
+    if (job_indirect_q) begin
+      addr_bad = addr_bad || elem_bad;
+    end else begin
+      addr_bad = addr_bad || (job_write_q && job_err_q);
+    end
   end
 
   assign req_gnt = req_valid_q && (tcdm_gnt_i || req_meta_q.bad);
   assign req_free = !req_valid_q || req_gnt;
+  assign own_idx_pending = (req_valid_q && req_meta_q.idx) ||
+                           (stage_q[0].valid && stage_q[0].meta.idx) ||
+                           (stage_q[1].valid && stage_q[1].meta.idx) || own_word_valid;
+  assign route_lend = lend_ok_i && !own_idx_pending;
 
-  // Read credits: request register, grant record and FIFO entries of a read job.
-  always_comb begin : proc_rd_used
-    rd_used = (CntWidth + 1)'(req_valid_q && req_meta_q.read) +
-              (CntWidth + 1)'(stage_q[0].valid && stage_q[0].meta.read) +
-              (CntWidth + 1)'(stage_q[1].valid && stage_q[1].meta.read) +
-              (mode_wr_q ? '0 : (CntWidth + 1)'(fifo_count));
-    rd_leave = (CntWidth + 1)'(rd_pop_i && rd_last_rep && !mode_wr_q) +
-               (CntWidth + 1)'(stage_q[1].valid && stage_q[1].meta.read &&
-                               stage_q[1].meta.drop);
-  end
-
-  assign rd_credit_ok = !mode_wr_q && (rd_used - rd_leave < (CntWidth + 1)'(Depth));
-  assign wr_data_ok = mode_wr_q && (fifo_count != '0);
-  assign req_load = req_free && agen_valid && !flush_i &&
-                    (job_write_q ? wr_data_ok : rd_credit_ok);
+  assign data_ok = job_write_q ? wr_data_ok : rd_credit_ok;
+  assign lend_load = fetch_valid && route_lend && lend_free;
+  assign req_load_idx = fetch_valid && !route_lend && !lend_pending && req_free;
+  assign req_load_data = data_valid && req_free && !flush_i && data_ok && !req_load_idx;
+  assign req_load = req_load_idx || req_load_data;
+  assign fetch_take = lend_load || req_load_idx;
 
   always_comb begin : proc_req_new
-    req_new.addr = agen_addr[18:3];
-    req_new.we = job_write_q;
+    req_new.addr = req_load_idx ? fetch_word : data_addr[18:3];
+    req_new.we = job_write_q && !req_load_idx;
     req_new.be = 8'hff;
-    req_new.wdata = fifo_head_data;
+    req_new.wdata = wr_head;
     if (!Flen64) begin
-      req_new.wdata = {2{fifo_head_data[31:0]}};
-      if (job_write_q) begin
-        req_new.be = agen_addr[2] ? 8'hf0 : 8'h0f;
+      req_new.wdata = {2{wr_head[31:0]}};
+      if (job_write_q && !req_load_idx) begin
+        req_new.be = data_addr[2] ? 8'hf0 : 8'h0f;
       end
     end
     req_new.amo = TcdmAmoNone;
     req_new.hart = hart_idx_i;
-    req_new_meta.read = !job_write_q;
-    req_new_meta.half = agen_addr[2];
+    req_new_meta.read = !job_write_q && !req_load_idx;
+    req_new_meta.idx = req_load_idx;
+    req_new_meta.half = data_addr[2];
     req_new_meta.rep = job_rep_q;
-    req_new_meta.bad = addr_bad;
+    req_new_meta.bad = addr_bad && !req_load_idx;
     req_new_meta.drop = 1'b0;
   end
 
   assign req_valid_d = req_load || (req_valid_q && !req_gnt);
-  assign req_write_d = req_load ? job_write_q : req_q.we;
-  assign req_bad_d = req_load ? addr_bad : req_meta_q.bad;
+  assign req_write_d = req_load ? req_new.we : req_q.we;
+  assign req_bad_d = req_load ? req_new_meta.bad : req_meta_q.bad;
+  assign req_idx_d = req_load ? req_load_idx : req_meta_q.idx;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : proc_req_ctrl
     if (!rst_ni) begin
@@ -408,94 +428,145 @@ module nj_stream #(
     end
   end
 
-  // -------------------------------------------------------------------------------------
-  // Responses and the FIFO.
-  // -------------------------------------------------------------------------------------
-  assign rsp_data = (!Flen64 && stage_q[1].meta.half) ? {32'h0, tcdm_rsp_i.rdata[63:32]} :
-                    (!Flen64) ? {32'h0, tcdm_rsp_i.rdata[31:0]} : tcdm_rsp_i.rdata;
-  assign rsp_read_push = stage_q[1].valid && stage_q[1].meta.read && !stage_q[1].meta.drop &&
-                         !flush_i;
-  assign rsp_write_err = stage_q[1].valid && !stage_q[1].meta.read && !stage_q[1].meta.drop &&
-                         !stage_q[1].meta.bad && tcdm_rsp_i.err;
-
-  assign fifo_push = rsp_read_push || (wr_push_i && !flush_i);
-  assign fifo_push_data = rsp_read_push ? (stage_q[1].meta.bad ? 64'h0 : rsp_data) : wr_data_i;
-  assign fifo_push_err = rsp_read_push && (stage_q[1].meta.bad || tcdm_rsp_i.err);
-  assign rd_last_rep = (rep_cnt_q == fifo_head_rep);
-  assign fifo_pop = (rd_pop_i && rd_last_rep && !mode_wr_q) || (req_load && job_write_q);
-
-  nj_stream_fifo #(
-      .Depth(Depth)
-  ) u_fifo (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .flush_i     (flush_i),
-      .push_i      (fifo_push),
-      .push_data_i (fifo_push_data),
-      .push_err_i  (fifo_push_err),
-      .push_rep_i  (rsp_read_push ? stage_q[1].meta.rep : 8'h0),
-      .pop_i       (fifo_pop),
-      .head_data_o (fifo_head_data),
-      .head_err_o  (fifo_head_err),
-      .head_rep_o  (fifo_head_rep),
-      .count_o     (fifo_count),
-      .count_next_o(fifo_count_d)
+  nj_stream_lend u_lend (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .flush_i         (flush_i),
+      .hart_idx_i      (hart_idx_i),
+      .load_i          (lend_load),
+      .word_addr_i     (fetch_word),
+      .free_o          (lend_free),
+      .lend_req_valid_o(lend_req_valid_o),
+      .lend_req_o      (lend_req_o),
+      .lend_gnt_i      (lend_gnt_i),
+      .lend_rsp_i      (lend_rsp_i),
+      .word_valid_o    (lend_word_valid),
+      .word_data_o     (lend_word_data),
+      .word_err_o      (lend_word_err),
+      .lost_o          (lend_lost),
+      .pending_o       (lend_pending),
+      .pending_next_o  (lend_pending_d)
   );
 
-  // Write reservations and the FIFO direction.
-  always_comb begin : proc_wr_next
-    wr_resv_d = wr_resv_q + CntWidth'(wr_reserve_i) - CntWidth'(wr_push_i);
-    if (flush_i) wr_resv_d = '0;
-    mode_wr_d = (wr_resv_d != '0) || ((mode_wr_q || wr_push_i) && (fifo_count_d != '0));
-    rd_used_d = (CntWidth + 1)'(req_valid_d && !req_write_d) +
-                (CntWidth + 1)'(stage_d[0].valid && stage_d[0].meta.read) +
-                (CntWidth + 1)'(stage_d[1].valid && stage_d[1].meta.read) +
-                (mode_wr_d ? '0 : (CntWidth + 1)'(fifo_count_d));
+  // -------------------------------------------------------------------------------------
+  // Data side: response input register, FIFO, read credits, write reservations.
+  // -------------------------------------------------------------------------------------
+  nj_stream_rdata #(
+      .Cfg(Cfg)
+  ) u_rdata (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .flush_i       (flush_i),
+      .rsp_stage_i   (stage_q[1]),
+      .tcdm_rsp_i    (tcdm_rsp_i),
+      .idx_valid_o   (own_word_valid),
+      .idx_data_o    (own_word_data),
+      .idx_err_o     (own_word_err),
+      .rd_take_i     (req_load_data && !job_write_q),
+      .rd_credit_ok_o(rd_credit_ok),
+      .wr_take_i     (req_load_data && job_write_q),
+      .wr_data_ok_o  (wr_data_ok),
+      .wr_head_o     (wr_head),
+      .rd_valid_o    (rd_valid_o),
+      .rd_data_o     (rd_data_o),
+      .rd_err_o      (rd_err_o),
+      .rd_pop_i      (rd_pop_i),
+      .wr_ready_o    (wr_ready_o),
+      .wr_reserve_i  (wr_reserve_i),
+      .wr_push_i     (wr_push_i),
+      .wr_data_i     (wr_data_i),
+      .mode_wr_next_o(mode_wr_d),
+      .pop_err_o     (pop_err),
+      .held_o        (data_held)
+  );
+
+  assign rsp_write_err = stage_q[1].valid && !stage_q[1].meta.read && !stage_q[1].meta.idx &&
+                         !stage_q[1].meta.drop && !stage_q[1].meta.bad && tcdm_rsp_i.err;
+
+  // Index words into the element pipeline (one per cycle: the fetch port rule).
+  assign word_valid = own_word_valid || lend_word_valid;
+  assign word_data = lend_word_valid ? lend_word_data : own_word_data;
+  assign word_err = lend_word_valid ? lend_word_err : own_word_err;
+
+  // -------------------------------------------------------------------------------------
+  // Index credits. Invariant (u_idx_credit): idx_credit_used equals the index fetches in
+  // both request registers, both grant records and both response input registers, plus the
+  // words in the index word buffer; at most IdxWords. Taken by a fetch loaded into either
+  // request register, given back when a word leaves the buffer (its first element is
+  // unpacked), when a dropped index response arrives, and by a flush for the words it
+  // discards. No same-cycle return: the give depends on the element pipeline's progress,
+  // which depends on the request register's load in the same cycle.
+  // -------------------------------------------------------------------------------------
+  always_comb begin : proc_idx_credit_give
+    idx_credit_give_many = IdxCrWidth'(stage_q[1].valid && stage_q[1].meta.idx &&
+                                       (stage_q[1].meta.drop || flush_i)) +
+                           IdxCrWidth'(lend_lost);
+    if (flush_i) begin
+      idx_credit_give_many = idx_credit_give_many + IdxCrWidth'(word_valid) + word_count;
+    end
   end
 
-  assign busy = agen_valid || req_valid_q || stage_q[0].valid || stage_q[1].valid;
-  assign busy_d = (agen_valid && !agen_stop && !(req_load && agen_last)) || agen_load ||
-                  req_valid_d || stage_d[0].valid || stage_d[1].valid;
+  nj_stream_credit_cnt #(
+      .Max       (IdxWords),
+      .GiveBypass(1'b0)
+  ) u_idx_credit (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .take_i     (fetch_take),
+      .give_i     (word_pop),
+      .give_many_i(idx_credit_give_many),
+      .avail_o    (idx_credit_ok),
+      .used_o     (idx_credit_used),
+      .used_next_o(idx_credit_used_next)
+  );
+
+  // -------------------------------------------------------------------------------------
+  // Status.
+  // -------------------------------------------------------------------------------------
+  // A scatter element that failed its check is consumed without a write and reported like a
+  // write error; a configuration error only sets ERROR.
+  assign scatter_err = req_load_data && job_indirect_q && job_write_q && addr_bad &&
+                       !elem_cfg_err;
+
+  assign busy = agen_valid || req_valid_q || stage_q[0].valid || stage_q[1].valid ||
+                lend_pending || !idx_empty || own_word_valid;
+  assign idx_inflight_d = (req_valid_d && req_idx_d) ||
+                          (stage_d[0].valid && stage_d[0].meta.idx) ||
+                          (stage_d[1].valid && stage_d[1].meta.idx) ||
+                          (stage_q[1].valid && stage_q[1].meta.idx && !stage_q[1].meta.drop &&
+                           !flush_i) || lend_pending_d;
+  assign busy_d = agen_valid_d || req_valid_d || stage_d[0].valid || stage_d[1].valid ||
+                  idx_busy_next || idx_inflight_d;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : proc_state_regs
     if (!rst_ni) begin
-      rep_cnt_q <= '0;
-      wr_resv_q <= '0;
-      mode_wr_q <= 1'b0;
-      rd_valid_q <= 1'b0;
-      wr_ready_q <= 1'b1;
       drained_q <= 1'b1;
       wr_err_q <= 1'b0;
       error_q <= 1'b0;
       done_q <= 1'b0;
       flushed_q <= 1'b0;
       busy_q <= 1'b0;
+      port_busy_q <= 1'b0;
       ready_q <= 1'b1;
     end else begin
-      if (flush_i || (rd_pop_i && rd_last_rep)) begin
-        rep_cnt_q <= '0;
-      end else if (rd_pop_i) begin
-        rep_cnt_q <= rep_cnt_q + 8'd1;
-      end
-      wr_resv_q <= wr_resv_d;
-      mode_wr_q <= mode_wr_d;
-      rd_valid_q <= (fifo_count_d != '0) && !mode_wr_d;
-      wr_ready_q <= (rd_used_d == '0) &&
-                    ((CntWidth + 1)'(fifo_count_d) + (CntWidth + 1)'(wr_resv_d) <
-                     (CntWidth + 1)'(Depth));
       // Elements of a write job that failed the address check access nothing and do not
-      // hold the drained state.
+      // hold the drained state; index fetches in flight do (stream fence).
       drained_q <= !mode_wr_d && !(req_valid_d && req_write_d && !req_bad_d) &&
-                   !(stage_d[0].valid && !stage_d[0].meta.read && !stage_d[0].meta.bad) &&
-                   !(stage_d[1].valid && !stage_d[1].meta.read && !stage_d[1].meta.bad);
-      wr_err_q <= rsp_write_err;
-      if (acc_write && (scfg_req_i.reg_idx == RegStatus) && scfg_req_i.wdata[3]) begin
+                   !(stage_d[0].valid && !stage_d[0].meta.read && !stage_d[0].meta.idx &&
+                     !stage_d[0].meta.bad) &&
+                   !(stage_d[1].valid && !stage_d[1].meta.read && !stage_d[1].meta.idx &&
+                     !stage_d[1].meta.bad) && !idx_inflight_d;
+      wr_err_q <= rsp_write_err || scatter_err;
+      if (error_clear) begin
         error_q <= 1'b0;
       end
-      if ((req_load && addr_bad) || rsp_write_err || (rd_pop_i && fifo_head_err)) begin
+      // A gather's error element sets ERROR only when popped.
+      if ((req_load_data && addr_bad && !(job_indirect_q && !job_write_q && !elem_cfg_err)) ||
+          rsp_write_err || pop_err) begin
         error_q <= 1'b1;
       end
       busy_q <= busy_d;
+      port_busy_q <= busy_d || shadow_valid_d;
       if (launch) begin
         done_q <= 1'b0;
         flushed_q <= 1'b0;
@@ -507,13 +578,10 @@ module nj_stream #(
     end
   end
 
-  assign rd_valid_o = rd_valid_q;
-  assign rd_data_o = fifo_head_data;
-  assign rd_err_o = fifo_head_err;
-  assign wr_ready_o = wr_ready_q;
   assign drained_o = drained_q;
   assign wr_err_o = wr_err_q;
-  assign active_o = busy || shadow_valid_q || (fifo_count != '0) || (wr_resv_q != '0) ||
-                    rsp_valid_q || wr_err_q || !ready_q;
+  assign port_busy_o = port_busy_q;
+  assign active_o = busy || shadow_valid_q || data_held || scfg_rsp_o.valid || wr_err_q ||
+                    !ready_q;
 
 endmodule

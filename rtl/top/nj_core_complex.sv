@@ -139,6 +139,17 @@ module nj_core_complex #(
   logic [S-1:0]          strm_drained;
   logic [S-1:0]          strm_wr_err;
   logic [S-1:0]          strm_active;
+  // Stream TCDM masters before the port muxes: own port and index fetches on the partner's.
+  logic [S-1:0]          strm_req_valid;
+  nj_tcdm_req_t [S-1:0]  strm_req;
+  logic [S-1:0]          strm_gnt;
+  nj_tcdm_rsp_t [S-1:0]  strm_rsp;
+  logic [S-1:0]          strm_lend_req_valid;
+  nj_tcdm_req_t [S-1:0]  strm_lend_req;
+  logic [S-1:0]          strm_lend_gnt;
+  nj_tcdm_rsp_t [S-1:0]  strm_lend_rsp;
+  logic [S-1:0]          strm_lend_ok;
+  logic [S-1:0]          strm_port_busy;
   logic                  strm_flush;
   logic                  scfg_valid;
   logic [S-1:0]          strm_scfg_valid;
@@ -404,10 +415,16 @@ module nj_core_complex #(
         .scfg_req_i      (scfg_req),
         .scfg_ready_o    (strm_scfg_ready[s]),
         .scfg_rsp_o      (strm_scfg_rsp[s]),
-        .tcdm_req_valid_o(tcdm_req_valid_o[1+s]),
-        .tcdm_req_o      (tcdm_req_o[1+s]),
-        .tcdm_gnt_i      (tcdm_gnt_i[1+s]),
-        .tcdm_rsp_i      (tcdm_rsp_i[1+s]),
+        .tcdm_req_valid_o(strm_req_valid[s]),
+        .tcdm_req_o      (strm_req[s]),
+        .tcdm_gnt_i      (strm_gnt[s]),
+        .tcdm_rsp_i      (strm_rsp[s]),
+        .lend_req_valid_o(strm_lend_req_valid[s]),
+        .lend_req_o      (strm_lend_req[s]),
+        .lend_gnt_i      (strm_lend_gnt[(s+1)%S]),
+        .lend_rsp_i      (strm_lend_rsp[(s+1)%S]),
+        .lend_ok_i       (strm_lend_ok[(s+1)%S]),
+        .port_busy_o     (strm_port_busy[s]),
         .rd_valid_o      (strm_rd_valid[s]),
         .rd_data_o       (strm_rd_data[s]),
         .rd_err_o        (strm_rd_err[s]),
@@ -421,6 +438,40 @@ module nj_core_complex #(
         .active_o        (strm_active[s]),
         .wr_err_o        (strm_wr_err[s])
     );
+  end
+
+  // Stream port s carries unit s and the index fetches of unit (s - 1) mod S, whose partner
+  // it is (stream chapter). strm_lend_*[s] are the lend side of port s's mux.
+  if (S > 1) begin : gen_stream_ports
+    for (genvar s = 0; s < S; s++) begin : gen_port
+      nj_stream_port_mux u_port_mux (
+          .clk_i           (clk_stream),
+          .rst_ni          (rst_ni),
+          .own_req_valid_i (strm_req_valid[s]),
+          .own_req_i       (strm_req[s]),
+          .own_gnt_o       (strm_gnt[s]),
+          .own_rsp_o       (strm_rsp[s]),
+          .own_port_busy_i (strm_port_busy[s]),
+          .lend_req_valid_i(strm_lend_req_valid[(s+S-1)%S]),
+          .lend_req_i      (strm_lend_req[(s+S-1)%S]),
+          .lend_gnt_o      (strm_lend_gnt[s]),
+          .lend_rsp_o      (strm_lend_rsp[s]),
+          .lend_ok_o       (strm_lend_ok[s]),
+          .port_req_valid_o(tcdm_req_valid_o[1+s]),
+          .port_req_o      (tcdm_req_o[1+s]),
+          .port_gnt_i      (tcdm_gnt_i[1+s]),
+          .port_rsp_i      (tcdm_rsp_i[1+s])
+      );
+    end
+  end else begin : gen_stream_port
+    // One unit: its partner would be itself; index fetches use its own port.
+    assign tcdm_req_valid_o[1] = strm_req_valid[0];
+    assign tcdm_req_o[1] = strm_req[0];
+    assign strm_gnt[0] = tcdm_gnt_i[1];
+    assign strm_rsp[0] = tcdm_rsp_i[1];
+    assign strm_lend_gnt[0] = 1'b0;
+    assign strm_lend_rsp[0] = '0;
+    assign strm_lend_ok[0] = 1'b0;
   end
 
   // -------------------------------------------------------------------------------------

@@ -1,0 +1,242 @@
+// nj_stream_rdata: data side of a stream unit: response input register, data FIFO, read
+// credits, write reservations.
+//
+// Every response on the unit's own port (data or index word) is taken into rsp_q straight
+// from the port with only its load enable (from the grant record, a register), so the
+// crossbar's response mux ends at a flop; index words leave to the element pipeline in the
+// next cycle (idx_valid_o), read data enter the FIFO then. rsp_q is the FIFO's tail entry:
+// the head while the FIFO is empty (pop in t + 3 for a grant in t), so StreamFifoDepth + 1
+// read credits (u_rd_credit) give one cycle of slack beyond the four-cycle round trip. The
+// FIFO holds max(StreamFifoDepth, StreamWrFifoDepth) entries, used by one direction at a
+// time: write slots are reserved at issue (wr_reserve_i), filled at write-back (wr_push_i)
+// and leave with wr_take_i. rd_valid_o and wr_ready_o are registers computed from the next
+// state. flush_i empties everything and returns the credits of what it discards.
+module nj_stream_rdata #(
+    parameter nj_cfg_pkg::nj_cfg_t Cfg = nj_cfg_pkg::NjCfgEdgeMain
+) (
+    input  logic                     clk_i,
+    input  logic                     rst_ni,
+    input  logic                     flush_i,
+    // own port response (grant record, response cycle)
+    input  nj_pkg::nj_stream_stage_t rsp_stage_i,
+    input  nj_pkg::nj_tcdm_rsp_t     tcdm_rsp_i,
+    // index words from the own port
+    output logic                     idx_valid_o,
+    output logic [63:0]              idx_data_o,
+    output logic                     idx_err_o,
+    // request side
+    input  logic                     rd_take_i,
+    output logic                     rd_credit_ok_o,
+    input  logic                     wr_take_i,
+    output logic                     wr_data_ok_o,
+    output logic [63:0]              wr_head_o,
+    // FP subsystem
+    output logic                     rd_valid_o,
+    output logic [63:0]              rd_data_o,
+    output logic                     rd_err_o,
+    input  logic                     rd_pop_i,
+    output logic                     wr_ready_o,
+    input  logic                     wr_reserve_i,
+    input  logic                     wr_push_i,
+    input  logic [63:0]              wr_data_i,
+    // state
+    output logic                     mode_wr_next_o,
+    output logic                     pop_err_o,
+    output logic                     held_o
+);
+
+  localparam int unsigned RdDepth = Cfg.StreamFifoDepth;
+  localparam int unsigned WrDepth = Cfg.StreamWrFifoDepth;
+  localparam int unsigned StoreDepth = (RdDepth > WrDepth) ? RdDepth : WrDepth;
+  localparam int unsigned RdCredits = RdDepth + 1;
+  localparam int unsigned CntWidth = $clog2(StoreDepth + 1);
+  localparam int unsigned RdCrWidth = $clog2(RdCredits + 1);
+  localparam logic Flen64 = (Cfg.Flen == 64);
+
+  typedef struct packed {
+    logic        idx;  // index word (else read data)
+    logic        half;
+    logic [7:0]  rep;
+    logic [63:0] data;
+    logic        err;
+  } rsp_reg_t;
+
+  logic                 rsp_take;
+  logic                 rsp_valid_q;
+  rsp_reg_t             rsp_q;
+  logic                 inreg_data;
+  logic [63:0]          inreg_sel;
+  logic                 head_inreg;
+  logic                 head_err;
+  logic [7:0]           head_rep;
+  logic                 inreg_push;
+  logic                 inreg_keep;
+  logic                 fifo_full_stay;
+  logic                 fifo_push;
+  logic                 fifo_pop;
+  logic [63:0]          fifo_head_data;
+  logic                 fifo_head_err;
+  logic [7:0]           fifo_head_rep;
+  logic [CntWidth-1:0]  fifo_count;
+  logic [CntWidth-1:0]  fifo_count_d;
+  logic [7:0]           rep_cnt_q;
+  logic                 rd_last_rep;
+  logic                 rd_pop_last;
+  logic                 mode_wr_q;
+  logic                 mode_wr_d;
+  logic [CntWidth-1:0]  wr_resv_q;
+  logic [CntWidth-1:0]  wr_resv_d;
+  logic                 rd_valid_q;
+  logic                 wr_ready_q;
+  logic                 rd_credit_give;
+  logic [RdCrWidth-1:0] rd_credit_give_many;
+  logic                 rd_credit_avail;
+  logic [RdCrWidth-1:0] rd_credit_used;
+  logic [RdCrWidth-1:0] rd_credit_used_next;
+
+  // -------------------------------------------------------------------------------------
+  // Response input register.
+  // -------------------------------------------------------------------------------------
+  assign rsp_take = rsp_stage_i.valid && (rsp_stage_i.meta.read || rsp_stage_i.meta.idx) &&
+                    !rsp_stage_i.meta.drop && !flush_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : proc_rsp_ctrl
+    if (!rst_ni) begin
+      rsp_valid_q <= 1'b0;
+    end else begin
+      rsp_valid_q <= rsp_take || inreg_keep;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin : proc_rsp_data
+    if (rsp_take) begin
+      rsp_q.idx <= rsp_stage_i.meta.idx;
+      rsp_q.half <= rsp_stage_i.meta.half;
+      rsp_q.rep <= rsp_stage_i.meta.rep;
+      rsp_q.data <= tcdm_rsp_i.rdata;
+      rsp_q.err <= tcdm_rsp_i.err || rsp_stage_i.meta.bad;
+    end
+  end
+
+  assign idx_valid_o = rsp_valid_q && rsp_q.idx;
+  assign idx_data_o = rsp_q.data;
+  assign idx_err_o = rsp_q.err;
+
+  // -------------------------------------------------------------------------------------
+  // Data FIFO. The input register is the head while the FIFO is empty and enters the FIFO
+  // in the next cycle unless popped for the last time; with StoreDepth = StreamFifoDepth a
+  // full FIFO keeps it for a cycle (all read credits are then in use, so no response can
+  // arrive behind it).
+  // -------------------------------------------------------------------------------------
+  assign inreg_data = rsp_valid_q && !rsp_q.idx;
+  assign inreg_sel = (!Flen64 && rsp_q.half) ? {32'h0, rsp_q.data[63:32]} :
+                     (!Flen64) ? {32'h0, rsp_q.data[31:0]} : rsp_q.data;
+  assign head_inreg = inreg_data && (fifo_count == '0);
+  assign head_err = head_inreg ? rsp_q.err : fifo_head_err;
+  assign head_rep = head_inreg ? rsp_q.rep : fifo_head_rep;
+  assign rd_last_rep = (rep_cnt_q == head_rep);
+  assign rd_pop_last = rd_pop_i && rd_last_rep;
+  assign fifo_full_stay = (fifo_count == CntWidth'(StoreDepth)) && !(rd_pop_last && !head_inreg);
+  assign inreg_push = inreg_data && !(head_inreg && rd_pop_last) && !flush_i && !fifo_full_stay;
+  assign inreg_keep = inreg_data && !(head_inreg && rd_pop_last) && !flush_i && fifo_full_stay;
+  assign fifo_push = inreg_push || (wr_push_i && !flush_i);
+  assign fifo_pop = (rd_pop_last && !head_inreg && !mode_wr_q) || wr_take_i;
+
+  nj_stream_fifo #(
+      .Depth(StoreDepth)
+  ) u_fifo (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (flush_i),
+      .push_i      (fifo_push),
+      .push_data_i (inreg_push ? inreg_sel : wr_data_i),
+      .push_err_i  (inreg_push && rsp_q.err),
+      .push_rep_i  (inreg_push ? rsp_q.rep : 8'h0),
+      .pop_i       (fifo_pop),
+      .head_data_o (fifo_head_data),
+      .head_err_o  (fifo_head_err),
+      .head_rep_o  (fifo_head_rep),
+      .count_o     (fifo_count),
+      .count_next_o(fifo_count_d)
+  );
+
+  // -------------------------------------------------------------------------------------
+  // Read data credits. Invariant (u_rd_credit): rd_credit_used equals the data reads in the
+  // unit's request register and grant record (dropped or not), plus rsp_q holding read data,
+  // plus the FIFO entries of a read job (mode_wr_q = 0); it never exceeds RdCredits, so
+  // every data response finds room in rsp_q and the FIFO (no response without a credit).
+  // A credit is taken by rd_take_i, given back by the last pop of an entry (in the same
+  // cycle: GiveBypass), by a data response that is dropped, and by a flush for rsp_q and
+  // the FIFO entries it discards.
+  // -------------------------------------------------------------------------------------
+  assign rd_credit_give = rd_pop_last && !flush_i;
+  always_comb begin : proc_credit_give_many
+    rd_credit_give_many = RdCrWidth'(rsp_stage_i.valid && rsp_stage_i.meta.read &&
+                                     (rsp_stage_i.meta.drop || flush_i));
+    if (flush_i) begin
+      rd_credit_give_many = rd_credit_give_many + RdCrWidth'(inreg_data) +
+                            (mode_wr_q ? '0 : RdCrWidth'(fifo_count));
+    end
+  end
+
+  nj_stream_credit_cnt #(
+      .Max       (RdCredits),
+      .GiveBypass(1'b1)
+  ) u_rd_credit (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .take_i     (rd_take_i),
+      .give_i     (rd_credit_give),
+      .give_many_i(rd_credit_give_many),
+      .avail_o    (rd_credit_avail),
+      .used_o     (rd_credit_used),
+      .used_next_o(rd_credit_used_next)
+  );
+
+  // A read job requests only while the FIFO holds no write data and no slot is reserved.
+  assign rd_credit_ok_o = !mode_wr_q && rd_credit_avail;
+  assign wr_data_ok_o = mode_wr_q && (fifo_count != '0);
+  assign wr_head_o = fifo_head_data;
+
+  // -------------------------------------------------------------------------------------
+  // Write reservations and the FIFO direction.
+  // -------------------------------------------------------------------------------------
+  always_comb begin : proc_wr_next
+    wr_resv_d = wr_resv_q + CntWidth'(wr_reserve_i) - CntWidth'(wr_push_i);
+    if (flush_i) wr_resv_d = '0;
+    mode_wr_d = (wr_resv_d != '0) || ((mode_wr_q || wr_push_i) && (fifo_count_d != '0));
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : proc_state_regs
+    if (!rst_ni) begin
+      rep_cnt_q <= '0;
+      wr_resv_q <= '0;
+      mode_wr_q <= 1'b0;
+      rd_valid_q <= 1'b0;
+      wr_ready_q <= 1'b1;
+    end else begin
+      if (flush_i || rd_pop_last) begin
+        rep_cnt_q <= '0;
+      end else if (rd_pop_i) begin
+        rep_cnt_q <= rep_cnt_q + 8'd1;
+      end
+      wr_resv_q <= wr_resv_d;
+      mode_wr_q <= mode_wr_d;
+      rd_valid_q <= ((fifo_count_d != '0) || (rsp_take && rsp_stage_i.meta.read) || inreg_keep) &&
+                    !mode_wr_d;
+      // Write slots only while no read credit is in use (one direction at a time).
+      wr_ready_q <= (rd_credit_used_next == '0) &&
+                    ((CntWidth + 1)'(fifo_count_d) + (CntWidth + 1)'(wr_resv_d) <
+                     (CntWidth + 1)'(WrDepth));
+    end
+  end
+
+  assign rd_valid_o = rd_valid_q;
+  assign rd_data_o = head_inreg ? inreg_sel : fifo_head_data;
+  assign rd_err_o = head_err;
+  assign wr_ready_o = wr_ready_q;
+  assign mode_wr_next_o = mode_wr_d;
+  assign pop_err_o = rd_pop_i && head_err;
+  assign held_o = (fifo_count != '0) || rsp_valid_q || (wr_resv_q != '0);
+
+endmodule
