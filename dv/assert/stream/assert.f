@@ -1,2 +1,4 @@
 nj_stream_checker.sv
+nj_stream_rdata_checker.sv
+nj_stream_port_mux_checker.sv
 nj_stream_bind.sv

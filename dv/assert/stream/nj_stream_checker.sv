@@ -1,74 +1,88 @@
 // nj_stream_checker: bound assertions of a stream unit (attached by nj_stream_bind).
 //
-// TCDM request stable until granted and one response per presented grant, FIFO never
-// overflowing or underflowing, read credits within the FIFO depth, pops and reservations
-// only when the unit allows them, pushes only into reserved slots, the shadow job never
-// overwritten, configuration read data exactly one cycle after a read is accepted, and the
-// FIFO used in one direction at a time.
+// TCDM requests on both ports stable until granted and one response per presented grant on
+// the own port, the read credit invariant, lend requests read-only, port selection of index fetches (a lend request
+// only when the partner's port mux allows it and no index fetch is outstanding on the own
+// port, and the other way round; one index word per cycle), the index credit bound, the
+// shadow job never overwritten, and configuration read data exactly one cycle after a read
+// is accepted.
 module nj_stream_checker #(
     parameter nj_cfg_pkg::nj_cfg_t Cfg = nj_cfg_pkg::NjCfgEdgeMain,
-    localparam int unsigned Depth = Cfg.StreamFifoDepth,
-    localparam int unsigned CntWidth = $clog2(Depth + 1)
+    localparam int unsigned IdxCrWidth = $clog2(Cfg.StreamFifoDepth + 1),
+    localparam int unsigned RdCrWidth = $clog2(Cfg.StreamFifoDepth + 2),
+    localparam int unsigned StoreDepth = (Cfg.StreamFifoDepth > Cfg.StreamWrFifoDepth) ?
+        Cfg.StreamFifoDepth : Cfg.StreamWrFifoDepth,
+    localparam int unsigned CntWidth = $clog2(StoreDepth + 1)
 ) (
-    input logic                 clk_i,
-    input logic                 rst_ni,
-    // TCDM master
-    input logic                 tcdm_req_valid_o,
-    input nj_pkg::nj_tcdm_req_t tcdm_req_o,
-    input logic                 tcdm_gnt_i,
-    input nj_pkg::nj_tcdm_rsp_t tcdm_rsp_i,
-    input logic                 rsp_expected,
-    // FIFO and credits
-    input logic                 fifo_push,
-    input logic                 fifo_pop,
-    input logic [CntWidth-1:0]  fifo_count,
-    input logic [CntWidth:0]    rd_used,
-    input logic [CntWidth-1:0]  wr_resv,
-    input logic                 mode_wr,
-    input logic                 flush_i,
-    // FP subsystem side
-    input logic                 rd_valid_o,
-    input logic                 rd_pop_i,
-    input logic                 wr_ready_o,
-    input logic                 wr_reserve_i,
-    input logic                 wr_push_i,
+    input logic                  clk_i,
+    input logic                  rst_ni,
+    // TCDM master, own port
+    input logic                  tcdm_req_valid_o,
+    input nj_pkg::nj_tcdm_req_t  tcdm_req_o,
+    input logic                  tcdm_gnt_i,
+    input nj_pkg::nj_tcdm_rsp_t  tcdm_rsp_i,
+    input logic                  rsp_expected,
+    // index fetches, partner's port
+    input logic                  lend_req_valid_o,
+    input nj_pkg::nj_tcdm_req_t  lend_req_o,
+    input logic                  lend_gnt_i,
+    input logic                  lend_ok_i,
+    input logic                  lend_load,
+    input logic                  own_idx_pending,
+    input logic                  lend_pending,
+    input logic                  req_load_idx,
+    input logic                  own_word_valid,
+    input logic                  lend_word_valid,
+    input logic [IdxCrWidth-1:0] idx_credit_used,
+    input logic [RdCrWidth-1:0]  rd_credit_used,
+    input logic                  held_req,
+    input logic                  held_stage0,
+    input logic                  held_stage1,
+    input logic                  held_inreg,
+    input logic [CntWidth-1:0]   held_fifo,
     // configuration
-    input logic                 scfg_valid_i,
-    input logic                 scfg_ready_o,
-    input nj_pkg::nj_scfg_req_t scfg_req_i,
-    input nj_pkg::nj_scfg_rsp_t scfg_rsp_o,
-    input logic                 launch,
-    input logic                 agen_free,
-    input logic                 shadow_valid
+    input logic                  scfg_valid_i,
+    input logic                  scfg_ready_o,
+    input nj_pkg::nj_scfg_req_t  scfg_req_i,
+    input nj_pkg::nj_scfg_rsp_t  scfg_rsp_o,
+    input logic                  launch,
+    input logic                  agen_free,
+    input logic                  shadow_valid
 );
 
   default clocking cb @(posedge clk_i);
   endclocking
-  default disable iff (!rst_ni); a_req_stable :
+  default disable iff (!rst_ni);
+
+  // TCDM handshakes.
+  a_req_stable :
   assert property (tcdm_req_valid_o && !tcdm_gnt_i |=> tcdm_req_valid_o && $stable(tcdm_req_o));
   a_one_rsp :
   assert property (tcdm_rsp_i.valid == rsp_expected);
+  a_lend_req_stable :
+  assert property (lend_req_valid_o && !lend_gnt_i |=> lend_req_valid_o && $stable(lend_req_o));
+  a_lend_gnt_valid :
+  assert property (lend_gnt_i |-> lend_req_valid_o);
+  a_lend_read_only :
+  assert property (lend_req_valid_o |-> !lend_req_o.we && lend_req_o.amo == nj_pkg::TcdmAmoNone);
 
-  a_fifo_no_overflow :
-  assert property (fifo_push && !flush_i |-> (fifo_count < CntWidth'(Depth)) || fifo_pop);
-  a_fifo_no_underflow :
-  assert property (fifo_pop && !flush_i |-> fifo_count != '0);
-  a_fifo_bound :
-  assert property (fifo_count <= CntWidth'(Depth));
-  a_credit_bound :
-  assert property (rd_used <= (CntWidth + 1)'(Depth));
-  a_resv_bound :
-  assert property ((CntWidth + 1)'(wr_resv) + (CntWidth + 1)'(fifo_count) <=
-                                  (CntWidth + 1)'(Depth));
-  a_one_direction :
-  assert property (mode_wr |-> rd_used == '0);
-
-  a_pop_valid :
-  assert property (rd_pop_i |-> rd_valid_o);
-  a_reserve_ready :
-  assert property (wr_reserve_i |-> wr_ready_o);
-  a_push_reserved :
-  assert property (wr_push_i |-> (wr_resv != '0) || wr_reserve_i);
+  // Port selection of index fetches.
+  a_lend_load_ok :
+  assert property (lend_load |-> lend_ok_i && !own_idx_pending);
+  a_own_idx_load :
+  assert property (req_load_idx |-> !lend_pending);
+  a_one_fetch_port :
+  assert property (!(own_idx_pending && lend_pending));
+  a_one_word :
+  assert property (!(own_word_valid && lend_word_valid));
+  // Read credit invariant: credits in use equal the data reads held in the request register,
+  // the grant record (dropped or not), the input register and the FIFO of a read job, so a
+  // data response never arrives without a credit.
+  a_rd_credit_invariant :
+  assert property (32'(rd_credit_used) == 32'(held_req) + 32'(held_stage0) + 32'(held_stage1) +
+                                          32'(held_inreg) + 32'(held_fifo));
+  a_idx_credit_bound :
+  assert property (idx_credit_used <= IdxCrWidth'(Cfg.StreamFifoDepth));
 
   a_shadow_kept :
   assert property (launch && !agen_free |-> !shadow_valid);
