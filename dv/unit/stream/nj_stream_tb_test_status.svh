@@ -24,7 +24,18 @@ task automatic test_status();
     scfg_read(RegStride + d, v);
     if (v !== ((d < Dims) ? val : 32'h0)) fail($sformatf("stride[%0d] reads %h", d, v));
   end
-  for (int r = 10; r < 24; r++) begin
+  // idx_cfg (10) keeps IDX_SIZE, SHIFT and INDIRECT; data_base (11) all bits (indirect
+  // mode, stream chapter); both are cleared again so later launches stay affine.
+  val = $urandom();
+  scfg_write(10, val);
+  scfg_read(10, v);
+  if (v !== (val & 32'h173)) fail($sformatf("idx_cfg reads %h after %h", v, val));
+  scfg_write(10, 32'h0);
+  val = $urandom();
+  scfg_write(11, val);
+  scfg_read(11, v);
+  if (v !== val) fail($sformatf("data_base reads %h after %h", v, val));
+  for (int r = 12; r < 24; r++) begin
     scfg_write(r, $urandom());
     scfg_read(r, v);
     if (v !== '0) fail($sformatf("reserved index %0d reads %h", r, v));

@@ -106,7 +106,11 @@ module tb_stream;
   logic drained;
   logic active;
   logic wr_err;
+  logic lend_req_valid;
+  nj_pkg::nj_tcdm_req_t lend_req;
+  logic port_busy;
 
+  // The unit runs without a partner: index fetches (indirect jobs) use its own port.
   nj_stream #(
       .Cfg(Cfg)
   ) u_dut (
@@ -121,6 +125,12 @@ module tb_stream;
       .tcdm_req_o      (tcdm_req),
       .tcdm_gnt_i      (tcdm_gnt),
       .tcdm_rsp_i      (tcdm_rsp),
+      .lend_req_valid_o(lend_req_valid),
+      .lend_req_o      (lend_req),
+      .lend_gnt_i      (1'b0),
+      .lend_rsp_i      ('0),
+      .lend_ok_i       (1'b0),
+      .port_busy_o     (port_busy),
       .rd_valid_o      (rd_valid),
       .rd_data_o       (rd_data),
       .rd_err_o        (rd_err),
