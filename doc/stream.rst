@@ -15,12 +15,16 @@ Files (``rtl/stream/stream.f``):
 =========================  ==============================================================
 module                     function
 =========================  ==============================================================
-``nj_stream``              job and shadow job, request register, grant records, response
-                           input registers, data FIFO control, credits, status
+``nj_stream``              job and shadow job, request register and grant record of the
+                           own port, index credits, status
 ``nj_stream_cfg``          configuration registers, launch decode, register read port
 ``nj_stream_agen``         affine address generator (walks elements or index addresses)
 ``nj_stream_idx``          indirect element pipeline: element queue, index word buffer,
                            index unpack, shifted add
+``nj_stream_lend``         index fetches on the partner's port: request register, grant
+                           record, response input register
+``nj_stream_rdata``        data side: response input register of the own port, data
+                           FIFO, read credits, write slots
 ``nj_stream_fifo``         data FIFO with per-entry error and repeat count
 ``nj_stream_credit_cnt``   credit counter (read data credits, index word credits)
 ``nj_stream_port_mux``     TCDM port of a unit shared with its neighbour's index fetches
@@ -294,7 +298,7 @@ and the index word buffer are written from that register in the next cycle. Resp
 index fetches on the partner's port go into a second input register (``lend_rsp_q``) in the
 same way.
 
-Read data credits (``nj_stream_credit_cnt`` instance ``u_rd_credit``): the count
+Read data credits (``nj_stream_credit_cnt`` instance ``u_rdata.u_rd_credit``): the count
 ``rd_credit_used`` is taken by a data read loaded into the request register and given back
 when its entry leaves the FIFO after its last repeat, when its dropped response arrives, or
 at a flush for the entries and input register then discarded. Invariant: ``rd_credit_used``

@@ -1,0 +1,11 @@
++define+NJ_CFG_SEL=1
++incdir+../stream_gather_scatter
+-F ../../../rtl/pkg/pkg.f
+-F ../../../rtl/common/common.f
+-F ../../../rtl/tech/tech.f
+-F ../../../rtl/stream/stream.f
+-F ../../../dv/assert/common/assert.f
+-F ../../../dv/assert/stream/assert.f
+../stream_gather_scatter/nj_stream_gs_mem.sv
+../stream_gather_scatter/tb_stream_gather_scatter.sv
+--top-module tb_stream_gather_scatter
