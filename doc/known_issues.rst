@@ -64,15 +64,9 @@ Departures and limitations of built units
   multiply-add changes its ``funct5`` field (bits [31:27]), as the ISA chapter's rule
   applies to the bits; the model does the same. Software sets that bit only for bodies of
   fused multiply-adds.
-* Streams: two read streams whose element ``i`` lies in the same bank (``y = x + 32 KiB``)
-  conflict again and again: with FREP, ``dot_fp64`` measured 819 conflict cycles over 4096
-  elements (0.831 FPU operations per cycle, against 0.996 with ``y`` one bank further).
-  Both streams are popped by the same instruction, so a conflict does not leave them one
-  word apart as the architecture's performance budget assumes. The dot-product kernels
-  place ``y`` one bank after ``x``.
-* sensor_node: a 2-deep stream FIFO covers half of the four-cycle TCDM round trip, so one
-  stream sustains one element every two cycles (``dot_fp64`` at sensor_node: 0.498 FPU
-  operations per cycle).
+* sensor_node: the 2-deep stream FIFOs and the response input register give three read
+  credits over the four-cycle TCDM round trip, so one read stream sustains 0.75 elements per
+  cycle (``dot_fp64`` at sensor_node: 0.746 FPU operations per cycle).
 * The ECC and MBIST tests (``ecc_inject_selftest``, ``ecc_inject_ctrl``,
   ``ecc_stream_prefetch``, ``ecc_scrub_repair``, ``mbist_march``) pass in lock step only:
   the model follows the injection registers (it marks a word written under an armed mask of
@@ -96,13 +90,17 @@ Departures and limitations of built units
   and stores are retired only once the FP LSU is idle, so a core access to one of those
   words can wait a few cycles longer than needed (ordering is never violated).
 * Timing figures are from synthesis only (ideal clocks, no wires); ``make pnr`` is not run.
-* Stream units: a write stream's FIFO slot is reserved when the producing instruction
-  issues and freed when the element leaves for memory about seven cycles later, so a write
-  stream sustains about ``StreamFifoDepth`` / 7 elements per cycle: ``axpy`` reaches 0.56
-  FPU operations per cycle at edge_main (915 cycles for 512 elements; ``relu`` spreads its
-  results over two write streams and reaches 0.96), ``relu`` 0.28 at sensor_node.
-* Stream units at sensor_node: the 2-entry FIFOs deliver one element every two cycles per
-  stream, so ``gemm`` (0.49) and ``conv2d`` (0.45) stay near half the FPU's rate there.
+* Stream units at sensor_node: a write stream's slot is held from issue until the element
+  leaves for memory, about seven cycles, and the 2 write slots the configuration fixes give
+  about 2/7 of an element per cycle: ``axpy`` 0.283 and ``relu`` 0.282 FPU operations per
+  cycle. The read credits bound ``gemm`` to 0.681 and ``conv2d`` to 0.615.
+* Indirect streams: a job that follows an indirect job starts two to three cycles after the
+  indirect job's last element entered the request register (the element pipeline must be
+  empty before the job parameters change); at sensor_node two index credits bound a gather
+  with 32-bit indices to about 0.67 elements per cycle.
+* Indirect streams are exercised by the designer's bench (``dv/unit/stream_gather_scatter``
+  and its sensor_node twin); their top-level kernels and the model's indirect mode come with
+  the stream bench written from the stream chapter, not yet run against this RTL.
 * FP subsystem: source fields naming the same stream take one element per cycle, so an
   addition with both operands from one stream takes two cycles; ``fft`` at edge_main, whose
   butterflies read both inputs from stream 0, reaches 0.45 FPU operations per cycle.
@@ -137,10 +135,10 @@ Missed targets
   machine.
 * Clock at the cluster level: the whole sensor_node cluster (``make synth CFG=sensor_node``)
   misses 2.0 ns by 767 ps, on the same FP subsystem paths; there the TCDM response arrives
-  after the bank's correction and the crossbar's response mux, and the FP subsystem (and,
-  by up to a few tens of picoseconds, the stream units) uses it in the same cycle instead of
-  taking it into an input register first, as the interfaces chapter requires. Fix: register
-  the response at the FP LSU's and the stream units' inputs. Not done.
+  after the bank's correction and the crossbar's response mux, and the FP subsystem uses it
+  in the same cycle instead of taking it into an input register first, as the interfaces
+  chapter requires. Fix: register the response at the FP LSU's input. The stream units take
+  it into their response input registers (nothing but the load enable in front of the flop).
 * Wake latency from a clock-gated WFI on the first wake after a program start: 26 cycles to
   the handler's first instruction, whose fetch misses the L0 and the L1 (6 cycles with the
   handler in the L0, target 10).

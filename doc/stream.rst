@@ -399,4 +399,26 @@ same leaf clock.
 What was run
 ------------
 
-To be completed with the measured figures.
+* Lint (Verilator ``-Wall``, slang) and Yosys elaboration of the cluster at both
+  configurations.
+* The stream unit bench (``dv/unit/stream``, ``dv/unit/stream_sensor_node``): affine jobs,
+  shadow, errors, status, random jobs, reset under traffic, rates (edge_main: one element
+  per cycle, one write element per cycle).
+* The designer's indirect bench (``dv/unit/stream_gather_scatter`` and its sensor_node
+  twin): two units with their port muxes on a shared two-port memory; gathers with 8-, 16-
+  and 32-bit indices, shifts, index strides that skip words, a 2-D index walk, the partner
+  idle and busy; scatters with repeated indices; error elements (index beyond the TCDM,
+  shifted index beyond 2^32, uncorrectable index word), a scatter error, configuration
+  errors (IDX_SIZE 3, 3-D indirect launch, misaligned index base), a flush during a
+  gather. Gather rates at edge_main (every request granted, every element popped at once):
+  1.000 element per cycle with 32-bit and with 8-bit indices on the partner's port, 0.671
+  and 0.892 on a shared own port (``n / (n + 1)``).
+* Top level, edge_main: ``dot_fp64`` with ``y = x + 32 KiB`` (both arrays in the same bank
+  order; a local copy of the kernel): 0.9964 FPU operations per cycle (0.831 before the
+  slack credit). sensor_node: ``dot_fp64`` 0.746 (0.498 before), ``axpy`` 0.283, ``gemm``
+  0.681, ``relu`` 0.282, ``conv2d`` 0.615.
+* Synthesis of ``nj_stream`` as a partition (``syn/part/partition.sdc``: inputs at 30 %,
+  outputs due 30 % before the edge, ASAP7 slow corner, before placement): edge_main 15,466
+  cells, worst setup slack +199 ps (``rd_pop_i`` into the address generator's counters);
+  sensor_node 8,516 cells, +234 ps. The TCDM response ends at the response input registers
+  with more than 1 ns of slack.
