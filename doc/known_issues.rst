@@ -66,7 +66,8 @@ Departures and limitations of built units
   fused multiply-adds.
 * sensor_node: the 2-deep stream FIFOs and the response input register give three read
   credits over the four-cycle TCDM round trip, so one read stream sustains 0.75 elements per
-  cycle (``dot_fp64`` at sensor_node: 0.746 FPU operations per cycle).
+  cycle (``dot_fp64`` at sensor_node: 0.746 FPU operations per cycle; 0.663 with ``y`` in
+  the same bank order as ``x``, where three credits leave no slack to absorb conflicts).
 * The ECC and MBIST tests (``ecc_inject_selftest``, ``ecc_inject_ctrl``,
   ``ecc_stream_prefetch``, ``ecc_scrub_repair``, ``mbist_march``) pass in lock step only:
   the model follows the injection registers (it marks a word written under an armed mask of

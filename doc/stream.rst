@@ -415,8 +415,10 @@ What was run
   and 0.892 on a shared own port (``n / (n + 1)``).
 * Top level, edge_main: ``dot_fp64`` with ``y = x + 32 KiB`` (both arrays in the same bank
   order; a local copy of the kernel): 0.9964 FPU operations per cycle (0.831 before the
-  slack credit). sensor_node: ``dot_fp64`` 0.746 (0.498 before), ``axpy`` 0.283, ``gemm``
-  0.681, ``relu`` 0.282, ``conv2d`` 0.615.
+  slack credit). sensor_node: ``dot_fp64`` 0.746 (0.498 before; 0.663 with the same-bank
+  layout), ``axpy`` 0.283, ``gemm``
+  0.681, ``relu`` 0.282, ``conv2d`` 0.615; ``stream_fence``, ``stream_nofence``,
+  ``frep_abort_stream`` and ``ecc_stream_prefetch`` pass (seeds of ``dv/tests/top.list``).
 * Synthesis of ``nj_stream`` as a partition (``syn/part/partition.sdc``: inputs at 30 %,
   outputs due 30 % before the edge, ASAP7 slow corner, before placement): edge_main 15,466
   cells, worst setup slack +199 ps (``rd_pop_i`` into the address generator's counters);
