@@ -401,11 +401,13 @@ What was run
 
 * Lint (Verilator ``-Wall``, slang) and Yosys elaboration of the cluster at both
   configurations.
-* The stream unit bench (``dv/unit/stream``, ``dv/unit/stream_sensor_node``): affine jobs,
-  shadow, errors, status, random jobs, reset under traffic, rates (edge_main: one element
-  per cycle, one write element per cycle).
-* The designer's indirect bench (``dv/unit/stream_gather_scatter`` and its sensor_node
-  twin): two units with their port muxes on a shared two-port memory; gathers with 8-, 16-
+* The stream unit bench at edge_main (``dv/unit/stream``): affine jobs, shadow, errors,
+  status, random jobs, reset under traffic, rates (one element per cycle, one write element
+  per cycle), on the design before its configuration registers moved into
+  ``nj_stream_cfg``; ``dv/unit/stream_sensor_node`` was not run (its build did not finish on
+  the shared machine).
+* The designer's indirect bench at edge_main (``dv/unit/stream_gather_scatter``, final RTL;
+  its sensor_node twin was not run): two units with their port muxes on a shared two-port memory; gathers with 8-, 16-
   and 32-bit indices, shifts, index strides that skip words, a 2-D index walk, the partner
   idle and busy; scatters with repeated indices; error elements (index beyond the TCDM,
   shifted index beyond 2^32, uncorrectable index word), a scatter error, configuration
@@ -415,7 +417,11 @@ What was run
   and 0.892 on a shared own port (``n / (n + 1)``).
 * Top level, edge_main: ``dot_fp64`` with ``y = x + 32 KiB`` (both arrays in the same bank
   order; a local copy of the kernel): 0.9964 FPU operations per cycle (0.831 before the
-  slack credit). sensor_node: ``dot_fp64`` 0.746 (0.498 before; 0.663 with the same-bank
+  slack credit), measured on the first build of this design, before its data side and
+  configuration registers moved into their own modules (same behaviour). The other
+  edge_main top-level tests (``dot_fp64``, ``axpy``, ``gemm``, ``relu``, ``conv2d``, the
+  fence, abort and ECC stream tests) were not run on the final RTL: its cluster build did
+  not finish on the shared machine in the time available. sensor_node (final RTL): ``dot_fp64`` 0.746 (0.498 before; 0.663 with the same-bank
   layout), ``axpy`` 0.283, ``gemm``
   0.681, ``relu`` 0.282, ``conv2d`` 0.615; ``stream_fence``, ``stream_nofence``,
   ``frep_abort_stream`` and ``ecc_stream_prefetch`` pass (seeds of ``dv/tests/top.list``).
