@@ -407,23 +407,21 @@ What was run
   ``nj_stream_cfg``; ``dv/unit/stream_sensor_node`` was not run (its build did not finish on
   the shared machine).
 * The designer's indirect bench at edge_main (``dv/unit/stream_gather_scatter``, final RTL;
-  its sensor_node twin was not run): two units with their port muxes on a shared two-port memory; gathers with 8-, 16-
-  and 32-bit indices, shifts, index strides that skip words, a 2-D index walk, the partner
+  its sensor_node twin was not run): two units with their port muxes on a shared two-port
+  memory; gathers with 8-, 16- and 32-bit indices, shifts, index strides that skip words, a 2-D index walk, the partner
   idle and busy; scatters with repeated indices; error elements (index beyond the TCDM,
   shifted index beyond 2^32, uncorrectable index word), a scatter error, configuration
   errors (IDX_SIZE 3, 3-D indirect launch, misaligned index base), a flush during a
   gather. Gather rates at edge_main (every request granted, every element popped at once):
   1.000 element per cycle with 32-bit and with 8-bit indices on the partner's port, 0.671
   and 0.892 on a shared own port (``n / (n + 1)``).
-* Top level, edge_main: ``dot_fp64`` with ``y = x + 32 KiB`` (both arrays in the same bank
-  order; a local copy of the kernel): 0.9964 FPU operations per cycle (0.831 before the
-  slack credit), measured on the first build of this design, before its data side and
-  configuration registers moved into their own modules (same behaviour). The other
-  edge_main top-level tests (``dot_fp64``, ``axpy``, ``gemm``, ``relu``, ``conv2d``, the
-  fence, abort and ECC stream tests) were not run on the final RTL: its cluster build did
-  not finish on the shared machine in the time available. sensor_node (final RTL): ``dot_fp64`` 0.746 (0.498 before; 0.663 with the same-bank
-  layout), ``axpy`` 0.283, ``gemm``
-  0.681, ``relu`` 0.282, ``conv2d`` 0.615; ``stream_fence``, ``stream_nofence``,
+* Top level, edge_main (seeds of ``dv/tests/top.list``): ``dot_fp64`` 0.9964 FPU operations
+  per cycle, and 0.9964 with ``y = x + 32 KiB`` (both arrays in the same bank order; a
+  local copy of the kernel; 0.831 before the slack credit), ``axpy`` 0.9588 (534 cycles;
+  0.56 before the 8-slot write FIFO), ``gemm`` 0.9566, ``relu`` 0.9588, ``conv2d`` 0.8903;
+  ``stream_fence``, ``stream_nofence``, ``frep_abort_stream`` and ``ecc_stream_prefetch``
+  pass. sensor_node (final RTL): ``dot_fp64`` 0.746 (0.498 before; 0.663 with the same-bank
+  layout), ``axpy`` 0.283, ``gemm`` 0.681, ``relu`` 0.282, ``conv2d`` 0.615; ``stream_fence``, ``stream_nofence``,
   ``frep_abort_stream`` and ``ecc_stream_prefetch`` pass (seeds of ``dv/tests/top.list``).
 * Synthesis of ``nj_stream`` as a partition (``syn/part/partition.sdc``: inputs at 30 %,
   outputs due 30 % before the edge, ASAP7 slow corner, before placement): edge_main 15,466
