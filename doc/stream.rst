@@ -409,8 +409,8 @@ What was run
 * The designer's indirect bench at edge_main (``dv/unit/stream_gather_scatter``, final RTL;
   its sensor_node twin was not run): two units with their port muxes on a shared two-port
   memory; gathers with 8-, 16- and 32-bit indices, shifts, index strides that skip words,
-  a 2-D index walk, the partner idle and busy; scatters with repeated indices; error elements (index beyond the TCDM,
-  shifted index beyond 2^32, uncorrectable index word), a scatter error, configuration
+  a 2-D index walk, the partner idle and busy; scatters with repeated indices; error
+  elements (index beyond the TCDM, shifted index beyond 2^32, uncorrectable index word), a scatter error, configuration
   errors (IDX_SIZE 3, 3-D indirect launch, misaligned index base), a flush during a
   gather. Gather rates at edge_main (every request granted, every element popped at once):
   1.000 element per cycle with 32-bit and with 8-bit indices on the partner's port, 0.671
@@ -422,7 +422,8 @@ What was run
   ``stream_fence``, ``stream_nofence``, ``frep_abort_stream`` and ``ecc_stream_prefetch``
   pass. sensor_node (final RTL): ``dot_fp64`` 0.746 (0.498 before; 0.663 with the same-bank
   layout), ``axpy`` 0.283, ``gemm`` 0.681, ``relu`` 0.282, ``conv2d`` 0.615;
-  ``stream_fence``, ``stream_nofence``, ``frep_abort_stream`` and ``ecc_stream_prefetch`` pass (seeds of ``dv/tests/top.list``).
+  ``stream_fence``, ``stream_nofence``, ``frep_abort_stream`` and ``ecc_stream_prefetch``
+  pass (seeds of ``dv/tests/top.list``).
 * Synthesis of ``nj_stream`` as a partition (``syn/part/partition.sdc``: inputs at 30 %,
   outputs due 30 % before the edge, ASAP7 slow corner, before placement): edge_main 15,466
   cells, worst setup slack +199 ps (``rd_pop_i`` into the address generator's counters);
