@@ -410,9 +410,9 @@ What was run
   its sensor_node twin was not run): two units with their port muxes on a shared two-port
   memory; gathers with 8-, 16- and 32-bit indices, shifts, index strides that skip words,
   a 2-D index walk, the partner idle and busy; scatters with repeated indices; error
-  elements (index beyond the TCDM, shifted index beyond 2^32, uncorrectable index word), a scatter error, configuration
-  errors (IDX_SIZE 3, 3-D indirect launch, misaligned index base), a flush during a
-  gather. Gather rates at edge_main (every request granted, every element popped at once):
+  elements (index beyond the TCDM, shifted index beyond 2^32, uncorrectable index word),
+  a scatter error, configuration errors (IDX_SIZE 3, 3-D indirect launch, misaligned index
+  base), a flush during a gather. Gather rates at edge_main (every request granted, every element popped at once):
   1.000 element per cycle with 32-bit and with 8-bit indices on the partner's port, 0.671
   and 0.892 on a shared own port (``n / (n + 1)``).
 * Top level, edge_main (seeds of ``dv/tests/top.list``): ``dot_fp64`` 0.9964 FPU operations
