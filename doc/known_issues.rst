@@ -102,8 +102,6 @@ Departures and limitations of built units
 * Indirect streams are exercised by the designer's bench (``dv/unit/stream_gather_scatter``
   and its sensor_node twin); their top-level kernels and the model's indirect mode come with
   the stream bench written from the stream chapter, not yet run against this RTL.
-* Stream units, not run on the final RTL (their builds did not finish on the shared
-  machine): the sensor_node stream unit bench and the indirect bench's sensor_node twin.
 * FP subsystem: source fields naming the same stream take one element per cycle, so an
   addition with both operands from one stream takes two cycles; ``fft`` at edge_main, whose
   butterflies read both inputs from stream 0, reaches 0.45 FPU operations per cycle.

@@ -401,18 +401,20 @@ What was run
 
 * Lint (Verilator ``-Wall``, slang) and Yosys elaboration of the cluster at both
   configurations.
-* The stream unit bench at edge_main (``dv/unit/stream``, final RTL, all ten tests pass):
-  affine jobs, shadow, errors, status, random jobs, reset under traffic, rates (one element
-  per cycle, one write element per cycle).
-* The designer's indirect bench at edge_main (``dv/unit/stream_gather_scatter``, final RTL;
-  its sensor_node twin was not run): two units with their port muxes on a shared two-port
+* The stream unit bench (``dv/unit/stream``, ``dv/unit/stream_sensor_node``, final RTL, all
+  tests pass): affine jobs, shadow, errors, status, random jobs, reset under traffic, rates
+  (edge_main one element per cycle, one write element per cycle; sensor_node 0.750 and
+  0.667).
+* The designer's indirect bench (``dv/unit/stream_gather_scatter`` and its sensor_node
+  twin, final RTL, all tests pass): two units with their port muxes on a shared two-port
   memory; gathers with 8-, 16- and 32-bit indices, shifts, index strides that skip words,
   a 2-D index walk, the partner idle and busy; scatters with repeated indices; error
   elements (index beyond the TCDM, shifted index beyond 2^32, uncorrectable index word),
   a scatter error, configuration errors (IDX_SIZE 3, 3-D indirect launch, misaligned index
   base), a flush during a gather. Gather rates at edge_main (every request granted, every
   element popped at once): 1.000 element per cycle with 32-bit and with 8-bit indices on
-  the partner's port, 0.671 and 0.892 on a shared own port (``n / (n + 1)``).
+  the partner's port, 0.671 and 0.892 on a shared own port (``n / (n + 1)``); sensor_node
+  0.668 (32-bit, two index credits) and 0.751 (8-bit), 0.668 and 0.728 shared.
 * Top level, edge_main (seeds of ``dv/tests/top.list``): ``dot_fp64`` 0.9964 FPU operations
   per cycle, and 0.9964 with ``y = x + 32 KiB`` (both arrays in the same bank order; a
   local copy of the kernel; 0.831 before the slack credit), ``axpy`` 0.9588 (534 cycles;
