@@ -64,15 +64,10 @@ Departures and limitations of built units
   multiply-add changes its ``funct5`` field (bits [31:27]), as the ISA chapter's rule
   applies to the bits; the model does the same. Software sets that bit only for bodies of
   fused multiply-adds.
-* Streams: two read streams whose element ``i`` lies in the same bank (``y = x + 32 KiB``)
-  conflict again and again: with FREP, ``dot_fp64`` measured 819 conflict cycles over 4096
-  elements (0.831 FPU operations per cycle, against 0.996 with ``y`` one bank further).
-  Both streams are popped by the same instruction, so a conflict does not leave them one
-  word apart as the architecture's performance budget assumes. The dot-product kernels
-  place ``y`` one bank after ``x``.
-* sensor_node: a 2-deep stream FIFO covers half of the four-cycle TCDM round trip, so one
-  stream sustains one element every two cycles (``dot_fp64`` at sensor_node: 0.498 FPU
-  operations per cycle).
+* sensor_node: the 2-deep stream FIFOs and the response input register give three read
+  credits over the four-cycle TCDM round trip, so one read stream sustains 0.75 elements per
+  cycle (``dot_fp64`` at sensor_node: 0.746 FPU operations per cycle; 0.663 with ``y`` in
+  the same bank order as ``x``, where three credits leave no slack to absorb conflicts).
 * The ECC and MBIST tests (``ecc_inject_selftest``, ``ecc_inject_ctrl``,
   ``ecc_stream_prefetch``, ``ecc_scrub_repair``, ``mbist_march``) pass in lock step only:
   the model follows the injection registers (it marks a word written under an armed mask of
@@ -100,13 +95,17 @@ Departures and limitations of built units
   words can wait a few cycles longer than needed (ordering is never violated).
 * Timing figures are from synthesis only (ideal clocks, no wires) but for the one TCDM bank
   layout that reached global route (README).
-* Stream units: a write stream's FIFO slot is reserved when the producing instruction
-  issues and freed when the element leaves for memory about seven cycles later, so a write
-  stream sustains about ``StreamFifoDepth`` / 7 elements per cycle: ``axpy`` reaches 0.56
-  FPU operations per cycle at edge_main (915 cycles for 512 elements; ``relu`` spreads its
-  results over two write streams and reaches 0.96), ``relu`` 0.28 at sensor_node.
-* Stream units at sensor_node: the 2-entry FIFOs deliver one element every two cycles per
-  stream, so ``gemm`` (0.49) and ``conv2d`` (0.45) stay near half the FPU's rate there.
+* Stream units at sensor_node: a write stream's slot is held from issue until the element
+  leaves for memory, about seven cycles, and the 2 write slots the configuration fixes give
+  about 2/7 of an element per cycle: ``axpy`` 0.283 and ``relu`` 0.282 FPU operations per
+  cycle. The read credits bound ``gemm`` to 0.681 and ``conv2d`` to 0.615.
+* Indirect streams: a job that follows an indirect job starts two to three cycles after the
+  indirect job's last element entered the request register (the element pipeline must be
+  empty before the job parameters change); at sensor_node two index credits bound a gather
+  with 32-bit indices to about 0.67 elements per cycle.
+* Indirect streams are exercised by the designer's bench (``dv/unit/stream_gather_scatter``
+  and its sensor_node twin); their top-level kernels and the model's indirect mode come with
+  the stream bench written from the stream chapter, not yet run against this RTL.
 * FP subsystem: source fields naming the same stream take one element per cycle, so an
   addition with both operands from one stream takes two cycles; ``fft`` at edge_main, whose
   butterflies read both inputs from stream 0, reaches 0.45 FPU operations per cycle.
@@ -145,11 +144,10 @@ Missed targets
   over two, not measured.
 * Clock at the cluster level: the whole sensor_node cluster (``make synth CFG=sensor_node``)
   misses 2.0 ns by 767 ps, on the same FP subsystem paths; there the TCDM response arrives
-  after the bank's correction and the crossbar's response mux, and the FP subsystem (and,
-  by up to a few tens of picoseconds, the stream units) uses it in the same cycle instead of
-  taking it into an input register first, as the interfaces chapter requires. The FP LSU
-  now registers the response (write-back, bypass, pending-bit clear and load-error abort
-  start from its input register); the stream units do not yet. Not re-run.
+  after the bank's correction and the crossbar's response mux, and the FP subsystem used it
+  in the same cycle instead of taking it into an input register first, as the interfaces
+  chapter requires. The FP LSU and the stream units now register the response; the whole
+  cluster is not re-synthesized with both fixes.
 * Wake latency from a clock-gated WFI on the first wake after a program start: 24 cycles to
   the handler's first instruction (``wake_latency``, edge_main seed 55 and sensor_node seed
   56; 26 before the fetch forwards a response in its arrival cycle), whose fetch misses the
