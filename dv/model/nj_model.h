@@ -39,6 +39,9 @@ struct Cfg {
   unsigned dma_lanes;
   unsigned dma_max_reads;
   unsigned dma_max_writes;
+  // Index sizes an indirect stream supports: bit k for 8 << k bits (both shipped
+  // configurations support 8, 16 and 32 bits).
+  unsigned stream_idx_sizes = 0x7;
   static Cfg select(unsigned sel);  // 0 edge_main, 1 sensor_node
 };
 
@@ -244,6 +247,9 @@ class Dma {
 };
 
 // One stream unit (stream chapter): configuration registers, a running and a shadow job.
+// An affine job's element is at base + sum(i[d] * stride[d]). An indirect job (idx_cfg
+// INDIRECT set at the launch, 1-D or 2-D) walks an index array that way and its element is
+// at data_base + (index << SHIFT), the index read from the TCDM when the element is used.
 class Stream {
  public:
   struct Job {
@@ -256,20 +262,45 @@ class Stream {
     uint32_t idx[4] = {};
     uint32_t rep = 0;
     bool err = false;
+    bool launch_err = false;  // configuration error found at the launch: element 0 is bad
+    bool indirect = false;
+    unsigned idx_bytes = 0;  // 1, 2 or 4
+    unsigned shift = 0;
+    uint32_t data_base = 0;
   };
+  // One element of the running job as the FP subsystem sees it.
+  struct Elem {
+    uint32_t addr = 0;  // data byte address
+    bool write = false;
+    bool first = false;  // first delivery of the element (of its repeat + 1)
+    bool err = false;    // error element: a gather pop aborts, a scatter writes nothing
+  };
+  // idx_cfg fields (register 10).
+  static constexpr uint32_t kIdxSizeMask = 0x3u;
+  static constexpr unsigned kIdxShiftLsb = 4;
+  static constexpr uint32_t kIdxShiftMask = 0x7u;
+  static constexpr uint32_t kIdxIndirect = 1u << 8;
+  static constexpr uint32_t kIdxCfgMask = 0x173u;
   Stream(const Cfg &cfg, unsigned index) : cfg_(cfg), index_(index) {}
   uint32_t cfg_read(unsigned reg) const;
   // Returns false when the launch must wait (shadow job full).
   bool cfg_write(unsigned reg, uint32_t value);
-  // Next element address of the running job; false when there is none.
+  // Current element of the running job; false when there is none. Checks the addresses
+  // (configuration errors end a read job at the failing element and make a write job
+  // discard the rest) and reads the index of an indirect job from mem.
+  bool next_elem(const Memory &mem, Elem &e);
+  // Next element address of the running job (affine view, no checks); false when none.
   bool next_addr(uint32_t &addr, bool &write, bool &first_of_repeat);
   void advance();
+  // A scatter element was not written (error element or error response): ERROR.
+  void note_write_error() { error_ = true; }
   void discard() { jobs_.clear(); }
   bool lockstep = false;  // never refuse a launch: the model consumes jobs architecturally
   bool idle() const { return jobs_.empty(); }
   uint64_t read_buffer = 0;  // element delivered for repeats
 
  private:
+  uint32_t walk_addr(const Job &j) const;
   Cfg cfg_;
   unsigned index_;
   uint32_t repeat_ = 0;
@@ -277,6 +308,8 @@ class Stream {
   int32_t stride_[4] = {};
   uint32_t last_rptr_[4] = {};
   uint32_t last_wptr_[4] = {};
+  uint32_t idx_cfg_ = 0;
+  uint32_t data_base_ = 0;
   bool done_ = false;
   bool error_ = false;
   std::deque<Job> jobs_;

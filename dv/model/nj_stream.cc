@@ -1,7 +1,21 @@
-// Stream unit (ISA chapter, stream register indices): configuration registers, a running
-// job and one shadow job. Element address = base + sum(i[d] * stride[d]) with dimension 0
-// innermost; each element is delivered repeat + 1 times. The model moves one element per
-// FP operand access (architectural order), not ahead of use like the design's prefetch.
+// Stream unit (stream chapter): configuration registers, a running job and one shadow job.
+// Affine element address = base + sum(i[d] * stride[d]) with dimension 0 innermost; each
+// element is delivered repeat + 1 times. Indirect jobs (idx_cfg INDIRECT at the launch, 1-D
+// or 2-D) walk an index array of 8-, 16- or 32-bit unsigned indices with the same
+// generator; their element is at data_base + (index << SHIFT). The model moves one element
+// per FP operand access (architectural order), not ahead of use like the design's prefetch,
+// so it reads an index when its element is used: software does not rewrite an index array
+// while a job walks it.
+//
+// Errors, in the order the design meets them for one element:
+//   configuration error (element or index address outside the TCDM or misaligned, a bad
+//     index size, an indirect launch with more than two dimensions): a read job delivers
+//     one error element and ends; a write job writes nothing more and discards the rest of
+//     its elements as they are pushed;
+//   error element (indirect: uncorrectable index word, data address outside the TCDM or not
+//     aligned to Flen/8, the address computed without wrap at 2^32): a gather delivers an
+//     error entry, a scatter writes nothing (ERROR, the write-error pulse), and the job
+//     goes on with the next element.
 #include "nj_model.h"
 
 namespace nj {
@@ -19,6 +33,8 @@ uint32_t Stream::cfg_read(unsigned reg) const {
   if (reg == 1) return repeat_;
   if (reg >= 2 && reg < 6) return (reg - 2 < dims) ? bound_[reg - 2] : 0;
   if (reg >= 6 && reg < 10) return (reg - 6 < dims) ? static_cast<uint32_t>(stride_[reg - 6]) : 0;
+  if (reg == 10) return idx_cfg_;
+  if (reg == 11) return data_base_;
   if (reg >= 24 && reg < 28) return (reg - 24 < dims) ? last_rptr_[reg - 24] : 0;
   if (reg >= 28 && reg < 32) return (reg - 28 < dims) ? last_wptr_[reg - 28] : 0;
   return 0;
@@ -42,6 +58,14 @@ bool Stream::cfg_write(unsigned reg, uint32_t v) {
     if (reg - 6 < dims) stride_[reg - 6] = static_cast<int32_t>(v);
     return true;
   }
+  if (reg == 10) {
+    idx_cfg_ = v & kIdxCfgMask;
+    return true;
+  }
+  if (reg == 11) {
+    data_base_ = v;
+    return true;
+  }
   if (reg >= 24 && reg < 32) {
     const bool write = reg >= 28;
     const unsigned d = (reg - 24) % 4;
@@ -51,24 +75,75 @@ bool Stream::cfg_write(unsigned reg, uint32_t v) {
     j.write = write;
     j.dims = d + 1;
     j.base = v;
-    j.repeat = repeat_;
+    j.repeat = write ? 0 : repeat_;  // write jobs ignore repeat
     for (unsigned k = 0; k < 4; k++) {
       j.bound[k] = (k < j.dims) ? bound_[k] : 0;
       j.stride[k] = (k < j.dims) ? stride_[k] : 0;
     }
-    const uint32_t esize = cfg_.flen / 8;
-    bool bad = (v % esize) != 0;
-    for (unsigned k = 0; k < j.dims; k++) {
-      if (static_cast<uint32_t>(j.stride[k]) % esize != 0) bad = true;
+    if (idx_cfg_ & kIdxIndirect) {
+      const unsigned size = idx_cfg_ & kIdxSizeMask;
+      j.indirect = true;
+      j.idx_bytes = 1u << size;
+      j.shift = (idx_cfg_ >> kIdxShiftLsb) & kIdxShiftMask;
+      j.data_base = data_base_;
+      // A reserved or unsupported index size, or more than two dimensions: nothing is
+      // accessed (a read job delivers one error element).
+      if (size == 3 || !((cfg_.stream_idx_sizes >> size) & 1u) || j.dims > 2) {
+        j.launch_err = true;
+      }
     }
     if (write) last_wptr_[d] = v; else last_rptr_[d] = v;
     done_ = false;
-    if (bad) {
-      error_ = true;
-      return true;
-    }
     jobs_.push_back(j);
     return true;
+  }
+  return true;
+}
+
+uint32_t Stream::walk_addr(const Job &j) const {
+  int64_t a = j.base;
+  for (unsigned k = 0; k < j.dims; k++) a += static_cast<int64_t>(j.idx[k]) * j.stride[k];
+  return static_cast<uint32_t>(a);
+}
+
+bool Stream::next_elem(const Memory &mem, Elem &e) {
+  if (jobs_.empty()) return false;
+  Job &j = jobs_.front();
+  const unsigned esize = cfg_.flen / 8;
+  e = Elem();
+  e.write = j.write;
+  e.first = (j.rep == 0);
+  if (j.err) {  // a write job past its configuration error: the rest is discarded
+    e.err = true;
+    return true;
+  }
+  const uint32_t walk = walk_addr(j);
+  const unsigned align = j.indirect ? j.idx_bytes : esize;
+  if (j.launch_err || !mem.in_tcdm(walk, align) || (walk % align) != 0) {
+    // Configuration error at this element: it is not accessed. A read job ends with this
+    // error element (advance() drops the job); a write job discards the rest.
+    error_ = true;
+    j.err = true;
+    e.addr = walk;
+    e.err = true;
+    return true;
+  }
+  if (!j.indirect) {
+    e.addr = walk;
+    return true;
+  }
+  if (mem.poisoned(walk)) {  // uncorrectable index word: an error element, the job goes on
+    e.err = true;
+    if (j.write) error_ = true;
+    return true;
+  }
+  // The element address is exact (no wrap at 2^32: such a sum is outside the TCDM).
+  const uint64_t index = mem.read_tcdm(walk, j.idx_bytes);
+  const uint64_t exact = static_cast<uint64_t>(j.data_base) + (index << j.shift);
+  e.addr = static_cast<uint32_t>(exact);
+  if ((exact >> 32) != 0 || !mem.in_tcdm(e.addr, esize) || (e.addr % esize) != 0) {
+    e.err = true;
+    if (j.write) error_ = true;
   }
   return true;
 }
@@ -76,9 +151,7 @@ bool Stream::cfg_write(unsigned reg, uint32_t v) {
 bool Stream::next_addr(uint32_t &addr, bool &write, bool &first_of_repeat) {
   if (jobs_.empty()) return false;
   const Job &j = jobs_.front();
-  int64_t a = j.base;
-  for (unsigned k = 0; k < j.dims; k++) a += static_cast<int64_t>(j.idx[k]) * j.stride[k];
-  addr = static_cast<uint32_t>(a);
+  addr = walk_addr(j);
   write = j.write;
   first_of_repeat = (j.rep == 0);
   return true;
@@ -87,18 +160,27 @@ bool Stream::next_addr(uint32_t &addr, bool &write, bool &first_of_repeat) {
 void Stream::advance() {
   if (jobs_.empty()) return;
   Job &j = jobs_.front();
-  if (j.rep < j.repeat) {
+  bool last = false;
+  if (j.err && !j.write) {
+    // A read job that met a configuration error ends after its error element (the entry is
+    // delivered once; popping it aborts, so its repeats are never asked for).
+    last = true;
+  } else if (j.rep < j.repeat) {
     j.rep++;
     return;
-  }
-  j.rep = 0;
-  for (unsigned k = 0; k < j.dims; k++) {
-    if (j.idx[k] < j.bound[k]) {
-      j.idx[k]++;
-      return;
+  } else {
+    j.rep = 0;
+    last = true;
+    for (unsigned k = 0; k < j.dims; k++) {
+      if (j.idx[k] < j.bound[k]) {
+        j.idx[k]++;
+        last = false;
+        break;
+      }
+      j.idx[k] = 0;
     }
-    j.idx[k] = 0;
   }
+  if (!last) return;
   jobs_.pop_front();
   if (jobs_.empty()) done_ = true;
 }
