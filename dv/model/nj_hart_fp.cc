@@ -133,22 +133,22 @@ bool Hart::is_frep_body_legal(uint32_t insn) const {
 uint64_t Hart::fp_src(unsigned r, bool &err) {
   if ((ssr_ & 1u) && r < streams_.size()) {
     Stream &s = *streams_[r];
-    uint32_t addr = 0;
-    bool write = false, first = false;
-    if (!s.next_addr(addr, write, first) || write) {
+    Stream::Elem e;
+    if (!s.next_elem(cl_.mem(), e) || e.write) {
       err = true;
       return 0;
     }
     stream_accesses++;
-    if (first && cl_.mem().poisoned(addr)) {
-      // Uncorrectable element: the consuming instruction does not execute (abort).
+    if (e.err || (e.first && cl_.mem().poisoned(e.addr))) {
+      // Error element or uncorrectable element: the consuming instruction does not execute
+      // (abort).
       err = true;
       s.advance();
       return 0;
     }
-    if (first) {
+    if (e.first) {
       const unsigned esize = cl_.cfg().flen / 8;
-      uint64_t v = cl_.mem().in_tcdm(addr, esize) ? cl_.mem().read_tcdm(addr, esize) : 0;
+      uint64_t v = cl_.mem().read_tcdm(e.addr, esize);
       if (esize == 4) v = box_s(static_cast<uint32_t>(v));
       s.read_buffer = v;
     }
@@ -163,13 +163,13 @@ void Hart::fp_dst(unsigned r, uint64_t v, Step &st) {
   fp_dirty();
   if ((ssr_ & 1u) && r < streams_.size()) {
     Stream &s = *streams_[r];
-    uint32_t addr = 0;
-    bool write = false, first = false;
-    if (s.next_addr(addr, write, first) && write) {
+    Stream::Elem e;
+    if (s.next_elem(cl_.mem(), e) && e.write) {
       stream_accesses++;
       const unsigned esize = cl_.cfg().flen / 8;
-      if (cl_.mem().in_tcdm(addr, esize)) cl_.mem().write_tcdm(addr, esize, v);
-      unfenced_stream_words_.insert(addr >> 3);
+      // An error element writes nothing (ERROR, the FP subsystem's sticky bus error).
+      if (e.err || !cl_.mem().write_tcdm(e.addr, esize, v)) s.note_write_error();
+      if (!e.err) unfenced_stream_words_.insert(e.addr >> 3);
       s.advance();
     }
     return;
