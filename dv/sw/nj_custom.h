@@ -19,6 +19,8 @@
 #define NJ_SCFG_REPEAT 1
 #define NJ_SCFG_BOUND(d) (2 + (d))
 #define NJ_SCFG_STRIDE(d) (6 + (d))
+#define NJ_SCFG_IDX_CFG 10
+#define NJ_SCFG_DATA_BASE 11
 #define NJ_SCFG_RPTR(d) (24 + (d))
 #define NJ_SCFG_WPTR(d) (28 + (d))
 
@@ -26,6 +28,17 @@
 #define NJ_SCFG_STATUS_SHADOW_FULL 0x2
 #define NJ_SCFG_STATUS_DONE 0x4
 #define NJ_SCFG_STATUS_ERROR 0x8
+
+/* idx_cfg (register 10): index size, shift and the indirect-mode bit. A launch (rptr[d] or
+ * wptr[d], d = 0 or 1) while INDIRECT is set starts an indirect job: the launch value is
+ * the byte base of the index array, bound and stride walk it, and element k is at
+ * data_base + (index[k] << SHIFT). */
+#define NJ_IDX_SIZE_8 0
+#define NJ_IDX_SIZE_16 1
+#define NJ_IDX_SIZE_32 2
+#define NJ_IDX_CFG_SHIFT(s) (((s) & 0x7) << 4)
+#define NJ_IDX_CFG_INDIRECT 0x100
+#define NJ_IDX_CFG(size, shift) (NJ_IDX_CFG_INDIRECT | NJ_IDX_CFG_SHIFT(shift) | ((size) & 0x3))
 
 /* Configuration address in rs2: [4:0] register index, [6:5] stream unit. */
 #define NJ_SCFG_ADDR(stream, reg) ((((stream) & 0x3) << 5) | ((reg) & 0x1f))
@@ -145,6 +158,16 @@ static inline uint32_t nj_scfgr(uint32_t addr) {
   __asm__ volatile(".insn r 0x2b, 0, 0, %0, x0, %1" : "=r"(value) : "r"(addr) : "memory");
   return value;
 }
+
+/* Indirect mode for the next launches of stream s: idx_cfg = NJ_IDX_CFG(size, shift) and
+ * the data array's base; nj_stream_affine(s) makes the next launches affine again. Jobs copy
+ * both registers at their launch. */
+static inline void nj_stream_indirect(unsigned s, uint32_t idx_cfg, uintptr_t data_base) {
+  nj_scfgw((uint32_t)data_base, NJ_SCFG_ADDR(s, NJ_SCFG_DATA_BASE));
+  nj_scfgw(idx_cfg, NJ_SCFG_ADDR(s, NJ_SCFG_IDX_CFG));
+}
+
+static inline void nj_stream_affine(unsigned s) { nj_scfgw(0, NJ_SCFG_ADDR(s, NJ_SCFG_IDX_CFG)); }
 
 /* Stream semantics on ft0 .. ft<NumStreams-1> (CSR nj_ssr). The compiler must not keep
  * values in those registers while streams are enabled: enable, use and disable streams
