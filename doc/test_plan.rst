@@ -305,6 +305,50 @@ reads the frozen counters with ``nj_perf_read`` and prints ``PERF <test>_loop_cy
 operation accepted by the FPU in the cycle) of the harts that run the kernel, summed, over
 harts times window cycles.
 
+Sparse kernels (indirect streams)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Written from the stream chapter's indirect mode (``idx_cfg``, ``data_base``; kernel macros
+in ``dv/sw/nj_custom.h``). FP64 at edge_main, FP32 at sensor_node; inputs from NumPy on fixed
+seeds; every result bit for bit against softfloatpy or NumPy (exact operations) and against
+the model (lock step and final memory), the sums also against NumPy within the bound of
+their generator. A missed target fails the design run (the stand-alone model run prints
+the figures only).
+
+======================  ==================================================================
+test                    checks
+======================  ==================================================================
+``spdot``,              sparse vector of 1024 nonzeros times a dense vector (4096 FP64 or
+``spdot_i32``           2048 FP32 elements), 16-bit (``spdot``) or 32-bit indices: stream 0
+                        affine over the values, stream 1 a gather of the dense vector
+                        (SHIFT 3 or 2), one ``frep.o`` of staggered ``fmadd``; at edge_main
+                        stream 2 is free and fetches the index words (partner port). ``PERF
+                        <test>_fpu_ops_per_cycle`` against the target 0.9 at edge_main; at
+                        sensor_node (partner busy) against the index port bound
+                        ``1 - 1/(indices per word)`` (printed, not a target)
+``spmv``                CSR matrix (rows of 0 to 56 nonzeros, about one in five empty) times
+                        a dense vector on every hart, row ranges split by nonzeros; per hart
+                        one affine values job and one gather over 16-bit column indices;
+                        rows alternate between two accumulator sets so a row's reduction
+                        runs behind the next row's ``frep``; empty rows stored by the core.
+                        ``PERF spmv_fpu_utilization`` (counters, as ``gemm``), target 0.75
+                        at edge_main
+``spscatter``           ``d[idx[j]] = alpha v[j]`` through a scatter with 8-bit indices
+                        over a 32 x 32 index matrix walked in two dimensions (column
+                        order), indices repeated (also back to back): the later index wins,
+                        untouched elements keep their value; fence before the check.
+                        ``PERF spscatter_elements_per_cycle``
+``dot_fp64_samebank``   ``dot_fp64`` with ``y = x + 32 KiB`` (sensor_node: ``x + 8 KiB``),
+                        element ``i`` of both streams in one bank; target 0.95 FPU
+                        operations per cycle at edge_main (architecture, performance
+                        budget)
+======================  ==================================================================
+
+Each host check was shown to fail with one broken expected value (stand-alone model runs:
+``spdot`` with the fused result one ulp off, ``spmv`` with one row one ulp off,
+``spscatter`` with the reference computed in reverse index order, so that the earlier
+index wins).
+
 Top-level cover points
 ~~~~~~~~~~~~~~~~~~~~~~
 
@@ -429,6 +473,26 @@ Tests: ``stream_affine_random`` (random shapes against the model's address gener
 
 Cover points: ``stream.dims_each``, ``stream.repeat``, ``stream.fifo_full``,
 ``stream.shadow_full_launch``, ``stream.err_discarded``, ``stream.err_popped``.
+
+Indirect mode (stream chapter, indirect mode): gather and scatter, index sizes 8, 16 and 32
+bits, SHIFT 0 to 7, element address without wrap, 1-D and 2-D index walks, one fetch per
+index word along the walk, index fetches through the partner's port while it is free and
+through the own port otherwise, error elements (out of range, misaligned, uncorrectable
+index word) raised only when popped, configuration errors, flush and reset with index
+fetches in flight. Bench ``dv/unit/stream_indirect`` (and ``stream_indirect_sensor_node``):
+the core complex's stream ring (every unit and port mux) on a banked TCDM model with random
+grants and the fixed response latency, every request of every port checked against the
+bench's reference of the chapter (the unit that must make it, its order, and for index
+fetches the port), every pop and write against the reference's data. Tests
+``sidx_widths`` (every size and SHIFT, 1-D and 2-D walks, repeat, repeated scatter
+indices, index arrays starting anywhere in a word), ``sidx_partner`` (partner free, busy,
+and busy from the middle of a gather; ``PERF sidx_<cfg>_gather_i<bits>_partner_free`` and
+``_partner_busy`` against the chapter's rates), ``sidx_conflicts`` (all units at once,
+random grants, bank conflicts on index and data words, pops and pushes with random gaps),
+``sidx_errors`` (error elements popped and never popped, scatter error elements with
+``wr_err_o``, configuration errors, register read-back), ``sidx_flush``, ``sidx_reset``,
+``sidx_random_s7``/``s8`` (random gathers, scatters and affine reads on every unit). Top
+level: ``spdot``, ``spdot_i32``, ``spmv``, ``spscatter``, ``dot_fp64_samebank``.
 
 TCDM (``rtl/tcdm``)
 ~~~~~~~~~~~~~~~~~~~
