@@ -103,6 +103,14 @@ Departures and limitations of built units
   results over two write streams and reaches 0.96), ``relu`` 0.28 at sensor_node.
 * Stream units at sensor_node: the 2-entry FIFOs deliver one element every two cycles per
   stream, so ``gemm`` (0.49) and ``conv2d`` (0.45) stay near half the FPU's rate there.
+* Indirect streams at sensor_node (bench ``stream_indirect_sensor_node``): the stream
+  checker ``a_inreg_keep_full`` (``nj_stream_rdata_checker``) fails in ``sidx_sn_conflicts``
+  and ``sidx_sn_random_s27``/``s28`` (random grants, pop gaps; reproduce with ``+test=conflicts
+  +seed=23``); the element checks had not failed before it. Not yet resolved (RTL or checker).
+  The same tests pass at edge_main.
+* Indirect streams at sensor_node: a gather with 16-bit indices and a free partner runs at
+  0.668 elements per cycle (``sidx_sn_partner``), below the 0.75 of the stream chapter's data
+  credits; 8-bit indices reach 0.749.
 * FP subsystem: source fields naming the same stream take one element per cycle, so an
   addition with both operands from one stream takes two cycles; ``fft`` at edge_main, whose
   butterflies read both inputs from stream 0, reaches 0.45 FPU operations per cycle.
