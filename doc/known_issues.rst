@@ -108,13 +108,15 @@ Departures and limitations of built units
   and ``sidx_sn_random_s27``/``s28`` (random grants, pop gaps; reproduce with ``+test=conflicts
   +seed=23``); the element checks had not failed before it. Not yet resolved (RTL or checker).
   The same tests pass at edge_main.
-* Sparse kernels ``spdot``, ``spdot_i32``, ``spmv``, ``spscatter`` and
-  ``dot_fp64_samebank``: run and checked on the stand-alone model at both configurations;
-  their simulations with the indirect-stream RTL were not completed in this release's run
-  (cluster build time), so their figures against the targets (0.9, 0.75, 0.95) are still
-  to be measured. ``dot_fp64_samebank`` on the RTL before the read-path slack measured
-  0.8308 FPU operations per cycle (4096 FMAs in 4930 cycles, 819 bank conflicts), with the
-  result bit for bit correct.
+* ``spmv`` at edge_main misses its target: aggregate FPU utilization 0.426 (1585 cycles,
+  target 0.75), results bit for bit correct. Per row the integer core issues about 20
+  instructions (row bounds, branch, ``frep``, reduction, store) while the FPU runs the row's
+  nonzeros (22 on average), so the harts are bound by issue (about 70 stream-stall cycles
+  per hart); the kernel needs more rows per ``frep`` or fewer instructions per row.
+* Sparse kernels at sensor_node: ``spdot``, ``spdot_i32`` and ``spmv`` stop at the stream
+  checker ``a_inreg_keep_full`` of the gather stream (the failure of the bench's
+  ``sidx_sn_conflicts`` below); they pass on the stand-alone model. ``spscatter`` (0.28
+  elements per cycle) and ``dot_fp64_samebank`` (0.663 FPU operations per cycle) pass.
 * Indirect streams at sensor_node: a gather with 16-bit indices and a free partner runs at
   0.668 elements per cycle (``sidx_sn_partner``), below the 0.75 of the stream chapter's data
   credits; 8-bit indices reach 0.749.
