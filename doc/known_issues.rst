@@ -103,9 +103,23 @@ Departures and limitations of built units
   indirect job's last element entered the request register (the element pipeline must be
   empty before the job parameters change); at sensor_node two index credits bound a gather
   with 32-bit indices to about 0.67 elements per cycle.
-* Indirect streams are exercised by the designer's bench (``dv/unit/stream_gather_scatter``
-  and its sensor_node twin); their top-level kernels and the model's indirect mode come with
-  the stream bench written from the stream chapter, not yet run against this RTL.
+* Indirect streams at sensor_node (bench ``stream_indirect_sensor_node``): the stream
+  checker ``a_inreg_keep_full`` (``nj_stream_rdata_checker``) fails in ``sidx_sn_conflicts``
+  and ``sidx_sn_random_s27``/``s28`` (random grants, pop gaps; reproduce with ``+test=conflicts
+  +seed=23``); the element checks had not failed before it. Not yet resolved (RTL or checker).
+  The same tests pass at edge_main.
+* ``spmv`` at edge_main misses its target: aggregate FPU utilization 0.426 (1585 cycles,
+  target 0.75), results bit for bit correct. Per row the integer core issues about 20
+  instructions (row bounds, branch, ``frep``, reduction, store) while the FPU runs the row's
+  nonzeros (22 on average), so the harts are bound by issue (about 70 stream-stall cycles
+  per hart); the kernel needs more rows per ``frep`` or fewer instructions per row.
+* Sparse kernels at sensor_node: ``spdot``, ``spdot_i32`` and ``spmv`` stop at the stream
+  checker ``a_inreg_keep_full`` of the gather stream (the failure of the bench's
+  ``sidx_sn_conflicts`` below); they pass on the stand-alone model. ``spscatter`` (0.28
+  elements per cycle) and ``dot_fp64_samebank`` (0.663 FPU operations per cycle) pass.
+* Indirect streams at sensor_node: a gather with 16-bit indices and a free partner runs at
+  0.668 elements per cycle (``sidx_sn_partner``), below the 0.75 of the stream chapter's data
+  credits; 8-bit indices reach 0.749.
 * FP subsystem: source fields naming the same stream take one element per cycle, so an
   addition with both operands from one stream takes two cycles; ``fft`` at edge_main, whose
   butterflies read both inputs from stream 0, reaches 0.45 FPU operations per cycle.
