@@ -1,11 +1,12 @@
 // nj_stream_rdata: data side of a stream unit: response input register, data FIFO, read
 // credits, write reservations.
 //
-// Every response on the unit's own port (data or index word) is taken into rsp_q straight
-// from the port with only its load enable (from the grant record, a register), so the
-// crossbar's response mux ends at a flop; index words leave to the element pipeline in the
-// next cycle (idx_valid_o), read data enter the FIFO then. rsp_q is the FIFO's tail entry:
-// the head while the FIFO is empty (pop in t + 3 for a grant in t), so StreamFifoDepth + 1
+// Every response on the unit's own port is taken into an input register straight from the
+// port with only its load enable (from the grant record, a register), so the crossbar's
+// response mux ends at a flop: read data into rsp_q, index words into idx_data_q (their own
+// register: index credits are separate, so an index word may arrive while rsp_q is held),
+// which leave to the element pipeline in the next cycle (idx_valid_o). rsp_q is the FIFO's
+// tail entry: the head while the FIFO is empty (pop in t + 3 for a grant in t), so StreamFifoDepth + 1
 // read credits (u_rd_credit) give one cycle of slack beyond the four-cycle round trip. The
 // FIFO holds max(StreamFifoDepth, StreamWrFifoDepth) entries, used by one direction at a
 // time: write slots are reserved at issue (wr_reserve_i), filled at write-back (wr_push_i)
@@ -54,7 +55,6 @@ module nj_stream_rdata #(
   localparam logic Flen64 = (Cfg.Flen == 64);
 
   typedef struct packed {
-    logic        idx;  // index word (else read data)
     logic        half;
     logic [7:0]  rep;
     logic [63:0] data;
@@ -62,6 +62,10 @@ module nj_stream_rdata #(
   } rsp_reg_t;
 
   logic                 rsp_take;
+  logic                 idx_take;
+  logic                 idx_valid_q;
+  logic [63:0]          idx_data_q;
+  logic                 idx_err_q;
   logic                 rsp_valid_q;
   rsp_reg_t             rsp_q;
   logic                 inreg_data;
@@ -97,8 +101,13 @@ module nj_stream_rdata #(
   // -------------------------------------------------------------------------------------
   // Response input register.
   // -------------------------------------------------------------------------------------
-  assign rsp_take = rsp_stage_i.valid && (rsp_stage_i.meta.read || rsp_stage_i.meta.idx) &&
-                    !rsp_stage_i.meta.drop && !flush_i;
+  // Read data and index words have separate input registers: index words have their own
+  // credits, so an index word can arrive while the data input register is held (FIFO full),
+  // and must not overwrite it.
+  assign rsp_take = rsp_stage_i.valid && rsp_stage_i.meta.read && !rsp_stage_i.meta.drop &&
+                    !flush_i;
+  assign idx_take = rsp_stage_i.valid && rsp_stage_i.meta.idx && !rsp_stage_i.meta.drop &&
+                    !flush_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : proc_rsp_ctrl
     if (!rst_ni) begin
@@ -110,7 +119,6 @@ module nj_stream_rdata #(
 
   always_ff @(posedge clk_i) begin : proc_rsp_data
     if (rsp_take) begin
-      rsp_q.idx <= rsp_stage_i.meta.idx;
       rsp_q.half <= rsp_stage_i.meta.half;
       rsp_q.rep <= rsp_stage_i.meta.rep;
       rsp_q.data <= tcdm_rsp_i.rdata;
@@ -118,9 +126,24 @@ module nj_stream_rdata #(
     end
   end
 
-  assign idx_valid_o = rsp_valid_q && rsp_q.idx;
-  assign idx_data_o = rsp_q.data;
-  assign idx_err_o = rsp_q.err;
+  always_ff @(posedge clk_i or negedge rst_ni) begin : proc_idx_ctrl
+    if (!rst_ni) begin
+      idx_valid_q <= 1'b0;
+    end else begin
+      idx_valid_q <= idx_take;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin : proc_idx_data
+    if (idx_take) begin
+      idx_data_q <= tcdm_rsp_i.rdata;
+      idx_err_q <= tcdm_rsp_i.err || rsp_stage_i.meta.bad;
+    end
+  end
+
+  assign idx_valid_o = idx_valid_q;
+  assign idx_data_o = idx_data_q;
+  assign idx_err_o = idx_err_q;
 
   // -------------------------------------------------------------------------------------
   // Data FIFO. The input register is the head while the FIFO is empty and enters the FIFO
@@ -128,7 +151,7 @@ module nj_stream_rdata #(
   // full FIFO keeps it for a cycle (all read credits are then in use, so no response can
   // arrive behind it).
   // -------------------------------------------------------------------------------------
-  assign inreg_data = rsp_valid_q && !rsp_q.idx;
+  assign inreg_data = rsp_valid_q;
   assign inreg_sel = (!Flen64 && rsp_q.half) ? {32'h0, rsp_q.data[63:32]} :
                      (!Flen64) ? {32'h0, rsp_q.data[31:0]} : rsp_q.data;
   assign head_inreg = inreg_data && (fifo_count == '0);
@@ -222,7 +245,7 @@ module nj_stream_rdata #(
       end
       wr_resv_q <= wr_resv_d;
       mode_wr_q <= mode_wr_d;
-      rd_valid_q <= ((fifo_count_d != '0) || (rsp_take && rsp_stage_i.meta.read) || inreg_keep) &&
+      rd_valid_q <= ((fifo_count_d != '0) || rsp_take || inreg_keep) &&
                     !mode_wr_d;
       // Write slots only while no read credit is in use (one direction at a time).
       wr_ready_q <= (rd_credit_used_next == '0) &&
@@ -237,6 +260,6 @@ module nj_stream_rdata #(
   assign wr_ready_o = wr_ready_q;
   assign mode_wr_next_o = mode_wr_d;
   assign pop_err_o = rd_pop_i && head_err;
-  assign held_o = (fifo_count != '0) || rsp_valid_q || (wr_resv_q != '0);
+  assign held_o = (fifo_count != '0) || rsp_valid_q || idx_valid_q || (wr_resv_q != '0);
 
 endmodule
