@@ -9,10 +9,11 @@ mode prove
 abc pdr
 
 [script]
-read_slang -D FORMAL nj_fifo.sv nj_fifo_formal.sv --top nj_fifo_formal -G Depth=4 -G FallThrough=0
+read_slang -D FORMAL nj_fifo.sv nj_fifo_formal_props.sv nj_fifo_formal.sv --top nj_fifo_formal -G Depth=4 -G FallThrough=0
 prep -top nj_fifo_formal
 memory_map
 
 [files]
 rtl/common/nj_fifo.sv
+dv/assert/common/nj_fifo_formal_props.sv
 dv/formal/nj_fifo_formal.sv

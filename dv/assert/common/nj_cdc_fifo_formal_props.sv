@@ -1,0 +1,127 @@
+// nj_cdc_fifo_formal_props: proved properties of nj_cdc_fifo (bound from
+// nj_common_formal_bind in simulation, instantiated by the proof harness in dv/formal).
+//
+// A push count in the source domain and a pop count in the destination domain (from the
+// handshakes; each reset with its own domain) give the true fill level. Properties: the
+// level never exceeds Depth (no overflow); dst_valid_o only while the level is above zero
+// (no underflow); order and data by a tracked element: one pushed element, picked by
+// track_i in the source domain (free in the proof; every push while none is tracked in
+// simulation), is recorded with its push number, and whenever the pop count reaches that
+// number the destination presents exactly that element. The tracked flag is set in the
+// source domain and cleared in the destination domain (two toggles), as the element
+// itself crosses. Under FORMAL the properties are immediate assertions (checked in every
+// step of the two-clock model); otherwise concurrent assertions on the clock of the side
+// they concern.
+module nj_cdc_fifo_formal_props #(
+    parameter type data_t = logic,
+    parameter int unsigned AddrWidth = 3,
+    localparam int unsigned Depth = 1 << AddrWidth
+) (
+    input logic  src_clk_i,
+    input logic  src_rst_ni,
+    input logic  src_valid_i,
+    input logic  src_ready_o,
+    input data_t src_data_i,
+    input logic  dst_clk_i,
+    input logic  dst_rst_ni,
+    input logic  dst_valid_o,
+    input logic  dst_ready_i,
+    input data_t dst_data_o,
+    input logic  track_i
+);
+
+  typedef logic [AddrWidth:0] cnt_t;
+
+  cnt_t  push_cnt_q;
+  cnt_t  pop_cnt_q;
+  cnt_t  level;
+  logic  push;
+  logic  pop;
+  logic  track_set_q;
+  logic  track_clr_q;
+  logic  tracking;
+  cnt_t  track_num_q;
+  data_t track_data_q;
+  logic  track_head;
+
+  assign push = src_valid_i && src_ready_o;
+  assign pop = dst_valid_o && dst_ready_i;
+  assign level = push_cnt_q - pop_cnt_q;
+  assign tracking = track_set_q ^ track_clr_q;
+  assign track_head = tracking && (pop_cnt_q == track_num_q);
+
+  always_ff @(posedge src_clk_i or negedge src_rst_ni) begin : proc_src
+    if (!src_rst_ni) begin
+      push_cnt_q  <= '0;
+      track_set_q <= 1'b0;
+      track_num_q <= '0;
+    end else begin
+      if (push) begin
+        push_cnt_q <= push_cnt_q + 1'b1;
+      end
+      if (push && track_i && !tracking) begin
+        track_set_q <= !track_set_q;
+        track_num_q <= push_cnt_q;
+      end
+    end
+  end
+
+  always_ff @(posedge src_clk_i) begin : proc_src_data
+    if (push && track_i && !tracking) begin
+      track_data_q <= src_data_i;
+    end
+  end
+
+  always_ff @(posedge dst_clk_i or negedge dst_rst_ni) begin : proc_dst
+    if (!dst_rst_ni) begin
+      pop_cnt_q   <= '0;
+      track_clr_q <= 1'b0;
+    end else begin
+      if (pop) begin
+        pop_cnt_q <= pop_cnt_q + 1'b1;
+      end
+      if (pop && track_head) begin
+        track_clr_q <= !track_clr_q;
+      end
+    end
+  end
+
+`ifdef FORMAL
+  always_comb begin : proc_assert
+    if (src_rst_ni && dst_rst_ni) begin
+      assert (level <= cnt_t'(Depth));
+      if (dst_valid_o) assert (level != '0);
+      if (tracking) assert (cnt_t'(track_num_q - pop_cnt_q) < level);
+      if (track_head && dst_valid_o) assert (dst_data_o == track_data_q);
+    end
+  end
+
+  always_comb begin : proc_cover
+    if (src_rst_ni && dst_rst_ni) begin
+      cover (level == cnt_t'(Depth));
+      cover (track_head && pop && (level == cnt_t'(Depth)));
+    end
+  end
+`else
+  a_no_overflow :
+  assert property (@(posedge src_clk_i) disable iff (!src_rst_ni || !dst_rst_ni)
+    level <= cnt_t'(Depth))
+  else $error("cdc fifo: %0d elements held", level);
+
+  a_no_underflow :
+  assert property (@(posedge dst_clk_i) disable iff (!src_rst_ni || !dst_rst_ni)
+    dst_valid_o |-> level != '0)
+  else $error("cdc fifo: dst_valid_o while empty");
+
+  a_track_held :
+  assert property (@(posedge dst_clk_i) disable iff (!src_rst_ni || !dst_rst_ni)
+    tracking |-> cnt_t'(track_num_q - pop_cnt_q) < level)
+  else $error("cdc fifo: tracked element lost");
+
+  a_track_data :
+  assert property (@(posedge dst_clk_i) disable iff (!src_rst_ni || !dst_rst_ni)
+    track_head && dst_valid_o |-> dst_data_o == track_data_q)
+  else $error("cdc fifo: tracked element out of order or changed");
+`endif
+
+endmodule
