@@ -1,0 +1,18 @@
+# nj_tcdm_arbiter, NumReq 9 (sensor_node): grant one-hot or zero, only to
+# requesters, index matching; while an aged request is present an aged one is granted, and
+# an aged request that stays requested is granted after at most NumReq - 1 grants to others. Unbounded (abc pdr). Run from the repository root:
+#   sby -f dv/formal/tcdm_arbiter_sn.sby -d build/formal/tcdm_arbiter_sn
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang -D FORMAL nj_tcdm_arbiter.sv nj_tcdm_arbiter_formal_props.sv nj_tcdm_arbiter_formal.sv --top nj_tcdm_arbiter_formal -G NumReq=9
+prep -top nj_tcdm_arbiter_formal
+
+[files]
+rtl/tcdm/nj_tcdm_arbiter.sv
+dv/assert/tcdm/nj_tcdm_arbiter_formal_props.sv
+dv/formal/nj_tcdm_arbiter_formal.sv
