@@ -1,0 +1,98 @@
+// nj_stream_formal: proof harness of a stream unit's read credits for SymbiYosys.
+//
+// Configuration accesses (any register, any value, launches of read and write jobs of any
+// shape), TCDM grants and response data, pops, write reservations and pushes, and flushes
+// are free inputs; the FP subsystem and TCDM rules are those of nj_stream_formal_props
+// (dv/assert/stream). The TCDM response needs no constraint: the unit matches responses by
+// its own two-stage grant record (fixed latency 2) and reads only their data and error.
+// Reset is asserted in the first cycle and may be asserted again at any time.
+module nj_stream_formal #(
+    parameter int unsigned CfgSel = nj_cfg_pkg::CfgSelEdgeMain,
+    localparam nj_cfg_pkg::nj_cfg_t Cfg = nj_cfg_pkg::cfg_select(CfgSel),
+    localparam int unsigned Depth = Cfg.StreamFifoDepth
+) (
+    input logic                 clk_i,
+    input logic                 rst_ni,
+    input logic                 scfg_valid_i,
+    input nj_pkg::nj_scfg_req_t scfg_req_i,
+    input logic                 tcdm_gnt_i,
+    input nj_pkg::nj_tcdm_rsp_t tcdm_rsp_i,
+    input logic                 rd_pop_i,
+    input logic                 wr_reserve_i,
+    input logic                 wr_push_i,
+    input logic [         63:0] wr_data_i,
+    input logic                 flush_i
+);
+
+  logic rd_valid;
+  logic wr_ready;
+  logic tcdm_req_valid;
+
+  nj_stream #(
+      .Cfg(Cfg)
+  ) u_dut (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .hart_idx_i      (3'd0),
+      .scfg_valid_i    (scfg_valid_i),
+      .scfg_req_i      (scfg_req_i),
+      .scfg_ready_o    (),
+      .scfg_rsp_o      (),
+      .tcdm_req_valid_o(tcdm_req_valid),
+      .tcdm_req_o      (),
+      .tcdm_gnt_i      (tcdm_gnt_i),
+      .tcdm_rsp_i      (tcdm_rsp_i),
+      .rd_valid_o      (rd_valid),
+      .rd_data_o       (),
+      .rd_err_o        (),
+      .rd_pop_i        (rd_pop_i),
+      .wr_ready_o      (wr_ready),
+      .wr_reserve_i    (wr_reserve_i),
+      .wr_push_i       (wr_push_i),
+      .wr_data_i       (wr_data_i),
+      .flush_i         (flush_i),
+      .drained_o       (),
+      .active_o        (),
+      .wr_err_o        ()
+  );
+
+  nj_stream_formal_props #(
+      .Depth(Depth)
+  ) u_formal_props (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .rd_valid_o      (rd_valid),
+      .rd_pop_i        (rd_pop_i),
+      .wr_ready_o      (wr_ready),
+      .wr_reserve_i    (wr_reserve_i),
+      .wr_push_i       (wr_push_i),
+      .wr_resv_i       (u_dut.wr_resv_q),
+      .tcdm_req_valid_o(tcdm_req_valid),
+      .tcdm_gnt_i      (tcdm_gnt_i),
+      .req_valid_i     (u_dut.req_valid_q),
+      .req_read_i      (u_dut.req_meta_q.read),
+      .req_drop_i      (u_dut.req_meta_q.drop),
+      .stage_valid_i   ({u_dut.stage_q[1].valid, u_dut.stage_q[0].valid}),
+      .stage_read_i    ({u_dut.stage_q[1].meta.read, u_dut.stage_q[0].meta.read}),
+      .stage_drop_i    ({u_dut.stage_q[1].meta.drop, u_dut.stage_q[0].meta.drop}),
+      .req_load_i      (u_dut.req_load),
+      .agen_valid_i    (u_dut.agen_valid),
+      .job_write_i     (u_dut.job_write_q),
+      .fifo_count_i    (u_dut.fifo_count),
+      .fifo_pop_i      (u_dut.fifo_pop),
+      .rsp_read_push_i (u_dut.rsp_read_push),
+      .rd_used_i       (u_dut.rd_used),
+      .mode_wr_i       (u_dut.mode_wr_q)
+  );
+
+  logic init_q = 1'b1;
+
+  always_ff @(posedge clk_i) begin : proc_init
+    init_q <= 1'b0;
+  end
+
+  always_comb begin : proc_assume
+    if (init_q) assume (!rst_ni);
+  end
+
+endmodule
