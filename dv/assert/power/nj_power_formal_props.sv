@@ -1,0 +1,113 @@
+// nj_power_formal_props: proved Q-channel properties of nj_power (bound from
+// nj_power_formal_bind in simulation and from the proof harness in dv/formal).
+//
+// The channel state is the triple {QREQn, QACCEPTn, QDENY} sampled on clk_i. The AMBA Low
+// Power Interface Specification (Q-Channel interface, handshake states and transitions)
+// names six legal triples: RUN 110, REQUEST 010, STOPPED 000, EXIT 100, DENIED 011 and
+// CONTINUE 111; every transition changes one signal: the controller lowers QREQn in RUN and
+// raises it in STOPPED or DENIED, the device lowers QACCEPTn or raises QDENY in REQUEST,
+// raises QACCEPTn in EXIT and lowers QDENY in CONTINUE. Controller rules (assumptions in the
+// proof, assertions in simulation): QREQn changes only by its two transitions and is high
+// during reset. Device properties: the triple is always legal and changes only along the
+// transitions of the state table (so QACCEPTn and QDENY are never asserted together and
+// never change together or with QREQn). Under FORMAL the rules are assumptions and the
+// properties immediate assertions; otherwise all are concurrent assertions.
+module nj_power_formal_props (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic qreqn_i,
+    input logic qacceptn_i,
+    input logic qdeny_i
+);
+
+  typedef logic [2:0] qch_t;
+
+  localparam qch_t QRun = 3'b110;
+  localparam qch_t QRequest = 3'b010;
+  localparam qch_t QStopped = 3'b000;
+  localparam qch_t QExit = 3'b100;
+  localparam qch_t QDenied = 3'b011;
+  localparam qch_t QContinue = 3'b111;
+
+  qch_t qch;
+  qch_t qch_q;
+  logic qch_valid_q;
+  logic state_legal;
+  logic edge_legal;
+  logic ctl_legal;
+
+  assign qch = {qreqn_i, qacceptn_i, qdeny_i};
+
+  // The previous cycle's triple (valid from the second cycle after reset on).
+  always_ff @(posedge clk_i or negedge rst_ni) begin : proc_prev
+    if (!rst_ni) begin
+      qch_q <= QRun;
+      qch_valid_q <= 1'b0;
+    end else begin
+      qch_q <= qch;
+      qch_valid_q <= 1'b1;
+    end
+  end
+
+  assign state_legal = (qch == QRun) || (qch == QRequest) || (qch == QStopped) ||
+                       (qch == QExit) || (qch == QDenied) || (qch == QContinue);
+
+  // Transitions of the state table (or none).
+  always_comb begin : proc_edge_legal
+    edge_legal = (qch == qch_q);
+    unique case (qch_q)
+      QRun:      edge_legal |= (qch == QRequest);
+      QRequest:  edge_legal |= (qch == QStopped) || (qch == QDenied);
+      QStopped:  edge_legal |= (qch == QExit);
+      QExit:     edge_legal |= (qch == QRun);
+      QDenied:   edge_legal |= (qch == QContinue);
+      QContinue: edge_legal |= (qch == QRun);
+      default:   edge_legal = 1'b0;
+    endcase
+  end
+
+  // The controller lowers QREQn only in RUN and raises it only in STOPPED or DENIED.
+  assign ctl_legal = (qreqn_i == qch_q[2]) ||
+                     (!qreqn_i && (qch_q == QRun)) ||
+                     (qreqn_i && ((qch_q == QStopped) || (qch_q == QDenied)));
+
+`ifdef FORMAL
+  always_comb begin : proc_assume
+    if (!rst_ni) begin
+      assume (qreqn_i);
+    end else if (qch_valid_q) begin
+      assume (ctl_legal);
+    end else begin
+      assume (qreqn_i);
+    end
+  end
+
+  always_comb begin : proc_assert
+    if (rst_ni) begin
+      assert (state_legal);
+      if (qch_valid_q) assert (edge_legal);
+    end
+  end
+
+  // Reachability: both handshakes complete.
+  always_comb begin : proc_cover
+    if (rst_ni && qch_valid_q) begin
+      cover ((qch_q == QExit) && (qch == QRun));
+      cover ((qch_q == QContinue) && (qch == QRun));
+    end
+  end
+`else
+  a_ctl_legal :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) qch_valid_q |-> ctl_legal)
+  else $error("Q-channel: QREQn changed outside RUN, STOPPED and DENIED (%b -> %b)", qch_q, qch);
+
+  a_state_legal :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) state_legal)
+  else $error("Q-channel: illegal state QREQn/QACCEPTn/QDENY %b", qch);
+
+  a_edge_legal :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) qch_valid_q |-> edge_legal)
+  else $error("Q-channel: illegal transition %b -> %b", qch_q, qch);
+`endif
+
+endmodule
