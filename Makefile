@@ -111,12 +111,22 @@ synth:
 	    | tee -a $(BUILD)/syn/$(CFG)/summary.txt; \
 	done
 
-# SymbiYosys proofs of the small control cells (FIFO, arbiter).
+# SymbiYosys proofs (dv/formal/*.sby, listed in the verification chapter), FORMAL_JOBS at a
+# time; each prints PASS or FAILED with its wall time, logs in $(BUILD)/formal/<proof>.log.
+# TMPDIR is short because yosys-abc can hang under a long one.
+FORMAL_SBY  := $(sort $(wildcard dv/formal/*.sby))
+FORMAL_JOBS ?= 4
+
 formal:
-	@for f in dv/formal/*.sby; do \
-	  n=$$(basename $$f .sby); echo "formal: $$n"; \
-	  sby -f $$f -d $(BUILD)/formal/$$n > /dev/null || { echo "formal: $$n FAILED"; exit 1; }; \
-	done
+	@mkdir -p $(BUILD)/formal
+	@rm -f $(BUILD)/formal/*.failed
+	@printf '%s\n' $(FORMAL_SBY) | TMPDIR=/tmp xargs -P $(FORMAL_JOBS) -I{} sh -c \
+	  'n=$$(basename {} .sby); t0=$$(date +%s); \
+	   if sby -f {} -d $(BUILD)/formal/$$n > $(BUILD)/formal/$$n.log 2>&1; then r=PASS; \
+	   else r=FAILED; touch $(BUILD)/formal/$$n.failed; fi; \
+	   echo "formal: $$n $$r ($$(( $$(date +%s) - t0 )) s)"'
+	@! ls $(BUILD)/formal/*.failed > /dev/null 2>&1 || \
+	  { echo "formal: FAILED: $$(cd $(BUILD)/formal && ls *.failed | sed 's/.failed//')"; exit 1; }
 
 regs:
 	rtl/ctrl/regen.sh
