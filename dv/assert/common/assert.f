@@ -4,3 +4,6 @@ nj_rr_arbiter_checker.sv
 nj_cdc_fifo_checker.sv
 nj_cdc_handshake_checker.sv
 nj_common_bind.sv
+nj_cdc_fifo_formal_props.sv
+nj_fifo_formal_props.sv
+nj_common_formal_bind.sv

@@ -1,2 +1,4 @@
 nj_core_checker.sv
 nj_core_bind.sv
+nj_core_scoreboard_formal_props.sv
+nj_core_formal_bind.sv

@@ -6,3 +6,7 @@ nj_dma_checker.sv
 nj_dma_hart_port_checker.sv
 nj_cluster_periph_demux_checker.sv
 nj_dma_bind.sv
+nj_dma_axi_rd_formal_props.sv
+nj_dma_axi_wr_formal_props.sv
+nj_dma_lane_formal_props.sv
+nj_dma_formal_bind.sv

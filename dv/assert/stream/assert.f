@@ -1,2 +1,4 @@
 nj_stream_checker.sv
 nj_stream_bind.sv
+nj_stream_formal_props.sv
+nj_stream_formal_bind.sv
