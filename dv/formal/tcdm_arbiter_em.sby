@@ -1,7 +1,8 @@
-# nj_tcdm_arbiter, NumReq 41 (edge_main): grant one-hot or zero, only to
-# requesters, index matching; while an aged request is present an aged one is granted, and
-# an aged request that stays requested is granted after at most NumReq - 1 grants to others. Unbounded: k-induction (smtbmc yices), with the mask
-# lemmas of the properties module making the bound inductive. Run from the repository root:
+# nj_tcdm_arbiter, NumReq 41 (edge_main): grant one-hot or zero, only to requesters, index
+# matching; while an aged request is present an aged one is granted; an aged request that
+# stays requested is granted after at most NumReq - 1 grants to others.
+# Unbounded: k-induction (smtbmc yices) with the priority-mask lemmas of the properties
+# module, which make the bound inductive. Run from the repository root:
 #   sby -f dv/formal/tcdm_arbiter_em.sby -d build/formal/tcdm_arbiter_em
 [options]
 mode prove

@@ -1,6 +1,7 @@
-# nj_tcdm_arbiter, NumReq 9 (sensor_node): grant one-hot or zero, only to
-# requesters, index matching; while an aged request is present an aged one is granted, and
-# an aged request that stays requested is granted after at most NumReq - 1 grants to others. Unbounded (abc pdr). Run from the repository root:
+# nj_tcdm_arbiter, NumReq 9 (sensor_node): grant one-hot or zero, only to requesters, index
+# matching; while an aged request is present an aged one is granted; an aged request that
+# stays requested is granted after at most NumReq - 1 grants to others.
+# Unbounded (abc pdr). Run from the repository root:
 #   sby -f dv/formal/tcdm_arbiter_sn.sby -d build/formal/tcdm_arbiter_sn
 [options]
 mode prove
