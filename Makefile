@@ -114,7 +114,10 @@ synth:
 # SymbiYosys proofs (dv/formal/*.sby, listed in the verification chapter), FORMAL_JOBS at a
 # time; each prints PASS or FAILED with its wall time, logs in $(BUILD)/formal/<proof>.log.
 # TMPDIR is short because yosys-abc can hang under a long one.
-FORMAL_SBY  := $(sort $(wildcard dv/formal/*.sby))
+# The longest proofs start first, so the others fill the remaining slots.
+FORMAL_LONG := $(addprefix dv/formal/,cdc_fifo_d8.sby tcdm_xbar_sn.sby cdc_fifo_d4.sby \
+                 core_scoreboard.sby tcdm_arbiter_em.sby)
+FORMAL_SBY  := $(FORMAL_LONG) $(filter-out $(FORMAL_LONG),$(sort $(wildcard dv/formal/*.sby)))
 FORMAL_JOBS ?= 4
 
 formal:
