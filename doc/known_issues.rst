@@ -152,6 +152,19 @@ Missed targets
 Verification not yet complete
 -----------------------------
 
+* Formal: the TCDM crossbar's starvation bound is proved with sensor_node's 9 ports on 2
+  of its 8 banks, without scrub accesses or ``hold_i``; at 41 ports (edge_main) and with 8
+  banks the proof did not finish in 8 minutes. The 41-requester arbiter itself is proved.
+* Formal: the CDC FIFO proof models the synchronizers as plain flops (no metastability
+  model); the TCDM bank, the AXI bridges and the FP subsystem have no proofs.
+* Formal: the stream credit proof assumes that the FP subsystem reserves no write slot
+  while a read job has elements left. Without it the proof fails: ``wr_ready_o`` is a
+  register, so a reservation accepted in the cycle a read request is loaded puts read and
+  write data into the FIFO at once (a program that writes a read stream's register).
+* Formal: the stream credit proof targets the stream unit of this branch. Adapted to the
+  stream unit with indirect streams it fails at sensor_node: an index word on the unit's
+  own port overwrites a read element that the response input register keeps behind a full
+  FIFO (verification chapter, "Formal proofs", findings).
 * Lock-step scoreboard: a load of a TCDM word that another hart stored to within the last
   64 commits of the cluster model takes the design's value without a comparison (the
   model performs stores at commit, before the design's bank is written; polling loops need
@@ -229,6 +242,6 @@ Verification not yet complete
 Verification and sign-off not yet run
 -------------------------------------
 
-* Coverage, formal and mutation targets of the requirements are not set up yet.
+* Coverage and mutation targets of the requirements are not set up yet.
 * ``make pnr`` is not run (sensor_node is synthesized and timed as a whole by ``make synth
   CFG=sensor_node`` only when that run is made; the README lists what was run).

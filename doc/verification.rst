@@ -654,6 +654,302 @@ copies were taken from this branch before main's debug and power units were merg
      - not planted: the DMA has no top-level test in this branch yet
      - not run
 
+Formal proofs
+-------------
+
+``make formal`` runs every SymbiYosys proof of ``dv/formal/`` (one ``.sby`` file each, four
+at a time, ``FORMAL_JOBS``) and prints ``PASS`` or ``FAILED`` with the wall time of each;
+logs and counterexample traces are in ``build/formal/<proof>/``. CI runs it (``.ci/run``).
+
+Method. Each proved block has a properties module ``nj_<block>_formal_props`` in the unit's
+assertion folder (``dv/assert/<unit>/``). It holds the auxiliary state (shadow counts from
+the handshakes, a tracked element or requester) and the properties twice, side by side:
+under ``FORMAL`` as immediate assertions, which is what the Yosys front end
+(``read_slang``) proves, otherwise as concurrent assertions. The simulations bind the same
+module to every instance of the block (``nj_<unit>_formal_bind.sv``, listed in the unit's
+``assert.f``, so the unit benches that read that list and both cluster builds run them).
+The proof harness (``dv/formal/nj_<block>_formal.sv``) instantiates the block unchanged with
+free inputs, asserts reset in the first cycle (and lets it come back at any time) and
+instantiates the properties module on the block's ports and internal state. Interface rules
+of the block's neighbours are written once in the properties module: assumptions in the
+proof, assertions in simulation, so every simulation checks that the environment the proof
+assumed is the one the cluster gives. Tracked elements follow the usual method: the proof
+picks an arbitrary element (a free input or a free constant) and follows it with the number
+of elements ahead of it; simulation tracks every element in turn. Data widths in the proofs
+are small (2 to 8 bits): the cells pass data through without looking at it. Two harnesses
+keep their properties inline: ``nj_rr_arbiter_formal`` (concurrent forms for ``tb_common``)
+and ``nj_tcdm_xbar_formal``, whose bound the crossbar checker ``nj_tcdm_xbar_checker``
+asserts in simulation (with hold cycles and scrub accesses).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 40 16 26
+
+   * - proof (``dv/formal/``)
+     - block and properties
+     - engine, depth
+     - assumptions, abstractions
+   * - ``tcdm_arbiter_em``, ``tcdm_arbiter_sn``
+     - ``nj_tcdm_arbiter`` with 41 and 9 requesters: grant one-hot or zero, only to a
+       requester, present with any request, ``gnt_idx_o`` matching; while an aged request
+       (old flag, as the arbiter registers it) is present the grant goes to an aged one; an
+       aged request that stays requested is granted after at most ``NumReq - 1`` grants to
+       others (cycles without any request, the bank held, neither count nor end the wait)
+     - 41: k-induction (smtbmc yices, depth 2); 9: abc pdr; unbounded
+     - none: requests and old flags free. One requester tracked (free constant); two
+       lemmas (the priority mask is the set above one index; passes plus requesters ahead
+       in round-robin order stay below ``NumReq``) make the bound 2-inductive
+   * - ``tcdm_xbar_sn``
+     - ``nj_tcdm_xbar``, 9 ports (sensor_node), ``AgeThreshold`` 8, 2 banks: a request waits
+       at most the TCDM chapter's bound ``AgeThreshold + 2 + 3 * (P - 1)`` = 34 cycles from
+       its first cycle to its grant
+     - abc pdr, unbounded
+     - tracked port keeps its request until granted, others free; a bank is busy only in
+       the two cycles after its grant (merge hold); no ``hold_i``, no scrub (the chapter
+       excludes both). Two banks instead of eight: each bank arbitrates alone and a port
+       asks one bank at a time. Not run at 41 ports or eight banks (below)
+   * - ``fifo_d3``, ``fifo_d3_ft``, ``fifo_d4``, ``fifo_d4_ft``
+     - ``nj_fifo``, depth 3 (not a power of two) and 4, fall-through off and on: count
+       within ``[0, Depth]`` and equal to the handshakes' level, ``push_ready_o`` exactly
+       while not full (no overflow), ``pop_valid_o`` only with an element (no underflow),
+       fall-through presentation, order and data of a tracked element
+     - abc pdr, unbounded
+     - none; pops in flush cycles included
+   * - ``cdc_fifo_d4``, ``cdc_fifo_d8``
+     - ``nj_cdc_fifo``, depth 4 and 8: the true level (source pushes minus destination
+       pops) never above ``Depth`` (no overflow), ``dst_valid_o`` only while above zero (no
+       underflow), order and data of a tracked element
+     - abc pdr, ``multiclock on``, unbounded
+     - two free clocks (any order and ratio of edges). Both domain resets from one free pin
+       through an ``nj_rst_sync`` each, as in the cluster (asserted at once, released on
+       each clock). Synchronizer flops are flops: a metastable sample resolving late is
+       covered by the free clock ratio, not modelled
+   * - ``stream_credit_em``, ``stream_credit_sn``
+     - ``nj_stream`` (FIFO depth 4 and 2): reads in flight (request register and grant
+       record, not dropped) plus FIFO entries never above the depth, i.e. the credits in use
+       never exceed the free entries; the unit's own count ``rd_used`` within the depth in
+       read mode, no read in flight in write mode; a read loaded only with a free credit;
+       every read response finds a free entry (no response without a credit)
+     - abc pdr, unbounded
+     - pops only with ``rd_valid_o``, reservations only with ``wr_ready_o``, pushes only
+       into reserved slots, grants only for presented requests; no reservation while a read
+       job has elements left (see findings). Any configuration access, launch and flush
+   * - ``dma_axi_rd_em``, ``dma_axi_rd_sn``
+     - ``nj_dma_axi_rd``, ``MaxReads`` 16 and 4: outstanding read bursts within
+       ``[0, MaxReads]`` (no decrement at zero, no increment at the maximum) and equal to
+       the ARs issued and not completed by their last R beat
+     - abc pdr, unbounded
+     - R only for an accepted AR; ``rlast`` where the burst's beat count ends
+   * - ``dma_axi_wr_em``, ``dma_axi_wr_sn``
+     - ``nj_dma_axi_wr``, ``MaxWrites`` 8 and 4: write bursts awaiting B within
+       ``[0, MaxWrites]`` and equal to the AWs issued and not answered
+     - abc pdr, unbounded
+     - B only for an accepted AW
+   * - ``dma_lane``
+     - ``nj_dma_lane`` (response FIFO depth 4 in both configurations): credits plus reads
+       in flight equal the depth, credits within ``[0, 4]``, a read taken only with a
+       credit, every read response finds room in the response FIFO
+     - abc pdr, unbounded
+     - none: requests, grants, kills and the response ready free
+   * - ``core_scoreboard``
+     - ``nj_core_scoreboard``, ``Depth`` 8 (both configurations): the count equals the
+       number of busy registers and stays within ``[0, 8]`` (no release with nothing
+       outstanding), ``full_o`` and ``empty_o`` follow it, x0 never busy
+     - k-induction (smtbmc yices, depth 4), unbounded
+     - the core's rules: no allocation while full, allocation only of a register that is
+       not busy or released in the same cycle (WAW stall), release only of a busy register
+   * - ``power_qch_em``, ``power_qch_sn``
+     - ``nj_power``: the triple QREQn, QACCEPTn, QDENY is always one of the six states of
+       the AMBA Low Power Interface Specification (Q-Channel interface: handshake states
+       RUN, REQUEST, STOPPED, EXIT, DENIED, CONTINUE) and changes only along its
+       transitions, one signal at a time
+     - abc pdr, unbounded
+     - the controller lowers QREQn only in RUN and raises it only in STOPPED or DENIED, high
+       in reset; every quiesce condition free; QREQn sampled on the cluster clock (the
+       device sees it only through its synchronizer); ``soc_clk_i`` tied to ``clk_i`` (the
+       SoC domain forms QACTIVE only, which no property reads)
+   * - ``rr_arbiter``
+     - ``nj_rr_arbiter`` with 4 requesters (the older harness, also run by ``tb_common``)
+     - abc pdr, unbounded
+     - none
+
+Run times: one ``make formal`` (four jobs) on the shared 8-core machine while other builds
+kept its load at 40 to 50: 16 min 35 s wall for the target, 4 min 29 s CPU in all. Wall
+times below are inflated by that load; CPU times are those of the proof itself. The longest
+proof, ``cdc_fifo_d8``, takes about two minutes of CPU, which bounds the target at about two
+and a half minutes on an otherwise idle machine with four jobs (not measured: the machine
+was never idle).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - proof
+     - result
+     - wall (s)
+     - CPU (s)
+   * - ``cdc_fifo_d4``
+     - PASS
+     - 354
+     - 29
+   * - ``cdc_fifo_d8``
+     - PASS
+     - 995
+     - 113
+   * - ``core_scoreboard``
+     - PASS
+     - 208
+     - 18
+   * - ``dma_axi_rd_em``
+     - PASS
+     - 30
+     - 2
+   * - ``dma_axi_rd_sn``
+     - PASS
+     - 12
+     - 0
+   * - ``dma_axi_wr_em``
+     - PASS
+     - 18
+     - 1
+   * - ``dma_axi_wr_sn``
+     - PASS
+     - 13
+     - 0
+   * - ``dma_lane``
+     - PASS
+     - 31
+     - 2
+   * - ``fifo_d3``
+     - PASS
+     - 26
+     - 1
+   * - ``fifo_d3_ft``
+     - PASS
+     - 31
+     - 2
+   * - ``fifo_d4``
+     - PASS
+     - 52
+     - 4
+   * - ``fifo_d4_ft``
+     - PASS
+     - 54
+     - 4
+   * - ``power_qch_em``
+     - PASS
+     - 19
+     - 1
+   * - ``power_qch_sn``
+     - PASS
+     - 18
+     - 1
+   * - ``rr_arbiter``
+     - PASS
+     - 10
+     - 0
+   * - ``stream_credit_em``
+     - PASS
+     - 47
+     - 3
+   * - ``stream_credit_sn``
+     - PASS
+     - 31
+     - 2
+   * - ``tcdm_arbiter_em``
+     - PASS
+     - 96
+     - 8
+   * - ``tcdm_arbiter_sn``
+     - PASS
+     - 22
+     - 1
+   * - ``tcdm_xbar_sn``
+     - PASS
+     - 517
+     - 62
+
+
+Simulation. With the properties modules bound, these unit benches passed: ``common`` (2 of
+2 tests, with ``tb_common`` also running the FIFO harness), ``tcdm`` (2 of 2), ``core``
+(26 of 26: the scoreboard's allocation and release rules hold in the core), ``dma`` and
+``dma_sensor_node`` (12 of 12 each: the AXI rules of the DMA proofs hold against the
+bench's AXI agent). Not finished when this was written, because concurrent builds had
+exhausted the shared machine's memory: the ``stream``, ``stream_sensor_node`` and
+``tcdm_sensor_node`` benches (still compiling) and ``dot_fp64`` at sensor_node (seed 3,
+cluster build in progress); the first edge_main cluster build for ``dot_fp64`` (seed 7) was
+stopped by the kernel's out-of-memory killer during its C++ compile and was restarted
+after the sensor_node run. The power unit's properties run only in the cluster builds.
+
+Planted faults. Each proof was run once on a scratch copy of its block with one fault
+(never committed); every one failed with a counterexample:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 50 30
+
+   * - proof
+     - fault
+     - failed assertion (step)
+   * - ``tcdm_arbiter_sn``
+     - aging loses its priority over the round-robin pointer (the "crossbar aging" plant
+       above, which the TCDM bench did not catch)
+     - aged request first (step 2)
+   * - ``tcdm_arbiter_sn``
+     - the priority mask never moves
+     - grants before the tracked aged request (step 3)
+   * - ``tcdm_xbar_sn`` (at 4 ports)
+     - the arbiter's priority mask never moves
+     - wait bound (step 22)
+   * - ``fifo_d3``
+     - the write pointer wraps one entry early
+     - tracked element at the head (step 4)
+   * - ``cdc_fifo_d4``
+     - the full flag compares the wrong gray bit
+     - level within ``Depth`` (step 23)
+   * - ``stream_credit_sn``
+     - a read is loaded while all credits are in use (``<=`` for ``<``)
+     - reads in flight plus entries within the depth (step 4)
+   * - ``dma_axi_rd_sn``
+     - AR issued with ``MaxReads`` outstanding (``<=`` for ``!=``)
+     - count within ``MaxReads`` (step 6)
+   * - ``dma_axi_wr_sn``
+     - a B decrements the count even when an AW issues in the same cycle
+     - count equals the AWs issued (step 4)
+   * - ``dma_lane``
+     - a read is requested without a credit
+     - credits plus reads in flight (step 8)
+   * - ``core_scoreboard``
+     - a release in the cycle of an allocation decrements the count
+     - count equals the busy registers (step 3)
+   * - ``power_qch_sn``
+     - DENIED goes to CONTINUE without waiting for QREQn high
+     - legal transition (step 7)
+
+Findings. No RTL fault was found in the design of this branch. The stream proof was also
+adapted to the stream unit with indirect streams (the stream unit's rework, not yet in this
+branch: response input register, separate write FIFO depth, index credits), with read
+credits ``StreamFifoDepth + 1`` claimed by the request register, grant record, input
+register and FIFO, and index credits within their count. Against that version a bounded run
+(smtbmc yices, depth 16) and abc pdr both fail at sensor_node (FIFO depth 2 for reads and
+writes, so the FIFO can fill): with an indirect job, when the FIFO is full and the response
+input register keeps a read element, an index word arriving on the unit's own port is
+loaded into the same register and the read element is lost (its credit is never returned;
+step 10 from reset). At edge_main the FIFO has eight entries for four read credits and
+cannot fill in read mode. Further observations:
+
+* Stream units: ``wr_ready_o`` is a register computed from the previous cycle's credits, so a
+  write reservation accepted in the cycle in which the unit loads a read request puts both
+  directions into the FIFO (the proof found it at step 3; the read job then waits for
+  credits until a flush). The stream chapter's statement that the two directions never
+  overlap holds only for programs that do not write a stream register while its read job
+  has elements left; the proof assumes that, and the simulations assert it.
+* TCDM arbitration: the chapter's bound is not tight. With 4 ports the largest wait is 16
+  cycles against the bound of 19 (the proof fails for a bound of 15 and passes for 16).
+  Round robin alone already serves a request that stays asserted within ``NumReq - 1``
+  grants; aging changes whom the bank serves first, which only the "aged request first"
+  property detects (the aging plant above passes every other property).
+
 What was run
 ------------
 
