@@ -874,13 +874,14 @@ Simulation. With the properties modules bound, these unit benches passed: ``comm
 2 tests, with ``tb_common`` also running the FIFO harness), ``tcdm`` (2 of 2), ``core``
 (26 of 26: the scoreboard's allocation and release rules hold in the core), ``dma`` and
 ``dma_sensor_node`` (12 of 12 each: the AXI rules of the DMA proofs hold against the
-bench's AXI agent), ``stream_sensor_node`` (9 of 9: the FP subsystem rules of the stream
-proof, the direction rule included, hold in the bench) and ``tcdm_sensor_node`` (1 of 1);
+bench's AXI agent), ``stream`` and ``stream_sensor_node`` (10 of 10 and 9 of 9: the FP
+subsystem rules of the stream proof, the direction rule included, hold in the bench) and
+``tcdm_sensor_node`` (1 of 1);
 ``dot_fp64`` at sensor_node (seed 3) passed with every properties module bound in the
 cluster build (the power unit's only there). Not run to the end, because concurrent builds
-had exhausted the shared machine's memory: the ``stream`` bench (edge_main) was still
-compiling, and the edge_main cluster build for ``dot_fp64`` (seed 7) was stopped by the
-kernel's out-of-memory killer during its C++ compile and not rebuilt in the time left.
+had exhausted the shared machine's memory: the edge_main cluster build for ``dot_fp64``
+(seed 7) was stopped by the kernel's out-of-memory killer during its C++ compile and not
+rebuilt in the time left.
 
 Planted faults. Each proof was run once on a scratch copy of its block with one fault
 (never committed); every one failed with a counterexample:
