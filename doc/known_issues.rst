@@ -165,9 +165,6 @@ Verification not yet complete
   stream unit with indirect streams it fails at sensor_node: an index word on the unit's
   own port overwrites a read element that the response input register keeps behind a full
   FIFO (verification chapter, "Formal proofs", findings).
-* Formal: the properties modules have not yet run in an edge_main cluster simulation (the
-  build was stopped by the shared machine's out-of-memory killer); they passed in the unit
-  benches named in the verification chapter and in ``dot_fp64`` at sensor_node.
 * Lock-step scoreboard: a load of a TCDM word that another hart stored to within the last
   64 commits of the cluster model takes the design's value without a comparison (the
   model performs stores at commit, before the design's bank is written; polling loops need

@@ -877,11 +877,10 @@ Simulation. With the properties modules bound, these unit benches passed: ``comm
 bench's AXI agent), ``stream`` and ``stream_sensor_node`` (10 of 10 and 9 of 9: the FP
 subsystem rules of the stream proof, the direction rule included, hold in the bench) and
 ``tcdm_sensor_node`` (1 of 1);
-``dot_fp64`` at sensor_node (seed 3) passed with every properties module bound in the
-cluster build (the power unit's only there). Not run to the end, because concurrent builds
-had exhausted the shared machine's memory: the edge_main cluster build for ``dot_fp64``
-(seed 7) was stopped by the kernel's out-of-memory killer during its C++ compile and not
-rebuilt in the time left.
+``dot_fp64`` at edge_main (seed 7) and at sensor_node (seed 3) passed with every
+properties module bound in the cluster builds (the power unit's only there). The first
+edge_main cluster build was stopped by the kernel's out-of-memory killer (concurrent builds
+had exhausted the shared machine's memory) and passed when rebuilt.
 
 Planted faults. Each proof was run once on a scratch copy of its block with one fault
 (never committed); every one failed with a counterexample:
