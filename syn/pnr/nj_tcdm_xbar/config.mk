@@ -6,8 +6,9 @@ NJ_PARAMS := -G NumPorts=9 -G NumBanks=8 -G NumWords=4096
 NJ_SDC := $(NJ_ROOT)/syn/pnr/nj_tcdm_xbar/nj_tcdm_xbar.sdc
 include $(NJ_ROOT)/syn/part/config.mk
 
-# Floorplan from the area: standard cells only, port-heavy.
-export CORE_UTILIZATION = 45
+# Floorplan from the IO count: 2,840 ports need a die perimeter of about 273 um (PPL-0024 at
+# 45 % utilization), so the core is sized for the pins, not the cells.
+export CORE_UTILIZATION = 25
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.6
