@@ -1,7 +1,8 @@
-# nj_stream at sensor_node (FIFO depth 2): read credits in use never exceed the free FIFO
-# entries, the unit's credit count within the depth, reads loaded only with a free credit,
-# and every read response finds a free entry. Unbounded (abc pdr). Run from the
-# repository root:
+# nj_stream with indirect streams at sensor_node (2 read entries, 2 write slots): read credits in use equal the reads
+# claimed (request register, grant record, input register, FIFO) and stay within
+# StreamFifoDepth + 1; reads in flight plus held read data never exceed the credits; every
+# read response finds room; index credits within their count. Unbounded (abc pdr). Run
+# from the repository root:
 #   sby -f dv/formal/stream_credit_sn.sby -d build/formal/stream_credit_sn
 [options]
 mode prove
@@ -10,7 +11,7 @@ mode prove
 abc pdr
 
 [script]
-read_slang -D FORMAL nj_cfg_pkg.sv nj_pkg.sv nj_stream_agen.sv nj_stream_fifo.sv nj_stream.sv nj_stream_formal_props.sv nj_stream_formal.sv --top nj_stream_formal -G CfgSel=1
+read_slang -D FORMAL nj_cfg_pkg.sv nj_pkg.sv nj_stream_agen.sv nj_stream_fifo.sv nj_fifo.sv nj_stream_credit_cnt.sv nj_stream_cfg.sv nj_stream_idx.sv nj_stream_lend.sv nj_stream_rdata.sv nj_stream.sv nj_stream_formal_props.sv nj_stream_formal.sv --top nj_stream_formal -G CfgSel=1
 prep -top nj_stream_formal
 memory_map
 opt -fast
@@ -20,6 +21,12 @@ rtl/pkg/nj_cfg_pkg.sv
 rtl/pkg/nj_pkg.sv
 rtl/stream/nj_stream_agen.sv
 rtl/stream/nj_stream_fifo.sv
+rtl/common/nj_fifo.sv
+rtl/stream/nj_stream_credit_cnt.sv
+rtl/stream/nj_stream_cfg.sv
+rtl/stream/nj_stream_idx.sv
+rtl/stream/nj_stream_lend.sv
+rtl/stream/nj_stream_rdata.sv
 rtl/stream/nj_stream.sv
 dv/assert/stream/nj_stream_formal_props.sv
 dv/formal/nj_stream_formal.sv
