@@ -64,14 +64,12 @@ of the registers they are computed from (``_s0`` for logic on the request port).
   no slot table or per-unit issue check is needed.
 * Stage 1 of each pipelined unit works on the request port, which the FP subsystem drives
   from a register; stages 1 to 3 end in unit registers; stage 4 ends in the output queue.
-* Output queue of ``OutDepth`` = ``FmaLatency`` + 2 = 6 entries: a head register, which
-  drives ``out_valid_o`` and ``out_rsp_o`` (the FP subsystem's write-back, bypass and hazard
-  clear start from it), and an ``nj_fifo`` of 5 entries behind it. The head loads the
-  FIFO's oldest entry, or a new result while the FIFO is empty; a new result goes to the
-  FIFO otherwise, so a result written in cycle *t* leaves in *t* + 1 as from a plain FIFO.
-  A pipelined result passes one 2:1 mux, selected by registers, into the head, as into a
-  FIFO entry. The FIFO holds entries only while the head is full, so with at most
-  ``OutDepth`` results held it is never full at a push. A credit
+* Output queue of ``OutDepth`` = ``FmaLatency`` + 2 = 6 entries: a fall-through ``nj_fifo``
+  of 5 entries in front of a two-entry ``nj_skid_buffer``, so ``out_valid_o`` and
+  ``out_rsp_o`` leave a register (the FP subsystem's write-back, bypass and hazard clear
+  start from it) and a result written in cycle *t* still leaves in *t* + 1. The FIFO holds
+  an entry only while the slice holds one, so with at most ``OutDepth`` results held the
+  FIFO is never full at a push. A credit
   counter counts pipelined operations in flight plus queued results. ``in_ready_o`` for the
   next cycle is high only when the counter, after this cycle's accept, push and pop, leaves
   room for one more result. Pipelines therefore never stall: output back-pressure stops only

@@ -3,8 +3,8 @@
 // Accepts one operation per cycle (in_valid_i && in_ready_o) and routes it to the FMA,
 // the non-computational unit, the conversion unit (all pipelined, latency FmaLatency,
 // sharing one write slot per issue cycle) or the iterative divide/square-root unit.
-// Results enter an output queue (a head register, out_valid_o and out_rsp_o, and a FIFO
-// behind it) and leave on out_valid_o/out_ready_i with the request's tag, out of
+// Results enter an output queue (a FIFO and a register slice: out_valid_o and out_rsp_o
+// leave a register) and leave on out_valid_o/out_ready_i with the request's tag, out of
 // order between the divider and the pipelined units. A credit counter reserves a queue
 // entry for every pipelined operation at issue, so pipelines never stall; the divider
 // writes in a free slot when a credit is left. in_ready_o and
@@ -179,17 +179,12 @@ module nj_fpu #(
   logic [CountBits-1:0] credit_used_d;
   logic queue_push;
   logic queue_push_ready;
+  nj_fpu_rsp_t queue_push_data;
   logic queue_pop;
-  logic [$clog2(OutDepth)-1:0] tail_count;
-  logic tail_push;
-  logic tail_push_ready;
-  logic tail_valid;
-  nj_fpu_rsp_t tail_rsp;
-  nj_fpu_rsp_t tail_push_rsp;
-  logic head_valid_q;
-  nj_fpu_rsp_t head_rsp_q;
-  logic head_free;
-  logic head_load;
+  logic [$clog2(OutDepth)-1:0] queue_count;
+  logic slice_valid;
+  logic slice_ready;
+  nj_fpu_rsp_t slice_data;
   logic div_bubble;
   logic in_ready_d;
 
@@ -197,58 +192,43 @@ module nj_fpu #(
   assign div_push = div_out_valid && !pipe_push &&
       ((credit_used_q + CountBits'(accept_pipe)) < CountBits'(OutDepth));
   assign queue_push = pipe_push || div_push;
-  assign queue_pop = head_valid_q && out_ready_i;
+  assign queue_push_data = pipe_push ? pipe_rsp : div_rsp;
+  assign queue_pop = out_valid_o && out_ready_i;
 
-  // Output queue: a head register (out_valid_o, out_rsp_o) and a FIFO of OutDepth - 1
-  // entries behind it. A result written in cycle t leaves in t + 1, as from a plain FIFO.
-  // The head loads the FIFO's oldest entry, or a new result while the FIFO is empty; a new
-  // result goes to the FIFO otherwise. The pipelined result passes one 2:1 mux (selects
-  // from registers) on its way into the head, as into a FIFO entry. The FIFO holds entries
-  // only while the head is full, so with at most OutDepth results held (credits) it is never
-  // full at a push.
-  assign head_free = !head_valid_q || out_ready_i;
-  assign head_load = head_free && (tail_valid || queue_push);
-  assign tail_push = queue_push && !(head_free && !tail_valid);
-  assign tail_push_rsp = pipe_push ? pipe_rsp : div_rsp;
-  assign queue_push_ready = tail_push_ready || (head_free && !tail_valid);
-
+  // Output queue: a fall-through FIFO of OutDepth - 1 entries in front of a two-entry
+  // register slice, so out_valid_o and out_rsp_o leave a register with the latency of a
+  // plain FIFO (a result written in cycle t leaves in t + 1). The credits bound the results
+  // held in both to OutDepth, and the FIFO holds an entry only while the slice holds one, so
+  // the FIFO is never full at a push.
   nj_fifo #(
       .data_t     (nj_fpu_rsp_t),
       .Depth      (OutDepth - 1),
-      .FallThrough(1'b0)
+      .FallThrough(1'b1)
   ) i_out_queue (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .flush_i     (1'b0),
-      .push_valid_i(tail_push),
-      .push_ready_o(tail_push_ready),
-      .push_data_i (tail_push_rsp),
-      .pop_valid_o (tail_valid),
-      .pop_ready_i (head_free && tail_valid),
-      .pop_data_o  (tail_rsp),
-      .count_o     (tail_count)
+      .push_valid_i(queue_push),
+      .push_ready_o(queue_push_ready),
+      .push_data_i (queue_push_data),
+      .pop_valid_o (slice_valid),
+      .pop_ready_i (slice_ready),
+      .pop_data_o  (slice_data),
+      .count_o     (queue_count)
   );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin : proc_head_valid
-    if (!rst_ni) begin
-      head_valid_q <= 1'b0;
-    end else if (head_free) begin
-      head_valid_q <= tail_valid || queue_push;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin : proc_head_data
-    if (head_load) begin
-      if (pipe_push && !tail_valid) begin
-        head_rsp_q <= pipe_rsp;
-      end else begin
-        head_rsp_q <= tail_valid ? tail_rsp : div_rsp;
-      end
-    end
-  end
-
-  assign out_valid_o = head_valid_q;
-  assign out_rsp_o = head_rsp_q;
+  nj_skid_buffer #(
+      .data_t(nj_fpu_rsp_t)
+  ) i_out_slice (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (slice_valid),
+      .in_ready_o (slice_ready),
+      .in_data_i  (slice_data),
+      .out_valid_o(out_valid_o),
+      .out_ready_i(out_ready_i),
+      .out_data_o (out_rsp_o)
+  );
 
   // Credits in use: pipelined operations in flight plus queued results.
   always_comb begin : proc_credit_next
@@ -278,6 +258,6 @@ module nj_fpu #(
 
   // Observed by the bound checker; the credits guarantee a free entry at every push.
   logic unused_queue_status;
-  assign unused_queue_status = ^{queue_push_ready, queue_pop, tail_count};
+  assign unused_queue_status = ^{queue_push_ready, queue_count, queue_pop};
 
 endmodule
