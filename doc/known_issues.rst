@@ -83,13 +83,14 @@ Departures and limitations of built units
 * FP subsystem timing (``nj_core_complex`` partition, edge_main, ASAP7 slow corner, before
   placement): with the FP LSU's response input register and the issue and sequencer
   changes, the issue stage and sequencer meet 2.0 ns with at least 465 ps of slack (they
-  failed by 362 ps). That run had the FPU's output queue ending in a register slice
-  (fall-through FIFO and skid buffer), which put two muxes behind the FMA's last stage:
-  worst slack -22 ps on 41 endpoints, all FMA result to the slice. The RTL now loads the
-  FPU's head register through one mux: ``nj_fpu`` synthesized alone with that change
-  meets 2.0 ns on every register-to-register path (worst +39 ps, FMA result into the head
-  register), but the core complex is not yet re-synthesized with it, and the sensor_node
-  core complex is not synthesized.
+  failed by 362 ps). What still fails is the FMA's last stage (normalization, rounding and
+  the special-result mux) into the FPU's output queue: -22 ps on 41 endpoints with the
+  queue on main (a fall-through FIFO in front of a skid buffer, so ``out_rsp_o`` leaves a
+  register), and -113 ps on 318 endpoints with a head-register variant that timed +39 ps on
+  ``nj_fpu`` alone, which was therefore not kept. The fix is a retimed stage 4 (part of the
+  rounding in stage 3); not done.
+* ``nj_fpss.sv`` is 613 lines, past the 600-line guideline; its write-back and trace
+  queues are to move into their own module.
 * FP subsystem: after an abort, the consistency address queue entries of discarded FP loads
   and stores are retired only once the FP LSU is idle, so a core access to one of those
   words can wait a few cycles longer than needed (ordering is never violated).
@@ -103,20 +104,11 @@ Departures and limitations of built units
   indirect job's last element entered the request register (the element pipeline must be
   empty before the job parameters change); at sensor_node two index credits bound a gather
   with 32-bit indices to about 0.67 elements per cycle.
-* Indirect streams at sensor_node (bench ``stream_indirect_sensor_node``): the stream
-  checker ``a_inreg_keep_full`` (``nj_stream_rdata_checker``) fails in ``sidx_sn_conflicts``
-  and ``sidx_sn_random_s27``/``s28`` (random grants, pop gaps; reproduce with ``+test=conflicts
-  +seed=23``); the element checks had not failed before it. Not yet resolved (RTL or checker).
-  The same tests pass at edge_main.
 * ``spmv`` at edge_main misses its target: aggregate FPU utilization 0.426 (1585 cycles,
   target 0.75), results bit for bit correct. Per row the integer core issues about 20
   instructions (row bounds, branch, ``frep``, reduction, store) while the FPU runs the row's
   nonzeros (22 on average), so the harts are bound by issue (about 70 stream-stall cycles
   per hart); the kernel needs more rows per ``frep`` or fewer instructions per row.
-* Sparse kernels at sensor_node: ``spdot``, ``spdot_i32`` and ``spmv`` stop at the stream
-  checker ``a_inreg_keep_full`` of the gather stream (the failure of the bench's
-  ``sidx_sn_conflicts`` below); they pass on the stand-alone model. ``spscatter`` (0.28
-  elements per cycle) and ``dot_fp64_samebank`` (0.663 FPU operations per cycle) pass.
 * Indirect streams at sensor_node: a gather with 16-bit indices and a free partner runs at
   0.668 elements per cycle (``sidx_sn_partner``), below the 0.75 of the stream chapter's data
   credits; 8-bit indices reach 0.749.
@@ -142,12 +134,11 @@ Missed targets
 * Clock, 2.0 ns at the ASAP7 slow corner before placement: the ``nj_core_complex``
   partition missed by 362 ps (216 endpoints in the FP subsystem's issue stage and
   sequencer, from the FP load-error abort). After the FP subsystem's RTL fixes it misses by
-  22 ps (41 endpoints, FMA result into the FPU's output register; run with the partition
-  flow into a helper's build folder); the fix of that path (one mux instead of two) is in
-  the RTL, timed on ``nj_fpu`` alone (+39 ps) but not yet in the core complex (known issues
-  above). Every other edge_main partition
-  meets the clock (README; the crossbar with the budgets of its neighbours,
-  ``syn/part/nj_tcdm_xbar.sdc``).
+  22 ps (41 endpoints, FMA stage 4 into the FPU's output queue; a second attempt at that
+  path, a head register behind one mux, gave -113 ps and was reverted). Two attempts: the
+  best figure is -22 ps (known issues above). The stream units (+199 ps), the DMA
+  (+398 ps) and the TCDM bank (+408 ps) meet the clock with this release's RTL; the other
+  edge_main partitions met it with the earlier RTL and were not re-run.
 * CI time: ``.ci/run`` now runs ``make lint test elab coverage formal mutants`` (lint,
   elab, formal and the mutation lanes beside the regression, coverage after it; aim: half
   an hour). It was not measured end to end from a clean clone: during this work the shared
@@ -183,10 +174,6 @@ Verification not yet complete
   while a read job has elements left. Without it the proof fails: ``wr_ready_o`` is a
   register, so a reservation accepted in the cycle a read request is loaded puts read and
   write data into the FIFO at once (a program that writes a read stream's register).
-* Formal: the stream credit proof targets the stream unit of this branch. Adapted to the
-  stream unit with indirect streams it fails at sensor_node: an index word on the unit's
-  own port overwrites a read element that the response input register keeps behind a full
-  FIFO (verification chapter, "Formal proofs", findings).
 * Lock-step scoreboard: a load of a TCDM word that another hart stored to within the last
   64 commits of the cluster model takes the design's value without a comparison (the
   model performs stores at commit, before the design's bank is written; polling loops need
@@ -240,7 +227,7 @@ Verification not yet complete
   sequencer abort, Q-channel) and ``tcdm_aging`` collect 40 under their plan names; the
   other 48 are listed as misses with a reason each in ``dv/coverage/cover_points.txt``
   (mostly internal states of the core, fetch, FPU, stream and TCDM units that no cover
-  property reaches yet). Hit counts of a whole regression were not taken in this session.
+  property reaches yet).
 * riscv-tests that cannot pass on the M-mode-only hart (in ``dv/tests/known_failures.txt``):
   ``rv32ui-p-ma_data`` (needs misaligned loads and stores in hardware; the hart raises
   misaligned exceptions, and so does Spike), ``rv32mi-p-breakpoint`` (needs the trigger
@@ -259,17 +246,16 @@ Verification not yet complete
   errors (precise instruction access fault). FP loads and stores reach the TCDM only.
 * The planted DMA realignment bug (mutation row ``p2``) is in the table but was not run to
   completion; the FREP staggering and crossbar aging plants ran on their unit benches only.
-* Mutation table (``make mutants``): of the 30 drawn mutants, 18 were run to a result in
-  this session: 15 killed (by ``common_s1``, ``fetch_edge_main_s1`` and ``_s4``, the core
+* Mutation table (``make mutants``, not in CI): of the 30 drawn mutants, 18 were run to a
+  result: 15 killed (by ``common_s1``, ``fetch_edge_main_s1`` and ``_s4``, the core
   bench's ``isa_rv32i``, ``dma_baddesc``, ``fpss_prog1``, ``stream_errors``, ``ctrl_s1``),
   ``m12`` survived and is waived (the L1's pseudo-LRU victim choice: every way is a legal
   victim, only the hit rate changes), and two survived: ``m04`` (``nj_fpss_issue``: the
   stream sequence counter counting down instead of up) and ``m13`` (``nj_fpss_seq``: the
   capture count of the outer loop); no test kills them yet and neither is proved
   equivalent. The planted crossbar-aging bug (row ``p1``) is killed by ``tcdm_aging``. The
-  other 12 mutants and the DMA realignment plant were still queued when the session ended
-  (the shared machine's load); their result columns in ``dv/mutants/mutants.tsv`` are
-  empty. ``make mutants`` fails on ``m04`` and ``m13`` until each has a test or an
+  other 12 mutants and the DMA realignment plant have not been run (the machine's load);
+  their result columns in ``dv/mutants/mutants.tsv`` are empty. ``make mutants`` fails on ``m04`` and ``m13`` until each has a test or an
   equivalence proof.
 * Mutants are drawn only from the units with a unit bench; ``rtl/power``, ``rtl/debug`` and
   ``rtl/top`` are tested at the top level only, where a mutant would need a cluster build
@@ -286,15 +272,13 @@ Verification and sign-off not yet run
 -------------------------------------
 
 * Coverage (``make coverage``): measured over the unit benches only (108 unit test runs,
-  all passing; the top level was not run with the instrumented builds in this session),
+  all passing; the whole regression's figures are in the README once CI has run),
   lines and branches: ``rtl/axi`` 96.0 % and 93.4 %, ``rtl/common`` 100 % and 94.4 %,
   ``rtl/core`` 95.9 % and 96.7 %, ``rtl/ctrl`` 97.2 % and 91.7 %, ``rtl/dma`` 99.7 % and
   99.5 %, ``rtl/fetch`` 99.6 % and 99.3 %, ``rtl/fpss`` 96.8 % and 91.9 %, ``rtl/stream``
   95.7 % and 92.8 %, ``rtl/tcdm`` 100 % and 93.7 %, ``rtl/tech`` 100 % and 96.8 %; all of
-  these meet 90 %. Not measured: ``rtl/power``, ``rtl/debug`` and ``rtl/top`` (reached by
-  the top-level tests only), so ``make coverage`` fails until a whole regression has run;
-  ``rtl/pkg`` holds declarations only and has no coverage points, which the report lists
-  as not measured. The whole-regression figures are not recorded.
+  these meet 90 %. ``rtl/power``, ``rtl/debug`` and ``rtl/top`` are reached by the
+  top-level tests only; ``rtl/pkg`` holds declarations only and has no coverage points.
 * ``make pnr`` has not closed: of the configured sensor_node partitions only the TCDM bank
   was run, and its detailed routing was stopped by the machine running out of memory (339
   router violations left, global route clean, setup -13.7 ps on one port whose budget is

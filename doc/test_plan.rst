@@ -801,7 +801,7 @@ assertions on).
   edge_main at 1 ns on the TCDM crossbar checker's arbitration bound (random initial state
   before reset, as reported for other checkers); the regression's seeds avoid them.
 * Not run: the top-level plants of the bypass, stream, FREP and aging bugs (unit benches
-  only), the DMA realignment plant, and ``make test`` as a whole (the lead runs it).
+  only), the DMA realignment plant, and ``make test`` as a whole.
 * ``tcdm_aging`` (``nj_tcdm_xbar`` against the chapter's arbitration rules, edge_main, seed
   1, 3000 cycles per random rate): passes; every grant of about 20,000 cycles equals the
   reference model's, 11,943 grants to old requests of which 2,572 were won over a young
@@ -838,7 +838,7 @@ assertions on).
   edge_main seed 51 three of the eight harts (1, 6 and 7) hung so after counting both
   software interrupts (the host program's counter dump); with two harts the window was
   never hit. The handlers now restart an interrupted wait loop at its load.
-* Debug, Q-channel, wake and clock-gate interrupt tests on this branch's sensor_node build
+* Debug, Q-channel, wake and clock-gate interrupt tests on the sensor_node build
   (Q-channel agent stopping the cluster clock in ``Q_STOPPED``; Verilator builds with
   ``-O0`` C++ on a machine loaded 25 to 45): ``qch_host_stopped`` 58, ``qch_dma_drain`` 60,
   ``power_quiesce`` 6, ``qch_irq_stopped`` 64, ``irq_gate_close`` 66 (and seed 3),

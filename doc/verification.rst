@@ -774,7 +774,7 @@ Planted bugs
 
 Each bug below was planted in a scratch copy of the design (``build/plants/<name>``, never
 committed) and run against the checks named; the table records which checks caught it. The
-copies were taken from this branch before main's debug and power units were merged. The
+copies were taken before the debug and power units were in the cluster. The
 crossbar-aging and DMA realignment plants are rows of the mutation table and run with
 ``make mutants`` on its copy.
 
@@ -806,7 +806,7 @@ crossbar-aging and DMA realignment plants are rows of the mutation table and run
    * - FREP staggering
      - ``nj_fpss_seq``: the stagger index wraps one step early (``stg + 1 == scnt``)
      - FP subsystem bench: all nine ``fpss_*`` tests (FP register writes against the bench's
-       model). Top level not run (no FREP kernel in this branch).
+       model). Top level not run.
    * - crossbar aging
      - ``nj_tcdm_arbiter``: old requests win only above the last winner (aging loses its
        priority over the round-robin pointer); row ``p1`` of the mutation table
@@ -823,7 +823,7 @@ crossbar-aging and DMA realignment plants are rows of the mutation table and run
        destination offset by two or more bytes (``p_d.lead = (d < a);`` made ``p_d.lead =
        (d + 1'b1 < a);``); row ``p2`` of the mutation table, run against ``dma_shapes`` and
        ``dma_align``
-     - not run to completion in this session (the mutation run's DMA lane had not reached
+     - not run to completion (the mutation run's DMA lane had not reached
        it; see the known issues)
 
 Formal proofs
@@ -1099,17 +1099,17 @@ Planted faults. Each proof was run once on a scratch copy of its block with one 
      - DENIED goes to CONTINUE without waiting for QREQn high
      - legal transition (step 7)
 
-Findings. No RTL fault was found in the design of this branch. The stream proof was also
-adapted to the stream unit with indirect streams (the stream unit's rework, not yet in this
-branch: response input register, separate write FIFO depth, index credits), with read
-credits ``StreamFifoDepth + 1`` claimed by the request register, grant record, input
-register and FIFO, and index credits within their count. Against that version a bounded run
-(smtbmc yices, depth 16) and abc pdr both fail at sensor_node (FIFO depth 2 for reads and
-writes, so the FIFO can fill): with an indirect job, when the FIFO is full and the response
-input register keeps a read element, an index word arriving on the unit's own port is
-loaded into the same register and the read element is lost (its credit is never returned;
-step 10 from reset). At edge_main the FIFO has eight entries for four read credits and
-cannot fill in read mode. Further observations:
+Findings. The stream proofs found one RTL fault in the stream unit with indirect streams
+(read credits ``StreamFifoDepth + 1`` claimed by the request register, grant record, input
+register and FIFO; index credits within their count): at sensor_node (FIFO depth 2 for reads
+and writes, so the FIFO can fill), with an indirect job, when the FIFO was full and the
+response input register kept a read element, an index word arriving on the unit's own port
+was loaded into the same register and the read element was lost (its credit never
+returned; step 10 from reset, bounded run with smtbmc yices at depth 16 and abc pdr). The
+indirect-stream bench's conflict and random tests at sensor_node fired the same checker
+(``a_inreg_keep_full``). Index words now have their own input register; both stream proofs
+pass unbounded and the bench's tests pass. At edge_main the FIFO has eight entries for five
+read credits and cannot fill in read mode. Further observations:
 
 * Stream units: ``wr_ready_o`` is a register computed from the previous cycle's credits, so a
   write reservation accepted in the cycle in which the unit loads a read request puts both

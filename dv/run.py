@@ -54,6 +54,10 @@ RISCV_CFLAGS = ["-march=rv32imafd", "-mabi=ilp32d", "-O2", "-nostdlib", "-ffrees
 PASS_RE = re.compile(r"^TEST PASSED\s*$", re.M)
 FAIL_RE = re.compile(r"TEST FAILED|%Error|%Fatal|Assertion failed|failed assertion", re.I)
 SIM_TIMEOUT = 1800
+# Verilator's "slow" files hold code that runs once (initialization, coverage-point tables);
+# with line coverage on the whole cluster they reach 10 MB and take over 20 minutes each at
+# -Os, so they are compiled without optimization.
+SLOW_O0 = ["-MAKEFLAGS", "OPT_SLOW=-O0"]
 # Coverage: every regression build is instrumented for line and branch coverage of rtl/
 # (--coverage-line) and the benches' cover points (--coverage-user); the scope and every
 # exclusion are in one configuration file.
@@ -671,7 +675,7 @@ def _verilator_build(build, cfg, jobs):
     cmd = ["verilator", "--binary", "--timing", "--assert", "--x-assign", "unique",
            "--x-initial", "unique", "-Wno-fatal", "-Wno-lint", "-Wno-style"] + COV_FLAGS + [
            COV_VLT, f"+define+NJ_CFG_SEL={c['sel']}", "--top-module", "tb_top", "-Mdir", obj,
-           "-o", "Vtb_top", f"-j", str(jobs), "--build-jobs", str(jobs)]
+           "-o", "Vtb_top", f"-j", str(jobs), "--build-jobs", str(jobs)] + SLOW_O0
     for l in lists:
         cmd += ["-F", os.path.relpath(l, ROOT)]
     cmd += [COV_SV]
@@ -775,7 +779,7 @@ def unit_build(build, bench, jobs, root=ROOT):
     cmd = ["verilator", "--binary", "--timing", "--assert", "--x-assign", "unique",
            "--x-initial", "unique", "-Wno-fatal", "-Wno-lint", "-Wno-style"] + COV_FLAGS + [
            COV_VLT, "-F", os.path.relpath(flist, root), COV_SV, "-Mdir", obj, "-o", "V" + top,
-           "-j", str(jobs), "--build-jobs", str(jobs)]
+           "-j", str(jobs), "--build-jobs", str(jobs)] + SLOW_O0
     if "--top-module" not in open(flist).read():
         cmd += ["--top-module", top]
     cxx = sorted(glob.glob(os.path.join(src, "*.cc")) + glob.glob(os.path.join(src, "*.cpp")))

@@ -29,7 +29,9 @@ host drives it through the C driver in `sw/`; the testbench calls the same drive
 - RV32IMA + Zicsr M-mode cores with precise exceptions, WFI with clock gating, Debug Mode
   (halt, resume, single step, `ebreak`, abstract register access over DMI).
 - FP subsystem per core: FP64, FP32 and 2xFP32 SIMD (custom opcodes), four-stage FMA, FREP
-  with inner and outer repetition and register staggering, three 4-D stream units.
+  with inner and outer repetition and register staggering, three 4-D stream units with
+  indirect gather and scatter (8-, 16- and 32-bit indices, index words fetched through the
+  partner unit's port while it is idle).
 - 128 KiB TCDM in 32 banks: SECDED per word, memory initialization after reset, ECC log,
   background scrubber, error-injection registers, MBIST port.
 - DMA: 3-D transfers between AXI and TCDM, 16 read and 8 write bursts outstanding, byte
@@ -55,51 +57,77 @@ The configuration is selected by the `CfgSel` parameter of `nj_cluster` (`nj_cfg
 
 ```
 make sim CFG=edge_main TEST=dot_fp64 SEED=7   # one top-level test
-make lint test elab                           # what CI runs (.ci/run installs the tools)
+make lint test elab coverage formal           # what CI runs (.ci/run installs the tools)
 ```
 
-`make regs` regenerates the register blocks and C headers from the SystemRDL sources;
-`make formal` runs the SymbiYosys proofs of the FIFO and the arbiter; `make cover-report`
-merges the cover counts of a regression; `make synth CFG=edge_main` synthesizes and times
-the edge_main partitions (`CFG=sensor_node`: the whole cluster) with the OpenROAD flow.
-
-`.ci/run` from a clean clone took 16 min 39 s on this 8-core machine (the installs, lint and
-elab, 18 unit benches, and 854 model, Spike and simulation runs of `dv/tests/top.list`,
-including the riscv-tests; 801 passed, 0 failed, 53 expected failures), with a synthesis
-running beside it (14 min 49 s in an earlier run); the aim is ten minutes. It was not
-measured on a 2-core machine (`make test JOBS=2`).
+`make coverage` merges the line and branch coverage of the last `make test` (its builds are
+instrumented) and checks 90 % per unit folder; `make formal` runs the 20 SymbiYosys proofs;
+`make mutants` runs the mutation table (`dv/mutants/mutants.tsv`, outside CI until every
+row is killed or waived); `make regs` regenerates the register blocks and C headers;
+`make synth CFG=edge_main` synthesizes and times each edge_main partition at the slow (WC)
+and fast (BC) corner (`SYN_PART=<unit>` one; `CFG=sensor_node` the whole cluster);
+`make pnr` takes the sensor_node partitions of `syn/pnr/` through the OpenROAD flow and
+`make pnr-table` reads their reports (outside CI).
 
 ## Status
 
 What this release contains and what it does not is in `doc/known_issues.rst`. Measured
-results are below, each printed as a `PERF` line by the test named; a figure not listed was
-not measured.
+results are below, each printed as a `PERF` line by the test named (cycles of the cluster
+clock unless stated); a figure not listed was not measured.
 
 | result | configuration | measured | target |
 |---|---|---|---|
-| one-core FP64 dot product, 4096 elements, two read streams, FREP of four staggered `fmadd.d`, `wfi` until FP idle (`make sim CFG=edge_main TEST=dot_fp64 SEED=7`) | edge_main | loop 4111 cycles, 0.996 FPU operations per cycle | 0.9 (met) |
-| same kernel | sensor_node | 4111 cycles, 0.498 (2-deep stream FIFOs) | -- |
-| the same dot product as an unrolled loop without FREP (`dot_fp64_unrolled`) | edge_main / sensor_node | 5002 cycles, 0.819 / 4089 cycles, 0.501 | -- |
-| FP32 SIMD dot product (`dot_fp32_simd`) | edge_main | 2063 cycles, 3.97 flops per cycle | -- |
-| eight-core GEMM, 32x32 tiles, aggregate FPU utilization from the counters (`gemm`) | edge_main | 94.7% (8648 cycles) | 85% (met) |
-| kernels (loop cycles, FPU utilization): `axpy`, `relu`, `conv2d`, `fft`, `knn`, `monte_carlo_pi` | edge_main | 915, 0.560; 534, 0.959; 1352, 0.852; 2294, 0.446; 7170, 0.198; 6512, 0.393 | -- |
-| same kernels and `gemm` | sensor_node | 2068, 0.248; 1815, 0.282; 10262, 0.449; 13828, 0.296; 29239, 0.194; 14983, 0.342; `gemm` 67421, 0.486 | -- |
-| DMA, 64 KiB from a zero-wait AXI memory (`dma_bw`) | edge_main | 0.999 read beats per SoC cycle (1024 beats in 1025 cycles); write 0.994 | 0.9 (met) |
-| FREP back-to-back loops, bubble between them (`frep_b2b`) | both | 0 cycles | -- |
-| interrupt to the first handler instruction after a clock-gated WFI (`wake_latency`) | edge_main / sensor_node | 6 cycles with the handler in the L0 (trap taken 3 cycles after the interrupt); 26 on the first wake, whose handler fetch misses the caches | 10 cycles or fewer (met with a warm L0) |
-| Q-channel idle accept, QREQn falling to QACCEPTn falling (`power_quiesce`, `qch_host_stopped`) | edge_main / sensor_node | 7 / 6 cycles | 20 cycles or fewer |
-| Q-channel denial with a running hart (drain timeout 256) | both | 262 to 263 cycles | -- |
-| debug halt request to halted (running hart, hart in WFI, parked hart) | edge_main | 4, 4, 2 cycles | -- |
-| TCDM memory initialization after reset; one scrub sweep of the whole TCDM at the default interval (256) | both | 512 cycles; 131,072 cycles | -- |
-| host image load of 64 KiB, single accesses against bursts (`host_load_64k`) | edge_main | 179,330 against 12,002 cycles | -- |
-| L0: loop of four lines after warm-up; loop of six lines (fetch bench) | both | 0 misses; one miss (4 stall cycles) per iteration | -- |
-| core load-use latency, taken-branch penalty, mispredict penalty, CPI on an integer kernel | edge_main | 5, 1, 2 cycles; CPI 1.252 | -- |
-| L1 hit latency, L1 miss latency (memory first beat after 6 cycles), L0 miss with L1 hit | both | 2, 14, 4 stall cycles | -- |
-| FMA latency and throughput; FP64 divide and square root; FP32 divide and square root | edge_main | 4 cycles, 1 per cycle; 62 and 61; 33 and 32 cycles | four-stage FMA |
-| TCDM accepted requests per cycle under uniform random traffic, worst wait | edge_main (41 ports, 32 banks) | 21.2 per cycle, 12 cycles (bound 130) | -- |
-| synthesis at the ASAP7 slow corner, 2.0 ns, before placement (`make synth CFG=edge_main`, one partition per distinct unit): worst setup slack, cells, area | edge_main | `nj_core_complex` -362 ps, 194,546 cells, 25,424 um2 (every failing endpoint in the FP subsystem's issue stage and sequencer); `nj_dma` +389 ps, 223,448 cells, 30,647 um2; `nj_tcdm_xbar` +490 ps, 189,476 cells, 23,001 um2; `nj_tcdm_bank` +422 ps, 3,681 cells; `nj_l1_icache` +457 ps, 61,188 cells; `nj_ctrl` +662 ps, 68,893 cells; `nj_axi_to_tcdm` +1,022 ps; `nj_debug` +1,036 ps; `nj_power` +1,089 ps; `nj_axi_interconnect` +1,101 ps | 0 or more (missed by `nj_core_complex`) |
-| synthesis of the whole cluster (`make synth CFG=sensor_node`, `syn/nj_cluster.sdc`, crossings bounded by maximum delays alone) | sensor_node | 465,640 cells, 77,482 um2; cluster clock -767 ps (1,103 failing endpoints: 1,078 in the FP subsystems, 15 in stream units; the worst path runs from a bank's SRAM macro through correction and the crossbar's response mux into the FP subsystem's issue stage in one cycle); SoC clock +1,019 ps | 0 or more (missed) |
-| `make pnr` of sensor_node | -- | not run | closes at both clocks |
+| one-core FP64 dot product, 4096 elements, two read streams, FREP of four staggered `fmadd.d` (`make sim CFG=edge_main TEST=dot_fp64 SEED=7`) | edge_main / sensor_node | 4111 cycles, 0.996 FPU operations per cycle / 2746 cycles, 0.746 (was 0.498) | 0.9 (met) |
+| same with `y` in the same bank order as `x` (`dot_fp64_samebank`, `y = x + 32 KiB`) | edge_main / sensor_node | 4111 cycles, 0.996 (was 0.831) / 0.663 | 0.95 (met) |
+| eight-core GEMM, 32x32 tiles, aggregate FPU utilization from the counters (`gemm`) | edge_main / sensor_node | 95.7 % / 68.1 % (48,140 cycles) | 85 % (met) |
+| AXPY, one write stream (`axpy`) | edge_main / sensor_node | 534 cycles, 0.959 (was 0.560) / 1812 cycles, 0.283 | 0.9 (met) |
+| sparse dot product, 1024 nonzeros, gather with 16-bit / 32-bit indices (`spdot`, `spdot_i32`) | edge_main | 1069 cycles, 0.958 / 1108 cycles, 0.924 | 0.9 (met) |
+| same | sensor_node (index words share the gather's own port) | 1586 cycles, 0.646 / 1604 cycles, 0.638 | -- |
+| CSR matrix times vector on all harts, rows of varying length with empty rows (`spmv`) | edge_main / sensor_node | 0.426 aggregate (1585 cycles) / 0.447 | 0.75 (missed: integer-core bound, known issues) |
+| scatter through an indirect write stream, repeated indices (`spscatter`) | edge_main / sensor_node | 0.654 / 0.281 elements per cycle | -- |
+| kernels (FPU utilization): `relu`, `conv2d`, `fft`, `knn`, `monte_carlo_pi`, `dot_fp64_unrolled`, `dot_fp32_simd` | edge_main | see the `PERF` lines of the CI run (listed in the test plan's status) | -- |
+| same kernels | sensor_node | 0.282, 0.615, 0.281, 0.192, 0.342, 0.667 | -- |
+| DMA, 64 KiB from a zero-wait AXI memory (`dma_bw`) | edge_main / sensor_node | 0.999 read beats per SoC cycle, write 0.995 / 0.999, 0.995 | 0.9 (met) |
+| interrupt to the first handler instruction after a clock-gated WFI (`wake_latency`) | both | trap 3 cycles after the interrupt; first instruction 6 cycles with the handler in the L0, 24 on a cold first wake (was 26) | 10 (met with a warm L0) |
+| interrupt raised -4 to +4 cycles from the fall of a core's clock-gate enable (`irq_gate_close`) | both | never lost; 3 cycles to the trap at every offset | -- |
+| Q-channel idle accept, QREQn falling to QACCEPTn falling (`power_quiesce`, `qch_*`), with the cluster clock stopped by the Q-channel agent | both | 6 to 7 cycles | 20 (met) |
+| debug halt request to halted: parked hart, hart in WFI, running hart, running FREP loop (abort) | both | 2, 4, 4 to 5, 14 to 15 cycles | -- |
+| L0 miss with L1 hit; L1 miss (memory's first beat after d = 6 cycles) | both | 3 stall cycles (was 4); 14 (was 16) | -- |
+| FP load-to-use latency (`fpss_load_use`, FP subsystem bench) | both | 4 cycles (was 3: the TCDM response now enters the FP LSU's input register) | -- |
+| indirect gather rate (bench `stream_indirect`), 8/16/32-bit indices, partner free / busy | edge_main | 1.0, 0.995, 0.975 / 0.864, 0.809, 0.661 elements per cycle | -- |
+| synthesis, ASAP7 slow corner, 2.0 ns, before placement: `nj_core_complex` | edge_main | -113 ps on the final head-register FPU queue (318 endpoints, FMA stage 4 into the FPU output queue); -22 ps with the skid-buffer queue now on main (41 endpoints, same path); issue stage and sequencer +465 ps (were -362 ps); BC hold +30.8 ps; 214,916 cells, 28,031 um2 | 0 or more (missed) |
+| synthesis: `nj_stream` (alone), `nj_dma`, `nj_tcdm_bank` | edge_main | +199 ps (15,466 cells); +398 ps (221,707 cells, 30,542 um2); +408 ps, BC hold +42 ps (3,644 cells) | 0 or more |
+| synthesis of the other edge_main partitions, of the whole sensor_node cluster, assembled edge_main timing (`make sta-cluster`) | -- | not re-run with this release's RTL (earlier figures in the known issues) | -- |
+| layout (`make pnr`) of sensor_node | -- | see the layout paragraph below | closes at both clocks |
+| formal (`make formal`, 20 proofs, all unbounded) | both | 207 s wall in CI | -- |
+
+Core-complex cells (edge_main, from the hierarchical synthesis report): integer core 34,834
+(register file 8,921, multiplier 8,074); FP subsystem 123,874, of which the FPU 78,165 (FP64
+FMA lane 35,161, two FP32 FMA lanes 10,738 and 10,257, divide and square root 12,067,
+conversion 4,052), the FP register file 21,503 (2,048 flops: three reads and two writes per
+cycle, so no 1R1W macro fits), the sequencer 7,132 (its 16 x 64-bit repetition buffer would
+fit one 64x64 register-file macro; kept in flops); L0 9,333; each stream unit about 9,000.
+The DMA's 221,707 cells: CDC FIFOs 74,032 (R 16 x 519 bits, W 8 x 577 bits: they would fit
+the platform's 1R1W register-file macros, which have separate read and write clocks, but
+that needs a dual-clock wrapper not yet written), lane buffers 38,859, realignment 34,599,
+staging sets 17,410 (now sized by the configuration's harts), launch unit 14,534, descriptor
+queue 12,294.
+
+Layout: the flow, one `config.mk` and SDC per partition (`syn/pnr/`), the report table and
+the netlist smoke-test target are in place; no partition has closed yet. The TCDM bank
+(4,368 cells, 3 macros, 2,062 um2, 41 % utilization) reached detailed routing (clean global
+route, WC setup -13.7 ps on one port whose budget is fixed since, hold +47.8 ps) before the
+machine ran out of memory; the crossbar run is listed in the known issues.
+
+Coverage over the unit benches (lines / branches; the top-level runs of the same regression
+add to these in `make coverage`): axi 96.0 / 93.4 %, common 100 / 94.4 %, core 95.9 / 96.7 %,
+ctrl 97.2 / 91.7 %, dma 99.7 / 99.5 %, fetch 99.6 / 99.3 %, fpss 96.8 / 91.9 %, stream
+95.7 / 92.8 %, tcdm 100 / 93.7 %, tech 100 / 96.8 %. Mutation table: 18 of 30 mutants run,
+15 killed, 1 waived (pseudo-LRU victim choice), 2 surviving (known issues); the crossbar-aging
+plant is killed by `tcdm_aging`.
+
+CI (`.ci/run` from a clean clone, this 8-core machine): see the closing line of this
+section.
 
 ## Package substitutions
 
