@@ -84,11 +84,11 @@ Departures and limitations of built units
   placement): with the FP LSU's response input register and the issue and sequencer
   changes, the issue stage and sequencer meet 2.0 ns with at least 465 ps of slack (they
   failed by 362 ps). What still fails is the FMA's last stage (normalization, rounding and
-  the special-result mux) into the FPU's output queue: -22 ps on 41 endpoints with the
-  queue on main (a fall-through FIFO in front of a skid buffer, so ``out_rsp_o`` leaves a
-  register), and -113 ps on 318 endpoints with a head-register variant that timed +39 ps on
-  ``nj_fpu`` alone, which was therefore not kept. The fix is a retimed stage 4 (part of the
-  rounding in stage 3); not done.
+  the special-result mux) into the FPU's output queue: -106 ps on 314 endpoints with this
+  release's RTL (``make synth CFG=edge_main SYN_PART=nj_core_complex``; a fall-through
+  FIFO in front of a skid buffer, so ``out_rsp_o`` leaves a register), -113 ps with a
+  head-register variant (reverted), -22 ps in a run of the FP subsystem's changes alone.
+  The fix is a retimed stage 4 (part of the rounding moved into stage 3); not done.
 * ``nj_fpss.sv`` is 613 lines, past the 600-line guideline; its write-back and trace
   queues are to move into their own module.
 * FP subsystem: after an abort, the consistency address queue entries of discarded FP loads
@@ -134,11 +134,12 @@ Missed targets
 * Clock, 2.0 ns at the ASAP7 slow corner before placement: the ``nj_core_complex``
   partition missed by 362 ps (216 endpoints in the FP subsystem's issue stage and
   sequencer, from the FP load-error abort). After the FP subsystem's RTL fixes it misses by
-  22 ps (41 endpoints, FMA stage 4 into the FPU's output queue; a second attempt at that
-  path, a head register behind one mux, gave -113 ps and was reverted). Two attempts: the
-  best figure is -22 ps (known issues above). The stream units (+199 ps), the DMA
-  (+398 ps) and the TCDM bank (+408 ps) meet the clock with this release's RTL; the other
-  edge_main partitions met it with the earlier RTL and were not re-run.
+  106 ps with this release's RTL (314 endpoints, all the FMA's stage 4 into the FPU's
+  output queue; a head-register queue gave -113 ps and was reverted; -22 ps in a run of the
+  FP subsystem's changes alone). Two attempts at that path: the best figure is -22 ps, on
+  main -106 ps (known issues above). The stream units (+199 ps), the DMA (+398 ps) and the
+  TCDM bank (+408 ps) meet the clock with this release's RTL; the other edge_main
+  partitions met it with the earlier RTL and were not re-run.
 * CI time: ``.ci/run`` now runs ``make lint test elab coverage formal mutants`` (lint,
   elab, formal and the mutation lanes beside the regression, coverage after it; aim: half
   an hour). It was not measured end to end from a clean clone: during this work the shared
@@ -282,7 +283,10 @@ Verification and sign-off not yet run
 * ``make pnr`` has not closed: of the configured sensor_node partitions only the TCDM bank
   was run, and its detailed routing was stopped by the machine running out of memory (339
   router violations left, global route clean, setup -13.7 ps on one port whose budget is
-  fixed since); the other partitions were queued. The core complex's sub-units, the TCDM
+  fixed since). The crossbar's first run stopped at pin placement (2,840 ports on a die
+  sized for 45 % utilization, PPL-0024); at 25 % it passed global route with setup met and
+  no hold violation at WC and was in detailed routing, unfinished. The other partitions
+  have not been run. The core complex's sub-units, the TCDM
   control and ECC report, the CDC bridges, the host gate, the peripheral demultiplexers
   and the narrow-master converter have no layout configuration yet (integration guide,
   layout partitions).

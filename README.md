@@ -95,7 +95,7 @@ clock unless stated); a figure not listed was not measured.
 | L0 miss with L1 hit; L1 miss (memory's first beat after d = 6 cycles) | both | 3 stall cycles (was 4); 14 (was 16) | -- |
 | FP load-to-use latency (`fpss_load_use`, FP subsystem bench) | both | 4 cycles (was 3: the TCDM response now enters the FP LSU's input register) | -- |
 | indirect gather rate (bench `stream_indirect`), 8/16/32-bit indices, partner free / busy | edge_main | 1.0, 0.995, 0.975 / 0.864, 0.809, 0.661 elements per cycle | -- |
-| synthesis, ASAP7 slow corner, 2.0 ns, before placement: `nj_core_complex` | edge_main | -113 ps on the final head-register FPU queue (318 endpoints, FMA stage 4 into the FPU output queue); -22 ps with the skid-buffer queue now on main (41 endpoints, same path); issue stage and sequencer +465 ps (were -362 ps); BC hold +30.8 ps; 214,916 cells, 28,031 um2 | 0 or more (missed) |
+| synthesis, ASAP7 slow corner, 2.0 ns, before placement: `nj_core_complex` (`make synth CFG=edge_main SYN_PART=nj_core_complex`) | edge_main | -106 ps, 314 endpoints, all the FMA's stage 4 into the FPU's output queue (-113 ps with a head-register queue, reverted; -22 ps in a run of the FP subsystem's changes before the stream and core changes were merged); issue stage and sequencer +465 ps (were -362 ps); BC hold +30.8 ps; 215,778 cells, 28,147 um2 | 0 or more (missed) |
 | synthesis: `nj_stream` (alone), `nj_dma`, `nj_tcdm_bank` | edge_main | +199 ps (15,466 cells); +398 ps (221,707 cells, 30,542 um2); +408 ps, BC hold +42 ps (3,644 cells) | 0 or more |
 | synthesis of the other edge_main partitions, of the whole sensor_node cluster, assembled edge_main timing (`make sta-cluster`) | -- | not re-run with this release's RTL (earlier figures in the known issues) | -- |
 | layout (`make pnr`) of sensor_node | -- | see the layout paragraph below | closes at both clocks |
@@ -117,7 +117,10 @@ Layout: the flow, one `config.mk` and SDC per partition (`syn/pnr/`), the report
 the netlist smoke-test target are in place; no partition has closed yet. The TCDM bank
 (4,368 cells, 3 macros, 2,062 um2, 41 % utilization) reached detailed routing (clean global
 route, WC setup -13.7 ps on one port whose budget is fixed since, hold +47.8 ps) before the
-machine ran out of memory; the crossbar run is listed in the known issues.
+machine ran out of memory. The crossbar (10,582 cells, 1,496 um2, 29 % utilization: the
+core is sized for its 2,840 ports) passed global route with setup met and no hold violation
+at WC and was in detailed routing when this README was written (3,934 violations in its
+second iteration).
 
 Coverage over the unit benches (lines / branches; the top-level runs of the same regression
 add to these in `make coverage`): axi 96.0 / 93.4 %, common 100 / 94.4 %, core 95.9 / 96.7 %,
