@@ -79,15 +79,16 @@ clock unless stated); a figure not listed was not measured.
 |---|---|---|---|
 | one-core FP64 dot product, 4096 elements, two read streams, FREP of four staggered `fmadd.d` (`make sim CFG=edge_main TEST=dot_fp64 SEED=7`) | edge_main / sensor_node | 4111 cycles, 0.996 FPU operations per cycle / 2746 cycles, 0.746 (was 0.498) | 0.9 (met) |
 | same with `y` in the same bank order as `x` (`dot_fp64_samebank`, `y = x + 32 KiB`) | edge_main / sensor_node | 4111 cycles, 0.996 (was 0.831) / 0.663 | 0.95 (met) |
-| eight-core GEMM, 32x32 tiles, aggregate FPU utilization from the counters (`gemm`) | edge_main / sensor_node | 95.7 % / 68.1 % (48,140 cycles) | 85 % (met) |
+| eight-core GEMM, 32x32 tiles, aggregate FPU utilization from the counters (`gemm`) | edge_main / sensor_node | 95.7 % (8557 cycles) / 68.1 % (48,140 cycles) | 85 % (met) |
 | AXPY, one write stream (`axpy`) | edge_main / sensor_node | 534 cycles, 0.959 (was 0.560) / 1812 cycles, 0.283 | 0.9 (met) |
 | sparse dot product, 1024 nonzeros, gather with 16-bit / 32-bit indices (`spdot`, `spdot_i32`) | edge_main | 1069 cycles, 0.958 / 1108 cycles, 0.924 | 0.9 (met) |
 | same | sensor_node (index words share the gather's own port) | 1586 cycles, 0.646 / 1604 cycles, 0.638 | -- |
-| CSR matrix times vector on all harts, rows of varying length with empty rows (`spmv`) | edge_main / sensor_node | 0.426 aggregate (1585 cycles) / 0.447 | 0.75 (missed: integer-core bound, known issues) |
+| CSR matrix times vector on all harts, rows of varying length with empty rows (`spmv`) | edge_main / sensor_node | 0.433 aggregate (1560 cycles) / 0.447 | 0.75 (missed: integer-core bound, known issues) |
 | scatter through an indirect write stream, repeated indices (`spscatter`) | edge_main / sensor_node | 0.654 / 0.281 elements per cycle | -- |
-| kernels (FPU utilization): `relu`, `conv2d`, `fft`, `knn`, `monte_carlo_pi`, `dot_fp64_unrolled`, `dot_fp32_simd` | edge_main | see the `PERF` lines of the CI run (listed in the test plan's status) | -- |
+| kernels (FPU utilization): `relu`, `conv2d`, `fft`, `knn`, `monte_carlo_pi`, `dot_fp64_unrolled` | edge_main | 0.959, 0.893, 0.444, 0.195, 0.393, 0.840 | -- |
 | same kernels | sensor_node | 0.282, 0.615, 0.281, 0.192, 0.342, 0.667 | -- |
-| DMA, 64 KiB from a zero-wait AXI memory (`dma_bw`) | edge_main / sensor_node | 0.999 read beats per SoC cycle, write 0.995 / 0.999, 0.995 | 0.9 (met) |
+| FP32 SIMD dot product (`dot_fp32_simd`) | edge_main | 2063 cycles, 3.97 flops per cycle | -- |
+| DMA, 64 KiB from a zero-wait AXI memory (`dma_bw`) | edge_main / sensor_node | 0.999 read beats per SoC cycle, write 0.994 / 0.999, 0.995 | 0.9 (met) |
 | interrupt to the first handler instruction after a clock-gated WFI (`wake_latency`) | both | trap 3 cycles after the interrupt; first instruction 6 cycles with the handler in the L0, 24 on a cold first wake (was 26) | 10 (met with a warm L0) |
 | interrupt raised -4 to +4 cycles from the fall of a core's clock-gate enable (`irq_gate_close`) | both | never lost; 3 cycles to the trap at every offset | -- |
 | Q-channel idle accept, QREQn falling to QACCEPTn falling (`power_quiesce`, `qch_*`), with the cluster clock stopped by the Q-channel agent | both | 6 to 7 cycles | 20 (met) |
@@ -99,7 +100,7 @@ clock unless stated); a figure not listed was not measured.
 | synthesis: `nj_stream` (alone), `nj_dma`, `nj_tcdm_bank` | edge_main | +199 ps (15,466 cells); +398 ps (221,707 cells, 30,542 um2); +408 ps, BC hold +42 ps (3,644 cells) | 0 or more |
 | synthesis of the other edge_main partitions, of the whole sensor_node cluster, assembled edge_main timing (`make sta-cluster`) | -- | not re-run with this release's RTL (earlier figures in the known issues) | -- |
 | layout (`make pnr`) of sensor_node | -- | see the layout paragraph below | closes at both clocks |
-| formal (`make formal`, 20 proofs, all unbounded) | both | 207 s wall in CI | -- |
+| formal (`make formal`, 20 proofs, all unbounded) | both | 4 min 45 s wall in CI, beside the regression | -- |
 
 Core-complex cells (edge_main, from the hierarchical synthesis report): integer core 34,834
 (register file 8,921, multiplier 8,074); FP subsystem 123,874, of which the FPU 78,165 (FP64
@@ -122,15 +123,23 @@ core is sized for its 2,840 ports) passed global route with setup met and no hol
 at WC and was in detailed routing when this README was written (3,934 violations in its
 second iteration).
 
-Coverage over the unit benches (lines / branches; the top-level runs of the same regression
-add to these in `make coverage`): axi 96.0 / 93.4 %, common 100 / 94.4 %, core 95.9 / 96.7 %,
-ctrl 97.2 / 91.7 %, dma 99.7 / 99.5 %, fetch 99.6 / 99.3 %, fpss 96.8 / 91.9 %, stream
-95.7 / 92.8 %, tcdm 100 / 93.7 %, tech 100 / 96.8 %. Mutation table: 18 of 30 mutants run,
-15 killed, 1 waived (pseudo-LRU victim choice), 2 surviving (known issues); the crossbar-aging
-plant is killed by `tcdm_aging`.
+Coverage of `rtl/` over the whole regression (430 instrumented unit and top-level runs of
+`make test`, both configurations; lines / branches): all 99.0 / 95.5 %, axi 96.6 / 94.7 %,
+common 100 / 93.9 %, core 99.7 / 97.4 %, ctrl 98.9 / 95.9 %, debug 95.6 / 94.2 %, dma
+99.7 / 99.4 %, fetch 100 / 99.5 %, fpss 97.5 / 92.9 %, power 100 / 97.6 %, stream 100 /
+98.1 %, tcdm 100 / 94.9 %, tech 100 / 89.6 % (before the SRAM model's simulation-only
+fault-injection hook was excluded; the exclusions and their reasons are in
+`dv/coverage/coverage.vlt`), top 100 / 100 %; `pkg` holds declarations only. Plan cover
+points: 45 hit, 2 not hit, 48 not collected of 95 (`dv/coverage/cover_points.txt`).
+Mutation table: 18 of 30 mutants run, 15 killed, 1 waived (pseudo-LRU victim choice), 2
+surviving (known issues); the crossbar-aging plant is killed by `tcdm_aging`.
 
-CI (`.ci/run` from a clean clone, this 8-core machine): see the closing line of this
-section.
+`.ci/run` from a clean clone on this 8-core machine took 43 min 52 s (a layout and a
+synthesis running beside it): 902 passed, 0 failed, 33 expected failures; lint and elab
+7 min, formal 4 min 45 s, both beside the regression; the edge_main cluster build with
+coverage is the critical path (about 35 minutes). That run's coverage step failed on
+`rtl/tech` branches (89.6 %); the exclusion above followed it, with the affected unit
+benches rerun. The aim is 30 minutes (missed). `make test JOBS=2` was not measured.
 
 ## Package substitutions
 
