@@ -403,7 +403,7 @@ Measured on the design (``python3 dv/run.py sim``, seeds of ``dv/tests/top.list`
 stream RTL merged): edge_main ``spdot`` 0.958 FPU operations per cycle (1069 cycles,
 target 0.9), ``spdot_i32`` 0.924 (1108 cycles), ``dot_fp64_samebank`` 0.996 (4111 cycles,
 one bank conflict, target 0.95), ``spscatter`` 0.654 elements per cycle (1566 cycles),
-``spmv`` 0.426 aggregate utilization (1585 cycles, target 0.75: missed, known failure), all
+``spmv`` 0.433 aggregate utilization (1560 cycles, target 0.75: missed, known failure), all
 results bit for bit correct; sensor_node ``spscatter`` 0.28 and ``dot_fp64_samebank``
 0.663 pass, ``spdot``, ``spdot_i32`` and ``spmv`` stop at a stream checker (known issues).
 Indirect-stream bench: all eight edge_main tests pass (gather rates 1.0, 0.995 and 0.975
