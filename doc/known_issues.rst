@@ -256,8 +256,8 @@ Verification not yet complete
   capture count of the outer loop); no test kills them yet and neither is proved
   equivalent. The planted crossbar-aging bug (row ``p1``) is killed by ``tcdm_aging``. The
   other 12 mutants and the DMA realignment plant have not been run (the machine's load);
-  their result columns in ``dv/mutants/mutants.tsv`` are empty. ``make mutants`` fails on ``m04`` and ``m13`` until each has a test or an
-  equivalence proof.
+  their result columns in ``dv/mutants/mutants.tsv`` are empty. ``make mutants`` fails on
+  ``m04`` and ``m13`` until each has a test or an equivalence proof.
 * Mutants are drawn only from the units with a unit bench; ``rtl/power``, ``rtl/debug`` and
   ``rtl/top`` are tested at the top level only, where a mutant would need a cluster build
   per mutant.
