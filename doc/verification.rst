@@ -1068,10 +1068,11 @@ asserts in simulation (with hold cycles and scrub accesses).
        fall-through presentation, order and data of a tracked element
      - abc pdr, unbounded
      - none; pops in flush cycles included
-   * - ``cdc_fifo_d4``, ``cdc_fifo_d8``
-     - ``nj_cdc_fifo``, depth 4 and 8: the true level (source pushes minus destination
-       pops) never above ``Depth`` (no overflow), ``dst_valid_o`` only while above zero (no
-       underflow), order and data of a tracked element
+   * - ``cdc_fifo_d4``, ``cdc_fifo_d8``, ``cdc_fifo_d4_port``
+     - ``nj_cdc_fifo``, depth 4 and 8 (``cdc_fifo_d4_port``: depth 4 with ``PortFlags`` and
+       ``DstHeadReg``, as in the DMA's CDC bridge): the true level (source pushes minus
+       destination pops) never above ``Depth`` (no overflow), ``dst_valid_o`` only while
+       above zero (no underflow), order and data of a tracked element
      - abc pdr, ``multiclock on``, unbounded
      - two free clocks (any order and ratio of edges). Both domain resets from one free pin
        through an ``nj_rst_sync`` each, as in the cluster (asserted at once, released on
@@ -1222,6 +1223,7 @@ was never idle).
      - 517
      - 62
 
+``cdc_fifo_d4_port`` was added later and run alone: PASS, 52 s wall, 52 s CPU.
 
 Simulation. With the properties modules bound, these unit benches passed: ``common`` (2 of
 2 tests, with ``tb_common`` also running the FIFO harness), ``tcdm`` (2 of 2), ``core``
@@ -1261,6 +1263,9 @@ Planted faults. Each proof was run once on a scratch copy of its block with one 
    * - ``cdc_fifo_d4``
      - the full flag compares the wrong gray bit
      - level within ``Depth`` (step 23)
+   * - ``cdc_fifo_d4_port``
+     - the head register loads the entry at the current read pointer on a pop
+     - tracked element at the head (step 12)
    * - ``stream_credit_sn``
      - a read is loaded while all credits are in use (``<=`` for ``<``)
      - reads in flight plus entries within the depth (step 4)

@@ -7,10 +7,13 @@
 // inputs and data are free. Synchronizer flops are modelled as flops (a metastable sample
 // settles to the new or the old value, which the one-bit gray steps make harmless; the
 // per-bit checker of nj_cdc_fifo_checker asserts the gray steps in simulation). The
-// properties are those of nj_cdc_fifo_formal_props (dv/assert/common).
+// properties are those of nj_cdc_fifo_formal_props (dv/assert/common). PortFlags and
+// DstHeadReg select the FIFO's layout-port variant.
 module nj_cdc_fifo_formal #(
     parameter int unsigned Depth = 4,
     parameter int unsigned DataWidth = 8,
+    parameter bit PortFlags = 1'b0,
+    parameter bit DstHeadReg = 1'b0,
     localparam int unsigned AddrWidth = $clog2(Depth)
 ) (
     input logic                 src_clk_i,
@@ -47,8 +50,10 @@ module nj_cdc_fifo_formal #(
   );
 
   nj_cdc_fifo #(
-      .data_t(data_t),
-      .Depth (Depth)
+      .data_t    (data_t),
+      .Depth     (Depth),
+      .PortFlags (PortFlags),
+      .DstHeadReg(DstHeadReg)
   ) u_dut (
       .src_clk_i  (src_clk_i),
       .src_rst_ni (src_rst_n),

@@ -9,10 +9,15 @@
 // stable from its write until the write pointer that exposes it has been synchronized.
 // Constraint (SDC): the gray pointer paths are set_max_delay -datapath_only of one
 // destination clock period with a bus skew below one period; the storage-to-dst_data_o
-// path likewise.
+// path (or to the head register) likewise. For ports of a layout block: PortFlags gives
+// src_ready_o and dst_valid_o gray comparators of their own (no other load; push and pop
+// use binary compares), DstHeadReg gives dst_data_o a head register loaded with the entry
+// at the next read position, same cycles as the storage read while dst_valid_o is high.
 module nj_cdc_fifo #(
     parameter type data_t = logic,
     parameter int unsigned Depth = 8,
+    parameter bit PortFlags = 1'b0,
+    parameter bit DstHeadReg = 1'b0,
     localparam int unsigned AddrWidth = $clog2(Depth)
 ) (
     // source domain
@@ -54,6 +59,14 @@ module nj_cdc_fifo #(
     return bin ^ (bin >> 1);
   endfunction
 
+  function automatic ptr_t gray_to_bin(ptr_t gray);
+    ptr_t bin;
+    for (int i = AddrWidth; i >= 0; i--) begin
+      bin[i] = ^(gray >> i);
+    end
+    return bin;
+  endfunction
+
   // ---------------------------------------------------------------------------------------
   // Source domain: write pointer, storage, full flag
   // ---------------------------------------------------------------------------------------
@@ -62,7 +75,20 @@ module nj_cdc_fifo #(
   assign src_full = (src_wr_gray_q == {~src_rd_gray_sync[AddrWidth:AddrWidth-1],
                                        src_rd_gray_sync[AddrWidth-2:0]});
   assign src_ready_o = !src_full;
-  assign src_push = src_valid_i && !src_full;
+
+  // With PortFlags the push takes the same flag from the binary pointers (one lap apart),
+  // a separate compare, so that src_ready_o drives only the port.
+  if (PortFlags) begin : gen_src_full_bin
+    ptr_t src_rd_bin_sync;
+    logic src_full_bin;
+
+    assign src_rd_bin_sync = gray_to_bin(src_rd_gray_sync);
+    assign src_full_bin = (src_wr_bin_q == {~src_rd_bin_sync[AddrWidth],
+                                            src_rd_bin_sync[AddrWidth-1:0]});
+    assign src_push = src_valid_i && !src_full_bin;
+  end else begin : gen_src_full_gray
+    assign src_push = src_valid_i && !src_full;
+  end
   assign src_wr_bin_d = src_wr_bin_q + 1'b1;
 
   always_ff @(posedge src_clk_i or negedge src_rst_ni) begin : proc_src_ptr
@@ -98,9 +124,42 @@ module nj_cdc_fifo #(
   // ---------------------------------------------------------------------------------------
   assign dst_empty = (dst_rd_gray_q == dst_wr_gray_sync);
   assign dst_valid_o = !dst_empty;
-  assign dst_pop = dst_valid_o && dst_ready_i;
   assign dst_rd_bin_d = dst_rd_bin_q + 1'b1;
-  assign dst_data_o = mem_q[dst_rd_bin_q[AddrWidth-1:0]];
+
+  // With PortFlags the pop takes the same flag from the binary pointers, a separate compare,
+  // so that dst_valid_o drives only the port.
+  logic dst_empty_local;
+
+  if (PortFlags) begin : gen_dst_empty_bin
+    assign dst_empty_local = (dst_rd_bin_q == gray_to_bin(dst_wr_gray_sync));
+  end else begin : gen_dst_empty_gray
+    assign dst_empty_local = dst_empty;
+  end
+
+  assign dst_pop = !dst_empty_local && dst_ready_i;
+
+  // Head register: loaded when empty or on a pop with the entry at the next read position.
+  // An entry becomes visible (the synchronized write pointer passes it) at least one
+  // destination cycle after its write, so the register holds the entry from the cycle
+  // dst_valid_o shows it; the storage-to-register path has the crossing bound above.
+  if (DstHeadReg) begin : gen_head_reg
+    data_t dst_head_q;
+    logic  [AddrWidth-1:0] dst_rd_idx_next;
+    logic  dst_head_load;
+
+    assign dst_rd_idx_next = dst_pop ? dst_rd_bin_d[AddrWidth-1:0] : dst_rd_bin_q[AddrWidth-1:0];
+    assign dst_head_load = dst_empty_local || dst_pop;
+
+    always_ff @(posedge dst_clk_i) begin : proc_head_reg
+      if (dst_head_load) begin
+        dst_head_q <= mem_q[dst_rd_idx_next];
+      end
+    end
+
+    assign dst_data_o = dst_head_q;
+  end else begin : gen_head_mem
+    assign dst_data_o = mem_q[dst_rd_bin_q[AddrWidth-1:0]];
+  end
 
   always_ff @(posedge dst_clk_i or negedge dst_rst_ni) begin : proc_dst_ptr
     if (!dst_rst_ni) begin

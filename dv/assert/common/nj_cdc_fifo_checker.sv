@@ -2,7 +2,9 @@
 //
 // Each pointer moves by at most one gray step per cycle of its own clock (one bit
 // changes), no push while full and no pop while empty, and the destination keeps its head
-// element stable while it waits.
+// element stable while it waits. The push and pop equal the handshakes at the ports, and the
+// data at the port equals the storage entry at the read pointer while valid (the separate
+// flag compares and the head register of PortFlags and DstHeadReg).
 module nj_cdc_fifo_checker #(
     parameter type data_t = logic,
     parameter int unsigned AddrWidth = 3
@@ -12,13 +14,31 @@ module nj_cdc_fifo_checker #(
     input logic                 src_valid_i,
     input logic                 src_ready_o,
     input logic [AddrWidth:0]   src_wr_gray_q,
+    input logic                 src_push,
     input logic                 dst_clk_i,
     input logic                 dst_rst_ni,
     input logic                 dst_valid_o,
     input logic                 dst_ready_i,
     input data_t                dst_data_o,
-    input logic [AddrWidth:0]   dst_rd_gray_q
+    input logic [AddrWidth:0]   dst_rd_gray_q,
+    input logic                 dst_pop,
+    input data_t                dst_mem_head
 );
+
+  a_src_push :
+  assert property (@(posedge src_clk_i) disable iff (!src_rst_ni)
+    src_push == (src_valid_i && src_ready_o))
+  else $error("nj_cdc_fifo: push differs from the source handshake");
+
+  a_dst_pop :
+  assert property (@(posedge dst_clk_i) disable iff (!dst_rst_ni)
+    dst_pop == (dst_valid_o && dst_ready_i))
+  else $error("nj_cdc_fifo: pop differs from the destination handshake");
+
+  a_dst_head :
+  assert property (@(posedge dst_clk_i) disable iff (!dst_rst_ni)
+    dst_valid_o |-> (dst_data_o == dst_mem_head))
+  else $error("nj_cdc_fifo: head data differs from the storage entry at the read pointer");
 
   a_src_gray_step :
   assert property (@(posedge src_clk_i) disable iff (!src_rst_ni) $onehot0(

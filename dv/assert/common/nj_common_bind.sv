@@ -47,12 +47,15 @@ module nj_common_bind;
       .src_valid_i  (src_valid_i),
       .src_ready_o  (src_ready_o),
       .src_wr_gray_q(src_wr_gray_q),
+      .src_push     (src_push),
       .dst_clk_i    (dst_clk_i),
       .dst_rst_ni   (dst_rst_ni),
       .dst_valid_o  (dst_valid_o),
       .dst_ready_i  (dst_ready_i),
       .dst_data_o   (dst_data_o),
-      .dst_rd_gray_q(dst_rd_gray_q)
+      .dst_rd_gray_q(dst_rd_gray_q),
+      .dst_pop      (dst_pop),
+      .dst_mem_head (mem_q[dst_rd_bin_q[AddrWidth-1:0]])
   );
 
   bind nj_cdc_handshake nj_cdc_handshake_checker #(
