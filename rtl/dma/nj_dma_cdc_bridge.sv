@@ -7,8 +7,10 @@
 // side). Data fields are DataWidth bits. Channels stay independent; nothing is reordered.
 // Latency: two to three cycles of the receiving clock per crossing. Throughput: one beat per
 // cycle of the slower clock on every channel. Handshakes: AXI4 valid/ready on both faces,
-// every valid and ready a FIFO flag from registered and synchronized pointers. Both resets
-// must be asserted together.
+// every valid and ready a FIFO flag from registered and synchronized pointers, compared for
+// the port alone (PortFlags); B and R leave the cluster face from head registers
+// (DstHeadReg), every other payload output from the FIFO storage flops through the read mux
+// on the SoC face. Both resets must be asserted together.
 module nj_dma_cdc_bridge #(
     parameter int unsigned DataWidth = 512,
     parameter int unsigned Depth     = 8,
@@ -103,8 +105,10 @@ module nj_dma_cdc_bridge #(
   assign r_last_o = r_out.last;
 
   nj_cdc_fifo #(
-      .data_t(nj_dma_pkg::nj_dma_ax_t),
-      .Depth (Depth)
+      .data_t    (nj_dma_pkg::nj_dma_ax_t),
+      .Depth     (Depth),
+      .PortFlags (1'b1),
+      .DstHeadReg(1'b0)
   ) u_aw_fifo (
       .src_clk_i  (clk_i),
       .src_rst_ni (rst_ni),
@@ -119,8 +123,10 @@ module nj_dma_cdc_bridge #(
   );
 
   nj_cdc_fifo #(
-      .data_t(w_beat_t),
-      .Depth (Depth)
+      .data_t    (w_beat_t),
+      .Depth     (Depth),
+      .PortFlags (1'b1),
+      .DstHeadReg(1'b0)
   ) u_w_fifo (
       .src_clk_i  (clk_i),
       .src_rst_ni (rst_ni),
@@ -135,8 +141,10 @@ module nj_dma_cdc_bridge #(
   );
 
   nj_cdc_fifo #(
-      .data_t(nj_dma_pkg::nj_dma_ax_t),
-      .Depth (Depth)
+      .data_t    (nj_dma_pkg::nj_dma_ax_t),
+      .Depth     (Depth),
+      .PortFlags (1'b1),
+      .DstHeadReg(1'b0)
   ) u_ar_fifo (
       .src_clk_i  (clk_i),
       .src_rst_ni (rst_ni),
@@ -151,8 +159,10 @@ module nj_dma_cdc_bridge #(
   );
 
   nj_cdc_fifo #(
-      .data_t(nj_dma_pkg::nj_dma_b_t),
-      .Depth (Depth)
+      .data_t    (nj_dma_pkg::nj_dma_b_t),
+      .Depth     (Depth),
+      .PortFlags (1'b1),
+      .DstHeadReg(1'b1)
   ) u_b_fifo (
       .src_clk_i  (soc_clk_i),
       .src_rst_ni (soc_rst_ni),
@@ -167,8 +177,10 @@ module nj_dma_cdc_bridge #(
   );
 
   nj_cdc_fifo #(
-      .data_t(r_beat_t),
-      .Depth (RDepth)
+      .data_t    (r_beat_t),
+      .Depth     (RDepth),
+      .PortFlags (1'b1),
+      .DstHeadReg(1'b1)
   ) u_r_fifo (
       .src_clk_i  (soc_clk_i),
       .src_rst_ni (soc_rst_ni),
