@@ -9,8 +9,9 @@
 // holds what the block cannot: completion state (DONE_ID, XFER_STATUS writes at launch and
 // completion) and, in nj_dma_stage, the per-set interrupt events and hart interrupt levels.
 // Latency and handshakes: see the ports; a hart's register read answers 4 cycles after its
-// handshake, a launch about 14 cycles. Every output is a register except gnt/rsp routing
-// inside the unit.
+// handshake, a launch about 14 cycles. Every output is a register with no load inside the
+// unit but the port (desc_valid_o and alloc_o share the launch unit's push register; the
+// completion bookkeeping takes its own copy of the allocation).
 module nj_dma_front #(
     parameter nj_cfg_pkg::nj_cfg_t Cfg = nj_cfg_pkg::NjCfgEdgeMain,
     localparam int unsigned NumHarts = Cfg.NumHarts
@@ -189,6 +190,8 @@ module nj_dma_front #(
   // ---------------------------------------------------------------------------------------
   nj_dma_stage_t [MaxSets-1:0] stage;
   nj_dma_regs_pkg::nj_dma_regs__STAGEx__in_t stage_rsp[MaxSets];
+  logic launch_desc_valid;
+  logic launch_alloc;
   logic last_id_we;
   nj_dma_set_t last_id_set;
   logic [31:0] last_id;
@@ -230,10 +233,10 @@ module nj_dma_front #(
       .rsp_data_o   (launch_rsp_data),
       .stage_i      (stage),
       .launch_stop_i(launch_stop_i),
-      .desc_valid_o (desc_valid_o),
+      .desc_valid_o (launch_desc_valid),
       .desc_ready_i (desc_ready_i),
       .desc_o       (desc_o),
-      .alloc_o      (alloc_o),
+      .alloc_o      (launch_alloc),
       .alloc_seq_o  (alloc_seq_o),
       .last_id_we_o (last_id_we),
       .last_id_set_o(last_id_set),
@@ -282,7 +285,7 @@ module nj_dma_front #(
     // Entry t is written at the launch of its tag (pending) and at its completion; the two
     // never hit the same entry in one cycle (at most 8 transfers in flight, 16 entries).
     for (int unsigned t = 0; t < NumTags; t++) begin
-      if (alloc_o && (alloc_seq_o[TagWidth-1:0] == TagWidth'(t))) begin
+      if (launch_alloc && (alloc_seq_o[TagWidth-1:0] == TagWidth'(t))) begin
         hwif_in.XFER_STATUS[t].seq.next = alloc_seq_o;
         hwif_in.XFER_STATUS[t].state.next = XferPending;
         hwif_in.XFER_STATUS[t].cause.next = CauseNone;
@@ -312,6 +315,8 @@ module nj_dma_front #(
     end
   end
 
+  assign desc_valid_o = launch_desc_valid;
+  assign alloc_o = launch_desc_valid;
   assign abort_o = abort_q;
   assign abort_seq_o = hwif_out.ABORT.id.value;
   assign busy_o = busy_q;

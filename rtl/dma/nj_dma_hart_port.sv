@@ -44,7 +44,9 @@ module nj_dma_hart_port (
   logic rsp_err_q;
   logic rsp_err_d;
 
-  assign req_fire = periph_req_valid_i && ready_q;
+  // ready_q drives the port alone; the port's own logic takes the same value from the state
+  // (ready_q is loaded with state_d == PortIdle), so the output flop has no internal load.
+  assign req_fire = periph_req_valid_i && (state_q == PortIdle);
   assign req_in_window = (periph_req_i.addr[19:12] == nj_dma_pkg::DmaWindowSel);
 
   always_comb begin : proc_state_next

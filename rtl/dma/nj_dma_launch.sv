@@ -9,7 +9,9 @@
 // pushed into the queue; the requester receives the transfer ID or the error ID.
 // Latency: grant in cycle G, response in G+12. Handshakes: requests are levels held until
 // gnt_o (one cycle); rsp_valid_o is a one-cycle pulse to the granted requester; the queue
-// push is valid/ready (always ready: the in-flight bound covers the queue).
+// push is valid/ready (always ready: the in-flight bound covers the queue). desc_valid_o is
+// a register loaded in the check cycle (the port's copy of alloc_o, which feeds the
+// bookkeeping); every other output is a register but gnt_o and rsp_valid_o's routing.
 module nj_dma_launch #(
     parameter nj_cfg_pkg::nj_cfg_t Cfg = nj_cfg_pkg::NjCfgEdgeMain,
     parameter int unsigned NumReq = 2,
@@ -31,7 +33,7 @@ module nj_dma_launch #(
     output logic                                              desc_valid_o,
     input  logic                                              desc_ready_i,
     output nj_dma_pkg::nj_dma_desc_t                          desc_o,
-    // allocation and LAST_ID write
+    // allocation (same cycle as desc_valid_o, for the bookkeeping) and LAST_ID write
     output logic                                              alloc_o,
     output nj_dma_pkg::nj_dma_seq_t                           alloc_seq_o,
     output logic                                              last_id_we_o,
@@ -258,6 +260,18 @@ module nj_dma_launch #(
     end
   end
 
+  // The queue push leaves the unit from a register: the commit follows the check cycle, so
+  // the check's result is the commit's allocation one cycle early.
+  logic desc_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : proc_desc_valid_reg
+    if (!rst_ni) begin
+      desc_valid_q <= 1'b0;
+    end else begin
+      desc_valid_q <= (state_q == LaunchCheck) && (cause_d == CauseNone);
+    end
+  end
+
   // ---------------------------------------------------------------------------------------
   // Commit
   // ---------------------------------------------------------------------------------------
@@ -267,7 +281,7 @@ module nj_dma_launch #(
   assign commit = (state_q == LaunchCommit);
   assign alloc_o = commit && (cause_q == CauseNone);
   assign alloc_seq_o = seq_q;
-  assign desc_valid_o = alloc_o;
+  assign desc_valid_o = desc_valid_q;
   assign desc_o.seq = seq_q;
   assign desc_o.set = set_q;
   assign desc_o.to_tcdm = to_tcdm_q;

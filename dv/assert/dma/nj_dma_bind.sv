@@ -125,6 +125,7 @@ module nj_dma_bind;
       .periph_req_valid_i(periph_req_valid_i),
       .periph_req_i      (periph_req_i),
       .periph_req_ready_i(periph_req_ready_o),
+      .port_idle_i       (state_q == PortIdle),
       .periph_rsp_valid_i(periph_rsp_o.valid),
       .reg_req_valid_i   (reg_req_valid_o),
       .reg_req_i         (reg_req_o),
@@ -152,6 +153,7 @@ module nj_dma_bind;
       .launch_stop_i(launch_stop_i),
       .count_i      (count_q),
       .alloc_i      (alloc_o),
+      .desc_valid_i (desc_valid_o),
       .done_i       (done_i)
   );
 

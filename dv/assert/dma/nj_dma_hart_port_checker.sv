@@ -2,13 +2,15 @@
 //
 // The hart's request is held with a stable payload until ready; a response comes only for
 // an accepted request and at most one request is in the port at a time (ready low from the
-// handshake to the response); the router's request is held until its grant.
+// handshake to the response); the router's request is held until its grant; the ready
+// register equals the port's idle state, which the port's own logic uses in its place.
 module nj_dma_hart_port_checker (
     input logic                          clk_i,
     input logic                          rst_ni,
     input logic                          periph_req_valid_i,
     input nj_pkg::nj_mem32_req_t         periph_req_i,
     input logic                          periph_req_ready_i,
+    input logic                          port_idle_i,
     input logic                          periph_rsp_valid_i,
     input logic                          reg_req_valid_i,
     input nj_ctrl_pkg::nj_ctrl_reg_req_t reg_req_i,
@@ -36,6 +38,10 @@ module nj_dma_hart_port_checker (
       .ready_i(reg_gnt_i),
       .data_i (reg_req_i)
   );
+
+  a_ready_is_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) periph_req_ready_i == port_idle_i)
+  else $error("dma hart port: ready register differs from the idle state");
 
   logic busy_q;
 

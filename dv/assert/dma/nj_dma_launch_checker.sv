@@ -3,7 +3,8 @@
 // At most one launch is granted per cycle, and only while fewer than QueueDepth transfers
 // are in flight and launches are not held; the in-flight counter stays within
 // 0..QueueDepth, never wraps on a completion, and changes only by an allocation or a
-// completion; a launch response goes to exactly one requester.
+// completion; a launch response goes to exactly one requester; the queue push register
+// equals the allocation in every cycle.
 module nj_dma_launch_checker #(
     parameter int unsigned QueueDepth = 8,
     parameter int unsigned NumReq     = 9
@@ -15,8 +16,13 @@ module nj_dma_launch_checker #(
     input logic              launch_stop_i,
     input logic [       7:0] count_i,
     input logic              alloc_i,
+    input logic              desc_valid_i,
     input logic              done_i
 );
+
+  a_push_is_alloc :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) desc_valid_i == alloc_i)
+  else $error("dma launch: queue push register differs from the allocation");
 
   a_gnt_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(gnt_i))
