@@ -236,6 +236,15 @@ Front end (``nj_dma_front``)
    stage, then sums), checks them and enqueues. A launch read answers 12 cycles after its
    grant in the launch unit.
 
+   Outputs of the front end (a layout block of its own at sensor_node) leave flops that
+   drive nothing in the block but the port: the queue push (``desc_valid_o``, also
+   ``alloc_o``) is a register of the launch unit loaded in the check cycle with the check's
+   result (the commit always follows the check), while the unit's in-flight count, sequence
+   number and ``XFER_STATUS`` writes take the allocation from the commit state as before; a
+   hart port's ready register is the port's alone, its request logic reading the same value
+   from its idle state. Checkers compare both registers with those expressions in every
+   cycle. The host port's ready outputs come from ``nj_ctrl_axi_port`` (control block).
+
 Queue
    ``nj_fifo`` of ``DmaQueueDepth`` descriptors (sequence number, set, direction, addresses,
    strides, counts). The in-flight counter (launches minus completions) bounds the queue
@@ -314,6 +323,21 @@ CDC bridge (``nj_dma_cdc_bridge``)
    channel payloads unchanged. The R FIFO covers the pointer round trip (two synchronizer
    cycles each way plus the registers, about 6 SoC cycles), so 400 MHz R beats are never
    throttled by the crossing.
+
+   The bridge is a layout block at sensor_node, so its cluster-side outputs are built for
+   the clock tree's insertion delay. Every FIFO has ``PortFlags``: ``src_ready_o`` and
+   ``dst_valid_o`` are the gray-pointer comparisons (one XOR level and an OR) with no load
+   but the port, while push and pop take the same flags from a separate comparison of the
+   binary pointers. B and R have ``DstHeadReg``: ``b_o`` and the R payload come from a head
+   register loaded, when the FIFO is empty or on a pop, with the entry at the next read
+   position. An entry becomes visible one synchronizer stage after its write, so the
+   register holds it from the cycle ``dst_valid_o`` rises: the same values in the same
+   cycles as the storage read it replaces (checker ``a_dst_head``; proof
+   ``cdc_fifo_d4_port``). The flags cannot be registers without a cycle more per crossing
+   (the synchronized pointer is known only after its last stage), so they remain a
+   comparison of two flops. AW, W and AR payloads leave on the SoC face through the read
+   mux, within the SoC-side budget. The synchronizers are the ``nj_tech_sync`` cells of
+   ``nj_cdc_fifo``, unchanged.
 
 AXI manager properties
 ----------------------
