@@ -11,8 +11,9 @@
 // destination clock period with a bus skew below one period; the storage-to-dst_data_o
 // path (or to the head register) likewise. For ports of a layout block: PortFlags gives
 // src_ready_o and dst_valid_o gray comparators of their own (no other load; push and pop
-// use binary compares), DstHeadReg gives dst_data_o a head register loaded with the entry
-// at the next read position, same cycles as the storage read while dst_valid_o is high.
+// compare the binary pointers' gray form); DstHeadReg gives dst_data_o a head register
+// loaded with the entry at the next read position, the same values in the same cycles as
+// the storage read while dst_valid_o is high.
 module nj_cdc_fifo #(
     parameter type data_t = logic,
     parameter int unsigned Depth = 8,
@@ -59,37 +60,43 @@ module nj_cdc_fifo #(
     return bin ^ (bin >> 1);
   endfunction
 
-  function automatic ptr_t gray_to_bin(ptr_t gray);
-    ptr_t bin;
-    for (int i = AddrWidth; i >= 0; i--) begin
-      bin[i] = ^(gray >> i);
-    end
-    return bin;
-  endfunction
-
   // ---------------------------------------------------------------------------------------
   // Source domain: write pointer, storage, full flag
   // ---------------------------------------------------------------------------------------
   // Full when the write pointer is one lap ahead: the two top gray bits differ, the rest
   // are equal.
-  assign src_full = (src_wr_gray_q == {~src_rd_gray_sync[AddrWidth:AddrWidth-1],
-                                       src_rd_gray_sync[AddrWidth-2:0]});
+  ptr_t src_wr_gray_port;
+
+  assign src_full = (src_wr_gray_port == {~src_rd_gray_sync[AddrWidth:AddrWidth-1],
+                                          src_rd_gray_sync[AddrWidth-2:0]});
   assign src_ready_o = !src_full;
+  assign src_wr_bin_d = src_wr_bin_q + 1'b1;
 
-  // With PortFlags the push takes the same flag from the binary pointers (one lap apart),
-  // a separate compare, so that src_ready_o drives only the port.
+  // With PortFlags the push takes the same flag from a separate compare against the gray
+  // form of the binary write pointer, so that src_ready_o drives only the port and each
+  // synchronized bit two XORs. The gray MSB equals the binary MSB (synthesis shares one flop
+  // for both), so the port's compare takes it from an inverted copy of its own.
   if (PortFlags) begin : gen_src_full_bin
-    ptr_t src_rd_bin_sync;
     logic src_full_bin;
+    logic src_wr_msb_n_q;
 
-    assign src_rd_bin_sync = gray_to_bin(src_rd_gray_sync);
-    assign src_full_bin = (src_wr_bin_q == {~src_rd_bin_sync[AddrWidth],
-                                            src_rd_bin_sync[AddrWidth-1:0]});
+    always_ff @(posedge src_clk_i or negedge src_rst_ni) begin : proc_src_msb_reg
+      if (!src_rst_ni) begin
+        src_wr_msb_n_q <= 1'b1;
+      end else if (src_push) begin
+        src_wr_msb_n_q <= !src_wr_bin_d[AddrWidth];
+      end
+    end
+
+    assign src_wr_gray_port = {!src_wr_msb_n_q, src_wr_gray_q[AddrWidth-1:0]};
+    assign src_full_bin = (bin_to_gray(src_wr_bin_q) ==
+                           {~src_rd_gray_sync[AddrWidth:AddrWidth-1],
+                            src_rd_gray_sync[AddrWidth-2:0]});
     assign src_push = src_valid_i && !src_full_bin;
   end else begin : gen_src_full_gray
+    assign src_wr_gray_port = src_wr_gray_q;
     assign src_push = src_valid_i && !src_full;
   end
-  assign src_wr_bin_d = src_wr_bin_q + 1'b1;
 
   always_ff @(posedge src_clk_i or negedge src_rst_ni) begin : proc_src_ptr
     if (!src_rst_ni) begin
@@ -122,17 +129,32 @@ module nj_cdc_fifo #(
   // ---------------------------------------------------------------------------------------
   // Destination domain: read pointer, empty flag
   // ---------------------------------------------------------------------------------------
-  assign dst_empty = (dst_rd_gray_q == dst_wr_gray_sync);
+  ptr_t dst_rd_gray_port;
+
+  assign dst_empty = (dst_rd_gray_port == dst_wr_gray_sync);
   assign dst_valid_o = !dst_empty;
   assign dst_rd_bin_d = dst_rd_bin_q + 1'b1;
 
-  // With PortFlags the pop takes the same flag from the binary pointers, a separate compare,
-  // so that dst_valid_o drives only the port.
+  // With PortFlags the pop takes the same flag from a separate compare against the gray
+  // form of the binary read pointer, so that dst_valid_o drives only the port; the gray MSB
+  // as on the source side.
   logic dst_empty_local;
 
   if (PortFlags) begin : gen_dst_empty_bin
-    assign dst_empty_local = (dst_rd_bin_q == gray_to_bin(dst_wr_gray_sync));
+    logic dst_rd_msb_n_q;
+
+    always_ff @(posedge dst_clk_i or negedge dst_rst_ni) begin : proc_dst_msb_reg
+      if (!dst_rst_ni) begin
+        dst_rd_msb_n_q <= 1'b1;
+      end else if (dst_pop) begin
+        dst_rd_msb_n_q <= !dst_rd_bin_d[AddrWidth];
+      end
+    end
+
+    assign dst_rd_gray_port = {!dst_rd_msb_n_q, dst_rd_gray_q[AddrWidth-1:0]};
+    assign dst_empty_local = (bin_to_gray(dst_rd_bin_q) == dst_wr_gray_sync);
   end else begin : gen_dst_empty_gray
+    assign dst_rd_gray_port = dst_rd_gray_q;
     assign dst_empty_local = dst_empty;
   end
 

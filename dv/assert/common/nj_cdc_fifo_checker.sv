@@ -4,7 +4,7 @@
 // changes), no push while full and no pop while empty, and the destination keeps its head
 // element stable while it waits. The push and pop equal the handshakes at the ports, and the
 // data at the port equals the storage entry at the read pointer while valid (the separate
-// flag compares and the head register of PortFlags and DstHeadReg).
+// flag compares, their pointer copies and the head register of PortFlags and DstHeadReg).
 module nj_cdc_fifo_checker #(
     parameter type data_t = logic,
     parameter int unsigned AddrWidth = 3
@@ -15,6 +15,7 @@ module nj_cdc_fifo_checker #(
     input logic                 src_ready_o,
     input logic [AddrWidth:0]   src_wr_gray_q,
     input logic                 src_push,
+    input logic [AddrWidth:0]   src_wr_gray_port,
     input logic                 dst_clk_i,
     input logic                 dst_rst_ni,
     input logic                 dst_valid_o,
@@ -22,6 +23,7 @@ module nj_cdc_fifo_checker #(
     input data_t                dst_data_o,
     input logic [AddrWidth:0]   dst_rd_gray_q,
     input logic                 dst_pop,
+    input logic [AddrWidth:0]   dst_rd_gray_port,
     input data_t                dst_mem_head
 );
 
@@ -34,6 +36,14 @@ module nj_cdc_fifo_checker #(
   assert property (@(posedge dst_clk_i) disable iff (!dst_rst_ni)
     dst_pop == (dst_valid_o && dst_ready_i))
   else $error("nj_cdc_fifo: pop differs from the destination handshake");
+
+  a_src_gray_port :
+  assert property (@(posedge src_clk_i) disable iff (!src_rst_ni) src_wr_gray_port == src_wr_gray_q)
+  else $error("nj_cdc_fifo: the full flag's write pointer differs from the gray pointer");
+
+  a_dst_gray_port :
+  assert property (@(posedge dst_clk_i) disable iff (!dst_rst_ni) dst_rd_gray_port == dst_rd_gray_q)
+  else $error("nj_cdc_fifo: the empty flag's read pointer differs from the gray pointer");
 
   a_dst_head :
   assert property (@(posedge dst_clk_i) disable iff (!dst_rst_ni)

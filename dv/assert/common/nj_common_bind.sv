@@ -48,6 +48,7 @@ module nj_common_bind;
       .src_ready_o  (src_ready_o),
       .src_wr_gray_q(src_wr_gray_q),
       .src_push     (src_push),
+      .src_wr_gray_port(src_wr_gray_port),
       .dst_clk_i    (dst_clk_i),
       .dst_rst_ni   (dst_rst_ni),
       .dst_valid_o  (dst_valid_o),
@@ -55,6 +56,7 @@ module nj_common_bind;
       .dst_data_o   (dst_data_o),
       .dst_rd_gray_q(dst_rd_gray_q),
       .dst_pop      (dst_pop),
+      .dst_rd_gray_port(dst_rd_gray_port),
       .dst_mem_head (mem_q[dst_rd_bin_q[AddrWidth-1:0]])
   );
 
