@@ -244,6 +244,11 @@ Front end (``nj_dma_front``)
    hart port's ready register is the port's alone, its request logic reading the same value
    from its idle state. Checkers compare both registers with those expressions in every
    cycle. The host port's ready outputs come from ``nj_ctrl_axi_port`` (control block).
+   Insertion-delay screen of the sensor_node front end (250 ps, with the control block's
+   port-only ready flops): no violation; worst output ``desc_o`` (sequence bits) +50.9 ps,
+   ``desc_valid_o`` and the hart readies +132.5 ps, ``alloc_o`` +156.7 ps (before:
+   -150.1, +5.0 and -116.7 ps); without insertion the worst path is +287.5 ps (the launch
+   unit's extent products).
 
 Queue
    ``nj_fifo`` of ``DmaQueueDepth`` descriptors (sequence number, set, direction, addresses,
@@ -327,8 +332,10 @@ CDC bridge (``nj_dma_cdc_bridge``)
    The bridge is a layout block at sensor_node, so its cluster-side outputs are built for
    the clock tree's insertion delay. Every FIFO has ``PortFlags``: ``src_ready_o`` and
    ``dst_valid_o`` are the gray-pointer comparisons (one XOR level and an OR) with no load
-   but the port, while push and pop take the same flags from a separate comparison of the
-   binary pointers. B and R have ``DstHeadReg``: ``b_o`` and the R payload come from a head
+   but the port, while push and pop take the same flags from a separate comparison against
+   the gray form of the binary pointer, so a synchronized bit drives two XORs; the pointer's
+   MSB, one flop for the gray and the binary pointer after synthesis, enters the port's
+   comparison from an inverted copy of its own. B and R have ``DstHeadReg``: ``b_o`` and the R payload come from a head
    register loaded, when the FIFO is empty or on a pop, with the entry at the next read
    position. An entry becomes visible one synchronizer stage after its write, so the
    register holds it from the cycle ``dst_valid_o`` rises: the same values in the same
@@ -337,7 +344,12 @@ CDC bridge (``nj_dma_cdc_bridge``)
    (the synchronized pointer is known only after its last stage), so they remain a
    comparison of two flops. AW, W and AR payloads leave on the SoC face through the read
    mux, within the SoC-side budget. The synchronizers are the ``nj_tech_sync`` cells of
-   ``nj_cdc_fifo``, unchanged.
+   ``nj_cdc_fifo``, unchanged. Insertion-delay screen of the sensor_node bridge (250 ps):
+   no violation; worst ``r_valid_o`` +30.1 ps, ``w_ready_o`` +35.2 ps, payloads +150.8 ps
+   (before: +3.2 ps, -98.1 ps and -175.3 ps, 154 violating endpoints); without insertion
+   the worst path is +280.1 ps at a port and +975.3 ps inside (storage to the R head
+   register under the crossing bound). 23,720 cells, 3,416 um2 (before 24,257 and 3,433).
+   At edge_main the head registers add 525 flops (R 519, B 6), not synthesized here.
 
 AXI manager properties
 ----------------------
