@@ -428,7 +428,11 @@ module                     function
   for the present harts only; absent entries answer with their reset values. The arbiter
   also turns writes to absent entries into writes without byte enables.
 * Every output (``axi_rsp_o``, ``periph_req_ready_o``, ``periph_rsp_o``, ``hart_ctrl_o``,
-  ``irq_*_o``) comes from a register.
+  ``irq_*_o``) comes from a register. The ready flops drive their ports only: the AXI port's
+  logic uses a second flag per holding register (its occupancy, the ready's complement) and
+  a hart port's logic its idle state, so a ready leaves the block without the buffer tree of
+  an internal fanout (a bound checker compares each ready flop with the state it stands
+  for).
 
 Size: Yosys ``synth -flatten`` (generic cells, no technology mapping) of the sensor_node
 configuration gives about 16,800 cells of which about 4,200 flip-flops (1,024 of them the

@@ -39,10 +39,15 @@ module nj_ctrl_axi_port (
     EngRdData   // R valid
   } eng_state_e;
 
-  // Holding registers
+  // Holding registers. *_free_q (reset high) is the channel's ready output and drives
+  // nothing else but its own next state; *_held_q is its complement for the port's logic, so
+  // the output flop has no internal fanout (the ready leaves the block straight from it).
   logic aw_free_q;
   logic ar_free_q;
   logic w_free_q;
+  logic aw_held_q;
+  logic ar_held_q;
+  logic w_held_q;
   nj_pkg::nj_axi_ax_t aw_q;
   nj_pkg::nj_axi_ax_t ar_q;
   nj_pkg::nj_axi_w_t w_q;
@@ -103,14 +108,14 @@ module nj_ctrl_axi_port (
   endfunction
 
   always_comb begin
-    aw_fire = axi_req_i.aw_valid && aw_free_q;
-    ar_fire = axi_req_i.ar_valid && ar_free_q;
-    w_fire = axi_req_i.w_valid && w_free_q;
+    aw_fire = axi_req_i.aw_valid && !aw_held_q;
+    ar_fire = axi_req_i.ar_valid && !ar_held_q;
+    w_fire = axi_req_i.w_valid && !w_held_q;
   end
 
   always_comb begin
-    start_write = (state_q == EngIdle) && !aw_free_q && (ar_free_q || last_read_q);
-    start_read = (state_q == EngIdle) && !ar_free_q && !start_write;
+    start_write = (state_q == EngIdle) && aw_held_q && (!ar_held_q || last_read_q);
+    start_read = (state_q == EngIdle) && ar_held_q && !start_write;
     beat_last = (beats_left_q == 8'd0);
     next_addr = beat_next_addr(cur_addr_q, cur_size_q, cur_burst_q, cur_len_q);
     sub_hi = !todo_q[0];
@@ -137,7 +142,7 @@ module nj_ctrl_axi_port (
         end
       end
       EngWrBeat: begin
-        if (!w_free_q) begin
+        if (w_held_q) begin
           todo_d = {|w_q.strb[7:4], |w_q.strb[3:0]};
           if (cur_size_q > MaxSize) begin
             wr_err_d = 1'b1;
@@ -213,6 +218,9 @@ module nj_ctrl_axi_port (
       aw_free_q <= 1'b1;
       ar_free_q <= 1'b1;
       w_free_q <= 1'b1;
+      aw_held_q <= 1'b0;
+      ar_held_q <= 1'b0;
+      w_held_q <= 1'b0;
       state_q <= EngIdle;
       last_read_q <= 1'b0;
       pending_q <= 1'b0;
@@ -223,18 +231,24 @@ module nj_ctrl_axi_port (
     end else begin
       if (aw_fire) begin
         aw_free_q <= 1'b0;
+        aw_held_q <= 1'b1;
       end else if (state_q == EngWrResp && axi_req_i.b_ready) begin
         aw_free_q <= 1'b1;
+        aw_held_q <= 1'b0;
       end
       if (ar_fire) begin
         ar_free_q <= 1'b0;
+        ar_held_q <= 1'b1;
       end else if (state_q == EngRdData && axi_req_i.r_ready && r_q.last) begin
         ar_free_q <= 1'b1;
+        ar_held_q <= 1'b0;
       end
       if (w_fire) begin
         w_free_q <= 1'b0;
+        w_held_q <= 1'b1;
       end else if ((state_q == EngWrBeat || state_q == EngWrSub) && beat_done) begin
         w_free_q <= 1'b1;
+        w_held_q <= 1'b0;
       end
       if (start_write) begin
         last_read_q <= 1'b0;

@@ -59,9 +59,11 @@ module nj_ctrl_hart_port (
   logic rsp_err_q;
   logic rsp_err_d;
 
-  // Decode at acceptance, from the hart's request register.
+  // Decode at acceptance, from the hart's request register. ready_q equals
+  // (state_q == PortIdle) and drives only the ready output, which so leaves the block straight
+  // from its flop; the port's own logic takes the state.
   always_comb begin
-    req_fire = periph_req_valid_i && ready_q;
+    req_fire = periph_req_valid_i && (state_q == PortIdle);
     req_in_window = (periph_req_i.addr[19:12] == nj_ctrl_pkg::CtrlWindowSel);
     req_is_barrier = req_in_window && !periph_req_i.we &&
         (periph_req_i.addr[11:2] == nj_ctrl_pkg::BarrierOffset[11:2]);

@@ -1,4 +1,5 @@
-// Binds the control block's checkers into nj_ctrl, nj_ctrl_reg_arb and nj_ctrl_ecc.
+// Binds the control block's checkers into nj_ctrl, nj_ctrl_reg_arb, nj_ctrl_ecc and the
+// AXI and hart ports.
 module nj_ctrl_bind;
 
   bind nj_ctrl nj_ctrl_checker #(
@@ -44,6 +45,24 @@ module nj_ctrl_bind;
       .log_overflow_q(log_overflow_q),
       .first_q       (32'(first_q)),
       .last_q        (32'(last_q))
+  );
+
+  bind nj_ctrl_axi_port nj_ctrl_ready_checker #(
+      .Width(3)
+  ) u_nj_ctrl_ready_checker (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .ready_q ({aw_free_q, w_free_q, ar_free_q}),
+      .expected(~{aw_held_q, w_held_q, ar_held_q})
+  );
+
+  bind nj_ctrl_hart_port nj_ctrl_ready_checker #(
+      .Width(1)
+  ) u_nj_ctrl_ready_checker (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .ready_q (ready_q),
+      .expected(state_q == PortIdle)
   );
 
 endmodule
