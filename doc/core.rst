@@ -69,8 +69,11 @@ Pipeline
 * **Fetch.** ``pc_f`` leaves a register as ``fetch_req_o.addr``; the L0 answers in the same
   cycle. A hit is written into the fetch/decode register when that register is empty or
   its instruction moves to execute, and ``pc_f`` advances by 4. On a miss the core holds
-  ``pc_f`` and retries. ``fetch_req_o.valid`` (a register output) is low while parked and while
-  ``fence.i`` flushes the instruction caches; a hit that cannot be taken is simply
+  ``pc_f`` and retries. ``fetch_req_o.valid`` is low while parked, while ``fence.i``
+  flushes the instruction caches and while Debug Mode holds fetch; it is a register loaded
+  with the next cycle's value (the park flag's and the two holds' next states), and the
+  park flag that ``status_o.parked`` shows has a flop of its own that drives nothing else,
+  so both leave the core straight from flops. A hit that cannot be taken is simply
   presented again.
 * **Decode.** The decoder produces a registered record: operation, operand selects,
   immediate, register fields, whether ``rd`` is written in execute ("early") or by the
@@ -173,7 +176,8 @@ request into a two-entry queue whose head register drives the port (``tcdm_req_o
 ``periph_req_o`` or ``ext_req_o`` by target). Each port's ``req_valid`` is a register as
 well, loaded with the head's next state (the entry that becomes the head, its CAQ check,
 and the outstanding count and target after this cycle's pop and response), so a request
-leaves the core from registers only. ``gnt``/``ready`` only pop the queue;
+leaves the core from registers only: the TCDM byte enables, placed in the 64-bit word by
+``addr[2]``, are formed at the push and held in the queue entries beside the 32-bit ones. ``gnt``/``ready`` only pop the queue;
 execute stalls on the queue's registered full flag. A metadata queue of four entries
 (``MemOutstanding``) holds destination, size, sign, address and target of every access from
 push to response; execute also stalls when it is full.
@@ -401,7 +405,12 @@ module's abstract commands (debug chapter), so an M-mode access to them is illeg
 set or the hart is halted with ``dcsr.stopcount`` set; ``minstret`` counts every committed
 instruction (including offloaded ones, excluding trapping ones and the ``ebreak`` that
 enters Debug Mode) unless ``mcountinhibit.IR`` is set. A CSR write to a counter takes
-precedence over that cycle's increment. ``time``/``timeh`` read ``mtime_i``, a level the
+precedence over that cycle's increment. Implementation: a cycle's counter update (the write
+of a half, the two increments) is registered and applied to the counter registers in the
+next cycle, and a read returns the counters with the registered update applied (a selection
+among registers, each half holding its value plus one), so reads and the counting are as
+if each update took effect at the end of its own cycle, while the late commit and retire
+conditions end in the update register instead of a carry chain. ``time``/``timeh`` read ``mtime_i``, a level the
 core complex receives from the control block; the two halves are read by separate
 instructions (software reads ``timeh``, ``time``, ``timeh`` again to detect a carry).
 

@@ -89,7 +89,10 @@ module nj_core #(
   logic      [31:0] id_instr;
   logic             id_err;
   logic             id_ready;
-  logic             parked;
+  logic             parked;             // to the hart status only
+  logic             running;            // left park (!parked), for the core's logic
+  logic             fetch_flush_next;   // fetch_flush_o of the next cycle
+  logic             dbg_halted_next;    // dbg_halted of the next cycle
 
   logic      [ 4:0] rf_rs1_addr;
   logic      [ 4:0] rf_rs2_addr;
@@ -187,9 +190,11 @@ module nj_core #(
       .run_i       (hart_ctrl_i.run || dbg_unpark),
       .boot_addr_i (hart_ctrl_i.boot_addr),
       .parked_o    (parked),
+      .running_o   (running),
       .fetch_req_o (fetch_req_o),
       .fetch_rsp_i (fetch_rsp_i),
       .hold_i      (fetch_flush_o || dbg_halted),
+      .hold_next_i (fetch_flush_next || dbg_halted_next),
       .e_redirect_i(redirect_e),
       .e_target_i  (redirect_target_e),
       .d_redirect_i(redirect_d),
@@ -326,6 +331,7 @@ module nj_core #(
       .dbg_entry_ebreak_o  (dbg_entry_ebreak),
       .dbg_enter_o         (dbg_enter),
       .fetch_flush_o       (fetch_flush_o),
+      .fetch_flush_next_o  (fetch_flush_next),
       .fetch_flush_done_i  (fetch_flush_done_i),
       .tcdm_req_valid_o    (tcdm_req_valid_o),
       .tcdm_req_o          (tcdm_req_o),
@@ -419,10 +425,11 @@ module nj_core #(
       .rst_ni        (rst_ni),
       .dbg_req_i     (dbg_req_i),
       .dbg_rsp_o     (dbg_rsp_o),
-      .parked_i      (parked),
+      .parked_i      (!running),
       .boot_addr_i   (hart_ctrl_i.boot_addr),
       .unpark_o      (dbg_unpark),
       .halted_o      (dbg_halted),
+      .halted_next_o (dbg_halted_next),
       .halt_pending_o(dbg_halt_pending),
       .step_active_o (dbg_step),
       .mark_i        (advance_d && de_d.dbg),

@@ -80,6 +80,27 @@ module nj_core_csr #(
   logic          inhibit_cy_q;
   logic          inhibit_ir_q;
 
+  // Registered counter update (see the counter section)
+  typedef struct packed {
+    logic mcycle_lo_wr;
+    logic mcycle_hi_wr;
+    logic minstret_lo_wr;
+    logic minstret_hi_wr;
+    logic mcycle_inc;
+    logic minstret_inc;
+  } counter_upd_t;
+
+  counter_upd_t  upd_q;
+  counter_upd_t  upd_d;
+  logic [31:0]   upd_wdata_q;
+  counter_half_t mcycle_lo_arch;
+  counter_half_t mcycle_hi_arch;
+  counter_half_t minstret_lo_arch;
+  counter_half_t minstret_hi_arch;
+  logic          mcycle_lo_ones_arch;
+  logic          minstret_lo_ones_arch;
+  logic          counter_wr;
+
   // State
   logic        mie_bit_q;
   logic        mpie_q;
@@ -130,10 +151,10 @@ module nj_core_csr #(
       CsrNjMemerr: begin
         csr_rdata_o = {27'd0, memerr_store_q, memerr_source_q, memerr_overflow_q, memerr_valid_q};
       end
-      CsrMcycle, CsrCycle: csr_rdata_o = mcycle_lo_q.value;
-      CsrMcycleh, CsrCycleh: csr_rdata_o = mcycle_hi_q.value;
-      CsrMinstret, CsrInstret: csr_rdata_o = minstret_lo_q.value;
-      CsrMinstreth, CsrInstreth: csr_rdata_o = minstret_hi_q.value;
+      CsrMcycle, CsrCycle: csr_rdata_o = mcycle_lo_arch.value;
+      CsrMcycleh, CsrCycleh: csr_rdata_o = mcycle_hi_arch.value;
+      CsrMinstret, CsrInstret: csr_rdata_o = minstret_lo_arch.value;
+      CsrMinstreth, CsrInstreth: csr_rdata_o = minstret_hi_arch.value;
       CsrMimpid: csr_rdata_o = MimpidValue;
       CsrMhartid: csr_rdata_o = hart_id_i;
       default: csr_rdata_o = 32'd0;  // mstatush, mvendorid, marchid
@@ -229,20 +250,34 @@ module nj_core_csr #(
 
   // ---------------------------------------------------------------------------------------
   // Counters: 32-bit halves. Each half keeps its value plus one in a register (updated with
-  // it), so that an increment only selects a precomputed value: the late retire and
-  // commit conditions never enter a carry chain. The upper half increments when the lower
-  // one wraps; whether the lower half is all ones is registered as well.
+  // it), and the upper half increments when the lower one wraps (whether the lower half is
+  // all ones is registered as well). A cycle's counter update (the CSR write of a counter,
+  // the increments) is itself registered (upd_q) and applied to the halves in the next
+  // cycle; the architectural values (*_arch, what reads return) are the halves with that
+  // update applied, a selection among registers. So the late commit and retire conditions
+  // end in the update register and never reach a carry chain, which starts from registers
+  // only (the halves and the registered write data). The values equal those of applying
+  // each update in its own cycle.
   // ---------------------------------------------------------------------------------------
 
   assign mcycle_lo_wr = wr && (csr_addr_i == CsrMcycle);
   assign mcycle_hi_wr = wr && (csr_addr_i == CsrMcycleh);
   assign minstret_lo_wr = wr && (csr_addr_i == CsrMinstret);
   assign minstret_hi_wr = wr && (csr_addr_i == CsrMinstreth);
-  assign wdata_plus1 = wdata + 32'd1;
+  assign counter_wr = mcycle_lo_wr || mcycle_hi_wr || minstret_lo_wr || minstret_hi_wr;
   assign mcycle_inc = !inhibit_cy_q && !cycle_stop_i;
   // A write to minstreth is a write to minstret too: it suppresses the increment of the
   // writing instruction's retirement in both halves (privileged spec, Zicntr).
   assign minstret_inc = retire_i && !inhibit_ir_q && !minstret_hi_wr;
+
+  always_comb begin : proc_counter_upd
+    upd_d.mcycle_lo_wr = mcycle_lo_wr;
+    upd_d.mcycle_hi_wr = mcycle_hi_wr;
+    upd_d.minstret_lo_wr = minstret_lo_wr;
+    upd_d.minstret_hi_wr = minstret_hi_wr;
+    upd_d.mcycle_inc = mcycle_inc;
+    upd_d.minstret_inc = minstret_inc;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : proc_inhibit
     if (!rst_ni) begin
@@ -269,8 +304,40 @@ module nj_core_csr #(
     return next;
   endfunction
 
+  // The registered update applied to the halves: all operands are registers.
+  assign wdata_plus1 = upd_wdata_q + 32'd1;
+
+  always_comb begin : proc_counter_arch
+    mcycle_lo_arch = count_next(mcycle_lo_q, upd_q.mcycle_lo_wr, upd_wdata_q, wdata_plus1,
+                                upd_q.mcycle_inc);
+    mcycle_hi_arch = count_next(mcycle_hi_q, upd_q.mcycle_hi_wr, upd_wdata_q, wdata_plus1,
+                                mcycle_lo_ones_q && upd_q.mcycle_inc && !upd_q.mcycle_lo_wr);
+    minstret_lo_arch = count_next(minstret_lo_q, upd_q.minstret_lo_wr, upd_wdata_q,
+                                  wdata_plus1, upd_q.minstret_inc);
+    minstret_hi_arch = count_next(minstret_hi_q, upd_q.minstret_hi_wr, upd_wdata_q,
+                                  wdata_plus1,
+                                  minstret_lo_ones_q && upd_q.minstret_inc &&
+                                  !upd_q.minstret_lo_wr);
+    // *_lo_ones: the lower half holds all ones (it changes only with the half).
+    if (upd_q.mcycle_lo_wr) begin
+      mcycle_lo_ones_arch = &upd_wdata_q;
+    end else if (upd_q.mcycle_inc) begin
+      mcycle_lo_ones_arch = &mcycle_lo_q.plus1;
+    end else begin
+      mcycle_lo_ones_arch = mcycle_lo_ones_q;
+    end
+    if (upd_q.minstret_lo_wr) begin
+      minstret_lo_ones_arch = &upd_wdata_q;
+    end else if (upd_q.minstret_inc) begin
+      minstret_lo_ones_arch = &minstret_lo_q.plus1;
+    end else begin
+      minstret_lo_ones_arch = minstret_lo_ones_q;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin : proc_counters
     if (!rst_ni) begin
+      upd_q              <= '0;
       mcycle_lo_q        <= '{value: 32'd0, plus1: 32'd1};
       mcycle_hi_q        <= '{value: 32'd0, plus1: 32'd1};
       minstret_lo_q      <= '{value: 32'd0, plus1: 32'd1};
@@ -278,24 +345,19 @@ module nj_core_csr #(
       mcycle_lo_ones_q   <= 1'b0;
       minstret_lo_ones_q <= 1'b0;
     end else begin
-      mcycle_lo_q <= count_next(mcycle_lo_q, mcycle_lo_wr, wdata, wdata_plus1, mcycle_inc);
-      mcycle_hi_q <= count_next(mcycle_hi_q, mcycle_hi_wr, wdata, wdata_plus1,
-                                mcycle_lo_ones_q && mcycle_inc && !mcycle_lo_wr);
-      minstret_lo_q <= count_next(minstret_lo_q, minstret_lo_wr, wdata, wdata_plus1,
-                                  minstret_inc);
-      minstret_hi_q <= count_next(minstret_hi_q, minstret_hi_wr, wdata, wdata_plus1,
-                                  minstret_lo_ones_q && minstret_inc && !minstret_lo_wr);
-      // *_lo_ones_q: the lower half holds all ones (it changes only with the half).
-      if (mcycle_lo_wr) begin
-        mcycle_lo_ones_q <= &wdata;
-      end else if (mcycle_inc) begin
-        mcycle_lo_ones_q <= &mcycle_lo_q.plus1;
-      end
-      if (minstret_lo_wr) begin
-        minstret_lo_ones_q <= &wdata;
-      end else if (minstret_inc) begin
-        minstret_lo_ones_q <= &minstret_lo_q.plus1;
-      end
+      upd_q              <= upd_d;
+      mcycle_lo_q        <= mcycle_lo_arch;
+      mcycle_hi_q        <= mcycle_hi_arch;
+      minstret_lo_q      <= minstret_lo_arch;
+      minstret_hi_q      <= minstret_hi_arch;
+      mcycle_lo_ones_q   <= mcycle_lo_ones_arch;
+      minstret_lo_ones_q <= minstret_lo_ones_arch;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin : proc_counter_wdata
+    if (counter_wr) begin
+      upd_wdata_q <= wdata;
     end
   end
 

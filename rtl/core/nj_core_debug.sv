@@ -24,6 +24,7 @@ module nj_core_debug #(
     input  logic                    [31:0] boot_addr_i,
     output logic                           unpark_o,         // halted out of park
     output logic                           halted_o,         // Debug Mode: fetch held
+    output logic                           halted_next_o,    // halted_o of the next cycle
     // decode and execute
     output logic                           halt_pending_o,   // mark the next instruction
     output logic                           step_active_o,    // stepping: no interrupts
@@ -209,6 +210,7 @@ module nj_core_debug #(
   assign step_active_o = step_q;
   assign unpark_o = park_halt;
   assign halted_o = halted_q;
+  assign halted_next_o = enter_i || park_halt || (halted_q && !resume);
   assign resume_o = resume;
   assign dpc_o = dpc_q;
   assign ebreakm_o = ebreakm_q;

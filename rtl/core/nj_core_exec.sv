@@ -72,6 +72,7 @@ module nj_core_exec #(
     output logic                                     dbg_enter_o,
     // instruction fetch flush (fence.i)
     output logic                                     fetch_flush_o,
+    output logic                                     fetch_flush_next_o,  // its next value
     input  logic                                     fetch_flush_done_i,
     // TCDM data port
     output logic                                     tcdm_req_valid_o,
@@ -276,6 +277,7 @@ module nj_core_exec #(
       .wfi_o              (wfi_o),
       .frep_window_o      (frep_window_o),
       .fetch_flush_o      (fetch_flush_o),
+      .fetch_flush_next_o (fetch_flush_next_o),
       .offload_stall_o    (offload_stall_o)
   );
 

@@ -83,6 +83,7 @@ module nj_core_exec_ctrl #(
     output logic                                 wfi_o,             // WFI state
     output logic                                 frep_window_o,     // inside an frep body
     output logic                                 fetch_flush_o,     // fence.i flush level
+    output logic                                 fetch_flush_next_o,  // its next value
     output logic                                 offload_stall_o
 );
 
@@ -208,6 +209,7 @@ module nj_core_exec_ctrl #(
   } fencei_state_e;
 
   fencei_state_e fencei_state_q;
+  fencei_state_e fencei_state_d;
   logic          fpss_idle_q;
   logic          streams_drained_q;
   logic          fp_quiet_q;
@@ -262,29 +264,35 @@ module nj_core_exec_ctrl #(
   assign dbg_enter_o = valid_i && !exc && dbg_entry && halt_quiet_i;
 
   // fence.i: wait for the data port, then flush the instruction caches.
+  always_comb begin : proc_fencei_next
+    fencei_state_d = fencei_state_q;
+    unique case (fencei_state_q)
+      FenceIIdle: begin
+        if (valid_i && !exc && !de_i.dbg && (dec.fu == FuFenceI) && lsu_idle_i) begin
+          fencei_state_d = FenceIFlush;
+        end
+      end
+      FenceIFlush: begin
+        if (fetch_flush_done_i) begin
+          fencei_state_d = FenceIDone;
+        end
+      end
+      default: begin  // FenceIDone: the fence.i commits in this cycle
+        fencei_state_d = FenceIIdle;
+      end
+    endcase
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin : proc_fencei
     if (!rst_ni) begin
       fencei_state_q <= FenceIIdle;
     end else begin
-      unique case (fencei_state_q)
-        FenceIIdle: begin
-          if (valid_i && !exc && !de_i.dbg && (dec.fu == FuFenceI) && lsu_idle_i) begin
-            fencei_state_q <= FenceIFlush;
-          end
-        end
-        FenceIFlush: begin
-          if (fetch_flush_done_i) begin
-            fencei_state_q <= FenceIDone;
-          end
-        end
-        default: begin  // FenceIDone: the fence.i commits in this cycle
-          fencei_state_q <= FenceIIdle;
-        end
-      endcase
+      fencei_state_q <= fencei_state_d;
     end
   end
 
   assign fetch_flush_o = (fencei_state_q == FenceIFlush);
+  assign fetch_flush_next_o = (fencei_state_d == FenceIFlush);
 
   // The FP subsystem's status levels are registered before use (no stall depends on
   // another unit's output combinationally) and must have been quiet for two cycles, so

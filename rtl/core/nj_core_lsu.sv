@@ -72,6 +72,7 @@ module nj_core_lsu #(
     logic [31:0] addr;
     logic we;
     logic [3:0] be;
+    logic [7:0] tcdm_be;  // be placed in the 64-bit TCDM word (by addr[2]), formed at push
     logic [31:0] wdata;
     nj_pkg::nj_tcdm_amo_e amo;
   } lsu_entry_t;
@@ -116,6 +117,8 @@ module nj_core_lsu #(
         push_entry.wdata = push_req_i.wdata;
       end
     endcase
+    // The TCDM byte enables leave the block straight from the head register.
+    push_entry.tcdm_be = push_req_i.addr[2] ? {push_entry.be, 4'b0000} : {4'b0000, push_entry.be};
   end
 
   always_comb begin : proc_push_meta
@@ -304,7 +307,7 @@ module nj_core_lsu #(
   always_comb begin : proc_tcdm_req
     tcdm_req_o.addr = head_q.addr[18:3];
     tcdm_req_o.we = head_q.we;
-    tcdm_req_o.be = head_q.addr[2] ? {head_q.be, 4'b0000} : {4'b0000, head_q.be};
+    tcdm_req_o.be = head_q.tcdm_be;
     tcdm_req_o.wdata = {head_q.wdata, head_q.wdata};
     tcdm_req_o.amo = head_q.amo;
     tcdm_req_o.hart = hart_idx_i;

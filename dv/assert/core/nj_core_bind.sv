@@ -1,4 +1,5 @@
-// Attaches nj_core_checker to every nj_core instance.
+// Attaches nj_core_checker to every nj_core instance and nj_core_counter_checker to every
+// nj_core_csr instance.
 bind nj_core nj_core_checker #(
     .OffloadDepth(Cfg.OffloadDepth)
 ) u_core_checker (
@@ -23,6 +24,10 @@ bind nj_core nj_core_checker #(
                         u_exec.u_offload.held),
     .fetch_valid_i     (fetch_req_o.valid),
     .parked_i          (status_o.parked),
+    .running_i         (running),
+    .fetch_on_i        (running && !(fetch_flush_o || dbg_halted)),
+    .tcdm_be_placed_i  (u_exec.u_lsu.head_q.addr[2] ? {u_exec.u_lsu.head_q.be, 4'b0000} :
+                        {4'b0000, u_exec.u_lsu.head_q.be}),
     .wb_grants_i       ({u_exec.mul_res_ready, u_exec.div_res_ready, u_exec.scfg_wb_ready,
                          u_exec.sync_out_ready}),
     .sb_alloc_i        (sb_alloc_e),
@@ -39,4 +44,18 @@ bind nj_core nj_core_checker #(
     .caq_push_i        (u_exec.caq_push),
     .caq_full_i        (u_exec.caq_full),
     .caq_used_i        (u_exec.u_caq.used)
+);
+
+bind nj_core_csr nj_core_counter_checker u_counter_checker (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .mcycle_lo_wr_i  (mcycle_lo_wr),
+    .mcycle_hi_wr_i  (mcycle_hi_wr),
+    .minstret_lo_wr_i(minstret_lo_wr),
+    .minstret_hi_wr_i(minstret_hi_wr),
+    .mcycle_inc_i    (mcycle_inc),
+    .minstret_inc_i  (minstret_inc),
+    .wdata_i         (wdata),
+    .mcycle_i        ({mcycle_hi_arch.value, mcycle_lo_arch.value}),
+    .minstret_i      ({minstret_hi_arch.value, minstret_lo_arch.value})
 );

@@ -27,6 +27,10 @@ module nj_core_checker #(
     // fetch
     input logic                           fetch_valid_i,
     input logic                           parked_i,
+    input logic                           running_i,        // the fetch stage's own park flag
+    input logic                           fetch_on_i,       // !parked && !hold, this cycle
+    // TCDM byte enables: the request's and the head entry's be placed by addr[2]
+    input logic [7:0]                     tcdm_be_placed_i,
     // late write-back grants and scoreboard
     input logic [3:0]                     wb_grants_i,
     input logic                           sb_alloc_i,
@@ -82,6 +86,16 @@ module nj_core_checker #(
   // No fetch while parked.
   a_parked_no_fetch :
   assert property (parked_i |-> !fetch_valid_i);
+
+  // Output registers loaded with the next cycle's value equal the expressions they replace:
+  // the fetch request's valid (not parked, not held), the hart status's parked flag (the
+  // complement of the fetch stage's park flag) and the TCDM byte enables.
+  a_fetch_valid_reg :
+  assert property (fetch_valid_i == fetch_on_i);
+  a_parked_reg :
+  assert property (parked_i == !running_i);
+  a_tcdm_be_reg :
+  assert property (tcdm_req_valid_i |-> tcdm_req_i.be == tcdm_be_placed_i);
 
   // Late write-back: at most one waiting source granted.
   a_wb_onehot :
