@@ -497,7 +497,14 @@ drives nothing. Measured with ``syn/part/sta.tcl`` on the synthesized netlist of
 path at +128.9 ps (was -69.1 ps on 69 endpoints, from ``tcdm_rsp_i.valid`` through the
 input register's enable and source select), the grant paths at +113.9 ps (was +66.0 ps),
 the partition's worst path at +19.3 ps (``caq_retire_cnt_i`` through the execute stall
-into ``minstret``, unchanged), 34,564 cells (was 34,520). In the edge_main core complex
+into ``minstret``, unchanged), 34,564 cells (was 34,520). With the counters' registered
+update (CSR section) the same check gives +105.9 ps (worst: ``tcdm_gnt_i`` into the
+LSU's queue registers; the counters at +317 ps), 34,743 cells, 4,404 um2. The
+insertion-delay screen of the layout flow (250 ps of clock latency on every register,
+integration guide) found six outputs through logic after their flops (-77.8 ps:
+``fetch_req_o.valid``, ``status_o.parked``, four TCDM byte enables); with the valid and
+the byte enables from registers and the status's park flag on a flop of its own it finds
+none (worst ``tcdm_req_valid_o`` +17.3 ps). In the edge_main core complex
 (``make synth CFG=edge_main SYN_PART=nj_core_complex``, the integration guide's TCDM
 budgets): the data port's request outputs at +171.8 ps (was -37.3 ps on 107 endpoints,
 due at 500 ps), the port's grant into the core at +131.0 ps, its response at +228.9 ps;

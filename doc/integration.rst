@@ -384,10 +384,10 @@ partition                cells   area um2   macros               ports  util  di
 ``nj_dma_cdc_bridge``    24257   3433       --                   840    35    103.0      75
 ``nj_fpss``              26522   3426       1 ``nj_fpu``         843    40    171.4      --
 ``nj_dma_front``         28891   3513       --                   854    35    103.7      100
-``nj_ctrl``              29275   3948       --                   912    45    95.9       208
+``nj_ctrl``              29266   3944       --                   912    45    95.9       327
 ``nj_dma``               33843   4743       4 (the four DMA      1283   40    293.8      --
                                             blocks above)
-``nj_core``              34520   4359       --                   1317   45    102.4      -69
+``nj_core``              34743   4404       --                   1317   45    102.4      106
 =======================  ======  =========  ===================  =====  ====  =========  ======
 
 ``nj_fpss`` and ``nj_dma`` are synthesized with their blocks' abstracts in place of the
@@ -422,7 +422,25 @@ Found by these checks (slack before placement, so a layout that starts from it f
   about 270 ps after ``tcdm_rsp_i``, whose class leaves the master 200 ps. The LSU now
   takes the response by its own two-stage record of its grants (the port's fixed latency
   of two cycles), so ``tcdm_rsp_i.valid`` drives no logic (a checker compares the two):
-  +19.3 ps before placement (worst path now the commit count into ``minstret``).
+  +19.3 ps before placement (worst path then ``caq_retire_cnt_i`` through the execute
+  stall and the commit into the counters' carry chains, ``minstret`` and ``mcycleh``).
+  The counters now register each cycle's update and apply it in the next cycle (reads
+  return the counters with it applied; core chapter), so the commit ends in that register:
+  +105.9 ps, the worst path now ``tcdm_gnt_i`` into the LSU's queue (the counters at
+  +317 ps).
+* ``nj_core`` with 250 ps of clock latency on its registers (the insertion-delay screen):
+  -77.8 ps on 6 endpoints before the fix, every one an output through logic after its
+  flop: ``fetch_req_o.valid`` (the park flag and the two fetch holds, and the park flag's
+  fanout tree), ``status_o.parked`` (the same flop's fanout) and four of the TCDM byte
+  enables (placed by ``addr[2]`` at the output). The valid is now a register loaded with
+  its next value, the park flag shown in the status has a flop of its own, and the byte
+  enables are placed at the push: no violation at 250 ps (worst ``tcdm_req_valid_o``,
+  +17.3 ps of its 400 ps budget).
+* ``nj_ctrl`` with 250 ps of clock latency: -42.0 ps on 2 endpoints, the AXI port's
+  ``ar_ready`` and ``w_ready`` (``aw_ready`` +8.7 ps, the hart ports' ready +4.8 ps):
+  register outputs, but the flops also drove the ports' logic and so a buffer tree. The
+  ready flops now drive their ports only: no violation at 250 ps (worst ``mtime_o``,
+  +77.0 ps).
 * ``nj_debug``: ``dmi_pending_o`` (a cluster-clock signal) had been constrained on the SoC
   clock under the crossing bound (11 ps); now on the cluster clock.
 * SoC-side outputs that read CDC FIFO storage (``nj_dma``'s write data, ``nj_debug``'s DMI
@@ -448,7 +466,11 @@ its ports only: ``tcdm_ports_sensor_node`` for ``nj_tcdm_bank`` (the TCDM bench 
 injection through the injection registers and a full write instead of the SRAM model's
 hook, and repairs seen at the bank's ``repair_o``; its random phase injects double-bit
 errors only, whose rows are never queued for repair), ``tcdm_sensor_node`` for
-``nj_tcdm_xbar`` and ``axi_path_sensor_node`` for ``nj_axi_to_tcdm``.
+``nj_tcdm_xbar`` and ``axi_path_sensor_node`` for ``nj_axi_to_tcdm``. ``nj_core`` and
+``nj_ctrl`` have none yet: the core bench (``dv/unit/core``) runs at edge_main only and its
+debug-priority checks read the core's execute stage; the control block's benches
+(``ctrl_sensor_node`` for the sensor_node netlist) preset the ECC log's corrected count
+through the hierarchy (``force u_ctrl.u_ecc.corr_count_q``) for the saturation check.
 
 Boot and wake flow
 ------------------
