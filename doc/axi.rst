@@ -386,4 +386,14 @@ What was run
 * The unit bench ``dv/unit/axi_path`` (written from this chapter by another engineer,
   with the TCDM unit behind the adapter): both lines of its ``tests.txt`` pass in
   edge_main and sensor_node.
-* Not run: formal proofs, synthesis timing.
+* Layout screen of the sensor_node partition ``nj_axi_interconnect`` (the flow's synthesis
+  of ``syn/pnr/nj_axi_interconnect``, then OpenSTA at the slow corner with the partition's
+  SDC and 250 ps of clock latency on every internal register clock pin, the ports still
+  referenced to the clock root, as after clock-tree synthesis): no violation; worst
+  +82.5 ps at a port, ``sub_req_o`` (a subordinate's ``b_ready``, the B input slice's skid
+  flag through one buffer), every other output +87.7 ps or more, flop-to-flop and input
+  paths +1,100 ps or more. Without the latency the worst is +332.5 ps (partition table of
+  the integration chapter). Every port signal leaves a register, so no RTL change was
+  needed. Its routed-netlist smoke test is ``make pnr-smoke PART=nj_axi_interconnect`` (the
+  unit bench ``axi_path_sensor_node``).
+* Not run: formal proofs of these modules, the layout (``make pnr``).

@@ -360,6 +360,17 @@ meta read register, 1.21 ns, slack +0.78 ns; the worst s1 path, from a data macr
 through parity and hit into the prefetch marks, is 1.20 ns (slack +0.79 ns). No
 violating path.
 
+Layout screen of the sensor_node partition ``nj_l1_icache`` (the flow's synthesis of
+``syn/pnr/nj_l1_icache``, then OpenSTA at the slow corner with the partition's SDC and
+250 ps of clock latency on every internal register clock pin, the ports still
+referenced to the clock root, as after clock-tree synthesis): no violation. Worst +111.3 ps
+at ``axi_req_o`` (``ar_valid`` from the miss handler's flop through an inverter and a
+buffer), ``l0_rsp_o`` +124.2 ps, ``l0_flush_ack_o`` +153.6 ps, ``l1_miss_o`` +160.9 ps,
+``l0_req_ready_o`` +612.0 ps (due at 1400 ps); internal endpoints +535.3 ps or more.
+Without the latency the worst is +361.3 ps (partition table of the integration chapter).
+The routed netlist has no smoke test: the fetch bench injects parity errors through the
+L1's SRAM models, which the netlist does not contain.
+
 Checkers
 --------
 
