@@ -448,7 +448,11 @@ its ports only: ``tcdm_ports_sensor_node`` for ``nj_tcdm_bank`` (the TCDM bench 
 injection through the injection registers and a full write instead of the SRAM model's
 hook, and repairs seen at the bank's ``repair_o``; its random phase injects double-bit
 errors only, whose rows are never queued for repair), ``tcdm_sensor_node`` for
-``nj_tcdm_xbar`` and ``axi_path_sensor_node`` for ``nj_axi_to_tcdm``.
+``nj_tcdm_xbar`` and ``axi_path_sensor_node`` for ``nj_axi_to_tcdm`` and for
+``nj_axi_interconnect`` (the bench reaches both through their ports; the AXI checkers,
+bound into them, are left out). ``nj_l1_icache`` has no such bench: the fetch bench injects
+parity errors through the L1's SRAM models (``inject_flip`` of ``u_l1.gen_way[w]``), which
+its netlist does not contain (meta arrays in flops, data arrays as macros).
 
 Boot and wake flow
 ------------------
