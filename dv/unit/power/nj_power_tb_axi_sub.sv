@@ -3,8 +3,12 @@
 // for the oldest accepted AW; B follows the last W beat, and the first R beat the AR, after
 // a latency drawn from [0, lat_max_i] cycles; R beats may have gaps. Valid and payload are
 // held until ready. Outstanding state is dropped at reset; the memory keeps its contents.
+// With ErrUpper, B and every R beat of a transaction whose start address lies in the upper
+// half of a 256-byte window carry SLVERR (writes are still performed).
 `timescale 1ns / 1ps
-module nj_power_tb_axi_sub (
+module nj_power_tb_axi_sub #(
+    parameter bit ErrUpper = 1'b0
+) (
     input  logic                clk_i,
     input  logic                rst_ni,
     input  int unsigned         ready_pct_i,
@@ -39,6 +43,10 @@ module nj_power_tb_axi_sub (
 
   function automatic logic [63:0] rd_word(logic [31:0] addr);
     return mem.exists(addr[31:3]) ? mem[addr[31:3]] : {addr, ~addr};
+  endfunction
+
+  function automatic nj_axi_resp_e resp_of(logic [31:0] addr);
+    return (ErrUpper && addr[7]) ? AxiRespSlverr : AxiRespOkay;
   endfunction
 
   always @(posedge clk_i or negedge rst_ni) begin : proc_sub
@@ -101,7 +109,7 @@ module nj_power_tb_axi_sub (
       // B and R: a presented response stays until its handshake.
       if (!(rsp_o.b_valid && !req_i.b_ready)) begin
         rsp_o.b_valid <= (bq.size() != 0) && (bq[0].due <= cycle);
-        if (bq.size() != 0) rsp_o.b <= '{id: bq[0].id, resp: AxiRespOkay};
+        if (bq.size() != 0) rsp_o.b <= '{id: bq[0].id, resp: resp_of(bq[0].addr)};
       end
       if (!(rsp_o.r_valid && !req_i.r_ready)) begin
         rsp_o.r_valid <= (arq.size() != 0) && (arq[0].due <= cycle) && ($urandom_range(
@@ -110,7 +118,7 @@ module nj_power_tb_axi_sub (
         if (arq.size() != 0) begin
           rsp_o.r.id   <= arq[0].id;
           rsp_o.r.data <= rd_word(arq[0].addr + 32'(r_beat * 8));
-          rsp_o.r.resp <= AxiRespOkay;
+          rsp_o.r.resp <= resp_of(arq[0].addr);
           rsp_o.r.last <= (r_beat == arq[0].len);
         end
       end

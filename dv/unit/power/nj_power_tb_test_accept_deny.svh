@@ -45,7 +45,7 @@ task automatic directed_accept_deny();
   // A running hart: denial by the drain timeout, QDENY timeout + 6 cycles after the sample;
   // CONTINUE (QDENY low) 3 after QREQn is sampled high.
   @(negedge clk) timeout = 16'd20;
-  set_hart(3, st(0, 0, 0));
+  set_hart(TestHart, st(0, 0, 0));
   qch_request(acc);
   if (acc) fail("accepted with a running hart");
   if (exp_deny_by_activity) fail("running hart: denial not by the timeout");
@@ -61,12 +61,12 @@ task automatic directed_accept_deny();
   qch_release();
   // FP subsystem busy behind a sleeping hart, then idle: accept after the drain.
   @(negedge clk) timeout = 16'd256;
-  set_hart(3, st(0, 1, 1));
+  set_hart(TestHart, st(0, 1, 1));
   fork
     qch_request(acc);
     begin
       wait_clk(15);
-      set_hart(3, st(0, 1, 0));
+      set_hart(TestHart, st(0, 1, 0));
     end
   join
   if (!acc) fail("not accepted after the FP subsystem drained");
@@ -89,7 +89,7 @@ task automatic directed_accept_deny();
   // ports' managers belong to the harts: traffic stops three cycles before hart 3 sleeps
   // (its last request has reached its port).
   lat_max = 40;
-  set_hart(3, st(0, 0, 0));
+  set_hart(TestHart, st(0, 0, 0));
   port_rand_en = '1;
   wait_clk(40);
   fork
@@ -98,7 +98,7 @@ task automatic directed_accept_deny();
       wait_clk(3);
       port_rand_en = '0;
       wait_clk(3);
-      set_hart(3, st(0, 1, 0));
+      set_hart(TestHart, st(0, 1, 0));
     end
   join
   if (!acc) fail("not accepted after the watched ports drained");
@@ -106,7 +106,7 @@ task automatic directed_accept_deny();
   lat_max = 8;
   // A host read arriving at the closed gate: denial by activity, before the timeout; the
   // read then completes with the data.
-  set_hart(3, st(0, 0, 0));
+  set_hart(TestHart, st(0, 0, 0));
   @(negedge clk) timeout = 16'd300;
   deny_act = n_deny_activity;
   drive_qreqn(1'b0);
@@ -152,13 +152,13 @@ task automatic directed_accept_deny();
   // Activity is checked before the quiet condition: a DMI request arriving in the cycle in
   // which the drain completes is a denial; an idle cluster with a DMI request pending is
   // denied.
-  set_hart(3, st(0, 1, 1));
+  set_hart(TestHart, st(0, 1, 1));
   deny_act = n_deny_activity;
   drive_qreqn(1'b0);
   wait_gate_closed();
   wait_clk(5);
   @(negedge clk);
-  hart_status[3] = st(0, 1, 0);
+  hart_status[TestHart] = st(0, 1, 0);
   dmi_pending = 1'b1;
   n = 0;
   while (qacceptn && !qdeny && (n < 20)) begin
@@ -171,7 +171,7 @@ task automatic directed_accept_deny();
   end
   @(negedge clk) dmi_pending = 1'b0;
   qch_release();
-  set_hart(3, st(1, 0, 0));
+  set_hart(TestHart, st(1, 0, 0));
   drain_ports();
   @(negedge clk) dmi_pending = 1'b1;
   qch_request(acc);

@@ -18,7 +18,7 @@ task automatic quiet_window_round(int unsigned m, bit write, int unsigned lead);
   int unsigned n;
   drain_ports();
   @(negedge clk) timeout = 16'd200;
-  set_hart(3, st(0, 0, 0));
+  set_hart(TestHart, st(0, 0, 0));
   drive_qreqn(1'b0);
   wait_gate_closed();
   wait_clk(4);
@@ -29,7 +29,7 @@ task automatic quiet_window_round(int unsigned m, bit write, int unsigned lead);
   port_cmd_write[m] = write;
   port_cmd_valid[m] = 1'b1;
   repeat (lead + 1) @(negedge clk);
-  hart_status[3] = st(0, 1, 0);
+  hart_status[TestHart] = st(0, 1, 0);
   n = 0;
   while (qacceptn && !qdeny && (n < 400)) begin
     @(negedge clk);
@@ -75,10 +75,10 @@ task automatic test_quiet_window();
   end
   // A running hart: denial by the timeout (DENIED and CONTINUE).
   @(negedge clk) timeout = 16'd10;
-  set_hart(3, st(0, 0, 0));
+  set_hart(TestHart, st(0, 0, 0));
   qch_request(acc);
   if (acc) fail("accepted with a running hart");
   qch_release();
-  set_hart(3, st(1, 0, 0));
+  set_hart(TestHart, st(1, 0, 0));
   drain_ports();
 endtask

@@ -16,6 +16,9 @@
 // Tests (+test=): accept_deny, gate_enables, quiet_window (one file each). Plusargs: +seed=,
 // +bp= (ready percent of the subordinates), +lat= (maximum response latency), +iters=
 // (random rounds).
+// With NJ_TB_PORTS_ONLY (dv/unit/power_ports, also the routed netlist's smoke bench) the
+// core complex is left out (hart status from the bench only; no gate_enables) and the three
+// other watched ports' subordinates answer SLVERR in the upper half of their windows.
 `timescale 1ns / 1ps
 `ifndef NJ_CFG_SEL
 `define NJ_CFG_SEL 0
@@ -27,6 +30,13 @@ module tb_power;
   localparam int unsigned N = Cfg.NumHarts;
   localparam int unsigned NumMon = 4;
   localparam logic [31:0] HostBase = 32'h1000_0000;
+  // The hart whose status the directed tests change.
+  localparam int unsigned TestHart = (N > 3) ? 3 : N - 1;
+`ifdef NJ_TB_PORTS_ONLY
+  localparam bit ErrResp = 1'b1;
+`else
+  localparam bit ErrResp = 1'b0;
+`endif
 
   localparam int StRun = 0;
   localparam int StRequest = 1;
@@ -205,7 +215,9 @@ module tb_power;
         .rsp_i        (mon_rsp[m]),
         .outstanding_o(port_outstanding[m])
     );
-    nj_power_tb_axi_sub u_sub (
+    nj_power_tb_axi_sub #(
+        .ErrUpper(ErrResp)
+    ) u_sub (
         .clk_i      (clk),
         .rst_ni     (rst_n),
         .ready_pct_i(100 - bp_pct),
@@ -246,6 +258,15 @@ module tb_power;
   longint unsigned cc_stream_edges;
   logic cc_proto_err;
 
+`ifdef NJ_TB_PORTS_ONLY
+  assign cc_status       = '0;
+  assign cc_marker       = 0;
+  assign cc_marker_cnt   = 0;
+  assign cc_core_edges   = 0;
+  assign cc_fpu_edges    = 0;
+  assign cc_stream_edges = 0;
+  assign cc_proto_err    = 1'b0;
+`else
   nj_power_tb_cc u_cc_env (
       .clk_i         (clk),
       .rst_ni        (rst_n),
@@ -259,6 +280,7 @@ module tb_power;
       .stream_edges_o(cc_stream_edges),
       .proto_err_o   (cc_proto_err)
   );
+`endif
 
   // With cc_status_to_power the core complex's status is hart 0's status at nj_power.
   always @(negedge clk) begin
@@ -358,6 +380,8 @@ module tb_power;
   int unsigned n_exit;
   int unsigned n_continue;
   int unsigned n_held;
+  int unsigned n_err_rsp;
+  int unsigned n_checked;
   int unsigned n_state[6];
   logic p_sampled;
   logic p_qacceptn;
@@ -370,6 +394,7 @@ module tb_power;
       p_qdeny    = 1'b0;
     end else begin
       if (check_en) begin
+        n_checked++;
         if (qacceptn !== exp_qacceptn)
           fail($sformatf("QACCEPTn %b expected %b", qacceptn, exp_qacceptn));
         if (qdeny !== exp_qdeny) fail($sformatf("QDENY %b expected %b", qdeny, exp_qdeny));
@@ -427,6 +452,13 @@ module tb_power;
         n_continue++;
       end
       if (host_closed && (host_up_req.aw_valid || host_up_req.ar_valid)) n_held++;
+      for (int m = 0; m < NumMon; m++) begin
+        if (mon_rsp[m].b_valid && mon_req[m].b_ready && (mon_rsp[m].b.resp != AxiRespOkay))
+          n_err_rsp++;
+        if (mon_rsp[m].r_valid && mon_req[m].r_ready && mon_rsp[m].r.last &&
+            (mon_rsp[m].r.resp != AxiRespOkay))
+          n_err_rsp++;
+      end
       p_sampled  = exp_qreqn_sampled;
       p_qacceptn = qacceptn;
       p_qdeny    = qdeny;
@@ -644,7 +676,13 @@ module tb_power;
   endtask
 
   `include "nj_power_tb_test_accept_deny.svh"
+`ifndef NJ_TB_PORTS_ONLY
   `include "nj_power_tb_test_gate_enables.svh"
+`else
+  task automatic test_gate_enables();
+    fail("gate_enables drives the core complex, which the ports-only bench leaves out");
+  endtask
+`endif
   `include "nj_power_tb_test_quiet_window.svh"
 
   initial begin : proc_main
@@ -692,6 +730,11 @@ module tb_power;
     $display("power bench: %0d exits, %0d continues, %0d cycles with a host request held", n_exit,
              n_continue, n_held);
     $display("power bench: %0d QACTIVE rises while stopped", n_qactive_stopped);
+    $display("power bench: %0d cycles (%0d compared with the reference model)", cyc, n_checked);
+    $display("power bench: %0d error responses on watched ports", n_err_rsp);
+    if (ErrResp && (test == "accept_deny") && (n_err_rsp == 0)) begin
+      fail("no error response on a watched port");
+    end
     for (int s = 0; s < 6; s++) begin
       if (n_state[s] == 0) fail($sformatf("channel state %0d never reached", s));
     end
