@@ -156,6 +156,7 @@ nj_sidx_tb_mem #(
   `include "nj_sidx_tb_ref.svh"
 
   longint cyc = 0;
+  longint last_gnt_cyc[N] = '{default: -10};
   string test_name;
   int unsigned seed;
   bit trace = 1'b0;
@@ -178,6 +179,30 @@ nj_sidx_tb_mem #(
       end
       for (int n = 0; n < N; n++) begin
         if (wr_err[n]) u[n].wr_err_cnt++;
+        // active_o (the core complex's clock enable) covers every state the ports show: data
+        // at the head, a job or traffic, a presented request, writes not drained, and a
+        // response due (granted one or two cycles ago, no flush since).
+        if (!active[n] && (rd_valid[n] || port_busy[n] || own_req_valid[n] ||
+                           lend_req_valid[n] || !drained[n] ||
+                           (cyc - last_gnt_cyc[n] <= 2))) begin
+          fail($sformatf(
+               {
+                 "unit %0d: active_o low with rd_valid %0d, port_busy %0d, ",
+                 "requests %0d/%0d, drained %0d, last grant at %0d"
+               },
+               n,
+               rd_valid[n],
+               port_busy[n],
+               own_req_valid[n],
+               lend_req_valid[n],
+               drained[n],
+               last_gnt_cyc[n]
+               ));
+        end
+        if ((own_req_valid[n] && own_gnt[n]) || (lend_req_valid[n] && lend_gnt[n])) begin
+          last_gnt_cyc[n] = cyc;
+        end
+        if (flush[n]) last_gnt_cyc[n] = -10;
         // An index fetch granted in the previous cycle is in flight: drained_o is low.
         if (u[n].idx_gnt_cyc == cyc - 1 && drained[n] && u[n].check_drained) begin
           fail($sformatf("unit %0d: drained_o high with an index fetch in flight", n));
@@ -191,6 +216,8 @@ nj_sidx_tb_mem #(
           model_flush(n);
         end
       end
+    end else begin
+      for (int n = 0; n < N; n++) last_gnt_cyc[n] = -10;
     end
   end
 

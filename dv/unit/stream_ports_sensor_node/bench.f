@@ -1,0 +1,11 @@
++define+NJ_CFG_SEL=1
++incdir+../stream_indirect
+-F ../../../rtl/pkg/pkg.f
+-F ../../../rtl/common/common.f
+-F ../../../rtl/tech/tech.f
+-F ../../../rtl/stream/stream.f
+-F ../../../dv/assert/common/assert.f
+-F ../../../dv/assert/stream/assert.f
+../stream_indirect/nj_sidx_tb_mem.sv
+../stream_indirect/tb_stream_indirect.sv
+--top-module tb_stream_indirect
