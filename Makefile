@@ -227,6 +227,10 @@ PNR_SMOKE_nj_l0               := fetch_sensor_node
 PNR_SMOKE_SKIP_nj_l0          := assert/fetch/assert.f
 PNR_SMOKE_nj_dma_tcdm         := dma_sensor_node
 PNR_SMOKE_SKIP_nj_dma_tcdm    := assert/dma/assert.f
+PNR_SMOKE_nj_stream           := stream_ports_sensor_node
+PNR_SMOKE_SKIP_nj_stream      := assert/stream/assert.f
+PNR_SMOKE_nj_power            := power_ports
+PNR_SMOKE_SKIP_nj_power       := assert/power/assert.f
 # The platform's combinational cell models; its sequential ones take their inputs through
 # the timing checks' delayed copies, which Verilator leaves undriven, so the flip-flops come
 # from rtl/tech/asap7_models (a netlist with any other sequential cell fails to build).
@@ -241,7 +245,8 @@ pnr-smoke:
 	[ -n "$$n" ] || { echo "pnr-smoke: no routed netlist of $(PART) (make pnr PART=$(PART))"; \
 	  exit 1; }; \
 	sed -e '\|$(PNR_SMOKE_SKIP_$(PART))|d' \
-	  -e 's|^\(-[Fv] \)\?\([^-+/][^ ]*\)$$|\1$(CURDIR)/'$$b'/\2|' $$b/bench.f > $$w/bench.f; \
+	  -e 's|^\(-[Fv] \)\?\([^-+/][^ ]*\)$$|\1$(CURDIR)/'$$b'/\2|' \
+	  -e 's|^+incdir+\([^/].*\)$$|+incdir+$(CURDIR)/'$$b'/\1|' $$b/bench.f > $$w/bench.f; \
 	echo "pnr-smoke: $(PART) netlist in $$b"; \
 	verilator --binary --timing --assert --x-assign unique --x-initial unique -Wno-fatal \
 	  -Wno-lint -Wno-style -Wno-MODDUP -Wno-PINNOTFOUND $$n $(ASAP7_CELLS) \
