@@ -279,11 +279,14 @@ function automatic void final_checks();
       fail($sformatf("unit %0d: %0d wr_err_o pulses, expected %0d", n, u[n].wr_err_cnt,
                      u[n].exp_wr_err));
     end
-    $display({"unit %0d: %0d jobs, %0d data accesses, %0d writes, %0d index fetches (%0d own ",
+    // A concatenated format string goes through $sformatf: Verilator's $display prints it
+    // as a number.
+    $display("%s", $sformatf(
+             {"unit %0d: %0d jobs, %0d data accesses, %0d writes, %0d index fetches (%0d own ",
               "port, %0d partner port), %0d pops (%0d error entries), %0d requests granted ",
               "after a flush"},
              n, u[n].jobs, u[n].data_grants, u[n].writes, u[n].idx_own + u[n].idx_lend,
-             u[n].idx_own, u[n].idx_lend, u[n].pops, u[n].err_pops, u[n].stale_grants);
+             u[n].idx_own, u[n].idx_lend, u[n].pops, u[n].err_pops, u[n].stale_grants));
   end
   $display("TCDM model: %0d bank conflicts", u_mem.conflicts);
 endfunction

@@ -523,6 +523,7 @@ nj_sidx_tb_mem #(
     idle(2);
     run_test(test_name);
     final_checks();
+    $display("%0d cycles", cyc);
     $display("TEST PASSED");
     $finish;
   end
