@@ -197,11 +197,16 @@ task automatic test_ecc_log();
   hexpect(RegEccUncorrCount, 32'd2);
   hexpect(RegEccFirstInfo, 32'h0000_0211);
   // Saturation: the corrected count is preset near 2**32 through the hierarchy, then events
-  // push it past the limit.
+  // push it past the limit. A ports-only build (a netlist in place of nj_ctrl) has no such
+  // hierarchy; it runs this test only at sensor_node, where the ECC log test is not run.
   @(negedge clk);
+`ifndef NJ_TB_PORTS_ONLY
   force u_ctrl.u_ecc.corr_count_q = 32'hffff_fff0;
   @(negedge clk);
   release u_ctrl.u_ecc.corr_count_q;
+`else
+  fail("ECC counter saturation needs nj_ctrl's hierarchy");
+`endif
   for (int c = 0; c < 4; c++) begin
     @(negedge clk);
     tcdm_ecc = '0;

@@ -1,4 +1,5 @@
 -GCfgSel=1
++define+NJ_TB_PORTS_ONLY
 +incdir+../ctrl
 -F ../../../rtl/pkg/pkg.f
 -F ../../../rtl/common/common.f
