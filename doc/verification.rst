@@ -870,6 +870,71 @@ earlier one. A test passes when the simulation prints ``TEST PASSED``, exits wit
 ``TEST FAILED``, ``%Error`` or assertion failure appears in its log. Logs are in
 ``build/dv/<cfg>/<test>_<seed>/``.
 
+Netlist smoke test
+------------------
+
+``make pnr-smoke PART=<partition>`` (integration guide) builds a unit bench with the routed
+netlist of a layout partition in place of its RTL (the platform's combinational cell models,
+the flip-flop and SRAM macro models of ``rtl/tech/asap7_models``) and runs every test of the
+bench's ``tests.txt`` on it. The Makefile names the bench (``PNR_SMOKE_<partition>``); it
+reaches the partition through its ports only, and the assertion list whose checkers are
+bound into the partition's internals is left out of its file list
+(``PNR_SMOKE_SKIP_<partition>``). Files, file lists and ``+incdir+`` folders of the bench's
+``bench.f`` are taken relative to the bench folder. Each of these benches is also a unit
+bench of ``make test``, on the RTL and with those checkers.
+
+* ``stream_ports_sensor_node`` (``nj_stream``): the ring bench of ``dv/unit/stream_indirect``
+  at sensor_node. Both stream units are the netlist, the port muxes RTL, on the banked TCDM
+  model with random grants (50 to 100 %) and error words; the bench pops, reserves and
+  pushes with random gaps. Tests: random (200 jobs: gathers, scatters and affine reads),
+  errors, flush, reset. Every request of every port, every popped element and every write
+  is checked against the bench's reference of the stream chapter; at the ports, ``active_o``
+  (the core complex's clock enable) must be high whenever the ports show that the unit needs
+  its clock: read data at the head, ``port_busy_o``, a request presented on either port,
+  ``drained_o`` low, or a response due (a grant one or two cycles earlier, no flush since).
+* ``power_ports`` (``nj_power``): ``tb_power`` built with ``NJ_TB_PORTS_ONLY`` at
+  sensor_node (two harts, four watched AXI ports). It leaves out the core complex (the hart
+  status comes from the bench alone, so ``gate_enables`` is not run); the host gate and the
+  host slave's CDC bridge stay RTL; the other three watched ports' subordinates answer SLVERR
+  in the upper half of their 256-byte windows, so the drain monitors must close a
+  transaction on an error response. Tests: accept_deny (directed latencies, denials by
+  activity and timeout, host accesses held at the closed gate, then 30 random rounds with
+  traffic and backpressure on every watched port and a reset under traffic) and
+  quiet_window. In every cycle QACCEPTn, QDENY, both stops, the denial event, the gate's
+  state and the host waiting flag are compared with the bench's reference model
+  (``nj_power_tb_ref``).
+
+Planted faults (each in a copy of the tree, built without the partition's bound
+checkers, so only the port-level checks can catch them):
+
+* ``nj_stream``: ``data_held_d`` left out of ``active_d`` (the clock enable drops while
+  read data wait at the head): all four ``stream_ports_sensor_node`` tests fail
+  ("active_o low with rd_valid 1", first in cycle 131 to 188).
+* ``nj_power``: the drain timeout compared with ``>`` instead of ``>=`` (one evaluation
+  too many): both ``power_ports`` tests fail (QDENY and the stops differ from the reference
+  model, 146 and 6 mismatches).
+* the routed ``nj_stream`` netlist with the output buffer of ``rd_data_o[3]`` replaced by
+  an inverter (a copy of the netlist): all four tests fail on ``make pnr-smoke`` (popped
+  element data differ from the reference in bit 3, first in cycle 25 to 85).
+
+Run on the routed netlists of the layouts, BUILD with a link to each layout's folder
+(figures: Verilator build wall time with two jobs on the loaded machine, simulation wall
+time summed over the tests):
+
+* ``nj_stream`` (layout at 2b9e450, stream RTL unchanged since; 10,373 cells): 4 tests
+  pass; 14,134 cycles; 5,839 data requests checked (1,548 of them writes), 1,508 index
+  fetches (750 on the partner's port), 5,147 popped elements (55 error elements), 276 jobs;
+  build 125 s, simulation 1.9 s. Every count and cycle figure equals the RTL run's.
+* ``nj_power`` (layout at 2d2e36b; 1,100 cells): 2 tests pass; 2,621 cycles, 2,596 of them
+  compared with the reference model; 41 accepts, 9 denials by activity and 7 by the
+  timeout, 39 SLVERR responses on watched ports; every directed latency as on the RTL
+  (accept 6, exit 4, timeout denial timeout + 6, QDENY fall 3, accept 3 cycles after the
+  last response); build 29 s, simulation 0.05 s. The random rounds draw differently from
+  the RTL build (accept_deny 2,143 cycles against 2,083; quiet_window 478 against 488)
+  with the same ``+seed`` and ``+verilator+seed``: the bench's AXI manager and subordinate
+  models draw in their own processes, and their random streams differ between the two
+  builds (not investigated further; neither run depends on ``+verilator+seed``).
+
 Coverage
 --------
 
