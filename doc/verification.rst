@@ -939,9 +939,10 @@ Dry runs on the synthesized netlists of the layout screen (``1_2_yosys.v``, not 
 ``PNR_SMOKE_<partition>`` given on the command line, not in the Makefile):
 ``ctrl_sensor_node`` (built with ``NJ_TB_PORTS_ONLY``, checkers of ``dv/assert/ctrl`` left
 out) passes with ``nj_ctrl``'s netlist. ``fpu_sensor_node`` (checkers of
-``dv/assert/fpu`` left out; ``tb_fpu`` reads no internals) fails with ``nj_fpu``'s: in all
-five tests 350 of the 20,800 vectors differ, every one a ``sqrt.s`` of an operand with an
-odd unbiased exponent, whose result exponent is one too high. The synthesis front end
+``dv/assert/fpu`` left out; ``tb_fpu`` reads no internals) fails with ``nj_fpu``'s: all five
+tests fail (350 of 20,800 results in each of the three traffic tests), and every mismatch
+printed is a ``sqrt.s`` of an operand with an odd unbiased exponent whose result exponent
+is one too high. The synthesis front end
 (slang in Yosys) extends the cast ``exp_t'(opa.exp[0])`` of ``nj_fpu_divsqrt_lane`` as a
 signed value (-1), Verilator as an unsigned one (+1; a bit-select is unsigned, IEEE
 1800-2023 11.8.1); a four-line module reproduces it with both tools. ``fetch_sensor_node``
