@@ -248,11 +248,9 @@ module nj_fpu_divsqrt_lane #(
       quot_q <= '0;
       divisor_q <= opb.sig;
       // Square root of an odd exponent: the radicand doubles and the exponent drops by 1.
-      // The arithmetic shift floors, so it gives (exp - 1) / 2 for an odd exponent with no
-      // cast of the bit (a signed cast of a bit-select extends differently in synthesis).
       radicand_q <= opa.exp[0] ? {opa.sig, {(RadBits - Prec) {1'b0}}} :
           {1'b0, opa.sig, {(RadBits - Prec - 1) {1'b0}}};
-      exp_q <= is_sqrt_q ? (opa.exp >>> 1) : (opa.exp - opb.exp);
+      exp_q <= is_sqrt_q ? ((opa.exp - exp_t'(opa.exp[0])) >>> 1) : (opa.exp - opb.exp);
       result_sign_q <= result_sign;
     end else if (state_q == StIterate) begin
       rem_q <= rem_d;
