@@ -250,7 +250,11 @@ module nj_fpu_divsqrt_lane #(
       // Square root of an odd exponent: the radicand doubles and the exponent drops by 1.
       radicand_q <= opa.exp[0] ? {opa.sig, {(RadBits - Prec) {1'b0}}} :
           {1'b0, opa.sig, {(RadBits - Prec - 1) {1'b0}}};
-      exp_q <= is_sqrt_q ? ((opa.exp - exp_t'(opa.exp[0])) >>> 1) : (opa.exp - opb.exp);
+      // Square root: (exp - exp[0]) / 2 is the arithmetic shift right by one, written
+      // bitwise: no one-bit term is converted to the signed type, which a synthesis front
+      // end may sign-extend.
+      exp_q <= is_sqrt_q ? exp_t'({opa.exp[ExpWidth-1], opa.exp[ExpWidth-1:1]}) :
+          (opa.exp - opb.exp);
       result_sign_q <= result_sign;
     end else if (state_q == StIterate) begin
       rem_q <= rem_d;
