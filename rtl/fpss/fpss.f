@@ -1,5 +1,4 @@
 -F fpu.f
-nj_fpss_pkg.sv
 nj_fpss_seq.sv
 nj_fpss_issue.sv
 nj_fpss_fpu_req.sv

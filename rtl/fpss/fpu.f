@@ -1,3 +1,4 @@
+nj_fpss_pkg.sv
 nj_fpu_round.sv
 nj_fpu_denorm.sv
 nj_fpu_csa_tree.sv

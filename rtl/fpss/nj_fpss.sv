@@ -100,6 +100,8 @@ module nj_fpss #(
   logic [4:0]                  pend_set_rd;
   logic                        pend_skip;
   logic                        wb_a_eff;
+  logic                        wb_a_skip;
+  logic                        wb_a_fp;
   logic                        wb_a_we;
   logic [4:0]                  wb_a_rd;
   logic [Flen-1:0]             wb_a_data;
@@ -122,8 +124,11 @@ module nj_fpss #(
   logic                        fpu_in_valid;
   logic                        fpu_in_ready;
   nj_fpu_req_t                 fpu_in_req;
+  logic [2:0]                  fpu_in_fwd;
+  logic [2:0][1:0]             fpu_in_fwd_mode;
   logic                        fpu_out_valid;
   nj_fpu_rsp_t                 fpu_out_rsp;
+  logic [NumStreams-1:0]       fpu_out_strm_push;
   logic                        fpu_busy;
   // LSU.
   logic                        lsu_ready;
@@ -261,6 +266,8 @@ module nj_fpss #(
       .pend_set_rd_o      (pend_set_rd),
       .pend_skip_o        (pend_skip),
       .wb_a_we_i          (wb_a_eff),
+      .wb_a_valid_i       (fpu_out_valid),
+      .wb_a_fp_i          (wb_a_fp),
       .wb_a_rd_i          (wb_a_rd),
       .wb_a_data_i        (wb_a_data),
       .wb_b_we_i          (wb_b_we),
@@ -376,8 +383,12 @@ module nj_fpss #(
       .clr_b_i   (wb_b_we || lsu_pend_clr),
       .clr_b_rd_i(wb_b_rd),
       .pending_o (pending),
-      .clr_a_eff_o(wb_a_eff)
+      .clr_a_eff_o(wb_a_eff),
+      .clr_a_skip_o(wb_a_skip)
   );
+
+  // The FPU result, if valid, is an effective port-A write (wb_a_eff = valid && wb_a_fp).
+  assign wb_a_fp = (fpu_out_rsp.tag[6:5] == DestFp) && !wb_a_skip;
 
   // -------------------------------------------------------------------------------------
   // FPU request register and FPU.
@@ -393,6 +404,8 @@ module nj_fpss #(
       .fpu_in_valid_o (fpu_in_valid),
       .fpu_in_ready_i (fpu_in_ready),
       .fpu_in_req_o   (fpu_in_req),
+      .fpu_in_fwd_o   (fpu_in_fwd),
+      .fpu_in_fwd_mode_o(fpu_in_fwd_mode),
       .fpu_out_valid_i(fpu_out_valid),
       .fpu_out_result_i(fpu_out_rsp.result),
       .acc_valid_o    (acc_valid),
@@ -400,7 +413,8 @@ module nj_fpss #(
       .acc_box_o      (acc_box),
       .valid_o        (s1_valid),
       .accept_o       (s1_accept),
-      .inflight_o     (fpu_inflight)
+      .inflight_o     (fpu_inflight),
+      .clk_en_o       (fpu_clk_en_o)
   );
 
   nj_fpu #(
@@ -411,14 +425,17 @@ module nj_fpss #(
       .in_valid_i (fpu_in_valid),
       .in_ready_o (fpu_in_ready),
       .in_req_i   (fpu_in_req),
+      .in_fwd_i   (fpu_in_fwd),
+      .in_fwd_mode_i(fpu_in_fwd_mode),
       .out_valid_o(fpu_out_valid),
       .out_ready_i(1'b1),
       .out_rsp_o  (fpu_out_rsp),
+      .out_strm_push_o(fpu_out_strm_push),
       .busy_o     (fpu_busy)
   );
 
-  // The FPU clock runs while S1 holds an operation or the FPU holds accepted ones.
-  assign fpu_clk_en_o = s1_valid || fpu_busy;
+  // fpu_clk_en_o (from u_fpu_req's register): the FPU clock runs while S1 holds an
+  // operation or the FPU holds accepted ones (busy_o).
 
   // -------------------------------------------------------------------------------------
   // FP LSU and write-back.
@@ -459,6 +476,7 @@ module nj_fpss #(
       .rst_ni          (rst_ni),
       .fpu_out_valid_i (fpu_out_valid),
       .fpu_out_rsp_i   (fpu_out_rsp),
+      .fpu_out_strm_push_i(fpu_out_strm_push),
       .int_rd_i        (int_rd_head),
       .wb_a_we_o       (wb_a_we),
       .wb_a_rd_o       (wb_a_rd),
@@ -522,10 +540,9 @@ module nj_fpss #(
       .abort_ext_o    (abort_ext),
       .flush_o        (strm_flush_o),
       .flush_pending_o(flush_pending),
-      .bus_err_o      (bus_err_o)
+      .bus_err_o      (bus_err_o),
+      .stream_clk_en_o(stream_clk_en_o)
   );
-
-  assign stream_clk_en_o = ssr_en || flush_pending;
 
   // -------------------------------------------------------------------------------------
   // FP loads and stores discarded by an abort never reach the LSU, so they never pop the

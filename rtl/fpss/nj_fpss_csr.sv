@@ -8,7 +8,8 @@
 // (registered pulse flush_o) follows an abort once no FPU operation is in flight, and
 // follows a write that clears nj_ssr bit 0. flush_pending_o blocks S0 until the flush has
 // reached the stream units. bus_err_o: sticky, set by FP load/store and stream write error
-// responses, cleared by an nj_fpstat write with bit 1 (ABORTED) zero.
+// responses, cleared by an nj_fpstat write with bit 1 (ABORTED) zero. stream_clk_en_o
+// (register): nj_ssr set or a flush pending.
 module nj_fpss_csr (
     input  logic                    clk_i,
     input  logic                    rst_ni,
@@ -37,7 +38,8 @@ module nj_fpss_csr (
     output logic                    abort_ext_o,
     output logic                    flush_o,
     output logic                    flush_pending_o,
-    output logic                    bus_err_o
+    output logic                    bus_err_o,
+    output logic                    stream_clk_en_o
 );
 
   import nj_fpss_pkg::*;
@@ -56,7 +58,10 @@ module nj_fpss_csr (
   logic        bus_err_d;
   logic        dbg_q;
   logic        flush_pend_q;
+  logic        flush_pend_d;
   logic        flush_q;
+  logic        flush_d;
+  logic        stream_clk_en_q;
   logic [31:0] old_val;
   logic [31:0] new_val;
   logic        we;
@@ -141,6 +146,8 @@ module nj_fpss_csr (
 
   assign ssr_clear = we && (csr_addr_i == CsrNjSsr) && ssr_q && !new_val[0];
   assign flush_fire = flush_pend_q && fpu_empty_i;
+  assign flush_pend_d = abort_o || (flush_pend_q && !flush_fire);
+  assign flush_d = flush_fire || ssr_clear;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : proc_regs
     if (!rst_ni) begin
@@ -153,6 +160,7 @@ module nj_fpss_csr (
       dbg_q <= 1'b0;
       flush_pend_q <= 1'b0;
       flush_q <= 1'b0;
+      stream_clk_en_q <= 1'b0;
     end else begin
       fflags_q <= fflags_d;
       frm_q <= frm_d;
@@ -161,8 +169,10 @@ module nj_fpss_csr (
       cause_q <= cause_d;
       bus_err_q <= bus_err_d;
       dbg_q <= dbg_abort_i;
-      flush_pend_q <= abort_o || (flush_pend_q && !flush_fire);
-      flush_q <= flush_fire || ssr_clear;
+      flush_pend_q <= flush_pend_d;
+      flush_q <= flush_d;
+      // The stream clock request as the OR of the three registers' next values.
+      stream_clk_en_q <= ssr_d || flush_pend_d || flush_d;
     end
   end
 
@@ -171,5 +181,6 @@ module nj_fpss_csr (
   assign flush_o = flush_q;
   assign flush_pending_o = flush_pend_q || flush_q;
   assign bus_err_o = bus_err_q;
+  assign stream_clk_en_o = stream_clk_en_q;
 
 endmodule

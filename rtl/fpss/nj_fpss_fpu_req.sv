@@ -5,10 +5,12 @@
 // pipelined operation (every unit except divide/square root, latency FmaLatency) accepted
 // in cycle a is at the FPU output in cycle a + 4. A three-stage record of accepted pipelined
 // operations with an FP destination tells S0 in cycle a + 3 that a source will be on the
-// FPU output in a + 4; S0 then loads S1 with a forward flag, and the operand mux after the
-// register selects the FPU result (NaN-boxed or unboxed per mode). If S1 is not accepted in
-// that cycle, the forwarded value is captured into S1 and the flag cleared.
-// Also counts FPU operations in flight (S1 plus accepted, not yet returned).
+// FPU output in a + 4; S0 then loads S1 with a forward flag, which goes to the FPU with the
+// mode (NaN-boxed or unboxed) from registers: the FPU's operand mux selects its own output
+// register, so no FPU input passes through logic here. If S1 is not accepted in that cycle,
+// the forwarded value is captured into S1 and the flag cleared.
+// Also counts FPU operations in flight (S1 plus accepted, not yet returned); clk_en_o, the
+// FPU clock enable, is a register loaded with "next count not zero" (S1 valid or FPU busy).
 module nj_fpss_fpu_req (
     input  logic                   clk_i,
     input  logic                   rst_ni,
@@ -22,6 +24,8 @@ module nj_fpss_fpu_req (
     output logic                   fpu_in_valid_o,
     input  logic                   fpu_in_ready_i,
     output nj_fp_pkg::nj_fpu_req_t fpu_in_req_o,
+    output logic [2:0]             fpu_in_fwd_o,
+    output logic [2:0][1:0]        fpu_in_fwd_mode_o,
     input  logic                   fpu_out_valid_i,
     input  logic [63:0]            fpu_out_result_i,
     // forwarding record, stage k = accepted k + 1 cycles ago
@@ -31,7 +35,8 @@ module nj_fpss_fpu_req (
     // status
     output logic                   valid_o,
     output logic                   accept_o,
-    output logic [3:0]             inflight_o
+    output logic [3:0]             inflight_o,
+    output logic                   clk_en_o
 );
 
   import nj_fp_pkg::*;
@@ -50,6 +55,8 @@ module nj_fpss_fpu_req (
   acc_t [2:0]       acc_q;
   acc_t             acc_new;
   logic [3:0]       inflight_q;
+  logic [3:0]       inflight_d;
+  logic             clk_en_q;
   logic             accept;
   logic             pipelined;
   logic [2:0][63:0] fwd_val;
@@ -58,8 +65,9 @@ module nj_fpss_fpu_req (
   assign free_o = !valid_q || accept;
   assign pipelined = (req_q.op != FpOpDiv) && (req_q.op != FpOpSqrt);
 
-  // Forwarded operand: the FPU result as the register file would hold it, then unboxed
-  // when the consumer is an FP32 operation.
+  // Forwarded operand, captured when S1 waits: the FPU result as the register file would
+  // hold it, then unboxed when the consumer is an FP32 operation (the FPU's own operand mux
+  // computes the same value).
   always_comb begin : proc_fwd_val
     logic [63:0] boxed;
     for (int unsigned j = 0; j < 3; j++) begin
@@ -72,16 +80,10 @@ module nj_fpss_fpu_req (
     end
   end
 
-  always_comb begin : proc_fpu_req
-    fpu_in_req_o = req_q;
-    for (int unsigned j = 0; j < 3; j++) begin
-      if (fwd_q[j]) begin
-        fpu_in_req_o.operands[j] = fwd_val[j];
-      end
-    end
-  end
-
   assign fpu_in_valid_o = valid_q;
+  assign fpu_in_req_o = req_q;
+  assign fpu_in_fwd_o = fwd_q;
+  assign fpu_in_fwd_mode_o = fwd_mode_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : proc_ctrl_regs
     if (!rst_ni) begin
@@ -118,13 +120,20 @@ module nj_fpss_fpu_req (
     acc_new.box = req_q.tag[7];
   end
 
+  // An operation counts from its S1 load to its result at the FPU output (never
+  // back-pressured). S1 valid or FPU busy_o is exactly a non-zero count, so the clock
+  // enable is the next count's test, from a register.
+  assign inflight_d = inflight_q + 4'(load_i && free_o) - 4'(fpu_out_valid_i);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin : proc_acc_regs
     if (!rst_ni) begin
       acc_q <= '0;
       inflight_q <= '0;
+      clk_en_q <= 1'b0;
     end else begin
       acc_q <= {acc_q[1:0], acc_new};
-      inflight_q <= inflight_q + 4'(load_i && free_o) - 4'(fpu_out_valid_i);
+      inflight_q <= inflight_d;
+      clk_en_q <= (inflight_d != '0);
     end
   end
 
@@ -134,5 +143,6 @@ module nj_fpss_fpu_req (
   assign valid_o = valid_q;
   assign accept_o = accept;
   assign inflight_o = inflight_q;
+  assign clk_en_o = clk_en_q;
 
 endmodule

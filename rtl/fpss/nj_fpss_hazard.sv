@@ -23,7 +23,8 @@ module nj_fpss_hazard (
     input  logic [4:0]  clr_b_rd_i,
     // pending bits; clr_a_eff_o is clr_a_i unless it belongs to an overtaken writer
     output logic [31:0] pending_o,
-    output logic        clr_a_eff_o
+    output logic        clr_a_eff_o,
+    output logic        clr_a_skip_o  // clr_a_rd_i is the overtaken writer's register
 );
 
   logic [31:0] pending_q;
@@ -33,7 +34,8 @@ module nj_fpss_hazard (
 
   // A writer that issued while an older pipelined writer of the same register completes in
   // the next cycle (set_skip_i) keeps its bit across that older write-back.
-  assign clr_a_eff_o = clr_a_i && !(skip_q && (skip_rd_q == clr_a_rd_i));
+  assign clr_a_skip_o = skip_q && (skip_rd_q == clr_a_rd_i);
+  assign clr_a_eff_o = clr_a_i && !clr_a_skip_o;
 
   always_comb begin : proc_pending_next
     pending_d = pending_q;

@@ -31,6 +31,8 @@ module nj_fpss_issue #(
     output logic                                   pend_skip_o,
     // write-back ports (bypass)
     input  logic                                   wb_a_we_i,
+    input  logic                                   wb_a_valid_i,  // FPU result valid
+    input  logic                                   wb_a_fp_i,  // it writes port A if valid
     input  logic [4:0]                             wb_a_rd_i,
     input  logic [Flen-1:0]                        wb_a_data_i,
     input  logic                                   wb_b_we_i,
@@ -123,6 +125,14 @@ module nj_fpss_issue #(
   logic                         strm_issue;
   logic [4:0]                   tag_idx;
 
+  // Source and destination classes of the instruction in S0, registered with it: the
+  // stream pop and reservation strobes then start from these registers.
+  logic [2:0]                   src_used_q;
+  logic [2:0]                   src_strm_q;
+  logic                         dst_strm_q;
+  logic [2:0]                   src_used_d;
+  logic [2:0]                   src_strm_d;
+  logic                         dst_strm_d;
   // Source resolution.
   logic [2:0]                   src_used;
   logic [2:0]                   src_stream;
@@ -159,6 +169,10 @@ module nj_fpss_issue #(
   logic                         csr_target_ok;
   logic                         csr_issue;
   logic                         no_int_pending;
+  // Write-stream reservation.
+  logic [2:0]                   rsv_src_ok;
+  logic                         rsv_base;
+  logic                         rsv_go;
 
   assign is_fpu = (s0_q.kind == KindFpu);
   assign is_mem = (s0_q.kind == KindLoad) || (s0_q.kind == KindStore);
@@ -170,11 +184,27 @@ module nj_fpss_issue #(
   // or stream FIFO heads. Fields naming the same stream take one element per cycle, rs1
   // first.
   // -------------------------------------------------------------------------------------
+  // Classes of the instruction entering S0, without nj_ssr (applied at use).
+  always_comb begin : proc_src_class_next
+    for (int unsigned j = 0; j < 3; j++) begin
+      src_used_d[j] = seq_dec_i.use_rs[j] && ((seq_dec_i.kind == KindFpu) ||
+          (seq_dec_i.kind == KindLoad) || (seq_dec_i.kind == KindStore) ||
+          (seq_dec_i.kind == KindMvXW));
+      src_strm_d[j] = src_used_d[j] && (seq_dec_i.kind != KindStore) &&
+          (32'(seq_dec_i.rs[j]) < NumStreams);
+    end
+    dst_strm_d = (seq_dec_i.kind == KindFpu) && seq_dec_i.fp_dest &&
+        (32'(seq_dec_i.rd) < NumStreams);
+  end
+
+  // S0's use_rs bits are read through src_used_q.
+  logic unused_use_rs;
+  assign unused_use_rs = ^s0_q.use_rs;
+
   always_comb begin : proc_src_class
     for (int unsigned j = 0; j < 3; j++) begin
-      src_used[j] = s0_q.use_rs[j] && (is_fpu || is_mem || (s0_q.kind == KindMvXW));
-      src_stream[j] = src_used[j] && ssr_en_i && (s0_q.kind != KindStore) &&
-                      (32'(s0_q.rs[j]) < NumStreams);
+      src_used[j] = src_used_q[j];
+      src_stream[j] = src_strm_q[j] && ssr_en_i;
       src_sidx[j] = StrmIdxWidth'(s0_q.rs[j]);
       rf_raddr_o[j] = s0_q.rs[j];
     end
@@ -256,7 +286,7 @@ module nj_fpss_issue #(
   // -------------------------------------------------------------------------------------
   // Destination: FP register, write stream, integer (sync) or none.
   // -------------------------------------------------------------------------------------
-  assign dst_stream = is_fpu && s0_q.fp_dest && ssr_en_i && (32'(s0_q.rd) < NumStreams);
+  assign dst_stream = dst_strm_q && ssr_en_i;
   assign dst_sidx = StrmIdxWidth'(s0_q.rd);
 
   always_comb begin : proc_dst
@@ -407,11 +437,37 @@ module nj_fpss_issue #(
   assign pend_set_rd_o = s0_q.rd;
   assign pend_skip_o = pend_set_o && waw_next && pending_i[s0_q.rd];
 
+  // The reservation strobe is issue && dst_stream, built apart from the shared issue
+  // decision so that the terms from this cycle's FPU outputs enter last: the port-A bypass
+  // hit (wb_a_we_i = wb_a_valid_i && wb_a_fp_i; the register compare before the valid) and
+  // S1 leaving (s1_free_i). A source's late-forwarding term is taken without its "not on a
+  // write-back port" condition: that port's hit makes the source ready anyway.
+  always_comb begin : proc_rsv_srcs
+    for (int unsigned j = 0; j < 3; j++) begin
+      logic hit_b;
+      logic fwd_base;
+      hit_b = wb_b_we_i && (wb_b_rd_i == s0_q.rs[j]);
+      fwd_base = is_fpu && (s0_q.lane == LaneNone) && acc_fwd_valid_i &&
+          (acc_fwd_rd_i == s0_q.rs[j]);
+      if (!src_used[j]) begin
+        rsv_src_ok[j] = 1'b1;
+      end else if (src_stream[j]) begin
+        rsv_src_ok[j] = cap_valid_q[j] || src_take[j];
+      end else begin
+        rsv_src_ok[j] = !pending_i[s0_q.rs[j]] || fwd_base || hit_b ||
+            (wb_a_valid_i && (wb_a_fp_i && (wb_a_rd_i == s0_q.rs[j])));
+      end
+    end
+  end
+
+  assign rsv_base = s0_valid_q && !s0_discard_q && !flush_pending_i && !abort_ext_i &&
+      !take_err && dst_stream && strm_wr_ready_i[dst_sidx] &&
+      (!int_dest || (sync_free && int_order_ok)) && strm_order_ok;
+  assign rsv_go = rsv_base && s1_free_i && (&rsv_src_ok);
+
   always_comb begin : proc_wr_reserve
     strm_wr_reserve_o = '0;
-    if (issue && dst_stream) begin
-      strm_wr_reserve_o[dst_sidx] = 1'b1;
-    end
+    strm_wr_reserve_o[dst_sidx] = rsv_go;
   end
 
   assign lsu_valid_o = issue && is_mem;
@@ -493,6 +549,9 @@ module nj_fpss_issue #(
   always_ff @(posedge clk_i) begin : proc_s0_data
     if (s0_ready_o && seq_load_i) begin
       s0_q <= seq_dec_i;
+      src_used_q <= src_used_d;
+      src_strm_q <= src_strm_d;
+      dst_strm_q <= dst_strm_d;
     end
     for (int unsigned j = 0; j < 3; j++) begin
       if (src_take[j] && !s0_leave) begin

@@ -5,8 +5,10 @@
 // (NaN-boxed when the tag says FP32 at Flen 64), a stream destination to the stream unit's
 // push port, an integer destination into the sync path; the flags go to fflags. Port B (FP
 // loads) comes from the FP LSU. Both ports write one trace record each; the records pass
-// through an 8-entry queue to the single trace port (one per cycle). Latency: zero from the
-// FPU output to the register-file write enable; trace records one cycle or more.
+// through an 8-entry queue to the single trace port (one per cycle); records hold Flen bits
+// and the trace port's data leaves its register (at Flen 32 its upper half is the constant
+// NaN-box). Latency: zero from the FPU output to the register-file write enable; trace
+// records one cycle or more.
 module nj_fpss_wb #(
     parameter int unsigned Flen = 64,
     parameter int unsigned NumStreams = 3
@@ -16,6 +18,7 @@ module nj_fpss_wb #(
     // FPU result
     input  logic                           fpu_out_valid_i,
     input  nj_fp_pkg::nj_fpu_rsp_t         fpu_out_rsp_i,
+    input  logic [NumStreams-1:0]          fpu_out_strm_push_i,  // FPU register, per stream
     input  logic [4:0]                     int_rd_i,
     // port A
     output logic                           wb_a_we_o,
@@ -45,8 +48,8 @@ module nj_fpss_wb #(
   localparam int unsigned TracePtrWidth = $clog2(TraceDepth);
 
   typedef struct packed {
-    logic [4:0]  rd;
-    logic [63:0] data;
+    logic [4:0]      rd;
+    logic [Flen-1:0] data;
   } trace_rec_t;
 
   nj_fpss_dest_e       kind;
@@ -57,6 +60,8 @@ module nj_fpss_wb #(
   logic [TracePtrWidth:0]   trace_cnt_q;
   logic [TracePtrWidth:0]   trace_cnt_d;
   logic                trace_pop;
+  logic                trace_valid_q;
+  trace_rec_t          trace_out_q;
   logic [1:0]          trace_push_cnt;
 
   assign kind = nj_fpss_dest_e'(fpu_out_rsp_i.tag[6:5]);
@@ -67,10 +72,10 @@ module nj_fpss_wb #(
   assign wb_a_rd_o = fpu_out_rsp_i.tag[4:0];
   assign wb_a_data_o = Flen'(value);
 
+  // The push strobes are the FPU's register of the valid output's tag decode.
   always_comb begin : proc_stream_push
     for (int unsigned s = 0; s < NumStreams; s++) begin
-      strm_wr_push_o[s] = fpu_out_valid_i && (kind == DestStream) &&
-                          (fpu_out_rsp_i.tag[1:0] == 2'(s));
+      strm_wr_push_o[s] = fpu_out_strm_push_i[s];
       strm_wr_data_o[s] = 64'(Flen'(value));
     end
   end
@@ -95,34 +100,36 @@ module nj_fpss_wb #(
       trace_wr_q <= '0;
       trace_rd_q <= '0;
       trace_cnt_q <= '0;
-      trace_wb_o <= '0;
+      trace_valid_q <= 1'b0;
+      trace_out_q <= '0;
     end else begin
       trace_wr_q <= trace_wr_q + TracePtrWidth'(trace_push_cnt);
       trace_rd_q <= trace_rd_q + TracePtrWidth'(trace_pop);
       trace_cnt_q <= trace_cnt_d;
-      trace_wb_o.valid <= trace_pop;
+      trace_valid_q <= trace_pop;
       if (trace_pop) begin
-        trace_wb_o.rd <= trace_q[trace_rd_q].rd;
-        trace_wb_o.data <= trace_q[trace_rd_q].data;
+        trace_out_q <= trace_q[trace_rd_q];
       end
     end
   end
 
-  // At Flen 32 every register value is FP32; the trace shows it NaN-boxed to 64 bits.
+  // At Flen 32 every register value is FP32; the trace shows it NaN-boxed to 64 bits. The
+  // box is a constant, not a register bit, so the port has no register with a fan-out of 32.
   function automatic logic [63:0] trace_value(logic [Flen-1:0] data);
     if (Flen == 32) return {32'hffff_ffff, 32'(data)};
     return 64'(data);
   endfunction
 
+  assign trace_wb_o.valid = trace_valid_q;
+  assign trace_wb_o.rd = trace_out_q.rd;
+  assign trace_wb_o.data = trace_value(trace_out_q.data);
+
   always_ff @(posedge clk_i) begin : proc_trace_mem
     if (wb_a_we_o) begin
-      trace_q[trace_wr_q] <= '{rd: wb_a_rd_o, data: trace_value(wb_a_data_o)};
+      trace_q[trace_wr_q] <= '{rd: wb_a_rd_o, data: wb_a_data_o};
     end
     if (wb_b_we_i) begin
-      trace_q[trace_wr_q+TracePtrWidth'(wb_a_we_o)] <= '{
-          rd: wb_b_rd_i,
-          data: trace_value(wb_b_data_i)
-      };
+      trace_q[trace_wr_q+TracePtrWidth'(wb_a_we_o)] <= '{rd: wb_b_rd_i, data: wb_b_data_i};
     end
   end
 

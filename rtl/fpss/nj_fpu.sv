@@ -4,12 +4,15 @@
 // the non-computational unit, the conversion unit (all pipelined, latency FmaLatency,
 // sharing one write slot per issue cycle) or the iterative divide/square-root unit.
 // Results enter an output queue (a FIFO and a register slice: out_valid_o and out_rsp_o
-// leave a register) and leave on out_valid_o/out_ready_i with the request's tag, out of
-// order between the divider and the pipelined units. A credit counter reserves a queue
-// entry for every pipelined operation at issue, so pipelines never stall; the divider
-// writes in a free slot when a credit is left. in_ready_o and
-// busy_o are register outputs; in_ready_o does not depend on the operation presented.
-// With Cfg.Flen == 32 only FP32 datapaths are built.
+// leave a register; out_strm_push_o, a register, is out_valid_o with a tag that names write
+// stream s in the FP subsystem's layout) and leave on
+// out_valid_o/out_ready_i with the request's tag, out of order between the divider and the
+// pipelined units. A credit counter reserves a queue entry for every pipelined operation at
+// issue, so pipelines never stall; the divider writes in a free slot when a credit is left.
+// in_ready_o and busy_o are register outputs; in_ready_o does not depend on the operation.
+// Late forwarding: an operand with in_fwd_i set takes this cycle's result (out_rsp_o, a
+// register) in place of in_req_i, boxed or unboxed per in_fwd_mode_i, so every input is a
+// register output of the FP subsystem. With Cfg.Flen == 32 only FP32 datapaths are built.
 module nj_fpu #(
     parameter nj_cfg_pkg::nj_cfg_t Cfg = nj_cfg_pkg::NjCfgEdgeMain
 ) (
@@ -19,10 +22,14 @@ module nj_fpu #(
     input  logic                    in_valid_i,
     output logic                    in_ready_o,
     input  nj_fp_pkg::nj_fpu_req_t  in_req_i,
+    input  logic [2:0]              in_fwd_i,       // operand j is this cycle's result
+    input  logic [2:0][1:0]         in_fwd_mode_i,  // bit 0 box, bit 1 then unbox
     // results to the FP subsystem
     output logic                    out_valid_o,
     input  logic                    out_ready_i,
     output nj_fp_pkg::nj_fpu_rsp_t  out_rsp_o,
+    // the result is for write stream s (nj_fpss_pkg tag layout), registered
+    output logic [Cfg.NumStreams-1:0] out_strm_push_o,
     // an accepted operation has not left the FPU
     output logic                    busy_o
 );
@@ -31,12 +38,45 @@ module nj_fpu #(
 
   localparam int unsigned OutDepth = FmaLatency + 2;
   localparam int unsigned CountBits = $clog2(OutDepth + 1);
+  localparam int unsigned FwdBoxBit = 0;
+  localparam int unsigned FwdUnboxBit = 1;
 
   if (!nj_cfg_pkg::cfg_check(Cfg)) begin : gen_cfg_check
     $error("nj_fpu: invalid configuration");
   end
   if (FmaLatency != 4) begin : gen_latency_check
     $error("nj_fpu: the pipelined units are built for FmaLatency == 4");
+  end
+
+  // ---------------------------------------------------------------------------------
+  // Late forwarding
+  // ---------------------------------------------------------------------------------
+
+  nj_fpu_req_t in_req;  // the request after late forwarding
+  logic [2:0][FpWidthMax-1:0] fwd_value;
+
+  // The result as the FP register file would hold it (FP32 NaN-boxed when the producer's
+  // destination is boxed), then unboxed when the consumer is an FP32 operation. The path
+  // runs from the output register to the units' first stage inside this block.
+  always_comb begin : proc_fwd_value
+    logic [FpWidthMax-1:0] boxed;
+    for (int unsigned j = 0; j < 3; j++) begin
+      boxed = in_fwd_mode_i[j][FwdBoxBit] ? {32'hffff_ffff, out_rsp_o.result[31:0]} :
+          out_rsp_o.result;
+      fwd_value[j] = boxed;
+      if (in_fwd_mode_i[j][FwdUnboxBit]) begin
+        fwd_value[j] = (boxed[63:32] == 32'hffff_ffff) ? {32'h0, boxed[31:0]} : {32'h0, CanonNanS};
+      end
+    end
+  end
+
+  always_comb begin : proc_in_req
+    in_req = in_req_i;
+    for (int unsigned j = 0; j < 3; j++) begin
+      if (in_fwd_i[j]) begin
+        in_req.operands[j] = fwd_value[j];
+      end
+    end
   end
 
   // ---------------------------------------------------------------------------------
@@ -56,7 +96,7 @@ module nj_fpu #(
     is_divsqrt = 1'b0;
     is_noncomp = 1'b0;
     is_conv = 1'b0;
-    unique case (in_req_i.op)
+    unique case (in_req.op)
       FpOpFmadd, FpOpFmsub, FpOpFnmsub, FpOpFnmadd, FpOpAdd, FpOpSub, FpOpMul: is_fma = 1'b1;
       FpOpDiv, FpOpSqrt: is_divsqrt = 1'b1;
       FpOpF2F, FpOpF2I, FpOpI2F: is_conv = 1'b1;
@@ -93,7 +133,7 @@ module nj_fpu #(
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
       .in_valid_i(accept && is_fma),
-      .in_req_i  (in_req_i),
+      .in_req_i  (in_req),
       .valid_s3_o(fma_valid_s3),
       .result_o  (fma_result),
       .flags_o   (fma_flags)
@@ -105,7 +145,7 @@ module nj_fpu #(
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
       .in_valid_i(accept && is_noncomp),
-      .in_req_i  (in_req_i),
+      .in_req_i  (in_req),
       .valid_s3_o(noncomp_valid_s3),
       .result_o  (noncomp_result),
       .flags_o   (noncomp_flags)
@@ -117,7 +157,7 @@ module nj_fpu #(
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
       .in_valid_i(accept && is_conv),
-      .in_req_i  (in_req_i),
+      .in_req_i  (in_req),
       .valid_s3_o(conv_valid_s3),
       .result_o  (conv_result),
       .flags_o   (conv_flags)
@@ -129,7 +169,7 @@ module nj_fpu #(
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .in_valid_i      (accept && is_divsqrt),
-      .in_req_i        (in_req_i),
+      .in_req_i        (in_req),
       .hold_full_next_o(div_hold_full_next),
       .out_valid_o     (div_out_valid),
       .out_ready_i     (div_push),
@@ -152,7 +192,7 @@ module nj_fpu #(
   end
 
   always_ff @(posedge clk_i) begin : proc_pipe_tag
-    if (accept_pipe) pipe_tag_q[0] <= in_req_i.tag;
+    if (accept_pipe) pipe_tag_q[0] <= in_req.tag;
     if (pipe_valid_q[0]) pipe_tag_q[1] <= pipe_tag_q[0];
     if (pipe_valid_q[1]) pipe_tag_q[2] <= pipe_tag_q[1];
   end
@@ -217,18 +257,71 @@ module nj_fpu #(
       .count_o     (queue_count)
   );
 
-  nj_skid_buffer #(
-      .data_t(nj_fpu_rsp_t)
-  ) i_out_slice (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (slice_valid),
-      .in_ready_o (slice_ready),
-      .in_data_i  (slice_data),
-      .out_valid_o(out_valid_o),
-      .out_ready_i(out_ready_i),
-      .out_data_o (out_rsp_o)
-  );
+  // Output register slice: two entries (the output register and a skid register that
+  // catches a result arriving while the output stalls), so out_valid_o, out_rsp_o and the
+  // queue's pop leave registers at one transfer per cycle. Beside the output register, the
+  // write-stream push strobes of the FP subsystem: loaded with the decode of the tag the
+  // output register loads and cleared when it empties, so the FP subsystem's stream push
+  // port leaves a register of its own (the tag bits fan out to the whole write-back).
+  logic out_valid_q;
+  logic out_valid_d;
+  nj_fpu_rsp_t out_rsp_q;
+  logic [Cfg.NumStreams-1:0] out_strm_push_q;
+  logic [Cfg.NumStreams-1:0] out_strm_push_d;
+  logic skid_valid_q;
+  logic skid_valid_d;
+  nj_fpu_rsp_t skid_rsp_q;
+  logic slice_fire;
+  logic out_fire;
+  logic out_load;
+  logic skid_load;
+  nj_fpu_rsp_t out_rsp_d;
+
+  assign slice_ready = !skid_valid_q;
+  assign slice_fire = slice_valid && slice_ready;
+  assign out_fire = out_valid_q && out_ready_i;
+  // The output register loads when it is empty or draining, from the skid register first.
+  assign out_load = (out_fire || !out_valid_q) && (skid_valid_q || slice_fire);
+  assign skid_load = slice_fire && out_valid_q && !out_ready_i;
+  assign out_rsp_d = skid_valid_q ? skid_rsp_q : slice_data;
+
+  always_comb begin : proc_slice_next
+    out_valid_d = out_valid_q;
+    if (out_load) out_valid_d = 1'b1;
+    else if (out_fire) out_valid_d = 1'b0;
+    skid_valid_d = skid_valid_q;
+    if (skid_load) skid_valid_d = 1'b1;
+    else if (out_load) skid_valid_d = 1'b0;
+  end
+
+  always_comb begin : proc_strm_push_next
+    for (int unsigned s = 0; s < Cfg.NumStreams; s++) begin
+      out_strm_push_d[s] = (nj_fpss_pkg::nj_fpss_dest_e'(out_rsp_d.tag[6:5]) ==
+          nj_fpss_pkg::DestStream) && (out_rsp_d.tag[1:0] == 2'(s));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : proc_slice_ctrl
+    if (!rst_ni) begin
+      out_valid_q <= 1'b0;
+      skid_valid_q <= 1'b0;
+      out_strm_push_q <= '0;
+    end else begin
+      out_valid_q <= out_valid_d;
+      skid_valid_q <= skid_valid_d;
+      if (out_load) out_strm_push_q <= out_strm_push_d;
+      else if (out_fire) out_strm_push_q <= '0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin : proc_slice_data
+    if (out_load) out_rsp_q <= out_rsp_d;
+    if (skid_load) skid_rsp_q <= slice_data;
+  end
+
+  assign out_valid_o = out_valid_q;
+  assign out_rsp_o = out_rsp_q;
+  assign out_strm_push_o = out_strm_push_q;
 
   // Credits in use: pipelined operations in flight plus queued results.
   always_comb begin : proc_credit_next

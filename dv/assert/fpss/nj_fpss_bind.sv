@@ -33,6 +33,12 @@ bind nj_fpss nj_fpss_checker #(
     .fpu_out_rsp      (fpu_out_rsp),
     .s1_fwd           (u_fpu_req.fwd_q),
     .fpu_inflight     (fpu_inflight),
+    .s1_valid         (s1_valid),
+    .fpu_busy         (fpu_busy),
+    .fpu_clk_en_o     (fpu_clk_en_o),
+    .ssr_en           (ssr_en),
+    .flush_pending    (flush_pending),
+    .stream_clk_en_o  (stream_clk_en_o),
     .wb_a_we          (wb_a_we),
     .wb_a_rd          (wb_a_rd),
     .wb_b_we          (wb_b_we),
@@ -42,5 +48,14 @@ bind nj_fpss nj_fpss_checker #(
     .strm_rd_pop_o    (strm_rd_pop_o),
     .strm_wr_ready_i  (strm_wr_ready_i),
     .strm_wr_reserve_o(strm_wr_reserve_o),
-    .strm_wr_push_o   (strm_wr_push_o)
+    .strm_wr_push_o   (strm_wr_push_o),
+    .s0_valid         (s0_valid),
+    .s0_dec           (u_issue.s0_q),
+    .s0_src_used      (u_issue.src_used_q),
+    .s0_src_strm      (u_issue.src_strm_q),
+    .s0_dst_strm      (u_issue.dst_strm_q),
+    .s0_issue         (u_issue.issue),
+    .s0_dst_stream    (u_issue.dst_stream),
+    .wb_a_eff         (wb_a_eff),
+    .wb_a_fp          (wb_a_fp)
 );

@@ -4,7 +4,8 @@
 // no push into a full queue), sync handshake stability and slot accounting, FP LSU request
 // stability and one response per granted request, late forwarding hitting the FPU output,
 // register-file write ports never colliding, stream pops and reservations only when the
-// stream allows them, one-hot stream strobes, FPU request stability.
+// stream allows them, one-hot stream strobes, FPU request stability, and the registered
+// clock enables equal to the OR of the registers they replace.
 module nj_fpss_checker #(
     parameter nj_cfg_pkg::nj_cfg_t Cfg = nj_cfg_pkg::NjCfgEdgeMain,
     localparam int unsigned S = Cfg.NumStreams,
@@ -45,6 +46,13 @@ module nj_fpss_checker #(
     input nj_fp_pkg::nj_fpu_rsp_t fpu_out_rsp,
     input logic [2:0]             s1_fwd,
     input logic [3:0]             fpu_inflight,
+    input logic                   s1_valid,
+    input logic                   fpu_busy,
+    input logic                   fpu_clk_en_o,
+    // stream clock request
+    input logic                   ssr_en,
+    input logic                   flush_pending,
+    input logic                   stream_clk_en_o,
     // register file write ports
     input logic                   wb_a_we,
     input logic [4:0]             wb_a_rd,
@@ -56,7 +64,17 @@ module nj_fpss_checker #(
     input logic [S-1:0]           strm_rd_pop_o,
     input logic [S-1:0]           strm_wr_ready_i,
     input logic [S-1:0]           strm_wr_reserve_o,
-    input logic [S-1:0]           strm_wr_push_o
+    input logic [S-1:0]           strm_wr_push_o,
+    // S0 and its registered stream classes
+    input logic                   s0_valid,
+    input nj_fpss_pkg::nj_fpss_dec_t s0_dec,
+    input logic [2:0]             s0_src_used,
+    input logic [2:0]             s0_src_strm,
+    input logic                   s0_dst_strm,
+    input logic                   s0_issue,
+    input logic                   s0_dst_stream,
+    input logic                   wb_a_eff,
+    input logic                   wb_a_fp
 );
 
   import nj_fpss_pkg::*;
@@ -119,6 +137,10 @@ module nj_fpss_checker #(
                                (fpu_out_rsp.tag[6:5] == DestFp));
   a_fpu_inflight :
   assert property (fpu_out_valid |-> fpu_inflight != 4'd0);
+  a_fpu_clk_en :
+  assert property (fpu_clk_en_o == (s1_valid || fpu_busy));
+  a_stream_clk_en :
+  assert property (stream_clk_en_o == (ssr_en || flush_pending));
   a_int_result_counted :
   assert property (fpu_out_valid && (fpu_out_rsp.tag[6:5] == DestInt) |-> int_inflight != 2'd0);
 
@@ -137,5 +159,45 @@ module nj_fpss_checker #(
   assert property ($onehot0(strm_wr_reserve_o));
   a_push_onehot :
   assert property ($onehot0(strm_wr_push_o));
+  // The push strobes (the FPU's register) equal the valid-qualified decode of its tag.
+  logic [S-1:0] strm_push_exp;
+  a_push_valid :
+  assert property (strm_wr_push_o == (fpu_out_valid ? strm_push_exp : '0));
+
+  // The reservation strobe, built apart from the issue decision, equals issue && dst_stream
+  // at the destination's stream; port A's effective write is the valid and its register term.
+  logic [S-1:0] strm_reserve_exp;
+  always_comb begin : proc_reserve_exp
+    for (int unsigned k = 0; k < S; k++) begin
+      strm_reserve_exp[k] = s0_issue && s0_dst_stream && (32'(s0_dec.rd) == k);
+    end
+  end
+  a_reserve_issue :
+  assert property (strm_wr_reserve_o == strm_reserve_exp);
+  a_wb_a_split :
+  assert property (wb_a_eff == (fpu_out_valid && wb_a_fp));
+
+  // S0's registered source and destination classes equal their decode from S0's instruction.
+  logic [2:0] s0_src_used_exp;
+  logic [2:0] s0_src_strm_exp;
+  logic       s0_dst_strm_exp;
+  always_comb begin : proc_push_exp
+    for (int unsigned k = 0; k < S; k++) begin
+      strm_push_exp[k] = (fpu_out_rsp.tag[6:5] == DestStream) && (fpu_out_rsp.tag[1:0] == 2'(k));
+    end
+  end
+
+  always_comb begin : proc_s0_classes_exp
+    for (int unsigned j = 0; j < 3; j++) begin
+      s0_src_used_exp[j] = s0_dec.use_rs[j] && ((s0_dec.kind == KindFpu) ||
+          (s0_dec.kind == KindLoad) || (s0_dec.kind == KindStore) || (s0_dec.kind == KindMvXW));
+      s0_src_strm_exp[j] = s0_src_used_exp[j] && (s0_dec.kind != KindStore) &&
+          (32'(s0_dec.rs[j]) < S);
+    end
+    s0_dst_strm_exp = (s0_dec.kind == KindFpu) && s0_dec.fp_dest && (32'(s0_dec.rd) < S);
+  end
+  a_s0_classes :
+  assert property (s0_valid |-> (s0_src_used == s0_src_used_exp) &&
+                   (s0_src_strm == s0_src_strm_exp) && (s0_dst_strm == s0_dst_strm_exp));
 
 endmodule

@@ -1,27 +1,31 @@
 // nj_fpu_checker: concurrent assertions on nj_fpu, attached by nj_fpu_bind.
 //
-// Request and result handshakes (payload stable while valid waits for ready), the output
-// queue never pushed while full, one write per cycle into it, one-hot unit results in the
-// shared pipelined write slot, credits within the queue depth, tags unique among
-// operations in flight, exactly one result per accepted operation (a result carries the
-// tag of an operation in flight, which it retires), busy_o equal to "an operation is in
-// flight", and a bound on the wait for a result while the output is not back-pressured.
+// Request and result handshakes (payload stable while valid waits for ready; the request
+// as the units see it, after late forwarding), the output queue never pushed while full,
+// one write per cycle into it, one-hot unit results in the shared pipelined write slot,
+// credits within the queue depth, tags unique among operations in flight, exactly one
+// result per accepted operation (a result carries the tag of an operation in flight, which
+// it retires), busy_o equal to "an operation is in flight", and a bound on the wait for a
+// result while the output is not back-pressured, and the registered stream push strobes
+// equal to the decode of the valid output's tag.
 module nj_fpu_checker #(
     parameter int unsigned OutDepth = 6,
     parameter int unsigned CountBits = 3,
-    parameter int unsigned MaxWait = 100
+    parameter int unsigned MaxWait = 100,
+    parameter int unsigned NumStreams = 3
 ) (
     input logic                                 clk_i,
     input logic                                 rst_ni,
     // ports of nj_fpu
     input logic                                 in_valid_i,
     input logic                                 in_ready_o,
-    input nj_fp_pkg::nj_fpu_req_t               in_req_i,
     input logic                                 out_valid_o,
     input logic                                 out_ready_i,
     input nj_fp_pkg::nj_fpu_rsp_t               out_rsp_o,
     input logic                                 busy_o,
+    input logic [NumStreams-1:0]                out_strm_push_o,
     // internal signals
+    input nj_fp_pkg::nj_fpu_req_t               in_req,
     input logic                                 queue_push,
     input logic                                 queue_push_ready,
     input logic                                 pipe_push,
@@ -49,7 +53,7 @@ module nj_fpu_checker #(
   always_comb begin : proc_in_flight_next
     in_flight_d = in_flight_q;
     if (retire) in_flight_d[out_rsp_o.tag] = 1'b0;
-    if (accept) in_flight_d[in_req_i.tag] = 1'b1;
+    if (accept) in_flight_d[in_req.tag] = 1'b1;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : proc_in_flight
@@ -69,9 +73,21 @@ module nj_fpu_checker #(
   a_in_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       in_valid_i && !in_ready_o |=> in_valid_i && $stable(
-      in_req_i
+      in_req
   ))
   else $error("nj_fpu: request changed or dropped while waiting for in_ready_o");
+
+  // The registered write-stream push strobes equal the valid-qualified decode of the tag.
+  logic [NumStreams-1:0] strm_push_exp;
+  always_comb begin : proc_strm_push_exp
+    for (int unsigned k = 0; k < NumStreams; k++) begin
+      strm_push_exp[k] = out_valid_o && (out_rsp_o.tag[6:5] == nj_fpss_pkg::DestStream) &&
+          (out_rsp_o.tag[1:0] == 2'(k));
+    end
+  end
+  a_strm_push :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) out_strm_push_o == strm_push_exp)
+  else $error("nj_fpu: stream push strobes differ from the output tag");
 
   a_out_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -102,8 +118,8 @@ module nj_fpu_checker #(
   // Tags and results.
   a_tag_unique :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      accept |-> !in_flight_q[in_req_i.tag] || (retire && (out_rsp_o.tag == in_req_i.tag)))
-  else $error("nj_fpu: tag %0d accepted while in flight", in_req_i.tag);
+      accept |-> !in_flight_q[in_req.tag] || (retire && (out_rsp_o.tag == in_req.tag)))
+  else $error("nj_fpu: tag %0d accepted while in flight", in_req.tag);
 
   a_result_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -37,10 +37,14 @@ module tb_fpu;
       .in_valid_i (fpu_if.in_valid),
       .in_ready_o (fpu_if.in_ready),
       .in_req_i   (fpu_if.in_req),
+      // late forwarding off: the FP subsystem bench exercises it
+      .in_fwd_i   (3'b000),
+      .in_fwd_mode_i('0),
       // results
       .out_valid_o(fpu_if.out_valid),
       .out_ready_i(fpu_if.out_ready),
       .out_rsp_o  (fpu_if.out_rsp),
+      .out_strm_push_o(),
       .busy_o     (fpu_if.busy)
   );
 
