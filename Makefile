@@ -227,6 +227,8 @@ PNR_SMOKE_nj_l0               := fetch_sensor_node
 PNR_SMOKE_SKIP_nj_l0          := assert/fetch/assert.f
 PNR_SMOKE_nj_dma_tcdm         := dma_sensor_node
 PNR_SMOKE_SKIP_nj_dma_tcdm    := assert/dma/assert.f
+PNR_SMOKE_nj_fpu              := fpu_sensor_node
+PNR_SMOKE_SKIP_nj_fpu         := assert/fpu/assert.f
 # The platform's combinational cell models; its sequential ones take their inputs through
 # the timing checks' delayed copies, which Verilator leaves undriven, so the flip-flops come
 # from rtl/tech/asap7_models (a netlist with any other sequential cell fails to build).

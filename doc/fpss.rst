@@ -29,8 +29,11 @@ Pipeline overview
            write streams    <-- FPU results whose destination is a stream register
 
 Clocks: everything runs on the ungated core-complex clock except ``nj_fpu``, which runs on
-the FPU leaf clock. ``fpu_clk_en_o`` = S1 valid or FPU ``busy_o`` (both registers): an
+the FPU leaf clock. ``fpu_clk_en_o`` is high while S1 is valid or FPU ``busy_o`` is high: an
 operation can enter the FPU only from S1, and ``busy_o`` covers it until it leaves the FPU.
+It leaves a register of S1's block, loaded with "the next count of FPU operations in flight
+(from S1 load to the result at the FPU output) is not zero", which is the same level in
+every cycle (checked by an assertion against S1 valid or ``busy_o``).
 
 Input queue and credits
 -----------------------
@@ -127,6 +130,15 @@ waits. Issue rules, all of which must hold in the same cycle:
    acceptance order, the divider in its own order).
 8. No stream flush is pending after an abort (below).
 
+Stream strobes: S0 registers, with the instruction it loads, which sources may name a stream
+and whether the destination may (register number below ``Cfg.NumStreams`` and the
+instruction's kind; ``nj_ssr`` is applied at use), so ``strm_rd_pop_o`` starts from S0's
+registers and the stream heads. ``strm_wr_reserve_o`` (issue of an instruction with a stream
+destination) is built apart from the shared issue decision, with the terms that come from
+this cycle's FPU outputs last: the port-A bypass hit (the compare of the FPU output tag with
+the source register before the FPU's valid) and S1 leaving (the FPU's ``in_ready_o``). Both
+equal their earlier expressions in every cycle (checked by assertions).
+
 ``perf_stream_stall_o`` is high in a cycle where S0 holds a valid instruction that waits only
 for stream elements or write slots; ``perf_fpu_busy_o`` is high in a cycle where the FPU
 accepts an operation (both registered).
@@ -141,8 +153,11 @@ pipelined operation (FMA, non-computational, conversion; all latency 4) accepted
 ``a`` is at the FPU output exactly in cycle ``a + 4``. A three-stage record of accepted
 pipelined operations (``rd``, FP destination) tells S0 in cycle ``a + 3`` that a source's
 value will be at the FPU output in ``a + 4``: the dependent operation loads S1 with a forward
-flag on that operand, and S1's operand mux selects the FPU result in ``a + 4``. If S1 is not
-accepted in ``a + 4`` the forwarded value is captured into S1 and the flag cleared. A
+flag on that operand, and in ``a + 4`` the FPU's operand mux selects its own output register
+for it (``in_fwd_i`` and ``in_fwd_mode_i``, the flag and the box or unbox mode, from S1's
+registers, FPU chapter): every FPU input leaves a register here, and the path from the FPU
+output through the mux stays inside the FPU's layout. If S1 is not accepted in ``a + 4``
+the forwarded value is captured into S1 and the flag cleared. A
 dependent FMA therefore issues four cycles after its producer (dot product with four
 staggered accumulators: one FMA per cycle).
 
@@ -281,11 +296,19 @@ Write-back
 * Port A takes every FPU result (``out_ready_i`` high): FP destination to the register file
   (boxed per ``tag[7]``), stream destination to the stream unit's push port (slot reserved at
   issue), integer destination into the sync skid buffer (slot reserved at issue). ``fflags``
-  accumulates (OR) the result's flags.
+  accumulates (OR) the result's flags. ``strm_wr_push_o`` is the FPU's ``out_strm_push_o``,
+  a register beside its output register holding "valid and the tag names write stream
+  ``s``" (FPU chapter), so the strobe leaves a register with no load of the write-back's
+  tag decode on it; ``strm_wr_data_o`` is the FPU result register (at ``Cfg.Flen`` = 32
+  without logic). An assertion compares the strobes with the decode of the valid result's
+  tag.
 * Port B takes FP load responses (fixed latency, never stalled).
 * Both ports feed S0's bypass. The FP write trace has one port: records of both ports go
   through an 8-entry trace queue (one record out per cycle; each issued instruction writes
-  at most once, so the queue only absorbs bursts; overflow is an assertion).
+  at most once, so the queue only absorbs bursts; overflow is an assertion). Records hold
+  ``Cfg.Flen`` bits; the output register drives ``trace_fp_wb_o``, whose data at
+  ``Cfg.Flen`` = 32 has the constant NaN-box ``32'hffff_ffff`` as its upper half (also
+  while no record is valid).
 
 Sync path
 ---------
@@ -396,7 +419,7 @@ port                            dir   function
 ==============================  ====  ====================================================
 ``clk_i``, ``rst_ni``           in    core-complex clock (ungated), reset
 ``clk_fpu_i``                   in    FPU leaf clock (gated by the core complex)
-``fpu_clk_en_o``                out   FPU clock enable (level from registers)
+``fpu_clk_en_o``                out   FPU clock enable (register)
 ``hart_idx_i``                  in    hart index for TCDM requests
 ``offload_valid_i``/``_req_i``  in    offload from the core
 ``offload_credit_o``            out   credit return pulse
@@ -423,6 +446,7 @@ port                            dir   function
 ``strm_wr_err_i``               in    per stream: write error response (pulse)
 ``strm_flush_o``                out   flush every stream unit (registered pulse)
 ``stream_clk_en_o``             out   stream clock request: ``nj_ssr`` set or flush pending
+                                      (register)
 ``perf_fpu_busy_o``,            out   performance events (registered)
 ``perf_stream_stall_o``
 ``trace_fp_issue_o``,           out   FP commit trace
@@ -527,6 +551,30 @@ What was run
   stream path unchanged by it (``u_issue/s0_q`` into ``gen_stream[1]`` ``u_agen/cnt_q``,
   +138.7 ps, also +138.7 ps before); BC hold +30.8 ps; about 217,095 cells and 28,294 um2.
   A full re-synthesis of the core complex with this RTL is still to be run.
+* Layout screens at sensor_node (the flow's synthesis of each partition, then OpenSTA at
+  the slow corner with the partition's SDC and 250 ps of clock latency on every internal
+  register clock pin, as after clock-tree synthesis; the ports keep the clock root).
+  ``nj_fpu`` (its ``syn/pnr`` config): no violation, worst +116.1 ps (``out_valid_o``;
+  +119.2 ps before these changes, also clean); without the latency +364.6 ps (an FMA
+  stage 1 register fed through the forwarding mux; +369.2 ps before, at ``out_valid_o``);
+  20,845 cells (20,730 before). ``nj_fpss`` with the FPU inside (``syn/part`` config with
+  ``NJ_TOP=nj_fpss``, the sensor_node record and the ``nj_fpss`` partition SDC; its own
+  layout config needs the FPU's abstract): no violation, worst +6.7 ps
+  (``strm_rd_valid_i`` through S0's operand take into ``strm_wr_reserve_o``, a budgeted
+  input-to-output path), the same without the latency; 46,828 cells. Before these changes
+  the same screen had 41 violating endpoints: ``strm_wr_reserve_o`` -127.9 ps (from the
+  FPU's output valid through the write-back bypass and the issue decision),
+  ``strm_wr_push_o`` -40.5 ps (FPU output valid and tag decode), ``fpu_clk_en_o``
+  -30.7 ps (OR of S1 valid and the FPU's ``busy_o``), ``trace_fp_wb_o[63:33]`` -21.4 ps
+  (one merged register of the constant NaN-box driving 32 ports), ``strm_rd_pop_o``
+  -13.7 ps (S0's decode of the source classes); and the late-forwarding mux drove the
+  FPU's operand inputs from the FPU's own output, against the FPU partition's input
+  budget. The FP subsystem and FPU benches (both configurations) and the sensor_node
+  ``dot_fp64``, ``axpy``, ``gemm``, ``frep_*`` and ``fpss_*`` runs give the same PERF
+  figures before and after. The FPU bench at sensor_node passes on the synthesized
+  ``nj_fpu`` netlist (``make pnr-smoke`` with that netlist in place of the routed one); before
+  the square-root exponent was written bitwise, 350 of 20,800 results differed there, all
+  square roots with an exponent one too large.
 * Measured at edge_main without conflicts: 64 ``fmadd.d`` fed by two streams issue in 64
   cycles (1.0 FPU operation per cycle, dependent FMA four cycles after its producer); a read
   stream delivers 64 elements in 64 cycles (1.0 element per cycle). At sensor_node

@@ -64,10 +64,24 @@ of the registers they are computed from (``_s0`` for logic on the request port).
   no slot table or per-unit issue check is needed.
 * Stage 1 of each pipelined unit works on the request port, which the FP subsystem drives
   from a register; stages 1 to 3 end in unit registers; stage 4 ends in the output queue.
+* Late forwarding: an operand ``j`` with ``in_fwd_i[j]`` set is taken from this cycle's
+  ``out_rsp_o.result`` (the output register) instead of ``in_req_i``: NaN-boxed to 64 bits
+  when ``in_fwd_mode_i[j][0]`` is set, then, when ``in_fwd_mode_i[j][1]`` is set, unboxed
+  (``[31:0]`` with ``[63:32]`` zero, or ``CanonNanS`` if the upper half is not all ones), as
+  the FP subsystem's register file and operand read would give it. The FP subsystem sets
+  the flag only in a cycle where the producer's result is on the output (FP subsystem
+  chapter); the mux sits in front of the units' first stage, so every input port is a
+  register output of the FP subsystem and the forwarding path lies inside this block.
 * Output queue of ``OutDepth`` = ``FmaLatency`` + 2 = 6 entries: a fall-through ``nj_fifo``
-  of 5 entries in front of a two-entry ``nj_skid_buffer``, so ``out_valid_o`` and
-  ``out_rsp_o`` leave a register (the FP subsystem's write-back, bypass and hazard clear
-  start from it) and a result written in cycle *t* still leaves in *t* + 1. The FIFO holds
+  of 5 entries in front of a two-entry register slice (an output register and a skid
+  register, the logic of ``nj_skid_buffer``), so ``out_valid_o`` and ``out_rsp_o`` leave a
+  register (the FP subsystem's write-back, bypass and hazard clear start from it) and a
+  result written in cycle *t* still leaves in *t* + 1. Beside the output register,
+  ``out_strm_push_o`` (one bit per stream, reset, cleared when the output register empties)
+  is loaded with the decode of the tag entering it in the FP subsystem's layout
+  (``nj_fpss_pkg``: destination kind ``tag[6:5]`` = write stream, stream ``tag[1:0]``), so
+  the FP subsystem's stream push strobes leave a register; the tag is otherwise opaque to
+  the FPU. The FIFO holds
   an entry only while the slice holds one, so with at most ``OutDepth`` results held the
   FIFO is never full at a push. A credit
   counter counts pipelined operations in flight plus queued results. ``in_ready_o`` for the
@@ -96,8 +110,9 @@ lanes in parallel. Per operation:
 
 1. The accepted operation waits one cycle in the input register; the idle engine takes it.
 2. Prenormalization (1 cycle): leading-zero count and shift of subnormal significands,
-   exponent difference (division) or halved exponent (square root; an odd exponent doubles
-   the radicand), special cases (NaN, infinity, zero, 0/0, inf/inf, x/0, negative root),
+   exponent difference (division) or halved exponent (square root: the arithmetic shift
+   right by one of the unbiased exponent, written bitwise; an odd exponent doubles the
+   radicand), special cases (NaN, infinity, zero, 0/0, inf/inf, x/0, negative root),
    which skip the iterations.
 3. Iterations: p + 3 quotient bits for division (the quotient of two normalized significands
    lies in (1/2, 2)), p + 2 root bits for the square root; each cycle one (p + 5)-bit
@@ -205,19 +220,22 @@ NaN and signed-zero rules
 Interface
 ---------
 
-================  ===  ===================  ======================================================
-port              dir  type                 function
-================  ===  ===================  ======================================================
-``clk_i``         in                        clock
-``rst_ni``        in                        asynchronous active-low reset of control state
-``in_valid_i``    in                        request valid
-``in_ready_o``    out                       request accepted (register output)
-``in_req_i``      in   ``nj_fpu_req_t``     operation, formats, rounding mode, operands, tag
-``out_valid_o``   out                       result valid (output queue head)
-``out_ready_i``   in                        result taken
-``out_rsp_o``     out  ``nj_fpu_rsp_t``     result, flags, tag
-``busy_o``        out                       an accepted operation has not left the FPU
-================  ===  ===================  ======================================================
+===================  ===  ===================  ===================================================
+port                 dir  type                 function
+===================  ===  ===================  ===================================================
+``clk_i``            in                        clock
+``rst_ni``           in                        asynchronous active-low reset of control state
+``in_valid_i``       in                        request valid
+``in_ready_o``       out                       request accepted (register output)
+``in_req_i``         in   ``nj_fpu_req_t``     operation, formats, rounding mode, operands, tag
+``in_fwd_i``         in   ``logic [2:0]``      operand ``j`` is this cycle's result (forwarding)
+``in_fwd_mode_i``    in   ``[2:0][1:0]``       per operand: bit 0 NaN-box, bit 1 then unbox
+``out_valid_o``      out                       result valid (output queue head)
+``out_ready_i``      in                        result taken
+``out_rsp_o``        out  ``nj_fpu_rsp_t``     result, flags, tag
+``busy_o``           out                       an accepted operation has not left the FPU
+``out_strm_push_o``  out  ``[NumStreams]``     result valid for write stream ``s`` (register)
+===================  ===  ===================  ===================================================
 
 The FP subsystem must keep tags of operations in flight unique; the FPU returns them
 unchanged. Results of different units may complete out of order.
@@ -225,13 +243,16 @@ unchanged. Results of different units may complete out of order.
 Verification hooks
 ------------------
 
-``dv/assert/fpu`` binds ``nj_fpu_checker`` to ``nj_fpu``: request and result handshake
-stability, no push into a full output queue, tags unique among operations in flight, one
-result per accepted operation, and ``busy_o`` low only when nothing is in flight.
+``dv/assert/fpu`` binds ``nj_fpu_checker`` to ``nj_fpu``: request (after late forwarding)
+and result handshake stability, ``out_strm_push_o`` equal to the valid result's tag decode,
+no push into a full output queue, tags unique among operations in flight, one result per
+accepted operation, and ``busy_o`` low only when nothing is in flight.
 
 What was run
 ------------
 
+* The layout screen of the ``nj_fpu`` partition, its plain pre-placement timing and the FPU
+  bench on its synthesized netlist: FP subsystem chapter, "What was run".
 * Lint: Verilator ``-Wall`` (with ``lint/pkg.vlt`` and ``lint/fpu.vlt``) and slang on
   ``nj_fpu`` for edge_main and, through a wrapper, sensor_node; Yosys ``read_slang``,
   ``proc``, ``check -assert`` on both.
