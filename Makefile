@@ -235,6 +235,8 @@ PNR_SMOKE_nj_power            := power_ports
 PNR_SMOKE_SKIP_nj_power       := assert/power/assert.f
 PNR_SMOKE_nj_fpu              := fpu_sensor_node
 PNR_SMOKE_SKIP_nj_fpu         := assert/fpu/assert.f
+PNR_SMOKE_nj_ctrl             := ctrl_sensor_node
+PNR_SMOKE_SKIP_nj_ctrl        := assert/ctrl/assert.f
 # The platform's combinational cell models; its sequential ones take their inputs through
 # the timing checks' delayed copies, which Verilator leaves undriven, so the flip-flops come
 # from rtl/tech/asap7_models (a netlist with any other sequential cell fails to build).
