@@ -2,7 +2,8 @@
 module nj_power_bind;
 
   bind nj_power nj_power_checker #(
-      .NumAxiMon(NumAxiMon)
+      .NumAxiMon(NumAxiMon),
+      .NumHarts (NumHarts)
   ) u_checker (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
@@ -14,7 +15,9 @@ module nj_power_bind;
       .host_closed_i(host_closed_i),
       .stop_i       (host_stop_o),
       .evt_deny_i   (evt_deny_o),
-      .axi_idle_i   (axi_idle)
+      .axi_idle_i   (axi_idle),
+      .hart_quiet_i (hart_quiet),
+      .axi_req_i    (axi_req_i)
   );
 
   bind nj_power_host_gate nj_power_host_gate_checker u_checker (

@@ -6,11 +6,15 @@
 // REQUEST and falls only with QREQn high; every denial pulses evt_deny_o once; the stops
 // are high exactly in REQUEST and STOPPED; in STOPPED the quiet condition held and the host
 // gate is closed; in the first cycle of STOPPED every watched AXI port is idle (nothing
-// presented, nothing outstanding: the monitors' idle flags). Controller side (the SoC or
-// the bench): QREQn changes only while QACCEPTn equals QREQn and QDENY is low (RUN,
+// presented, nothing outstanding: the monitors' idle flags), and later in STOPPED an AR or
+// AW is presented on a watched port only while some hart is not quiet (a hart woken by an
+// interrupt; a sleeping hart's instruction fetch must not start a refill after the accept;
+// a host W beat may wait below the closed gate for its AW). Controller side (the
+// SoC or the bench): QREQn changes only while QACCEPTn equals QREQn and QDENY is low (RUN,
 // STOPPED), or rises while QDENY is high (DENIED).
 module nj_power_checker #(
-    parameter int unsigned NumAxiMon = 4
+    parameter int unsigned NumAxiMon = 4,
+    parameter int unsigned NumHarts  = 8
 ) (
     input logic                 clk_i,
     input logic                 rst_ni,
@@ -22,8 +26,18 @@ module nj_power_checker #(
     input logic                 host_closed_i,
     input logic                 stop_i,
     input logic                 evt_deny_i,
-    input logic [NumAxiMon-1:0] axi_idle_i
+    input logic [NumAxiMon-1:0] axi_idle_i,
+    input logic [ NumHarts-1:0] hart_quiet_i,
+    input nj_pkg::nj_axi_req_t [NumAxiMon-1:0] axi_req_i
 );
+
+  logic [NumAxiMon-1:0] axi_ax_valid;
+
+  always_comb begin : proc_ax_valid
+    for (int unsigned m = 0; m < NumAxiMon; m++) begin
+      axi_ax_valid[m] = axi_req_i[m].aw_valid || axi_req_i[m].ar_valid;
+    end
+  end
 
   localparam logic [2:0] StRun = 3'd0;
   localparam logic [2:0] StRequest = 3'd1;
@@ -107,6 +121,17 @@ module nj_power_checker #(
     $error(
         "power: accepted with a transaction presented or outstanding on a watched port (idle %b)",
         axi_idle_i
+    );
+
+  // Once stopped, only a hart that has left its quiet status (woken by an interrupt) may
+  // start a transaction on a watched port: with every hart quiet, no AR or AW is presented
+  // (a refill started by a sleeping hart's instruction fetch would show here).
+  a_stopped_no_request_while_quiet :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (state_i == StStopped) &&
+    (&hart_quiet_i) |-> !(|axi_ax_valid))
+  else
+    $error(
+        "power: AR or AW presented while stopped with every hart quiet (ports %b)", axi_ax_valid
     );
 
   a_stopped_closed :
