@@ -26,6 +26,8 @@ port                           dir    clock       function
 ``qdeny_o``                    out    clk_i       QDENY, from a register (reset 0)
 ``qactive_o``                  out    soc_clk_i   QACTIVE, from a register (reset 0)
 ``hart_status_i[N]``           in     clk_i       parked, sleeping, fp_busy per hart
+                                                  (parked and sleeping include the
+                                                  L1's idle state, below)
 ``dma_idle_i``                 in     clk_i       DMA queue empty, nothing outstanding
 ``axi_req_i``/``axi_rsp_i``    in     clk_i       cluster-side AXI ports watched for
                                                   outstanding transactions (below)
@@ -156,11 +158,31 @@ ones have answered). ``qch_ext_store_wfi`` (top level) checks this: with the sta
 from the WFI state alone, the controller accepted with the store's AW presented on the
 cores' external-access port in the first cycle of STOPPED.
 
-Instruction fetch is not part of the status: the L0 runs on the ungated clock, and its
-demand and next-line requests to the L1 and the L1's refills and prefetches can continue
-after the core is asleep. A refill whose AR appears by the cycle in which the hart's status
-turns quiet is seen, a later one only while an earlier refill on the same port is
-outstanding (known issues).
+Instruction fetch is part of the status. The L0s and the shared L1 run on the ungated
+clock, so two rules keep a sleeping hart from starting a refill after the accept:
+
+* a hart's L0 looks up only in cycles in which its core clock runs (``nj_core_complex``):
+  the core takes no fetch response in any other cycle, so a sleeping hart's L0 starts no
+  demand request and no next-line prefetch; requests it had already started still reach
+  the L1;
+* the L1 reports ``idle_o``, a register: in the previous cycle no L0 presented a request
+  or a flush, and the L1 had no lookup in its pipeline, no next-line prefetch waiting, no
+  busy miss entry (so no refill AR waiting or outstanding), no response to send and no
+  flush in progress. A refill AR comes only from a miss entry, which comes only from a
+  lookup, so once the L1 is idle and every L0 is held, no refill can start.
+
+The cluster (``nj_cluster_body``) gives the power controller each hart's ``parked`` and
+``sleeping`` ANDed with the L1's ``idle_o``; the control block reads the hart status
+unchanged. The L1's register describes the cycle before the one evaluated, like the hart
+status itself (``sleeping`` is the core's sleep level registered once more), and an L0
+request started in that cycle by a hart whose core clock still ran shows in it. A
+prefetch chain behind the WFI (the L0's next-line prefetch and, behind it, the L1's)
+therefore keeps the quiet condition false until its last refill has completed and the L1
+has answered. ``qch_fetch_wfi`` (top level) checks this: a WFI placed where the fetch
+stage's lookups run into an L0-prefetched line, whose L1 lookup hits an L1-prefetched
+line and starts the next refill two to three cycles after the hart's status turns quiet;
+with the status taken from the core alone, the controller accepted with that refill's AR
+presented in the first cycle of STOPPED.
 
 QACTIVE
 -------
@@ -205,6 +227,10 @@ the synchronizer's first flop samples the new QREQn value:
 * Drain: once the last transaction on a watched port completes (B or last R), QACCEPTn
   falls 3 cycles later (the port idle in the next cycle, the quiet condition registered one
   cycle later, QACCEPTn one after that); once a hart's status turns quiet, 2 cycles later.
+  For an instruction refill the L1 must also have answered: its write cycle and response
+  follow the last R beat by one cycle each and its idle register by one more, so QACCEPTn
+  falls 6 cycles after the refill's last R beat (7 when the L1's lookup stage was busy in
+  the write cycle; from the RTL, not measured).
 * QACTIVE: 1 SoC cycle after a host request or a DMI request appears at the SoC face, 3
   SoC cycles after an external interrupt line or the cluster's busy level changes.
 
@@ -241,8 +267,9 @@ only while the synchronized QREQn is low and the controller is in REQUEST, rises
 EXIT; QDENY rises only from REQUEST and falls only while QREQn is high; every denial pulses
 ``evt_deny_o`` once; no host AW or AR handshake passes the gate while it is closed; the gate
 never withdraws a presented valid; in the first cycle of STOPPED every watched port is idle
-(nothing presented, nothing outstanding; later in STOPPED a hart woken by an interrupt may
-start transactions, see "What stops and what waits"); the transaction
+(nothing presented, nothing outstanding), and later in STOPPED a watched port is busy only
+while some hart is not quiet (a hart woken by an interrupt may start transactions, see
+"What stops and what waits"; nothing else may); the transaction
 counters neither overflow nor underflow; the SoC changes QREQn only in RUN, STOPPED and
 DENIED. The top-level Q-channel agent and its tests are written from this chapter by the
 verification team (test plan, "Power").

@@ -12,6 +12,8 @@
 // refill error is returned as an error line and not allocated. A flush request from any
 // L0 (level) drains s1 and the miss entries, clears every valid bit in one cycle and pulses
 // l0_flush_ack_o for each requesting port. l1_miss_o pulses per L0 lookup that misses.
+// idle_o (register, for the power controller): in the previous cycle no L0 presented a
+// request or a flush, and no lookup, prefetch, miss entry, response or flush was pending.
 module nj_l1_icache
   import nj_pkg::*;
 #(
@@ -30,8 +32,9 @@ module nj_l1_icache
     // AXI refill manager port
     output nj_axi_req_t               axi_req_o,
     input  nj_axi_rsp_t               axi_rsp_i,
-    // performance event
-    output logic                      l1_miss_o
+    // performance event and state
+    output logic                      l1_miss_o,
+    output logic                      idle_o
 );
 
   localparam int unsigned Ways = Cfg.L1Ways;
@@ -417,5 +420,25 @@ module nj_l1_icache
   end
 
   assign l0_flush_ack_o = flush_ack_q;
+
+  // ---------------------------------------------------------------------------------------
+  // Idle state for the power controller. Once the cache is idle and no L0 looks up, nothing
+  // can start a refill: a miss entry, and hence an AR, comes only from a lookup.
+  // ---------------------------------------------------------------------------------------
+  logic idle_d;
+  logic idle_q;
+
+  assign idle_d = !(|l0_req_valid_i) && !(|l0_flush_req_i) && !pf_valid_q && !s1_valid_q &&
+      !mshr_busy && !(|rsp_valid_q) && !(|flush_ack_q) && (flush_state_q == FlushIdle);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : proc_idle_reg
+    if (!rst_ni) begin
+      idle_q <= 1'b0;
+    end else begin
+      idle_q <= idle_d;
+    end
+  end
+
+  assign idle_o = idle_q;
 
 endmodule

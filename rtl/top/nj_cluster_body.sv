@@ -435,6 +435,7 @@ module nj_cluster_body
   // Shared L1 instruction cache and the cores' external accesses
   // ---------------------------------------------------------------------------------------
   logic l1_miss;
+  logic l1_idle;
 
   nj_l1_icache #(
       .Cfg(Cfg)
@@ -449,7 +450,8 @@ module nj_cluster_body
       .l0_flush_ack_o (l1_flush_ack),
       .axi_req_o      (mgr_req[MgrRefill]),
       .axi_rsp_i      (mgr_rsp[MgrRefill]),
-      .l1_miss_o      (l1_miss)
+      .l1_miss_o      (l1_miss),
+      .idle_o         (l1_idle)
   );
 
   nj_axi_from_mem32 #(
@@ -556,8 +558,21 @@ module nj_cluster_body
   // ---------------------------------------------------------------------------------------
   localparam int unsigned NumAxiMon = 4;
 
-  nj_axi_req_t [NumAxiMon-1:0] pwr_axi_req;
-  nj_axi_rsp_t [NumAxiMon-1:0] pwr_axi_rsp;
+  nj_axi_req_t     [NumAxiMon-1:0] pwr_axi_req;
+  nj_axi_rsp_t     [NumAxiMon-1:0] pwr_axi_rsp;
+  nj_hart_status_t [ NumHarts-1:0] pwr_hart_status;
+
+  // A hart is quiet for the power controller only while the shared instruction fetch is
+  // idle too: the L0s and the L1 run on the ungated clock, and a sleeping hart's L0 looks
+  // up nothing (nj_core_complex), so an idle L1 (its register: the previous cycle, which
+  // includes the L0 requests of that cycle) means no refill can start any more.
+  always_comb begin : proc_pwr_hart_status
+    for (int unsigned h = 0; h < NumHarts; h++) begin
+      pwr_hart_status[h]          = hart_status[h];
+      pwr_hart_status[h].parked   = hart_status[h].parked && l1_idle;
+      pwr_hart_status[h].sleeping = hart_status[h].sleeping && l1_idle;
+    end
+  end
 
   // Watched ports: the host slave after the gate, the refill and core managers, and the
   // narrow master at the cluster side of its bridge.
@@ -576,7 +591,7 @@ module nj_cluster_body
       .qacceptn_o       (qacceptn_o),
       .qdeny_o          (qdeny_o),
       .qactive_o        (qactive_o),
-      .hart_status_i    (hart_status),
+      .hart_status_i    (pwr_hart_status),
       .dma_idle_i       (dma_idle),
       .axi_req_i        (pwr_axi_req),
       .axi_rsp_i        (pwr_axi_rsp),

@@ -82,6 +82,7 @@ module nj_core_complex #(
   logic                  core_sleep;
   nj_hart_status_t       core_status;
   nj_fetch_req_t         fetch_req;
+  nj_fetch_req_t         l0_fetch_req;
   nj_fetch_rsp_t         fetch_rsp;
   logic                  fetch_flush;
   logic                  fetch_flush_done;
@@ -271,12 +272,21 @@ module nj_core_complex #(
       .trace_int_wb_o    (trace_int_wb_o)
   );
 
+  // The L0 (ungated clock) looks up only in cycles in which the core clock runs: the core
+  // takes no fetch response in any other cycle, and a sleeping hart's L0 then starts no
+  // demand or prefetch request, so the hart's status can report its fetch idle once the L1
+  // is idle (power chapter, hart status).
+  always_comb begin : proc_l0_fetch_req
+    l0_fetch_req       = fetch_req;
+    l0_fetch_req.valid = fetch_req.valid && core_clk_en;
+  end
+
   nj_l0 #(
       .Cfg(Cfg)
   ) u_l0 (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .fetch_req_i   (fetch_req),
+      .fetch_req_i   (l0_fetch_req),
       .fetch_rsp_o   (fetch_rsp),
       .flush_i       (fetch_flush),
       .flush_done_o  (fetch_flush_done),
