@@ -67,7 +67,8 @@ the one combinational inter-unit answer the interfaces chapter allows; the path 
 compare per entry, an 8:1 word select per entry and a one-hot entry select. On a miss
 ``valid`` is low and the core holds the PC and retries every cycle; ``instr`` and ``err``
 are meaningful only with ``valid``. While ``flush_i`` is high or a flush is in progress
-(below) no lookup hits.
+(below) no lookup hits. The core complex presents ``valid`` only in cycles in which the core
+clock runs, so the L0 of a sleeping hart starts no demand request and no prefetch.
 
 An error line (``err``) answers like a hit with ``err`` high; the core raises an
 instruction access fault only if it executes that word. The line stays in the L0 until it
@@ -305,6 +306,12 @@ Errors
 
 Performance event ``l1_miss_o``: a registered pulse per L0 lookup that misses in s1
 (allocating or merging); prefetch lookups do not count.
+
+Idle state ``idle_o`` (a register, for the power controller; power chapter, hart status):
+high when in the previous cycle no L0 presented a request or a flush request and the L1
+had no lookup in s1, no prefetch waiting, no busy miss entry, no response to send and no
+flush in progress. A refill AR comes only from a miss entry, so once ``idle_o`` is high and
+no L0 looks up, no refill can start.
 
 Latency (no contention)
 -----------------------
