@@ -180,9 +180,10 @@ prefetch chain behind the WFI (the L0's next-line prefetch and, behind it, the L
 therefore keeps the quiet condition false until its last refill has completed and the L1
 has answered. ``qch_fetch_wfi`` (top level) checks this: a WFI placed where the fetch
 stage's lookups run into an L0-prefetched line, whose L1 lookup hits an L1-prefetched
-line and starts the next refill two to three cycles after the hart's status turns quiet;
-with the status taken from the core alone, the controller accepted with that refill's AR
-presented in the first cycle of STOPPED.
+line: the L1's prefetch register is loaded as the hart's status turns quiet, and the next
+refill's AR follows two cycles later. With the status taken from the core alone, the
+controller accepted in the cycle the prefetch lookup was in s1, and the AR was presented
+in the first cycle of STOPPED.
 
 QACTIVE
 -------

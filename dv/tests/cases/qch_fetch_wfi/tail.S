@@ -5,8 +5,8 @@
  * the L0 prefetches line X+1 and the L1 prefetches X+2. The WFI is the seventh word of line
  * X: while it waits in execute the fetch stage looks up X+1 (an L0-prefetched line), whose
  * first hit prefetches X+2 into the L0; the L1 holds X+2 as a prefetched line, so that
- * lookup prefetches X+3, and its refill read starts two to three cycles after the hart's
- * status has turned quiet. A wake (none in the test) would loop back to the WFI. */
+ * lookup prefetches X+3, and its refill read starts two cycles after the hart's status
+ * has turned quiet (sensor_node). A wake (none in the test) would loop back to the WFI. */
 #include "nj_kernel_regs.h"
 
   .section .text.qch, "ax"
