@@ -67,8 +67,8 @@ the one combinational inter-unit answer the interfaces chapter allows; the path 
 compare per entry, an 8:1 word select per entry and a one-hot entry select. On a miss
 ``valid`` is low and the core holds the PC and retries every cycle; ``instr`` and ``err``
 are meaningful only with ``valid``. While ``flush_i`` is high or a flush is in progress
-(below) no lookup hits. The core complex presents ``valid`` only in cycles in which the core
-clock runs, so the L0 of a sleeping hart starts no demand request and no prefetch.
+(below) no lookup hits. The core complex presents ``valid`` only while the core's sleep register is
+clear, so the L0 of a sleeping hart starts no demand request and no prefetch.
 
 An error line (``err``) answers like a hit with ``err`` high; the core raises an
 instruction access fault only if it executes that word. The line stays in the L0 until it

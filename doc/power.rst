@@ -161,10 +161,12 @@ cores' external-access port in the first cycle of STOPPED.
 Instruction fetch is part of the status. The L0s and the shared L1 run on the ungated
 clock, so two rules keep a sleeping hart from starting a refill after the accept:
 
-* a hart's L0 looks up only in cycles in which its core clock runs (``nj_core_complex``):
-  the core takes no fetch response in any other cycle, so a sleeping hart's L0 starts no
-  demand request and no next-line prefetch; requests it had already started still reach
-  the L1;
+* a hart's L0 looks up nothing while the core's sleep register is set (``nj_core_complex``
+  gates the fetch request's valid with it), so a sleeping hart's L0 starts no demand
+  request and no next-line prefetch; requests it had already started still reach the L1.
+  The gate is a register and one AND, so the request stays within the L0's input budget;
+  in the cycle an interrupt wakes the core the L0 sees no request and the fetch stage
+  waits one cycle, as on a miss;
 * the L1 reports ``idle_o``, a register: in the previous cycle no L0 presented a request
   or a flush, and the L1 had no lookup in its pipeline, no next-line prefetch waiting, no
   busy miss entry (so no refill AR waiting or outstanding), no response to send and no
