@@ -95,11 +95,6 @@ Departures and limitations of built units
   Monte Carlo test's ``flt`` results return through the sync path, which holds two results
   in flight, and the random-number generator's multiplications form a dependent chain.
 
-* Power: instruction fetch is not part of a hart's status: the L0 (ungated clock) and the
-  L1 can start a refill after a hart reads asleep; the power controller sees it only if its
-  AR appears by the cycle the status turns quiet or while an earlier refill on the refill
-  port is outstanding (power chapter, hart status and the watched ports; from the RTL, not
-  simulated).
 * Debug: a subset of "RISC-V External Debug Support": no Program Buffer, no System Bus
   Access and no Access Memory command, so the module does not meet that document's
   minimum of one memory access mechanism; a debugger reaches memory through the host AXI
@@ -132,6 +127,16 @@ sensor_node cluster at +201.0 ps (hold +22.1 ps): all met.)
 Verification not yet complete
 -----------------------------
 
+* FP subsystem: the "S1 not free" term of the write-stream reservation
+  (``strm_wr_reserve_o``, rebuilt from registers for the layout) is not exercised by the
+  sensor_node FP subsystem programs: removing it still passes them.
+* Core bench: the wake figures of ``wake_latency_with_fetch_misses`` (``wfi_race``,
+  ``wfi_wake``) depend on the order in which Verilator runs the bench models' shared
+  ``$urandom`` draws, which changes with the RTL build (11 and 9 cycles before the core's
+  fetch valid became a register, 6 and 5 after; with the instruction-memory model on its
+  own generator both builds give the same wake cycles). The power bench's random rounds
+  differ between its RTL and netlist builds for the same reason (the reference model
+  matches in every cycle of both).
 * Formal: the TCDM crossbar's starvation bound is proved with sensor_node's 9 ports on 2
   of its 8 banks, without scrub accesses or ``hold_i``; at 41 ports (edge_main) and with 8
   banks the proof did not finish in 8 minutes. The 41-requester arbiter itself is proved.

@@ -802,7 +802,10 @@ designers): ``dbg_halt_resume``, ``dbg_ebreak_step``, ``dbg_halt_frep``,
 ``wake_latency``, ``irq_gate_close``, ``qch_host_stopped``, ``qch_dma_drain``,
 ``qch_irq_stopped`` (table above), ``qch_ext_store_wfi`` (an external store held behind an
 outstanding external load, then WFI: the accept waits for the store's response; it failed
-while a hart's status read asleep with its accesses in flight), ``qch_deny_busy`` (a DMI request pending in
+while a hart's status read asleep with its accesses in flight), ``qch_fetch_wfi`` (a WFI
+behind which the L0's and the L1's next-line prefetches start a refill as the hart's status
+turns quiet: the accept waits for the refill, and nothing starts on a watched port while
+stopped; it failed while instruction fetch was not part of the status), ``qch_deny_busy`` (a DMI request pending in
 ``Q_REQUEST`` denies before the drain timeout; the clock controller's minimum stopped time
 ``+qch_min_stop``), with the Q-channel agent (protocol monitor, SoC clock
 controller) and the DMI agent. Bring-up test written by the power controller's designer
