@@ -67,7 +67,8 @@ the one combinational inter-unit answer the interfaces chapter allows; the path 
 compare per entry, an 8:1 word select per entry and a one-hot entry select. On a miss
 ``valid`` is low and the core holds the PC and retries every cycle; ``instr`` and ``err``
 are meaningful only with ``valid``. While ``flush_i`` is high or a flush is in progress
-(below) no lookup hits.
+(below) no lookup hits. The core complex presents ``valid`` only while the core's sleep register is
+clear, so the L0 of a sleeping hart starts no demand request and no prefetch.
 
 An error line (``err``) answers like a hit with ``err`` high; the core raises an
 instruction access fault only if it executes that word. The line stays in the L0 until it
@@ -306,6 +307,12 @@ Errors
 Performance event ``l1_miss_o``: a registered pulse per L0 lookup that misses in s1
 (allocating or merging); prefetch lookups do not count.
 
+Idle state ``idle_o`` (a register, for the power controller; power chapter, hart status):
+high when in the previous cycle no L0 presented a request or a flush request and the L1
+had no lookup in s1, no prefetch waiting, no busy miss entry, no response to send and no
+flush in progress. A refill AR comes only from a miss entry, so once ``idle_o`` is high and
+no L0 looks up, no refill can start.
+
 Latency (no contention)
 -----------------------
 
@@ -359,6 +366,17 @@ the write-cycle address select and the 64-entry meta array read multiplexer into
 meta read register, 1.21 ns, slack +0.78 ns; the worst s1 path, from a data macro output
 through parity and hit into the prefetch marks, is 1.20 ns (slack +0.79 ns). No
 violating path.
+
+Layout screen of the sensor_node partition ``nj_l1_icache`` (the flow's synthesis of
+``syn/pnr/nj_l1_icache``, then OpenSTA at the slow corner with the partition's SDC and
+250 ps of clock latency on every internal register clock pin, the ports still
+referenced to the clock root, as after clock-tree synthesis): no violation. Worst +111.3 ps
+at ``axi_req_o`` (``ar_valid`` from the miss handler's flop through an inverter and a
+buffer), ``l0_rsp_o`` +124.2 ps, ``l0_flush_ack_o`` +153.6 ps, ``l1_miss_o`` +160.9 ps,
+``l0_req_ready_o`` +612.0 ps (due at 1400 ps); internal endpoints +535.3 ps or more.
+Without the latency the worst is +361.3 ps (partition table of the integration chapter).
+The routed netlist has no smoke test: the fetch bench injects parity errors through the
+L1's SRAM models, which the netlist does not contain.
 
 Checkers
 --------
