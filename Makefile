@@ -237,6 +237,10 @@ PNR_SMOKE_nj_fpu              := fpu_sensor_node
 PNR_SMOKE_SKIP_nj_fpu         := assert/fpu/assert.f
 PNR_SMOKE_nj_ctrl             := ctrl_sensor_node
 PNR_SMOKE_SKIP_nj_ctrl        := assert/ctrl/assert.f
+PNR_SMOKE_nj_dma_front        := dma_sensor_node
+PNR_SMOKE_SKIP_nj_dma_front   := assert/dma/assert.f
+PNR_SMOKE_nj_dma_cdc_bridge   := dma_sensor_node
+PNR_SMOKE_SKIP_nj_dma_cdc_bridge := assert/common/assert.f
 # The platform's combinational cell models; its sequential ones take their inputs through
 # the timing checks' delayed copies, which Verilator leaves undriven, so the flip-flops come
 # from rtl/tech/asap7_models (a netlist with any other sequential cell fails to build).
