@@ -102,6 +102,14 @@ Departures and limitations of built units
 * Debug: transactions outstanding on the cluster's AXI ports when ``ndmreset`` rises are
   dropped (both sides of the AXI CDC bridges are reset).
 
+* DMA: the CDC bridge's cluster-side valid and ready outputs (``r_valid_o``, ``b_valid_o``,
+  ``aw_ready_o``, ``w_ready_o``, ``ar_ready_o``) are a comparison of two flops (one XOR and
+  one OR level), not a flop: a registered flag costs a cycle per crossing, as the
+  synchronized pointer is known only after its last stage; at the 250 ps insertion-delay
+  screen they keep +30.1 to +57.3 ps, the partition's thinnest margins.
+* DMA: the edge_main synthesis and area figures of the DMA chapter predate the CDC bridge's
+  R and B head registers (525 more flops at edge_main); not re-synthesized.
+
 Missed targets
 --------------
 
