@@ -101,7 +101,6 @@ Departures and limitations of built units
   slave. No triggers, hart array mask, halt groups, halt on reset or hart reset.
 * Debug: transactions outstanding on the cluster's AXI ports when ``ndmreset`` rises are
   dropped (both sides of the AXI CDC bridges are reset).
-
 * DMA: the CDC bridge's cluster-side valid and ready outputs (``r_valid_o``, ``b_valid_o``,
   ``aw_ready_o``, ``w_ready_o``, ``ar_ready_o``) are a comparison of two flops (one XOR and
   one OR level), not a flop: a registered flag costs a cycle per crossing, as the
