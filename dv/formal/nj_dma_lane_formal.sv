@@ -41,18 +41,21 @@ module nj_dma_lane_formal #(
       .rd_skip_i       (rd_skip_i),
       .rd_tag_i        (rd_tag_i),
       .rsp_valid_o     (rsp_valid),
+      .rsp_valid_next_o(),
       .rsp_ready_i     (rsp_ready_i),
       .rsp_data_o      (),
       .rsp_err_o       (),
       .rsp_tag_o       (),
       .wr_valid_i      (wr_valid_i),
       .wr_ready_o      (),
+      .wr_ready_next_o (),
       .wr_addr_i       (wr_addr_i),
       .wr_data_i       (wr_data_i),
       .wr_be_i         (wr_be_i),
       .wr_end_i        (wr_end_i),
       .wr_tag_i        (wr_tag_i),
       .wr_end_o        (),
+      .wr_end_next_o   (),
       .kill_i          (kill_i),
       .tcdm_req_valid_o(),
       .tcdm_req_o      (),
@@ -69,7 +72,7 @@ module nj_dma_lane_formal #(
       .rd_take_i       (u_dut.rd_pop),
       .rsp_pop_i       (u_dut.rsp_pop),
       .rsp_push_i      (u_dut.tag_valid_s2_q && !u_dut.tag_s2_q.write),
-      .rsp_push_ready_i(u_dut.u_rsp_fifo.push_ready_o)
+      .rsp_push_ready_i(u_dut.rsp_push_ready)
   );
 
   logic init_q = 1'b1;

@@ -1,16 +1,18 @@
 // nj_dma_lane: one 64-bit TCDM lane of the DMA engine.
 //
-// A read request FIFO and a write request FIFO (the lane's buffers) share the lane's TCDM
-// master port, alternating when both have work. An access leaves the request register
-// (nj_skid_buffer) and stays stable until granted. A word without bytes of the transfer, a
-// write with no byte enable, an end token and any word of a killed transfer are not
-// accessed: they pass through the request register and the tag pipeline without a request,
-// so responses stay in order. Reads are requested only with a credit (a free entry of the
-// response FIFO), as TCDM responses arrive exactly TcdmLatency cycles after the grant and
-// cannot be held off. A write end token returns on wr_end_o after every earlier write
-// response of the lane. err of a read response is kept only for a word that was accessed.
+// A read request FIFO and a write request FIFO share the lane's TCDM master port,
+// alternating when both have work. An access leaves the request register (nj_skid_buffer)
+// and stays stable until granted. A word without bytes of the transfer, a write with no
+// byte enable, an end token and any word of a killed transfer make no request: they pass
+// through the request register and the tag pipeline, so responses stay in order. Reads are
+// requested only with a credit (a free response entry), as TCDM responses arrive exactly
+// TcdmLatency cycles after the grant. A write end token returns on wr_end_o after every
+// earlier write response of the lane. err of a read response is kept only for a word that
+// was accessed. tcdm_req_valid_o, the response head (rsp_*_o) and wr_end_o are registers;
+// the *_next_o outputs give the values of rsp_valid_o, wr_ready_o and wr_end_o in the next
+// cycle, so the parent can register its AND over the lanes without a cycle of delay.
 // Latency: request register one cycle after the push; response two cycles after the grant,
-// in the response FIFO one cycle later. Handshakes: FIFO pushes and the response pop are
+// at the response head one cycle later. Handshakes: FIFO pushes and the response pop are
 // valid/ready; TCDM req/gnt, response valid without ready.
 module nj_dma_lane #(
     parameter int unsigned RspDepth = 4,
@@ -26,6 +28,7 @@ module nj_dma_lane #(
     input  nj_dma_pkg::nj_dma_tag_t                  rd_tag_i,
     // read responses, in request order
     output logic                                     rsp_valid_o,
+    output logic                                     rsp_valid_next_o,
     input  logic                                     rsp_ready_i,
     output nj_pkg::nj_tcdm_data_t                    rsp_data_o,
     output logic                                     rsp_err_o,
@@ -33,12 +36,14 @@ module nj_dma_lane #(
     // write requests and end tokens
     input  logic                                     wr_valid_i,
     output logic                                     wr_ready_o,
+    output logic                                     wr_ready_next_o,
     input  nj_pkg::nj_tcdm_addr_t                    wr_addr_i,
     input  nj_pkg::nj_tcdm_data_t                    wr_data_i,
     input  nj_pkg::nj_tcdm_be_t                      wr_be_i,
     input  logic                                     wr_end_i,
     input  nj_dma_pkg::nj_dma_tag_t                  wr_tag_i,
     output logic                                     wr_end_o,
+    output logic                                     wr_end_next_o,
     // killed transfers, by tag
     input  logic             [nj_dma_pkg::NumTags-1:0] kill_i,
     // TCDM master port
@@ -52,9 +57,15 @@ module nj_dma_lane #(
   import nj_dma_pkg::*;
 
   localparam int unsigned CreditWidth = $clog2(RspDepth + 1);
+  localparam int unsigned WrCountWidth = $clog2(WrDepth + 1);
+  localparam logic [WrCountWidth-1:0] WrFullCount = WrCountWidth'(WrDepth);
 
   if (TcdmLatency != 2) begin : gen_latency_check
     $error("nj_dma_lane: the tag pipeline assumes TcdmLatency == 2");
+  end
+
+  if (RspDepth < 2) begin : gen_rsp_depth_check
+    $error("nj_dma_lane: RspDepth must be at least 2 (head register and response FIFO)");
   end
 
   typedef struct packed {
@@ -85,7 +96,8 @@ module nj_dma_lane #(
 
   typedef struct packed {
     nj_tcdm_data_t data;
-    logic err;
+    logic err;  // the TCDM's err, unmasked: rsp_err_o masks it with access
+    logic access;
     nj_dma_tag_t tag;
   } lane_rsp_t;
 
@@ -100,6 +112,9 @@ module nj_dma_lane #(
   wr_req_t wr_head;
   logic wr_head_valid;
   logic wr_pop;
+  logic wr_push_fire;
+  logic [WrCountWidth-1:0] wr_count;
+  logic [WrCountWidth-1:0] wr_count_next;
 
   assign rd_push.addr = rd_addr_i;
   assign rd_push.skip = rd_skip_i;
@@ -141,8 +156,20 @@ module nj_dma_lane #(
       .pop_valid_o (wr_head_valid),
       .pop_ready_i (wr_pop),
       .pop_data_o  (wr_head),
-      .count_o     ()
+      .count_o     (wr_count)
   );
+
+  // The write FIFO's fill level after this cycle, for the parent's registered ready.
+  assign wr_push_fire = wr_valid_i && wr_ready_o;
+  always_comb begin : proc_wr_count_next
+    wr_count_next = wr_count;
+    if (wr_push_fire && !wr_pop) begin
+      wr_count_next = wr_count + 1'b1;
+    end else if (!wr_push_fire && wr_pop) begin
+      wr_count_next = wr_count - 1'b1;
+    end
+  end
+  assign wr_ready_next_o = (wr_count_next != WrFullCount);
 
   // ---------------------------------------------------------------------------------------
   // Read/write choice into the request register
@@ -214,19 +241,62 @@ module nj_dma_lane #(
       .out_data_o (slice_out)
   );
 
-  assign tcdm_req_valid_o = slice_valid && slice_out.tag.access;
   assign tcdm_req_o = slice_out.tcdm;
   assign slice_leave = slice_valid && (tcdm_gnt_i || !slice_out.tag.access);
 
+  // tcdm_req_valid_o is a register loaded with the request register's next valid and
+  // access bit, following nj_skid_buffer: its output register loads when empty or left,
+  // from the skid entry (held while in_ready_o is low) before the input; an input taken
+  // while the output stays is caught in the skid entry.
+  logic req_skid_valid;
+  logic req_out_load;
+  logic req_skid_load;
+  logic req_skid_access_q;
+  logic req_valid_q;
+  logic req_valid_d;
+
+  assign req_skid_valid = !slice_ready;
+  assign req_out_load = (slice_leave || !slice_valid) && (req_skid_valid || slice_in);
+  assign req_skid_load = slice_in && slice_valid && !slice_leave;
+
+  always_comb begin : proc_req_valid_next
+    req_valid_d = req_valid_q;
+    if (req_out_load) begin
+      req_valid_d = req_skid_valid ? req_skid_access_q : slice_data.tag.access;
+    end else if (slice_leave) begin
+      req_valid_d = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : proc_req_valid
+    if (!rst_ni) begin
+      req_valid_q <= 1'b0;
+    end else begin
+      req_valid_q <= req_valid_d;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : proc_req_skid_access
+    if (!rst_ni) begin
+      req_skid_access_q <= 1'b0;
+    end else if (req_skid_load) begin
+      req_skid_access_q <= slice_data.tag.access;
+    end
+  end
+
+  assign tcdm_req_valid_o = req_valid_q;
+
   // ---------------------------------------------------------------------------------------
-  // Tag pipeline aligned with the TCDM response, response FIFO, credits
+  // Tag pipeline aligned with the TCDM response, response head and FIFO, credits
   // ---------------------------------------------------------------------------------------
   logic tag_valid_s1_q;
   logic tag_valid_s2_q;
   lane_tag_t tag_s1_q;
   lane_tag_t tag_s2_q;
+  logic wr_end_q;
+  logic wr_end_d;
   lane_rsp_t rsp_push;
-  lane_rsp_t rsp_head;
+  logic rsp_push_valid;
   logic rsp_pop;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : proc_tag_valid
@@ -248,33 +318,101 @@ module nj_dma_lane #(
     end
   end
 
-  assign rsp_push.data = tcdm_rsp_i.rdata;
-  assign rsp_push.err = tag_s2_q.access && tcdm_rsp_i.err;
-  assign rsp_push.tag = tag_s2_q.tag;
+  // An end token returns in the cycle its entry is in stage 2, from a register loaded in
+  // stage 1.
+  assign wr_end_d = tag_valid_s1_q && tag_s1_q.write && tag_s1_q.end_xfer;
 
-  // Credits guarantee room: the FIFO is never full when a response arrives.
+  always_ff @(posedge clk_i or negedge rst_ni) begin : proc_wr_end
+    if (!rst_ni) begin
+      wr_end_q <= 1'b0;
+    end else begin
+      wr_end_q <= wr_end_d;
+    end
+  end
+
+  assign wr_end_o = wr_end_q;
+  assign wr_end_next_o = wr_end_d;
+
+  assign rsp_push.data = tcdm_rsp_i.rdata;
+  assign rsp_push.err = tcdm_rsp_i.err;
+  assign rsp_push.access = tag_s2_q.access;
+  assign rsp_push.tag = tag_s2_q.tag;
+  assign rsp_push_valid = tag_valid_s2_q && !tag_s2_q.write;
+
+  // The oldest response sits in a head register, the younger ones in a FIFO of
+  // RspDepth - 1 entries behind it (RspDepth in all). A response goes to the head when the
+  // FIFO is empty and the head is empty or popped, otherwise to the FIFO; a pop refills
+  // the head from the FIFO. A response thus reaches the head one cycle after its push, as
+  // in a single FIFO without fall-through. Credits guarantee room for every response. The
+  // response enters with the TCDM's err unmasked and the access bit beside it, and the
+  // TCDM's late response data passes one select only: the mask is applied at the head.
+  lane_rsp_t rsp_head_q;
+  lane_rsp_t rsp_head_d;
+  logic rsp_head_valid_q;
+  logic rsp_head_valid_d;
+  logic rsp_head_load;
+  logic rsp_push_head;
+  logic rsp_fifo_push;
+  logic rsp_fifo_ready;
+  logic rsp_fifo_valid;
+  logic rsp_fifo_pop;
+  lane_rsp_t rsp_fifo_head;
+  logic rsp_push_ready;
+
+  assign rsp_pop = rsp_head_valid_q && rsp_ready_i;
+  assign rsp_push_head = rsp_push_valid && !rsp_fifo_valid && (!rsp_head_valid_q || rsp_pop);
+  assign rsp_fifo_push = rsp_push_valid && !rsp_push_head;
+  assign rsp_fifo_pop = rsp_pop && rsp_fifo_valid;
+  assign rsp_head_load = rsp_push_head || rsp_fifo_pop;
+  // Room for a response: the head is free (then the FIFO is empty) or the FIFO has room.
+  assign rsp_push_ready = !rsp_head_valid_q || rsp_fifo_ready;
+
   nj_fifo #(
       .data_t     (lane_rsp_t),
-      .Depth      (RspDepth),
+      .Depth      (RspDepth - 1),
       .FallThrough(1'b0)
   ) u_rsp_fifo (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .flush_i     (1'b0),
-      .push_valid_i(tag_valid_s2_q && !tag_s2_q.write),
-      .push_ready_o(),
+      .push_valid_i(rsp_fifo_push),
+      .push_ready_o(rsp_fifo_ready),
       .push_data_i (rsp_push),
-      .pop_valid_o (rsp_valid_o),
-      .pop_ready_i (rsp_pop),
-      .pop_data_o  (rsp_head),
+      .pop_valid_o (rsp_fifo_valid),
+      .pop_ready_i (rsp_fifo_pop),
+      .pop_data_o  (rsp_fifo_head),
       .count_o     ()
   );
 
-  assign rsp_pop = rsp_valid_o && rsp_ready_i;
-  assign rsp_data_o = rsp_head.data;
-  assign rsp_err_o = rsp_head.err;
-  assign rsp_tag_o = rsp_head.tag;
-  assign wr_end_o = tag_valid_s2_q && tag_s2_q.write && tag_s2_q.end_xfer;
+  always_comb begin : proc_rsp_head_next
+    rsp_head_valid_d = rsp_head_valid_q;
+    if (rsp_head_load) begin
+      rsp_head_valid_d = 1'b1;
+    end else if (rsp_pop) begin
+      rsp_head_valid_d = 1'b0;
+    end
+    rsp_head_d = rsp_push_head ? rsp_push : rsp_fifo_head;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : proc_rsp_head_valid
+    if (!rst_ni) begin
+      rsp_head_valid_q <= 1'b0;
+    end else begin
+      rsp_head_valid_q <= rsp_head_valid_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin : proc_rsp_head
+    if (rsp_head_load) begin
+      rsp_head_q <= rsp_head_d;
+    end
+  end
+
+  assign rsp_valid_o = rsp_head_valid_q;
+  assign rsp_valid_next_o = rsp_head_valid_d;
+  assign rsp_data_o = rsp_head_q.data;
+  assign rsp_err_o = rsp_head_q.err && rsp_head_q.access;
+  assign rsp_tag_o = rsp_head_q.tag;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : proc_credit
     if (!rst_ni) begin
@@ -287,7 +425,9 @@ module nj_dma_lane #(
   end
 
   // Write responses carry nothing the DMA uses; their valid is implied by the tag pipeline.
+  // rsp_push_ready and tag_s2_q.end_xfer (wr_end_q is loaded from stage 1) are read by the
+  // bound checkers only.
   logic unused_rsp;
-  assign unused_rsp = ^{tcdm_rsp_i.valid, tcdm_rsp_i.sc_fail};
+  assign unused_rsp = ^{tcdm_rsp_i.valid, tcdm_rsp_i.sc_fail, rsp_push_ready, tag_s2_q.end_xfer};
 
 endmodule

@@ -8,6 +8,9 @@
 // all have room (byte enables from the beat's strobes); an end token goes into every lane
 // and the transfer's TCDM side is done (xfer_done_o) when all lanes have returned it. A
 // bank conflict on one lane stalls only that lane until its buffered words are used up.
+// Every output leaves a register: src_valid_o, dst_ready_o and xfer_done_o are loaded with
+// the next value of the AND over the lanes; src_data_o and err_o.tag are the lanes'
+// response head registers. err_o.valid is src_ready_i AND registers (its SDC budget says so).
 // Latency: a row's first read requests one cycle after the row is taken; see nj_dma_lane.
 // Handshakes: rows, source beats and destination beats valid/ready; TCDM req/gnt per lane.
 module nj_dma_tcdm #(
@@ -117,20 +120,34 @@ module nj_dma_tcdm #(
   // Write distribution
   // ---------------------------------------------------------------------------------------
   logic [Lanes-1:0] lane_wr_ready;
+  logic [Lanes-1:0] lane_wr_ready_next;
   logic all_wr_ready;
+  logic dst_ready_q;
   nj_tcdm_addr_t dst_word;
 
-  assign all_wr_ready = &lane_wr_ready;
-  assign dst_ready_o = all_wr_ready;
+  // The ready is a register loaded with the AND of the lanes' next write readies.
+  always_ff @(posedge clk_i or negedge rst_ni) begin : proc_dst_ready
+    if (!rst_ni) begin
+      dst_ready_q <= 1'b1;
+    end else begin
+      dst_ready_q <= &lane_wr_ready_next;
+    end
+  end
+
+  assign all_wr_ready = dst_ready_q;
+  assign dst_ready_o = dst_ready_q;
   assign dst_word = {dst_addr_i[18:OffWidth], {(OffWidth - 3) {1'b0}}};
 
   // ---------------------------------------------------------------------------------------
   // Lanes
   // ---------------------------------------------------------------------------------------
   logic [Lanes-1:0] lane_rsp_valid;
+  logic [Lanes-1:0] lane_rsp_valid_next;
   logic [Lanes-1:0] lane_rsp_err;
   nj_dma_tag_t [Lanes-1:0] lane_rsp_tag;
   logic [Lanes-1:0] lane_wr_end;
+  logic [Lanes-1:0] lane_wr_end_next;
+  logic src_valid_q;
   logic src_fire;
 
   for (genvar l = 0; l < Lanes; l++) begin : gen_lane
@@ -143,18 +160,21 @@ module nj_dma_tcdm #(
         .rd_skip_i       (!beat_needed[l]),
         .rd_tag_i        (seq_tag_q),
         .rsp_valid_o     (lane_rsp_valid[l]),
+        .rsp_valid_next_o(lane_rsp_valid_next[l]),
         .rsp_ready_i     (src_fire),
         .rsp_data_o      (src_data_o[64*l+:64]),
         .rsp_err_o       (lane_rsp_err[l]),
         .rsp_tag_o       (lane_rsp_tag[l]),
         .wr_valid_i      (dst_valid_i && all_wr_ready),
         .wr_ready_o      (lane_wr_ready[l]),
+        .wr_ready_next_o (lane_wr_ready_next[l]),
         .wr_addr_i       (dst_word + TcdmAddrWidth'(l)),
         .wr_data_i       (dst_data_i[64*l+:64]),
         .wr_be_i         (dst_strb_i[8*l+:8]),
         .wr_end_i        (dst_end_i),
         .wr_tag_i        (dst_seq_i[TagWidth-1:0]),
         .wr_end_o        (lane_wr_end[l]),
+        .wr_end_next_o   (lane_wr_end_next[l]),
         .kill_i          (kill_i),
         .tcdm_req_valid_o(tcdm_req_valid_o[l]),
         .tcdm_req_o      (tcdm_req_o[l]),
@@ -163,9 +183,18 @@ module nj_dma_tcdm #(
     );
   end
 
-  // A source beat leaves when every lane has its word.
-  assign src_valid_o = &lane_rsp_valid;
-  assign src_fire = src_valid_o && src_ready_i;
+  // A source beat leaves when every lane has its word: a register loaded with the AND of
+  // the lanes' next response valids.
+  always_ff @(posedge clk_i or negedge rst_ni) begin : proc_src_valid
+    if (!rst_ni) begin
+      src_valid_q <= 1'b0;
+    end else begin
+      src_valid_q <= &lane_rsp_valid_next;
+    end
+  end
+
+  assign src_valid_o = src_valid_q;
+  assign src_fire = src_valid_q && src_ready_i;
 
   always_comb begin : proc_err
     err_o.valid = src_fire && (lane_rsp_err != '0);
@@ -174,35 +203,43 @@ module nj_dma_tcdm #(
   end
 
   // End tokens returned per lane; the transfer's TCDM side is done when all lanes have one.
+  // xfer_done_o is a register loaded with the next cycle's AND over the lanes, from the
+  // counters' next values and the lanes' next end tokens.
   logic [Lanes-1:0][EndCntWidth-1:0] end_cnt_q;
-  logic [Lanes-1:0] end_avail;
+  logic [Lanes-1:0][EndCntWidth-1:0] end_cnt_d;
+  logic [Lanes-1:0] end_avail_next;
+  logic xfer_done_q;
 
-  always_comb begin : proc_end_avail
+  always_comb begin : proc_end_cnt_next
     for (int unsigned l = 0; l < Lanes; l++) begin
-      end_avail[l] = (end_cnt_q[l] != '0) || lane_wr_end[l];
+      end_cnt_d[l] = end_cnt_q[l];
+      if (lane_wr_end[l] && !xfer_done_q) begin
+        end_cnt_d[l] = end_cnt_q[l] + 1'b1;
+      end else if (!lane_wr_end[l] && xfer_done_q) begin
+        end_cnt_d[l] = end_cnt_q[l] - 1'b1;
+      end
+      end_avail_next[l] = (end_cnt_d[l] != '0) || lane_wr_end_next[l];
     end
   end
-
-  assign xfer_done_o = &end_avail;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : proc_end_cnt
     if (!rst_ni) begin
-      end_cnt_q <= '0;
+      end_cnt_q   <= '0;
+      xfer_done_q <= 1'b0;
     end else begin
-      for (int unsigned l = 0; l < Lanes; l++) begin
-        if (lane_wr_end[l] && !xfer_done_o) begin
-          end_cnt_q[l] <= end_cnt_q[l] + 1'b1;
-        end else if (!lane_wr_end[l] && xfer_done_o) begin
-          end_cnt_q[l] <= end_cnt_q[l] - 1'b1;
-        end
-      end
+      end_cnt_q   <= end_cnt_d;
+      xfer_done_q <= &end_avail_next;
     end
   end
 
-  // Rows carry both sides; the sequencer uses the source side only.
+  assign xfer_done_o = xfer_done_q;
+
+  // Rows carry both sides; the sequencer uses the source side only. The lanes' own valids
+  // and readies are read by the bound checker only (the outputs use their next values).
   logic unused_row;
   assign unused_row = ^{row_i.dst, row_i.to_tcdm, row_i.src[31:19], row_i.seq[SeqWidth-1:TagWidth],
                         dst_addr_i[31:19], dst_addr_i[OffWidth-1:0],
-                        dst_seq_i[SeqWidth-1:TagWidth], lane_rsp_tag[Lanes-1:1]};
+                        dst_seq_i[SeqWidth-1:TagWidth], lane_rsp_tag[Lanes-1:1],
+                        lane_wr_ready, lane_rsp_valid};
 
 endmodule

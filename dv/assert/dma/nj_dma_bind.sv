@@ -170,7 +170,40 @@ module nj_dma_bind;
       .credit_i        (credit_q),
       .rd_pop_i        (rd_pop),
       .rsp_pop_i       (rsp_pop),
-      .pick_i          (pick)
+      .pick_i          (pick),
+      .slice_valid_i   (slice_valid),
+      .slice_access_i  (slice_out.tag.access),
+      .tag_write_s2_i  (tag_s2_q.write),
+      .tag_end_s2_i    (tag_s2_q.end_xfer),
+      .wr_end_i        (wr_end_o),
+      .wr_end_next_i   (wr_end_next_o),
+      .wr_ready_i      (wr_ready_o),
+      .wr_ready_next_i (wr_ready_next_o),
+      .rsp_valid_i     (rsp_valid_o),
+      .rsp_valid_next_i(rsp_valid_next_o),
+      .rsp_tag_i       (rsp_tag_o),
+      .rsp_data_i      (rsp_data_o),
+      .rsp_err_i       (rsp_err_o),
+      .rsp_push_i      (rsp_push_valid),
+      .rsp_push_tag_i  (rsp_push.tag),
+      .rsp_push_data_i (rsp_push.data),
+      .rsp_push_err_i  (rsp_push.err && rsp_push.access),
+      .rsp_fifo_valid_i(rsp_fifo_valid)
+  );
+
+  bind nj_dma_tcdm nj_dma_tcdm_checker #(
+      .Lanes      (Lanes),
+      .EndCntWidth(EndCntWidth)
+  ) u_checker (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .src_valid_i   (src_valid_o),
+      .lane_rsp_valid_i(lane_rsp_valid),
+      .dst_ready_i   (dst_ready_o),
+      .lane_wr_ready_i(lane_wr_ready),
+      .xfer_done_i   (xfer_done_o),
+      .end_cnt_i     (end_cnt_q),
+      .lane_wr_end_i (lane_wr_end)
   );
 
   bind nj_cluster_periph_demux nj_cluster_periph_demux_checker #(

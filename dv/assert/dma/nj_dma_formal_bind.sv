@@ -39,7 +39,7 @@ module nj_dma_formal_bind;
       .rd_take_i       (rd_pop),
       .rsp_pop_i       (rsp_pop),
       .rsp_push_i      (tag_valid_s2_q && !tag_s2_q.write),
-      .rsp_push_ready_i(u_rsp_fifo.push_ready_o)
+      .rsp_push_ready_i(rsp_push_ready)
   );
 
 endmodule
