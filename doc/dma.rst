@@ -300,6 +300,20 @@ TCDM lanes (``nj_dma_tcdm``, ``nj_dma_lane``)
    cause 9 and kills the transfer. Each lane returns the transfer's end token after its last
    write response; the transfer's TCDM side is done when all lanes have returned it.
 
+   Every output of ``nj_dma_tcdm`` leaves a flop, as its layout's budgets assume (after
+   clock-tree synthesis the clock reaches the block's flops about 200 ps after the ports'
+   reference, which logic after a flop cannot absorb). A lane's response FIFO is a head
+   register in front of a FIFO of 3 entries: a response goes to the head when the FIFO
+   behind it is empty and the head is empty or leaving, and a pop refills the head from the
+   FIFO, so a response is at the head one cycle after it arrives, as before, and the source
+   beat's data (``src_data_o``) and tag come straight from the heads. The ANDs over the
+   lanes (``src_valid_o``, ``dst_ready_o``, ``xfer_done_o``) are registers loaded with the
+   AND of each lane's next-cycle value (its next head valid, write FIFO level and end
+   token), and each lane's request valid is a register loaded with the request register's
+   next valid and access bit; the cycle behaviour is unchanged, and bound checkers compare
+   each register with the expression it replaces. ``err_o.valid`` stays the AND of
+   ``src_ready_i`` with registers, as the block's SDC budget for it states.
+
 Completion (``nj_dma_cpl``)
    The completion-order FIFO holds the sequence numbers from the address generator. The
    head completes when its destination side reports done (the B tracker for AXI writes,
