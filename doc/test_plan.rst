@@ -590,7 +590,11 @@ latency from the response input register, 4 cycles, ``PERF fpss_load_to_use``, f
 ``+max_load_use``); ``fpss_frep_cut`` and ``fpss_sn_frep_cut`` (debug aborts while an FREP
 body is captured, in the first or the second loop record, every captured count from 0 to
 ``blen``: the rest of the body offloaded after the abort is discarded, what follows
-executes); top level ``dot_fp64``, ``frep_*``.
+executes); ``fpss_s1_busy_wr`` and ``fpss_sn_s1_busy_wr`` (write-stream destinations ready
+in S0 while S1 waits for the divider's input: one to four divisions of normal numbers, then
+one or three additions, multiplications or fused multiply-adds into the write stream, FP64
+and FP32; no slot is reserved before the operation issues, every push matches a
+reservation, the stream drains for the nj_ssr clear); top level ``dot_fp64``, ``frep_*``.
 
 Cover points: ``fpu.rm_each``, ``fpu.flag_each``, ``fpu.subnormal_in``, ``fpu.nan_in``,
 ``fpu.div_sqrt_overlap``, ``fpss.frep_back_to_back``, ``fpss.stagger_each_field``,
@@ -1014,6 +1018,17 @@ assertions on).
   pseudo-LRU victim) and ``m04`` (write-stream tag sequence counting down) are waived;
   ``m13`` is killed by ``fpss_frep_cut``, ``m06`` by ``tcdm_rel_inj_idle`` (both new);
   the plants ``p1`` and ``p2`` are killed by ``tcdm_aging`` and ``dma_shapes``.
+* Write-stream reservation while S1 is not free: row ``p3`` of the mutation table removes
+  the "S1 free" term of the reservation strobe. It passes ``fpss_sn_prog1`` to ``4``,
+  ``fpss_sn_dot_perf`` and ``fpss_sn_frep_cut`` and is killed by ``fpss_sn_s1_busy_wr``
+  (the checker's reservation-equals-issue assertion, 2855 ns into the run; with the checker
+  left out of the bench, by the bench itself: the write stream never drains, "the FP
+  subsystem never became idle", in the round of two divisions and three stream results).
+  In a scratch copy, ``fpss_s1_busy_wr`` kills it at edge_main too (same assertion,
+  5785 ns). Cycles in which a write-stream destination is ready in S0 apart from S1
+  (counted by a probe in a scratch copy of the RTL): 0 in every other program of both FP
+  subsystem benches, 217 in ``fpss_sn_s1_busy_wr`` (926 cycles) and 637 in
+  ``fpss_s1_busy_wr`` (2305 cycles). Both pass on the RTL.
 * Coverage of ``rtl/`` over the unit benches alone (108 runs, all passing; lines,
   branches): axi 96.0 %, 93.4 %; common 100 %, 94.4 %; core 95.9 %, 96.7 %; ctrl 97.2 %,
   91.7 %; dma 99.7 %, 99.5 %; fetch 99.6 %, 99.3 %; fpss 96.8 %, 91.9 %; stream 95.7 %,

@@ -12,11 +12,13 @@ write of nj_fpstat, a stream element with err, an FP load error, the debug abort
 The expected values come from an instruction-level model written here from the RISC-V F and
 D extensions, the FP subsystem chapter and the custom instruction chapter; every arithmetic
 result and flag is computed by softfloatpy (Berkeley SoftFloat), all five rounding modes.
-Three directed programs: prog_dot.txt (the dot product of the performance target),
+Four directed programs: prog_dot.txt (the dot product of the performance target),
 prog_ldu.txt (FP loads, each followed at once by an addition of its destination, for the
-load-to-use latency) and prog_frep_cut.txt (debug aborts while an FREP body is being
+load-to-use latency), prog_frep_cut.txt (debug aborts while an FREP body is being
 captured, in the first or the second loop record, with every captured count: the rest of
-the body is offloaded after the abort and discarded, what follows executes).
+the body is offloaded after the abort and discarded, what follows executes) and
+prog_s1_busy.txt (write-stream destinations ready in S0 behind an operation that waits in
+S1 for the divider).
 
 Lines (hexadecimal numbers):
   I instr op_a int_result   offload        G maxgap   random gap before offloads
@@ -1058,6 +1060,36 @@ class Gen:
                                     inner=(i + cap) % 2, n_extra=self.r.randint(2, 9))
         self.finish()
 
+    def s1_busy_program(self):
+        """Write-stream destinations while S1 is not free (FP subsystem microarchitecture,
+        Issue stage (S0): a write slot is reserved at issue; FPU operations need S1 free or
+        leaving). Per round, with nj_ssr set and the subsystem idle: ndiv divisions of
+        normal numbers (the divider holds two, one executing and one waiting; the FPU's
+        input ready then falls and the next operation waits in S1), then nadd operations
+        with the write stream as destination and sources written before the round, so that
+        from two divisions on one of them waits in S0 with everything ready except S1. A
+        slot reserved before its operation issues is never filled: the stream never drains
+        and the nj_ssr clear that ends the round waits forever."""
+        ws = self.nstr - 1
+        fmts = [FS] if self.flen == 32 else [FD, FS]
+        for reg in range(32):
+            self.fmv_w_x_to(reg)
+        for ndiv in (1, 2, 3, 4):
+            for nadd in (1, 3):
+                for f in fmts:
+                    for reg in range(24, 30):
+                        self.cvt_from_int_to(f, reg, self.r.randint(3, 1 << 20))
+                    self.emit("Q")
+                    self.emit("G 0")
+                    self.csr(CSR_SSR, 5, rd=0, rs1=1)
+                    for i in range(ndiv):
+                        self.arith(f, ["div"], rd=20 + i, srcs=[24 + i, 28 - i], rm=0)
+                    for i in range(nadd):
+                        self.arith(f, [["add", "mul", "fmadd"][i]], rd=ws,
+                                   srcs=[25 + i, 26, 27 + i % 3], rm=self.rm())
+                    self.csr(CSR_SSR, 5, rd=0, rs1=0)
+        self.finish()
+
     def fmv_w_x_to(self, reg):
         x = self.rand_val(FS)
         self.offload(self.op_fp(0b1111000, 0, 1, 0, reg), x, 0)
@@ -1090,7 +1122,11 @@ def main():
     g.load_use_program(16)
     with open(os.path.join(a.out, "prog_ldu.txt"), "w") as f:
         f.write("\n".join(g.out) + "\n")
-    print(f"wrote {len(SEEDS) + 3} programs to {a.out}")
+    g = Gen(96, a.flen)
+    g.s1_busy_program()
+    with open(os.path.join(a.out, "prog_s1_busy.txt"), "w") as f:
+        f.write("\n".join(g.out) + "\n")
+    print(f"wrote {len(SEEDS) + 4} programs to {a.out}")
 
 
 if __name__ == "__main__":
