@@ -134,9 +134,6 @@ sensor_node cluster at +201.0 ps (hold +22.1 ps): all met.)
 Verification not yet complete
 -----------------------------
 
-* FP subsystem: the "S1 not free" term of the write-stream reservation
-  (``strm_wr_reserve_o``, rebuilt from registers for the layout) is not exercised by the
-  sensor_node FP subsystem programs: removing it still passes them.
 * Core bench: the wake figures of ``wake_latency_with_fetch_misses`` (``wfi_race``,
   ``wfi_wake``) depend on the order in which Verilator runs the bench models' shared
   ``$urandom`` draws, which changes with the RTL build (11 and 9 cycles before the core's

@@ -121,7 +121,7 @@ partition from `make pnr-table`; slack in ps):
 | partition | commit | cells | macros | area um2 | util % | WC setup | WC hold | BC setup | BC hold | DRC | unrouted | time | peak GB |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|
 | `nj_tcdm_bank` | 32ca7b2 | 4,369 | 3 | 2,062 | 41.1 | +49 | +99 | +208 | +42 | 0 | 0 | 1:22:15 | 2.7 |
-| `nj_power` | b8d932f (with uncommitted SDC edits, since committed) | 1,100 | 0 | 110 | 8.9 | +276 | +67 | +396 | +30 | 0 | 0 | 15:28 | 1.2 |
+| `nj_power` | 2d2e36b | 1,100 | 0 | 110 | 8.9 | +264 | +67 | +389 | +30 | 0 | 0 | 5:46 | 1.8 |
 | `nj_debug` | b841a03 | 1,824 | 0 | 208 | 51.7 | +169 | +36 | +348 | +18 | 0 | 0 | 30:41 | 2.9 |
 | `nj_axi_to_tcdm` | b841a03 | 7,153 | 0 | 999 | 47.8 | +79 | +88 | +272 | +40 | 0 | 0 | 36:25 | 2.9 |
 | `nj_dma_realign` (block of `nj_dma`) | b841a03 | 7,147 | 0 | 994 | 37.6 | +124 | +87 | +355 | +38 | 0 | 0 | 30:56 | 3.7 |
