@@ -12,3 +12,5 @@ export CORE_UTILIZATION = 40
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.6
+# Both data arrays at the left edge with their pins facing the logic (macro_place.tcl).
+export MACRO_PLACEMENT_TCL = $(NJ_ROOT)/syn/pnr/nj_l1_icache/macro_place.tcl
