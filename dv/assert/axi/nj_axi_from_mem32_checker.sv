@@ -21,6 +21,21 @@ module nj_axi_from_mem32_checker #(
 
   import nj_pkg::*;
 
+  // Reset seen: the properties hold once the checker has seen its reset asserted. A reset
+  // net that starts low has no falling edge, so the flops it resets (and this checker's
+  // own state) keep random initial values up to the first clock edge, where a reset net
+  // driven by a synchronizer flop may still show its random initial high value. A reset
+  // never seen asserted while its clock runs fails the rst_seen assertion (never disabled).
+  logic rst_seen_q;
+  initial rst_seen_q = 1'b0;
+  always @(posedge clk_i or negedge rst_ni) begin : proc_rst_seen
+    if (!rst_ni) rst_seen_q <= 1'b1;
+  end
+  a_rst_seen :
+  assert property (@(posedge clk_i) disable iff (1'b0)
+      rst_ni && !rst_seen_q |=> !rst_ni || rst_seen_q)
+  else $error("nj_axi_from_mem32_checker: rst_ni high at two clock edges and never asserted");
+
   nj_axi_protocol_checker #(
       .CheckIdLow(1'b1)
   ) u_port (
@@ -31,23 +46,23 @@ module nj_axi_from_mem32_checker #(
   );
 
   a_wr_gnt_onehot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(wr_gnt_i))
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q) $onehot0(wr_gnt_i))
   else $error("axi_from_mem32: write grant not one-hot");
   a_rd_gnt_onehot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(rd_gnt_i))
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q) $onehot0(rd_gnt_i))
   else $error("axi_from_mem32: read grant not one-hot");
   a_aw_single :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
     axi_req_i.aw_valid |-> (axi_req_i.aw.len == 8'd0) && (axi_req_i.aw.size == 3'd2) &&
                            (32'(axi_req_i.aw.id) < NumHarts))
   else $error("axi_from_mem32: AW not a single word beat of a hart");
   a_ar_single :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
     axi_req_i.ar_valid |-> (axi_req_i.ar.len == 8'd0) && (axi_req_i.ar.size == 3'd2) &&
                            (32'(axi_req_i.ar.id) < NumHarts))
   else $error("axi_from_mem32: AR not a single word beat of a hart");
   a_b_r_distinct :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
     axi_rsp_i.b_valid && axi_rsp_i.r_valid |-> (axi_rsp_i.b.id != axi_rsp_i.r.id))
   else $error("axi_from_mem32: B and R for one hart in one cycle");
 
@@ -80,19 +95,22 @@ module nj_axi_from_mem32_checker #(
     end
 
     a_outstanding_max :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) (wr_q + rd_q) <= MaxOutstanding)
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
+        (wr_q + rd_q) <= MaxOutstanding)
     else $error("axi_from_mem32: more than MaxOutstanding transactions of one hart");
     a_one_direction :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) (wr_q == 0) || (rd_q == 0))
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
+        (wr_q == 0) || (rd_q == 0))
     else $error("axi_from_mem32: reads and writes of one hart outstanding together");
     a_b_known :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) b_h |-> (wr_q > 0))
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q) b_h |-> (wr_q > 0))
     else $error("axi_from_mem32: B for a hart without outstanding writes");
     a_r_known :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) r_h |-> (rd_q > 0))
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q) r_h |-> (rd_q > 0))
     else $error("axi_from_mem32: R for a hart without outstanding reads");
     a_rsp_known :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) mem_rsp_i[h].valid |-> (pend_q > 0))
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
+        mem_rsp_i[h].valid |-> (pend_q > 0))
     else $error("axi_from_mem32: hart response without a request");
   end
 

@@ -36,6 +36,21 @@ module nj_axi_interconnect_checker #(
 
   import nj_pkg::*;
 
+  // Reset seen: the properties hold once the checker has seen its reset asserted. A reset
+  // net that starts low has no falling edge, so the flops it resets (and this checker's
+  // own state) keep random initial values up to the first clock edge, where a reset net
+  // driven by a synchronizer flop may still show its random initial high value. A reset
+  // never seen asserted while its clock runs fails the rst_seen assertion (never disabled).
+  logic rst_seen_q;
+  initial rst_seen_q = 1'b0;
+  always @(posedge clk_i or negedge rst_ni) begin : proc_rst_seen
+    if (!rst_ni) rst_seen_q <= 1'b1;
+  end
+  a_rst_seen :
+  assert property (@(posedge clk_i) disable iff (1'b0)
+      rst_ni && !rst_seen_q |=> !rst_ni || rst_seen_q)
+  else $error("nj_axi_interconnect_checker: rst_ni high at two clock edges and never asserted");
+
   localparam int unsigned MgrFieldWidth = AxiIdWidth - IdLowWidth;
 
   for (genvar m = 0; m < NumMgr; m++) begin : gen_mgr
@@ -50,18 +65,19 @@ module nj_axi_interconnect_checker #(
     );
 
     a_wr_cnt_overflow :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
       (wr_cnt_i[m] == TxnCntWidth'(MaxTxn)) |-> !mgr_aw_fire_i[m])
     else $error("interconnect: write counter overflow");
     a_rd_cnt_overflow :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
       (rd_cnt_i[m] == TxnCntWidth'(MaxTxn)) |-> !mgr_ar_fire_i[m])
     else $error("interconnect: read counter overflow");
     a_wr_cnt_underflow :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) mgr_b_fire_i[m] |-> (wr_cnt_i[m] != '0))
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
+        mgr_b_fire_i[m] |-> (wr_cnt_i[m] != '0))
     else $error("interconnect: B for a manager without outstanding writes");
     a_rd_cnt_underflow :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
       mgr_r_last_fire_i[m] |-> (rd_cnt_i[m] != '0))
     else $error("interconnect: R for a manager without outstanding reads");
 
@@ -75,18 +91,18 @@ module nj_axi_interconnect_checker #(
       assign r_from[s] = sub_rsp_i[s].r_valid &&
                          (sub_rsp_i[s].r.id[AxiIdWidth-1:IdLowWidth] == MgrFieldWidth'(m));
       a_w_to_outstanding :
-      assert property (@(posedge clk_i) disable iff (!rst_ni)
+      assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
         w_take[s] |-> (wr_sub_i[m] == SubIdxWidth'(s)))
       else $error("interconnect: W routed away from the subordinate of its AW");
     end
     a_w_onehot :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(w_take))
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q) $onehot0(w_take))
     else $error("interconnect: one W beat taken by two subordinates");
     a_b_one_source :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(b_from))
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q) $onehot0(b_from))
     else $error("interconnect: two subordinates hold B for one manager");
     a_r_one_source :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(r_from))
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q) $onehot0(r_from))
     else $error("interconnect: two subordinates hold R for one manager");
   end
 
@@ -102,17 +118,17 @@ module nj_axi_interconnect_checker #(
     );
 
     a_aw_gnt_onehot :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(aw_gnt_i[s]))
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q) $onehot0(aw_gnt_i[s]))
     else $error("interconnect: AW grant not one-hot");
     a_ar_gnt_onehot :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(ar_gnt_i[s]))
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q) $onehot0(ar_gnt_i[s]))
     else $error("interconnect: AR grant not one-hot");
     a_b_id_known :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
       sub_rsp_i[s].b_valid |-> (32'(sub_rsp_i[s].b.id[AxiIdWidth-1:IdLowWidth]) < NumMgr))
     else $error("interconnect: B ID names no manager");
     a_r_id_known :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
       sub_rsp_i[s].r_valid |-> (32'(sub_rsp_i[s].r.id[AxiIdWidth-1:IdLowWidth]) < NumMgr))
     else $error("interconnect: R ID names no manager");
   end

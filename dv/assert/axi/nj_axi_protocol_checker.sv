@@ -19,37 +19,52 @@ module nj_axi_protocol_checker #(
 
   import nj_pkg::*;
 
+  // Reset seen: the properties hold once the checker has seen its reset asserted. A reset
+  // net that starts low has no falling edge, so the flops it resets (and this checker's
+  // own state) keep random initial values up to the first clock edge, where a reset net
+  // driven by a synchronizer flop may still show its random initial high value. A reset
+  // never seen asserted while its clock runs fails the rst_seen assertion (never disabled).
+  logic rst_seen_q;
+  initial rst_seen_q = 1'b0;
+  always @(posedge clk_i or negedge rst_ni) begin : proc_rst_seen
+    if (!rst_ni) rst_seen_q <= 1'b1;
+  end
+  a_rst_seen :
+  assert property (@(posedge clk_i) disable iff (1'b0)
+      rst_ni && !rst_seen_q |=> !rst_ni || rst_seen_q)
+  else $error("nj_axi_protocol_checker: rst_ni high at two clock edges and never asserted");
+
   localparam int unsigned NumIds = 1 << AxiIdWidth;
 
   // ---------------------------------------------------------------------------------------
   // Handshake stability
   // ---------------------------------------------------------------------------------------
   a_aw_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
     req_i.aw_valid && !rsp_i.aw_ready |=> req_i.aw_valid && $stable(
       req_i.aw
   ))
   else $error("AXI: AW dropped or changed before ready");
   a_w_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
     req_i.w_valid && !rsp_i.w_ready |=> req_i.w_valid && $stable(
       req_i.w
   ))
   else $error("AXI: W dropped or changed before ready");
   a_ar_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
     req_i.ar_valid && !rsp_i.ar_ready |=> req_i.ar_valid && $stable(
       req_i.ar
   ))
   else $error("AXI: AR dropped or changed before ready");
   a_b_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
     rsp_i.b_valid && !req_i.b_ready |=> rsp_i.b_valid && $stable(
       rsp_i.b
   ))
   else $error("AXI: B dropped or changed before ready");
   a_r_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
     rsp_i.r_valid && !req_i.r_ready |=> rsp_i.r_valid && $stable(
       rsp_i.r
   ))
@@ -76,23 +91,25 @@ module nj_axi_protocol_checker #(
   endfunction
 
   a_aw_legal :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) req_i.aw_valid |-> ax_legal(
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
+      req_i.aw_valid |-> ax_legal(
       req_i.aw.addr[11:0], req_i.aw.len, req_i.aw.size, req_i.aw.burst
   ))
   else $error("AXI: illegal AW burst");
   a_ar_legal :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) req_i.ar_valid |-> ax_legal(
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
+      req_i.ar_valid |-> ax_legal(
       req_i.ar.addr[11:0], req_i.ar.len, req_i.ar.size, req_i.ar.burst
   ))
   else $error("AXI: illegal AR burst");
 
   if (CheckIdLow) begin : gen_id_low
     a_aw_id_low :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
       req_i.aw_valid |-> (req_i.aw.id >> IdLowWidth) == '0)
     else $error("AXI: manager AW ID uses bits above the manager field");
     a_ar_id_low :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
       req_i.ar_valid |-> (req_i.ar.id >> IdLowWidth) == '0)
     else $error("AXI: manager AR ID uses bits above the manager field");
   end
@@ -206,19 +223,19 @@ module nj_axi_protocol_checker #(
   end
 
   a_w_len :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !w_len_err_q)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q) !w_len_err_q)
   else $error("AXI: W beat count differs from AW len + 1");
   a_b_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !b_unknown_err_q)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q) !b_unknown_err_q)
   else $error("AXI: B with an ID that has no outstanding AW");
   a_b_after_w :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !b_early_err_q)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q) !b_early_err_q)
   else $error("AXI: B before the last W beat of its burst");
   a_r_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !r_unknown_err_q)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q) !r_unknown_err_q)
   else $error("AXI: R with an ID that has no outstanding AR");
   a_r_last :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !r_last_err_q)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q) !r_last_err_q)
   else $error("AXI: R last not on beat len + 1");
 
 endmodule

@@ -31,6 +31,21 @@ module nj_axi_to_tcdm_checker #(
 
   import nj_pkg::*;
 
+  // Reset seen: the properties hold once the checker has seen its reset asserted. A reset
+  // net that starts low has no falling edge, so the flops it resets (and this checker's
+  // own state) keep random initial values up to the first clock edge, where a reset net
+  // driven by a synchronizer flop may still show its random initial high value. A reset
+  // never seen asserted while its clock runs fails the rst_seen assertion (never disabled).
+  logic rst_seen_q;
+  initial rst_seen_q = 1'b0;
+  always @(posedge clk_i or negedge rst_ni) begin : proc_rst_seen
+    if (!rst_ni) rst_seen_q <= 1'b1;
+  end
+  a_rst_seen :
+  assert property (@(posedge clk_i) disable iff (1'b0)
+      rst_ni && !rst_seen_q |=> !rst_ni || rst_seen_q)
+  else $error("nj_axi_to_tcdm_checker: rst_ni high at two clock edges and never asserted");
+
   nj_axi_protocol_checker #(
       .CheckIdLow(1'b0)
   ) u_port (
@@ -41,30 +56,33 @@ module nj_axi_to_tcdm_checker #(
   );
 
   a_tcdm_req_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
     tcdm_req_valid_i && !tcdm_gnt_i |=> tcdm_req_valid_i && $stable(
       tcdm_req_i
   ))
   else $error("axi_to_tcdm: TCDM request changed before grant");
 
   a_rsp_after_gnt :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
     tcdm_req_valid_i && tcdm_gnt_i |-> ##2 tcdm_rsp_valid_i)
   else $error("axi_to_tcdm: no TCDM response two cycles after a grant");
 
   a_rsp_tag_aligned :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) tcdm_rsp_valid_i == tag_valid_s2_i)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
+      tcdm_rsp_valid_i == tag_valid_s2_i)
   else $error("axi_to_tcdm: TCDM response without a granted request");
 
   a_beat_gnt_onehot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(beat_gnt_i))
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q) $onehot0(beat_gnt_i))
   else $error("axi_to_tcdm: beat grant not one-hot");
 
   a_r_credit_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) r_credit_i <= RCntWidth'(RDepth))
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
+      r_credit_i <= RCntWidth'(RDepth))
   else $error("axi_to_tcdm: R credit counter out of range");
   a_b_credit_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) b_credit_i <= BCntWidth'(BDepth))
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
+      b_credit_i <= BCntWidth'(BDepth))
   else $error("axi_to_tcdm: B credit counter out of range");
 
   // Occupancy of the response FIFOs, modelled from their push and pop strobes.
@@ -82,24 +100,26 @@ module nj_axi_to_tcdm_checker #(
   end
 
   a_r_fifo_overflow :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
     r_push_i |-> (r_occ_q < RDepth) || r_fire_i)
   else $error("axi_to_tcdm: R FIFO pushed while full");
   a_b_fifo_overflow :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
     b_push_i |-> (b_occ_q < BDepth) || b_fire_i)
   else $error("axi_to_tcdm: B FIFO pushed while full");
   a_r_fifo_underflow :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) r_fire_i |-> (r_occ_q > 0))
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q) r_fire_i |-> (r_occ_q > 0))
   else $error("axi_to_tcdm: R FIFO popped while empty");
   a_b_fifo_underflow :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) b_fire_i |-> (b_occ_q > 0))
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q) b_fire_i |-> (b_occ_q > 0))
   else $error("axi_to_tcdm: B FIFO popped while empty");
   a_r_credit_covers :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) int'(r_credit_i) + r_occ_q <= RDepth)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
+      int'(r_credit_i) + r_occ_q <= RDepth)
   else $error("axi_to_tcdm: R credits exceed the free R FIFO entries");
   a_b_credit_covers :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) int'(b_credit_i) + b_occ_q <= BDepth)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
+      int'(b_credit_i) + b_occ_q <= BDepth)
   else $error("axi_to_tcdm: B credits exceed the free B FIFO entries");
 
 endmodule

@@ -27,55 +27,84 @@ module nj_cdc_fifo_checker #(
     input data_t                dst_mem_head
 );
 
+  // Reset seen: the properties hold once the checker has seen its reset asserted. A reset
+  // net that starts low has no falling edge, so the flops it resets (and this checker's
+  // own state) keep random initial values up to the first clock edge, where a reset net
+  // driven by a synchronizer flop may still show its random initial high value. A reset
+  // never seen asserted while its clock runs fails the rst_seen assertion (never disabled).
+  logic src_rst_seen_q;
+  initial src_rst_seen_q = 1'b0;
+  always @(posedge src_clk_i or negedge src_rst_ni) begin : proc_src_rst_seen
+    if (!src_rst_ni) src_rst_seen_q <= 1'b1;
+  end
+  a_src_rst_seen :
+  assert property (@(posedge src_clk_i) disable iff (1'b0)
+      src_rst_ni && !src_rst_seen_q |=> !src_rst_ni || src_rst_seen_q)
+  else $error("nj_cdc_fifo_checker: src_rst_ni high at two clock edges and never asserted");
+
+  logic dst_rst_seen_q;
+  initial dst_rst_seen_q = 1'b0;
+  always @(posedge dst_clk_i or negedge dst_rst_ni) begin : proc_dst_rst_seen
+    if (!dst_rst_ni) dst_rst_seen_q <= 1'b1;
+  end
+  a_dst_rst_seen :
+  assert property (@(posedge dst_clk_i) disable iff (1'b0)
+      dst_rst_ni && !dst_rst_seen_q |=> !dst_rst_ni || dst_rst_seen_q)
+  else $error("nj_cdc_fifo_checker: dst_rst_ni high at two clock edges and never asserted");
+
   a_src_push :
-  assert property (@(posedge src_clk_i) disable iff (!src_rst_ni)
+  assert property (@(posedge src_clk_i) disable iff (!src_rst_ni || !src_rst_seen_q)
     src_push == (src_valid_i && src_ready_o))
   else $error("nj_cdc_fifo: push differs from the source handshake");
 
   a_dst_pop :
-  assert property (@(posedge dst_clk_i) disable iff (!dst_rst_ni)
+  assert property (@(posedge dst_clk_i) disable iff (!dst_rst_ni || !dst_rst_seen_q)
     dst_pop == (dst_valid_o && dst_ready_i))
   else $error("nj_cdc_fifo: pop differs from the destination handshake");
 
   a_src_gray_port :
-  assert property (@(posedge src_clk_i) disable iff (!src_rst_ni) src_wr_gray_port == src_wr_gray_q)
+  assert property (@(posedge src_clk_i) disable iff (!src_rst_ni || !src_rst_seen_q)
+      src_wr_gray_port == src_wr_gray_q)
   else $error("nj_cdc_fifo: the full flag's write pointer differs from the gray pointer");
 
   a_dst_gray_port :
-  assert property (@(posedge dst_clk_i) disable iff (!dst_rst_ni) dst_rd_gray_port == dst_rd_gray_q)
+  assert property (@(posedge dst_clk_i) disable iff (!dst_rst_ni || !dst_rst_seen_q)
+      dst_rd_gray_port == dst_rd_gray_q)
   else $error("nj_cdc_fifo: the empty flag's read pointer differs from the gray pointer");
 
   a_dst_head :
-  assert property (@(posedge dst_clk_i) disable iff (!dst_rst_ni)
+  assert property (@(posedge dst_clk_i) disable iff (!dst_rst_ni || !dst_rst_seen_q)
     dst_valid_o |-> (dst_data_o == dst_mem_head))
   else $error("nj_cdc_fifo: head data differs from the storage entry at the read pointer");
 
   a_src_gray_step :
-  assert property (@(posedge src_clk_i) disable iff (!src_rst_ni) $onehot0(
+  assert property (@(posedge src_clk_i) disable iff (!src_rst_ni || !src_rst_seen_q) $onehot0(
       src_wr_gray_q ^ $past(src_wr_gray_q)
   ))
   else $error("nj_cdc_fifo: write pointer changed more than one gray bit");
 
   a_dst_gray_step :
-  assert property (@(posedge dst_clk_i) disable iff (!dst_rst_ni) $onehot0(
+  assert property (@(posedge dst_clk_i) disable iff (!dst_rst_ni || !dst_rst_seen_q) $onehot0(
       dst_rd_gray_q ^ $past(dst_rd_gray_q)
   ))
   else $error("nj_cdc_fifo: read pointer changed more than one gray bit");
 
   a_dst_hold :
-  assert property (@(posedge dst_clk_i) disable iff (!dst_rst_ni)
+  assert property (@(posedge dst_clk_i) disable iff (!dst_rst_ni || !dst_rst_seen_q)
     dst_valid_o && !dst_ready_i |=> dst_valid_o && $stable(
       dst_data_o
   ))
   else $error("nj_cdc_fifo: head element changed while waiting");
 
   a_src_full_hold :
-  assert property (@(posedge src_clk_i) disable iff (!src_rst_ni) !src_ready_o |=> $stable(
+  assert property (@(posedge src_clk_i) disable iff (!src_rst_ni || !src_rst_seen_q)
+      !src_ready_o |=> $stable(
       src_wr_gray_q
   ))
   else $error("nj_cdc_fifo: write pointer moved while full");
 
   c_src_full :
-  cover property (@(posedge src_clk_i) disable iff (!src_rst_ni) src_valid_i && !src_ready_o);
+  cover property (@(posedge src_clk_i) disable iff (!src_rst_ni || !src_rst_seen_q)
+      src_valid_i && !src_ready_o);
 
 endmodule

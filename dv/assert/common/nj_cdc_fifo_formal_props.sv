@@ -30,6 +30,41 @@ module nj_cdc_fifo_formal_props #(
     input logic  track_i
 );
 
+  // Reset seen: the properties hold once the checker has seen its reset asserted. A reset
+  // net that starts low has no falling edge, so the flops it resets (and this checker's
+  // own state) keep random initial values up to the first clock edge, where a reset net
+  // driven by a synchronizer flop may still show its random initial high value. A reset
+  // never seen asserted while its clock runs fails the rst_seen assertion (never disabled).
+`ifdef FORMAL
+  logic src_rst_seen_q;
+  assign src_rst_seen_q = 1'b1;
+`else
+  logic src_rst_seen_q;
+  initial src_rst_seen_q = 1'b0;
+  always @(posedge src_clk_i or negedge src_rst_ni) begin : proc_src_rst_seen
+    if (!src_rst_ni) src_rst_seen_q <= 1'b1;
+  end
+  a_src_rst_seen :
+  assert property (@(posedge src_clk_i) disable iff (1'b0)
+      src_rst_ni && !src_rst_seen_q |=> !src_rst_ni || src_rst_seen_q)
+  else $error("nj_cdc_fifo_formal_props: src_rst_ni high at two clock edges and never asserted");
+`endif
+
+`ifdef FORMAL
+  logic dst_rst_seen_q;
+  assign dst_rst_seen_q = 1'b1;
+`else
+  logic dst_rst_seen_q;
+  initial dst_rst_seen_q = 1'b0;
+  always @(posedge dst_clk_i or negedge dst_rst_ni) begin : proc_dst_rst_seen
+    if (!dst_rst_ni) dst_rst_seen_q <= 1'b1;
+  end
+  a_dst_rst_seen :
+  assert property (@(posedge dst_clk_i) disable iff (1'b0)
+      dst_rst_ni && !dst_rst_seen_q |=> !dst_rst_ni || dst_rst_seen_q)
+  else $error("nj_cdc_fifo_formal_props: dst_rst_ni high at two clock edges and never asserted");
+`endif
+
   typedef logic [AddrWidth:0] cnt_t;
 
   cnt_t  push_cnt_q;
@@ -104,22 +139,26 @@ module nj_cdc_fifo_formal_props #(
   end
 `else
   a_no_overflow :
-  assert property (@(posedge src_clk_i) disable iff (!src_rst_ni || !dst_rst_ni)
+  assert property (@(posedge src_clk_i)
+      disable iff (!src_rst_ni || !src_rst_seen_q || !dst_rst_ni || !dst_rst_seen_q)
     level <= cnt_t'(Depth))
   else $error("cdc fifo: %0d elements held", level);
 
   a_no_underflow :
-  assert property (@(posedge dst_clk_i) disable iff (!src_rst_ni || !dst_rst_ni)
+  assert property (@(posedge dst_clk_i)
+      disable iff (!src_rst_ni || !src_rst_seen_q || !dst_rst_ni || !dst_rst_seen_q)
     dst_valid_o |-> level != '0)
   else $error("cdc fifo: dst_valid_o while empty");
 
   a_track_held :
-  assert property (@(posedge dst_clk_i) disable iff (!src_rst_ni || !dst_rst_ni)
+  assert property (@(posedge dst_clk_i)
+      disable iff (!src_rst_ni || !src_rst_seen_q || !dst_rst_ni || !dst_rst_seen_q)
     tracking |-> cnt_t'(track_num_q - pop_cnt_q) < level)
   else $error("cdc fifo: tracked element lost");
 
   a_track_data :
-  assert property (@(posedge dst_clk_i) disable iff (!src_rst_ni || !dst_rst_ni)
+  assert property (@(posedge dst_clk_i)
+      disable iff (!src_rst_ni || !src_rst_seen_q || !dst_rst_ni || !dst_rst_seen_q)
     track_head && dst_valid_o |-> dst_data_o == track_data_q)
   else $error("cdc fifo: tracked element out of order or changed");
 `endif

@@ -18,22 +18,37 @@ module nj_fifo_checker #(
     input logic [CountWidth-1:0] count_o
 );
 
+  // Reset seen: the properties hold once the checker has seen its reset asserted. A reset
+  // net that starts low has no falling edge, so the flops it resets (and this checker's
+  // own state) keep random initial values up to the first clock edge, where a reset net
+  // driven by a synchronizer flop may still show its random initial high value. A reset
+  // never seen asserted while its clock runs fails the rst_seen assertion (never disabled).
+  logic rst_seen_q;
+  initial rst_seen_q = 1'b0;
+  always @(posedge clk_i or negedge rst_ni) begin : proc_rst_seen
+    if (!rst_ni) rst_seen_q <= 1'b1;
+  end
+  a_rst_seen :
+  assert property (@(posedge clk_i) disable iff (1'b0)
+      rst_ni && !rst_seen_q |=> !rst_ni || rst_seen_q)
+  else $error("nj_fifo_checker: rst_ni high at two clock edges and never asserted");
+
   logic push_fire;
   logic pop_fire;
   assign push_fire = push_valid_i && push_ready_o;
   assign pop_fire  = pop_valid_o && pop_ready_i;
 
   a_count_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) count_o <= Depth)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q) count_o <= Depth)
   else $error("nj_fifo: fill level %0d above depth %0d", count_o, Depth);
 
   a_ready_not_full :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
     push_ready_o == (count_o != CountWidth'(Depth)))
   else $error("nj_fifo: push_ready_o disagrees with the fill level");
 
   a_valid_not_empty :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
     !FallThrough |-> (pop_valid_o == (count_o != '0)))
   else $error("nj_fifo: pop_valid_o disagrees with the fill level");
 
@@ -62,13 +77,14 @@ module nj_fifo_checker #(
   end
 
   a_count_step :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
     past_ok_q && !flush_q && !bypass_pop_q |->
     count_o == count_q + CountWidth'(push_fire_q) - CountWidth'(pop_fire_q))
   else $error("nj_fifo: fill level did not follow pushes and pops");
 
   a_flush_empties :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) past_ok_q && flush_q |-> (count_o == '0))
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
+      past_ok_q && flush_q |-> (count_o == '0))
   else $error("nj_fifo: flush did not empty the FIFO");
 
 endmodule

@@ -29,6 +29,26 @@ module nj_fifo_formal_props #(
     input logic                  track_i
 );
 
+  // Reset seen: the properties hold once the checker has seen its reset asserted. A reset
+  // net that starts low has no falling edge, so the flops it resets (and this checker's
+  // own state) keep random initial values up to the first clock edge, where a reset net
+  // driven by a synchronizer flop may still show its random initial high value. A reset
+  // never seen asserted while its clock runs fails the rst_seen assertion (never disabled).
+`ifdef FORMAL
+  logic rst_seen_q;
+  assign rst_seen_q = 1'b1;
+`else
+  logic rst_seen_q;
+  initial rst_seen_q = 1'b0;
+  always @(posedge clk_i or negedge rst_ni) begin : proc_rst_seen
+    if (!rst_ni) rst_seen_q <= 1'b1;
+  end
+  a_rst_seen :
+  assert property (@(posedge clk_i) disable iff (1'b0)
+      rst_ni && !rst_seen_q |=> !rst_ni || rst_seen_q)
+  else $error("nj_fifo_formal_props: rst_ni high at two clock edges and never asserted");
+`endif
+
   logic [CountWidth-1:0] level_q;
   logic                  track_q;
   logic [CountWidth-1:0] track_ahead_q;
@@ -103,33 +123,36 @@ module nj_fifo_formal_props #(
   end
 `else
   a_count_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) count_o <= CountWidth'(Depth))
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
+      count_o <= CountWidth'(Depth))
   else $error("fifo: count %0d above Depth", count_o);
 
   a_count_level :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) count_o == level_q)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q) count_o == level_q)
   else $error("fifo: count %0d differs from the handshakes' level %0d", count_o, level_q);
 
   a_ready_not_full :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
     push_ready_o == (level_q != CountWidth'(Depth)))
   else $error("fifo: push_ready_o differs from not full");
 
   a_valid_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
     pop_valid_o == ((level_q != '0) || through))
   else $error("fifo: pop_valid_o without an element");
 
   a_through_data :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) through |-> pop_data_o == push_data_i)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
+      through |-> pop_data_o == push_data_i)
   else $error("fifo: fall-through data differs from the push");
 
   a_track_ahead :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) track_q |-> track_ahead_q < level_q)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
+      track_q |-> track_ahead_q < level_q)
   else $error("fifo: tracked element lost");
 
   a_track_head :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
     track_head |-> pop_valid_o && (pop_data_o == track_data_q))
   else $error("fifo: tracked element out of order or changed");
 `endif

@@ -22,6 +22,21 @@ module nj_core_counter_checker (
     input logic [63:0] minstret_i
 );
 
+  // Reset seen: the properties hold once the checker has seen its reset asserted. A reset
+  // net that starts low has no falling edge, so the flops it resets (and this checker's
+  // own state) keep random initial values up to the first clock edge, where a reset net
+  // driven by a synchronizer flop may still show its random initial high value. A reset
+  // never seen asserted while its clock runs fails the rst_seen assertion (never disabled).
+  logic rst_seen_q;
+  initial rst_seen_q = 1'b0;
+  always @(posedge clk_i or negedge rst_ni) begin : proc_rst_seen
+    if (!rst_ni) rst_seen_q <= 1'b1;
+  end
+  a_rst_seen :
+  assert property (@(posedge clk_i) disable iff (1'b0)
+      rst_ni && !rst_seen_q |=> !rst_ni || rst_seen_q)
+  else $error("nj_core_counter_checker: rst_ni high at two clock edges and never asserted");
+
   logic [31:0] ref_mcycle_lo_q;
   logic [31:0] ref_mcycle_hi_q;
   logic [31:0] ref_minstret_lo_q;
@@ -58,12 +73,12 @@ module nj_core_counter_checker (
   end
 
   a_mcycle_value :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
       mcycle_i == {ref_mcycle_hi_q, ref_mcycle_lo_q})
   else $error("nj_core_csr: mcycle %h, expected %h", mcycle_i, {ref_mcycle_hi_q, ref_mcycle_lo_q});
 
   a_minstret_value :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
       minstret_i == {ref_minstret_hi_q, ref_minstret_lo_q})
   else
     $error(

@@ -25,6 +25,26 @@ module nj_core_scoreboard_formal_props #(
     input logic [CountWidth-1:0] count_i
 );
 
+  // Reset seen: the properties hold once the checker has seen its reset asserted. A reset
+  // net that starts low has no falling edge, so the flops it resets (and this checker's
+  // own state) keep random initial values up to the first clock edge, where a reset net
+  // driven by a synchronizer flop may still show its random initial high value. A reset
+  // never seen asserted while its clock runs fails the rst_seen assertion (never disabled).
+`ifdef FORMAL
+  logic rst_seen_q;
+  assign rst_seen_q = 1'b1;
+`else
+  logic rst_seen_q;
+  initial rst_seen_q = 1'b0;
+  always @(posedge clk_i or negedge rst_ni) begin : proc_rst_seen
+    if (!rst_ni) rst_seen_q <= 1'b1;
+  end
+  a_rst_seen :
+  assert property (@(posedge clk_i) disable iff (1'b0)
+      rst_ni && !rst_seen_q |=> !rst_ni || rst_seen_q)
+  else $error("nj_core_scoreboard_formal_props: rst_ni high at two clock edges and never asserted");
+`endif
+
   logic       alloc_valid;
   logic       release_valid;
   logic [5:0] busy_count;
@@ -74,36 +94,38 @@ module nj_core_scoreboard_formal_props #(
   end
 `else
   a_alloc_legal :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_legal)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q) alloc_legal)
   else $error("scoreboard: allocation of busy register x%0d", alloc_rd_i);
 
   a_release_legal :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) release_legal)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q) release_legal)
   else $error("scoreboard: release of register x%0d that is not busy", release_rd_i);
 
   a_full_legal :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) full_legal)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q) full_legal)
   else $error("scoreboard: allocation while full");
 
   a_count_busy :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) 6'(count_i) == busy_count)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q) 6'(count_i) == busy_count)
   else $error("scoreboard: count %0d differs from %0d busy registers", count_i, busy_count);
 
   a_count_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) count_i <= CountWidth'(Depth))
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
+      count_i <= CountWidth'(Depth))
   else $error("scoreboard: count %0d above Depth", count_i);
 
   a_full_empty :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
     (full_o == (count_i == CountWidth'(Depth))) && (empty_o == (count_i == '0)))
   else $error("scoreboard: full_o or empty_o differs from the count");
 
   a_x0_never_busy :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !busy_o[0])
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q) !busy_o[0])
   else $error("scoreboard: x0 busy");
 
   a_no_underflow :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) release_valid |-> count_i != '0)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
+      release_valid |-> count_i != '0)
   else $error("scoreboard: release with no entry outstanding");
 `endif
 

@@ -15,9 +15,24 @@ module nj_core_debug_checker (
     input logic csr_we_i
 );
 
+  // Reset seen: the properties hold once the checker has seen its reset asserted. A reset
+  // net that starts low has no falling edge, so the flops it resets (and this checker's
+  // own state) keep random initial values up to the first clock edge, where a reset net
+  // driven by a synchronizer flop may still show its random initial high value. A reset
+  // never seen asserted while its clock runs fails the rst_seen assertion (never disabled).
+  logic rst_seen_q;
+  initial rst_seen_q = 1'b0;
+  always @(posedge clk_i or negedge rst_ni) begin : proc_rst_seen
+    if (!rst_ni) rst_seen_q <= 1'b1;
+  end
+  a_rst_seen :
+  assert property (@(posedge clk_i) disable iff (1'b0)
+      rst_ni && !rst_seen_q |=> !rst_ni || rst_seen_q)
+  else $error("nj_core_debug_checker: rst_ni high at two clock edges and never asserted");
+
   default clocking cb @(posedge clk_i);
   endclocking
-  default disable iff (!rst_ni); a_ack_after_cmd :
+  default disable iff (!rst_ni || !rst_seen_q); a_ack_after_cmd :
   assert property ($rose(cmd_ack_i) |-> $past(cmd_valid_i))
   else $error("nj_core_debug: acknowledge without a command");
 

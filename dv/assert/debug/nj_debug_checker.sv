@@ -28,30 +28,55 @@ module nj_debug_checker #(
     input logic                       cmd_write_i
 );
 
+  // Reset seen: the properties hold once the checker has seen its reset asserted. A reset
+  // net that starts low has no falling edge, so the flops it resets (and this checker's
+  // own state) keep random initial values up to the first clock edge, where a reset net
+  // driven by a synchronizer flop may still show its random initial high value. A reset
+  // never seen asserted while its clock runs fails the rst_seen assertion (never disabled).
+  logic rst_seen_q;
+  initial rst_seen_q = 1'b0;
+  always @(posedge clk_i or negedge rst_ni) begin : proc_rst_seen
+    if (!rst_ni) rst_seen_q <= 1'b1;
+  end
+  a_rst_seen :
+  assert property (@(posedge clk_i) disable iff (1'b0)
+      rst_ni && !rst_seen_q |=> !rst_ni || rst_seen_q)
+  else $error("nj_debug_checker: rst_ni high at two clock edges and never asserted");
+
+  logic soc_rst_seen_q;
+  initial soc_rst_seen_q = 1'b0;
+  always @(posedge soc_clk_i or negedge soc_rst_ni) begin : proc_soc_rst_seen
+    if (!soc_rst_ni) soc_rst_seen_q <= 1'b1;
+  end
+  a_soc_rst_seen :
+  assert property (@(posedge soc_clk_i) disable iff (1'b0)
+      soc_rst_ni && !soc_rst_seen_q |=> !soc_rst_ni || soc_rst_seen_q)
+  else $error("nj_debug_checker: soc_rst_ni high at two clock edges and never asserted");
+
   // SoC side: a response stays valid and stable until taken; the requester's payload is
   // the SoC's obligation (checked so that a broken DMI agent is seen).
   a_dmi_rsp_hold :
-  assert property (@(posedge soc_clk_i) disable iff (!soc_rst_ni)
+  assert property (@(posedge soc_clk_i) disable iff (!soc_rst_ni || !soc_rst_seen_q)
     dmi_rsp_valid_i && !dmi_rsp_ready_i |=> dmi_rsp_valid_i && $stable(
       dmi_rsp_i
   ))
   else $error("nj_debug: DMI response changed before it was taken");
 
   a_dmi_req_hold :
-  assert property (@(posedge soc_clk_i) disable iff (!soc_rst_ni)
+  assert property (@(posedge soc_clk_i) disable iff (!soc_rst_ni || !soc_rst_seen_q)
     dmi_req_valid_i && !dmi_req_ready_i |=> dmi_req_valid_i && $stable(
       dmi_req_i
   ))
   else $error("nj_debug: DMI request changed before it was accepted");
 
   a_dmi_rsp_ok :
-  assert property (@(posedge soc_clk_i) disable iff (!soc_rst_ni)
+  assert property (@(posedge soc_clk_i) disable iff (!soc_rst_ni || !soc_rst_seen_q)
     dmi_rsp_valid_i |-> (dmi_rsp_i.resp == 2'b00))
   else $error("nj_debug: DMI response not success");
 
   default clocking cb @(posedge clk_i);
   endclocking
-  default disable iff (!rst_ni); a_sel_onehot :
+  default disable iff (!rst_ni || !rst_seen_q); a_sel_onehot :
   assert property ($onehot0(sel_i))
   else $error("nj_debug: command hart select not one-hot");
 

@@ -29,6 +29,21 @@ module nj_dma_axi_checker #(
     input logic                   r_last_i
 );
 
+  // Reset seen: the properties hold once the checker has seen its reset asserted. A reset
+  // net that starts low has no falling edge, so the flops it resets (and this checker's
+  // own state) keep random initial values up to the first clock edge, where a reset net
+  // driven by a synchronizer flop may still show its random initial high value. A reset
+  // never seen asserted while its clock runs fails the rst_seen assertion (never disabled).
+  logic rst_seen_q;
+  initial rst_seen_q = 1'b0;
+  always @(posedge clk_i or negedge rst_ni) begin : proc_rst_seen
+    if (!rst_ni) rst_seen_q <= 1'b1;
+  end
+  a_rst_seen :
+  assert property (@(posedge clk_i) disable iff (1'b0)
+      rst_ni && !rst_seen_q |=> !rst_ni || rst_seen_q)
+  else $error("nj_dma_axi_checker: rst_ni high at two clock edges and never asserted");
+
   localparam int unsigned Bytes = DataWidth / 8;
   localparam logic [2:0] Size = 3'($clog2(Bytes));
 
@@ -89,13 +104,13 @@ module nj_dma_axi_checker #(
 
   // Burst shape
   a_aw_shape :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
     aw_valid_i |-> (aw_i.burst == nj_pkg::AxiBurstIncr) && (aw_i.size == Size) &&
                    ((aw_i.addr % Bytes) == 0) &&
                    (32'(aw_i.addr[11:0]) + (32'(aw_i.len) + 1) * Bytes <= 4096))
   else $error("dma AW: not an aligned INCR burst of the bus size inside one 4 KiB page");
   a_ar_shape :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
     ar_valid_i |-> (ar_i.burst == nj_pkg::AxiBurstIncr) && (ar_i.size == Size) &&
                    ((ar_i.addr % Bytes) == 0) &&
                    (32'(ar_i.addr[11:0]) + (32'(ar_i.len) + 1) * Bytes <= 4096))
@@ -131,7 +146,7 @@ module nj_dma_axi_checker #(
         aw_len_fifo.push_back(aw_i.len);
       end
       if (w_fire && (aw_len_fifo.size() != 0)) begin
-        if (w_last_i != (w_beat_q == int'(aw_len_fifo[0]))) begin
+        if (rst_seen_q && (w_last_i != (w_beat_q == int'(aw_len_fifo[0])))) begin
           $error("dma W: wlast does not match the burst length of its AW");
         end
         if (w_beat_q == int'(aw_len_fifo[0])) begin
@@ -145,20 +160,21 @@ module nj_dma_axi_checker #(
   end
 
   a_w_after_aw :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
     w_valid_i |-> (aw_len_fifo.size() != 0) || aw_fire)
   else $error("dma W: a W beat before its AW");
   a_reads_limit :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) reads_q <= MaxReads)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q) reads_q <= MaxReads)
   else $error("dma AR: more than MaxReads read bursts outstanding");
   a_writes_limit :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) writes_q <= MaxWrites)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q) writes_q <= MaxWrites)
   else $error("dma AW: more than MaxWrites write bursts outstanding");
   a_b_expected :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) b_valid_i |-> writes_q != 0)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
+      b_valid_i |-> writes_q != 0)
   else $error("dma B: a response without an outstanding write burst");
   a_r_expected :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) r_valid_i |-> reads_q != 0)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q) r_valid_i |-> reads_q != 0)
   else $error("dma R: read data without an outstanding read burst");
 
 endmodule

@@ -27,6 +27,26 @@ module nj_dma_axi_rd_formal_props #(
     input logic                r_last_i
 );
 
+  // Reset seen: the properties hold once the checker has seen its reset asserted. A reset
+  // net that starts low has no falling edge, so the flops it resets (and this checker's
+  // own state) keep random initial values up to the first clock edge, where a reset net
+  // driven by a synchronizer flop may still show its random initial high value. A reset
+  // never seen asserted while its clock runs fails the rst_seen assertion (never disabled).
+`ifdef FORMAL
+  logic rst_seen_q;
+  assign rst_seen_q = 1'b1;
+`else
+  logic rst_seen_q;
+  initial rst_seen_q = 1'b0;
+  always @(posedge clk_i or negedge rst_ni) begin : proc_rst_seen
+    if (!rst_ni) rst_seen_q <= 1'b1;
+  end
+  a_rst_seen :
+  assert property (@(posedge clk_i) disable iff (1'b0)
+      rst_ni && !rst_seen_q |=> !rst_ni || rst_seen_q)
+  else $error("nj_dma_axi_rd_formal_props: rst_ni high at two clock edges and never asserted");
+`endif
+
   logic                r_fire;
   logic                r_done;
   logic [CntWidth-1:0] axi_out_q;
@@ -74,28 +94,30 @@ module nj_dma_axi_rd_formal_props #(
   end
 `else
   a_r_legal :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) r_legal)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q) r_legal)
   else $error("dma axi rd: R beat without an accepted AR");
 
   a_last_legal :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) last_legal)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q) last_legal)
   else $error("dma axi rd: rlast differs from the burst's beat count");
 
   a_outstanding_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) outstanding_i <= CntWidth'(MaxReads))
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
+      outstanding_i <= CntWidth'(MaxReads))
   else $error("dma axi rd: %0d read bursts outstanding", outstanding_i);
 
   a_outstanding_issued :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) issued == (CntWidth + 1)'(outstanding_i))
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
+      issued == (CntWidth + 1)'(outstanding_i))
   else $error("dma axi rd: count %0d differs from %0d issued bursts", outstanding_i, issued);
 
   a_no_underflow :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
     r_done && !issue_i |-> outstanding_i != '0)
   else $error("dma axi rd: burst completed with none outstanding");
 
   a_no_overflow :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
     issue_i && !r_done |-> outstanding_i != CntWidth'(MaxReads))
   else $error("dma axi rd: burst issued with MaxReads outstanding");
 `endif

@@ -23,6 +23,26 @@ module nj_dma_axi_wr_formal_props #(
     input logic                b_ready_o
 );
 
+  // Reset seen: the properties hold once the checker has seen its reset asserted. A reset
+  // net that starts low has no falling edge, so the flops it resets (and this checker's
+  // own state) keep random initial values up to the first clock edge, where a reset net
+  // driven by a synchronizer flop may still show its random initial high value. A reset
+  // never seen asserted while its clock runs fails the rst_seen assertion (never disabled).
+`ifdef FORMAL
+  logic rst_seen_q;
+  assign rst_seen_q = 1'b1;
+`else
+  logic rst_seen_q;
+  initial rst_seen_q = 1'b0;
+  always @(posedge clk_i or negedge rst_ni) begin : proc_rst_seen
+    if (!rst_ni) rst_seen_q <= 1'b1;
+  end
+  a_rst_seen :
+  assert property (@(posedge clk_i) disable iff (1'b0)
+      rst_ni && !rst_seen_q |=> !rst_ni || rst_seen_q)
+  else $error("nj_dma_axi_wr_formal_props: rst_ni high at two clock edges and never asserted");
+`endif
+
   logic                b_fire;
   logic [CntWidth-1:0] axi_out_q;
   logic [CntWidth:0]   issued;
@@ -65,24 +85,26 @@ module nj_dma_axi_wr_formal_props #(
   end
 `else
   a_b_legal :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) b_legal)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q) b_legal)
   else $error("dma axi wr: B without an accepted AW");
 
   a_outstanding_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) outstanding_i <= CntWidth'(MaxWrites))
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
+      outstanding_i <= CntWidth'(MaxWrites))
   else $error("dma axi wr: %0d write bursts outstanding", outstanding_i);
 
   a_outstanding_issued :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) issued == (CntWidth + 1)'(outstanding_i))
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
+      issued == (CntWidth + 1)'(outstanding_i))
   else $error("dma axi wr: count %0d differs from %0d issued bursts", outstanding_i, issued);
 
   a_no_underflow :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
     b_fire && !issue_i |-> outstanding_i != '0)
   else $error("dma axi wr: B taken with none outstanding");
 
   a_no_overflow :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
     issue_i && !b_fire |-> outstanding_i != CntWidth'(MaxWrites))
   else $error("dma axi wr: burst issued with MaxWrites outstanding");
 `endif

@@ -18,20 +18,37 @@ module nj_dma_checker (
     input logic              busy_i
 );
 
+  // Reset seen: the properties hold once the checker has seen its reset asserted. A reset
+  // net that starts low has no falling edge, so the flops it resets (and this checker's
+  // own state) keep random initial values up to the first clock edge, where a reset net
+  // driven by a synchronizer flop may still show its random initial high value. A reset
+  // never seen asserted while its clock runs fails the rst_seen assertion (never disabled).
+  logic rst_seen_q;
+  initial rst_seen_q = 1'b0;
+  always @(posedge clk_i or negedge rst_ni) begin : proc_rst_seen
+    if (!rst_ni) rst_seen_q <= 1'b1;
+  end
+  a_rst_seen :
+  assert property (@(posedge clk_i) disable iff (1'b0)
+      rst_ni && !rst_seen_q |=> !rst_ni || rst_seen_q)
+  else $error("nj_dma_checker: rst_ni high at two clock edges and never asserted");
+
   a_queue_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) launch_valid_i |-> launch_ready_i)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
+      launch_valid_i |-> launch_ready_i)
   else $error("dma: descriptor pushed into a full queue");
 
   a_cpl_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) cpl_start_valid_i |-> cpl_start_ready_i)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
+      cpl_start_valid_i |-> cpl_start_ready_i)
   else $error("dma: completion-order FIFO full at a transfer start");
 
   a_err_implies_done :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) evt_err_i |-> evt_done_i)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q) evt_err_i |-> evt_done_i)
   else $error("dma: error event without a completion");
 
   a_idle_not_busy :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) idle_i |-> !busy_i)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q) idle_i |-> !busy_i)
   else $error("dma: idle and busy at once");
 
 endmodule

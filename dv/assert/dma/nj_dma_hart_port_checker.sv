@@ -17,6 +17,21 @@ module nj_dma_hart_port_checker (
     input logic                          reg_gnt_i
 );
 
+  // Reset seen: the properties hold once the checker has seen its reset asserted. A reset
+  // net that starts low has no falling edge, so the flops it resets (and this checker's
+  // own state) keep random initial values up to the first clock edge, where a reset net
+  // driven by a synchronizer flop may still show its random initial high value. A reset
+  // never seen asserted while its clock runs fails the rst_seen assertion (never disabled).
+  logic rst_seen_q;
+  initial rst_seen_q = 1'b0;
+  always @(posedge clk_i or negedge rst_ni) begin : proc_rst_seen
+    if (!rst_ni) rst_seen_q <= 1'b1;
+  end
+  a_rst_seen :
+  assert property (@(posedge clk_i) disable iff (1'b0)
+      rst_ni && !rst_seen_q |=> !rst_ni || rst_seen_q)
+  else $error("nj_dma_hart_port_checker: rst_ni high at two clock edges and never asserted");
+
   nj_dma_handshake_checker #(
       .Width($bits(nj_pkg::nj_mem32_req_t)),
       .Name ("hart port request")
@@ -40,7 +55,8 @@ module nj_dma_hart_port_checker (
   );
 
   a_ready_is_idle :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) periph_req_ready_i == port_idle_i)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
+      periph_req_ready_i == port_idle_i)
   else $error("dma hart port: ready register differs from the idle state");
 
   logic busy_q;
@@ -56,11 +72,12 @@ module nj_dma_hart_port_checker (
   end
 
   a_rsp_expected :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) periph_rsp_valid_i |-> busy_q)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
+      periph_rsp_valid_i |-> busy_q)
   else $error("dma hart port: response without a request");
 
   a_one_request :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
     busy_q && !periph_rsp_valid_i |-> !periph_req_ready_i)
   else $error("dma hart port: ready while a request is in the port");
 

@@ -47,29 +47,45 @@ module nj_dma_lane_checker #(
     input logic                   rsp_fifo_valid_i
 );
 
+  // Reset seen: the properties hold once the checker has seen its reset asserted. A reset
+  // net that starts low has no falling edge, so the flops it resets (and this checker's
+  // own state) keep random initial values up to the first clock edge, where a reset net
+  // driven by a synchronizer flop may still show its random initial high value. A reset
+  // never seen asserted while its clock runs fails the rst_seen assertion (never disabled).
+  logic rst_seen_q;
+  initial rst_seen_q = 1'b0;
+  always @(posedge clk_i or negedge rst_ni) begin : proc_rst_seen
+    if (!rst_ni) rst_seen_q <= 1'b1;
+  end
+  a_rst_seen :
+  assert property (@(posedge clk_i) disable iff (1'b0)
+      rst_ni && !rst_seen_q |=> !rst_ni || rst_seen_q)
+  else $error("nj_dma_lane_checker: rst_ni high at two clock edges and never asserted");
+
   a_req_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
     tcdm_req_valid_i && !tcdm_gnt_i |=> tcdm_req_valid_i && $stable(
       tcdm_req_i
   ))
   else $error("dma lane: TCDM request changed before grant");
 
   a_rsp_after_gnt :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
     tcdm_req_valid_i && tcdm_gnt_i |-> ##2 tcdm_rsp_i.valid)
   else $error("dma lane: no TCDM response two cycles after a grant");
 
   a_rsp_aligned :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
     tcdm_rsp_i.valid == (tag_valid_s2_i && tag_access_s2_i))
   else $error("dma lane: TCDM response not aligned with an issued access");
 
   a_credit_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) credit_i <= CreditWidth'(RspDepth))
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
+      credit_i <= CreditWidth'(RspDepth))
   else $error("dma lane: read credit counter out of range");
 
   a_pick_onehot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(pick_i))
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q) $onehot0(pick_i))
   else $error("dma lane: read/write choice not one-hot");
 
   // Reads held between the credit take and the response FIFO pop, modelled.
@@ -84,33 +100,38 @@ module nj_dma_lane_checker #(
   end
 
   a_req_valid_reg :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
     tcdm_req_valid_i == (slice_valid_i && slice_access_i))
   else $error("dma lane: request valid register differs from the request register's access");
 
   a_wr_end_reg :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
     wr_end_i == (tag_valid_s2_i && tag_write_s2_i && tag_end_s2_i))
   else $error("dma lane: end token register differs from stage 2's end token");
 
   a_wr_end_next :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) 1'b1 |=> wr_end_i == $past(wr_end_next_i))
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q) 1'b1 |=> wr_end_i == $past(
+      wr_end_next_i
+  ))
   else $error("dma lane: wr_end_next_o was not the next wr_end_o");
 
   a_wr_ready_next :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) 1'b1 |=> wr_ready_i == $past(
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
+      1'b1 |=> wr_ready_i == $past(
       wr_ready_next_i
   ))
   else $error("dma lane: wr_ready_next_o was not the next wr_ready_o");
 
   a_rsp_valid_next :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) 1'b1 |=> rsp_valid_i == $past(
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
+      1'b1 |=> rsp_valid_i == $past(
       rsp_valid_next_i
   ))
   else $error("dma lane: rsp_valid_next_o was not the next rsp_valid_o");
 
   a_rsp_fifo_behind_head :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_fifo_valid_i |-> rsp_valid_i)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
+      rsp_fifo_valid_i |-> rsp_valid_i)
   else $error("dma lane: responses behind an empty response head");
 
   // Reference FIFO of the read responses: pushed in stage 2, visible from the next cycle.
@@ -139,17 +160,19 @@ module nj_dma_lane_checker #(
   assign ref_head = (ref_q.size() != 0) ? ref_q[0] : '0;
 
   a_rsp_valid_ref :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_valid_i == (ref_q.size() != 0))
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
+      rsp_valid_i == (ref_q.size() != 0))
   else $error("dma lane: response valid with %0d responses held", ref_q.size());
 
   a_rsp_head_ref :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
     rsp_valid_i |-> (rsp_data_i == ref_head.data) && (rsp_err_i == ref_head.err) &&
     (rsp_tag_i == ref_head.tag))
   else $error("dma lane: response head is not the oldest response held");
 
   a_credit_sum :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) int'(credit_i) + reads_q == RspDepth)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
+      int'(credit_i) + reads_q == RspDepth)
   else $error("dma lane: credits and reads in flight do not add up to the FIFO depth");
 
 endmodule

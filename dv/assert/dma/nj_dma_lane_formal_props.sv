@@ -23,6 +23,26 @@ module nj_dma_lane_formal_props #(
     input logic                   rsp_push_ready_i
 );
 
+  // Reset seen: the properties hold once the checker has seen its reset asserted. A reset
+  // net that starts low has no falling edge, so the flops it resets (and this checker's
+  // own state) keep random initial values up to the first clock edge, where a reset net
+  // driven by a synchronizer flop may still show its random initial high value. A reset
+  // never seen asserted while its clock runs fails the rst_seen assertion (never disabled).
+`ifdef FORMAL
+  logic rst_seen_q;
+  assign rst_seen_q = 1'b1;
+`else
+  logic rst_seen_q;
+  initial rst_seen_q = 1'b0;
+  always @(posedge clk_i or negedge rst_ni) begin : proc_rst_seen
+    if (!rst_ni) rst_seen_q <= 1'b1;
+  end
+  a_rst_seen :
+  assert property (@(posedge clk_i) disable iff (1'b0)
+      rst_ni && !rst_seen_q |=> !rst_ni || rst_seen_q)
+  else $error("nj_dma_lane_formal_props: rst_ni high at two clock edges and never asserted");
+`endif
+
   logic [CreditWidth:0] in_use_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : proc_in_use
@@ -50,20 +70,23 @@ module nj_dma_lane_formal_props #(
   end
 `else
   a_credit_sum :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
     (CreditWidth + 1)'(credit_i) + in_use_q == (CreditWidth + 1)'(RspDepth))
   else $error("dma lane: %0d credits with %0d reads in flight", credit_i, in_use_q);
 
   a_credit_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) credit_i <= CreditWidth'(RspDepth))
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
+      credit_i <= CreditWidth'(RspDepth))
   else $error("dma lane: %0d credits", credit_i);
 
   a_take_with_credit :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_take_i |-> credit_i != '0)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
+      rd_take_i |-> credit_i != '0)
   else $error("dma lane: read requested without a credit");
 
   a_rsp_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_push_i |-> rsp_push_ready_i)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
+      rsp_push_i |-> rsp_push_ready_i)
   else $error("dma lane: read response into a full response FIFO");
 `endif
 

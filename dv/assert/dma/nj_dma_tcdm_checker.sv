@@ -19,6 +19,21 @@ module nj_dma_tcdm_checker #(
     input logic [Lanes-1:0]                        lane_wr_end_i
 );
 
+  // Reset seen: the properties hold once the checker has seen its reset asserted. A reset
+  // net that starts low has no falling edge, so the flops it resets (and this checker's
+  // own state) keep random initial values up to the first clock edge, where a reset net
+  // driven by a synchronizer flop may still show its random initial high value. A reset
+  // never seen asserted while its clock runs fails the rst_seen assertion (never disabled).
+  logic rst_seen_q;
+  initial rst_seen_q = 1'b0;
+  always @(posedge clk_i or negedge rst_ni) begin : proc_rst_seen
+    if (!rst_ni) rst_seen_q <= 1'b1;
+  end
+  a_rst_seen :
+  assert property (@(posedge clk_i) disable iff (1'b0)
+      rst_ni && !rst_seen_q |=> !rst_ni || rst_seen_q)
+  else $error("nj_dma_tcdm_checker: rst_ni high at two clock edges and never asserted");
+
   logic [Lanes-1:0] end_avail;
 
   always_comb begin : proc_end_avail
@@ -28,15 +43,17 @@ module nj_dma_tcdm_checker #(
   end
 
   a_src_valid_reg :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) src_valid_i == &lane_rsp_valid_i)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
+      src_valid_i == &lane_rsp_valid_i)
   else $error("dma tcdm: source valid register differs from the lanes' response valids");
 
   a_dst_ready_reg :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) dst_ready_i == &lane_wr_ready_i)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
+      dst_ready_i == &lane_wr_ready_i)
   else $error("dma tcdm: destination ready register differs from the lanes' write readies");
 
   a_xfer_done_reg :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) xfer_done_i == &end_avail)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q) xfer_done_i == &end_avail)
   else $error("dma tcdm: done register differs from the lanes' end tokens");
 
 endmodule

@@ -32,6 +32,21 @@ module nj_l0_checker
     input nj_line_addr_t [Lines-1:0]            entry_line
 );
 
+  // Reset seen: the properties hold once the checker has seen its reset asserted. A reset
+  // net that starts low has no falling edge, so the flops it resets (and this checker's
+  // own state) keep random initial values up to the first clock edge, where a reset net
+  // driven by a synchronizer flop may still show its random initial high value. A reset
+  // never seen asserted while its clock runs fails the rst_seen assertion (never disabled).
+  logic rst_seen_q;
+  initial rst_seen_q = 1'b0;
+  always @(posedge clk_i or negedge rst_ni) begin : proc_rst_seen
+    if (!rst_ni) rst_seen_q <= 1'b1;
+  end
+  a_rst_seen :
+  assert property (@(posedge clk_i) disable iff (1'b0)
+      rst_ni && !rst_seen_q |=> !rst_ni || rst_seen_q)
+  else $error("nj_l0_checker: rst_ni high at two clock edges and never asserted");
+
   localparam logic [1:0] StateInvalid = 2'd0;
   localparam logic [1:0] StateValid = 2'd3;
 
@@ -66,7 +81,7 @@ module nj_l0_checker
 
   default clocking cb @(posedge clk_i);
   endclocking
-  default disable iff (!rst_ni); a_req_hold :
+  default disable iff (!rst_ni || !rst_seen_q); a_req_hold :
   assert property (l1_req_valid_o && !l1_req_ready_i |=> l1_req_valid_o);
   a_req_stable :
   assert property (l1_req_valid_o && !l1_req_ready_i |=> $stable(l1_req_o));

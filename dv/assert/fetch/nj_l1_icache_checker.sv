@@ -41,11 +41,26 @@ module nj_l1_icache_checker
     input logic       [         1:0] flush_state
 );
 
+  // Reset seen: the properties hold once the checker has seen its reset asserted. A reset
+  // net that starts low has no falling edge, so the flops it resets (and this checker's
+  // own state) keep random initial values up to the first clock edge, where a reset net
+  // driven by a synchronizer flop may still show its random initial high value. A reset
+  // never seen asserted while its clock runs fails the rst_seen assertion (never disabled).
+  logic rst_seen_q;
+  initial rst_seen_q = 1'b0;
+  always @(posedge clk_i or negedge rst_ni) begin : proc_rst_seen
+    if (!rst_ni) rst_seen_q <= 1'b1;
+  end
+  a_rst_seen :
+  assert property (@(posedge clk_i) disable iff (1'b0)
+      rst_ni && !rst_seen_q |=> !rst_ni || rst_seen_q)
+  else $error("nj_l1_icache_checker: rst_ni high at two clock edges and never asserted");
+
   localparam logic [1:0] FlushClear = 2'd2;
 
   default clocking cb @(posedge clk_i);
   endclocking
-  default disable iff (!rst_ni);
+  default disable iff (!rst_ni || !rst_seen_q);
 
   for (genvar p = 0; p < NumPorts; p++) begin : gen_port
     a_req_hold :
@@ -100,14 +115,15 @@ module nj_l1_icache_checker
   bit outstanding[NumPorts][nj_line_addr_t];
   int unsigned bursts;
 
-  // Sampled at the clock like the concurrent assertions; cleared while in reset.
+  // Sampled at the clock like the concurrent assertions; cleared while in reset, checked once
+  // the reset has been seen.
   always @(posedge clk_i) begin : proc_scoreboard
     if (!rst_ni) begin
       for (int unsigned p = 0; p < NumPorts; p++) begin
         outstanding[p].delete();
       end
       bursts = 0;
-    end else begin
+    end else if (rst_seen_q) begin
       for (int unsigned p = 0; p < NumPorts; p++) begin
         if (l0_rsp_o[p].valid) begin
           a_rsp_outstanding :

@@ -79,9 +79,24 @@ module nj_fpss_checker #(
 
   import nj_fpss_pkg::*;
 
+  // Reset seen: the properties hold once the checker has seen its reset asserted. A reset
+  // net that starts low has no falling edge, so the flops it resets (and this checker's
+  // own state) keep random initial values up to the first clock edge, where a reset net
+  // driven by a synchronizer flop may still show its random initial high value. A reset
+  // never seen asserted while its clock runs fails the rst_seen assertion (never disabled).
+  logic rst_seen_q;
+  initial rst_seen_q = 1'b0;
+  always @(posedge clk_i or negedge rst_ni) begin : proc_rst_seen
+    if (!rst_ni) rst_seen_q <= 1'b1;
+  end
+  a_rst_seen :
+  assert property (@(posedge clk_i) disable iff (1'b0)
+      rst_ni && !rst_seen_q |=> !rst_ni || rst_seen_q)
+  else $error("nj_fpss_checker: rst_ni high at two clock edges and never asserted");
+
   default clocking cb @(posedge clk_i);
   endclocking
-  default disable iff (!rst_ni);
+  default disable iff (!rst_ni || !rst_seen_q);
 
   // Model of the core's credits.
   int core_credits;

@@ -36,6 +36,21 @@ module nj_fpu_checker #(
     input logic                 [CountBits-1:0] credit_used_q
 );
 
+  // Reset seen: the properties hold once the checker has seen its reset asserted. A reset
+  // net that starts low has no falling edge, so the flops it resets (and this checker's
+  // own state) keep random initial values up to the first clock edge, where a reset net
+  // driven by a synchronizer flop may still show its random initial high value. A reset
+  // never seen asserted while its clock runs fails the rst_seen assertion (never disabled).
+  logic rst_seen_q;
+  initial rst_seen_q = 1'b0;
+  always @(posedge clk_i or negedge rst_ni) begin : proc_rst_seen
+    if (!rst_ni) rst_seen_q <= 1'b1;
+  end
+  a_rst_seen :
+  assert property (@(posedge clk_i) disable iff (1'b0)
+      rst_ni && !rst_seen_q |=> !rst_ni || rst_seen_q)
+  else $error("nj_fpu_checker: rst_ni high at two clock edges and never asserted");
+
   localparam int unsigned NumTags = 1 << nj_fp_pkg::FpuTagWidth;
   localparam int unsigned WaitBits = $clog2(MaxWait + 1);
   localparam logic [WaitBits-1:0] WaitLimit = WaitBits'(MaxWait);
@@ -71,7 +86,7 @@ module nj_fpu_checker #(
 
   // Handshakes.
   a_in_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
       in_valid_i && !in_ready_o |=> in_valid_i && $stable(
       in_req
   ))
@@ -86,11 +101,12 @@ module nj_fpu_checker #(
     end
   end
   a_strm_push :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) out_strm_push_o == strm_push_exp)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
+      out_strm_push_o == strm_push_exp)
   else $error("nj_fpu: stream push strobes differ from the output tag");
 
   a_out_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
       out_valid_o && !out_ready_i |=> out_valid_o && $stable(
       out_rsp_o
   ))
@@ -98,40 +114,43 @@ module nj_fpu_checker #(
 
   // Output queue and write slot.
   a_queue_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) queue_push |-> queue_push_ready)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
+      queue_push |-> queue_push_ready)
   else $error("nj_fpu: push into a full output queue");
 
   a_one_writer :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(pipe_push && div_push))
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q) !(pipe_push && div_push))
   else $error("nj_fpu: divider and pipeline write the queue in the same cycle");
 
   a_slot_onehot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q) $onehot0(
       {fma_valid_s3, noncomp_valid_s3, conv_valid_s3}
   ) && (pipe_push == (fma_valid_s3 || noncomp_valid_s3 || conv_valid_s3)))
   else $error("nj_fpu: pipelined unit results collide or miss their slot");
 
   a_credit_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) credit_used_q <= CreditLimit)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
+      credit_used_q <= CreditLimit)
   else $error("nj_fpu: more credits used than output queue entries");
 
   // Tags and results.
   a_tag_unique :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
       accept |-> !in_flight_q[in_req.tag] || (retire && (out_rsp_o.tag == in_req.tag)))
   else $error("nj_fpu: tag %0d accepted while in flight", in_req.tag);
 
   a_result_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
       out_valid_o |-> in_flight_q[out_rsp_o.tag])
   else $error("nj_fpu: result with tag %0d of no operation in flight", out_rsp_o.tag);
 
   a_busy :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) busy_o == (in_flight_q != '0))
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
+      busy_o == (in_flight_q != '0))
   else $error("nj_fpu: busy_o disagrees with the operations in flight");
 
   a_progress :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) wait_count_q < WaitLimit)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q) wait_count_q < WaitLimit)
   else $error("nj_fpu: no result for %0d cycles of out_ready_i", MaxWait);
 
 endmodule

@@ -13,18 +13,35 @@ module nj_power_axi_mon_checker #(
     input logic                rlast_fire_i
 );
 
+  // Reset seen: the properties hold once the checker has seen its reset asserted. A reset
+  // net that starts low has no falling edge, so the flops it resets (and this checker's
+  // own state) keep random initial values up to the first clock edge, where a reset net
+  // driven by a synchronizer flop may still show its random initial high value. A reset
+  // never seen asserted while its clock runs fails the rst_seen assertion (never disabled).
+  logic rst_seen_q;
+  initial rst_seen_q = 1'b0;
+  always @(posedge clk_i or negedge rst_ni) begin : proc_rst_seen
+    if (!rst_ni) rst_seen_q <= 1'b1;
+  end
+  a_rst_seen :
+  assert property (@(posedge clk_i) disable iff (1'b0)
+      rst_ni && !rst_seen_q |=> !rst_ni || rst_seen_q)
+  else $error("nj_power_axi_mon_checker: rst_ni high at two clock edges and never asserted");
+
   a_wr_underflow :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) b_fire_i && !aw_fire_i |-> wr_cnt_i != '0)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
+      b_fire_i && !aw_fire_i |-> wr_cnt_i != '0)
   else $error("power AXI monitor: B without an outstanding write");
   a_rd_underflow :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
     rlast_fire_i && !ar_fire_i |-> rd_cnt_i != '0)
   else $error("power AXI monitor: last R without an outstanding read");
   a_wr_overflow :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) aw_fire_i && !b_fire_i |-> wr_cnt_i != '1)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
+      aw_fire_i && !b_fire_i |-> wr_cnt_i != '1)
   else $error("power AXI monitor: write counter overflow");
   a_rd_overflow :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
     ar_fire_i && !rlast_fire_i |-> rd_cnt_i != '1)
   else $error("power AXI monitor: read counter overflow");
 

@@ -31,6 +31,21 @@ module nj_power_checker #(
     input nj_pkg::nj_axi_req_t [NumAxiMon-1:0] axi_req_i
 );
 
+  // Reset seen: the properties hold once the checker has seen its reset asserted. A reset
+  // net that starts low has no falling edge, so the flops it resets (and this checker's
+  // own state) keep random initial values up to the first clock edge, where a reset net
+  // driven by a synchronizer flop may still show its random initial high value. A reset
+  // never seen asserted while its clock runs fails the rst_seen assertion (never disabled).
+  logic rst_seen_q;
+  initial rst_seen_q = 1'b0;
+  always @(posedge clk_i or negedge rst_ni) begin : proc_rst_seen
+    if (!rst_ni) rst_seen_q <= 1'b1;
+  end
+  a_rst_seen :
+  assert property (@(posedge clk_i) disable iff (1'b0)
+      rst_ni && !rst_seen_q |=> !rst_ni || rst_seen_q)
+  else $error("nj_power_checker: rst_ni high at two clock edges and never asserted");
+
   logic [NumAxiMon-1:0] axi_ax_valid;
 
   always_comb begin : proc_ax_valid
@@ -47,15 +62,15 @@ module nj_power_checker #(
   localparam logic [2:0] StContinue = 3'd5;
 
   a_accept_deny_exclusive :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(!qacceptn_i && qdeny_i))
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q) !(!qacceptn_i && qdeny_i))
   else $error("power: QACCEPTn and QDENY asserted together");
 
   a_state_legal :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) state_i <= StContinue)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q) state_i <= StContinue)
   else $error("power: illegal Q-channel state");
 
   a_accept_from_request :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $fell(
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q) $fell(
       qacceptn_i
   ) |-> ($past(
       state_i
@@ -65,7 +80,7 @@ module nj_power_checker #(
   else $error("power: QACCEPTn fell outside REQUEST");
 
   a_accept_rise_from_exit :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q) $rose(
       qacceptn_i
   ) |-> ($past(
       state_i
@@ -75,7 +90,7 @@ module nj_power_checker #(
   else $error("power: QACCEPTn rose outside EXIT");
 
   a_deny_from_request :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q) $rose(
       qdeny_i
   ) |-> ($past(
       state_i
@@ -85,7 +100,7 @@ module nj_power_checker #(
   else $error("power: QDENY rose outside REQUEST");
 
   a_deny_fall_on_qreqn :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $fell(
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q) $fell(
       qdeny_i
   ) |-> $past(
       qreqn_sync_i
@@ -95,16 +110,19 @@ module nj_power_checker #(
   else $error("power: QDENY fell while QREQn was low");
 
   a_deny_event :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) evt_deny_i == $rose(qdeny_i))
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q) evt_deny_i == $rose(
+      qdeny_i
+  ))
   else $error("power: denial event without a denial, or a denial without an event");
 
   a_stop_states :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
     stop_i == ((state_i == StRequest) || (state_i == StStopped)))
   else $error("power: stops do not match the state");
 
   a_stopped_quiet :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (state_i == StStopped) && ($past(
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
+      (state_i == StStopped) && ($past(
       state_i
   ) == StRequest) |-> $past(
       quiet_i
@@ -114,7 +132,8 @@ module nj_power_checker #(
   // A transaction that reached a watched port by the cycle of the quiet condition has kept
   // it false; one that first appears later would show here.
   a_stopped_ports_idle :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (state_i == StStopped) && ($past(
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
+      (state_i == StStopped) && ($past(
       state_i
   ) == StRequest) |-> &axi_idle_i)
   else
@@ -127,7 +146,7 @@ module nj_power_checker #(
   // start a transaction on a watched port: with every hart quiet, no AR or AW is presented
   // (a refill started by a sleeping hart's instruction fetch would show here).
   a_stopped_no_request_while_quiet :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (state_i == StStopped) &&
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q) (state_i == StStopped) &&
     (&hart_quiet_i) |-> !(|axi_ax_valid))
   else
     $error(
@@ -135,12 +154,13 @@ module nj_power_checker #(
     );
 
   a_stopped_closed :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (state_i == StStopped) |-> host_closed_i)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
+      (state_i == StStopped) |-> host_closed_i)
   else $error("power: host gate open while stopped");
 
   // Controller side, on the synchronized QREQn (a change reaches it two cycles late).
   a_qreqn_fall_in_run :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $fell(
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q) $fell(
       qreqn_sync_i
   ) |-> qacceptn_i && !qdeny_i && ($past(
       state_i
@@ -148,7 +168,7 @@ module nj_power_checker #(
   else $error("power: QREQn fell outside RUN (Q-channel controller violation)");
 
   a_qreqn_rise_stopped_denied :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q) $rose(
       qreqn_sync_i
   ) |-> ($past(
       state_i
@@ -156,8 +176,8 @@ module nj_power_checker #(
   else $error("power: QREQn rose outside STOPPED or DENIED (Q-channel controller violation)");
 
   c_accept :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) $fell(qacceptn_i));
+  cover property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q) $fell(qacceptn_i));
   c_deny :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) $rose(qdeny_i));
+  cover property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q) $rose(qdeny_i));
 
 endmodule

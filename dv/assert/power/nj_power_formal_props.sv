@@ -20,6 +20,26 @@ module nj_power_formal_props (
     input logic qdeny_i
 );
 
+  // Reset seen: the properties hold once the checker has seen its reset asserted. A reset
+  // net that starts low has no falling edge, so the flops it resets (and this checker's
+  // own state) keep random initial values up to the first clock edge, where a reset net
+  // driven by a synchronizer flop may still show its random initial high value. A reset
+  // never seen asserted while its clock runs fails the rst_seen assertion (never disabled).
+`ifdef FORMAL
+  logic rst_seen_q;
+  assign rst_seen_q = 1'b1;
+`else
+  logic rst_seen_q;
+  initial rst_seen_q = 1'b0;
+  always @(posedge clk_i or negedge rst_ni) begin : proc_rst_seen
+    if (!rst_ni) rst_seen_q <= 1'b1;
+  end
+  a_rst_seen :
+  assert property (@(posedge clk_i) disable iff (1'b0)
+      rst_ni && !rst_seen_q |=> !rst_ni || rst_seen_q)
+  else $error("nj_power_formal_props: rst_ni high at two clock edges and never asserted");
+`endif
+
   typedef logic [2:0] qch_t;
 
   localparam qch_t QRun = 3'b110;
@@ -98,15 +118,15 @@ module nj_power_formal_props (
   end
 `else
   a_ctl_legal :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) qch_valid_q |-> ctl_legal)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q) qch_valid_q |-> ctl_legal)
   else $error("Q-channel: QREQn changed outside RUN, STOPPED and DENIED (%b -> %b)", qch_q, qch);
 
   a_state_legal :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) state_legal)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q) state_legal)
   else $error("Q-channel: illegal state QREQn/QACCEPTn/QDENY %b", qch);
 
   a_edge_legal :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) qch_valid_q |-> edge_legal)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q) qch_valid_q |-> edge_legal)
   else $error("Q-channel: illegal transition %b -> %b", qch_q, qch);
 `endif
 

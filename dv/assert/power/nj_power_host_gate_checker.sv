@@ -14,30 +14,49 @@ module nj_power_host_gate_checker (
     input nj_pkg::nj_axi_req_t up_req_i
 );
 
+  // Reset seen: the properties hold once the checker has seen its reset asserted. A reset
+  // net that starts low has no falling edge, so the flops it resets (and this checker's
+  // own state) keep random initial values up to the first clock edge, where a reset net
+  // driven by a synchronizer flop may still show its random initial high value. A reset
+  // never seen asserted while its clock runs fails the rst_seen assertion (never disabled).
+  logic rst_seen_q;
+  initial rst_seen_q = 1'b0;
+  always @(posedge clk_i or negedge rst_ni) begin : proc_rst_seen
+    if (!rst_ni) rst_seen_q <= 1'b1;
+  end
+  a_rst_seen :
+  assert property (@(posedge clk_i) disable iff (1'b0)
+      rst_ni && !rst_seen_q |=> !rst_ni || rst_seen_q)
+  else $error("nj_power_host_gate_checker: rst_ni high at two clock edges and never asserted");
+
   a_aw_closed :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) aw_block_i |-> !dn_req_i.aw_valid)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
+      aw_block_i |-> !dn_req_i.aw_valid)
   else $error("power host gate: AW passed a closed gate");
   a_ar_closed :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ar_block_i |-> !dn_req_i.ar_valid)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
+      ar_block_i |-> !dn_req_i.ar_valid)
   else $error("power host gate: AR passed a closed gate");
   a_aw_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
     dn_req_i.aw_valid && !dn_rsp_i.aw_ready |=> dn_req_i.aw_valid)
   else $error("power host gate: AW valid withdrawn");
   a_ar_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
     dn_req_i.ar_valid && !dn_rsp_i.ar_ready |=> dn_req_i.ar_valid)
   else $error("power host gate: AR valid withdrawn");
   a_open_without_stop :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$past(
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q) !$past(
       stop_i
   ) |-> !aw_block_i && !ar_block_i)
   else $error("power host gate: closed without a stop");
   a_w_passes :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) dn_req_i.w_valid == up_req_i.w_valid)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
+      dn_req_i.w_valid == up_req_i.w_valid)
   else $error("power host gate: W held");
 
   c_held :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) aw_block_i && up_req_i.aw_valid);
+  cover property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
+      aw_block_i && up_req_i.aw_valid);
 
 endmodule

@@ -72,6 +72,26 @@ module nj_stream_formal_props #(
     input logic [IdxCrWidth-1:0] idx_used_i
 );
 
+  // Reset seen: the properties hold once the checker has seen its reset asserted. A reset
+  // net that starts low has no falling edge, so the flops it resets (and this checker's
+  // own state) keep random initial values up to the first clock edge, where a reset net
+  // driven by a synchronizer flop may still show its random initial high value. A reset
+  // never seen asserted while its clock runs fails the rst_seen assertion (never disabled).
+`ifdef FORMAL
+  logic rst_seen_q;
+  assign rst_seen_q = 1'b1;
+`else
+  logic rst_seen_q;
+  initial rst_seen_q = 1'b0;
+  always @(posedge clk_i or negedge rst_ni) begin : proc_rst_seen
+    if (!rst_ni) rst_seen_q <= 1'b1;
+  end
+  a_rst_seen :
+  assert property (@(posedge clk_i) disable iff (1'b0)
+      rst_ni && !rst_seen_q |=> !rst_ni || rst_seen_q)
+  else $error("nj_stream_formal_props: rst_ni high at two clock edges and never asserted");
+`endif
+
   typedef logic [RdCrWidth+1:0] rd_sum_t;
   typedef logic [IdxCrWidth+1:0] idx_sum_t;
 
@@ -141,62 +161,69 @@ module nj_stream_formal_props #(
   end
 `else
   a_pop_legal :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pop_legal)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q) pop_legal)
   else $error("stream: rd_pop_i without rd_valid_o");
 
   a_reserve_legal :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) reserve_legal)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q) reserve_legal)
   else $error("stream: wr_reserve_i without wr_ready_o");
 
   a_push_legal :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) push_legal)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q) push_legal)
   else $error("stream: wr_push_i without a reserved slot");
 
   a_dir_legal :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) dir_legal)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q) dir_legal)
   else $error("stream: write slot reserved while a read job has elements left");
 
   a_gnt_legal :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) gnt_legal && lend_gnt_legal)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
+      gnt_legal && lend_gnt_legal)
   else $error("stream: grant without a request");
 
   a_rd_credit_claimed :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_sum_t'(rd_used_i) == rd_claimed)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
+      rd_sum_t'(rd_used_i) == rd_claimed)
   else $error("stream: %0d read credits in use, %0d claimed", rd_used_i, rd_claimed);
 
   a_rd_credit_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_used_i <= RdCrWidth'(RdCredits))
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
+      rd_used_i <= RdCrWidth'(RdCredits))
   else $error("stream: %0d read credits in use", rd_used_i);
 
   a_rd_credit_no_underflow :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
     rd_sum_t'(rd_used_i) + rd_sum_t'(rd_take_i) >=
     rd_sum_t'(rd_give_i) + rd_sum_t'(rd_give_many_i))
   else $error("stream: read credits returned below zero");
 
   a_credits_free_entries :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_live + rd_held <= rd_sum_t'(RdCredits))
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
+      rd_live + rd_held <= rd_sum_t'(RdCredits))
   else $error("stream: %0d reads in flight with %0d held", rd_live, rd_held);
 
   a_write_mode_no_reads :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) mode_wr_i |-> rd_live == '0)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
+      mode_wr_i |-> rd_live == '0)
   else $error("stream: reads in flight in write mode");
 
   a_rsp_has_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_take_i |-> !inreg_keep_i)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
+      rsp_take_i |-> !inreg_keep_i)
   else $error("stream: response into an input register that keeps read data");
 
   a_fifo_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
     fifo_push_i |-> (fifo_count_i < CntWidth'(StoreDepth)) || fifo_pop_i)
   else $error("stream: push into a full FIFO");
 
   a_idx_credit_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) idx_used_i <= IdxCrWidth'(IdxWords))
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
+      idx_used_i <= IdxCrWidth'(IdxWords))
   else $error("stream: %0d index credits in use", idx_used_i);
 
   a_idx_credit_no_underflow :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
     idx_sum_t'(idx_used_i) + idx_sum_t'(idx_take_i) >=
     idx_sum_t'(idx_give_i) + idx_sum_t'(idx_give_many_i))
   else $error("stream: index credits returned below zero");

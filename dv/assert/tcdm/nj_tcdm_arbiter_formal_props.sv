@@ -33,6 +33,26 @@ module nj_tcdm_arbiter_formal_props #(
     input logic [IdxWidth-1:0] track_idx_i
 );
 
+  // Reset seen: the properties hold once the checker has seen its reset asserted. A reset
+  // net that starts low has no falling edge, so the flops it resets (and this checker's
+  // own state) keep random initial values up to the first clock edge, where a reset net
+  // driven by a synchronizer flop may still show its random initial high value. A reset
+  // never seen asserted while its clock runs fails the rst_seen assertion (never disabled).
+`ifdef FORMAL
+  logic rst_seen_q;
+  assign rst_seen_q = 1'b1;
+`else
+  logic rst_seen_q;
+  initial rst_seen_q = 1'b0;
+  always @(posedge clk_i or negedge rst_ni) begin : proc_rst_seen
+    if (!rst_ni) rst_seen_q <= 1'b1;
+  end
+  a_rst_seen :
+  assert property (@(posedge clk_i) disable iff (1'b0)
+      rst_ni && !rst_seen_q |=> !rst_ni || rst_seen_q)
+  else $error("nj_tcdm_arbiter_formal_props: rst_ni high at two clock edges and never asserted");
+`endif
+
   typedef logic [PassWidth:0] dist_t;
 
   logic  [   NumReq-1:0] old_q;
@@ -113,42 +133,45 @@ module nj_tcdm_arbiter_formal_props #(
   end
 `else
   a_gnt_onehot0 :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(gnt_i))
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q) $onehot0(gnt_i))
   else $error("tcdm arbiter: grant not one-hot");
 
   a_gnt_requested :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (gnt_i & ~req_i) == '0)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q) (gnt_i & ~req_i) == '0)
   else $error("tcdm arbiter: grant without a request");
 
   a_gnt_valid :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) gnt_valid_i == !none_req)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q) gnt_valid_i == !none_req)
   else $error("tcdm arbiter: gnt_valid differs from any request");
 
   a_gnt_idx :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
     !none_req |-> gnt_i == (NumReq'(1) << gnt_idx_i))
   else $error("tcdm arbiter: grant index does not match the grant");
 
   a_aged_first :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (aged != '0) |-> (gnt_i & aged) != '0)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
+      (aged != '0) |-> (gnt_i & aged) != '0)
   else $error("tcdm arbiter: an aged request waits while a younger one is granted");
 
   a_mask_contiguous :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ((prio_mask_i << 1) & ~prio_mask_i) == '0)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
+      ((prio_mask_i << 1) & ~prio_mask_i) == '0)
   else $error("tcdm arbiter: priority mask is not the set above one index");
 
   for (genvar k = 0; k < NumTrack; k++) begin : gen_aged_sva
     a_aged_bound :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) passed_q[k] < PassWidth'(NumReq))
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
+        passed_q[k] < PassWidth'(NumReq))
     else $error("tcdm arbiter: aged request %0d passed over %0d times", k, passed_q[k]);
 
     a_aged_last :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
       t_aged[k] && (passed_q[k] == PassWidth'(NumReq - 1)) |-> t_gnt[k])
     else $error("tcdm arbiter: aged request %0d not granted after NumReq - 1 others", k);
 
     a_aged_ahead :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
       dist_t'(passed_q[k]) + t_ahead[k] < dist_t'(NumReq))
     else $error("tcdm arbiter: request %0d has more than NumReq - 1 grants before it", k);
   end

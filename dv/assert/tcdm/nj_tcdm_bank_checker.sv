@@ -32,6 +32,21 @@ module nj_tcdm_bank_checker #(
     input logic                      master_write
 );
 
+  // Reset seen: the properties hold once the checker has seen its reset asserted. A reset
+  // net that starts low has no falling edge, so the flops it resets (and this checker's
+  // own state) keep random initial values up to the first clock edge, where a reset net
+  // driven by a synchronizer flop may still show its random initial high value. A reset
+  // never seen asserted while its clock runs fails the rst_seen assertion (never disabled).
+  logic rst_seen_q;
+  initial rst_seen_q = 1'b0;
+  always @(posedge clk_i or negedge rst_ni) begin : proc_rst_seen
+    if (!rst_ni) rst_seen_q <= 1'b1;
+  end
+  a_rst_seen :
+  assert property (@(posedge clk_i) disable iff (1'b0)
+      rst_ni && !rst_seen_q |=> !rst_ni || rst_seen_q)
+  else $error("nj_tcdm_bank_checker: rst_ni high at two clock edges and never asserted");
+
   logic [1:0] claim_wait_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : proc_claim_wait
@@ -44,42 +59,49 @@ module nj_tcdm_bank_checker #(
     end
   end
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
       scrub_issue |-> !req_valid_i && !merge_busy && !init_i && !mbist_en_i)
   else $error("TCDM bank: scrub work issued into a granted, held or initializing bank");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (init_i || mbist_en_i) |-> !req_valid_i)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
+      (init_i || mbist_en_i) |-> !req_valid_i)
   else $error("TCDM bank: request during initialization or MBIST");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) claim_wait_q <= 2'd2)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q) claim_wait_q <= 2'd2)
   else $error("TCDM bank: claimed scrub work did not issue within two cycles");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) repair_o |-> write_s3_q)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q) repair_o |-> write_s3_q)
   else $error("TCDM bank: repair without an s3 write");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) inj_used_o |-> inj_en_i && master_write)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
+      inj_used_o |-> inj_en_i && master_write)
   else $error("TCDM bank: injection taken without enable or master write");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) req_valid_i |-> !busy_o)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q) req_valid_i |-> !busy_o)
   else $error("TCDM bank: request accepted while held");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
       valid_s1_q && merge_s1_q |-> busy_o && !req_valid_i ##1 busy_o && !req_valid_i)
   else $error("TCDM bank: merge not held for two cycles");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(valid_s1_q && write_s3_q))
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
+      !(valid_s1_q && write_s3_q))
   else $error("TCDM bank: s3 write collides with an s1 access");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) req_valid_i |-> ##2 rsp_valid_i)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
+      req_valid_i |-> ##2 rsp_valid_i)
   else $error("TCDM bank: no response two cycles after the request");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_valid_i |-> $past(req_valid_i, 2))
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q) rsp_valid_i |-> $past(
+      req_valid_i, 2
+  ))
   else $error("TCDM bank: response without a request");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(res_hart_s1))
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q) $onehot0(res_hart_s1))
   else $error("TCDM bank: reservation hart select not one-hot");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(ecc_corr_o && ecc_uncorr_o))
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
+      !(ecc_corr_o && ecc_uncorr_o))
   else $error("TCDM bank: corrected and uncorrectable events together");
 
 endmodule

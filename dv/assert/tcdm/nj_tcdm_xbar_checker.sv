@@ -27,6 +27,21 @@ module nj_tcdm_xbar_checker #(
     input logic [NumPorts-1:0][NumBanks-1:0]     port_rsp_sel
 );
 
+  // Reset seen: the properties hold once the checker has seen its reset asserted. A reset
+  // net that starts low has no falling edge, so the flops it resets (and this checker's
+  // own state) keep random initial values up to the first clock edge, where a reset net
+  // driven by a synchronizer flop may still show its random initial high value. A reset
+  // never seen asserted while its clock runs fails the rst_seen assertion (never disabled).
+  logic rst_seen_q;
+  initial rst_seen_q = 1'b0;
+  always @(posedge clk_i or negedge rst_ni) begin : proc_rst_seen
+    if (!rst_ni) rst_seen_q <= 1'b1;
+  end
+  a_rst_seen :
+  assert property (@(posedge clk_i) disable iff (1'b0)
+      rst_ni && !rst_seen_q |=> !rst_ni || rst_seen_q)
+  else $error("nj_tcdm_xbar_checker: rst_ni high at two clock edges and never asserted");
+
   localparam int unsigned ScrubSlack = 6;
   localparam int unsigned WaitBound = AgeThreshold + 2 + 3 * (NumPorts - 1) + ScrubSlack;
   localparam int unsigned WaitWidth = $clog2(WaitBound + 2);
@@ -49,49 +64,57 @@ module nj_tcdm_xbar_checker #(
       end
     end
 
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
         port_req_valid_i[p] && !port_gnt_o[p] |=>
         port_req_valid_i[p] && $stable(
         port_req_i[p]
     ))
     else $error("TCDM port %0d: request changed or dropped before its grant", p);
 
-    assert property (@(posedge clk_i) disable iff (!rst_ni) port_gnt_o[p] |-> port_req_valid_i[p])
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
+        port_gnt_o[p] |-> port_req_valid_i[p])
     else $error("TCDM port %0d: grant without a request", p);
 
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
         port_gnt_o[p] |-> ##2 port_rsp_o[p].valid)
     else $error("TCDM port %0d: no response two cycles after the grant", p);
 
-    assert property (@(posedge clk_i) disable iff (!rst_ni) port_rsp_o[p].valid |-> $past(
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
+        port_rsp_o[p].valid |-> $past(
         port_gnt_o[p], 2
     ))
     else $error("TCDM port %0d: response without a grant two cycles before", p);
 
-    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(gnt_banks))
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q) $onehot0(gnt_banks))
     else $error("TCDM port %0d: granted by more than one bank", p);
 
-    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(port_rsp_sel[p]))
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q) $onehot0(
+        port_rsp_sel[p]
+    ))
     else $error("TCDM port %0d: response select not one-hot", p);
 
-    assert property (@(posedge clk_i) disable iff (!rst_ni) wait_q <= WaitWidth'(WaitBound))
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
+        wait_q <= WaitWidth'(WaitBound))
     else $error("TCDM port %0d: request waited past the arbitration bound", p);
   end
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) hold_i |-> (port_gnt_o == '0))
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
+      hold_i |-> (port_gnt_o == '0))
   else $error("TCDM crossbar: grant while held (initialization or MBIST)");
 
   for (genvar b = 0; b < NumBanks; b++) begin : gen_bank
-    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(bank_gnt[b]))
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q) $onehot0(bank_gnt[b]))
     else $error("TCDM bank %0d: more than one grant in a cycle", b);
 
-    assert property (@(posedge clk_i) disable iff (!rst_ni) bank_req_valid_o[b] == (|bank_gnt[b]))
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
+        bank_req_valid_o[b] == (|bank_gnt[b]))
     else $error("TCDM bank %0d: request valid differs from its grants", b);
 
-    assert property (@(posedge clk_i) disable iff (!rst_ni) bank_busy_i[b] |-> !bank_req_valid_o[b])
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
+        bank_busy_i[b] |-> !bank_req_valid_o[b])
     else $error("TCDM bank %0d: grant while the bank is held", b);
 
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
         bank_rsp_i[b].valid == bank_valid_s2_q[b])
     else $error("TCDM bank %0d: bank response out of step with the crossbar", b);
   end
