@@ -239,11 +239,6 @@ Verification not yet complete
   modelled: the one-entry repair queue dropping rows and two banks reporting in the same
   cycle (``overflow``); the ``nj_memerr`` log read by a hart takes the design's value while
   the design's log lags the model's (it must be a state the model's log went through).
-* ``frep_sync_stall`` (seed 36) and ``frep_abort_stream`` (seed 46) at sensor_node failed
-  with earlier RTL because the AXI checker on the external bridge fired at the first clock
-  edge (reset-time random state); both pass with this release's RTL and are no longer
-  expected failures, but the checker's behaviour before the first reset edge was not
-  root-caused.
 * Test code: runs of six or more repeated lines remain between the host programs of the
   top-level tests (the quiesce, boot and wait sequences of ``qch_*``, ``power_quiesce``,
   ``wake_latency``, ``host_valid_gap``, ``core_sb_full``, ``dma_irq_host``) and between the
