@@ -85,7 +85,10 @@ The simulator applies an asynchronous reset only on an edge of the reset or of t
 cluster's reset synchronizers start from random state, so their outputs may be low at time 0
 and never fall; flops behind a closed clock gate (parked cores) would then keep random state
 through reset. The core complex therefore opens every clock gate while its reset is
-asserted, so those flops see clock edges during reset, as the ungated ones do. The bench
+asserted, so those flops see clock edges during reset, as the ungated ones do. Every bound
+checker enables its properties only after it has seen its reset asserted (one flag per reset
+domain, a constant under ``FORMAL``); ``a_rst_seen`` fails if a reset is high at two clock
+edges without having been seen low, so no checker stays silently off. The bench
 holds ``test_mode_i`` low throughout, as an SoC does; ``mbist_en_i`` is held inactive and the
 DMI inputs are driven by the DMI agent (idle unless a host program calls it). QREQn is
 driven by the Q-channel agent (``nj_qch_agent``) when the host program calls
