@@ -124,7 +124,11 @@ POSIX thread and time advances only on the SystemVerilog side:
    it with ``nj_host_complete`` (read data and response). A write is reported to the model
    at its W handshake, so the model sees a wake before the design's hart commits anything.
 3. The completion wakes the host thread, which continues to its next access. Only one access
-   is in flight; the driver's ordering is therefore the AXI ordering.
+   is in flight; the driver's ordering is therefore the AXI ordering. ``nj_host_complete``
+   (and ``nj_host_start`` for the first access) returns only once the host thread has posted
+   its next request or returned, so the host program never runs beside the simulation: the
+   next request is found at the first poll after the completion, whatever the operating
+   system's thread scheduling, and a run repeats exactly for a build and seed.
 4. When ``nj_host_main`` returns, its return code and any ``nj_tb_fail`` reason are posted
    as a final request; the environment then runs its end-of-test checks and ends with
    ``TEST PASSED`` or ``TEST FAILED: <reason>``.

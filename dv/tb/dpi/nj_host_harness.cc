@@ -5,11 +5,19 @@
 // variable; the poller (the SystemVerilog host agent, every SoC clock cycle) takes it, runs
 // the AXI transaction and completes it, which wakes the thread. Simulation time advances
 // only on the poller's side.
+//
+// The two threads hand over strictly: nj_host_start and nj_host_complete return only once
+// the host thread has posted its next request (or returned), so the host program never runs
+// beside the simulation. Its next request is thus found at the first poll after the
+// completion whatever the thread scheduling, and a run is repeatable for a build and seed;
+// the host's model reads (ref_read) and output lines also stay in simulation order.
 #include "nj_host_harness.h"
 
 #include <dlfcn.h>
 #include <pthread.h>
+#include <time.h>
 
+#include <cerrno>
 #include <cstdio>
 #include <cstring>
 #include <string>
@@ -24,6 +32,7 @@ struct Mailbox {
   pthread_cond_t cv_req = PTHREAD_COND_INITIALIZER;
   pthread_cond_t cv_rsp = PTHREAD_COND_INITIALIZER;
   bool req_valid = false;  // posted, not yet taken by the poller
+  bool host_running = false;  // host thread between a completion (or its start) and its post
   bool req_taken = false;  // taken, not yet completed
   bool rsp_valid = false;
   int kind = 0;
@@ -35,6 +44,9 @@ struct Mailbox {
 };
 
 Mailbox g_mb;
+// Wall-clock bound on the host program's computation between two requests; past it the poller
+// runs on (the test fails, and the simulation's watchdog ends a hung host program).
+constexpr int kHostStallS = 300;
 pthread_t g_thread;
 bool g_started = false;
 std::vector<uint8_t> g_image;
@@ -52,6 +64,7 @@ uint64_t host_access(int kind, uint32_t addr, unsigned size, uint64_t wdata, uns
   g_mb.wdata = wdata;
   g_mb.rsp_valid = false;
   g_mb.req_valid = true;
+  g_mb.host_running = false;
   pthread_cond_signal(&g_mb.cv_req);
   while (!g_mb.rsp_valid) pthread_cond_wait(&g_mb.cv_rsp, &g_mb.mu);
   g_mb.rsp_valid = false;
@@ -83,6 +96,23 @@ void fail(const char *reason) {
   pthread_mutex_unlock(&g_mb.mu);
   std::printf("HOST: failure: %s\n", reason);
   std::fflush(stdout);
+}
+
+// With the mutex held: waits until the host thread has posted its next request or returned.
+void wait_for_host() {
+  timespec limit;
+  clock_gettime(CLOCK_REALTIME, &limit);
+  limit.tv_sec += kHostStallS;
+  while (g_mb.host_running && !g_mb.req_valid) {
+    if (pthread_cond_timedwait(&g_mb.cv_req, &g_mb.mu, &limit) == ETIMEDOUT) {
+      if (!g_fail.empty()) g_fail += "; ";
+      g_fail += "the host program made no request within " + std::to_string(kHostStallS) +
+                " s of wall-clock time";
+      std::printf("HOST: failure: no request within %d s of wall-clock time\n", kHostStallS);
+      std::fflush(stdout);
+      g_mb.host_running = false;
+    }
+  }
 }
 
 void *thread_main(void *) {
@@ -135,8 +165,16 @@ int nj_host_start(const char *so_path, const char *image_path, const char *test_
   g_env.ref_read = ref_read;
   g_env.perf = perf;
   g_env.fail = fail;
-  if (pthread_create(&g_thread, nullptr, thread_main, nullptr) != 0) return -1;
+  pthread_mutex_lock(&g_mb.mu);
+  g_mb.host_running = true;
+  if (pthread_create(&g_thread, nullptr, thread_main, nullptr) != 0) {
+    g_mb.host_running = false;
+    pthread_mutex_unlock(&g_mb.mu);
+    return -1;
+  }
   g_started = true;
+  wait_for_host();
+  pthread_mutex_unlock(&g_mb.mu);
   return 0;
 }
 
@@ -174,7 +212,11 @@ void nj_host_complete(uint64_t rdata, int resp) {
   g_mb.rdata = rdata;
   g_mb.resp = static_cast<unsigned>(resp);
   g_mb.rsp_valid = true;
+  // The completion of NJ_HOST_DONE is the host thread's last; any other is followed by a
+  // request, which the poller's next poll must find.
+  g_mb.host_running = g_mb.kind != NJ_HOST_DONE;
   pthread_cond_signal(&g_mb.cv_rsp);
+  wait_for_host();
   pthread_mutex_unlock(&g_mb.mu);
 }
 
