@@ -25,7 +25,7 @@ FMT_FLAGS := --flagfile=lint/verible_format.flags
 export OBJCACHE ?= $(shell command -v ccache 2>/dev/null)
 
 .PHONY: all sim test coverage mutants cover-report lint lint-verilator lint-slang lint-format elab \
-        formal regs synth sta-cluster pnr pnr-table pnr-smoke clean help
+        formal regs synth sta-cluster pnr pnr-table pnr-screen pnr-smoke clean help
 
 all: lint test elab
 
@@ -209,6 +209,25 @@ pnr-table:
 	  echo "$$row" | awk '$$2 == "not-finished" || $$7 < 0 || $$8 < 0 || $$9 < 0 || \
 	    $$10 < 0 || $$11 != 0 || $$12 != 0 {exit 1}' || fail=1; \
 	done; column -t $$t; exit $$fail
+
+# Insertion-delay screen (before a layout; outside CI): the flow's synthesis of partition
+# <p>'s layout configuration, then syn/part/sta.tcl at the slow corner with PNR_INS ps of
+# clock latency on every register's clock pin and ideal ports, which fails every output that
+# leaves through logic after its flop as clock-tree insertion fails it in the layout. Report
+# in $(BUILD)/pnr-screen/<p>/screen.rpt. nj_fpss and nj_dma need their blocks' abstracts.
+PNR_INS ?= 250
+
+pnr-screen:
+	@fail=0; for p in $(PART); do \
+	  w=$(abspath $(BUILD))/pnr-screen/$$p; rm -rf $$w; mkdir -p $$w; \
+	  $(MAKE) --no-print-directory -f $$FLOW_HOME/Makefile \
+	    DESIGN_CONFIG=$(abspath syn/pnr)/$$p/config.mk WORK_HOME=$$w synth > $$w/synth.log 2>&1 \
+	    || { echo "pnr-screen: $$p synthesis FAILED (see $$w/synth.log)"; fail=1; continue; }; \
+	  NJ_TOP=$$p NJ_NETLIST=$$w/results/asap7/$$p/base/1_2_yosys.v NJ_SDC=syn/pnr/$$p/$$p.sdc \
+	    NJ_INS=$(PNR_INS) sta -no_init -exit syn/part/sta.tcl > $$w/screen.rpt 2>&1; \
+	  n=$$(grep -c VIOLATED $$w/screen.rpt); [ "$$n" = 0 ] || fail=1; \
+	  echo "pnr-screen: $$p $$n violating endpoints with $(PNR_INS) ps ($$w/screen.rpt)"; \
+	done; exit $$fail
 
 # Netlist smoke test (after make pnr PART=<p>): the routed netlist of partition <p>
 # replaces its RTL in the unit bench PNR_SMOKE_<p> names, with the platform's standard-cell

@@ -409,6 +409,24 @@ block is a macro of its parent, the block's SDC gives the default budgets at the
 shares with the parent (and its own figures for outputs that are combinational from an
 input), and the parent's layout times those paths again through the block's timing model.
 
+Insertion-delay screen (``make pnr-screen PART=<partition>``, outside CI, a few minutes): the
+layouts showed that after clock-tree synthesis the clock reaches a partition's flops 170 to
+205 ps after the clock root the port budgets refer to, so every output that leaves through
+logic after its flop (a FIFO read mux, an AND over lanes, a valid computed from two
+registers) loses that much of its 500 ps and fails, while inputs gain it. The screen runs the
+flow's synthesis of the partition's layout configuration and times it with
+``syn/part/sta.tcl`` at the slow corner with ``PNR_INS`` (250 ps) of clock latency on every
+register's clock pin and ideal ports; a partition goes to layout only once it shows no
+violating endpoint there. It reproduces the failures of the layouts that failed on their
+outputs (``nj_dma_tcdm`` at 9010e86: 139 endpoints, ``src_data_o`` and ``xfer_done_o``).
+With this release's RTL every partition without a closed layout screens clean (worst
+endpoint): ``nj_core`` +17.3 ps (``tcdm_req_valid_o``), ``nj_ctrl`` +77.0, ``nj_fpu``
++116.1, ``nj_dma_tcdm`` +99.1, ``nj_dma_front`` +50.9, ``nj_dma_cdc_bridge`` +30.1,
+``nj_l1_icache`` +111.3, ``nj_axi_interconnect`` +82.5 ps, and ``nj_fpss`` (synthesized
+with the FPU inside, as its abstract needs the FPU's layout) +6.7 ps. The fixes that got
+them there keep every cycle (the units' chapters): registers loaded with the next value of
+an output, FIFO heads held in registers, ready flops that drive only their port.
+
 Found by these checks (slack before placement, so a layout that starts from it fails):
 
 * ``nj_stream`` (-555 ps): the address generator advances on ``tcdm_gnt_i`` and
