@@ -217,6 +217,8 @@ pnr-table:
 # The netlist comes first on Verilator's command line, so its module is the one elaborated
 # (-Wno-MODDUP keeps the first definition); the bench's checkers bound into that unit are
 # left out (PNR_SMOKE_SKIP_<p>), as they read its RTL internals.
+# PNR_SMOKE_NETLIST=<file> runs the bench on that netlist of <p> instead of the routed one
+# (e.g. the synthesized 1_2_yosys.v of a partition not yet laid out).
 PNR_SMOKE_nj_tcdm_xbar        := tcdm_sensor_node
 PNR_SMOKE_SKIP_nj_tcdm_xbar   := assert/tcdm/assert.f
 PNR_SMOKE_nj_tcdm_bank        := tcdm_ports_sensor_node
@@ -251,13 +253,14 @@ ASAP7_CELLS = $(filter-out %_SEQ_RVT_TT_220101.v, \
 pnr-smoke:
 	@[ -n "$(PNR_SMOKE_$(PART))" ] || { echo "pnr-smoke: no bench for PART=$(PART)"; exit 1; }; \
 	b=dv/unit/$(PNR_SMOKE_$(PART)); w=$(abspath $(BUILD))/pnr-smoke/$(PART); mkdir -p $$w; \
-	n=$$(ls $(abspath $(BUILD))/pnr/$(PART)/results/asap7/*/base/6_final.v 2>/dev/null); \
-	[ -n "$$n" ] || { echo "pnr-smoke: no routed netlist of $(PART) (make pnr PART=$(PART))"; \
+	n=$$(ls $(if $(PNR_SMOKE_NETLIST),$(abspath $(PNR_SMOKE_NETLIST)), \
+	  $(abspath $(BUILD))/pnr/$(PART)/results/asap7/*/base/6_final.v) 2>/dev/null); \
+	[ -n "$$n" ] || { echo "pnr-smoke: no netlist of $(PART) (make pnr PART=$(PART))"; \
 	  exit 1; }; \
 	sed -e '\|$(PNR_SMOKE_SKIP_$(PART))|d' \
 	  -e 's|^\(-[Fv] \)\?\([^-+/][^ ]*\)$$|\1$(CURDIR)/'$$b'/\2|' \
 	  -e 's|^+incdir+\([^/].*\)$$|+incdir+$(CURDIR)/'$$b'/\1|' $$b/bench.f > $$w/bench.f; \
-	echo "pnr-smoke: $(PART) netlist in $$b"; \
+	echo "pnr-smoke: $(PART) netlist $$n in $$b"; \
 	verilator --binary --timing --assert --x-assign unique --x-initial unique -Wno-fatal \
 	  -Wno-lint -Wno-style -Wno-MODDUP -Wno-PINNOTFOUND $$n $(ASAP7_CELLS) \
 	  rtl/tech/asap7_models/*.sv -f $$w/bench.f -Mdir $$w/obj -o Vsmoke -j $(JOBS) \
