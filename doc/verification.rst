@@ -883,6 +883,19 @@ bound into the partition's internals is left out of its file list
 ``bench.f`` are taken relative to the bench folder. Each of these benches is also a unit
 bench of ``make test``, on the RTL and with those checkers.
 
+``PNR_SMOKE_NETLIST=<file>`` runs the same bench on another netlist of the partition in place
+of the routed one, typically the synthesized netlist of a layout's first step or of the
+layout screen (``results/asap7/<partition>/base/1_2_yosys.v`` in its work folder), so the
+synthesis front end's reading of the RTL is checked before a layout exists:
+
+.. code-block:: sh
+
+   make pnr-smoke PART=nj_fpu BUILD=build/x JOBS=2 \
+     PNR_SMOKE_NETLIST=build/x/screen/nj_fpu/results/asap7/nj_fpu/base/1_2_yosys.v
+
+The build and the logs go to the same work folder as for the routed netlist
+(``$(BUILD)/pnr-smoke/<partition>``); the first line of the output names the netlist used.
+
 * ``stream_ports_sensor_node`` (``nj_stream``): the ring bench of ``dv/unit/stream_indirect``
   at sensor_node. Both stream units are the netlist, the port muxes RTL, on the banked TCDM
   model with random grants (50 to 100 %) and error words; the bench pops, reserves and
@@ -935,19 +948,57 @@ time summed over the tests):
   models draw in their own processes, and their random streams differ between the two
   builds (not investigated further; neither run depends on ``+verilator+seed``).
 
-Dry runs on the synthesized netlists of the layout screen (``1_2_yosys.v``, not routed;
-``PNR_SMOKE_<partition>`` given on the command line, not in the Makefile):
-``ctrl_sensor_node`` (built with ``NJ_TB_PORTS_ONLY``, checkers of ``dv/assert/ctrl`` left
-out) passes with ``nj_ctrl``'s netlist. ``fpu_sensor_node`` (checkers of
-``dv/assert/fpu`` left out; ``tb_fpu`` reads no internals) fails with ``nj_fpu``'s: all five
-tests fail (350 of 20,800 results in each of the three traffic tests), and every mismatch
-printed is a ``sqrt.s`` of an operand with an odd unbiased exponent whose result exponent
-is one too high. The synthesis front end
-(slang in Yosys) extends the cast ``exp_t'(opa.exp[0])`` of ``nj_fpu_divsqrt_lane`` as a
-signed value (-1), Verilator as an unsigned one (+1; a bit-select is unsigned, IEEE
-1800-2023 11.8.1); a four-line module reproduces it with both tools. ``fetch_sensor_node``
-does not build with ``nj_l1_icache``'s netlist: its parity injection calls the SRAM
-wrappers' ``inject_flip`` inside the cache.
+Runs on the synthesized netlists (``PNR_SMOKE_NETLIST``, the layout screen's synthesis of
+each partition's ``config.mk``, ``1_2_yosys.v``, not routed), RTL at 19c9bc6, of every
+partition with a smoke bench and no closed layout of its current RTL. Figures: cells of the
+synthesized netlist, Verilator build wall time with two jobs on the loaded machine,
+simulation wall time summed over the tests. In each run every test's printed counts, its
+``PERF`` figures and its end time equal those of the same bench on the RTL
+(``dv/run.py test``, same seeds):
+
+* ``nj_dma_tcdm`` (9,788 cells), ``nj_dma_front`` (28,178) and ``nj_dma_cdc_bridge``
+  (23,720), each in ``dma_sensor_node``: 14 of 14 tests pass on each netlist; per netlist
+  66,859 transfers (65,636 of them in ``dma_sn_idwrap``; 46 ending in an error), 18,966 R
+  and 86,098 W beats, 937,262 busy cycles; builds 79 s, 147 s and 115 s, simulation 26 s,
+  35 s and 41 s.
+* ``nj_ctrl`` (29,266 cells) in ``ctrl_sensor_node``: 2 of 2 tests pass (4 us each); build
+  141 s, simulation 0.1 s.
+* ``nj_fpu`` (20,845 cells) in ``fpu_sensor_node``: 5 of 5 tests pass; 99,950 results
+  checked against the vector files (323,771 cycles); build 81 s, simulation 7.5 s.
+* ``nj_axi_interconnect`` (24,151 cells) in ``axi_path_sensor_node``: 1 of 1 test passes;
+  13,897 beats checked, 1,705 refill lines, reset under traffic; build 127 s, simulation
+  2.0 s.
+* ``nj_tcdm_xbar`` (10,582 cells) in ``tcdm_sensor_node``: 1 of 1 test passes; 45,087
+  responses checked (directed, random and reset-under-traffic phases), 5.22 requests
+  accepted per cycle, worst wait 7 cycles; build 82 s, simulation 0.5 s.
+
+Before these runs, with the RTL before the square root's exponent was written bitwise,
+``fpu_sensor_node`` failed on the synthesized ``nj_fpu``: all five tests (350 of 20,800
+results in each of the three traffic tests), every mismatch a ``sqrt.s`` of an operand with
+an odd unbiased exponent whose result exponent was one too high. The cause is the front
+end's typing of a select: slang (11.0.0 alone, and Yosys 0.69's ``read_slang``) gives a
+bit- or part-select of a variable or struct field declared with a signed typedef
+(``typedef logic signed [N-1:0] exp_t``) a signed type, so the select is sign-extended when it is
+widened and makes the expression around it signed; IEEE 1800-2023 11.8.1 makes every
+select unsigned, as Verilator does, and slang does so for a variable declared
+``logic signed [N-1:0]`` directly. Four lines reproduce it (``a_i`` = 1: Yosys gives
+``y_o`` = 4'b1111, Verilator 4'b0001):
+
+.. code-block:: systemverilog
+
+   typedef logic signed [3:0] t;
+   t a;
+   assign a = a_i;
+   assign y_o = t'(a[0]);
+
+The square root's ``exp_t'(opa.exp[0])`` was this construct. A search of slang's elaborated
+design (``--ast-json``) of the whole cluster at both configurations finds three selects
+typed signed, all of ``opa.exp`` in ``nj_fpu_divsqrt_lane``, where the sign has no effect (a
+condition, and the operands of a concatenation). RTL that selects from a value of a signed
+typedef writes the select inside a concatenation or declares the value ``logic signed``
+directly.
+``fetch_sensor_node`` does not build with ``nj_l1_icache``'s netlist: its parity injection
+calls the SRAM wrappers' ``inject_flip`` inside the cache.
 
 Coverage
 --------
