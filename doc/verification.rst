@@ -975,7 +975,10 @@ simulation wall time summed over the tests. In each run every test's printed cou
 Before these runs, with the RTL before the square root's exponent was written bitwise,
 ``fpu_sensor_node`` failed on the synthesized ``nj_fpu``: all five tests (350 of 20,800
 results in each of the three traffic tests), every mismatch a ``sqrt.s`` of an operand with
-an odd unbiased exponent whose result exponent was one too high. The cause is the front
+an odd unbiased exponent whose result exponent was one too high. That line put back into a
+copy of the tree, synthesized by the layout screen and run through ``PNR_SMOKE_NETLIST``,
+fails the same way: all five tests, 350 of 20,800 results in each traffic test, 136 of
+7,994 in ``fpu_sn_reset_traffic`` and 5 of 29,556 in ``fpu_sn_perf``. The cause is the front
 end's typing of a select: slang (11.0.0 alone, and Yosys 0.69's ``read_slang``) gives a
 bit- or part-select of a variable or struct field declared with a signed typedef
 (``typedef logic signed [N-1:0] exp_t``) a signed type, so the select is sign-extended when it is
