@@ -108,6 +108,12 @@ Departures and limitations of built units
   screen they keep +30.1 to +57.3 ps, the partition's thinnest margins.
 * DMA: the edge_main synthesis and area figures of the DMA chapter predate the CDC bridge's
   R and B head registers (525 more flops at edge_main); not re-synthesized.
+* Synthesis front end: slang types a bit- or part-select of a value declared with a signed
+  typedef as signed (IEEE 1800-2023 11.8.1: unsigned), so synthesis sign-extends it where
+  Verilator zero-extends, and slang's lint does not report it. It made the synthesized FPU's
+  ``sqrt.s`` of an odd exponent one too high (found by the netlist smoke test on the
+  synthesized FPU, now fixed); the RTL has no other such select where the sign matters
+  (verification chapter, netlist smoke test).
 
 Missed targets
 --------------
