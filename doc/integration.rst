@@ -478,21 +478,24 @@ level synchronizers; their delays are in the budgets above (100 where a signal p
 core complex's logic). The README gives the layouts that have been run.
 
 Netlist smoke test: ``make pnr-smoke PART=<partition>`` puts the routed netlist of the
-partition, with the platform's cell models and the SRAM macro models of
-``rtl/tech/asap7_models``, in place of its RTL in a unit bench that reaches the unit through
-its ports only: ``tcdm_ports_sensor_node`` for ``nj_tcdm_bank`` (the TCDM bench with error
-injection through the injection registers and a full write instead of the SRAM model's
-hook, and repairs seen at the bank's ``repair_o``; its random phase injects double-bit
-errors only, whose rows are never queued for repair), ``tcdm_sensor_node`` for
-``nj_tcdm_xbar`` and ``axi_path_sensor_node`` for ``nj_axi_to_tcdm`` and for
-``nj_axi_interconnect`` (the bench reaches both through their ports; the AXI checkers,
-bound into them, are left out). ``nj_l1_icache`` has no such bench: the fetch bench injects
-parity errors through the L1's SRAM models (``inject_flip`` of ``u_l1.gen_way[w]``), which
-its netlist does not contain (meta arrays in flops, data arrays as macros). ``nj_core`` and
-``nj_ctrl`` have none yet: the core bench (``dv/unit/core``) runs at edge_main only and its
-debug-priority checks read the core's execute stage; the control block's benches
-(``ctrl_sensor_node`` for the sensor_node netlist) preset the ECC log's corrected count
-through the hierarchy (``force u_ctrl.u_ecc.corr_count_q``) for the saturation check.
+partition (or the netlist ``PNR_SMOKE_NETLIST`` names, e.g. the synthesized one), with the
+platform's cell models and the SRAM macro models of ``rtl/tech/asap7_models``, in place of
+its RTL in a unit bench that reaches the unit through its ports only, and leaves out the
+checkers bound into it (``PNR_SMOKE_SKIP_<partition>``): ``tcdm_ports_sensor_node`` for
+``nj_tcdm_bank`` (the TCDM bench with error injection through the injection registers and a
+full write instead of the SRAM model's hook, and repairs seen at the bank's ``repair_o``; its
+random phase injects double-bit errors only, whose rows are never queued for repair),
+``tcdm_sensor_node`` for ``nj_tcdm_xbar``, ``axi_path_sensor_node`` for ``nj_axi_to_tcdm``
+and ``nj_axi_interconnect``, ``fetch_sensor_node`` for ``nj_l0``, ``stream_ports_sensor_node``
+for ``nj_stream``, ``power_ports`` for ``nj_power``, ``fpu_sensor_node`` for ``nj_fpu``,
+``ctrl_sensor_node`` for ``nj_ctrl`` (its one hierarchical preset, of the ECC log's corrected
+count, is left out under ``NJ_TB_PORTS_ONLY``) and ``dma_sensor_node`` for the DMA's four
+blocks. ``nj_l1_icache`` has no such bench: the fetch bench injects parity errors through
+the L1's SRAM models (``inject_flip`` of ``u_l1.gen_way[w]``), which its netlist does not
+contain (meta arrays in flops, data arrays as macros). ``nj_core`` has none: the core bench
+(``dv/unit/core``) runs at edge_main only and its debug-priority checks read the core's
+execute stage. ``nj_fpss`` and ``nj_dma`` hold their blocks as macros, and the recipe takes
+one netlist. The verification chapter lists what each run checked.
 
 Boot and wake flow
 ------------------
