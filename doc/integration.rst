@@ -273,7 +273,7 @@ With this release's RTL (the layout fixes of the core, the FP subsystem, the FPU
 control block and the DMA), the changed partitions again: ``nj_core_complex`` +108.3 / +30.8
 (219,218 cells, 28,687 um2), ``nj_l1_icache`` +467.6 / +43.7 (61,335 cells), ``nj_ctrl``
 +750.7 / +32.9 (68,941 cells) and ``nj_dma`` +300.7 / +30.8 (221,481 cells, 30,753 um2);
-the others' RTL is unchanged since the table.
+the others were not run again.
 
 The seven partitions from ``nj_l1_icache`` to ``nj_debug`` took 37 min 30 s in one
 ``make synth`` (peak 1.0 GB), the last three 40 min 43 s (peak 0.9 GB). The core complex
