@@ -257,41 +257,48 @@ Verification and sign-off not yet run
   plan's 101 cover points 97 are hit and 4 are not collected, each with its reason in
   ``cover_points.txt``. The host slave never withholds ready, so the host agent's
   ``axi_s.backpressure`` counts stay 0 (``axi_s.stall_aw_w_ar`` is the agent's valid gaps).
-* ``make pnr`` has not closed sensor_node: of its 18 partitions (at most 34,520 cells each,
-  integration guide) the TCDM bank, the power controller (on the RTL before its port
-  monitors' idle flags became combinational; not rerun since), the debug module, the
-  AXI-to-TCDM adapter (second run), the DMA's realignment block, the L0 (``nj_l0``,
-  +22 ps WC setup) and the stream unit (``nj_stream``, +54 ps) close at both corners
-  (README). The crossbar's third run (pins on M4 to
-  M7) routes with no violation and no unrouted net after six detailed-routing iterations;
-  WC setup fails by 4.6 ps on one endpoint, ``port_req_i`` (in at 500 ps) through the
-  request mux to ``bank_req_o`` (due at 1400 ps); the second run had been stopped after the
-  first iteration. ``nj_dma_tcdm`` was stopped in global route: after clock-tree synthesis
-  -66.6 ps on 129 endpoints, ``src_data_o`` through the lanes' response FIFO read mux and
-  ``xfer_done_o`` (an AND over the lanes), outputs the block's SDC takes as register
-  outputs; the fix (outputs from registers) is not made. ``nj_stream``'s outputs failed
-  the same way (-80.1 ps at global route on the earlier RTL, every failing endpoint an
-  output through a two-entry FIFO or queue read mux, with a clock insertion delay of about
-  170 ps in the 400 ps budget); with its outputs from registers it closes (third
-  attempt; its routed netlist has no smoke test, as its benches read its internals). ``nj_core``
-  meets setup before placement (+19.3 ps) and has not been laid out; ``nj_l1_icache``,
-  ``nj_fpu``, ``nj_dma_cdc_bridge``, ``nj_axi_interconnect``, ``nj_dma_front``, ``nj_ctrl``,
-  ``nj_fpss`` and ``nj_dma`` have not been run. The core complex's own glue, the TCDM
-  control and ECC report, the AXI CDC bridges, the host gate, the peripheral
-  demultiplexers, the narrow-master converter and the synchronizers are in no layout
-  partition. The blocks of ``nj_fpss`` and ``nj_dma`` (the FPU; the DMA's front end, CDC
-  bridge, TCDM lanes and realignment) are laid out first and placed in their parents as
-  macros from their abstracts.
-* ``make pnr-smoke`` has run on the routed TCDM bank (``tcdm_ports_sensor_node``), the
-  routed AXI-to-TCDM adapter (``axi_path_sensor_node``) and the routed L0
-  (``fetch_sensor_node``), all passing; the crossbar's bench (``tcdm_sensor_node``) and the
-  DMA lanes' (``dma_sensor_node``) have no closed netlist yet. The assembled-cluster netlist
-  simulation is not built.
+* ``make pnr`` has not closed sensor_node. Of its 18 partitions (at most 34,743 cells each,
+  integration guide) seven close at both corners (README): the TCDM bank, the power
+  controller (laid out again on this release's RTL: +264 ps WC setup), the debug module, the
+  AXI-to-TCDM adapter, the DMA's realignment block, the L0 (+22 ps) and the stream unit (+54
+  ps); the RTL of each is unchanged since its layout apart from comments and an unused
+  parameterization of the CDC FIFO. The crossbar's third run (pins on M4 to M7) routes with
+  no violation and no unrouted net but fails WC setup by 4.6 ps on one endpoint,
+  ``port_req_i`` (in at 500 ps) through the request mux to ``bank_req_o`` (due at 1400 ps);
+  after three attempts it is listed here. ``nj_core`` (34,743 cells, first layout, on this
+  release's RTL) was still in detailed routing at this writing: WC setup -28.4 ps after
+  clock-tree synthesis, +10.1 ps with TNS 0 after global routing's repair, and 45 routing
+  violations left after four of the router's iterations (README). ``nj_l1_icache``'s first
+  run on this release's RTL stopped in global routing with congestion (overflow 87 of 1.96
+  million resources) in the 2 um channel between the die edge and its two SRAM macros, whose
+  pins (all on one edge) the macro placer had turned to face it; its configuration now
+  places the macros mirrored, pins facing the logic (``macro_place.tcl``), which has not
+  been run. Every other partition without a closed layout (``nj_fpu``, ``nj_ctrl``,
+  ``nj_axi_interconnect``, ``nj_dma_tcdm``, ``nj_dma_front``, ``nj_dma_cdc_bridge``, and
+  ``nj_fpss`` synthesized with its FPU inside) now shows no violation in the insertion-delay
+  screen (``make pnr-screen``, integration guide; ``nj_dma_tcdm`` failed its layout after
+  clock-tree synthesis at -66.6 ps on its outputs before its outputs became registers) and
+  has not been laid out on this release's RTL; ``nj_fpss`` and ``nj_dma`` need their blocks'
+  layouts first. The core complex's own glue, the TCDM control and ECC report, the AXI CDC
+  bridges, the host gate, the peripheral demultiplexers, the narrow-master converter and the
+  synchronizers are in no layout partition.
+* ``nj_fpss`` layout budgets: ``strm_wr_push_o`` and ``strm_wr_data_o`` come from the FPU's
+  registers and ``strm_wr_reserve_o`` depends on the FPU's outputs; with the FPU as a macro
+  its own clock-tree latency adds to the parent's on these paths, which the SDCs budget as
+  one partition's (screen of the flat FP subsystem: +152.9, +84.4 and +6.7 ps).
+* ``make pnr-smoke`` passes on the routed netlists of the TCDM bank
+  (``tcdm_ports_sensor_node``), the AXI-to-TCDM adapter (``axi_path_sensor_node``), the L0
+  (``fetch_sensor_node``), the stream unit (``stream_ports_sensor_node``) and the power
+  controller (``power_ports``), and on the synthesized (not routed) netlists of the seven
+  partitions with a smoke bench and no closed layout (``nj_dma_tcdm``, ``nj_dma_front``,
+  ``nj_dma_cdc_bridge``, ``nj_ctrl``, ``nj_fpu``, ``nj_axi_interconnect``,
+  ``nj_tcdm_xbar``), with the RTL runs' counts and end times. ``nj_core`` and
+  ``nj_l1_icache`` have no ports-only bench (the core bench reads the execute stage; the
+  fetch bench injects parity errors through the L1's SRAM models). The assembled-cluster
+  netlist simulation is not built.
 * ``make sta-cluster`` (assembled edge_main timing, 2,505,703 instances, 8.9 GB, 7 min 23 s
-  per corner): with this release's RTL every data path meets 2.0 ns at WC (at least
-  +139.9 ps between partitions, +153.0 ps inside them; the run before the stream units'
-  request queues gave -590 ps). The reset synchronizers' unbuffered trees are reported as
-  their own group (-117 ns before placement; a placed design buffers them). The eight core
-  complexes of the assembled run share one partition netlist (hart 0's). The core
-  complex's data-port request output misses its partition budget by 37 ps (above), which
-  the assembled run shows to be budget pessimism: the real path meets.
+  per corner; not repeated on this release's layout fixes): every data path met 2.0 ns at WC
+  (at least +139.9 ps between partitions, +153.0 ps inside them; the run before the stream
+  units' request queues gave -590 ps). The reset synchronizers' unbuffered trees are
+  reported as their own group (-117 ns before placement; a placed design buffers them). The
+  eight core complexes of the assembled run share one partition netlist (hart 0's).
