@@ -128,22 +128,33 @@ partition from `make pnr-table`; slack in ps):
 | `nj_l0` | 221521a | 10,448 | 0 | 1,345 | 47.2 | +22 | +84 | +346 | +38 | 0 | 0 | 49:51 | 4.0 |
 | `nj_stream` (third attempt: outputs from registers) | 2b9e450 | 10,373 | 0 | 1,423 | 47.7 | +54 | +64 | +168 | +28 | 0 | 0 | 28:46 | 3.8 |
 | `nj_tcdm_xbar` (third attempt: pins on M4 to M7) | 9010e86 | 13,632 | 0 | 1,497 | 28.9 | -5 | +75 | +178 | +32 | 0 | 0 | 1:01:09 | 6.1 |
-| `nj_dma_tcdm` (block of `nj_dma`; stopped in global route) | 9010e86 | -- | 0 | -- | -- | -66.6 after CTS | no violation | -- | -- | -- | -- | -- | -- |
+| `nj_dma_tcdm` (block of `nj_dma`; stopped in global route; outputs since from registers, not laid out again) | 9010e86 | -- | 0 | -- | -- | -66.6 after CTS | no violation | -- | -- | -- | -- | -- | -- |
+| `nj_l1_icache` (first run; stopped in global route: congestion at the SRAM pins, macro placement since changed, not run) | bc3b640 | -- | 2 | -- | -- | -- | -- | -- | -- | -- | -- | -- | -- |
+| `nj_core` (first run; in detailed routing at this writing) | 05269fd | -- | 0 | 4,355 (placed) | 45 | -28.4 after CTS, +10.1 after global route (TNS 0) | -- | -- | -- | 45 after 4 router iterations | -- | -- | -- |
 
-Seven close at both corners (run beside builds on a machine at load 10 to 40). The bank's
-routed netlist passes the netlist smoke test (`make pnr-smoke PART=nj_tcdm_bank`: the
-ports-only TCDM bench `tcdm_ports_sensor_node`, 45,114 responses checked, with the
-platform's cells and this repository's flip-flop and SRAM models), and so do the routed
-AXI-to-TCDM adapter's (`make pnr-smoke PART=nj_axi_to_tcdm`, the AXI path bench at
-sensor_node) and the routed L0's (`make pnr-smoke PART=nj_l0`, the fetch bench at
-sensor_node: 42,091 instructions checked, 1,111 refill bursts, 55 parity errors injected).
-The crossbar routes clean and misses WC setup by 4.6 ps on one endpoint (`port_req_i`
-through the request mux to `bank_req_o`); the DMA's TCDM lanes fail after clock-tree
-synthesis on outputs driven through a FIFO read mux (`src_data_o`, `xfer_done_o`), an RTL
-fix not yet made. The stream unit closes with its outputs from registers (its routed
-netlist has no smoke test: its benches read its internals). sensor_node is divided
-into 18 partitions of at most 34,520 cells (integration guide, layout partitions); the
-others have not closed: see the known issues for their state.
+Seven close at both corners (run beside builds on a machine at load 10 to 40); the RTL of
+each is unchanged since its layout apart from comments and an unused parameterization of the
+CDC FIFO. Routed netlists that pass the netlist smoke test (`make pnr-smoke PART=<p>`, the
+partition's ports-only unit bench with the platform's cells and this repository's flip-flop
+and SRAM models): the bank (`tcdm_ports_sensor_node`, 45,114 responses checked), the
+AXI-to-TCDM adapter (`axi_path_sensor_node`), the L0 (`fetch_sensor_node`: 42,091
+instructions checked, 1,111 refill bursts, 55 parity errors injected), the stream unit
+(`stream_ports_sensor_node`: 5,839 data requests, 5,147 pops, 276 jobs, the RTL run's
+counts) and the power controller (`power_ports`: 41 accepts, 16 denials, 39 error
+responses). The smoke benches also pass on the synthesized netlists (`PNR_SMOKE_NETLIST`) of
+`nj_dma_tcdm`, `nj_dma_front`, `nj_dma_cdc_bridge`, `nj_ctrl`, `nj_fpu`,
+`nj_axi_interconnect` and `nj_tcdm_xbar`, which found and now guards against a synthesis
+front-end mismatch in the FPU's square root (known issues). The crossbar routes clean and
+misses WC setup by 4.6 ps on one endpoint after three attempts (listed). The integer core
+(`nj_core`, 34,743 cells) was in detailed routing at this writing (row above). The L1's
+first run stopped in global routing: its two SRAM macros' pins, all on one edge, faced the
+die edge across a 2 um channel; its configuration now mirrors them to face the logic
+(`syn/pnr/nj_l1_icache/macro_place.tcl`). Every partition without a closed layout now passes
+the insertion-delay screen (`make pnr-screen`, integration guide), which reproduces the
+failures of the earlier layouts on outputs behind logic; the DMA's TCDM lanes, which failed
+that way, now have their outputs from registers and have not been laid out again.
+sensor_node is divided into 18 partitions of at most 34,743 cells (integration guide, layout
+partitions).
 
 Coverage of `rtl/` over the whole regression (479 instrumented unit and top-level runs of
 `make test`, both configurations; lines / branches, from the CI run below with the power
