@@ -119,11 +119,12 @@ Missed targets
 --------------
 
 * CI time, after two attempts: ``.ci/run`` (``make lint test elab coverage formal
-  mutants``) from a clean clone took 49 min 25 s on the 8-core machine with a layout beside
-  it (aim: 30 minutes; the earlier attempts 43 min 52 s and 45 min 44 s). The regression is
-  the critical path (48 min 40 s wall, 215 CPU-minutes; 980 runs), with ``make mutants``
-  (42 min 31 s) beside it; the niced unit-bench builds finish last. ``make test JOBS=2``
-  was not measured: at 215 CPU-minutes it needs at least 108 minutes on two cores.
+  mutants``) from a clean clone took 68 min 21 s on the 8-core machine with the integer
+  core's layout beside it (aim: 30 minutes; the earlier attempts 43 min 52 s, 45 min 44 s
+  and 49 min 25 s; the previous landing's CI run took 17 min 57 s on the CI machine).
+  ``make mutants`` (36 rows) is now the critical path at 68 min 21 s, the regression 57 min
+  (196 CPU-minutes; 990 runs). ``make test JOBS=2`` was not measured: at 196 CPU-minutes it
+  needs at least 98 minutes on two cores.
 * Wake latency from a clock-gated WFI on the first wake after a program start: 24 cycles to
   the handler's first instruction (``wake_latency``, edge_main seed 55 and sensor_node seed
   56; 26 before the fetch forwards a response in its arrival cycle), whose fetch misses the
@@ -220,19 +221,19 @@ Verification not yet complete
 * Narrow master: FP loads and stores reach the TCDM only; core data loads and stores from
   an error range are tested by ``ext_load_error`` (imprecise bus-error interrupt and the
   ``nj_memerr`` log), instruction refill errors by ``ext_traffic``.
-* Mutation table (``make mutants``, in CI): 28 of the 30 drawn mutants are killed, ``m12``
-  (the L1's pseudo-LRU victim choice: every way is a legal victim, only the hit rate
-  changes) and ``m04`` (``nj_fpss_issue``: the stream sequence counter counting down keeps
-  the at most seven tags of write-stream results in flight unique, and write-back uses only
-  their stream bits) are waived with their reasons in the table; ``m04``'s equivalence
-  proof (``dv/mutants/equiv_m04.sh``, a miter of the whole FP subsystem) did not finish in
-  40 minutes. The plants ``p1`` (crossbar aging, by ``tcdm_aging``) and ``p2`` (DMA
-  realignment, by ``dma_shapes``) are killed. New killing tests: ``fpss_frep_cut`` and
-  ``fpss_sn_frep_cut`` (``m13``), ``tcdm_rel_inj_idle`` (``m06``).
-* ``make mutants`` (32 rows, 4 jobs, at a lower priority beside the regression) took 42 min
-  31 s wall and 35 CPU-minutes in this release's CI run, and passed.
-* Mutants are drawn only from the units that had a unit bench when the table was drawn;
-  ``rtl/power`` has one since (``dv/unit/power``) and the table was not redrawn;
+* Mutation table (``make mutants``, in CI): 34 of its 36 rows are killed. ``m12`` (the L1's
+  pseudo-LRU victim choice: every way is a legal victim, only the hit rate changes) and
+  ``m04`` (``nj_fpss_issue``: the stream sequence counter counting down keeps the at most
+  seven tags of write-stream results in flight unique, and write-back uses only their
+  stream bits) are waived with their reasons in the table; ``m04``'s equivalence proof
+  (``dv/mutants/equiv_m04.sh``, a miter of the whole FP subsystem) did not finish in 40
+  minutes. The plants ``p1`` (crossbar aging, by ``tcdm_aging``), ``p2`` (DMA realignment,
+  by ``dma_shapes``) and ``p3`` (the write-stream reservation's S1 term, by
+  ``fpss_sn_s1_busy_wr``) are killed, as are the power controller's ``m31`` to ``m33``.
+* ``make mutants`` (36 rows, 4 jobs, at a lower priority beside the regression) took 68 min
+  21 s wall in this release's CI run on this machine, with a layout beside it, and passed.
+* Mutants are drawn only from the units that had a unit bench when the table was drawn; the
+  power controller's three rows were written by hand and the table was not redrawn;
   ``rtl/debug`` and ``rtl/top`` are tested at the top level only, where a mutant would need
   a cluster build per mutant.
 * Lock step: the ECC counts and log, ``SCRUB_SWEEPS``, ``SCRUB_REPAIRS`` and ``INJ_STATUS``
@@ -258,30 +259,28 @@ Verification and sign-off not yet run
   ``cover_points.txt``. The host slave never withholds ready, so the host agent's
   ``axi_s.backpressure`` counts stay 0 (``axi_s.stall_aw_w_ar`` is the agent's valid gaps).
 * ``make pnr`` has not closed sensor_node. Of its 18 partitions (at most 34,743 cells each,
-  integration guide) seven close at both corners (README): the TCDM bank, the power
-  controller (laid out again on this release's RTL: +264 ps WC setup), the debug module, the
-  AXI-to-TCDM adapter, the DMA's realignment block, the L0 (+22 ps) and the stream unit (+54
-  ps); the RTL of each is unchanged since its layout apart from comments and an unused
-  parameterization of the CDC FIFO. The crossbar's third run (pins on M4 to M7) routes with
-  no violation and no unrouted net but fails WC setup by 4.6 ps on one endpoint,
-  ``port_req_i`` (in at 500 ps) through the request mux to ``bank_req_o`` (due at 1400 ps);
-  after three attempts it is listed here. ``nj_core`` (34,743 cells, first layout, on this
-  release's RTL) was still in detailed routing at this writing: WC setup -28.4 ps after
-  clock-tree synthesis, +10.1 ps with TNS 0 after global routing's repair, and 45 routing
-  violations left after four of the router's iterations (README). ``nj_l1_icache``'s first
-  run on this release's RTL stopped in global routing with congestion (overflow 87 of 1.96
-  million resources) in the 2 um channel between the die edge and its two SRAM macros, whose
-  pins (all on one edge) the macro placer had turned to face it; its configuration now
-  places the macros mirrored, pins facing the logic (``macro_place.tcl``), which has not
-  been run. Every other partition without a closed layout (``nj_fpu``, ``nj_ctrl``,
-  ``nj_axi_interconnect``, ``nj_dma_tcdm``, ``nj_dma_front``, ``nj_dma_cdc_bridge``, and
-  ``nj_fpss`` synthesized with its FPU inside) now shows no violation in the insertion-delay
-  screen (``make pnr-screen``, integration guide; ``nj_dma_tcdm`` failed its layout after
-  clock-tree synthesis at -66.6 ps on its outputs before its outputs became registers) and
-  has not been laid out on this release's RTL; ``nj_fpss`` and ``nj_dma`` need their blocks'
-  layouts first. The core complex's own glue, the TCDM control and ECC report, the AXI CDC
-  bridges, the host gate, the peripheral demultiplexers, the narrow-master converter and the
-  synchronizers are in no layout partition.
+  integration guide) eight close at both corners (README): the integer core (first run: +42
+  ps WC setup, +26 ps BC hold), the TCDM bank, the power controller (laid out again on this
+  release's RTL: +264 ps WC setup), the debug module, the AXI-to-TCDM adapter, the DMA's
+  realignment block, the L0 (+22 ps) and the stream unit (+54 ps); the RTL of each is
+  unchanged since its layout apart from comments and an unused parameterization of the CDC
+  FIFO. The crossbar's third run (pins on M4 to M7) routes with no violation and no unrouted
+  net but fails WC setup by 4.6 ps on one endpoint, ``port_req_i`` (in at 500 ps) through
+  the request mux to ``bank_req_o`` (due at 1400 ps); after three attempts it is listed
+  here. ``nj_l1_icache``'s first run on this release's RTL stopped in global routing with
+  congestion (overflow 87 of 1.96 million resources) in the 2 um channel between the die
+  edge and its two SRAM macros, whose pins (all on one edge) the macro placer had turned to
+  face it; its configuration now places the macros mirrored, pins facing the logic
+  (``macro_place.tcl``), which has not been run. Every other partition without a closed
+  layout (``nj_fpu``, ``nj_ctrl``, ``nj_axi_interconnect``, ``nj_dma_tcdm``,
+  ``nj_dma_front``, ``nj_dma_cdc_bridge``, and ``nj_fpss`` synthesized with its FPU inside)
+  now shows no violation in the insertion-delay screen (``make pnr-screen``, integration
+  guide; ``nj_dma_tcdm`` failed its layout after clock-tree synthesis at -66.6 ps on its
+  outputs before its outputs became registers) and has not been laid out on this release's
+  RTL; ``nj_fpss`` and ``nj_dma`` need their blocks' layouts first. The core complex's own
+  glue, the TCDM control and ECC report, the AXI CDC bridges, the host gate, the peripheral
+  demultiplexers, the narrow-master converter and the synchronizers are in no layout
+  partition.
 * ``nj_fpss`` layout budgets: ``strm_wr_push_o`` and ``strm_wr_data_o`` come from the FPU's
   registers and ``strm_wr_reserve_o`` depends on the FPU's outputs; with the FPU as a macro
   its own clock-tree latency adds to the parent's on these paths, which the SDCs budget as

@@ -100,7 +100,7 @@ clock unless stated); a figure not listed was not measured.
 | synthesis: `nj_l1_icache`, `nj_tcdm_xbar`, `nj_axi_interconnect`, `nj_axi_to_tcdm`, `nj_ctrl`, `nj_power`, `nj_debug`, `nj_tcdm_bank`, `nj_dma` (WC setup / BC hold, ps) | edge_main | +468/+43.7, +490/+34.2, +1101/+37.0, +1022/+39.7, +751/+32.9, +1089/+30.8, +1036/+30.8, +408/+42.2, +301/+30.8 (`nj_l1_icache`, `nj_ctrl` and `nj_dma` with this release's RTL: 61,335, 68,941 and 221,481 cells; the others from earlier runs, not repeated) | 0 or more (met) |
 | assembled edge_main timing (`make sta-cluster`: 2,505,703 instances, every partition netlist of this release's RTL, one OpenSTA run, 8.9 GB, 7 min 23 s per corner) | edge_main | WC setup +139.9 ps between partitions (an LSU's request register into the narrow-master path), +153.0 ps inside partitions, soc_clk, the crossings and the ports over +300 ps; the reset synchronizers' unbuffered trees (before placement) reported apart at -117 ns; BC hold at least +28.8 ps (between partitions; inside each at least +30.8 ps). The run before the stream request queues gave -590 ps (the TCDM grant into the stream address generators) | 0 or more (met on data paths) |
 | whole sensor_node cluster (`make synth CFG=sensor_node`, `syn/nj_cluster.sdc`, one flat run, 30 min 30 s, 1.6 GB) | sensor_node | WC setup +201.0 ps (worst: the integer core's decode register into `minstret`), BC hold +22.1 ps; 476,015 cells, 78,910 um2 (was -767 ps before this release's FP LSU and stream response registers) | 0 or more (met) |
-| layout (`make pnr`) of sensor_node | -- | see the layout paragraph below | closes at both clocks |
+| layout (`make pnr`) of sensor_node | -- | 8 of 18 partitions close at both corners; see the layout paragraph below | closes at both clocks |
 | formal (`make formal`, 20 proofs, all unbounded) | both | all pass; in CI beside the regression at a lower priority, 31 min 38 s wall, 6 CPU-minutes | -- |
 
 Core-complex cells (edge_main, from the hierarchical synthesis report): integer core 34,834
@@ -130,9 +130,9 @@ partition from `make pnr-table`; slack in ps):
 | `nj_tcdm_xbar` (third attempt: pins on M4 to M7) | 9010e86 | 13,632 | 0 | 1,497 | 28.9 | -5 | +75 | +178 | +32 | 0 | 0 | 1:01:09 | 6.1 |
 | `nj_dma_tcdm` (block of `nj_dma`; stopped in global route; outputs since from registers, not laid out again) | 9010e86 | -- | 0 | -- | -- | -66.6 after CTS | no violation | -- | -- | -- | -- | -- | -- |
 | `nj_l1_icache` (first run; stopped in global route: congestion at the SRAM pins, macro placement since changed, not run) | bc3b640 | -- | 2 | -- | -- | -- | -- | -- | -- | -- | -- | -- | -- |
-| `nj_core` (first run; in detailed routing at this writing) | 05269fd | -- | 0 | 4,355 (placed) | 45 | -28.4 after CTS, +10.1 after global route (TNS 0) | -- | -- | -- | 45 after 4 router iterations | -- | -- | -- |
+| `nj_core` (first run) | 05269fd | 35,533 | 0 | 4,484 | 46.1 | +42 | +65 | +208 | +26 | 0 | 0 | 1:52:02 | 11.9 |
 
-Seven close at both corners (run beside builds on a machine at load 10 to 40); the RTL of
+Eight close at both corners (run beside builds on a machine at load 10 to 40); the RTL of
 each is unchanged since its layout apart from comments and an unused parameterization of the
 CDC FIFO. Routed netlists that pass the netlist smoke test (`make pnr-smoke PART=<p>`, the
 partition's ports-only unit bench with the platform's cells and this repository's flip-flop
@@ -146,7 +146,8 @@ responses). The smoke benches also pass on the synthesized netlists (`PNR_SMOKE_
 `nj_axi_interconnect` and `nj_tcdm_xbar`, which found and now guards against a synthesis
 front-end mismatch in the FPU's square root (known issues). The crossbar routes clean and
 misses WC setup by 4.6 ps on one endpoint after three attempts (listed). The integer core
-(`nj_core`, 34,743 cells) was in detailed routing at this writing (row above). The L1's
+(`nj_core`) closes on its first run, beside the CI run (no smoke test: its bench reads the
+execute stage). The L1's
 first run stopped in global routing: its two SRAM macros' pins, all on one edge, faced the
 die edge across a 2 um channel; its configuration now mirrors them to face the logic
 (`syn/pnr/nj_l1_icache/macro_place.tcl`). Every partition without a closed layout now passes
@@ -156,31 +157,28 @@ that way, now have their outputs from registers and have not been laid out again
 sensor_node is divided into 18 partitions of at most 34,743 cells (integration guide, layout
 partitions).
 
-Coverage of `rtl/` over the whole regression (479 instrumented unit and top-level runs of
-`make test`, both configurations; lines / branches, from the CI run below with the power
-bench's scope as committed): all 99.0 / 95.5 %, axi 96.6 / 94.7 %, common 100 / 93.1 %,
-core 99.8 / 97.5 %, ctrl 99.3 / 95.7 %, debug 95.6 / 94.2 %, dma 99.7 / 99.4 %, fetch
-100 / 99.5 %, fpss 97.5 / 93.0 %, power 100 / 99.1 %, stream 100 / 98.2 %, tcdm 100 /
+Coverage of `rtl/` over the whole regression (`make coverage` in the CI run below; lines /
+branches, both configurations): all 99.0 / 95.7 %, axi 96.6 / 94.7 %, common 100 / 93.5 %,
+core 99.8 / 97.7 %, ctrl 99.3 / 96.0 %, debug 95.6 / 94.2 %, dma 99.7 / 99.5 %, fetch
+100 / 99.5 %, fpss 97.6 / 93.1 %, power 100 / 99.1 %, stream 100 / 98.2 %, tcdm 100 /
 95.1 %, tech 100 / 100 %, top 100 / 100 %; `pkg` holds declarations only; the exclusions
 and their reasons are in `dv/coverage/coverage.vlt`. Plan cover points: 97 hit, 0 not hit
 and 4 not collected, each with its reason, of 101 (`dv/coverage/cover_points.txt`).
-Formal: 20 SymbiYosys proofs, all unbounded (k-induction; list and properties in the
-verification chapter). Mutation table: 30 of 32 rows killed, 2 waived with their reasons
-(`m12` pseudo-LRU victim choice, `m04` a sequence counter counting down), both planted bugs
-among the killed (`dv/mutants/mutants.tsv`).
+Formal: 21 SymbiYosys proofs, all unbounded (k-induction; list and properties in the
+verification chapter). Mutation table: 34 of 36 rows killed, 2 waived with their reasons
+(`m12` pseudo-LRU victim choice, `m04` a sequence counter counting down), the three planted
+bugs among the killed (`dv/mutants/mutants.tsv`). Every bound checker enables its
+properties only after it has seen its reset, and fixed-seed top-level runs repeat exactly
+(the host program hands over strictly to the simulation; verification chapter).
 
-`.ci/run` from a clean clone on this 8-core machine, with a layout run beside it (load 10
-to 23): `make test` 980 passed, 0 failed, 21 expected failures, 48 min 40 s wall, 215
-CPU-minutes; `make mutants` 30 killed, 2 waived, 42 min 31 s; formal 31 min 38 s and lint
-and elab 33 min 5 s at the lower priority beside the regression; 49 min 25 s in all (aim
-30 minutes, missed). `make coverage` failed in that run: the new power-controller bench's
-core complex added its own, mostly unhit, branch points of the core and the FP subsystem;
-that bench no longer instruments them, and `make coverage` over the same regression with it
-passes (figures above). The CI run before that did not finish in its 2 hours: the
-regression deadlocked when a cluster build ended while model jobs were still queued (every
-worker thread held a simulation waiting for its model job); a simulation is now queued only
-once its model job has finished. `make test JOBS=2` was not measured: at 215 CPU-minutes it
-needs at least 108 minutes on two cores.
+`.ci/run` from a clean clone of 0c38fca on this 8-core machine, with the core's layout
+beside it (openroad at about 3.3 cores, load 19 to 25): `make test` 990 passed, 0 failed,
+21 expected failures, 57 min 0 s wall, 196 CPU-minutes; `make coverage` passes; `make
+mutants` 34 killed, 2 waived, 68 min 21 s; formal 21 of 21 in 22 min and lint and elab
+25 min at the lower priority beside the regression; 68 min 21 s in all (aim 30 minutes,
+missed on this machine; the previous landing's CI run took 17 min 57 s on the CI machine).
+Commits after 0c38fca are documentation only. `make test JOBS=2` was not measured: at 196
+CPU-minutes it needs at least 98 minutes on two cores.
 
 ## Package substitutions
 
