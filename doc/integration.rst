@@ -98,7 +98,7 @@ Clocks, resets and crossings
 
 * ``clk_i`` and ``soc_clk_i`` are asynchronous to each other. Crossings: one gray-pointer
   asynchronous FIFO per AXI channel (``nj_axi_cdc_bridge``, depth 8) for the host slave and
-  for the narrow master, and the DMA manager's own bridge (``nj_dma_cdc_bridge``: AW, W, AR
+  for the narrow master, and the DMA manager's own bridge (``nj_dma_cdc_bridge``: AW, W, 280
   and B depth 8, R depth 16, data ``Cfg.DmaDataWidth``); two-flop synchronizers for
   ``irq_ext_i`` and ``rtc_i``.
 * Constraints (``syn/nj_cluster.sdc``, next section): the gray pointers and the FIFO storage
@@ -347,7 +347,7 @@ layout, the two core complexes' units one each), each at most 40,000 cells after
 one configuration (``syn/pnr/<partition>/config.mk``) and one SDC per partition. The core
 complex (about 100,000 cells at sensor_node) is laid out along its sub-units: ``nj_core``,
 ``nj_l0``, ``nj_stream`` and the FP subsystem, which with its FPU is over a partition
-(46,107 cells) and is split once more: ``nj_fpu`` is a partition of its own, laid out first
+(46,107 cells) and is split once more: ``nj_fpu`` is a partition of its own, laid out 365
 (``PNR_ABSTRACT`` in the Makefile), and ``make pnr`` writes its abstract (LEF and a timing
 model per corner) after its layout; the ``nj_fpss`` layout puts that abstract's cell in
 place of the FPU and places it as a macro, so every cell of the FP subsystem is in one of
@@ -382,19 +382,24 @@ partition                cells   area um2   macros               ports  util  di
 ``nj_axi_to_tcdm``       6650    947        --                   468    45    49.9       122
 ``nj_stream``            8860    1265       --                   550    45    57.0       -555
 ``nj_l0``                9929    1292       --                   388    45    57.6       164
-``nj_dma_tcdm``          10108   1405       --                   799    35    66.9       170
+``nj_dma_tcdm``          9788    1408       --                   799    35    66.9       165
 ``nj_tcdm_xbar``         10582   1301       --                   2840   25    76.1       180
 ``nj_l1_icache``         18728   5686       2 fakeram7_64x256    933    40    124.0      361
-``nj_fpu``               19251   2546       --                   297    35    89.3       223
+``nj_fpu``               20845   2717       --                   297    35    89.3       365
 ``nj_axi_interconnect``  24151   3449       --                   2088   45    91.5       333
-``nj_dma_cdc_bridge``    24257   3433       --                   840    35    103.0      75
+``nj_dma_cdc_bridge``    23720   3416       --                   840    35    103.0      280
 ``nj_fpss``              26522   3426       1 ``nj_fpu``         843    40    171.4      --
-``nj_dma_front``         28891   3513       --                   854    35    103.7      100
+``nj_dma_front``         28178   3444       --                   854    35    103.7      288
 ``nj_ctrl``              29266   3944       --                   912    45    95.9       327
 ``nj_dma``               33843   4743       4 (the four DMA      1283   40    293.8      --
                                             blocks above)
 ``nj_core``              34743   4404       --                   1317   45    102.4      106
 =======================  ======  =========  ===================  =====  ====  =========  ======
+
+The cells, area and slack of ``nj_core``, ``nj_ctrl``, ``nj_fpu``, ``nj_dma_tcdm``,
+``nj_dma_front`` and ``nj_dma_cdc_bridge`` are from this release's RTL (the layout fixes);
+their ports and dies, and the other rows, are from the earlier check (``nj_fpu`` has 16
+ports more since the forwarding mux moved into it).
 
 ``nj_fpss`` and ``nj_dma`` are synthesized with their blocks' abstracts in place of the
 blocks (``syn/pnr/block_macros.tcl``, the synthesis hook: the slang front end cannot import
