@@ -398,8 +398,8 @@ partition                cells   area um2   macros               ports  util  di
 
 The cells, area and slack of ``nj_core``, ``nj_ctrl``, ``nj_fpu``, ``nj_dma_tcdm``,
 ``nj_dma_front`` and ``nj_dma_cdc_bridge`` are from this release's RTL (the layout fixes);
-their ports and dies, and the other rows, are from the earlier check (``nj_fpu`` has 16
-ports more since the forwarding mux moved into it).
+their ports and dies, and the other rows, are from the earlier check (``nj_fpu`` has more
+ports: the forwarding selects and the stream push strobes).
 
 ``nj_fpss`` and ``nj_dma`` are synthesized with their blocks' abstracts in place of the
 blocks (``syn/pnr/block_macros.tcl``, the synthesis hook: the slang front end cannot import
