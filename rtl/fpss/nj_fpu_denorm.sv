@@ -32,7 +32,7 @@ module nj_fpu_denorm #(
     amount = (ExpWidth + 1)'(1) - (ExpWidth + 1)'(exp_i);
     if (exp_i >= 1) begin
       shift = '0;
-    end else if (amount > (ExpWidth + 1)'(VecBits)) begin
+    end else if (amount > $signed((ExpWidth + 1)'(VecBits))) begin
       shift = ShiftBits'(VecBits);
     end else begin
       shift = ShiftBits'(amount);
