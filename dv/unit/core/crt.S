@@ -38,7 +38,7 @@ _start:
   li x31, 0
   la t0, unexpected_trap
   csrw mtvec, t0
-  li sp, TCDM_BASE + 0x1F000
+  li sp, STACK_TOP
   j main
 
   .align 2

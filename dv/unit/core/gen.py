@@ -21,7 +21,15 @@ CC = "riscv64-unknown-elf-gcc"
 MARCH = "rv32ima_zicsr_zifencei"
 SPIKE_ISA = "rv32ima_zicsr_zicntr_zifencei"
 TOHOST = 0x8007F000
-MEM_ARGS = "-m0x80000000:0x80000,0x10000000:0x20000,0x10080000:0x2000"
+# The configuration's TCDM size and FLEN (edge_main here; a bench of another configuration
+# sets them before main()).
+TCDM_BYTES = 0x20000
+FLEN = 64
+
+
+def mem_args():
+    return f"-m0x80000000:0x80000,0x10000000:{TCDM_BYTES:#x},0x10080000:0x2000"
+
 RANDOM_SEEDS = [1, 2, 3, 4, 5, 6, 7, 8]
 # CSRs whose read values belong to the implementation (counters, misa, IDs).
 DONT_CARE_CSRS = {0xB00, 0xB02, 0xB80, 0xB82, 0xC00, 0xC01, 0xC02, 0xC80, 0xC81, 0xC82,
@@ -36,11 +44,14 @@ def run(cmd, **kw):
     return p.stdout
 
 
-def compile_prog(src, out, name):
+def compile_prog(src, out, name, env=None):
+    """env: include folders and start-up files in place of crt.S and nj_core_tb.h."""
     elf = os.path.join(out, name + ".elf")
+    if env is None:
+        env = ["-I", HERE, os.path.join(HERE, "crt.S")]
     run([CC, f"-march={MARCH}", "-mabi=ilp32", "-nostdlib", "-nostartfiles",
-         "-Wl,--no-warn-rwx-segments", "-I", HERE, "-T", os.path.join(HERE, "link.ld"),
-         os.path.join(HERE, "crt.S"), src, "-o", elf])
+         "-Wl,--no-warn-rwx-segments", f"-DNJ_TCDM_BYTES={TCDM_BYTES:#x}", f"-DNJ_FLEN={FLEN}",
+         "-T", os.path.join(HERE, "link.ld")] + env + [src, "-o", elf])
     vlog = run(["riscv64-unknown-elf-objcopy", "-O", "verilog", elf, "/dev/stdout"])
     words = {}
     addr = 0
@@ -73,8 +84,8 @@ def spike_dtb(out):
     dts = re.sub(r"\n\s*ns16550@10000000 \{.*?\n\s*\};", "", dts, flags=re.S)
     dts = re.sub(r"\n\s*stdout-path = [^;]*;", "", dts)
     dts = dts.replace("reg = <0x00 0x80000000 0x00 0x80000>;",
-                      "reg = <0x00 0x80000000 0x00 0x80000 0x00 0x10000000 0x00 0x20000 "
-                      "0x00 0x10080000 0x00 0x2000>;")
+                      "reg = <0x00 0x80000000 0x00 0x80000 0x00 0x10000000 0x00 "
+                      f"{TCDM_BYTES:#x} 0x00 0x10080000 0x00 0x2000>;")
     path = os.path.join(out, "spike.dts")
     with open(path, "w") as f:
         f.write(dts)
@@ -87,10 +98,15 @@ COMMIT_RE = re.compile(r"core\s+\d+: (\d) (0x[0-9a-f]+) \((0x[0-9a-f]+)\)(.*)")
 EXC_RE = re.compile(r"core\s+\d+: exception (\w+), epc (0x[0-9a-f]+)")
 
 
+def program_pc(pc):
+    """Code of the program (the external path or the TCDM), not Spike's boot ROM."""
+    return 0x80000000 <= pc < 0x80100000 or 0x10000000 <= pc < 0x10000000 + TCDM_BYTES
+
+
 def spike_expect(elf, dtb, out, name):
     log = os.path.join(out, name + ".spike.log")
     subprocess.run(["spike", "-l", "--log-commits", f"--log={log}", f"--isa={SPIKE_ISA}",
-                    "--priv=m", f"--dtb={dtb}", MEM_ARGS, "--instructions=3000000", elf],
+                    "--priv=m", f"--dtb={dtb}", mem_args(), "--instructions=3000000", elf],
                    stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL, timeout=300)
     exp = []
     done = False
@@ -99,14 +115,14 @@ def spike_expect(elf, dtb, out, name):
             m = EXC_RE.match(line)
             if m:
                 pc = int(m.group(2), 16)
-                if 0x80000000 <= pc < 0x80100000:
+                if program_pc(pc):
                     exp.append((1, pc, 0, 0, 0, 0))
                 continue
             m = COMMIT_RE.match(line)
             if not m:
                 continue
             pc = int(m.group(2), 16)
-            if not 0x80000000 <= pc < 0x80100000:
+            if not program_pc(pc):
                 continue
             insn = int(m.group(3), 16)
             rest = m.group(4)
@@ -334,24 +350,26 @@ def write_coverage(out, executed, present):
             f.write("\n")
 
 
-def main():
+def main(extra=(), skip=()):
+    """extra: (name, source, env) of further programs; skip: names of cases/ not built."""
     out = os.path.abspath(sys.argv[1] if len(sys.argv) > 1 else ".")
     os.makedirs(out, exist_ok=True)
     dtb = spike_dtb(out)
     progs = []
     for f in sorted(os.listdir(os.path.join(HERE, "cases"))):
-        if f.endswith(".S"):
-            progs.append((f[:-2], os.path.join(HERE, "cases", f)))
+        if f.endswith(".S") and f[:-2] not in skip:
+            progs.append((f[:-2], os.path.join(HERE, "cases", f), None))
     for seed in RANDOM_SEEDS:
         name = f"rand_s{seed}"
         path = os.path.join(out, name + ".S")
         with open(path, "w") as f:
             f.write(RandProg(seed).build(1500))
-        progs.append((name, path))
+        progs.append((name, path, None))
+    progs += list(extra)
     executed = set()
     present = set()
-    for name, src in progs:
-        elf = compile_prog(src, out, name)
+    for name, src, env in progs:
+        elf = compile_prog(src, out, name, env)
         mn = mnemonics(elf)
         if "bench: no-spike" in open(src).read():
             present.update(mn.values())

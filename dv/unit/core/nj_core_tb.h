@@ -5,8 +5,24 @@
 #ifndef NJ_CORE_TB_H
 #define NJ_CORE_TB_H
 
+/* The TCDM size and FLEN of the configuration (gen.py passes them; edge_main otherwise). */
+#ifndef NJ_TCDM_BYTES
+#define NJ_TCDM_BYTES 0x20000
+#endif
+#ifndef NJ_FLEN
+#define NJ_FLEN 64
+#endif
+
 #define TCDM_BASE   0x10000000
-#define TCDM_END    0x10020000
+#define TCDM_END    (TCDM_BASE + NJ_TCDM_BYTES)
+/* The bench's TCDM error words: the top 1 KiB of the TCDM. */
+#define TCDM_ERR    (TCDM_END - 0x400)
+#define STACK_TOP   (TCDM_END - 0x1000)
+#if NJ_FLEN == 64
+#define MISA_VALUE  0x40801129
+#else
+#define MISA_VALUE  0x40801121
+#endif
 #define PERIPH_BASE 0x10080000
 #define BENCH_BASE  0x10081F00
 #define EXT_DATA    0x80040000

@@ -52,6 +52,7 @@ task automatic load_image();
         if (a[2]) w[63:32] = d;
         else w[31:0] = d;
         u_tcdm.write_word64(idx, w);
+        u_imem.write_word(a, d, 4'hf);
       end else if (a >= PeriphBase && a < PeriphBase + 32'h2000) begin
         u_periph.write_word(a, d, 4'hf);
       end else begin
@@ -70,6 +71,19 @@ end
 
 // Byte enables of code stores are not tracked by the fetch model: programs that modify
 // code store whole words.
+
+// TCDM writes (executed at the grant, as the TCDM model does) also reach the fetch model,
+// so code in the TCDM (a program that copies or patches code there) is fetched as written.
+always @(posedge clk) begin
+  if (rst_n && tcdm_req_valid && tcdm_gnt && tcdm_req.we && tcdm_req.amo == TcdmAmoNone) begin
+    for (int h = 0; h < 2; h++) begin
+      logic [31:0] a;
+      a = TcdmBase + {tcdm_req.addr, 3'b000} + 32'(4 * h);
+      if (tcdm_req.be[4*h+:4] != 4'h0)
+        u_imem.write_word(a, tcdm_req.wdata[32*h+:32], tcdm_req.be[4*h+:4]);
+    end
+  end
+end
 
 // ---------------------------------------------------------------------------------------
 // Interrupt levels
@@ -387,7 +401,8 @@ initial begin
   if (imiss_pct == 0 && wake_max_gated > longint'(WakeTarget))
     fail($sformatf("wake latency %0d cycles above the target of %0d", wake_max_gated, WakeTarget));
   if (u_sb.active) $display("commit trace: %0d commits matched Spike", sb_matched);
-  $display("cycles %0d, offloads %0d, wakes %0d", cyc, num_offloads, wake_count);
+  $display("cycles %0d, retired %0d, offloads %0d, wakes %0d", cyc, retired_records, num_offloads,
+           wake_count);
   $display("TEST PASSED");
   $finish;
 end

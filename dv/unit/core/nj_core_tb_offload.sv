@@ -1,11 +1,12 @@
 // nj_core_tb_offload: model of the FP subsystem side of the offload and sync interfaces.
 //
 // Every cycle with offload_valid_i is one offload (no ready, the core holds credits). The
-// model logs it, returns its credit after 1 to 8 cycles (in order) and, for an FP load or
-// store, pulses caq_pop_o with the credit. An offload with int_result gets exactly one
-// sync response, in offload order, whose data is instr + op_a (so a program can predict
-// it); sync_valid_o holds until sync_ready_i. fpss_idle_o is high while nothing is
-// pending. More offloads in flight than OffloadDepth is a protocol error (credit overrun).
+// model logs it, returns its credit after 1 to +olat= (default 8) cycles (in order) and,
+// for an FP load or store, pulses caq_pop_o with the credit. An offload with int_result
+// gets exactly one sync response, in offload order, whose data is instr + op_a (so a
+// program can predict it); sync_valid_o holds until sync_ready_i. fpss_idle_o is high
+// while nothing is pending. More offloads in flight than OffloadDepth is a protocol error
+// (credit overrun).
 module nj_core_tb_offload #(
     parameter int unsigned OffloadDepth = 8
 ) (
@@ -33,6 +34,12 @@ module nj_core_tb_offload #(
   nj_sync_rsp_t    sync_q [$];
   nj_offload_req_t log_q  [$];
   longint unsigned now;
+  int unsigned     max_lat;
+
+  initial begin
+    max_lat = 8;
+    void'($value$plusargs("olat=%d", max_lat));
+  end
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -52,7 +59,7 @@ module nj_core_tb_offload #(
         pend_t p;
         logic [6:0] opc;
         opc = offload_req_i.instr[6:0];
-        p.due = now + longint'($urandom_range(8, 1));
+        p.due = now + longint'($urandom_range(max_lat, 1));
         if (pend_q.size() > 0 && p.due < pend_q[$].due) p.due = pend_q[$].due;
         p.mem = (opc == 7'h07) || (opc == 7'h27);
         pend_q.push_back(p);

@@ -1,4 +1,4 @@
-// tb_core: unit bench of nj_core alone (edge_main configuration).
+// tb_core: unit bench of nj_core alone (edge_main, or the configuration NJ_CFG_SEL selects).
 //
 // Models: same-cycle instruction memory with random misses and an error region, a TCDM
 // data port with random grant delay and responses two cycles after the grant, peripheral
@@ -16,12 +16,18 @@
 // injects no misses (the target assumes the handler is fetched from the L0).
 // Plusargs: +prog= +exp= +sym= +imiss= +gnt= +pready= +plat= +eready= +elat= +timeout=
 // +perf (no random stalls) +ungated (clock gate forced open, for comparison) +reset_at=
-// (reset under traffic, then the program runs again) +trace (print the commit trace).
+// (reset under traffic, then the program runs again) +trace (print the commit trace)
+// +olat= (longest credit return of the offload model). With NJ_TB_PORTS_ONLY the bench
+// reads nothing inside nj_core (the debug-entry priority sequence, which samples the
+// execute stage, is left out), so the core may be a netlist.
 `timescale 1ns / 1ps
+`ifndef NJ_CFG_SEL
+`define NJ_CFG_SEL 0
+`endif
 module tb_core;
   import nj_pkg::*;
 
-  localparam nj_cfg_pkg::nj_cfg_t Cfg = nj_cfg_pkg::NjCfgEdgeMain;
+  localparam nj_cfg_pkg::nj_cfg_t Cfg = nj_cfg_pkg::cfg_select(`NJ_CFG_SEL);
   localparam logic [31:0] TcdmBase = Cfg.ClusterBase;
   localparam logic [31:0] PeriphBase = Cfg.ClusterBase + 32'h8_0000;
   localparam logic [31:0] BenchBase = Cfg.ClusterBase + 32'h8_1F00;
@@ -194,8 +200,11 @@ module tb_core;
       .flush_done_o(fetch_flush_done)
   );
 
+  // Error words: the top 1 KiB of the TCDM (TCDM_ERR of the programs).
   nj_core_tb_tcdm #(
-      .Words(Cfg.TcdmBytes / 8)
+      .Words(Cfg.TcdmBytes / 8),
+      .ErrLo(16'(Cfg.TcdmBytes / 8 - 128)),
+      .ErrHi(16'(Cfg.TcdmBytes / 8))
   ) u_tcdm (
       .clk_i      (clk),
       .rst_ni     (rst_n),
@@ -300,6 +309,8 @@ module tb_core;
 
   `include "nj_core_tb_ctrl.svh"
   `include "nj_core_tb_dbg.svh"
+`ifndef NJ_TB_PORTS_ONLY
   `include "nj_core_tb_dbg_prio.svh"
+`endif
 
 endmodule

@@ -13,10 +13,10 @@ main:
   csrw mtvec, t0
   li s1, 0
   csrr t0, misa
-  CHECK(t0, 0x40801129, 1)
+  CHECK(t0, MISA_VALUE, 1)
   csrw misa, x0
   csrr t0, misa
-  CHECK(t0, 0x40801129, 2)
+  CHECK(t0, MISA_VALUE, 2)
   csrr t0, mvendorid
   CHECK(t0, 0, 3)
   csrr t0, marchid

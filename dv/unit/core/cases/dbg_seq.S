@@ -15,7 +15,7 @@ spin:
   addi s1, s1, 1
   beqz s0, spin
   CHECK(s0, 0x55, 1)
-  CHECK(s4, 0x40801129, 2)
+  CHECK(s4, MISA_VALUE, 2)
   CHECK(s5, 3, 3)
   li s2, 0
   .globl bp1

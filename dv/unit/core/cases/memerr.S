@@ -47,11 +47,11 @@ main:
   CHECK(a1, PERIPH_BASE + 0x1e08, 11)
   csrw CSR_NJ_MEMERR, x0
   /* TCDM error (the bench's error words at the top of the TCDM), load then store */
-  li s4, 0x1001fc00
+  li s4, TCDM_ERR
   lw a0, 16(s4)
   call wait_log
   CHECK(a0, 0x1, 12)
-  CHECK(a1, 0x1001fc10, 13)
+  CHECK(a1, TCDM_ERR + 0x10, 13)
   /* a second error while VALID: OVERFLOW, first address kept */
   sb a0, 21(s4)
   li t0, 200
@@ -60,7 +60,7 @@ main:
   csrr a0, CSR_NJ_MEMERR
   csrr a1, CSR_NJ_MEMERR_ADDR
   CHECK(a0, 0x3, 14)
-  CHECK(a1, 0x1001fc10, 15)
+  CHECK(a1, TCDM_ERR + 0x10, 15)
   csrw CSR_NJ_MEMERR, x0
   /* the bus-error interrupt */
   li t0, 0x20000
