@@ -1,0 +1,2 @@
+-F ../../../dv/assert/core/assert.f
+-F ../../../dv/assert/debug/assert.f
