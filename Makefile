@@ -237,7 +237,8 @@ pnr-screen:
 # (-Wno-MODDUP keeps the first definition); the bench's checkers bound into that unit are
 # left out (PNR_SMOKE_SKIP_<p>), as they read its RTL internals.
 # PNR_SMOKE_NETLIST=<file> runs the bench on that netlist of <p> instead of the routed one
-# (e.g. the synthesized 1_2_yosys.v of a partition not yet laid out).
+# (e.g. the synthesized 1_2_yosys.v of a partition not yet laid out). A bench with a gen.py
+# has it write its inputs (programs, expected lists) into the work folder first.
 PNR_SMOKE_nj_tcdm_xbar        := tcdm_sensor_node
 PNR_SMOKE_SKIP_nj_tcdm_xbar   := assert/tcdm/assert.f
 PNR_SMOKE_nj_tcdm_bank        := tcdm_ports_sensor_node
@@ -262,6 +263,8 @@ PNR_SMOKE_nj_dma_front        := dma_sensor_node
 PNR_SMOKE_SKIP_nj_dma_front   := assert/dma/assert.f
 PNR_SMOKE_nj_dma_cdc_bridge   := dma_sensor_node
 PNR_SMOKE_SKIP_nj_dma_cdc_bridge := assert/common/assert.f
+PNR_SMOKE_nj_core             := core_ports_sensor_node
+PNR_SMOKE_SKIP_nj_core        := core_checkers.f
 # The platform's combinational cell models; its sequential ones take their inputs through
 # the timing checks' delayed copies, which Verilator leaves undriven, so the flip-flops come
 # from rtl/tech/asap7_models (a netlist with any other sequential cell fails to build).
@@ -280,6 +283,8 @@ pnr-smoke:
 	  -e 's|^\(-[Fv] \)\?\([^-+/][^ ]*\)$$|\1$(CURDIR)/'$$b'/\2|' \
 	  -e 's|^+incdir+\([^/].*\)$$|+incdir+$(CURDIR)/'$$b'/\1|' $$b/bench.f > $$w/bench.f; \
 	echo "pnr-smoke: $(PART) netlist $$n in $$b"; \
+	[ ! -f $$b/gen.py ] || python3 $$b/gen.py $$w > $$w/gen.log 2>&1 || { \
+	  echo "pnr-smoke: gen.py FAILED ($$w/gen.log)"; exit 1; }; \
 	verilator --binary --timing --assert --x-assign unique --x-initial unique -Wno-fatal \
 	  -Wno-lint -Wno-style -Wno-MODDUP -Wno-PINNOTFOUND $$n $(ASAP7_CELLS) \
 	  rtl/tech/asap7_models/*.sv -f $$w/bench.f -Mdir $$w/obj -o Vsmoke -j $(JOBS) \
