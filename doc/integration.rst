@@ -500,12 +500,12 @@ random phase injects double-bit errors only, whose rows are never queued for rep
 and ``nj_axi_interconnect``, ``fetch_sensor_node`` for ``nj_l0``, ``stream_ports_sensor_node``
 for ``nj_stream``, ``power_ports`` for ``nj_power``, ``fpu_sensor_node`` for ``nj_fpu``,
 ``ctrl_sensor_node`` for ``nj_ctrl`` (its one hierarchical preset, of the ECC log's corrected
-count, is left out under ``NJ_TB_PORTS_ONLY``) and ``dma_sensor_node`` for the DMA's four
-blocks. ``nj_l1_icache`` has no such bench: the fetch bench injects parity errors through
-the L1's SRAM models (``inject_flip`` of ``u_l1.gen_way[w]``), which its netlist does not
-contain (meta arrays in flops, data arrays as macros). ``nj_core`` has none: the core bench
-(``dv/unit/core``) runs at edge_main only and its debug-priority checks read the core's
-execute stage. ``nj_fpss`` and ``nj_dma`` hold their blocks as macros, and the recipe takes
+count, is left out under ``NJ_TB_PORTS_ONLY``), ``core_ports_sensor_node`` for ``nj_core``
+(the core bench under ``NJ_TB_PORTS_ONLY``, without its debug-priority sequence) and
+``dma_sensor_node`` for the DMA's four blocks. ``nj_l1_icache`` has no such bench: the
+fetch bench injects parity errors through the L1's SRAM models (``inject_flip`` of
+``u_l1.gen_way[w]``), which its netlist does not contain (meta arrays in flops, data arrays
+as macros). ``nj_fpss`` and ``nj_dma`` hold their blocks as macros, and the recipe takes
 one netlist. The verification chapter lists what each run checked.
 
 Boot and wake flow

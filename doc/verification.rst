@@ -923,6 +923,22 @@ The build and the logs go to the same work folder as for the routed netlist
   quiet_window. In every cycle QACCEPTn, QDENY, both stops, the denial event, the gate's
   state and the host waiting flag are compared with the bench's reference model
   (``nj_power_tb_ref``).
+* ``core_ports_sensor_node`` (``nj_core``): the core bench ``tb_core`` built with
+  ``NJ_TB_PORTS_ONLY`` at sensor_node (32 KiB TCDM, FLEN 32), which leaves out its
+  debug-entry priority sequence (it samples the execute stage); the checkers of
+  ``dv/assert/core`` and ``dv/assert/debug`` are its ``core_checkers.f``. Its models drive
+  every port: fetch with random misses, the TCDM data port with a random grant and error
+  words, the peripheral and external ports with random ready and latency, the FP
+  subsystem's credits (returned after up to ``+olat`` cycles) and sync responses, interrupt
+  levels, the debug port and a clock gate formed as the core complex forms it. Tests (95,
+  fixed seeds): the core bench's programs and random streams, a single-precision offload
+  program, and the riscv-tests ISA programs of ``rv32ui``, ``rv32um``, ``rv32ua`` and
+  ``rv32mi`` (linked for the bench, data in the TCDM) except the three the hart cannot pass
+  (known issues); every program but the self-checking ones (interrupts, WFI, CSRs the core
+  chapter fixes, memory errors, offload, debug, ``rv32mi-p-csr``) is compared commit by
+  commit with Spike on the trace ports, and every program reports pass or fail through its
+  store to ``tohost``. ``make test`` runs it on the RTL with the checkers (95 tests, 4.3 s
+  of simulation in all without coverage instrumentation).
 
 Planted faults (each in a copy of the tree, built without the partition's bound
 checkers, so only the port-level checks can catch them):
@@ -933,6 +949,13 @@ checkers, so only the port-level checks can catch them):
 * ``nj_power``: the drain timeout compared with ``>`` instead of ``>=`` (one evaluation
   too many): both ``power_ports`` tests fail (QDENY and the stops differ from the reference
   model, 146 and 6 mismatches).
+* ``nj_core``: the LSU's TCDM grant record shifted in the presented request
+  (``tcdm_req_valid_q``) instead of the granted one (``tcdm_pop``), so a request held by
+  the grant also marks a response: 41 of the 95 ``core_ports_sensor_node`` tests fail, 36
+  by the Spike commit comparison (a wrong load or AMO result, or a write-back that matches
+  no open record, first in cycles 85 to 320) and 5 by the timeout (the program hangs); the
+  54 that pass load nothing from the TCDM while the grant is withheld (``rand_s6`` runs
+  with the grant always high).
 * the routed ``nj_stream`` netlist with the output buffer of ``rd_data_o[3]`` replaced by
   an inverter (a copy of the netlist): all four tests fail on ``make pnr-smoke`` (popped
   element data differ from the reference in bit 3, first in cycle 25 to 85).
@@ -954,6 +977,14 @@ time summed over the tests):
   with the same ``+seed`` and ``+verilator+seed``: the bench's AXI manager and subordinate
   models draw in their own processes, and their random streams differ between the two
   builds (not investigated further; neither run depends on ``+verilator+seed``).
+* ``nj_core`` (layout at 05269fd, core RTL unchanged since; 34,253 cell instances): 95
+  tests pass; 86 programs compared with Spike (88,825 commits matched), 92,235 instructions
+  retired, 81 offloads, 18 wakes from WFI, 245,253 cycles; ``gen.py`` 94 s, build 286 s
+  (peak 680 MB), simulation 18 s. The matched commits and every program's outcome equal
+  the RTL run's; the cycle counts do so only in 14 tests (among them ``rand_s6``, without
+  random stalls: 14,155 cycles in both) and differ by up to 7 % in the others, as the bench
+  models' shared ``$urandom`` draws run in another order in the netlist build (known
+  issues, core bench).
 
 Runs on the synthesized netlists (``PNR_SMOKE_NETLIST``, the layout screen's synthesis of
 each partition's ``config.mk``, ``1_2_yosys.v``, not routed), RTL at 19c9bc6, of every
