@@ -937,8 +937,8 @@ The build and the logs go to the same work folder as for the routed netlist
   (known issues); every program but the self-checking ones (interrupts, WFI, CSRs the core
   chapter fixes, memory errors, offload, debug, ``rv32mi-p-csr``) is compared commit by
   commit with Spike on the trace ports, and every program reports pass or fail through its
-  store to ``tohost``. ``make test`` runs it on the RTL with the checkers (95 tests, 4.3 s
-  of simulation in all without coverage instrumentation).
+  store to ``tohost``. ``make test`` runs it on the RTL with the checkers (95 tests, 12.3 s
+  of simulation in all with coverage instrumentation; build with ``gen.py`` 67 s).
 
 Planted faults (each in a copy of the tree, built without the partition's bound
 checkers, so only the port-level checks can catch them):
@@ -959,6 +959,12 @@ checkers, so only the port-level checks can catch them):
 * the routed ``nj_stream`` netlist with the output buffer of ``rd_data_o[3]`` replaced by
   an inverter (a copy of the netlist): all four tests fail on ``make pnr-smoke`` (popped
   element data differ from the reference in bit 3, first in cycle 25 to 85).
+* the routed ``nj_core`` netlist with the output buffer of ``tcdm_req_o[10]`` (store data
+  bit 3 of the lower word) replaced by an inverter: 31 of the 95 tests fail on ``make
+  pnr-smoke``, 28 by the Spike commit comparison (a loaded value differing in bit 3, first in
+  cycles 84 to 2,110) and 3 by the program's own check (``irq_prio``, ``irq_nest``,
+  ``wfi_wake``); the 64 that pass read back no TCDM store to the first byte of a lower
+  word (they load preloaded data only, or none).
 
 Run on the routed netlists of the layouts, BUILD with a link to each layout's folder
 (figures: Verilator build wall time with two jobs on the loaded machine, simulation wall
