@@ -262,6 +262,8 @@ PNR_SMOKE_nj_dma_front        := dma_sensor_node
 PNR_SMOKE_SKIP_nj_dma_front   := assert/dma/assert.f
 PNR_SMOKE_nj_dma_cdc_bridge   := dma_sensor_node
 PNR_SMOKE_SKIP_nj_dma_cdc_bridge := assert/common/assert.f
+PNR_SMOKE_nj_debug            := debug_ports
+PNR_SMOKE_SKIP_nj_debug       := assert/debug/assert.f
 # The platform's combinational cell models; its sequential ones take their inputs through
 # the timing checks' delayed copies, which Verilator leaves undriven, so the flip-flops come
 # from rtl/tech/asap7_models (a netlist with any other sequential cell fails to build).
