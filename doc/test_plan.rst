@@ -863,7 +863,9 @@ Cover points: ``power.gate_close_irq`` (``.offset_m4`` to ``.offset_p4``), ``q.a
 ``power.qch_state`` (each of the six channel states), ``power.qch_accept``,
 ``power.qch_deny_activity``, ``power.qch_deny_timeout``, ``power.host_held``,
 ``power.qactive_stopped`` (the unit bench's cover properties), ``dbg.halt_in_frep``,
-``dbg.step``, ``dbg.abstract_fpr``; counted: the Q-channel agent's ``q.*`` points, the
+``dbg.step``, ``dbg.abstract_fpr``, ``dbg.cmderr_busy`` (the cover property of
+``dv/unit/debug_ports``: a DMI access to ``data0``, ``data1``, ``abstractcs`` or
+``command`` reaching the debug module while an abstract command is busy); counted: the Q-channel agent's ``q.*`` points, the
 interrupt source's ``power.gate_close_irq.*``, the DMI agent's ``dmi.*`` points
 (``dmi.command.fpr64.w``, ``dmi.command.gpr.w``, ``dmi.command.csr.r``,
 ``dmi.command.unsupported_type``, ``dmi.back_to_back`` among them). ``dbg.*`` are not

@@ -923,6 +923,16 @@ The build and the logs go to the same work folder as for the routed netlist
   quiet_window. In every cycle QACCEPTn, QDENY, both stops, the denial event, the gate's
   state and the host waiting flag are compared with the bench's reference model
   (``nj_power_tb_ref``).
+* ``debug_ports`` (``nj_debug``, sensor_node): a debugger on the DMI in the SoC clock domain
+  (random request gaps and response backpressure, single and back-to-back accesses) and a
+  behavioural hart per hart index in the cluster domain (random halt, resume and
+  acknowledge delays, an acknowledge held on request, reset two cycles after
+  ``ndmreset_o``); every read is compared with the bench's reference model of the debug
+  specification's registers (``nj_debug_tb_ref_pkg``), and the hart port's handshake,
+  payload, ``haltreq``, ``resumereq``, ``ndmreset_o`` and both pending outputs are checked
+  every cycle. Tests: directed (every field and command check, ``cmderr`` 1 with a held
+  acknowledge, ``ndmreset`` with a command in flight, ``dmactive`` = 0), random (150 rounds
+  twice, power-on resets under traffic) and sticky (known failure: ``cmderr`` 1 overwritten).
 
 Planted faults (each in a copy of the tree, built without the partition's bound
 checkers, so only the port-level checks can catch them):

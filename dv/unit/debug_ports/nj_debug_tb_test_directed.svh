@@ -22,6 +22,10 @@ task automatic test_directed();
   // Only dmactive is taken from a write while dmactive is 0.
   wr(ADmcontrol, 32'h8001_0003);
   expect_rd(ADmcontrol, 32'h0000_0001, "dmcontrol after the activating write");
+  // hartreset, ackunavail, hasel, keepalive and resethaltreq bits: no effect, read 0.
+  wr(ADmcontrol, 32'h2c00_003d);
+  expect_rd(ADmcontrol, 32'h0000_0001, "dmcontrol WARL 0 fields");
+  expect_rd(ADmstatus, 32'h000c_0c83, "dmstatus after the WARL 0 fields");
   // hartsel: 4 writable bits of hartsello, hartselhi 0; nonexistent harts.
   wr(ADmcontrol, 32'h03ff_ffc1);
   expect_rd(ADmcontrol, 32'h000f_0001, "dmcontrol hartsel width");
@@ -45,6 +49,10 @@ task automatic test_directed();
   expect_rd(ADmstatus, 32'h0000_0c83, "dmstatus of running hart 1");
   halt_hart(1);
   expect_rd(AHaltsum0, 32'h3, "haltsum0 with both harts halted");
+  // resumereq together with haltreq 1: no resume.
+  wr(ADmcontrol, dmc(1, 1, 1));
+  repeat (20) @(posedge clk);
+  expect_rd(ADmstatus, 32'h0000_0383, "hart 1 after resumereq with haltreq");
   // Access Register on hart 1 (halted); data registers.
   wr(AData1, 32'h5555_aaaa);
   expect_cmd(aar(16'h1005, 0), 0, "read x5");

@@ -129,6 +129,7 @@ module tb_debug_ports;
   int unsigned dmi_accesses = 0;
   int unsigned dmi_b2b = 0;
   int unsigned busy_seen = 0;  // abstractcs reads that returned busy
+  bit busy_hit_evt = 0;  // an access applied while busy in this SoC cycle (cmderr 1 case)
 
   function automatic void fail(string msg);
     errors++;
@@ -195,11 +196,17 @@ module tb_debug_ports;
         fail($sformatf("read of 0x%02x returned 0x%08x, model allows %p", a.addr, data, cand_q));
       end
       ref_m.rd_effect(a.addr, a.busy);
-      if (a.busy == 1 && a.addr inside {AData0, AData1}) busy_hits++;
+      if (a.busy == 1 && a.addr inside {AData0, AData1}) begin
+        busy_hits++;
+        busy_hit_evt = 1;
+      end
     end else begin
       if (data != 0) fail($sformatf("write or no-op response data 0x%08x", data));
       if (a.op == 2) begin
-        if (a.busy == 1 && a.addr inside {AData0, AData1, AAbstractcs, ACommand}) busy_hits++;
+        if (a.busy == 1 && a.addr inside {AData0, AData1, AAbstractcs, ACommand}) begin
+          busy_hits++;
+          busy_hit_evt = 1;
+        end
         ref_m.wr(a.addr, a.data, a.halted, a.busy);
       end
     end
@@ -214,6 +221,7 @@ module tb_debug_ports;
 
   always @(negedge soc_clk) begin : proc_dmi_driver
     soc_cyc++;
+    busy_hit_evt = 0;
     if (!soc_rst_n || in_reset) begin
       dmi_req_valid = 1'b0;
       dmi_rsp_ready = 1'b0;
@@ -488,6 +496,11 @@ module tb_debug_ports;
       if (pend_busy > 2 && !dmi_pending) fail("dmi_pending_o low while busy");
     end
   end
+
+  // Test plan cover point dbg.cmderr_busy (--coverage-user): a DMI access to data0, data1,
+  // abstractcs or command applied while an abstract command is busy.
+  dbg_cmderr_busy :
+  cover property (@(posedge soc_clk) disable iff (!soc_rst_n) busy_hit_evt);
 
   // ---------------------------------------------------------------------------------------
   // Sequences of a debugger
