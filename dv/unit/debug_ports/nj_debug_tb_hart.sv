@@ -134,6 +134,7 @@ module nj_debug_tb_hart #(
   always_ff @(posedge clk_i or negedge rst_ni) begin : proc_hart
     logic        e;
     logic [63:0] d;
+    int          wait_cnt;
     if (!rst_ni) begin
       halted_q    <= 1'b0;
       ack_q       <= 1'b0;
@@ -192,19 +193,19 @@ module nj_debug_tb_hart #(
           resume_cnt <= resume_cnt - 1;
         end
       end
-      // Abstract access.
+      // Abstract access: executed `wait_cnt` cycles after cmd_valid is first seen (0: in
+      // that cycle, so cmd_ack follows cmd_valid by one cycle as in the core).
       if (dbg_req_i.cmd_valid && halted_q && !ack_q) begin
-        if (ack_cnt < 0 && !valid_q) begin
-          ack_cnt <= $urandom_range(ack_dly_max_i - 1, ack_dly_min_i - 1);
-        end else if (ack_cnt == 0 && !hold_ack_i) begin
+        wait_cnt = (ack_cnt < 0) ? $urandom_range(ack_dly_max_i - 1, ack_dly_min_i - 1) : ack_cnt;
+        if (wait_cnt == 0 && !hold_ack_i) begin
           execute(dbg_req_i, e, d);
           ack_q   <= 1'b1;
           err_q   <= e;
           rdata_q <= d;
           ack_cnt <= -1;
           cmds++;
-        end else if (ack_cnt > 0) begin
-          ack_cnt <= ack_cnt - 1;
+        end else begin
+          ack_cnt <= (wait_cnt > 0) ? wait_cnt - 1 : 0;
         end
       end
       if (ack_q && !dbg_req_i.cmd_valid) begin

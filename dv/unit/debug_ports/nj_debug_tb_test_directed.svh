@@ -194,18 +194,19 @@ task automatic test_directed();
   // debugger's next access see busy.
   halt_hart(1);
   first_busy = 0;
-  for (int unsigned d = 1; d <= 8; d++) begin
+  for (int unsigned d = 1; d <= 6; d++) begin
     ack_dly_min = d;
     ack_dly_max = d;
-    ops = '{2'd2, 2'd1, 2'd1};
-    addrs = '{ACommand, AAbstractcs, AAbstractcs};
-    datas = '{aar(16'h1005, 0), 32'h0, 32'h0};
     busy_seen = 0;
-    dmi_seq(ops, addrs, datas);
-    wait_idle(acs);
-    $display($sformatf(
-                 {"PERF debug_ports b2b: hart acknowledge after %0d cycles: busy seen by %0d of 2",
-                  " back-to-back reads"}, d, busy_seen));
+    for (int r = 0; r < 6; r++) begin
+      ops = '{2'd2, 2'd1, 2'd1};
+      addrs = '{ACommand, AAbstractcs, AAbstractcs};
+      datas = '{aar(16'h1005, 0), 32'h0, 32'h0};
+      dmi_seq(ops, addrs, datas);
+      wait_idle(acs);
+    end
+    $display($sformatf({"PERF debug_ports b2b: hart acknowledge %0d cycles after cmd_valid:",
+                        " busy seen by %0d of 12 back-to-back reads"}, d, busy_seen));
     if (busy_seen != 0 && first_busy == 0) first_busy = d;
   end
   ack_dly_min = 1;
