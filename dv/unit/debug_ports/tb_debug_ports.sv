@@ -129,6 +129,8 @@ module tb_debug_ports;
   int unsigned dmi_accesses = 0;
   int unsigned dmi_b2b = 0;
   int unsigned busy_seen = 0;  // abstractcs reads that returned busy
+  int unsigned lat_min = '1;  // SoC cycles from request offered to response valid
+  int unsigned lat_max = 0;
   bit busy_hit_evt = 0;  // an access applied while busy in this SoC cycle (cmderr 1 case)
 
   function automatic void fail(string msg);
@@ -155,6 +157,7 @@ module tb_debug_ports;
     bit        b2b;
     int        busy;  // busy when the debug module may first see the access
     bit [MaxSel-1:0] halted;  // the harts' halted states then
+    longint unsigned t_offer;  // SoC cycle in which the request was first offered
   } acc_t;
 
   acc_t req_q[$];  // to be offered
@@ -257,6 +260,10 @@ module tb_debug_ports;
         fail("DMI response dropped or changed before it was taken");
       if (dmi_rsp_valid && out_q.size() == 0) fail("DMI response without a request");
       if (dmi_rsp_valid && dmi_rsp.resp != 2'b00) fail("DMI response code not 0");
+      if (dmi_rsp_valid && !rsp_seen_q && out_q.size() == 1 && !out_q[0].b2b) begin
+        lat_min = (soc_cyc - out_q[0].t_offer < lat_min) ? soc_cyc - out_q[0].t_offer : lat_min;
+        lat_max = (soc_cyc - out_q[0].t_offer > lat_max) ? soc_cyc - out_q[0].t_offer : lat_max;
+      end
       rsp_seen_q = dmi_rsp_valid;
       rsp_q = dmi_rsp;
       if (out_q.size() != 0 && !dmi_rsp_valid) begin
@@ -273,6 +280,7 @@ module tb_debug_ports;
           dmi_req.addr = req_q[0].addr;
           dmi_req.op = nj_debug_pkg::nj_dmi_op_e'(req_q[0].op);
           dmi_req.data = req_q[0].data;
+          req_q[0].t_offer = soc_cyc;
         end else begin
           gap--;
         end
@@ -627,9 +635,10 @@ module tb_debug_ports;
     $display($sformatf(
                  {"PERF debug_ports %s: dmi_accesses %0d (back-to-back %0d) reads_checked %0d",
                   " commands %0d accesses_at_harts %0d busy_hits %0d cmderr_set 1:%0d 2:%0d 3:%0d",
-                  " 4:%0d por_resets %0d cycles %0d"}, test, dmi_accesses, dmi_b2b, reads_checked,
-                   ref_m.commands, cmds_seen, busy_hits, ref_m.cmderr_set[1], ref_m.cmderr_set[2],
-                   ref_m.cmderr_set[3], ref_m.cmderr_set[4], por_resets, cyc - c0));
+                  " 4:%0d por_resets %0d cycles %0d dmi_latency_soc_cycles %0d..%0d"}, test,
+                   dmi_accesses, dmi_b2b, reads_checked, ref_m.commands, cmds_seen, busy_hits,
+                   ref_m.cmderr_set[1], ref_m.cmderr_set[2], ref_m.cmderr_set[3],
+                   ref_m.cmderr_set[4], por_resets, cyc - c0, lat_min, lat_max));
     if (errors != 0) begin
       $display("TEST FAILED: %0d errors", errors);
       $fatal(1);
