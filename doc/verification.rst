@@ -939,6 +939,16 @@ The build and the logs go to the same work folder as for the routed netlist
   commit with Spike on the trace ports, and every program reports pass or fail through its
   store to ``tohost``. ``make test`` runs it on the RTL with the checkers (95 tests, 12.3 s
   of simulation in all with coverage instrumentation; build with ``gen.py`` 67 s).
+* ``debug_ports`` (``nj_debug``, sensor_node): a debugger on the DMI in the SoC clock domain
+  (random request gaps and response backpressure, single and back-to-back accesses) and a
+  behavioural hart per hart index in the cluster domain (random halt, resume and
+  acknowledge delays, an acknowledge held on request, reset two cycles after
+  ``ndmreset_o``); every read is compared with the bench's reference model of the debug
+  specification's registers (``nj_debug_tb_ref_pkg``), and the hart port's handshake,
+  payload, ``haltreq``, ``resumereq``, ``ndmreset_o`` and both pending outputs are checked
+  every cycle. Tests: directed (every field and command check, ``cmderr`` 1 with a held
+  acknowledge, ``ndmreset`` with a command in flight, ``dmactive`` = 0), random (150 rounds
+  twice, power-on resets under traffic) and sticky (``cmderr`` 1 is kept when the busy command then fails).
 
 Planted faults (each in a copy of the tree, built without the partition's bound
 checkers, so only the port-level checks can catch them):
