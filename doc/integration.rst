@@ -288,9 +288,8 @@ module's abstract data register; the SoC-clock sides (``nj_power`` +1370, ``nj_d
 endpoints are arbiter masks, synchronizer second stages and FIFO pointers (+30.8 ps is a
 flop-to-flop path with no logic).
 
-The whole sensor_node cluster (``make synth CFG=sensor_node``) was not re-run with this
-RTL: its last figure, -767 ps, predates the FP LSU's and the stream units' response input
-registers (known issues).
+The whole sensor_node cluster (``make synth CFG=sensor_node`` and ``make sta-cluster
+CFG=sensor_node``) with this release's RTL: after the assembled edge_main timing below.
 
 ``make sta-cluster CFG=edge_main`` (assembled): the top level synthesized with the ten
 partition modules as black boxes (3 min 50 s, 0.3 GB) and linked with the netlists above
@@ -338,6 +337,84 @@ run time, peak memory (OpenSTA)           8 min 15 s,     8 min 18 s,
   by 500); with it the partition netlist above fails by -634 ps (2,000 worst endpoints: the
   stream units' address generators and job state from the grant, the FPU's output queue)
   and its TCDM request outputs by -34 ps (``tcdm_req_o`` from the LSU head register).
+
+The whole sensor_node cluster, RTL and scripts of commit ``358cbff`` (load average 3 to 11
+during these runs):
+
+* ``make synth CFG=sensor_node``: one flat run with ``syn/nj_cluster.sdc`` (35 min 56 s,
+  peak 1.6 GB; the flow keeps every module above 1,000 gate equivalents, so every layout
+  partition but ``nj_debug`` and ``nj_power`` is a module of the netlist): WC setup +339.7
+  ps, BC hold +15.8 ps, 473,510 cells, 78,948 um2 (the run before the layout fixes: +201.0
+  and +22.1 ps, 476,015 cells). Worst setup: the integer core's execute-stage register
+  (``de_e_q``) through the execute control and the CSR file into the fetch PC
+  (``u_fetch.pc_q``), inside ``nj_core``; ``soc_clk`` +986.3 ps (a crossing: the DMA
+  bridge's AR FIFO storage to ``d_axi_ar*``). Worst hold: the TCDM control's MBIST
+  write-data register into the banks' SRAM data pins (+15.8 ps); inside every layout
+  partition at least +30.8 ps.
+* ``make sta-cluster CFG=sensor_node``: sensor_node has no partitions in the Makefile
+  (``STA_PARTS_sensor_node`` is empty), so the top level is the whole cluster synthesized
+  once more, with every module kept (31 min 42 s, 1.1 GB), 499,509 instances, and
+  ``syn/sta_cluster.tcl`` classifies every path as inside the top level (1 min 14 s and
+  1.9 GB per corner; 34 min 33 s for the target). WC: no data path within 300 ps of
+  failing (6 endpoints in the window, all in the reset group: ``u_sys_rst_sync``'s
+  unbuffered tree into the core complexes' clock-gate enables, -30.9 ns before placement,
+  as at edge_main). BC: 4,329 endpoints within 50 ps, worst +19.2 ps (the MBIST write data
+  into a bank's SRAM, as above), ``soc_clk`` and the crossings +30.8 ps, the reset group
+  +34.3 ps.
+* The layout partitions' budgets on the assembled paths (a check outside the flow, on the
+  ``make sta-cluster`` netlist, whose modules are the layout partitions of ``syn/pnr``):
+  each partition instance's module, cut from that netlist, timed with its layout SDC (its
+  own side of every class, with the cells it has in the cluster); and every endpoint
+  within 1,500 ps of failing at WC (52,456) followed through the partition ports its worst
+  path crosses, each crossing compared with that port's delay in the partition's SDC.
+  Cells and area per instance, the largest where instances differ (``nj_core`` 34,984 and
+  35,086 cells, ``nj_fpss`` 26,480 and 26,637, ``nj_l0`` 9,803 and 9,852); ``nj_fpss``
+  without its FPU and ``nj_dma`` without its four blocks, as laid out, their timing with
+  the blocks inside; slack the worst over the instances:
+
+  =======================  =====  ======  ========  ========  ========
+  partition                inst.  cells   area um2  WC setup  BC hold
+  =======================  =====  ======  ========  ========  ========
+  ``nj_core``              2      35,086  4,466     +101.4    +30.8
+  ``nj_l0``                2      9,852   1,282     +148.6    +36.7
+  ``nj_stream``            4      10,748  1,483     -16.8     +31.5
+  ``nj_fpss``              2      26,637  3,499     +86.3     +30.8
+  ``nj_fpu``               2      22,131  2,831     +368.4    +37.4
+  ``nj_tcdm_xbar``         1      10,344  1,301     +87.7     +34.2
+  ``nj_tcdm_bank``         8      3,438   1,984     +97.8     +38.1
+  ``nj_axi_to_tcdm``       1      7,119   1,027     +156.4    +38.6
+  ``nj_axi_interconnect``  1      28,486  3,932     +360.8    +41.4
+  ``nj_l1_icache``         1      18,946  5,699     +361.3    +32.2
+  ``nj_ctrl``              1      29,468  3,957     +336.4    +32.9
+  ``nj_dma``               1      36,929  5,189     +197.4    +34.3
+  ``nj_dma_front``         1      28,918  3,529     +304.4    +37.0
+  ``nj_dma_cdc_bridge``    1      26,220  3,671     +242.7    +34.3
+  ``nj_dma_tcdm``          1      10,388  1,478     +197.4    +42.3
+  ``nj_dma_realign``       1      6,341   922       +359.5    +42.0
+  ``nj_debug``             1      1,616   202       +360.7    +33.5
+  ``nj_power``             1      576     90        +382.5    +30.8
+  in no partition          --     35,962  4,906     --        --
+  =======================  =====  ======  ========  ========  ========
+
+  One budget is exceeded: the stream unit's side of the TCDM response through the core
+  complex's port mux (in at 1800: 200 ps from the port into its registers). In every stream
+  instance 74 endpoints take more, the worst 216.8 ps (-16.8 ps with its SDC):
+  ``tcdm_rsp_i`` through six gates of the read-data path (``u_rdata``) into the FIFO head
+  register (``u_rdata/u_fifo`` ``head_data_o``); on the assembled path, with the crossbar's
+  response mux as its driver, 15.8 ps over. The assembled paths through the streams'
+  ``tcdm_rsp_i`` meet with at least +689.5 ps: the banks and the crossbar deliver the
+  response long before the 1800 the class allows (at 970 ps on the path above). Every other
+  crossing is within both sides' budgets, the tightest the bank's ``req_valid_i`` (64.5 ps
+  left of its 600) and ``nj_core``'s ``tcdm_gnt_i`` (95.1 ps left of its 400). Worst
+  assembled path between partitions +475.2 ps (the FP subsystem's stream flush register into
+  the stream address generators' counters), inside one partition +390.0 ps (the DMA launch
+  unit's step register into its extent product, ``u_launch/prod_hi_q``; the integer core's
+  ``de_e_q`` into the fetch PC +454.1 ps). On the ``make synth`` netlist (coarser hierarchy,
+  473,510 cells) the same check gives the same single excess: three of the four stream
+  instances over by up to 26.5 ps with their SDC (hart 0's second into ``active_o``, hart
+  1's two into the FIFO head), 35.6 ps on the assembled path, which meets with +665.9 ps.
+  All before placement: the stream unit's layout (README) closes with its clock tree, whose
+  insertion delay its capture registers gain.
 
 Layout partitions
 ~~~~~~~~~~~~~~~~~

@@ -136,7 +136,7 @@ Missed targets
 corner before placement: every edge_main partition meets its budgets, ``nj_core_complex``
 at +95.1 ps after it missed by 362, 106 and 37.3 ps in the earlier attempts, the assembled
 edge_main netlist of the earlier core complex at +139.9 ps (hold +28.8 ps), the whole
-sensor_node cluster at +201.0 ps (hold +22.1 ps): all met.)
+sensor_node cluster at +339.7 ps (hold +15.8 ps): all met.)
 
 Verification not yet complete
 -----------------------------
@@ -301,3 +301,10 @@ Verification and sign-off not yet run
   units' request queues gave -590 ps). The reset synchronizers' unbuffered trees are
   reported as their own group (-117 ns before placement; a placed design buffers them). The
   eight core complexes of the assembled run share one partition netlist (hart 0's).
+  ``make sta-cluster CFG=sensor_node`` ran on this release's RTL (``358cbff``): the Makefile
+  gives sensor_node no partitions, so it times the whole cluster synthesized once more with
+  every module kept (499,509 instances, 1.9 GB, 1 min 14 s per corner): no data path within
+  300 ps of failing at WC (reset trees -30.9 ns), BC hold +19.2 ps. The layout partitions'
+  budgets were checked on its paths outside the flow (integration guide): all hold but the
+  stream unit's 200 ps after ``tcdm_rsp_i`` (216.8 ps into its read-data FIFO head in all
+  four instances, before placement); the assembled paths through it meet with +689.5 ps.

@@ -99,7 +99,8 @@ clock unless stated); a figure not listed was not measured.
 | synthesis, ASAP7 slow corner, 2.0 ns, before placement: `nj_core_complex` (`make synth CFG=edge_main SYN_PART=nj_core_complex`, the integration guide's TCDM budgets in `syn/part/nj_core_complex.sdc`) | edge_main | +108.3 ps with this release's RTL (was +95.1 before the layout fixes of the core, the FP subsystem and the FPU; -37.3 before the LSU's port valids became registers); BC hold +30.8 ps; 219,218 cells, 28,687 um2 | 0 or more (met; missed by 362, 106 and 37.3 ps in earlier attempts) |
 | synthesis: `nj_l1_icache`, `nj_tcdm_xbar`, `nj_axi_interconnect`, `nj_axi_to_tcdm`, `nj_ctrl`, `nj_power`, `nj_debug`, `nj_tcdm_bank`, `nj_dma` (WC setup / BC hold, ps) | edge_main | +468/+43.7, +490/+34.2, +1101/+37.0, +1022/+39.7, +751/+32.9, +1089/+30.8, +1036/+30.8, +408/+42.2, +301/+30.8 (`nj_l1_icache`, `nj_ctrl` and `nj_dma` with this release's RTL: 61,335, 68,941 and 221,481 cells; the others from earlier runs, not repeated) | 0 or more (met) |
 | assembled edge_main timing (`make sta-cluster`: 2,505,703 instances, every partition netlist of this release's RTL, one OpenSTA run, 8.9 GB, 7 min 23 s per corner) | edge_main | WC setup +139.9 ps between partitions (an LSU's request register into the narrow-master path), +153.0 ps inside partitions, soc_clk, the crossings and the ports over +300 ps; the reset synchronizers' unbuffered trees (before placement) reported apart at -117 ns; BC hold at least +28.8 ps (between partitions; inside each at least +30.8 ps). The run before the stream request queues gave -590 ps (the TCDM grant into the stream address generators) | 0 or more (met on data paths) |
-| whole sensor_node cluster (`make synth CFG=sensor_node`, `syn/nj_cluster.sdc`, one flat run, 30 min 30 s, 1.6 GB) | sensor_node | WC setup +201.0 ps (worst: the integer core's decode register into `minstret`), BC hold +22.1 ps; 476,015 cells, 78,910 um2 (was -767 ps before this release's FP LSU and stream response registers) | 0 or more (met) |
+| whole sensor_node cluster (`make synth CFG=sensor_node`, `syn/nj_cluster.sdc`, one flat run, 35 min 56 s, 1.6 GB) | sensor_node | WC setup +339.7 ps with this release's RTL (worst: the integer core's execute-stage register through the CSR file into the fetch PC), BC hold +15.8 ps (the MBIST write data into the banks' SRAMs); 473,510 cells, 78,948 um2 (was +201.0 / +22.1 ps before the layout fixes; -767 ps before this release's FP LSU and stream response registers) | 0 or more (met) |
+| assembled sensor_node timing (`make sta-cluster CFG=sensor_node`: the whole cluster synthesized again with every module kept, 499,509 instances, 1.9 GB, 1 min 14 s per corner; layout partitions' budgets checked on its paths, integration guide) | sensor_node | WC: no data path within 300 ps of failing (worst +390.0 ps, inside the DMA launch unit; between layout partitions +475.2 ps), the reset synchronizers' unbuffered trees (before placement) apart at -30.9 ns; BC hold +19.2 ps. Every layout partition's budgets hold on the assembled paths but the stream unit's 200 ps after `tcdm_rsp_i` (216.8 ps in each of the four instances, 74 endpoints into its read-data FIFO head: -16.8 ps with its SDC before placement; those assembled paths meet with +689.5 ps) | 0 or more (met on data paths) |
 | layout (`make pnr`) of sensor_node | -- | 8 of 18 partitions close at both corners; see the layout paragraph below | closes at both clocks |
 | formal (`make formal`, 20 proofs, all unbounded) | both | all pass; in CI beside the regression at a lower priority, 31 min 38 s wall, 6 CPU-minutes | -- |
 
