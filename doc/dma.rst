@@ -457,6 +457,54 @@ large flop array:
   in parallel every cycle, not arrays; the lane FIFOs are 2 to 4 words deep, an eighth of
   the smallest macro.
 
+Layout partition (sensor_node)
+------------------------------
+
+At sensor_node ``nj_dma`` is a layout partition that places the front end, the CDC bridge,
+the TCDM lanes and the realignment as macros (integration guide, layout partitions). Its own
+logic is the descriptor queue, the address generator, the four row FIFOs, the burst
+splitters, the AXI read and write engines, completion and the event registers; its own
+outputs are the event registers (every other port is a block's: ``idle_o``, ``evt_busy_o``
+and ``hart_irq_o`` are the front end's).
+
+Its insertion-delay screen needs the blocks' abstracts, which come from their layouts, so
+the partition was screened synthesized flat, the blocks inside: the flow's synthesis
+through ``syn/part/config.mk`` (``NJ_TOP=nj_dma``, the sensor_node record, constraints
+``syn/pnr/nj_dma/nj_dma.sdc``; 102,550 cells with the blocks), timed by ``syn/part/sta.tcl``
+at the slow corner with 250 ps on every register clock pin. No violating endpoint: worst
++124.4 ps on the cluster clock (``tcdm_req_o``, a lane's request register through a
+buffer), +736.3 ps on the SoC clock (``soc_w_data_o``). The parent's own outputs leave
+flops: ``evt_rd_beats_o`` and ``evt_wr_beats_o`` +132.5 ps, ``evt_done_o`` and
+``evt_err_o`` +160.9 ps. Paths wholly in the parent keep at least +1,066 ps (the kill table
+into the write splitter). Without the latency the worst path is +181.9 ps (inside a TCDM
+lane), +986.3 ps on the SoC clock.
+
+Paths between the parent and the blocks, which the parent's layout times again through the
+blocks' models, all meet in the flat screen; the worst are the ready chain from the
+bridge's W FIFO flag through the write engine, the destination-ready select, the
+realignment and the read engine's ``r_ready_o`` into the bridge's R head register
+(+747.4 ps) and the write engine's command head through the realignment's readies and the
+lanes' ``err_o`` into the kill table (+864.5 ps); the other crossings are branches of these
+two chains (+894.9 ps and more) or keep +1,135 ps or more. With 200 ps more latency on the
+blocks' flops than on the parent's no path between them comes within 300 ps, but the ports
+driven from block flops fail (``tcdm_req_o`` -75.6 ps, ``periph_rsp_o``, ``axi_rsp_o`` and
+the front end's other outputs: 342 endpoints), so the parent's clock tree has to reach the
+macros' clock pins earlier than its own flops by the blocks' internal insertion delay;
+with 200 ps less, no path between them comes within 300 ps either.
+
+Against the blocks' own budgets (in at 500 ps, out by 500 ps, unless the block's SDC gives
+a figure) seven block inputs arrive late in that screen: the bridge's ``r_ready_i`` at
+974 ps (the realignment's ``axi_ready_o``, due by 1,100 ps, and one AND), the lanes'
+``src_ready_i`` at 882 ps (the realignment's ``tcdm_ready_o``, direct), the realignment's
+``out_ready_i`` at 675 ps (the bridge's ``w_ready_o`` through the W path and the select),
+its ``row_i`` at 637 ps (the row FIFO's read mux), its ``axi_valid_i`` at 613 ps (the read
+engine's command head and the bridge's ``r_valid_o``), the lanes' ``row_i`` at 605 ps and
+the bridge's ``b_ready_i`` at 537 ps (the B tracker's head). The three readies answer a
+valid in the same cycle by the interfaces, and the SDCs of their receivers (bridge, lanes,
+realignment) do not give their late arrival; the four others could come from head
+registers of the parent's FIFOs without a cycle's change. The screen needs neither: every
+one of these paths meets with the slack above, the blocks' own part of it included.
+
 Errors
 ------
 
