@@ -2,6 +2,7 @@ nj_dma_handshake_checker.sv
 nj_dma_axi_checker.sv
 nj_dma_lane_checker.sv
 nj_dma_tcdm_checker.sv
+nj_dma_head_fifo_checker.sv
 nj_dma_launch_checker.sv
 nj_dma_checker.sv
 nj_dma_hart_port_checker.sv

@@ -222,4 +222,20 @@ module nj_dma_bind;
       .target_dma_i    (target_dma_q)
   );
 
+  bind nj_dma_head_fifo nj_dma_head_fifo_checker #(
+      .Width     ($bits(data_t)),
+      .CountWidth(CountWidth),
+      .Depth     (Depth)
+  ) u_head_checker (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(push_valid_i),
+      .push_ready_i(push_ready_o),
+      .pop_valid_i (pop_valid_o),
+      .pop_ready_i (pop_ready_i),
+      .pop_data_i  (pop_data_o),
+      .count_i     (count_q),
+      .mem_head_i  (mem_q[rd_ptr_q])
+  );
+
 endmodule
