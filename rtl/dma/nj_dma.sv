@@ -205,20 +205,18 @@ module nj_dma #(
   logic awr_ready;
   nj_dma_row_t awr_row;
 
-  nj_fifo #(
+  nj_dma_head_fifo #(
       .data_t(nj_dma_row_t),
       .Depth (RealignRows)
   ) u_ra_rows (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .flush_i     (1'b0),
       .push_valid_i(row_valid && row_ready),
       .push_ready_o(ra_row_ready),
       .push_data_i (row),
       .pop_valid_o (ra_valid),
       .pop_ready_i (ra_ready),
-      .pop_data_o  (ra_row),
-      .count_o     ()
+      .pop_data_o  (ra_row)
   );
 
   nj_fifo #(
@@ -237,20 +235,18 @@ module nj_dma #(
       .count_o     ()
   );
 
-  nj_fifo #(
+  nj_dma_head_fifo #(
       .data_t(nj_dma_row_t),
       .Depth (SideRows)
   ) u_tcdm_rd_rows (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .flush_i     (1'b0),
       .push_valid_i(row_valid && row_ready && need_tcdm_rd),
       .push_ready_o(tcdm_rd_row_ready),
       .push_data_i (row),
       .pop_valid_o (trd_valid),
       .pop_ready_i (trd_ready),
-      .pop_data_o  (trd_row),
-      .count_o     ()
+      .pop_data_o  (trd_row)
   );
 
   nj_fifo #(

@@ -114,21 +114,18 @@ module nj_dma_axi_rd #(
   assign cmd_push.seq = burst_i.seq;
   assign cmd_push.len = burst_i.len;
 
-  nj_fifo #(
-      .data_t     (rd_cmd_t),
-      .Depth      (CmdDepth),
-      .FallThrough(1'b0)
+  nj_dma_head_fifo #(
+      .data_t(rd_cmd_t),
+      .Depth (CmdDepth)
   ) u_cmd_fifo (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .flush_i     (1'b0),
       .push_valid_i(burst_valid_i && !burst_i.end_xfer && (burst_fake || issue)),
       .push_ready_o(cmd_push_ready),
       .push_data_i (cmd_push),
       .pop_valid_o (cmd_valid),
       .pop_ready_i (cmd_pop),
-      .pop_data_o  (cmd_head),
-      .count_o     ()
+      .pop_data_o  (cmd_head)
   );
 
   assign head_last = (beat_cnt_q == cmd_head.len);

@@ -210,21 +210,18 @@ module nj_dma_axi_wr #(
   assign b_push.end_xfer = burst_i.end_xfer;
   assign b_push.seq = burst_i.seq;
 
-  nj_fifo #(
-      .data_t     (b_cmd_t),
-      .Depth      (BDepth),
-      .FallThrough(1'b0)
+  nj_dma_head_fifo #(
+      .data_t(b_cmd_t),
+      .Depth (BDepth)
   ) u_b_fifo (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .flush_i     (1'b0),
       .push_valid_i(issue || push_end),
       .push_ready_o(b_push_ready),
       .push_data_i (b_push),
       .pop_valid_o (b_cmd_valid),
       .pop_ready_i (b_cmd_pop),
-      .pop_data_o  (b_head),
-      .count_o     ()
+      .pop_data_o  (b_head)
   );
 
   // End tokens the W path has taken and the B tracker has not yet matched (at most one per
