@@ -23,3 +23,8 @@ set_max_delay $clk_period -from [get_clocks clk] -to [get_clocks soc_clk]
 set clk_in [delete_from_list [all_inputs] [concat [get_ports {clk_i soc_clk_i}] $soc_in]]
 set_input_delay 500 -clock clk $clk_in
 set_output_delay 1500 -clock clk [delete_from_list [all_outputs] $soc_out]
+#   r_ready_i: the read engine's ready, combinational in nj_dma from the realignment's
+#   axi_ready_o (out by 1200, its SDC) through one AND with the command head register; in
+#   at 1350 (flat screen of nj_dma at sensor_node, 250 ps on every register: the parent's
+#   part 66 ps, arrival 974 ps; the bridge's own part to its R head register 475 ps).
+set_input_delay 1350 -clock clk [get_ports {r_ready_i}]
