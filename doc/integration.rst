@@ -232,6 +232,20 @@ to the interconnect
 FP issue stage's stream operand pop      1300      700       700 + 1300
 FP hazard stage's stream write           1100      900       900 + 1100
 reservation
+DMA destination ready: the CDC bridge's  1500      800       500 + 300 (``nj_dma``) +
+``w_ready_o`` through the write engine                       1200
+and the destination select to the
+realignment's ``out_ready_i``
+DMA realignment's readies (from          800       1350      1200 + 150 (AND) + 650
+``out_ready_i``) through the read
+engine's ``r_ready_o`` to the bridge's
+``r_ready_i``
+DMA realignment's ``tcdm_ready_o`` to    800       1250      1200 + 50 (wire) + 750
+the TCDM lanes' ``src_ready_i``
+DMA lanes' ``err_o`` (from               500       --        1500 + 500 (``nj_dma``'s
+``src_ready_i``) into the kill table                         kill table)
+DMA block register output through one    1500      600       500 + 100 + 1400
+gate of ``nj_dma`` into another block
 =======================================  ========  ========  ===========================
 
 The partition SDCs give these figures beside the ports they apply to, each with the
@@ -378,16 +392,16 @@ partition                cells   area um2   macros               ports  util  di
 ``nj_debug``             1393    184        --                   386    45    24.2       358
 ``nj_tcdm_bank``         3406    1979       2 fakeram_256x64,    456    40    74.9       167
                                             1 fakeram_512x8
-``nj_dma_realign``       6333    930        --                   574    35    55.6       300
+``nj_dma_realign``       6333    930        --                   574    35    55.6       100
 ``nj_axi_to_tcdm``       6650    947        --                   468    45    49.9       122
 ``nj_stream``            8860    1265       --                   550    45    57.0       -555
 ``nj_l0``                9929    1292       --                   388    45    57.6       164
-``nj_dma_tcdm``          9788    1408       --                   799    35    66.9       165
+``nj_dma_tcdm``          9788    1408       --                   799    35    66.9       158
 ``nj_tcdm_xbar``         10582   1301       --                   2840   25    76.1       180
 ``nj_l1_icache``         18728   5686       2 fakeram7_64x256    933    40    124.0      361
 ``nj_fpu``               20845   2717       --                   297    35    89.3       365
 ``nj_axi_interconnect``  24151   3449       --                   2088   45    91.5       333
-``nj_dma_cdc_bridge``    23720   3416       --                   840    35    103.0      280
+``nj_dma_cdc_bridge``    23720   3416       --                   840    35    103.0      125
 ``nj_fpss``              26522   3426       1 ``nj_fpu``         843    40    171.4      --
 ``nj_dma_front``         28178   3444       --                   854    35    103.7      288
 ``nj_ctrl``              29266   3944       --                   912    45    95.9       327
@@ -399,7 +413,10 @@ partition                cells   area um2   macros               ports  util  di
 The cells, area and slack of ``nj_core``, ``nj_ctrl``, ``nj_fpu``, ``nj_dma_tcdm``,
 ``nj_dma_front`` and ``nj_dma_cdc_bridge`` are from this release's RTL (the layout fixes);
 their ports and dies, and the other rows, are from the earlier check (``nj_fpu`` has more
-ports: the forwarding selects and the stream push strobes).
+ports: the forwarding selects and the stream push strobes). The slack of ``nj_dma_realign``,
+``nj_dma_tcdm`` and ``nj_dma_cdc_bridge`` is with the DMA blocks' budgets of the ready chain
+(below; with their former budgets +300, +165 and +280). ``nj_dma``'s row predates the head
+registers of its FIFOs.
 
 ``nj_fpss`` and ``nj_dma`` are synthesized with their blocks' abstracts in place of the
 blocks (``syn/pnr/block_macros.tcl``, the synthesis hook: the slang front end cannot import
@@ -413,12 +430,28 @@ are from unplaced cells.
 The layouts run one at a time (``make pnr PART=<partition>``), in the table's order, which
 also lays out every block before its parent.
 
-The DMA engine (103,582 cells with all its units) is split like the FP subsystem: its
-front end (register window, descriptor staging and launch), CDC bridge, TCDM lanes and
-realignment are partitions laid out first, and ``nj_dma`` places their abstracts. Where a
-block is a macro of its parent, the block's SDC gives the default budgets at the ports it
-shares with the parent (and its own figures for outputs that are combinational from an
-input), and the parent's layout times those paths again through the block's timing model.
+The DMA engine (103,582 cells with all its units) is split like the FP subsystem: its front
+end (register window, descriptor staging and launch), CDC bridge, TCDM lanes and realignment
+are partitions laid out first, and ``nj_dma`` places their abstracts. Where a block is a
+macro of its parent, the block's SDC gives the budgets at the ports it shares with the
+parent, and the parent's layout times those paths again through the block's timing model.
+The budget rule holds at every pin between ``nj_dma`` and a block and between two blocks:
+the parent's own signals reach the blocks within 500 (its row FIFOs for the realignment and
+the lanes, the read engine's command FIFO and the write engine's B FIFO present their heads
+from head registers, ``nj_dma_head_fifo``), a block's register output that passes a gate of
+the parent is in at 600 (the lanes' ``dst_valid_i``, the realignment's ``axi_valid_i``), and
+the ready chain that answers a valid in the same cycle by the interfaces has its figures on
+both sides (the DMA rows of the table above): the realignment's ``out_ready_i`` in at 800
+and its three readies out by 1200, the bridge's ``r_ready_i`` in at 1350, the lanes'
+``src_ready_i`` in at 1250 and their ``err_o`` out by 1500. The split comes from the flat
+insertion-delay screen of ``nj_dma`` (DMA chapter, layout partition): a receiver is in at
+its sender's budget plus the parent's part there and at least 50 ps for the parent's wires
+between the macros, a block's side is its own part there and at least 100 ps for its layout,
+rounded up; the margin left over went to the bridge, whose part is the longest (475 ps).
+With these budgets the four blocks screen clean at 250 ps; the pre-placement slack of the
+realignment (+100.0 ps, was +300.0), the bridge (+125.3, was +280.1) and the lanes (+158.4,
+was +165.2) is what the chain leaves each of them, and the routed ``nj_dma_tcdm`` (laid out
+with its former budgets) still closes with them (DMA chapter).
 
 Insertion-delay screen (``make pnr-screen PART=<partition>``, outside CI, a few minutes): the
 layouts showed that after clock-tree synthesis the clock reaches a partition's flops 170 to
