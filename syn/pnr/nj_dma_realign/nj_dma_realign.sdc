@@ -17,7 +17,8 @@ set_output_delay 1500 -clock clk [all_outputs]
 #   (the parent's part 209 ps, arrival 675 ps); in at 800.
 set_input_delay 800 -clock clk [get_ports {out_ready_i}]
 #   axi_valid_i: the read engine's beat valid, the CDC bridge's r_valid_o (out by 500) and an
-#   AND-OR with the read engine's command head register; in at 600.
+#   AND-OR with the read engine's command head register (the parent's part 73 ps, 45 ps with
+#   the head register); in at 600.
 set_input_delay 600 -clock clk [get_ports {axi_valid_i}]
 #   row_ready_o, axi_ready_o, tcdm_ready_o: combinational from out_ready_i through the row
 #   and beat flow control (295 ps in the screen), out by 1200: into nj_dma's row FIFO, through
