@@ -263,7 +263,13 @@ Address generator (``nj_dma_agen``)
    into the same FIFOs and into the completion-order FIFO. A transfer whose ID is killed
    (abort, error) when it is popped or while its rows are generated emits its end token
    next and no further rows. The generator takes the next descriptor in the cycle after an
-   end token, so rows of transfer *n+1* are generated while *n* is still moving data.
+   end token, so rows of transfer *n+1* are generated while *n* is still moving data. The
+   realignment row FIFO and the TCDM source row FIFO are ``nj_dma_head_fifo``: a flop FIFO
+   whose valid and head are registers loaded with their next values (not empty after the
+   cycle's push and pop; the word at the next read pointer, or the word pushed there), the
+   same values in the same cycles as a plain FIFO's read mux and fill-level compare, so the
+   blocks behind them see flops (``nj_dma_head_fifo_checker`` compares the registers with
+   the storage word at the read pointer and the fill level in every cycle).
 
 Burst splitter (``nj_dma_burst``)
    For an AXI side: a row ``[addr, addr + len)`` becomes INCR bursts of size log2(B), each
@@ -273,12 +279,12 @@ Burst splitter (``nj_dma_burst``)
    realignment (R). One burst per cycle.
 
 Read engine (``nj_dma_axi_rd``)
-   Issues AR from the splitter while fewer than ``DmaMaxReads`` read bursts are
-   outstanding, all with ID 0, so R returns in order. Each burst's beat count enters a
-   command FIFO; the R consumer takes R beats in order and passes them on as source beats.
-   A burst of a killed transfer is not issued: its command is marked and the consumer
-   produces its beats itself (data not used), so the row structure downstream stays whole.
-   R errors record cause 5 or 6 and kill the transfer.
+   Issues AR from the splitter while fewer than ``DmaMaxReads`` read bursts are outstanding,
+   all with ID 0, so R returns in order. Each burst's beat count enters a command FIFO
+   (``nj_dma_head_fifo``: its valid and head are registers); the R consumer takes R beats in
+   order and passes them on as source beats. A burst of a killed transfer is not issued: its
+   command is marked and the consumer produces its beats itself (data not used), so the row
+   structure downstream stays whole. R errors record cause 5 or 6 and kill the transfer.
 
 Realignment (``nj_dma_realign``)
    Per row, with source offset *a* = ``src mod B``, destination offset *d* = ``dst mod B``:
@@ -295,7 +301,8 @@ Realignment (``nj_dma_realign``)
 Write engine (``nj_dma_axi_wr``)
    Issues AW from the splitter while fewer than ``DmaMaxWrites`` write bursts are awaiting
    B. Each issued burst's beat count enters the W command FIFO (W never precedes its AW)
-   and a B FIFO entry; the W path takes destination beats, counts them and sets ``wlast``.
+   and a B FIFO entry (``nj_dma_head_fifo``, head in registers); the W path takes
+   destination beats, counts them and sets ``wlast``.
    A killed transfer's bursts are not issued (their beats are dropped); beats of bursts
    already issued go out with strobes low. The B tracker takes B in order, records cause 7
    or 8 on an error, and at the transfer's end marker reports the transfer's AXI side done.
@@ -476,8 +483,8 @@ at the slow corner with 250 ps on every register clock pin. No violating endpoin
 buffer), +736.3 ps on the SoC clock (``soc_w_data_o``). The parent's own outputs leave
 flops: ``evt_rd_beats_o`` and ``evt_wr_beats_o`` +132.5 ps, ``evt_done_o`` and
 ``evt_err_o`` +160.9 ps. Paths wholly in the parent keep at least +1,066 ps (the kill table
-into the write splitter). Without the latency the worst path is +181.9 ps (inside a TCDM
-lane), +986.3 ps on the SoC clock.
+into the write splitter). Without the latency the worst path is +156.6 ps (inside a TCDM
+lane, into its request skid register), +986.3 ps on the SoC clock.
 
 Paths between the parent and the blocks, which the parent's layout times again through the
 blocks' models, all meet in the flat screen; the worst are the ready chain from the
@@ -492,18 +499,76 @@ the front end's other outputs: 342 endpoints), so the parent's clock tree has to
 macros' clock pins earlier than its own flops by the blocks' internal insertion delay;
 with 200 ps less, no path between them comes within 300 ps either.
 
-Against the blocks' own budgets (in at 500 ps, out by 500 ps, unless the block's SDC gives
-a figure) seven block inputs arrive late in that screen: the bridge's ``r_ready_i`` at
-974 ps (the realignment's ``axi_ready_o``, due by 1,100 ps, and one AND), the lanes'
-``src_ready_i`` at 882 ps (the realignment's ``tcdm_ready_o``, direct), the realignment's
-``out_ready_i`` at 675 ps (the bridge's ``w_ready_o`` through the W path and the select),
-its ``row_i`` at 637 ps (the row FIFO's read mux), its ``axi_valid_i`` at 613 ps (the read
-engine's command head and the bridge's ``r_valid_o``), the lanes' ``row_i`` at 605 ps and
-the bridge's ``b_ready_i`` at 537 ps (the B tracker's head). The three readies answer a
-valid in the same cycle by the interfaces, and the SDCs of their receivers (bridge, lanes,
-realignment) do not give their late arrival; the four others could come from head
-registers of the parent's FIFOs without a cycle's change. The screen needs neither: every
-one of these paths meets with the slack above, the blocks' own part of it included.
+Block pin budgets. By the integration guide's rule the sender's output delay plus the
+receiver's input delay of a signal between partitions is at least the period; against the
+blocks' former budgets (in at 500 ps, out by 500 ps, the realignment's readies out by
+1,100 ps) seven block inputs arrived late in that screen: the bridge's ``r_ready_i`` at
+974 ps (the realignment's ``axi_ready_o`` and one AND), the lanes' ``src_ready_i`` at
+882 ps (the realignment's ``tcdm_ready_o``, direct), the realignment's ``out_ready_i`` at
+675 ps (the bridge's ``w_ready_o`` through the W path and the select), its ``row_i`` at
+637 ps (the row FIFO's read mux), its ``axi_valid_i`` at 613 ps (the read engine's command
+head), the lanes' ``row_i`` at 605 ps and the bridge's ``b_ready_i`` at 537 ps (the B
+tracker's head); and two block register outputs passed a gate of the parent into another
+block (the realignment's ``out_valid_o`` into the lanes' ``dst_valid_i``, 31 ps; the
+bridge's ``r_valid_o`` into the realignment's ``axi_valid_i``, 73 ps).
+
+The four FIFO heads now leave registers: the realignment and TCDM source row FIFOs, the
+read engine's command FIFO and the write engine's B FIFO are ``nj_dma_head_fifo`` (address
+generator above), with every cycle unchanged (the DMA benches: launch 17 cycles, read
+0.9981, write 0.9903 and 0.9884 beats per SoC cycle; the sensor_node tests: ``dma_bw`` read
+1,024 beats in 1,025 SoC cycles, write 1,024 in 1,030, ``dma_double_buffer`` 4,451 cycles,
+as before). The ready chain, combinational across three blocks by the interfaces, has its
+figures on both sides, split by that screen (a receiver in at its sender's budget plus the
+parent's part and at least 50 ps for the parent's wires, a block's side its own part and
+at least 100 ps for its layout, rounded up; integration guide, partition budgets):
+
+==================================  ==========================  ==========================
+pin                                 figure                      from the flat screen
+==================================  ==========================  ==========================
+realignment ``out_ready_i``         in at 800                   ``w_ready_o`` by 500,
+                                                                parent 209 ps
+realignment ``row_ready_o``,        out by 1200                 realignment 295 ps
+``axi_ready_o``, ``tcdm_ready_o``   (output delay 800)
+bridge ``r_ready_i``                in at 1350                  parent 66 ps, bridge 475 ps
+lanes ``src_ready_i``               in at 1250                  direct
+lanes ``err_o``                     out by 1500                 lanes 110 ps, parent 375 ps
+                                    (output delay 500)          into the kill table
+lanes ``dst_valid_i``, realignment  in at 600                   parent 31 and 73 ps
+``axi_valid_i``
+==================================  ==========================  ==========================
+
+Each block screens clean at 250 ps with these SDCs (``make pnr-screen``): the lanes worst
++99.1 ps (inside a lane; ``src_ready_i`` to ``err_o`` +158.4 ps), the realignment +100.0 ps
+(``out_ready_i`` to ``row_ready_o``; ``axi_ready_o`` and ``tcdm_ready_o`` +225.8 ps,
+``axi_valid_i`` +362.3 ps), the bridge +30.1 ps (its cluster-side flags, as before;
+``r_ready_i`` +375.3 ps), the front end +50.9 ps (its SDC unchanged). Before placement
+(no latency) the realignment keeps +100.0 ps (+300.0 with its former budgets), the bridge
++125.3 ps (+280.1), the lanes +158.4 ps (+165.2) and the front end +287.5 ps: the chain's
+total is fixed, and the former budgets counted its margin once per block.
+
+The lanes' layout (commit 28be3f1, laid out with the former budgets; their RTL unchanged
+since), timed routed with the new SDC (OpenROAD, its database and extracted parasitics,
+propagated clocks): WC setup +77.3 ps (``src_ready_i`` to ``err_o``, 172.7 ps of the
+lanes' logic: input buffer, AND of fanout 12, OA21, output buffer), then ``xfer_done_o``
++94.2 ps, WC hold +85.6 ps, BC setup +171.6 ps, BC hold +37.3 ps, no negative slack at
+either corner: the layout still closes (with the former SDC +94.2, +85.6, +298.8 and
++37.3 ps, as the layout table gives).
+
+The flat screen again with the head registers (102,456 cells with the blocks): no violating
+endpoint, the same worst paths (+124.4 ps on the cluster clock, +736.3 ps on the SoC clock,
+the parent's outputs as above, +156.6 ps without the latency). Every block pin keeps its
+budget; the nearest are the lanes' ``src_ready_i`` (``tcdm_ready_o`` due by 1,200 ps,
+direct: 50 ps under its 1,250), the realignment's ``axi_valid_i`` (545 ps of 600: the
+bridge's ``r_valid_o`` due by 500 and 45 ps of the parent), its ``out_ready_i`` (744 ps of
+800: ``w_ready_o`` due by 500 and 244 ps of the parent; 715 ps from the write engine's W
+command head), the lanes' ``dst_valid_i`` (532 ps of 600) and the bridge's ``r_ready_i``
+(``axi_ready_o`` due by 1,200 and 75 ps of the parent: 1,275 ps of 1,350); the row heads
+now reach the realignment and the lanes at 359 ps, their valids at 393 and 367 ps, the
+bridge's ``b_ready_i`` at 377 ps. The realignment's readies are needed by 1,722 ps at the
+latest (``axi_ready_o``, into the bridge's R head register) and due by 1,200, the lanes'
+``err_o`` needed by 1,829 ps and due by 1,500. The ready chain meets by +772.4 ps (now from
+the W command head through the W path into the bridge's R head register) and its branch
+into the kill table by +803.0 ps.
 
 Errors
 ------
