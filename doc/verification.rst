@@ -924,6 +924,24 @@ The build and the logs go to the same work folder as for the routed netlist
   state and the host waiting flag are compared with the bench's reference model
   (``nj_power_tb_ref``).
 
+* ``l1_ports_sensor_node`` (``nj_l1_icache``): its own bench, ``tb_l1_ports``, plays both
+  L0 ports (at most four requests outstanding per port, one per line, held until ready; a
+  flush as an L0 asks it, after its own responses) and the AXI refill memory (random AR
+  ready and R gaps, 30 and 60 % backpressure, interleaved bursts, SLVERR or DECERR on one
+  beat of each line of two error regions). Phases: directed latencies (hit 2 cycles, miss
+  ``7 + d``), the tagged next-line prefetch and its page limit, two ports missing on one line
+  in one cycle (one refill, both answered together), refill errors (not allocated),
+  invalidation by a flush and by reset; random traffic with pauses of every port; fence.i of
+  one port and overlapping flushes of both under traffic; a code update followed by a flush
+  of both ports; two resets under traffic. Every response must answer an outstanding request
+  of its port and carry the bench's memory image or ``err``; a clean response needs a refill
+  of its line since the last flush ack or reset; every AR has the documented form, a free
+  ID, a line not already in flight and a line a port asked for or its successor in the
+  page. ``idle_o`` must be low after every cycle with activity at the ports (a request, flush
+  request or ack, response, outstanding request, AR, R beat or outstanding burst), show no
+  response, AR or ack while high, and be high after eight quiet cycles. Parity errors are
+  not injected (that needs the SRAM models' ``inject_flip``; ``fetch_sensor_node`` does it).
+
 Planted faults (each in a copy of the tree, built without the partition's bound
 checkers, so only the port-level checks can catch them):
 
@@ -936,6 +954,16 @@ checkers, so only the port-level checks can catch them):
 * the routed ``nj_stream`` netlist with the output buffer of ``rd_data_o[3]`` replaced by
   an inverter (a copy of the netlist): all four tests fail on ``make pnr-smoke`` (popped
   element data differ from the reference in bit 3, first in cycle 25 to 85).
+* ``nj_l1_icache``: ``!mshr_busy`` left out of ``idle_d`` (``idle_o`` rises while a refill
+  is outstanding): both ``l1_ports_sensor_node`` tests fail ("idle_o high after a cycle with
+  activity at the ports", first in cycle 12, during the first refill; 693 and 403 errors).
+* ``nj_l1_icache``: the replacement unit's ``clear_i`` tied low (a flush clears no valid
+  bit): both tests fail ("clean response, not refilled since the clear", first in cycle 156;
+  the directed lookup after a flush hits in 2 cycles where a miss of 13 is due).
+* the synthesized ``nj_l1_icache`` netlist with an inverter after the flop of
+  ``l0_rsp_o[3]`` (word 0, bit 2 of port 0's response line; a copy of the netlist):
+  both tests fail on ``make pnr-smoke`` (response data differ from the memory image on both
+  ports, which share the line, first in cycle 21 and 20, the first directed lookup).
 
 Run on the routed netlists of the layouts, BUILD with a link to each layout's folder
 (figures: Verilator build wall time with two jobs on the loaded machine, simulation wall
@@ -979,6 +1007,20 @@ simulation wall time summed over the tests. In each run every test's printed cou
   responses checked (directed, random and reset-under-traffic phases), 5.22 requests
   accepted per cycle, worst wait 7 cycles; build 82 s, simulation 0.5 s.
 
+``nj_l1_icache`` in ``l1_ports_sensor_node``, on the layout screen's synthesis of
+``syn/pnr/nj_l1_icache`` (RTL at 358cbff, the cache unchanged since 2633507; 18,794 cells
+with the two ``fakeram7_64x256`` macros, 5,700 square micrometres; screen without violation,
+worst +111.3 ps at ``axi_req_o``): 2 of 2 tests pass, with every count and ``PERF`` figure
+and the end cycle of the RTL run. ``l1_ports_sn_s5`` (30 % backpressure): 6,839 requests (2
+cut off by a reset), 6,837 responses checked (355 ``err``), 3,490 refills (1,402 prefetches,
+483 with an error response), 15 flush acks, 44,446 cycles; ``l1_ports_sn_bp60_s6`` (60 %):
+2,560 requests (2 cut off), 2,558 responses (116 ``err``), 1,463 refills (574 prefetches,
+154 with an error response), 15 flush acks, 23,733 cycles. Both: L1 hit latency 2, miss
+latency 13 (``d`` = 6), ``idle_o`` high 2 cycles after the last response, flush request to
+ack 3 cycles. Build 129 s, simulation 0.9 s and 0.7 s (the RTL bench: build 19 s,
+simulation 0.2 and 0.1 s). The routed netlist has not been run (its layout has not
+finished).
+
 Before these runs, with the RTL before the square root's exponent was written bitwise,
 ``fpu_sensor_node`` failed on the synthesized ``nj_fpu``: all five tests (350 of 20,800
 results in each of the three traffic tests), every mismatch a ``sqrt.s`` of an operand with
@@ -1008,7 +1050,8 @@ condition, and the operands of a concatenation). RTL that selects from a value o
 typedef writes the select inside a concatenation or declares the value ``logic signed``
 directly.
 ``fetch_sensor_node`` does not build with ``nj_l1_icache``'s netlist: its parity injection
-calls the SRAM wrappers' ``inject_flip`` inside the cache.
+calls the SRAM wrappers' ``inject_flip`` inside the cache; the cache's smoke bench is
+``l1_ports_sensor_node``.
 
 Coverage
 --------
