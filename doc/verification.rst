@@ -948,8 +948,8 @@ The build and the logs go to the same work folder as for the routed netlist
   payload, ``haltreq``, ``resumereq``, ``ndmreset_o`` and both pending outputs are checked
   every cycle. Tests: directed (every field and command check, ``cmderr`` 1 with a held
   acknowledge, ``ndmreset`` with a command in flight, ``dmactive`` = 0), random (150 rounds
-  twice, power-on resets under traffic) and sticky (``cmderr`` 1 is kept when the busy command then fails).
-
+  twice, power-on resets under traffic) and sticky (``cmderr`` 1 is kept when the busy
+  command then fails).
 * ``l1_ports_sensor_node`` (``nj_l1_icache``): its own bench, ``tb_l1_ports``, plays both
   L0 ports (at most four requests outstanding per port, one per line, held until ready; a
   flush as an L0 asks it, after its own responses) and the AXI refill memory (random AR

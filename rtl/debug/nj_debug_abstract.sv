@@ -7,7 +7,9 @@
 // (a register) until cmd_ack, takes the result, drops cmd_valid and clears busy once the
 // hart has dropped cmd_ack. If the hart leaves the halted state meanwhile (reset), the
 // command ends with cmderr 4. Accesses to abstractcs, command, data0 or data1 while busy
-// set cmderr 1 (if 0) and change nothing else. dmactive = 0 clears this state.
+// set cmderr 1 (if 0) and change nothing else. cmderr is sticky: an error is recorded only
+// while cmderr is 0 (a busy access first), until the debugger writes 1s to clear it.
+// dmactive = 0 clears this state.
 module nj_debug_abstract #(
     parameter int unsigned NumHarts = 8,
     parameter int unsigned Flen = 64
@@ -66,6 +68,7 @@ module nj_debug_abstract #(
   logic                     acc_abstractcs;
   logic                     acc_command;
   logic                     busy_err;
+  logic                     cmderr_free;
   logic                     cmd_go;
   nj_cmderr_e               check_err;
   logic                     check_ok;
@@ -86,6 +89,8 @@ module nj_debug_abstract #(
   assign acc_abstractcs = acc_valid_i && dmactive_i && acc_write_i && (acc_addr_i == DmAbstractcs);
   assign acc_command = acc_valid_i && dmactive_i && acc_write_i && (acc_addr_i == DmCommand);
   assign busy_err = busy && (acc_data0 || acc_data1 || acc_abstractcs || acc_command);
+  // A failing command may record its error only if no error is held and none is set now.
+  assign cmderr_free = (cmderr_q == CmdErrNone) && !busy_err;
   assign cmd_go = acc_command && !busy && (cmderr_q == CmdErrNone);
 
   always_comb begin : proc_sel
@@ -184,8 +189,10 @@ module nj_debug_abstract #(
         AbsStart: begin
           // Wait until the hart has dropped the acknowledge of an earlier access.
           if (!(|(sel_q & halted_i))) begin
-            cmderr_q <= CmdErrHaltResume;
-            state_q  <= AbsIdle;
+            if (cmderr_free) begin
+              cmderr_q <= CmdErrHaltResume;
+            end
+            state_q <= AbsIdle;
           end else if (!sel_ack) begin
             cmd_valid_q <= sel_q;
             state_q     <= AbsWait;
@@ -193,14 +200,18 @@ module nj_debug_abstract #(
         end
         AbsWait: begin
           if (!(|(sel_q & halted_i))) begin
-            cmderr_q    <= CmdErrHaltResume;
+            if (cmderr_free) begin
+              cmderr_q <= CmdErrHaltResume;
+            end
             cmd_valid_q <= '0;
             state_q     <= AbsIdle;
           end else if (sel_ack) begin
             cmd_valid_q <= '0;
             state_q     <= AbsRelease;
             if (sel_err) begin
-              cmderr_q <= CmdErrException;
+              if (cmderr_free) begin
+                cmderr_q <= CmdErrException;
+              end
             end else if (!write_q) begin
               data0_q <= sel_rdata[31:0];
               if (wide_q) begin
