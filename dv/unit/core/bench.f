@@ -7,6 +7,7 @@
 ../../../rtl/debug/nj_debug_pkg.sv
 -F ../../../dv/assert/debug/assert.f
 +incdir+.
+../common/nj_tb_rand_pkg.sv
 nj_core_tb_imem.sv
 nj_core_tb_tcdm.sv
 nj_core_tb_mem32.sv

@@ -6,7 +6,8 @@
 // region [ErrLo, ErrHi) answer with err (the L1 refill-error line). fence.i: while
 // flush_i is high the model counts a random 1 to 8 cycles and pulses flush_done_o once.
 // Storage is a word map loaded from the program image (`load`); external-path writes of
-// the program (write_word) update it, as code and data share external memory.
+// the program (write_word) update it, as code and data share external memory. The misses
+// and the flush delay draw from generators of their own (nj_tb_rand_pkg).
 module nj_core_tb_imem #(
     parameter logic [31:0] ErrLo = 32'h8008_0000,
     parameter logic [31:0] ErrHi = 32'h8010_0000
@@ -25,6 +26,13 @@ module nj_core_tb_imem #(
   int unsigned miss_left;
   int unsigned flush_cnt;
   logic        flush_seen;
+  nj_tb_rand_pkg::nj_tb_rand rng_miss;
+  nj_tb_rand_pkg::nj_tb_rand rng_flush;
+
+  initial begin
+    rng_miss  = new($sformatf("%m.miss"));
+    rng_flush = new($sformatf("%m.flush"));
+  end
 
   function automatic void write_word(logic [31:0] addr, logic [31:0] data, logic [3:0] be);
     logic [31:0] old;
@@ -54,8 +62,8 @@ module nj_core_tb_imem #(
       if (miss_left > 0) begin
         miss_left--;
         miss_q <= 1'b1;
-      end else if (miss_pct_i != 0 && ($urandom_range(99) < miss_pct_i)) begin
-        miss_left = $urandom_range(3);
+      end else if (miss_pct_i != 0 && rng_miss.chance(miss_pct_i)) begin
+        miss_left = rng_miss.urange(3);
         miss_q <= 1'b1;
       end else begin
         miss_q <= 1'b0;
@@ -63,7 +71,7 @@ module nj_core_tb_imem #(
       flush_done_o <= 1'b0;
       if (flush_i && !flush_seen) begin
         flush_seen = 1'b1;
-        flush_cnt  = $urandom_range(1, 8);
+        flush_cnt  = rng_flush.urange(1, 8);
       end else if (flush_seen && flush_cnt > 0) begin
         flush_cnt--;
         if (flush_cnt == 0) flush_done_o <= 1'b1;

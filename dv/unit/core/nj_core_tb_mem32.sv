@@ -6,7 +6,8 @@
 // cycle, never back-pressured. Storage is a sparse word map. Addresses in [ErrLo, ErrHi)
 // answer err (writes dropped). At most MaxOutstanding requests are accepted; more is a
 // protocol error, as is a payload that changes while valid waits for ready. Every accepted
-// write is reported on wr_*_o for one cycle (bench control registers and tohost).
+// write is reported on wr_*_o for one cycle (bench control registers and tohost). Ready and
+// latency draw from generators of their own (nj_tb_rand_pkg).
 module nj_core_tb_mem32 #(
     parameter logic [31:0] ErrLo = 32'hE000_0000,
     parameter logic [31:0] ErrHi = 32'hF000_0000,
@@ -39,6 +40,13 @@ module nj_core_tb_mem32 #(
   longint unsigned        last_due;
   logic                   held_q;
   nj_mem32_req_t          held_req_q;
+  nj_tb_rand_pkg::nj_tb_rand rng_ready;
+  nj_tb_rand_pkg::nj_tb_rand rng_lat;
+
+  initial begin
+    rng_ready = new($sformatf("%m.ready"));
+    rng_lat   = new($sformatf("%m.latency"));
+  end
 
   function automatic void write_word(logic [31:0] addr, logic [31:0] data, logic [3:0] be);
     logic [31:0] old;
@@ -79,7 +87,7 @@ module nj_core_tb_mem32 #(
           wr_addr_o  <= req_i.addr;
           wr_data_o  <= req_i.wdata;
         end
-        due = now + longint'($urandom_range(max_lat_i > 0 ? max_lat_i : 1, 1));
+        due = now + longint'(rng_lat.urange(max_lat_i > 0 ? max_lat_i : 1, 1));
         // In order: never before the previous response.
         if (due <= last_due) due = last_due + 1;
         last_due = due;
@@ -89,7 +97,7 @@ module nj_core_tb_mem32 #(
       if (held_q && (!req_valid_i || req_i != held_req_q)) proto_err_o <= 1'b1;
       held_q <= req_valid_i && !req_ready_o;
       held_req_q <= req_i;
-      req_ready_o <= ($urandom_range(99) < ready_pct_i);
+      req_ready_o <= rng_ready.chance(ready_pct_i);
       rsp_o <= '0;
       if (pend_q.size() > 0 && pend_q[0].due <= now) begin
         rsp_o.valid <= 1'b1;

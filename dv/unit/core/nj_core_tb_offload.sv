@@ -6,6 +6,7 @@
 // sync response, in offload order, whose data is instr + op_a (so a program can predict
 // it); sync_valid_o holds until sync_ready_i. fpss_idle_o is high while nothing is
 // pending. More offloads in flight than OffloadDepth is a protocol error (credit overrun).
+// Credit delays and sync gaps draw from generators of their own (nj_tb_rand_pkg).
 module nj_core_tb_offload #(
     parameter int unsigned OffloadDepth = 8
 ) (
@@ -33,6 +34,13 @@ module nj_core_tb_offload #(
   nj_sync_rsp_t    sync_q [$];
   nj_offload_req_t log_q  [$];
   longint unsigned now;
+  nj_tb_rand_pkg::nj_tb_rand rng_credit;
+  nj_tb_rand_pkg::nj_tb_rand rng_sync;
+
+  initial begin
+    rng_credit = new($sformatf("%m.credit"));
+    rng_sync   = new($sformatf("%m.sync"));
+  end
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -52,7 +60,7 @@ module nj_core_tb_offload #(
         pend_t p;
         logic [6:0] opc;
         opc = offload_req_i.instr[6:0];
-        p.due = now + longint'($urandom_range(8, 1));
+        p.due = now + longint'(rng_credit.urange(8, 1));
         if (pend_q.size() > 0 && p.due < pend_q[$].due) p.due = pend_q[$].due;
         p.mem = (opc == 7'h07) || (opc == 7'h27);
         pend_q.push_back(p);
@@ -76,7 +84,7 @@ module nj_core_tb_offload #(
       end
       if (sync_valid_o && sync_ready_i) void'(sync_q.pop_front());
       if (!(sync_valid_o && !sync_ready_i)) begin
-        if (sync_q.size() > 0 && $urandom_range(3) != 0) begin
+        if (sync_q.size() > 0 && rng_sync.urange(3) != 0) begin
           sync_valid_o <= 1'b1;
           sync_rsp_o   <= sync_q[0];
         end else begin

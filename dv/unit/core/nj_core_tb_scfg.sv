@@ -2,7 +2,8 @@
 //
 // ready is a register drawn every cycle (75 percent); an accepted write stores wdata in
 // register reg_idx of unit stream; an accepted read answers one cycle later with
-// rsp.valid and the stored value. Registers start at 0.
+// rsp.valid and the stored value. Registers start at 0. ready draws from a generator of
+// its own (nj_tb_rand_pkg).
 module nj_core_tb_scfg (
     input  logic                 clk_i,
     input  logic                 rst_ni,
@@ -12,6 +13,9 @@ module nj_core_tb_scfg (
     output nj_pkg::nj_scfg_rsp_t rsp_o
 );
   logic [31:0] regs[4][32];
+  nj_tb_rand_pkg::nj_tb_rand rng_ready;
+
+  initial rng_ready = new($sformatf("%m.ready"));
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -28,7 +32,7 @@ module nj_core_tb_scfg (
           rsp_o.rdata <= regs[req_i.stream][req_i.reg_idx];
         end
       end
-      ready_o <= ($urandom_range(3) != 0);
+      ready_o <= (rng_ready.urange(3) != 0);
     end
   end
 

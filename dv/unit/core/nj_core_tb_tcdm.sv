@@ -9,7 +9,8 @@
 // it matches and always clears it, any write or AMO to the reserved word clears it.
 // Word addresses in [ErrLo, ErrHi) (bench error region) answer err; beyond the size err.
 // The model flags a request that changes before its grant, an atomic whose byte enables
-// are not one half, and a hart field other than the bench's hart index 0.
+// are not one half, and a hart field other than the bench's hart index 0. The grant
+// enable draws from a generator of its own (nj_tb_rand_pkg).
 module nj_core_tb_tcdm #(
     parameter int unsigned Words = 16384,
     parameter logic [15:0] ErrLo = 16'h3F80,
@@ -33,6 +34,9 @@ module nj_core_tb_tcdm #(
   logic          [15:0] resv_addr;
   logic                 held_q;
   nj_tcdm_req_t         held_req_q;
+  nj_tb_rand_pkg::nj_tb_rand rng_gnt;
+
+  initial rng_gnt = new($sformatf("%m.grant"));
 
   initial for (int i = 0; i < Words; i++) mem[i] = 64'h0;
 
@@ -125,7 +129,7 @@ module nj_core_tb_tcdm #(
       held_req_q <= '0;
       proto_err_o <= 1'b0;
     end else begin
-      gnt_en_q <= ($urandom_range(99) < gnt_pct_i);
+      gnt_en_q <= rng_gnt.chance(gnt_pct_i);
       rsp_o <= rsp_s1_q;
       if (gnt_o) rsp_s1_q <= execute(req_i);
       else rsp_s1_q <= '0;
