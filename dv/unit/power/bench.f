@@ -22,6 +22,7 @@ power_cov_scope.vlt
 -F ../../../dv/assert/stream/assert.f
 -F ../../../dv/assert/top/assert.f
 -F ../../../dv/assert/debug/assert.f
+../common/nj_tb_rand_pkg.sv
 ../core/nj_core_tb_tcdm.sv
 ../core/nj_core_tb_mem32.sv
 ../../agents/qch/nj_qch_if.sv

@@ -35,6 +35,10 @@ module nj_power_tb_axi_mgr (
 
   localparam int unsigned MaxOut = 4;
 
+  // Random draws of this model, from a generator of its own (nj_tb_rand_pkg).
+  nj_tb_rand_pkg::nj_tb_rand rng;
+  initial rng = new($sformatf("%m"));
+
   bit          wr_directed_q[$];
   bit          rd_directed_q[$];
   int unsigned w_beats_left;
@@ -78,9 +82,9 @@ module nj_power_tb_axi_mgr (
         req_o.w_valid <= 1'b0;
       end
       if ((w_beats_left != 0) && !(req_o.w_valid && !rsp_i.w_ready)) begin
-        if ($urandom_range(99) >= 20) begin
+        if (rng.urange(99) >= 20) begin
           req_o.w_valid     <= 1'b1;
-          req_o.w.data      <= {$urandom, $urandom};
+          req_o.w.data      <= rng.next64();
           req_o.w.strb      <= '1;
           req_o.w.last      <= (w_beats_left == 1);
         end
@@ -102,8 +106,8 @@ module nj_power_tb_axi_mgr (
           cmd_resp_o  <= rsp_i.r.resp;
         end
       end
-      req_o.b_ready <= ($urandom_range(99) >= bp_pct_i);
-      req_o.r_ready <= ($urandom_range(99) >= bp_pct_i);
+      req_o.b_ready <= (rng.urange(99) >= bp_pct_i);
+      req_o.r_ready <= (rng.urange(99) >= bp_pct_i);
       // New transaction: only with nothing presented (an AW waits for its W burst too).
       if (!aw_busy && !ar_busy && !req_o.aw_valid && !req_o.ar_valid && (w_beats_left == 0) &&
           !req_o.w_valid) begin
@@ -123,10 +127,10 @@ module nj_power_tb_axi_mgr (
             req_o.ar       <= make_ax(cmd_addr_i, 0);
             rd_directed_q.push_back(1'b1);
           end
-        end else if (rand_en_i && !cmd_valid_i && ($urandom_range(99) < issue_pct_i)) begin
-          automatic int unsigned len = $urandom_range(3);
-          automatic logic [31:0] addr = addr_base_i + 32'($urandom_range(27) * 8);
-          if ($urandom_range(1) && (wr_directed_q.size() < MaxOut)) begin
+        end else if (rand_en_i && !cmd_valid_i && (rng.urange(99) < issue_pct_i)) begin
+          automatic int unsigned len = rng.urange(3);
+          automatic logic [31:0] addr = addr_base_i + 32'(rng.urange(27) * 8);
+          if (rng.urange(1) && (wr_directed_q.size() < MaxOut)) begin
             req_o.aw_valid <= 1'b1;
             req_o.aw       <= make_ax(addr, len);
             w_beats_left = len + 1;

@@ -25,6 +25,10 @@ module nj_power_tb_axi_sub #(
     longint unsigned due;
   } txn_t;
 
+  // Random draws of this model, from a generator of its own (nj_tb_rand_pkg).
+  nj_tb_rand_pkg::nj_tb_rand rng;
+  initial rng = new($sformatf("%m"));
+
   logic [63:0]     mem[logic [28:0]];
   txn_t            awq[$];
   txn_t            bq[$];
@@ -82,7 +86,7 @@ module nj_power_tb_axi_sub #(
         end
         if (w_beat == awq[0].len) begin
           automatic txn_t t = awq.pop_front();
-          t.due = cycle + longint'($urandom_range(lat_max_i));
+          t.due = cycle + longint'(rng.urange(lat_max_i));
           bq.push_back(t);
           w_beat = 0;
         end else begin
@@ -92,7 +96,7 @@ module nj_power_tb_axi_sub #(
       if (rsp_o.b_valid && req_i.b_ready) void'(bq.pop_front());
       if (req_i.ar_valid && ar_ready_q) begin
         arq.push_back('{req_i.ar.addr, req_i.ar.len, req_i.ar.id,
-                      cycle + longint'($urandom_range(lat_max_i))});
+                      cycle + longint'(rng.urange(lat_max_i))});
       end
       if (rsp_o.r_valid && req_i.r_ready) begin
         if (r_beat == arq[0].len) begin
@@ -103,16 +107,16 @@ module nj_power_tb_axi_sub #(
         end
       end
       awq_n <= awq.size();
-      aw_ready_q <= ($urandom_range(99) < ready_pct_i);
-      ar_ready_q <= ($urandom_range(99) < ready_pct_i);
-      w_rand_q <= ($urandom_range(99) < ready_pct_i);
+      aw_ready_q <= (rng.urange(99) < ready_pct_i);
+      ar_ready_q <= (rng.urange(99) < ready_pct_i);
+      w_rand_q <= (rng.urange(99) < ready_pct_i);
       // B and R: a presented response stays until its handshake.
       if (!(rsp_o.b_valid && !req_i.b_ready)) begin
         rsp_o.b_valid <= (bq.size() != 0) && (bq[0].due <= cycle);
         if (bq.size() != 0) rsp_o.b <= '{id: bq[0].id, resp: resp_of(bq[0].addr)};
       end
       if (!(rsp_o.r_valid && !req_i.r_ready)) begin
-        rsp_o.r_valid <= (arq.size() != 0) && (arq[0].due <= cycle) && ($urandom_range(
+        rsp_o.r_valid <= (arq.size() != 0) && (arq[0].due <= cycle) && (rng.urange(
             99
         ) < ready_pct_i);
         if (arq.size() != 0) begin

@@ -231,21 +231,21 @@ task automatic random_accept_deny(int unsigned iters);
   for (int unsigned it = 0; it < iters; it++) begin
     bit busy_any = 1'b0;
     @(negedge clk);
-    timeout = ($urandom_range(9) == 0) ? 16'($urandom_range(150)) : 16'($urandom_range(30));
+    timeout = (rng_test.urange(9) == 0) ? 16'(rng_test.urange(150)) : 16'(rng_test.urange(30));
     for (int h = 0; h < N; h++) begin
-      nj_hart_status_t s = st($urandom_range(1), $urandom_range(1), 0);
-      if ($urandom_range(99) < 25) s = st($urandom_range(3) == 0, 0, $urandom_range(1));
+      nj_hart_status_t s = st(rng_test.urange(1), rng_test.urange(1), 0);
+      if (rng_test.urange(99) < 25) s = st(rng_test.urange(3) == 0, 0, rng_test.urange(1));
       hart_status[h] = s;
       busy_any |= !(s.parked || s.sleeping) || s.fp_busy;
     end
-    dma_idle = ($urandom_range(99) < 80);
-    port_rand_en = busy_any ? 3'($urandom) : '0;
-    host_rand_en = ($urandom_range(99) < 30);
-    wait_clk($urandom_range(30));
+    dma_idle = (rng_test.urange(99) < 80);
+    port_rand_en = busy_any ? 3'(rng_test.urandom()) : '0;
+    host_rand_en = (rng_test.urange(99) < 30);
+    wait_clk(rng_test.urange(30));
     if (it == reset_round) begin
       // Reset under traffic, in REQUEST or STOPPED.
       drive_qreqn(1'b0);
-      wait_clk($urandom_range(4, 30));
+      wait_clk(rng_test.urange(4, 30));
       $display("reset under traffic in state %0d (round %0d)", exp_state, it);
       apply_reset();
       continue;
@@ -254,8 +254,8 @@ task automatic random_accept_deny(int unsigned iters);
       qch_request(acc);
       begin
         // The cluster drains during REQUEST in most rounds.
-        wait_clk($urandom_range(12));
-        if ($urandom_range(99) < 60) begin
+        wait_clk(rng_test.urange(12));
+        if (rng_test.urange(99) < 60) begin
           // A hart's last request reaches its port before the hart sleeps.
           @(negedge clk) port_rand_en = '0;
           wait_clk(3);
@@ -265,16 +265,16 @@ task automatic random_accept_deny(int unsigned iters);
             if (!hart_status[h].parked) hart_status[h].sleeping = 1'b1;
           end
           dma_idle = 1'b1;
-          if ($urandom_range(1)) host_rand_en = 1'b0;
+          if (rng_test.urange(1)) host_rand_en = 1'b0;
         end
-        if ($urandom_range(99) < 10) begin
+        if (rng_test.urange(99) < 10) begin
           @(negedge clk) dmi_pending = 1'b1;
           @(negedge clk) dmi_pending = 1'b0;
         end
       end
     join
     // No hart changes while stopped (its clock would be off).
-    wait_clk($urandom_range(20));
+    wait_clk(rng_test.urange(20));
     qch_release();
   end
   drain_ports();

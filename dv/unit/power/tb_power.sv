@@ -15,7 +15,9 @@
 // Q-channel monitor of dv/agents/qch; the bound checkers of dv/assert/power.
 // Tests (+test=): accept_deny, gate_enables, quiet_window (one file each). Plusargs: +seed=,
 // +bp= (ready percent of the subordinates), +lat= (maximum response latency), +iters=
-// (random rounds).
+// (random rounds). Every random source (each bench model, the test sequence) draws from a
+// generator of its own, seeded from +seed= and its name (nj_tb_rand_pkg), so a test's rounds
+// do not depend on the build (RTL or netlist).
 // With NJ_TB_PORTS_ONLY (dv/unit/power_ports, also the routed netlist's smoke bench) the
 // core complex is left out (hart status from the bench only; no gate_enables) and the three
 // other watched ports' subordinates answer SLVERR in the upper half of their windows.
@@ -74,6 +76,8 @@ module tb_power;
   int unsigned               lat_max;
   logic            [NumMon-1:1] port_rand_en;
   logic                      host_rand_en;
+  // The test sequence's random draws.
+  nj_tb_rand_pkg::nj_tb_rand rng_test;
 
   // ---------------------------------------------------------------------------------------
   // DUT and its surroundings
@@ -692,7 +696,7 @@ module tb_power;
     if (!$value$plusargs("test=%s", test)) test = "accept_deny";
     if (!$value$plusargs("bp=%d", bp_pct)) bp_pct = 30;
     if (!$value$plusargs("lat=%d", lat_max)) lat_max = 8;
-    void'($urandom(seed));
+    rng_test = new("tb_power.test");
     errors = 0;
     cyc = 0;
     check_en = 1'b0;

@@ -12,6 +12,7 @@
 ../../agents/qch/nj_qch_if.sv
 ../../agents/qch/nj_qch_cov.sv
 ../../agents/qch/nj_qch_monitor.sv
+../common/nj_tb_rand_pkg.sv
 ../power/nj_power_tb_axi_mgr.sv
 ../power/nj_power_tb_axi_sub.sv
 ../power/nj_power_tb_ref.sv
