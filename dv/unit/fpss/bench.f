@@ -6,6 +6,7 @@
 -F ../../../dv/assert/common/assert.f
 -F ../../../dv/assert/fpu/assert.f
 -F ../../../dv/assert/fpss/assert.f
+../common/nj_tb_rand_pkg.sv
 ../stream/nj_stream_tb_mem.sv
 tb_fpss.sv
 --top-module tb_fpss

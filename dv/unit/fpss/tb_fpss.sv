@@ -12,6 +12,8 @@
 // TCDM words, and the number and order of caq_pop_o pulses. Inputs are driven at the falling
 // edge; monitors sample at the rising edge. PERF lines: FPU operations per cycle (checked
 // against +min_fpu_rate) and the FP load-to-use latency (checked against +max_load_use).
+// The offload sequence, the stream models and the memory model draw from generators of
+// their own (nj_tb_rand_pkg), so the figures depend on +seed= only, not on the build.
 `ifndef NJ_CFG_SEL
 `define NJ_CFG_SEL 0
 `endif
@@ -391,6 +393,9 @@ module tb_fpss;
     @(negedge clk);
   endtask
 
+  // The offload sequence's random draws (gaps, idle payloads).
+  nj_tb_rand_pkg::nj_tb_rand rng_test;
+
   task automatic run_program();
     for (item_idx = 0; item_idx < items.size(); item_idx++) begin
       item_t it;
@@ -415,8 +420,8 @@ module tb_fpss;
           gap = 0;
           if (max_gap > 0) begin
             int r;
-            r = $urandom_range(99);
-            if (r >= 70) gap = (r >= 95) ? $urandom_range(max_gap * 3) : $urandom_range(max_gap);
+            r = rng_test.urange(99);
+            if (r >= 70) gap = (r >= 95) ? rng_test.urange(max_gap * 3) : rng_test.urange(max_gap);
           end
           repeat (gap) @(negedge clk);
           w = 0;
@@ -432,7 +437,8 @@ module tb_fpss;
           credits--;
           @(negedge clk);
           offload_valid = 1'b0;
-          offload_req = nj_offload_req_t'({$urandom(), $urandom(), $urandom(), $urandom()});
+          offload_req = nj_offload_req_t'({rng_test.urandom(), rng_test.urandom(),
+                                           rng_test.urandom(), rng_test.urandom()});
         end
       endcase
     end
@@ -441,21 +447,25 @@ module tb_fpss;
   // ---------------------------------------------------------------------------------------
   // Stream models and sync backpressure (falling edge)
   // ---------------------------------------------------------------------------------------
+  // The stream models' and the sync backpressure's random draws.
+  nj_tb_rand_pkg::nj_tb_rand rng_strm;
+  initial rng_strm = new("tb_fpss.streams");
+
   always @(negedge clk) begin
-    sync_ready <= ($urandom_range(99) < sync_ready_pct);
+    sync_ready <= (rng_strm.urange(99) < sync_ready_pct);
     for (int s = 0; s < NumStreams; s++) begin
       // read side: an element once presented stays valid until popped
       if (!shown[s] && rq[s].size() != 0 && rq[s][0].phase == cur_phase &&
-          (!rq[s][0].hold || released[s] != 0) && $urandom_range(
+          (!rq[s][0].hold || released[s] != 0) && rng_strm.urange(
               99
           ) < rd_valid_pct) begin
         shown[s] = 1;
       end
       strm_rd_valid[s] <= shown[s] != 0;
-      strm_rd_data[s] <= shown[s] != 0 ? rq[s][0].data : {$urandom(), $urandom()};
-      strm_rd_err[s] <= shown[s] != 0 ? rq[s][0].err : 1'($urandom());
+      strm_rd_data[s] <= shown[s] != 0 ? rq[s][0].data : rng_strm.next64();
+      strm_rd_err[s] <= shown[s] != 0 ? rq[s][0].err : 1'(rng_strm.urandom());
       // write side
-      if (queued[s] > 0 && $urandom_range(1) == 0) queued[s]--;
+      if (queued[s] > 0 && rng_strm.urange(1) == 0) queued[s]--;
       strm_wr_ready[s] <= (resv[s] + queued[s] < int'(Depth));
       strm_drained[s] <= (resv[s] == 0 && queued[s] == 0);
     end
@@ -604,7 +614,7 @@ module tb_fpss;
     if (!$value$plusargs("gnt_pct=%d", u_mem.gnt_pct)) u_mem.gnt_pct = 60;
     if (!$value$plusargs("min_fpu_rate=%f", min_fpu_rate)) min_fpu_rate = 0.0;
     if (!$value$plusargs("max_load_use=%d", max_load_use)) max_load_use = 0;
-    void'($urandom(seed));
+    rng_test = new("tb_fpss.test");
     u_mem.fill(seed);
     read_program(prog);
     $display("%s: %0d program items, %0d sync responses, grant %0d%%, sync_ready %0d%%", prog,

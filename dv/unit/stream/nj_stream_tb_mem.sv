@@ -37,6 +37,10 @@ module nj_stream_tb_mem #(
   pipe_t p1_q;
   pipe_t p2_q;
 
+  // Random draws of this model, from a generator of its own (nj_tb_rand_pkg).
+  nj_tb_rand_pkg::nj_tb_rand rng;
+  initial rng = new($sformatf("%m"));
+
   assign gnt_o = req_valid_i && allow_q;
 
   function automatic void fill(int unsigned seed);
@@ -58,17 +62,17 @@ module nj_stream_tb_mem #(
       p1_q     <= '0;
       p2_q     <= '0;
     end else begin
-      allow_q <= ($urandom_range(99) < gnt_pct);
+      allow_q <= (rng.urange(99) < gnt_pct);
       p1_q.valid <= req_valid_i && gnt_o;
       if (req_valid_i && gnt_o) begin
         grants <= grants + 1;
         p1_q.we <= req_i.we;
         if (int'(req_i.addr) >= Words) begin
           p1_q.err   <= 1'b1;
-          p1_q.rdata <= {$urandom(), $urandom()};
+          p1_q.rdata <= rng.next64();
         end else if (err_word[req_i.addr]) begin
           p1_q.err   <= 1'b1;
-          p1_q.rdata <= {$urandom(), $urandom()};
+          p1_q.rdata <= rng.next64();
         end else begin
           p1_q.err   <= 1'b0;
           p1_q.rdata <= mem[req_i.addr];

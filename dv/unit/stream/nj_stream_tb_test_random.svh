@@ -11,24 +11,24 @@ task automatic test_random();
   job_cfg_t j;
   if (!$value$plusargs("jobs=%d", njobs)) njobs = 150;
   auto_flush = 1'b1;
-  u_mem.gnt_pct = 30 + $urandom_range(70);
-  pop_pct = 40 + $urandom_range(60);
-  reserve_pct = 40 + $urandom_range(60);
+  u_mem.gnt_pct = 30 + rng_test.urange(70);
+  pop_pct = 40 + rng_test.urange(60);
+  reserve_pct = 40 + rng_test.urange(60);
   $display("random: %0d jobs, grant %0d%%, pop %0d%%, reserve %0d%%", njobs, u_mem.gnt_pct,
            pop_pct, reserve_pct);
   for (int n = 0; n < njobs; n++) begin
-    j = rand_job(1 + $urandom_range(Dims - 1), $urandom_range(2) == 0);
-    if (j.write && $urandom_range(5) == 0) begin
+    j = rand_job(1 + rng_test.urange(Dims - 1), rng_test.urange(2) == 0);
+    if (j.write && rng_test.urange(5) == 0) begin
       u_mem.set_err((j.base - TcdmBase) >> 3, 1'b1);
     end
     launch(j, id);
-    if ($urandom_range(3) == 0) idle($urandom_range(40));
-    if ($urandom_range(9) == 0) begin
+    if (rng_test.urange(3) == 0) idle(rng_test.urange(40));
+    if (rng_test.urange(9) == 0) begin
       wait_done(st);
       if (st[StError]) clear_error();
       if (!st[StDone] && !flushed_since_launch) fail("DONE not set after the queue ran empty");
     end
-    if ($urandom_range(19) == 0) u_mem.gnt_pct = 10 + $urandom_range(90);
+    if (rng_test.urange(19) == 0) u_mem.gnt_pct = 10 + rng_test.urange(90);
   end
   wait_done(st);
   $display("random: %0d erroneous elements consumed and flushed", err_pops);

@@ -11,7 +11,7 @@ task automatic test_same_cycle();
   push_delay_max = 0;
   for (int n = 0; n < 10; n++) begin
     u_mem.gnt_pct = 30 + 70 * (n % 2);
-    j = rand_job(1 + $urandom_range(Dims - 1), 1'b1);
+    j = rand_job(1 + rng_test.urange(Dims - 1), 1'b1);
     launch(j, id);
     wait_done(st);
     j.write = 1'b0;

@@ -15,28 +15,28 @@ task automatic test_status();
   scfg_read(RegRepeat, v);
   if (v !== 32'h0000_0005) fail($sformatf("repeat reads %h", v));
   for (int d = 0; d < 4; d++) begin
-    val = $urandom();
+    val = rng_test.urandom();
     scfg_write(RegBound + d, val);
     scfg_read(RegBound + d, v);
     if (v !== ((d < Dims) ? val : 32'h0)) fail($sformatf("bound[%0d] reads %h", d, v));
-    val = $urandom();
+    val = rng_test.urandom();
     scfg_write(RegStride + d, val);
     scfg_read(RegStride + d, v);
     if (v !== ((d < Dims) ? val : 32'h0)) fail($sformatf("stride[%0d] reads %h", d, v));
   end
   // idx_cfg (10) keeps IDX_SIZE, SHIFT and INDIRECT; data_base (11) all bits (indirect
   // mode, stream chapter); both are cleared again so later launches stay affine.
-  val = $urandom();
+  val = rng_test.urandom();
   scfg_write(10, val);
   scfg_read(10, v);
   if (v !== (val & 32'h173)) fail($sformatf("idx_cfg reads %h after %h", v, val));
   scfg_write(10, 32'h0);
-  val = $urandom();
+  val = rng_test.urandom();
   scfg_write(11, val);
   scfg_read(11, v);
   if (v !== val) fail($sformatf("data_base reads %h after %h", v, val));
   for (int r = 12; r < 24; r++) begin
-    scfg_write(r, $urandom());
+    scfg_write(r, rng_test.urandom());
     scfg_read(r, v);
     if (v !== '0) fail($sformatf("reserved index %0d reads %h", r, v));
   end

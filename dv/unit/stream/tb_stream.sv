@@ -6,7 +6,9 @@
 // grant of their request, repeated repeat + 1 times; write requests against the values the
 // bench pushed. The bench plays the FP subsystem's side: pops, reservations and pushes with
 // random gaps, and flushes. Every input is driven at the falling edge from the unit's
-// registered outputs; handshakes and the model are sampled at the rising edge.
+// registered outputs; handshakes and the model are sampled at the rising edge. The test
+// sequence, the FP subsystem side and the memory model draw from generators of their own
+// (nj_tb_rand_pkg), seeded from +seed= and their names.
 // Tests (+test=): dims, shadow, errors, status, random, reset, perf (one file each).
 `ifndef NJ_CFG_SEL
 `define NJ_CFG_SEL 0
@@ -34,6 +36,10 @@ module tb_stream;
   localparam int unsigned RegStride = 6;
   localparam int unsigned RegRptr = 24;
   localparam int unsigned RegWptr = 28;
+
+  // Random draws of the test sequence and of the FP subsystem side.
+  nj_tb_rand_pkg::nj_tb_rand rng_test;
+  nj_tb_rand_pkg::nj_tb_rand rng_cons;
 
   // ---------------------------------------------------------------------------------------
   // Bench types
@@ -419,6 +425,7 @@ module tb_stream;
   // FP subsystem side: pops, reservations, pushes (falling edge)
   // ---------------------------------------------------------------------------------------
   initial begin
+    rng_cons = new("tb_stream.consumer");
     rd_pop = 1'b0;
     wr_reserve = 1'b0;
     wr_push = 1'b0;
@@ -455,7 +462,7 @@ module tb_stream;
       push_pend_t p;
       logic [63:0] v;
       p = push_pend_q.pop_front();
-      v = {$urandom(), $urandom()};
+      v = rng_cons.next64();
       wr_push = 1'b1;
       wr_data = v;
       if (p.idx >= discard_from[p.job]) wr_pending--;
@@ -463,7 +470,7 @@ module tb_stream;
     end
     if (work_q.size() == 0) return;
     if (!work_q[0].write) begin
-      if (rd_valid && pops_total < pop_limit && ($urandom_range(99) < pop_pct)) begin
+      if (rd_valid && pops_total < pop_limit && (rng_cons.urange(99) < pop_pct)) begin
         exp_pop_t e;
         rd_pop = 1'b1;
         if (exp_pop_q.size() == 0) fail("read element available that was never requested");
@@ -489,7 +496,7 @@ module tb_stream;
         if (work_q[0].count == 0) void'(work_q.pop_front());
       end
     end else begin
-      if (wr_ready && ($urandom_range(99) < reserve_pct)) begin
+      if (wr_ready && (rng_cons.urange(99) < reserve_pct)) begin
         int id;
         id = work_q[0].job;
         wr_reserve = 1'b1;
@@ -500,7 +507,7 @@ module tb_stream;
                               + longint'(
                               push_delay_min
                               ) + longint'(
-                              $urandom_range(push_delay_max - push_delay_min)
+                              rng_cons.urange(push_delay_max - push_delay_min)
                               )
                               });
         push_idx[id]++;
@@ -511,7 +518,7 @@ module tb_stream;
           push_pend_t p;
           logic [63:0] v;
           p = push_pend_q.pop_front();
-          v = {$urandom(), $urandom()};
+          v = rng_cons.next64();
           wr_push = 1'b1;
           wr_data = v;
           if (p.idx >= discard_from[p.job]) wr_pending--;
@@ -536,7 +543,7 @@ module tb_stream;
     #1;
     scfg_valid = 1'b1;
     scfg_req.write = write;
-    scfg_req.stream = 2'($urandom_range(3));  // ignored by the unit
+    scfg_req.stream = 2'(rng_test.urange(3));  // ignored by the unit
     scfg_req.reg_idx = 5'(idx);
     scfg_req.wdata = wdata;
     scfg_wait = 0;
@@ -574,14 +581,14 @@ module tb_stream;
   // Writes the job's registers (and random values into the dimensions it does not use),
   // then the launch register. Returns the job number.
   task automatic launch(job_cfg_t j, output int id, input bit garbage = 1'b1);
-    scfg_write(RegRepeat, {24'($urandom()), 8'(j.rep)});
+    scfg_write(RegRepeat, {24'(rng_test.urandom()), 8'(j.rep)});
     for (int d = 0; d < Dims; d++) begin
       if (d < j.dims) begin
         scfg_write(RegBound + d, j.bound[d]);
         scfg_write(RegStride + d, j.stride[d]);
       end else if (garbage) begin
-        scfg_write(RegBound + d, $urandom());
-        scfg_write(RegStride + d, $urandom());
+        scfg_write(RegBound + d, rng_test.urandom());
+        scfg_write(RegStride + d, rng_test.urandom());
       end
     end
     pending_launch = j;
@@ -639,11 +646,11 @@ module tb_stream;
     longint span;
     j.write = write;
     j.dims = dims;
-    j.rep = ($urandom_range(3) == 0) ? int'($urandom_range(3)) : 0;
+    j.rep = (rng_test.urange(3) == 0) ? int'(rng_test.urange(3)) : 0;
     do begin
       total = 1;
       for (int d = 0; d < 4; d++) begin
-        j.bound[d] = (d < dims) ? 32'($urandom_range(dims == 1 ? 15 : (dims == 2 ? 6 : 3))) : '0;
+        j.bound[d] = (d < dims) ? 32'(rng_test.urange(dims == 1 ? 15 : (dims == 2 ? 6 : 3))) : '0;
         total *= (d < dims) ? int'(j.bound[d]) + 1 : 1;
       end
     end while (total > max_elems);
@@ -651,12 +658,12 @@ module tb_stream;
     hi = 0;
     for (int d = 0; d < 4; d++) begin
       int k;
-      k = $urandom_range(6);
+      k = rng_test.urange(6);
       case (k)
         0: j.stride[d] = 32'(ElemBytes);
         1: j.stride[d] = -32'(ElemBytes);
         2: j.stride[d] = '0;
-        default: j.stride[d] = 32'(($urandom_range(64) - 32) * int'(ElemBytes));
+        default: j.stride[d] = 32'((rng_test.urange(64) - 32) * int'(ElemBytes));
       endcase
       if (d < dims) begin
         span = longint'(signed'(j.stride[d])) * longint'(j.bound[d]);
@@ -666,7 +673,7 @@ module tb_stream;
     end
     // base so that base + lo >= TcdmBase and base + hi < TcdmBase + TcdmBytes
     j.base = TcdmBase + 32'(-lo) +
-        32'($urandom_range(int'((TcdmBytes - 32'(hi - lo)) / ElemBytes) - 1) * ElemBytes);
+        32'(rng_test.urange(int'((TcdmBytes - 32'(hi - lo)) / ElemBytes) - 1) * ElemBytes);
     return j;
   endfunction
 
@@ -693,7 +700,7 @@ module tb_stream;
     if ($test$plusargs("trace")) trace = 1'b1;
     if (!$value$plusargs("drained_lag=%d", drained_lag)) drained_lag = 3;
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
-    void'($urandom(seed));
+    rng_test = new("tb_stream.test");
     u_mem.fill(seed);
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
