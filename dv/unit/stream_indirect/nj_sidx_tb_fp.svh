@@ -1,9 +1,12 @@
 // FP subsystem side of the indirect-stream bench (included in tb_stream_indirect): for every
 // unit, pops with random gaps (checked against the reference's elements), reservations
 // and pushes of random data after a random write-back delay, and the abort after a popped
-// error element (a flush). Driven at the falling edge.
+// error element (a flush). Driven at the falling edge. Draws from its own generator.
+
+nj_tb_rand_pkg::nj_tb_rand rng_cons;
 
 initial begin
+  rng_cons = new("tb_stream_indirect.consumer");
   for (int n = 0; n < N; n++) begin
     rd_pop[n] = 1'b0;
     wr_reserve[n] = 1'b0;
@@ -46,7 +49,7 @@ function automatic void push_one(int n);
   push_pend_t p;
   logic [63:0] v;
   p = u[n].push_pend.pop_front();
-  v = {$urandom(), $urandom()};
+  v = rng_cons.next64();
   wr_push[n] = 1'b1;
   wr_data[n] = v;
   if (p.k < u[n].discard_from[p.job]) u[n].wpush.push_back('{job: p.job, k: p.k, data: v});
@@ -56,7 +59,7 @@ task automatic consumer_step(int n);
   if (u[n].push_pend.size() != 0 && u[n].push_pend[0].due <= cyc) push_one(n);
   if (u[n].work.size() == 0) return;
   if (!u[n].work[0].write) begin
-    if (rd_valid[n] && u[n].pops < u[n].pop_limit && ($urandom_range(99) < u[n].pop_pct)) begin
+    if (rd_valid[n] && u[n].pops < u[n].pop_limit && (rng_cons.urange(99) < u[n].pop_pct)) begin
       exp_pop_t e;
       rd_pop[n] = 1'b1;
       if (u[n].exp_pop.size() == 0) fail($sformatf("unit %0d: element that was never expected", n));
@@ -80,12 +83,12 @@ task automatic consumer_step(int n);
       end
       if (u[n].work[0].count == 0) void'(u[n].work.pop_front());
     end
-  end else if (wr_ready[n] && ($urandom_range(99) < u[n].reserve_pct)) begin
+  end else if (wr_ready[n] && (rng_cons.urange(99) < u[n].reserve_pct)) begin
     int id;
     int delay;
     id = u[n].work[0].job;
     wr_reserve[n] = 1'b1;
-    delay = u[n].push_delay_min + int'($urandom_range(u[n].push_delay_max - u[n].push_delay_min));
+    delay = u[n].push_delay_min + int'(rng_cons.urange(u[n].push_delay_max - u[n].push_delay_min));
     u[n].push_pend.push_back('{job: id, k: u[n].push_k[id], due: cyc + longint'(delay)});
     u[n].push_k[id]++;
     u[n].work[0].count--;

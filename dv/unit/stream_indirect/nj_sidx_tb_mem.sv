@@ -43,6 +43,9 @@ module nj_sidx_tb_mem #(
   int rr_q[Banks];
   pipe_t p1_q[Ports];
   pipe_t p2_q[Ports];
+  // Random draws of this model, from a generator of its own (nj_tb_rand_pkg).
+  nj_tb_rand_pkg::nj_tb_rand rng;
+  initial rng = new($sformatf("%m"));
 
   function automatic int unsigned bank_of(logic [15:0] addr);
     return int'(addr) % Banks;
@@ -85,7 +88,7 @@ module nj_sidx_tb_mem #(
       for (int b = 0; b < Banks; b++) rr_q[b] <= 0;
     end else begin
       for (int p = 0; p < Ports; p++) begin
-        allow_q[p] <= ($urandom_range(99) < gnt_pct);
+        allow_q[p] <= (rng.urange(99) < gnt_pct);
         p1_q[p].valid <= req_valid_i[p] && gnt_o[p];
         if (req_valid_i[p] && !gnt_o[p] && allow_q[p]) conflicts <= conflicts + 1;
         if (req_valid_i[p] && gnt_o[p]) begin
@@ -94,10 +97,10 @@ module nj_sidx_tb_mem #(
           p1_q[p].we <= req_i[p].we;
           if (int'(req_i[p].addr) >= Words) begin
             p1_q[p].err   <= 1'b1;
-            p1_q[p].rdata <= {$urandom(), $urandom()};
+            p1_q[p].rdata <= rng.next64();
           end else if (err_word[req_i[p].addr] && !(req_i[p].we && req_i[p].be == 8'hff)) begin
             p1_q[p].err   <= 1'b1;
-            p1_q[p].rdata <= {$urandom(), $urandom()};
+            p1_q[p].rdata <= rng.next64();
           end else begin
             p1_q[p].err   <= 1'b0;
             p1_q[p].rdata <= mem[req_i[p].addr];

@@ -352,7 +352,7 @@ function automatic job_t make_indirect(int n, bit write, int size, int count, in
   shift = log2_elem();
   if (write && bad_pct > 0 && size != 2) shift = log2_elem() - 1;
   cols = (rows > 1) ? count / rows : count;
-  if (offset < 0) offset = int'($urandom_range(15)) * ibytes;  // first word partly used
+  if (offset < 0) offset = int'(rng_test.urange(15)) * ibytes;  // first word partly used
   offset = offset % 64;
   j.write = write;
   j.rep = write ? 0 : rep;
@@ -373,11 +373,11 @@ function automatic job_t make_indirect(int n, bit write, int size, int count, in
     region = RegionBytes;
     dbase = wr_base_of(n);
   end else if (bad_pct > 0 && size != 2) begin
-    region = 32'(ElemBytes * (16 + $urandom_range(48)));
+    region = 32'(ElemBytes * (16 + rng_test.urange(48)));
     dbase = TcdmBase + TcdmBytes - region;
   end else begin
     logic [31:0] off;
-    off = 32'($urandom_range(int'(RdBytes / 2) / 8)) * 8;
+    off = 32'(rng_test.urange(int'(RdBytes / 2) / 8)) * 8;
     region = RdBytes - off;
     dbase = TcdmBase + RdOffset + off;
   end
@@ -391,10 +391,11 @@ function automatic job_t make_indirect(int n, bit write, int size, int count, in
     logic [31:0] a;
     longint unsigned v;
     a = j.base + 32'((k % cols) * ibytes * step) + 32'((k / cols) * cols * ibytes * step);
-    v = longint'($urandom()) % (maxi + 1);
-    if (bad_pct > 0 && $urandom_range(99) < bad_pct) begin
-      if (size == 2) v = 64'hffff_fff0 + longint'($urandom_range(15));
-      else if (!write) v = maxi + 1 + longint'($urandom_range(size == 0 ? int'(254 - maxi) : 1000));
+    v = longint'(rng_test.urandom()) % (maxi + 1);
+    if (bad_pct > 0 && rng_test.urange(99) < bad_pct) begin
+      if (size == 2) v = 64'hffff_fff0 + longint'(rng_test.urange(15));
+      else if (!write)
+        v = maxi + 1 + longint'(rng_test.urange(size == 0 ? int'(254 - maxi) : 1000));
       else v = ((v | 1) > maxi) ? (v - 1) | 1 : (v | 1);
     end
     put_index(a, size, v);
@@ -409,8 +410,8 @@ endfunction
 function automatic void fill_gather_indices(int n);
   for (int a = 0; a < int'(RegionBytes / 2); a += 4) begin
     logic [31:0] v;
-    v = {8'h0, 8'h0, 8'($urandom_range(7)), 8'($urandom())};
-    if ($urandom_range(99) < 2) v[31:24] = 8'hff;
+    v = {8'h0, 8'h0, 8'(rng_test.urange(7)), 8'(rng_test.urandom())};
+    if (rng_test.urange(99) < 2) v[31:24] = 8'hff;
     put_index(idx_base_of(n) + 32'(a), 2, longint'(v));
   end
 endfunction
@@ -431,18 +432,18 @@ function automatic job_t rand_gather(int n, int max_elems = 40);
   longint span;
   logic [31:0] half;
   half = RegionBytes / 2;
-  size = int'($urandom_range(2));
-  if ($urandom_range(99) < 3) size = 3;
+  size = int'(rng_test.urange(2));
+  if (rng_test.urange(99) < 3) size = 3;
   ibytes = 1 << (size == 3 ? 0 : size);
-  shift = ($urandom_range(99) < 85) ? log2_elem() : int'($urandom_range(7));
+  shift = (rng_test.urange(99) < 85) ? log2_elem() : int'(rng_test.urange(7));
   j.write = 1'b0;
-  j.rep = ($urandom_range(3) == 0) ? int'($urandom_range(3)) : 0;
-  j.dims = ($urandom_range(1) == 0) ? 1 : 2;
-  if (Dims > 2 && $urandom_range(99) < 3) j.dims = 3;
+  j.rep = (rng_test.urange(3) == 0) ? int'(rng_test.urange(3)) : 0;
+  j.dims = (rng_test.urange(1) == 0) ? 1 : 2;
+  if (Dims > 2 && rng_test.urange(99) < 3) j.dims = 3;
   do begin
     total = 1;
     for (int d = 0; d < 4; d++) begin
-      j.bound[d] = (d < j.dims) ? 32'($urandom_range(j.dims == 1 ? 31 : 7)) : '0;
+      j.bound[d] = (d < j.dims) ? 32'(rng_test.urange(j.dims == 1 ? 31 : 7)) : '0;
       j.stride[d] = '0;
       total *= (d < j.dims) ? int'(j.bound[d]) + 1 : 1;
     end
@@ -450,23 +451,23 @@ function automatic job_t rand_gather(int n, int max_elems = 40);
   lo = 0;
   hi = 0;
   for (int d = 0; d < j.dims; d++) begin
-    case ($urandom_range(5))
+    case (rng_test.urange(5))
       0: j.stride[d] = 32'(ibytes);
       1: j.stride[d] = -32'(ibytes);
       2: j.stride[d] = '0;
-      default: j.stride[d] = 32'((int'($urandom_range(32)) - 16) * ibytes);
+      default: j.stride[d] = 32'((int'(rng_test.urange(32)) - 16) * ibytes);
     endcase
     span = longint'(signed'(j.stride[d])) * longint'(j.bound[d]);
     if (span < 0) lo += span;
     else hi += span;
   end
   j.base = idx_base_of(n) + 32'(-lo) +
-      32'($urandom_range(int'((longint'(half) - (hi - lo)) / ibytes) - 1) * ibytes);
-  if ($urandom_range(99) < 3) j.base = j.base + 1;  // misaligned index address
-  if ($urandom_range(99) < 2) j.base = TcdmBase - 32'(ibytes);  // below the TCDM
-  j.idx_cfg = idx_cfg_of(size, shift) | ($urandom_range(1) ? 32'hfe00_0e88 : 32'h0);
-  j.data_base = TcdmBase + RdOffset + 32'($urandom_range(int'(RdBytes / 2) / 8 - 1)) * 8;
-  if ($urandom_range(99) < 3) j.data_base = j.data_base + 4;
+      32'(rng_test.urange(int'((longint'(half) - (hi - lo)) / ibytes) - 1) * ibytes);
+  if (rng_test.urange(99) < 3) j.base = j.base + 1;  // misaligned index address
+  if (rng_test.urange(99) < 2) j.base = TcdmBase - 32'(ibytes);  // below the TCDM
+  j.idx_cfg = idx_cfg_of(size, shift) | (rng_test.urange(1) ? 32'hfe00_0e88 : 32'h0);
+  j.data_base = TcdmBase + RdOffset + 32'(rng_test.urange(int'(RdBytes / 2) / 8 - 1)) * 8;
+  if (rng_test.urange(99) < 3) j.data_base = j.data_base + 4;
   return j;
 endfunction
 
@@ -477,7 +478,7 @@ function automatic job_t make_affine_read(int n, int count);
   j.write = 1'b0;
   j.rep = 0;
   j.dims = 1;
-  off = 32'($urandom_range(int'(RdBytes / 4) / 8)) * 8;
+  off = 32'(rng_test.urange(int'(RdBytes / 4) / 8)) * 8;
   j.base = TcdmBase + RdOffset + off;
   for (int d = 0; d < 4; d++) begin
     j.bound[d] = '0;
@@ -486,6 +487,6 @@ function automatic job_t make_affine_read(int n, int count);
   j.bound[0] = 32'(count - 1);
   j.stride[0] = 32'(ElemBytes);
   j.idx_cfg = '0;
-  j.data_base = 32'($urandom());
+  j.data_base = 32'(rng_test.urandom());
   return j;
 endfunction

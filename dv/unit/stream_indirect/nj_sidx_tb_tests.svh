@@ -49,7 +49,7 @@ task automatic test_widths();
       if (st[StError]) clear_error(Dut);
     end
     // 2-D walk, repeat, index array at a random offset in its first word
-    j = make_indirect(Dut, 1'b0, size, 48, 4, 0, int'($urandom_range(1, 3)));
+    j = make_indirect(Dut, 1'b0, size, 48, 4, 0, int'(rng_test.urange(1, 3)));
     run_job(Dut, j, st);
     check_status(Dut, st, 1'b0, "2-D gather with repeat");
     // 2-D walk with every other index (stride two indices)
@@ -186,10 +186,10 @@ task automatic test_conflicts();
     for (int n = 0; n < N; n++) begin
       job_t j;
       int size;
-      size = int'($urandom_range(2));
+      size = int'(rng_test.urange(2));
       case ((round + n) % 3)
-        0: j = make_indirect(n, 1'b0, size, 64, ($urandom_range(1) ? 4 : 1), 0,
-                             int'($urandom_range(1)));
+        0: j = make_indirect(n, 1'b0, size, 64, (rng_test.urange(1) ? 4 : 1), 0,
+                             int'(rng_test.urange(1)));
         1: j = make_indirect(n, 1'b1, size, 48, 1, 0, 0, -1, 1, 12);
         default: j = make_affine_read(n, 64);
       endcase
@@ -278,7 +278,7 @@ task automatic test_errors();
     logic [31:0] ea;
     size = c % 3;
     // element k starts an index word, so the elements before it come from good words
-    k = (8 >> size) * (1 + int'($urandom_range(2)));
+    k = (8 >> size) * (1 + int'(rng_test.urange(2)));
     j = make_indirect(Dut, 1'b0, size, 32, 1, 0, 0, 0, 1, 60);
     ea = j.base + 32'(k << size);
     w = waddr_of(ea);
@@ -391,7 +391,7 @@ task automatic test_flush();
       j = make_indirect(Dut, 1'b0, 2, 64, 1, 0, 0, -1, 1, -1, 1);  // a shadow job, cancelled too
       launch(Dut, j, id);
     end
-    idle(int'($urandom_range(3, 40)));
+    idle(int'(rng_test.urange(3, 40)));
     do_flush(Dut);
     do begin
       scfg_read(Dut, RegStatus, st);
@@ -421,7 +421,7 @@ task automatic test_reset();
     launch(Dut, j, id);
     if (N > 1) launch(Partner, make_affine_read(Partner, 100), id);
     scfg_write(Dut, RegIdxCfg, idx_cfg_of(2, 3));
-    idle(int'($urandom_range(5, 40)));
+    idle(int'(rng_test.urange(5, 40)));
     // reset under traffic: every unit and the TCDM model's pipeline
     @(negedge clk);
     rst_n = 1'b0;
@@ -464,22 +464,22 @@ task automatic test_random();
     int n;
     int kind;
     job_t j;
-    n = int'($urandom_range(N - 1));
-    kind = int'($urandom_range(9));
-    u_mem.gnt_pct = (i % 40 < 20) ? 100 : 50 + int'($urandom_range(50));
-    u[n].pop_pct = ($urandom_range(2) == 0) ? 100 : 20 + int'($urandom_range(80));
-    u[n].reserve_pct = 40 + int'($urandom_range(60));
+    n = int'(rng_test.urange(N - 1));
+    kind = int'(rng_test.urange(9));
+    u_mem.gnt_pct = (i % 40 < 20) ? 100 : 50 + int'(rng_test.urange(50));
+    u[n].pop_pct = (rng_test.urange(2) == 0) ? 100 : 20 + int'(rng_test.urange(80));
+    u[n].reserve_pct = 40 + int'(rng_test.urange(60));
     if (kind < 6) begin
       j = rand_gather(n);
     end else if (kind < 8) begin
       // a scatter rewrites the unit's scatter index array: wait for the unit's jobs
       wait_done(n, st);
       if (st[StError]) clear_error(n);
-      j = make_indirect(n, 1'b1, int'($urandom_range(2)), 8 + int'($urandom_range(40)),
-                        ($urandom_range(1) ? 1 : 2), ($urandom_range(3) == 0) ? 10 : 0, 0,
-                        -1, 1, int'($urandom_range(4, 60)));
+      j = make_indirect(n, 1'b1, int'(rng_test.urange(2)), 8 + int'(rng_test.urange(40)),
+                        (rng_test.urange(1) ? 1 : 2), (rng_test.urange(3) == 0) ? 10 : 0, 0,
+                        -1, 1, int'(rng_test.urange(4, 60)));
     end else begin
-      j = make_affine_read(n, 8 + int'($urandom_range(40)));
+      j = make_affine_read(n, 8 + int'(rng_test.urange(40)));
     end
     launch(n, j, id);
     if (i % 25 == 24) begin

@@ -15,6 +15,8 @@
 // subsystem's side of every unit (pops, reservations and pushes with random gaps, flushes)
 // and the core's configuration port. Inputs are driven at the falling edge; handshakes and
 // the model are sampled at the rising edge. Tests (+test=): see nj_sidx_tb_tests.svh.
+// The test sequence, the configuration driver, the FP subsystem side and the memory model
+// draw from generators of their own (nj_tb_rand_pkg), seeded from +seed= and their names.
 `ifndef NJ_CFG_SEL
 `define NJ_CFG_SEL 0
 `endif
@@ -153,6 +155,10 @@ nj_sidx_tb_mem #(
   // ---------------------------------------------------------------------------------------
   // Reference and bench state
   // ---------------------------------------------------------------------------------------
+  // Random draws of the configuration port driver and of the test sequence.
+  nj_tb_rand_pkg::nj_tb_rand rng_cfg;
+  nj_tb_rand_pkg::nj_tb_rand rng_test;
+
   `include "nj_sidx_tb_ref.svh"
 
   longint cyc = 0;
@@ -375,6 +381,7 @@ nj_sidx_tb_mem #(
   initial begin
     cfg_op_t op;
     int waited;
+    rng_cfg = new("tb_stream_indirect.cfg");
     forever begin
       wait (cfg_q.size() != 0);
       op = cfg_q.pop_front();
@@ -382,7 +389,7 @@ nj_sidx_tb_mem #(
       #1;
       scfg_valid[op.n] = 1'b1;
       scfg_req[op.n].write = op.write;
-      scfg_req[op.n].stream = 2'($urandom_range(3));  // ignored by the unit
+      scfg_req[op.n].stream = 2'(rng_cfg.urange(3));  // ignored by the unit
       scfg_req[op.n].reg_idx = 5'(op.idx);
       scfg_req[op.n].wdata = op.wdata;
       waited = 0;
@@ -432,7 +439,7 @@ nj_sidx_tb_mem #(
     logic [31:0] vals[$];
     logic [31:0] dummy;
     regs.push_back(RegRepeat);
-    vals.push_back({24'($urandom()), 8'(j.rep)});
+    vals.push_back({24'(rng_test.urandom()), 8'(j.rep)});
     for (int d = 0; d < Dims; d++) begin
       if (d < j.dims) begin
         regs.push_back(RegBound + d);
@@ -516,7 +523,7 @@ nj_sidx_tb_mem #(
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if ($test$plusargs("trace")) trace = 1'b1;
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
-    void'($urandom(seed));
+    rng_test = new("tb_stream_indirect.test");
     u_mem.fill(seed);
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
