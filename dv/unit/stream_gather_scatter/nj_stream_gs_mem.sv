@@ -32,6 +32,10 @@ module nj_stream_gs_mem #(
   pipe_t [Ports-1:0] p1_q;
   pipe_t [Ports-1:0] p2_q;
 
+  // Random draws of this model, from a generator of its own (nj_tb_rand_pkg).
+  nj_tb_rand_pkg::nj_tb_rand rng;
+  initial rng = new($sformatf("%m"));
+
   assign gnt_o = req_valid_i & allow_q;
 
   function automatic void clear_err();
@@ -45,12 +49,12 @@ module nj_stream_gs_mem #(
       p2_q <= '0;
     end else begin
       for (int p = 0; p < Ports; p++) begin
-        allow_q[p] <= ($urandom_range(99) < gnt_pct);
+        allow_q[p] <= (rng.urange(99) < gnt_pct);
         p1_q[p].valid <= gnt_o[p];
         if (gnt_o[p]) begin
           if (int'(req_i[p].addr) >= Words || err_word[req_i[p].addr]) begin
             p1_q[p].err   <= 1'b1;
-            p1_q[p].rdata <= {$urandom(), $urandom()};
+            p1_q[p].rdata <= rng.next64();
           end else begin
             p1_q[p].err   <= 1'b0;
             p1_q[p].rdata <= mem[req_i[p].addr];

@@ -12,7 +12,7 @@ task automatic test_errors();
   int wr0;
   u_mem.gnt_pct = 80;
   pop_pct[0] = 70;
-  for (int k = 0; k < n; k++) vals.push_back($urandom_range(255));
+  for (int k = 0; k < n; k++) vals.push_back(rng_test.urange(255));
   vals[5] = 32'h0010_0000;  // far beyond the TCDM
   vals[9] = 32'hffff_fff0;  // shifted beyond 2^32
   put_indices(ia, 2, 4, vals);
@@ -35,7 +35,7 @@ task automatic test_errors();
   for (int k = 0; k < 8; k++) vals.push_back(32'(k));
   vals[3] = 32'h0800_0000;
   put_indices(ia, 2, 4, vals);
-  for (int k = 0; k < 8; k++) push_q.push_back({$urandom(), $urandom()});
+  for (int k = 0; k < 8; k++) push_q.push_back(rng_test.next64());
   launch_indirect(0, 1'b1, 2, ElemShift, dbase, ia, 8, 4);
   wait_idle(0, st);
   while (!drained[0] || push_q.size() != 0) @(posedge clk);
@@ -67,7 +67,7 @@ task automatic test_errors();
   scfgw(0, RegStatus, 32'h8);
   // Flush during a gather, then a clean one.
   vals.delete();
-  for (int k = 0; k < 200; k++) vals.push_back($urandom_range(255));
+  for (int k = 0; k < 200; k++) vals.push_back(rng_test.urange(255));
   put_indices(ia, 0, 1, vals);
   pop_pct[0] = 20;
   launch_indirect(0, 1'b0, 0, ElemShift, dbase, ia, 200, 1);

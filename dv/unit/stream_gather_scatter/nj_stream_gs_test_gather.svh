@@ -7,7 +7,7 @@ task automatic run_gather(string name, int size, int shift, int n, int stride, b
   logic [31:0] st;
   int unsigned vals[$];
   int g0 = lend_grants;
-  for (int k = 0; k < n; k++) vals.push_back($urandom_range((1 << (8 << size)) - 1) & 32'h3ff);
+  for (int k = 0; k < n; k++) vals.push_back(rng_test.urange((1 << (8 << size)) - 1) & 32'h3ff);
   put_indices(ia, size, stride, vals);
   got[0].delete();
   if (busy_partner) begin
@@ -39,7 +39,7 @@ task automatic test_gather();
   run_gather("gather shift +1", 2, ElemShift + 1, 33, 4, 1'b0);
   // 2-D index walk: 5 rows of 7 16-bit indices, rows 64 bytes apart.
   for (int r = 0; r < 5; r++) begin
-    for (int c = 0; c < 7; c++) vals.push_back($urandom_range(511));
+    for (int c = 0; c < 7; c++) vals.push_back(rng_test.urange(511));
   end
   for (int r = 0; r < 5; r++) begin
     int unsigned row[$];

@@ -8,7 +8,7 @@ task automatic perf_gather(int size, bit busy_partner, output real rate);
   logic [31:0] st;
   int unsigned vals[$];
   int n = 512;
-  for (int k = 0; k < n; k++) vals.push_back($urandom_range(255));
+  for (int k = 0; k < n; k++) vals.push_back(rng_test.urange(255));
   put_indices(ia, size, 1 << size, vals);
   got[0].delete();
   first_pop[0] = -1;

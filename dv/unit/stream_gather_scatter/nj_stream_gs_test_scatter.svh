@@ -7,10 +7,10 @@ task automatic run_scatter(string name, int size, int n, bit busy_partner);
   logic [31:0] st;
   int unsigned vals[$];
   logic [63:0] expect_mem[int];
-  for (int k = 0; k < n; k++) vals.push_back($urandom_range(40));
+  for (int k = 0; k < n; k++) vals.push_back(rng_test.urange(40));
   put_indices(ia, size, 1 << size, vals);
   for (int k = 0; k < n; k++) begin
-    logic [63:0] d = {$urandom(), $urandom()};
+    logic [63:0] d = rng_test.next64();
     longint unsigned e = longint'(dbase) + (longint'(vals[k]) << ElemShift);
     int w = int'((e - longint'(TcdmBase)) >> 3);
     logic [63:0] old = expect_mem.exists(w) ? expect_mem[w] : u_mem.mem[w];

@@ -8,6 +8,8 @@
 // stream chapter (index at the walked address, element at data_base + (index << SHIFT),
 // error elements for addresses outside the TCDM and for uncorrectable index words, later
 // index wins on a scatter). Tests (+test=): gather, scatter, errors, perf (one file each).
+// The pops, the test sequence and the memory model draw from generators of their own
+// (nj_tb_rand_pkg), seeded from +seed= and their names.
 `ifndef NJ_CFG_SEL
 `define NJ_CFG_SEL 0
 `endif
@@ -157,9 +159,14 @@ module tb_stream_gather_scatter;
     errors++;
   endfunction
 
+  // Random draws of the pops and of the test sequence (nj_tb_rand_pkg).
+  nj_tb_rand_pkg::nj_tb_rand rng_pop;
+  nj_tb_rand_pkg::nj_tb_rand rng_test;
+  initial rng_pop = new("tb_stream_gather_scatter.pop");
+
   always @(negedge clk) begin
     for (int s = 0; s < S; s++) begin
-      rd_pop[s] <= rd_valid[s] && ($urandom_range(99) < pop_pct[s]);
+      rd_pop[s] <= rd_valid[s] && (rng_pop.urange(99) < pop_pct[s]);
     end
     wr_reserve[0] <= wr_ready[0] && (push_q.size() != 0);
     wr_data[0] <= (push_q.size() != 0) ? push_q[0] : '0;
@@ -323,8 +330,8 @@ module tb_stream_gather_scatter;
     int unsigned seed;
     if (!$value$plusargs("test=%s", test)) test = "gather";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    void'($urandom(seed));
-    for (int i = 0; i < Words; i++) u_mem.mem[i] = {$urandom(), $urandom()};
+    rng_test = new("tb_stream_gather_scatter.test");
+    for (int i = 0; i < Words; i++) u_mem.mem[i] = rng_test.next64();
     u_mem.clear_err();
     reset_all();
     case (test)
