@@ -17,6 +17,8 @@
 // reset of rst_ni alone does not rerun it. Repairs of corrected words (rows queued by a
 // corrected read and rewritten by the scrubber) clear the model's error mask of the row
 // when the bank writes it. Plusargs: +seed=N, +cycles=N (random phase length).
+// Every port's stimulus and the test sequence draw from generators of their own
+// (nj_tb_rand_pkg), seeded from +seed= and their names.
 `timescale 1ns / 1ps
 
 `ifndef NJ_CFG_SEL
@@ -391,32 +393,40 @@ module tb_tcdm;
     for (int p = 0; p < P; p++) granted_at_edge[p] = gnt[p];
   end
 
+  // Random draws: one generator per port's stimulus process and one for the test sequence
+  // (nj_tb_rand_pkg), so the traffic does not depend on the order the processes run in.
+  nj_tb_rand_pkg::nj_tb_rand rng_port[P];
+  nj_tb_rand_pkg::nj_tb_rand rng_test;
+  initial begin
+    for (int p = 0; p < P; p++) rng_port[p] = new($sformatf("tb_tcdm.port%0d", p));
+  end
+
   function automatic nj_tcdm_req_t random_req(int unsigned p, logic saturate);
     nj_tcdm_req_t r;
-    int unsigned kind = $urandom_range(99);
+    int unsigned kind = rng_port[p].urange(99);
     r = '0;
-    r.addr = TcdmAddrWidth'($urandom_range(W - 1));
-    if (!saturate && ($urandom_range(99) < oor_pct)) begin
-      r.addr = TcdmAddrWidth'(W + $urandom_range(65535 - W));
+    r.addr = TcdmAddrWidth'(rng_port[p].urange(W - 1));
+    if (!saturate && (rng_port[p].urange(99) < oor_pct)) begin
+      r.addr = TcdmAddrWidth'(W + rng_port[p].urange(65535 - W));
     end
-    r.wdata = {$urandom, $urandom};
+    r.wdata = rng_port[p].next64();
     r.hart = HartIdxWidth'(hart_of_port(p));
     r.be = 8'hff;
     r.amo = TcdmAmoNone;
     r.we = 1'b0;
     if (saturate || kind < 40) begin
-      r.we = $urandom_range(1);
+      r.we = rng_port[p].urange(1);
     end else if (kind < 60) begin
       r.we = 1'b1;
-      r.be = 8'($urandom);
+      r.be = 8'(rng_port[p].urandom());
     end else if (kind < 80) begin
-      r.amo = nj_tcdm_amo_e'($urandom_range(TcdmAmoSwap, TcdmAmoMaxu));
-      r.be = $urandom_range(1) ? 8'hf0 : 8'h0f;
+      r.amo = nj_tcdm_amo_e'(rng_port[p].urange(TcdmAmoSwap, TcdmAmoMaxu));
+      r.be = rng_port[p].urange(1) ? 8'hf0 : 8'h0f;
     end else if ((p < HartPorts) && ((p % PortsPerHart) == 0)) begin
-      r.amo = $urandom_range(1) ? TcdmAmoLr : TcdmAmoSc;
-      r.be = $urandom_range(1) ? 8'hf0 : 8'h0f;
+      r.amo = rng_port[p].urange(1) ? TcdmAmoLr : TcdmAmoSc;
+      r.be = rng_port[p].urange(1) ? 8'hf0 : 8'h0f;
       // Concentrate LR/SC on a few words so that reservations are hit and lost.
-      r.addr = TcdmAddrWidth'($urandom_range(3) * B + $urandom_range(B - 1));
+      r.addr = TcdmAddrWidth'(rng_port[p].urange(3) * B + rng_port[p].urange(B - 1));
     end
     return r;
   endfunction
@@ -428,7 +438,7 @@ module tb_tcdm;
         req_valid[p] = 1'b0;
       end else if (mode != ModeIdle) begin
         if (!req_valid[p] || granted_at_edge[p]) begin
-          if ((mode == ModeSaturate) || ($urandom_range(99) >= gap_pct)) begin
+          if ((mode == ModeSaturate) || (rng_port[p].urange(99) >= gap_pct)) begin
             req_valid[p] = 1'b1;
             req[p] = random_req(p, mode == ModeSaturate);
           end else begin
@@ -508,7 +518,7 @@ module tb_tcdm;
         // A pending request stays unchanged until its grant.
         if (!req_valid[p]) begin
           if (next_addr[p] < W) begin
-            req[p] = mk(next_addr[p], 1'b1, 8'hff, {$urandom, $urandom}, TcdmAmoNone, 0);
+            req[p] = mk(next_addr[p], 1'b1, 8'hff, rng_test.next64(), TcdmAmoNone, 0);
             req_valid[p] = 1'b1;
           end else begin
             done++;
@@ -523,12 +533,12 @@ module tb_tcdm;
   // AMO to a word never written before succeeds.
   task automatic after_init();
     for (int i = 0; i < 64; i++) begin
-      int unsigned a = $urandom_range(W - 1);
+      int unsigned a = rng_test.urange(W - 1);
       issue(i % P, mk(a, 1'b0, 8'hff, '0, TcdmAmoNone, 0));
     end
     for (int i = 0; i < 16; i++) begin
-      int unsigned a = $urandom_range(W - 1);
-      issue(0, mk(a, 1'b1, 8'h3c, {$urandom, $urandom}, TcdmAmoNone, 0));
+      int unsigned a = rng_test.urange(W - 1);
+      issue(0, mk(a, 1'b1, 8'h3c, rng_test.next64(), TcdmAmoNone, 0));
       issue(0, mk(a + 1 < W ? a + 1 : 0, 1'b0, 8'h0f, 64'h5, TcdmAmoAdd, 0));
       issue(1, mk(a, 1'b0, 8'hff, '0, TcdmAmoNone, 0));
     end
@@ -626,16 +636,16 @@ module tb_tcdm;
       @(negedge clk);
       // Occasional error injection into a random word outside the LR/SC area. Traffic is
       // drained around it so that no access races the flip inside the SRAM model.
-      if ($urandom_range(999) < 3) begin
-        int unsigned a = 4 * B + $urandom_range(W - 4 * B - 1);
+      if (rng_test.urange(999) < 3) begin
+        int unsigned a = 4 * B + rng_test.urange(W - 4 * B - 1);
         if (mem_flip[a] == '0) begin
           quiesce();
 `ifdef NJ_TB_PORTS_ONLY
           // Double-bit errors only: a corrected word's repair row is not seen at the ports.
-          inject(a, (72'(1) << $urandom_range(35)) | (72'(1) << (36 + $urandom_range(35))));
+          inject(a, (72'(1) << rng_test.urange(35)) | (72'(1) << (36 + rng_test.urange(35))));
 `else
-          inject(a, $urandom_range(1) ? (72'(1) << $urandom_range(71)) : ((72'(1) << $urandom_range(
-                 35)) | (72'(1) << (36 + $urandom_range(35)))));
+          if (rng_test.urange(1)) inject(a, 72'(1) << rng_test.urange(71));
+          else inject(a, (72'(1) << rng_test.urange(35)) | (72'(1) << (36 + rng_test.urange(35))));
 `endif
           repeat (2) @(negedge clk);
           mode = ModeRandom;
@@ -653,7 +663,7 @@ module tb_tcdm;
     real accepted_per_cycle;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("cycles=%d", rnd_cycles)) rnd_cycles = 4000;
-    void'($urandom(seed));
+    rng_test = new("tb_tcdm.test");
     $display("tb_tcdm: %0d ports, %0d banks, %0d words, seed %0d", P, B, W, seed);
     errors = 0;
     checked = 0;

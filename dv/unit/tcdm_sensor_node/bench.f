@@ -5,5 +5,6 @@
 -F ../../../rtl/tcdm/tcdm.f
 -F ../../../dv/assert/common/assert.f
 -F ../../../dv/assert/tcdm/assert.f
+../common/nj_tb_rand_pkg.sv
 ../tcdm/tb_tcdm.sv
 --top-module tb_tcdm
