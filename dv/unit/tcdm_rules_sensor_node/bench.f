@@ -7,6 +7,7 @@
 -F ../../../dv/assert/common/assert.f
 -F ../../../dv/assert/tcdm/assert.f
 +incdir+.
+../common/nj_tb_rand_pkg.sv
 tb_tcdm_rules_ref_pkg.sv
 tb_tcdm_rules.sv
 --top-module tb_tcdm_rules

@@ -501,19 +501,27 @@ module tb_tcdm_rules;
     return n;
   endfunction
 
-  // A mask of n distinct random code bits.
-  function automatic code_t rand_mask(int unsigned n);
+  // Random draws (nj_tb_rand_pkg): the test sequence and each background thread that runs
+  // beside it (random traffic, random error flips, the load of the scrub and AMO tests) have
+  // a generator of their own, so the draws do not depend on the order the threads run in.
+  nj_tb_rand_pkg::nj_tb_rand rng_test;
+  nj_tb_rand_pkg::nj_tb_rand rng_fill;
+  nj_tb_rand_pkg::nj_tb_rand rng_flip;
+  nj_tb_rand_pkg::nj_tb_rand rng_load;
+
+  // A mask of n distinct random code bits (from generator g).
+  function automatic code_t rand_mask(nj_tb_rand_pkg::nj_tb_rand g, int unsigned n);
     code_t m = '0;
-    while ($countones(m) < n) m[$urandom_range(71)] = 1'b1;
+    while ($countones(m) < n) m[g.urange(71)] = 1'b1;
     return m;
   endfunction
 
   // A mask of three bits whose syndrome is no column of H (detected, not miscorrected).
-  function automatic code_t rand_triple_detected();
+  function automatic code_t rand_triple_detected(nj_tb_rand_pkg::nj_tb_rand g);
     code_t m;
     dec_t d;
     do begin
-      m = rand_mask(3);
+      m = rand_mask(g, 3);
       d = decode(encode(64'h0) ^ m);
     end while (!d.double);
     return m;
@@ -1082,7 +1090,10 @@ module tb_tcdm_rules;
     longint unsigned t0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("test=%s", test_name)) test_name = "rand";
-    void'($urandom(seed));
+    rng_test = new("tb_tcdm_rules.test");
+    rng_fill = new("tb_tcdm_rules.fill");
+    rng_flip = new("tb_tcdm_rules.flip");
+    rng_load = new("tb_tcdm_rules.load");
     build_table();
     $display("tb_tcdm_rules: %0d ports, %0d banks, test %s, seed %0d", P, B, test_name, seed);
     cycle = 0;

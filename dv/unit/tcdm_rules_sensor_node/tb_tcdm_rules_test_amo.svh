@@ -11,14 +11,14 @@ task automatic merge_on_corrected(nj_tcdm_req_t r, int unsigned k);
   int unsigned c0;
   int unsigned r0;
   case (k % 4)
-    0: v = {$urandom, $urandom};
+    0: v = rng_test.next64();
     1: v = 64'h8000_0000_7fff_ffff;
     2: v = 64'hffff_ffff_0000_0000;
     default: v = 64'h7fff_ffff_8000_0001;
   endcase
   write_word(a, v);
   if (r.amo == TcdmAmoSc) do_req(0, mk(a, 1'b0, r.be, '0, TcdmAmoLr, int'(r.hart)), d);
-  flip(a, code_t'(1) << $urandom_range(71));
+  flip(a, code_t'(1) << rng_test.urange(71));
   c0 = corr_seen;
   r0 = repairs_seen;
   do_req(k % P, r, d);
@@ -44,18 +44,18 @@ endtask
 bit amo_load_on;
 
 task automatic amo_under_load(nj_tcdm_amo_e op, logic [7:0] be, logic we);
-  int unsigned b = $urandom_range(B - 1);
+  int unsigned b = rng_test.urange(B - 1);
   int unsigned a = addr_of(b, 7);
   done_t d;
   write_word(a, 64'h0000_0010_0000_0010);
-  flip(a, code_t'(1) << $urandom_range(71));
+  flip(a, code_t'(1) << rng_test.urange(71));
   tcfg.scrub_wait = 16'd4;
   amo_load_on = 1'b1;
   fork
     while (amo_load_on) begin
       @(negedge clk);
       for (int p = 1; p < P; p++) begin
-        if (pq[p].size() < 2) push(p, mk_rd(addr_of(b, $urandom_range(Rows - 1, 100))));
+        if (pq[p].size() < 2) push(p, mk_rd(addr_of(b, rng_load.urange(Rows - 1, 100))));
       end
     end
   join_none
@@ -80,20 +80,20 @@ task automatic test_amo();
   for (int op = int'(TcdmAmoSwap); op <= int'(TcdmAmoMaxu); op++) begin
     for (int hi = 0; hi < 2; hi++) begin
       for (int rep = 0; rep < 2; rep++) begin
-        int unsigned a = $urandom_range(W - 1);
-        logic [63:0] w = (rep == 0) ? {$urandom, $urandom} : 64'h8000_0000_8000_0000;
+        int unsigned a = rng_test.urange(W - 1);
+        logic [63:0] w = (rep == 0) ? rng_test.next64() : 64'h8000_0000_8000_0000;
         merge_on_corrected(mk(a, 1'b0, hi ? 8'hf0 : 8'h0f, w, nj_tcdm_amo_e'(op), 0), k);
         k++;
       end
     end
   end
   for (int i = 0; i < 6; i++) begin
-    logic [7:0] be = (i == 0) ? 8'h00 : 8'($urandom_range(254, 1));
-    merge_on_corrected(mk($urandom_range(W - 1), 1'b1, be, {$urandom, $urandom}), k++);
+    logic [7:0] be = (i == 0) ? 8'h00 : 8'(rng_test.urange(254, 1));
+    merge_on_corrected(mk(rng_test.urange(W - 1), 1'b1, be, rng_test.next64()), k++);
   end
   for (int hi = 0; hi < 2; hi++) begin
     merge_on_corrected(
-        mk($urandom_range(W - 1), 1'b0, hi ? 8'hf0 : 8'h0f, {$urandom, $urandom}, TcdmAmoSc, 1),
+        mk(rng_test.urange(W - 1), 1'b0, hi ? 8'hf0 : 8'h0f, rng_test.next64(), TcdmAmoSc, 1),
         k++);
   end
   amo_under_load(TcdmAmoAdd, 8'h0f, 1'b0);

@@ -9,8 +9,8 @@ task automatic test_corr();
   power_on_reset();
   wait_init();
   for (int k = 0; k < 72; k++) begin
-    int unsigned a = addr_of(k % B, $urandom_range(Rows - 1));
-    logic [63:0] v = {$urandom, $urandom};
+    int unsigned a = addr_of(k % B, rng_test.urange(Rows - 1));
+    logic [63:0] v = rng_test.next64();
     int unsigned c0;
     int unsigned r0;
     write_word(a, v, k % P);
@@ -35,9 +35,9 @@ task automatic test_corr();
     int unsigned c0;
     bit hit = 1'b0;
     for (int b = 0; b < B; b++) begin
-      a[b] = addr_of(b, $urandom_range(Rows - 1));
-      write_word(a[b], {$urandom, $urandom}, b % P);
-      flip(a[b], code_t'(1) << $urandom_range(71));
+      a[b] = addr_of(b, rng_test.urange(Rows - 1));
+      write_word(a[b], rng_test.next64(), b % P);
+      flip(a[b], code_t'(1) << rng_test.urange(71));
     end
     c0 = corr_seen;
     @(negedge clk);

@@ -8,7 +8,7 @@
 task automatic init_measure(int unsigned pause_at, int unsigned pause_len, int unsigned rst_at,
                             output longint took);
   power_on_reset();
-  for (int p = 0; p < P; p++) push(p, mk_rd($urandom_range(W - 1)));
+  for (int p = 0; p < P; p++) push(p, mk_rd(rng_test.urange(W - 1)));
   while (!status.init_done) begin
     @(negedge clk);
     if (init_seen && (cycle - init_start == pause_at) && pause_len != 0) begin
@@ -38,11 +38,11 @@ task automatic test_init();
   wait_quiet();
   if (corr_seen != 0 || uncorr_seen != 0) fail("ECC events on the initialized memory");
   for (int i = 0; i < 4; i++) begin
-    mbist_peek($urandom_range(W - 1), c);
+    mbist_peek(rng_test.urange(W - 1), c);
     if (c !== '0) fail($sformatf("initialized code word %h, expected zero", c));
   end
   // Partial write and AMO on words never written.
-  a = $urandom_range(W - 1);
+  a = rng_test.urange(W - 1);
   do_req(1, mk(a, 1'b1, 8'h3c, 64'h1122_3344_5566_7788), d);
   do_req(2, mk_rd(a), d);
   if (d.rsp.rdata !== 64'h0000_3344_5566_0000 || d.rsp.err) fail("partial write after init");
@@ -52,7 +52,7 @@ task automatic test_init();
   do_req(3, mk_rd(x), d);
   if (d.rsp.rdata !== 64'h0000_0005_0000_0000) fail("AMO result after init");
   // rst_ni alone: contents kept, no rerun, init_done stays.
-  v = {$urandom, $urandom};
+  v = rng_test.next64();
   write_word(a, v);
   fork
     cluster_reset(4);
@@ -64,7 +64,7 @@ task automatic test_init();
   do_req(0, mk_rd(a), d);
   if (d.rsp.rdata !== v) fail("contents changed by rst_ni");
   // A merge cut by rst_ni in s3: the word keeps its old value.
-  v = {$urandom, $urandom};
+  v = rng_test.next64();
   write_word(a, v);
   wait_quiet(4);
   begin

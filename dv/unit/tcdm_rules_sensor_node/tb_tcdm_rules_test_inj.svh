@@ -52,7 +52,7 @@ task automatic test_inj();
   if (corr_seen != 0) fail("the initialization took the injection");
   // Full write, one data bit.
   a = addr_of(ib, 30);
-  v = {$urandom, $urandom};
+  v = rng_test.next64();
   write_word(a, v);
   expect_armed(1'b0, "after the injected write");
   expect_raw(a, encode(v) ^ (code_t'(1) << 1), "full write, data bit 1");
@@ -61,7 +61,7 @@ task automatic test_inj();
     code_t mk_mask = (k == 0) ? code_t'(1) << 69 : (k == 1) ? (code_t'(1) << 5 |
                       code_t'(1) << 60) : (code_t'(1) << 64 | code_t'(1) << 71);
     a = addr_of(ib, 31 + k);
-    v = {$urandom, $urandom};
+    v = rng_test.next64();
     arm_inj(ib, mk_mask);
     write_word(a, v);
     expect_raw(a, encode(v) ^ mk_mask, "full write");
@@ -76,8 +76,8 @@ task automatic test_inj();
   end
   // Partial write, successful SC, AMO: the s3 write takes it.
   a = addr_of(ib, 40);
-  v = {$urandom, $urandom};
-  w = {$urandom, $urandom};
+  v = rng_test.next64();
+  w = rng_test.next64();
   write_word(a, v);
   m = code_t'(1) << 7 | code_t'(1) << 8;
   arm_inj(ib, m);

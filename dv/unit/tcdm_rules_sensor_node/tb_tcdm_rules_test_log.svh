@@ -52,8 +52,8 @@ task automatic test_log();
   a[4] = addr_of(2, 14);
   a[5] = addr_of(4, 15);
   for (int i = 0; i < 6; i++) begin
-    write_word(a[i], {$urandom, $urandom});
-    flip(a[i], rand_mask(2));
+    write_word(a[i], rng_test.next64());
+    flip(a[i], rand_mask(rng_test, 2));
   end
   log_expect("after reset", 0, 0, 0, 0, TcdmSrcCore, 0, TcdmSrcCore);
   do_req(0, mk_rd(a[0]), d, TcdmSrcCore);

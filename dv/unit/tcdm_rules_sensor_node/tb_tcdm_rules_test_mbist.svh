@@ -18,9 +18,9 @@ task automatic test_mbist();
   power_on_reset();
   wait_init();
   for (int i = 0; i < 32; i++) begin
-    wa[i] = $urandom_range(W - 1);
+    wa[i] = rng_test.urange(W - 1);
     for (int j = 0; j < i; j++) if (wa[j] == wa[i]) wa[i] = (wa[i] + 1) % W;
-    wv[i] = {$urandom, $urandom};
+    wv[i] = rng_test.next64();
     write_word(wa[i], wv[i], i % P);
   end
   wait_quiet(4);
@@ -66,14 +66,14 @@ task automatic test_mbist();
   @(negedge clk);
   for (int i = 0; i < 200; i++) begin
     mb_req = 1'b1;
-    mb_we = $urandom_range(1);
-    if ($urandom_range(15) == 0) mb_bank = 8'(B + $urandom_range(255 - B));
-    else mb_bank = 8'($urandom_range(B - 1));
-    mb_row = 9'($urandom_range(3));
-    mb_wdata = {$urandom, $urandom, $urandom};
+    mb_we = rng_test.urange(1);
+    if (rng_test.urange(15) == 0) mb_bank = 8'(B + rng_test.urange(255 - B));
+    else mb_bank = 8'(rng_test.urange(B - 1));
+    mb_row = 9'(rng_test.urange(3));
+    mb_wdata = {rng_test.urandom(), rng_test.urandom(), rng_test.urandom()};
     if (i % 7 == 6) begin
       mb_we = 1'b0;
-      mb_row = 9'(($urandom_range(1) == 0) ? mb_row : 9'($urandom_range(3)));
+      mb_row = 9'((rng_test.urange(1) == 0) ? mb_row : 9'(rng_test.urange(3)));
     end
     @(negedge clk);
   end

@@ -17,39 +17,39 @@ task automatic rand_fill(int unsigned gap_max);
     @(negedge clk);
     for (int p = 0; p < P; p++) begin
       if (pq[p].size() < 2) begin
-        int unsigned sel = $urandom_range(99);
+        int unsigned sel = rng_fill.urange(99);
         int unsigned a;
         int unsigned kind;
         nj_tcdm_req_t r;
         int unsigned h = (p < hart_ports) ? p / (1 + Cfg.NumStreams) : 0;
-        if (sel < 60) a = rand_hot[$urandom_range(15)];
-        else if (sel < 97) a = $urandom_range(W - 1);
-        else a = rand_hot[$urandom_range(15)] + W * $urandom_range((65535 / W) - 1, 1);
-        kind = $urandom_range(99);
+        if (sel < 60) a = rand_hot[rng_fill.urange(15)];
+        else if (sel < 97) a = rng_fill.urange(W - 1);
+        else a = rand_hot[rng_fill.urange(15)] + W * rng_fill.urange((65535 / W) - 1, 1);
+        kind = rng_fill.urange(99);
         if (a < W && !m_known[a]) kind = 40;
-        if (p >= hart_ports && kind >= 82) kind = $urandom_range(81);
+        if (p >= hart_ports && kind >= 82) kind = rng_fill.urange(81);
         if (kind < 35) r = mk_rd(a);
-        else if (kind < 55) r = mk_wr(a, {$urandom, $urandom});
-        else if (kind < 70) r = mk(a, 1'b1, 8'($urandom_range(254)), {$urandom, $urandom});
+        else if (kind < 55) r = mk_wr(a, rng_fill.next64());
+        else if (kind < 70) r = mk(a, 1'b1, 8'(rng_fill.urange(254)), rng_fill.next64());
         else if (kind < 82) begin
           r = mk(
               a,
               1'b0,
-              $urandom_range(
+              rng_fill.urange(
                   1
               ) ? 8'hf0 : 8'h0f,
               {
-                $urandom, $urandom
+                rng_fill.urandom(), rng_fill.urandom()
               },
-              nj_tcdm_amo_e'($urandom_range(
+              nj_tcdm_amo_e'(rng_fill.urange(
                   int'(TcdmAmoMaxu), int'(TcdmAmoSwap)
               )),
               0
           );
         end else if (kind < 91)
-          r = mk(a, 1'b0, $urandom_range(1) ? 8'hf0 : 8'h0f, '0, TcdmAmoLr, h);
-        else r = mk(a, 1'b0, $urandom_range(1) ? 8'hf0 : 8'h0f, {$urandom, $urandom}, TcdmAmoSc, h);
-        push(p, r, nj_tcdm_src_e'(p % 5), $urandom_range(gap_max));
+          r = mk(a, 1'b0, rng_fill.urange(1) ? 8'hf0 : 8'h0f, '0, TcdmAmoLr, h);
+        else r = mk(a, 1'b0, rng_fill.urange(1) ? 8'hf0 : 8'h0f, rng_fill.next64(), TcdmAmoSc, h);
+        push(p, r, nj_tcdm_src_e'(p % 5), rng_fill.urange(gap_max));
       end
     end
   end
@@ -61,11 +61,12 @@ task automatic rand_flips();
   while (rand_on) begin
     int unsigned a;
     int unsigned sel;
-    repeat ($urandom_range(40, 10)) @(negedge clk);
-    a = ($urandom_range(1) == 0) ? rand_hot[$urandom_range(15)] : $urandom_range(W - 1);
+    repeat (rng_flip.urange(40, 10)) @(negedge clk);
+    a = (rng_flip.urange(1) == 0) ? rand_hot[rng_flip.urange(15)] : rng_flip.urange(W - 1);
     if (!m_known[a] || decode(m_code[a]).syndrome != 0 || !rst_n) continue;
-    sel = $urandom_range(99);
-    flip(a, (sel < 75) ? rand_mask(1) : (sel < 95) ? rand_mask(2) : rand_triple_detected());
+    sel = rng_flip.urange(99);
+    flip(a, (sel < 75) ? rand_mask(rng_flip, 1) : (sel < 95) ? rand_mask(rng_flip, 2) :
+            rand_triple_detected(rng_flip));
   end
 endtask
 
@@ -75,7 +76,8 @@ task automatic test_rand();
   longint t_end;
   if (!$value$plusargs("cycles=%d", ncycles)) ncycles = 6000;
   if (!$value$plusargs("resets=%d", nresets)) nresets = 0;
-  for (int i = 0; i < 16; i++) rand_hot[i] = addr_of(i % B, (i < B) ? 5 : $urandom_range(Rows - 1));
+  for (int i = 0; i < 16; i++)
+    rand_hot[i] = addr_of(i % B, (i < B) ? 5 : rng_test.urange(Rows - 1));
   if ($test$plusargs("scrub")) begin
     tcfg.scrub_interval = 16'd32;
     tcfg.scrub_wait = 16'd6;
@@ -91,7 +93,7 @@ task automatic test_rand();
   t_end = cycle + ncycles;
   for (int i = 0; i < nresets; i++) begin
     wait_cycle(cycle + (t_end - cycle) / (nresets + 1 - i));
-    cluster_reset($urandom_range(4, 1));
+    cluster_reset(rng_test.urange(4, 1));
   end
   wait_cycle(t_end);
   rand_on = 1'b0;

@@ -9,7 +9,7 @@ task automatic busy_bank(int unsigned b, int unsigned row, int unsigned n);
 endtask
 
 task automatic test_repair_full();
-  int unsigned b = $urandom_range(B - 1);
+  int unsigned b = rng_test.urange(B - 1);
   int unsigned a1 = addr_of(b, 20);
   int unsigned a2 = addr_of(b, 21);
   int unsigned a4 = addr_of(b, 23);

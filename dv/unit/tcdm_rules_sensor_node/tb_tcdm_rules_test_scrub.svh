@@ -22,15 +22,15 @@ task automatic test_scrub();
   power_on_reset();
   wait_init();
   for (int b = 0; b < B; b++) begin
-    sa[b] = addr_of(b, $urandom_range(Rows - 1));
-    sv[b] = {$urandom, $urandom};
+    sa[b] = addr_of(b, rng_test.urange(Rows - 1));
+    sv[b] = rng_test.next64();
     write_word(sa[b], sv[b], b % P);
-    flip(sa[b], code_t'(1) << $urandom_range(71));
+    flip(sa[b], code_t'(1) << rng_test.urange(71));
   end
   bad2 = addr_of(1, (row_of(sa[1]) + 7) % Rows);
   bad3 = addr_of(2, (row_of(sa[2]) + 9) % Rows);
-  flip(bad2, rand_mask(2));
-  flip(bad3, rand_triple_detected());
+  flip(bad2, rand_mask(rng_test, 2));
+  flip(bad3, rand_triple_detected(rng_test));
   r0 = repairs_seen;
   // The interval is written before the enable, as software does (SCRUB_INTERVAL, then
   // SCRUB_CTRL).

@@ -11,7 +11,7 @@ task automatic load_fill();
   while (load_on) begin
     @(negedge clk);
     for (int p = 0; p < P; p++) begin
-      if (pq[p].size() < 2) push(p, mk_rd(addr_of(p % B, $urandom_range(Rows - 1, 100))));
+      if (pq[p].size() < 2) push(p, mk_rd(addr_of(p % B, rng_load.urange(Rows - 1, 100))));
     end
   end
 endtask

@@ -10,13 +10,13 @@ task automatic test_uncorr();
   power_on_reset();
   wait_init();
   for (int i = 0; i < 40; i++) begin
-    int unsigned a = addr_of(i % B, $urandom_range(Rows - 1));
-    logic [63:0] v = {$urandom, $urandom};
-    code_t m = (i < 28) ? rand_mask(2) : rand_triple_detected();
+    int unsigned a = addr_of(i % B, rng_test.urange(Rows - 1));
+    logic [63:0] v = rng_test.next64();
+    code_t m = (i < 28) ? rand_mask(rng_test, 2) : rand_triple_detected(rng_test);
     logic [63:0] bad = v ^ m[63:0];
     logic [7:0] syn = decode(encode(v) ^ m).syndrome;
-    nj_tcdm_src_e s = nj_tcdm_src_e'($urandom_range(4));
-    int unsigned p = $urandom_range(P - 1);
+    nj_tcdm_src_e s = nj_tcdm_src_e'(rng_test.urange(4));
+    int unsigned p = rng_test.urange(P - 1);
     int unsigned r0;
     int unsigned u0;
     nj_tcdm_req_t r;
