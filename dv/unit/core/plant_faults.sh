@@ -24,8 +24,8 @@ for f in fault1 fault2 fault3 fault4; do
               -e 's/if (irq_active\[nj_pkg::IrqMei\]) begin/if (irq_active[nj_pkg::IrqMei] \&\& /' \
               -e 's/IrqMei\] \&\& $/IrqMei] \&\& !irq_active[nj_pkg::IrqMsi]) begin/' \
               "$d/core/nj_core_csr.sv" ;;
-    fault4) sed -i 's/(sb_empty \&\& lsu_idle \&\& !mul_busy/(sb_empty \&\& !mul_busy/' \
-              "$d/core/nj_core.sv" ;;
+    fault4) sed -i 's/assign units_idle_o = lsu_idle \&\& /assign units_idle_o = /' \
+              "$d/core/nj_core_exec.sv" ;;
   esac
   if diff -q "$root/rtl/core" "$d/core" > /dev/null; then
     echo "$f: not planted (pattern not found)"
@@ -35,6 +35,7 @@ for f in fault1 fault2 fault3 fault4; do
   sed -e "s|-F ../../../rtl/core/core.f|-F $d/core/core.f|" \
       -e "s|-F ../../../|-F $root/|" -e "s|^+incdir+.|+incdir+$here|" \
       -e "s|^nj_core_tb|$here/nj_core_tb|" -e "s|^tb_core.sv|$here/tb_core.sv|" \
+      -e "s|^\.\./common/|$here/../common/|" \
       "$here/bench.f" > "$d/bench.f"
   (cd "$d" && verilator --binary --timing --assert --x-assign unique --x-initial unique \
      -Wno-fatal -Wno-lint -Wno-style -F bench.f -Mdir obj -o Vtb_core -j 4 \
