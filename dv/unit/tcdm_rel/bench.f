@@ -4,5 +4,6 @@
 -F ../../../rtl/tcdm/tcdm.f
 -F ../../../dv/assert/common/assert.f
 -F ../../../dv/assert/tcdm/assert.f
+../common/nj_tb_rand_pkg.sv
 tb_tcdm_rel.sv
 --top-module tb_tcdm_rel

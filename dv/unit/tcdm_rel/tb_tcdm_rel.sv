@@ -6,7 +6,8 @@
 // load with a short interval (progress bound), error injection through cfg_i (single and
 // double, data and check bits, disarm), and the MBIST port (raw write and read, latency, a
 // raw word with a wrong check bit corrected by the normal path). Prints PERF lines with the
-// measured cycles. Plusargs: +seed=N.
+// measured cycles. Plusargs: +seed=N (the load ports and the test sequence draw from
+// generators of their own, seeded from it and their names: nj_tb_rand_pkg).
 `timescale 1ns / 1ps
 
 `ifndef NJ_CFG_SEL
@@ -167,12 +168,20 @@ module tb_tcdm_rel;
 
   always @(posedge clk) granted_q <= gnt;
 
+  // Random draws: one generator per load port's process and one for the test sequence
+  // (nj_tb_rand_pkg), so the load does not depend on the order the processes run in.
+  nj_tb_rand_pkg::nj_tb_rand rng_port[P];
+  nj_tb_rand_pkg::nj_tb_rand rng_test;
+  initial begin
+    for (int p = 0; p < P; p++) rng_port[p] = new($sformatf("tb_tcdm_rel.port%0d", p));
+  end
+
   for (genvar p = 2; p < P; p++) begin : gen_load
     always @(negedge clk) begin
       if (!rst_n || !load_on) begin
         if (!load_on && granted_q[p]) req_valid[p] = 1'b0;
       end else if (!req_valid[p] || granted_q[p]) begin
-        req[p] = mk($urandom_range(W - 1), 1'b0, 8'hff, '0);
+        req[p] = mk(rng_port[p].urange(W - 1), 1'b0, 8'hff, '0);
         req_valid[p] = 1'b1;
       end
     end
@@ -222,7 +231,7 @@ module tb_tcdm_rel;
     req_valid[1] = 1'b0;
     $display("PERF tcdm_init_cycles = %0d", t0);
     if (t0 != Rows) fail($sformatf("initialization took %0d cycles", t0));
-    for (int i = 0; i < 32; i++) read_expect($urandom_range(W - 1), '0, 1'b0, "after init");
+    for (int i = 0; i < 32; i++) read_expect(rng_test.urange(W - 1), '0, 1'b0, "after init");
     // A partial write to a word never written.
     begin
       nj_tcdm_rsp_t rs;
@@ -304,9 +313,9 @@ module tb_tcdm_rel;
     u0 = scrub_uncorr_seen;
     n = 0;
     for (int b = 0; b < B; b++) begin
-      int unsigned a = b + B * $urandom_range(Rows - 1);
+      int unsigned a = b + B * rng_test.urange(Rows - 1);
       if (a == 3 * B + 1) a = a + B;
-      flip(a, 72'(1) << $urandom_range(71));
+      flip(a, 72'(1) << rng_test.urange(71));
       n++;
     end
     write_word(3 * B + 1, 64'h5);
@@ -443,7 +452,7 @@ module tb_tcdm_rel;
   initial begin : proc_main
     int unsigned seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    void'($urandom(seed));
+    rng_test = new("tb_tcdm_rel.test");
     $display("tb_tcdm_rel: %0d ports, %0d banks, seed %0d", P, B, seed);
     cycle = 0;
     errors = 0;
