@@ -27,8 +27,10 @@ task automatic test_scrub();
     write_word(sa[b], sv[b], b % P);
     flip(sa[b], code_t'(1) << rng_test.urange(71));
   end
-  bad2 = addr_of(1, (row_of(sa[1]) + 7) % Rows);
-  bad3 = addr_of(2, (row_of(sa[2]) + 9) % Rows);
+  // The bad words stay off row 0: the next sweep reads row 0 in the cycle the first one
+  // completes, which the count of the first sweep's reports below would include.
+  bad2 = addr_of(1, (row_of(sa[1]) + 7) % (Rows - 1) + 1);
+  bad3 = addr_of(2, (row_of(sa[2]) + 9) % (Rows - 1) + 1);
   flip(bad2, rand_mask(rng_test, 2));
   flip(bad3, rand_triple_detected(rng_test));
   r0 = repairs_seen;
