@@ -85,7 +85,12 @@ Departures and limitations of built units
   operand wait per row and the row's three-addition reduction remain.
 * Indirect streams at sensor_node: a gather with 32-bit indices runs at 0.668 elements per
   cycle with a free partner (two index credits; 8- and 16-bit indices reach 0.746 and
-  0.743); with a busy partner 0.645 to 0.718.
+  0.743); with a busy partner 0.645 to 0.718. These figures predate the benches'
+  per-source generators; with them ``sidx_sn_partner`` measures 0.749 and 0.746 (8- and
+  16-bit, free partner) and 0.718 and 0.697 (busy partner), and fails: 0.697 is below its
+  tolerance of 93 % of the chapter's 0.75 (0.6975). The rate with a busy partner depends
+  on the bank conflicts of the random indices with the partner's read; the 32-bit figures
+  are not reached. Listed in ``dv/tests/known_failures.txt``.
 * FP subsystem: source fields naming the same stream take one element per cycle, so an
   addition with both operands from one stream takes two cycles; ``fft`` at edge_main, whose
   butterflies read both inputs from stream 0, reaches 0.45 FPU operations per cycle.
@@ -141,13 +146,6 @@ sensor_node cluster at +201.0 ps (hold +22.1 ps): all met.)
 Verification not yet complete
 -----------------------------
 
-* Core bench: the wake figures of ``wake_latency_with_fetch_misses`` (``wfi_race``,
-  ``wfi_wake``) depend on the order in which Verilator runs the bench models' shared
-  ``$urandom`` draws, which changes with the RTL build (11 and 9 cycles before the core's
-  fetch valid became a register, 6 and 5 after; with the instruction-memory model on its
-  own generator both builds give the same wake cycles). The power bench's random rounds
-  differ between its RTL and netlist builds for the same reason (the reference model
-  matches in every cycle of both).
 * Formal: the TCDM crossbar's starvation bound is proved with sensor_node's 9 ports on 2
   of its 8 banks, without scrub accesses or ``hold_i``; at 41 ports (edge_main) and with 8
   banks the proof did not finish in 8 minutes. The 41-requester arbiter itself is proved.
