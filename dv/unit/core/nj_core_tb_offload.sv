@@ -6,7 +6,8 @@
 // gets exactly one sync response, in offload order, whose data is instr + op_a (so a
 // program can predict it); sync_valid_o holds until sync_ready_i. fpss_idle_o is high
 // while nothing is pending. More offloads in flight than OffloadDepth is a protocol error
-// (credit overrun).
+// (credit overrun). Credit delays and sync gaps draw from generators of their own
+// (nj_tb_rand_pkg).
 module nj_core_tb_offload #(
     parameter int unsigned OffloadDepth = 8
 ) (
@@ -35,10 +36,14 @@ module nj_core_tb_offload #(
   nj_offload_req_t log_q  [$];
   longint unsigned now;
   int unsigned     max_lat;
+  nj_tb_rand_pkg::nj_tb_rand rng_credit;
+  nj_tb_rand_pkg::nj_tb_rand rng_sync;
 
   initial begin
     max_lat = 8;
     void'($value$plusargs("olat=%d", max_lat));
+    rng_credit = new($sformatf("%m.credit"));
+    rng_sync   = new($sformatf("%m.sync"));
   end
 
   always @(posedge clk_i or negedge rst_ni) begin
@@ -59,7 +64,7 @@ module nj_core_tb_offload #(
         pend_t p;
         logic [6:0] opc;
         opc = offload_req_i.instr[6:0];
-        p.due = now + longint'($urandom_range(max_lat, 1));
+        p.due = now + longint'(rng_credit.urange(max_lat, 1));
         if (pend_q.size() > 0 && p.due < pend_q[$].due) p.due = pend_q[$].due;
         p.mem = (opc == 7'h07) || (opc == 7'h27);
         pend_q.push_back(p);
@@ -83,7 +88,7 @@ module nj_core_tb_offload #(
       end
       if (sync_valid_o && sync_ready_i) void'(sync_q.pop_front());
       if (!(sync_valid_o && !sync_ready_i)) begin
-        if (sync_q.size() > 0 && $urandom_range(3) != 0) begin
+        if (sync_q.size() > 0 && rng_sync.urange(3) != 0) begin
           sync_valid_o <= 1'b1;
           sync_rsp_o   <= sync_q[0];
         end else begin
