@@ -8,6 +8,7 @@
 -F ../../../dv/assert/common/assert.f
 ../../../rtl/debug/nj_debug_pkg.sv
 -F core_checkers.f
+../common/nj_tb_rand_pkg.sv
 ../core/nj_core_tb_imem.sv
 ../core/nj_core_tb_tcdm.sv
 ../core/nj_core_tb_mem32.sv
