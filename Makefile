@@ -235,9 +235,14 @@ pnr-screen:
 # run on it.
 # The netlist comes first on Verilator's command line, so its module is the one elaborated
 # (-Wno-MODDUP keeps the first definition); the bench's checkers bound into that unit are
-# left out (PNR_SMOKE_SKIP_<p>), as they read its RTL internals.
+# left out (PNR_SMOKE_SKIP_<p>: file-list lines, as they read its RTL internals). A bench
+# with a gen.py gets its inputs written into the work folder first, as in make test.
 # PNR_SMOKE_NETLIST=<file> runs the bench on that netlist of <p> instead of the routed one
 # (e.g. the synthesized 1_2_yosys.v of a partition not yet laid out).
+# A partition that places others as block macros (PNR_SMOKE_BLOCKS_<p>, of PNR_ABSTRACT) has
+# them as cells in its netlist: each block's routed netlist ($(BUILD)/pnr/<block>/), or the
+# file PNR_SMOKE_NETLIST_<block> names, is added beside <p>'s; a module defined in more than
+# one of these netlists fails the run.
 PNR_SMOKE_nj_tcdm_xbar        := tcdm_sensor_node
 PNR_SMOKE_SKIP_nj_tcdm_xbar   := assert/tcdm/assert.f
 PNR_SMOKE_nj_tcdm_bank        := tcdm_ports_sensor_node
@@ -262,6 +267,14 @@ PNR_SMOKE_nj_dma_front        := dma_sensor_node
 PNR_SMOKE_SKIP_nj_dma_front   := assert/dma/assert.f
 PNR_SMOKE_nj_dma_cdc_bridge   := dma_sensor_node
 PNR_SMOKE_SKIP_nj_dma_cdc_bridge := assert/common/assert.f
+PNR_SMOKE_nj_dma_realign      := dma_sensor_node
+PNR_SMOKE_SKIP_nj_dma_realign := assert/dma/assert.f
+PNR_SMOKE_nj_fpss             := fpss_sensor_node
+PNR_SMOKE_SKIP_nj_fpss        := assert/fpss/assert.f assert/fpu/assert.f
+PNR_SMOKE_BLOCKS_nj_fpss      := nj_fpu
+PNR_SMOKE_nj_dma              := dma_sensor_node
+PNR_SMOKE_SKIP_nj_dma         := assert/dma/assert.f assert/common/assert.f
+PNR_SMOKE_BLOCKS_nj_dma       := nj_dma_front nj_dma_cdc_bridge nj_dma_tcdm nj_dma_realign
 # The platform's combinational cell models; its sequential ones take their inputs through
 # the timing checks' delayed copies, which Verilator leaves undriven, so the flip-flops come
 # from rtl/tech/asap7_models (a netlist with any other sequential cell fails to build).
@@ -269,14 +282,24 @@ ASAP7_CELLS = $(filter-out %_SEQ_RVT_TT_220101.v, \
                 $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*_RVT_*.v)) \
               $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 
+PNR_SMOKE_ROUTED = $(abspath $(BUILD))/pnr/$(1)/results/asap7/*/base/6_final.v
+PNR_SMOKE_BLOCK = m=$$(ls $(if $(PNR_SMOKE_NETLIST_$(1)),$(abspath $(PNR_SMOKE_NETLIST_$(1))), \
+  $(call PNR_SMOKE_ROUTED,$(1))) 2>/dev/null); [ -n "$$m" ] || { echo "pnr-smoke: no netlist \
+  of block $(1) (make pnr PART=$(1))"; exit 1; }; n="$$n $$m";
+
 pnr-smoke:
 	@[ -n "$(PNR_SMOKE_$(PART))" ] || { echo "pnr-smoke: no bench for PART=$(PART)"; exit 1; }; \
 	b=dv/unit/$(PNR_SMOKE_$(PART)); w=$(abspath $(BUILD))/pnr-smoke/$(PART); mkdir -p $$w; \
 	n=$$(ls $(if $(PNR_SMOKE_NETLIST),$(abspath $(PNR_SMOKE_NETLIST)), \
-	  $(abspath $(BUILD))/pnr/$(PART)/results/asap7/*/base/6_final.v) 2>/dev/null); \
+	  $(call PNR_SMOKE_ROUTED,$(PART))) 2>/dev/null); \
 	[ -n "$$n" ] || { echo "pnr-smoke: no netlist of $(PART) (make pnr PART=$(PART))"; \
 	  exit 1; }; \
-	sed -e '\|$(PNR_SMOKE_SKIP_$(PART))|d' \
+	$(foreach k,$(PNR_SMOKE_BLOCKS_$(PART)),$(call PNR_SMOKE_BLOCK,$(k))) \
+	d=$$(sed -n 's/^module \\\?\([^ (]*\).*/\1/p' $$n | sort | uniq -d | tr '\n' ' '); \
+	[ -z "$$d" ] || { echo "pnr-smoke: modules in more than one netlist: $$d"; exit 1; }; \
+	[ ! -f $$b/gen.py ] || (cd $$b && python3 gen.py $$w > $$w/gen.log 2>&1) || { \
+	  echo "pnr-smoke: gen.py FAILED ($$w/gen.log)"; exit 1; }; \
+	sed $(foreach s,$(PNR_SMOKE_SKIP_$(PART)),-e '\|$(s)|d') \
 	  -e 's|^\(-[Fv] \)\?\([^-+/][^ ]*\)$$|\1$(CURDIR)/'$$b'/\2|' \
 	  -e 's|^+incdir+\([^/].*\)$$|+incdir+$(CURDIR)/'$$b'/\1|' $$b/bench.f > $$w/bench.f; \
 	echo "pnr-smoke: $(PART) netlist $$n in $$b"; \

@@ -505,8 +505,10 @@ blocks. ``nj_l1_icache`` has no such bench: the fetch bench injects parity error
 the L1's SRAM models (``inject_flip`` of ``u_l1.gen_way[w]``), which its netlist does not
 contain (meta arrays in flops, data arrays as macros). ``nj_core`` has none: the core bench
 (``dv/unit/core``) runs at edge_main only and its debug-priority checks read the core's
-execute stage. ``nj_fpss`` and ``nj_dma`` hold their blocks as macros, and the recipe takes
-one netlist. The verification chapter lists what each run checked.
+execute stage. ``nj_fpss`` (``fpss_sensor_node``) and ``nj_dma`` (``dma_sensor_node``) hold
+their blocks as macros, so their runs add the blocks' netlists beside theirs
+(``PNR_SMOKE_BLOCKS_<partition>``, each block's routed netlist or
+``PNR_SMOKE_NETLIST_<block>``). The verification chapter lists what each run checked.
 
 Boot and wake flow
 ------------------

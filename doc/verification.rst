@@ -884,11 +884,13 @@ Netlist smoke test
 netlist of a layout partition in place of its RTL (the platform's combinational cell models,
 the flip-flop and SRAM macro models of ``rtl/tech/asap7_models``) and runs every test of the
 bench's ``tests.txt`` on it. The Makefile names the bench (``PNR_SMOKE_<partition>``); it
-reaches the partition through its ports only, and the assertion list whose checkers are
-bound into the partition's internals is left out of its file list
-(``PNR_SMOKE_SKIP_<partition>``). Files, file lists and ``+incdir+`` folders of the bench's
-``bench.f`` are taken relative to the bench folder. Each of these benches is also a unit
-bench of ``make test``, on the RTL and with those checkers.
+reaches the partition through its ports only, and the assertion lists whose checkers are
+bound into the partition's internals are left out of its file list
+(``PNR_SMOKE_SKIP_<partition>``, one or more file-list lines). Files, file lists and
+``+incdir+`` folders of the bench's ``bench.f`` are taken relative to the bench folder; a
+bench with a ``gen.py`` first has it write its inputs into the work folder, as ``make test``
+does. Each of these benches is also a unit bench of ``make test``, on the RTL and with those
+checkers.
 
 ``PNR_SMOKE_NETLIST=<file>`` runs the same bench on another netlist of the partition in place
 of the routed one, typically the synthesized netlist of a layout's first step or of the
@@ -901,7 +903,37 @@ synthesis front end's reading of the RTL is checked before a layout exists:
      PNR_SMOKE_NETLIST=build/x/screen/nj_fpu/results/asap7/nj_fpu/base/1_2_yosys.v
 
 The build and the logs go to the same work folder as for the routed netlist
-(``$(BUILD)/pnr-smoke/<partition>``); the first line of the output names the netlist used.
+(``$(BUILD)/pnr-smoke/<partition>``); the first line of the output names the netlists used.
+
+A partition that places other partitions as block macros (``PNR_ABSTRACT``: ``nj_fpss``
+places ``nj_fpu``; ``nj_dma`` places ``nj_dma_front``, ``nj_dma_cdc_bridge``,
+``nj_dma_tcdm`` and ``nj_dma_realign``) has these blocks as cells in its netlist, so its
+smoke test needs their netlists too. ``PNR_SMOKE_BLOCKS_<partition>`` lists them, and each
+block's routed netlist (``$(BUILD)/pnr/<block>/``), or the file
+``PNR_SMOKE_NETLIST_<block>`` names, goes on the command line beside the partition's. The
+blocks' RTL checkers are left out with the parent's (``PNR_SMOKE_SKIP_<partition>`` names
+both lists). A module defined in more than one of these netlists fails the run before the
+build, as Verilator would keep its first definition without a word:
+
+.. code-block:: sh
+
+   make pnr-smoke PART=nj_fpss BUILD=build/x JOBS=2 \
+     PNR_SMOKE_NETLIST=build/x/pnr-screen/nj_fpss/results/asap7/nj_fpss/base/1_2_yosys.v \
+     PNR_SMOKE_NETLIST_nj_fpu=build/x/pnr-screen/nj_fpu/results/asap7/nj_fpu/base/1_2_yosys.v
+
+Smoke benches of the partitions with a block or macro inside:
+
+* ``fpss_sensor_node`` (``nj_fpss`` with ``nj_fpu``): the FP subsystem bench at sensor_node,
+  which drives and watches ``nj_fpss`` through its ports only (offload interface, sync
+  responses, TCDM data port, stream ports, FP write and issue trace ports); both the FP
+  subsystem's and the FPU's bound checkers are left out. Expected values from ``gen.py``
+  (softfloatpy).
+* ``dma_sensor_node`` (``nj_dma`` with its four blocks, and each block alone): the DMA bench
+  at sensor_node; for ``nj_dma`` the DMA checkers (bound into ``nj_dma``, its launch, lane,
+  hart-port and TCDM units and the front end) and the common cells' checkers (FIFOs, skid
+  buffers, arbiters and CDC FIFOs, bound by module name) are left out. Expected values from
+  the bench's reference model of the DMA chapter (launch results, the cause of every
+  transfer, both memories after every batch, status, interrupts and event outputs).
 
 * ``stream_ports_sensor_node`` (``nj_stream``): the ring bench of ``dv/unit/stream_indirect``
   at sensor_node. Both stream units are the netlist, the port muxes RTL, on the banked TCDM
