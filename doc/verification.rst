@@ -1011,6 +1011,40 @@ simulation wall time summed over the tests. In each run every test's printed cou
   responses checked (directed, random and reset-under-traffic phases), 5.22 requests
   accepted per cycle, worst wait 7 cycles; build 82 s, simulation 0.5 s.
 
+Runs of the block-macro parents and of ``nj_dma_realign`` on synthesized netlists, RTL at
+358cbff (no layout of these exists). The five blocks were synthesized by the layout screen
+(``make pnr-screen``: ``nj_fpu`` 20,946 cells, ``nj_dma_front`` 28,178,
+``nj_dma_cdc_bridge`` 23,720, ``nj_dma_tcdm`` 9,788, ``nj_dma_realign`` 6,333; each screen 0
+violating endpoints at 250 ps). The parents' synthesis reads their blocks' abstracts, which
+only a layout writes; in their place stood OpenSTA's timing model (``write_timing_model``,
+WC and BC) of each block's synthesized netlist with the block's SDC, in the block's screen
+folder where the parent's ``config.mk`` looks for it. The parents went through the flow's
+synthesis step of their ``config.mk`` (its ``1_2_yosys.v`` target: the screen's ``synth``
+target also needs the blocks' LEFs, so the screen itself was not run on them): ``nj_fpss``
+26,058 cells and the ``nj_fpu`` cell (yosys 6 min 8 s, 185 MB), ``nj_dma`` 33,843 cells
+and its four blocks' cells (1 min 8 s, 189 MB). Every block instance connects exactly its
+netlist's ports (a Verilator lint of ``nj_dma``'s five netlists together: no
+``PINNOTFOUND`` or ``WIDTH`` warning). Figures: Verilator build wall time with two jobs on
+the loaded machine and its peak memory, simulation wall time summed over the tests. In each
+run every test's printed counts, its ``PERF`` figures and its end time equal those of the
+same bench on the RTL (``dv/run.py test``, same seeds, same commit):
+
+* ``nj_dma_realign`` alone in ``dma_sensor_node``: 14 of 14 tests pass; 66,859 transfers
+  (46 ending in an error), 18,966 R and 86,098 W beats, 937,262 busy cycles; read and
+  write beats per SoC cycle 0.9981 and 0.9884, launch 17 cycles; build 593 s (0.4 GB),
+  simulation 35 s.
+* ``nj_dma`` with its four block netlists in ``dma_sensor_node``: 14 of 14 tests pass, with
+  the same counts and figures; build 641 s (1.9 GB), simulation 121 s.
+* ``nj_fpss`` with the ``nj_fpu`` netlist in ``fpss_sensor_node``: 10 of 10 tests pass;
+  16,761 program items, 14,178 instructions issued, 2,803 sync responses, 9,702 FP register
+  writes, 2,295 stream pops and 461 pushes, 1,541 FP loads and stores, 435 stream flushes,
+  one reset under traffic, 49,439 program cycles; dot product 0.502 FPU operations per
+  cycle, FP load-to-use 4 cycles; build 283 s (0.95 GB), simulation 2.6 s.
+* planted fault: the ``nj_fpss`` run with a copy of the ``nj_fpu`` netlist whose output
+  buffer of result bit 3 (``out_rsp_o[16]``) is an inverter: all 10 tests fail (an FP
+  register written with bit 3 of the result flipped, first in cycle 12 to 73), so the
+  block's netlist, not its RTL, runs under the parent's.
+
 Before these runs, with the RTL before the square root's exponent was written bitwise,
 ``fpu_sensor_node`` failed on the synthesized ``nj_fpu``: all five tests (350 of 20,800
 results in each of the three traffic tests), every mismatch a ``sqrt.s`` of an operand with
