@@ -921,7 +921,7 @@ build, as Verilator would keep its first definition without a word:
      PNR_SMOKE_NETLIST=build/x/pnr-screen/nj_fpss/results/asap7/nj_fpss/base/1_2_yosys.v \
      PNR_SMOKE_NETLIST_nj_fpu=build/x/pnr-screen/nj_fpu/results/asap7/nj_fpu/base/1_2_yosys.v
 
-Smoke benches of the partitions with a block or macro inside:
+Smoke benches:
 
 * ``fpss_sensor_node`` (``nj_fpss`` with ``nj_fpu``): the FP subsystem bench at sensor_node,
   which drives and watches ``nj_fpss`` through its ports only (offload interface, sync
