@@ -1043,7 +1043,10 @@ same bench on the RTL (``dv/run.py test``, same seeds, same commit):
 * planted fault: the ``nj_fpss`` run with a copy of the ``nj_fpu`` netlist whose output
   buffer of result bit 3 (``out_rsp_o[16]``) is an inverter: all 10 tests fail (an FP
   register written with bit 3 of the result flipped, first in cycle 12 to 73), so the
-  block's netlist, not its RTL, runs under the parent's.
+  block's netlist, not its RTL, runs under the parent's. Likewise the ``nj_dma`` run with a
+  copy of the ``nj_dma_realign`` netlist whose ``out_data_o[3]`` leaves its flop through an
+  inverter: all 14 tests fail (862 bench errors, destination bytes with bit 3 flipped, no
+  AXI protocol or TCDM error).
 
 Before these runs, with the RTL before the square root's exponent was written bitwise,
 ``fpu_sensor_node`` failed on the synthesized ``nj_fpu``: all five tests (350 of 20,800
