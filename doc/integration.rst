@@ -611,12 +611,14 @@ and ``nj_axi_interconnect``, ``fetch_sensor_node`` for ``nj_l0``, ``stream_ports
 for ``nj_stream``, ``power_ports`` for ``nj_power``, ``fpu_sensor_node`` for ``nj_fpu``,
 ``ctrl_sensor_node`` for ``nj_ctrl`` (its one hierarchical preset, of the ECC log's corrected
 count, is left out under ``NJ_TB_PORTS_ONLY``), ``core_ports_sensor_node`` for ``nj_core``
-(the core bench under ``NJ_TB_PORTS_ONLY``, without its debug-priority sequence) and
-``dma_sensor_node`` for the DMA's four blocks. ``nj_l1_icache`` has no such bench: the
-fetch bench injects parity errors through the L1's SRAM models (``inject_flip`` of
-``u_l1.gen_way[w]``), which its netlist does not contain (meta arrays in flops, data arrays
-as macros). ``nj_fpss`` and ``nj_dma`` hold their blocks as macros, and the recipe takes
-one netlist. The verification chapter lists what each run checked.
+(the core bench under ``NJ_TB_PORTS_ONLY``, without its debug-priority sequence),
+``debug_ports`` for ``nj_debug``, ``l1_ports_sensor_node`` for ``nj_l1_icache`` (its own
+bench: the fetch bench injects parity errors through the L1's SRAM models, which its netlist
+does not contain) and ``dma_sensor_node`` for the DMA's four blocks. ``nj_fpss``
+(``fpss_sensor_node``) and ``nj_dma`` (``dma_sensor_node``) hold their blocks as macros, so
+their runs add the blocks' netlists beside theirs (``PNR_SMOKE_BLOCKS_<partition>``, each
+block's routed netlist or ``PNR_SMOKE_NETLIST_<block>``). The verification chapter lists
+what each run checked.
 
 Boot and wake flow
 ------------------

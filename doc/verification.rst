@@ -884,11 +884,13 @@ Netlist smoke test
 netlist of a layout partition in place of its RTL (the platform's combinational cell models,
 the flip-flop and SRAM macro models of ``rtl/tech/asap7_models``) and runs every test of the
 bench's ``tests.txt`` on it. The Makefile names the bench (``PNR_SMOKE_<partition>``); it
-reaches the partition through its ports only, and the assertion list whose checkers are
-bound into the partition's internals is left out of its file list
-(``PNR_SMOKE_SKIP_<partition>``). Files, file lists and ``+incdir+`` folders of the bench's
-``bench.f`` are taken relative to the bench folder. Each of these benches is also a unit
-bench of ``make test``, on the RTL and with those checkers.
+reaches the partition through its ports only, and the assertion lists whose checkers are
+bound into the partition's internals are left out of its file list
+(``PNR_SMOKE_SKIP_<partition>``, one or more file-list lines). Files, file lists and
+``+incdir+`` folders of the bench's ``bench.f`` are taken relative to the bench folder; a
+bench with a ``gen.py`` first has it write its inputs into the work folder, as ``make test``
+does. Each of these benches is also a unit bench of ``make test``, on the RTL and with those
+checkers.
 
 ``PNR_SMOKE_NETLIST=<file>`` runs the same bench on another netlist of the partition in place
 of the routed one, typically the synthesized netlist of a layout's first step or of the
@@ -901,7 +903,37 @@ synthesis front end's reading of the RTL is checked before a layout exists:
      PNR_SMOKE_NETLIST=build/x/screen/nj_fpu/results/asap7/nj_fpu/base/1_2_yosys.v
 
 The build and the logs go to the same work folder as for the routed netlist
-(``$(BUILD)/pnr-smoke/<partition>``); the first line of the output names the netlist used.
+(``$(BUILD)/pnr-smoke/<partition>``); the first line of the output names the netlists used.
+
+A partition that places other partitions as block macros (``PNR_ABSTRACT``: ``nj_fpss``
+places ``nj_fpu``; ``nj_dma`` places ``nj_dma_front``, ``nj_dma_cdc_bridge``,
+``nj_dma_tcdm`` and ``nj_dma_realign``) has these blocks as cells in its netlist, so its
+smoke test needs their netlists too. ``PNR_SMOKE_BLOCKS_<partition>`` lists them, and each
+block's routed netlist (``$(BUILD)/pnr/<block>/``), or the file
+``PNR_SMOKE_NETLIST_<block>`` names, goes on the command line beside the partition's. The
+blocks' RTL checkers are left out with the parent's (``PNR_SMOKE_SKIP_<partition>`` names
+both lists). A module defined in more than one of these netlists fails the run before the
+build, as Verilator would keep its first definition without a word:
+
+.. code-block:: sh
+
+   make pnr-smoke PART=nj_fpss BUILD=build/x JOBS=2 \
+     PNR_SMOKE_NETLIST=build/x/pnr-screen/nj_fpss/results/asap7/nj_fpss/base/1_2_yosys.v \
+     PNR_SMOKE_NETLIST_nj_fpu=build/x/pnr-screen/nj_fpu/results/asap7/nj_fpu/base/1_2_yosys.v
+
+Smoke benches:
+
+* ``fpss_sensor_node`` (``nj_fpss`` with ``nj_fpu``): the FP subsystem bench at sensor_node,
+  which drives and watches ``nj_fpss`` through its ports only (offload interface, sync
+  responses, TCDM data port, stream ports, FP write and issue trace ports); both the FP
+  subsystem's and the FPU's bound checkers are left out. Expected values from ``gen.py``
+  (softfloatpy).
+* ``dma_sensor_node`` (``nj_dma`` with its four blocks, and each block alone): the DMA bench
+  at sensor_node; for ``nj_dma`` the DMA checkers (bound into ``nj_dma``, its launch, lane,
+  hart-port and TCDM units and the front end) and the common cells' checkers (FIFOs, skid
+  buffers, arbiters and CDC FIFOs, bound by module name) are left out. Expected values from
+  the bench's reference model of the DMA chapter (launch results, the cause of every
+  transfer, both memories after every batch, status, interrupts and event outputs).
 
 * ``stream_ports_sensor_node`` (``nj_stream``): the ring bench of ``dv/unit/stream_indirect``
   at sensor_node. Both stream units are the netlist, the port muxes RTL, on the banked TCDM
@@ -1067,6 +1099,43 @@ latency 13 (``d`` = 6), ``idle_o`` high 2 cycles after the last response, flush 
 ack 3 cycles. Build 129 s, simulation 0.9 s and 0.7 s (the RTL bench: build 19 s,
 simulation 0.2 and 0.1 s). The routed netlist has not been run (its layout has not
 finished).
+
+Runs of the block-macro parents and of ``nj_dma_realign`` on synthesized netlists, RTL at
+358cbff (no layout of these exists). The five blocks were synthesized by the layout screen
+(``make pnr-screen``: ``nj_fpu`` 20,946 cells, ``nj_dma_front`` 28,178,
+``nj_dma_cdc_bridge`` 23,720, ``nj_dma_tcdm`` 9,788, ``nj_dma_realign`` 6,333; each screen 0
+violating endpoints at 250 ps). The parents' synthesis reads their blocks' abstracts, which
+only a layout writes; in their place stood OpenSTA's timing model (``write_timing_model``,
+WC and BC) of each block's synthesized netlist with the block's SDC, in the block's screen
+folder where the parent's ``config.mk`` looks for it. The parents went through the flow's
+synthesis step of their ``config.mk`` (its ``1_2_yosys.v`` target: the screen's ``synth``
+target also needs the blocks' LEFs, so the screen itself was not run on them): ``nj_fpss``
+26,058 cells and the ``nj_fpu`` cell (yosys 6 min 8 s, 185 MB), ``nj_dma`` 33,843 cells
+and its four blocks' cells (1 min 8 s, 189 MB). Every block instance connects exactly its
+netlist's ports (a Verilator lint of ``nj_dma``'s five netlists together: no
+``PINNOTFOUND`` or ``WIDTH`` warning). Figures: Verilator build wall time with two jobs on
+the loaded machine and its peak memory, simulation wall time summed over the tests. In each
+run every test's printed counts, its ``PERF`` figures and its end time equal those of the
+same bench on the RTL (``dv/run.py test``, same seeds, same commit):
+
+* ``nj_dma_realign`` alone in ``dma_sensor_node``: 14 of 14 tests pass; 66,859 transfers
+  (46 ending in an error), 18,966 R and 86,098 W beats, 937,262 busy cycles; read and
+  write beats per SoC cycle 0.9981 and 0.9884, launch 17 cycles; build 593 s (0.4 GB),
+  simulation 35 s.
+* ``nj_dma`` with its four block netlists in ``dma_sensor_node``: 14 of 14 tests pass, with
+  the same counts and figures; build 641 s (1.9 GB), simulation 121 s.
+* ``nj_fpss`` with the ``nj_fpu`` netlist in ``fpss_sensor_node``: 10 of 10 tests pass;
+  16,761 program items, 14,178 instructions issued, 2,803 sync responses, 9,702 FP register
+  writes, 2,295 stream pops and 461 pushes, 1,541 FP loads and stores, 435 stream flushes,
+  one reset under traffic, 49,439 program cycles; dot product 0.502 FPU operations per
+  cycle, FP load-to-use 4 cycles; build 283 s (0.95 GB), simulation 2.6 s.
+* planted fault: the ``nj_fpss`` run with a copy of the ``nj_fpu`` netlist whose output
+  buffer of result bit 3 (``out_rsp_o[16]``) is an inverter: all 10 tests fail (an FP
+  register written with bit 3 of the result flipped, first in cycle 12 to 73), so the
+  block's netlist, not its RTL, runs under the parent's. Likewise the ``nj_dma`` run with a
+  copy of the ``nj_dma_realign`` netlist whose ``out_data_o[3]`` leaves its flop through an
+  inverter: all 14 tests fail (862 bench errors, destination bytes with bit 3 flipped, no
+  AXI protocol or TCDM error).
 
 Before these runs, with the RTL before the square root's exponent was written bitwise,
 ``fpu_sensor_node`` failed on the synthesized ``nj_fpu``: all five tests (350 of 20,800
