@@ -129,7 +129,7 @@ partition from `make pnr-table`; slack in ps):
 | `nj_l0` | 221521a | 10,448 | 0 | 1,345 | 47.2 | +22 | +84 | +346 | +38 | 0 | 0 | 49:51 | 4.0 |
 | `nj_stream` (third attempt: outputs from registers) | 2b9e450 | 10,373 | 0 | 1,423 | 47.7 | +54 | +64 | +168 | +28 | 0 | 0 | 28:46 | 3.8 |
 | `nj_tcdm_xbar` (third attempt: pins on M4 to M7) | 9010e86 | 13,632 | 0 | 1,497 | 28.9 | -5 | +75 | +178 | +32 | 0 | 0 | 1:01:09 | 6.1 |
-| `nj_dma_tcdm` (block of `nj_dma`; stopped in global route; outputs since from registers, not laid out again) | 9010e86 | -- | 0 | -- | -- | -66.6 after CTS | no violation | -- | -- | -- | -- | -- | -- |
+| `nj_dma_tcdm` (block of `nj_dma`; second run: outputs from registers) | 28be3f1 | 10,415 | 0 | 1,460 | 37.1 | +94 | +86 | +299 | +37 | 0 | 0 | 49:30 | 4.9 |
 | `nj_l1_icache` (first run; stopped in global route: congestion at the SRAM pins, macro placement since changed, not run) | bc3b640 | -- | 2 | -- | -- | -- | -- | -- | -- | -- | -- | -- | -- |
 | `nj_core` (first run) | 05269fd | 35,533 | 0 | 4,484 | 46.1 | +42 | +65 | +208 | +26 | 0 | 0 | 1:52:02 | 11.9 |
 
