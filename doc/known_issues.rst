@@ -34,8 +34,8 @@ Departures and limitations of built units
   very long rows takes time proportional to its remaining length before the queue moves on.
 * DMA: a TCDM write answered with ``err`` (partial write to an uncorrectable word) does not
   fail the transfer; the TCDM's own ECC reporting records it.
-* DMA: the synthesized ``nj_dma`` (edge_main) meets 2.0 ns (+398 ps, on the launch unit's
-  extent multipliers) but takes 221,707 cells and 30,542 um2, more than a core complex: a
+* DMA: the synthesized ``nj_dma`` (edge_main) meets 2.0 ns (+300.7 ps) but takes 221,481
+  cells and 30,753 um2, more than a core complex: a
   third of it is the 512-bit R and W CDC FIFOs in flops. The platform's 1R1W register-file
   macros (separate read and write clocks) could hold them and the realignment row FIFO
   (DMA chapter, synthesis and area); that needs a dual-clock 1R1W technology wrapper and
@@ -93,9 +93,9 @@ Departures and limitations of built units
   are not reached. Listed in ``dv/tests/known_failures.txt``.
 * FP subsystem: source fields naming the same stream take one element per cycle, so an
   addition with both operands from one stream takes two cycles; ``fft`` at edge_main, whose
-  butterflies read both inputs from stream 0, reaches 0.45 FPU operations per cycle.
+  butterflies read both inputs from stream 0, reaches 0.444 FPU operations per cycle.
 * ``fft`` at sensor_node runs with FP loads and stores: two 2-D streams and a 4-entry
-  repetition buffer cannot hold the butterfly's access pattern (0.29 FPU utilization).
+  repetition buffer cannot hold the butterfly's access pattern (0.281 FPU utilization).
 * ``knn`` and ``monte_carlo_pi`` are bound by the integer core: the selection's and the
   Monte Carlo test's ``flt`` results return through the sync path, which holds two results
   in flight, and the random-number generator's multiplications form a dependent chain.
@@ -111,8 +111,9 @@ Departures and limitations of built units
   one OR level), not a flop: a registered flag costs a cycle per crossing, as the
   synchronized pointer is known only after its last stage; at the 250 ps insertion-delay
   screen they keep +30.1 to +57.3 ps, the partition's thinnest margins.
-* DMA: the edge_main synthesis and area figures of the DMA chapter predate the CDC bridge's
-  R and B head registers (525 more flops at edge_main); not re-synthesized.
+* DMA: the edge_main synthesis and area figures of the DMA chapter's synthesis section
+  predate the CDC bridge's R and B head registers (525 more flops at edge_main); the
+  integration guide and the README give the figures of this release's RTL.
 * Synthesis front end: slang types a bit- or part-select of a value declared with a signed
   typedef as signed (IEEE 1800-2023 11.8.1: unsigned), so synthesis sign-extends it where
   Verilator zero-extends, and slang's lint does not report it. It made the synthesized FPU's
@@ -136,10 +137,10 @@ Missed targets
   L0 and the L1 (6 cycles with the handler in the L0, target 10).
 
 (The one-core FP64 dot product with FREP measures 0.996 FPU operations per cycle against
-0.9, the eight-core GEMM 94.7 % against 85 %, the DMA 0.999 read beats per SoC cycle against
+0.9, the eight-core GEMM 95.7 % against 85 %, the DMA 0.999 read beats per SoC cycle against
 0.9, the idle Q-channel accept 7 cycles against 20, and the 2.0 ns clock at the ASAP7 slow
 corner before placement: every edge_main partition meets its budgets, ``nj_core_complex``
-at +95.1 ps after it missed by 362, 106 and 37.3 ps in the earlier attempts, the assembled
+at +108.3 ps after it missed by 362, 106 and 37.3 ps in the earlier attempts, the assembled
 edge_main netlist of the earlier core complex at +139.9 ps (hold +28.8 ps), the whole
 sensor_node cluster at +339.7 ps (hold +15.8 ps): all met.)
 
@@ -172,8 +173,11 @@ Verification not yet complete
   access still reaches the debug module only after the request crossing's four-phase
   handshake has completed, later than the 7 cycles an FP CSR command keeps ``busy`` high;
   all back-to-back accesses of the test arrived after the command (``PERF dbg_busy_hits``
-  0). The test checks that they then behave as accesses to an idle module; the busy rules
-  are covered by the designer's debug-module bench only.
+  0). The test checks that they then behave as accesses to an idle module. The unit bench
+  ``dv/unit/debug_ports`` reaches it: with a hart holding its acknowledge, and with
+  back-to-back accesses when the hart acknowledges 3 or more cycles after ``cmd_valid`` (3
+  of 12 reads at 3 cycles, 0 of 12 at 1 and 2). It found that a failing busy command
+  overwrote ``cmderr`` 1 (now fixed: ``cmderr`` is sticky, ``debug_ports_sticky``).
 * ``wake_latency``: the interrupt is taken 3 cycles after it reaches the sleeping core
   complex (target 10, met); the handler's first instruction retires 6 cycles after it,
   24 on the first wake (edge_main seed 55, sensor_node seed 56), whose handler fetch misses
@@ -232,8 +236,9 @@ Verification not yet complete
   21 s wall in this release's CI run on this machine, with a layout beside it, and passed.
 * Mutants are drawn only from the units that had a unit bench when the table was drawn; the
   power controller's three rows were written by hand and the table was not redrawn;
-  ``rtl/debug`` and ``rtl/top`` are tested at the top level only, where a mutant would need
-  a cluster build per mutant.
+  ``rtl/top`` is tested at the top level only, where a mutant would need a cluster build per
+  mutant; ``rtl/debug`` has had a unit bench (``dv/unit/debug_ports``) since the table was
+  drawn and has no rows.
 * Lock step: the ECC counts and log, ``SCRUB_SWEEPS``, ``SCRUB_REPAIRS`` and ``INJ_STATUS``
   read by harts are taken from the design (they change about six cycles after the access
   and the lock step has no cycle time; the scrubber is cycle-timed); the stand-alone model
@@ -282,7 +287,7 @@ Verification and sign-off not yet run
 * ``nj_fpss`` layout budgets: ``strm_wr_push_o`` and ``strm_wr_data_o`` come from the FPU's
   registers and ``strm_wr_reserve_o`` depends on the FPU's outputs; with the FPU as a macro
   its own clock-tree latency adds to the parent's on these paths, which the SDCs budget as
-  one partition's (screen of the flat FP subsystem: +152.9, +84.4 and +6.7 ps).
+  one partition's (screen of the flat FP subsystem: +152.9, +42.3 and +6.7 ps).
 * ``make pnr-smoke`` passes on the routed netlists of the TCDM bank
   (``tcdm_ports_sensor_node``), the AXI-to-TCDM adapter (``axi_path_sensor_node``), the L0
   (``fetch_sensor_node``), the stream unit (``stream_ports_sensor_node``) and the power

@@ -95,7 +95,7 @@ clock unless stated); a figure not listed was not measured.
 | debug halt request to halted: parked hart, hart in WFI, running hart, running FREP loop (abort) | both | 2, 4, 4 to 5, 14 to 15 cycles | -- |
 | L0 miss with L1 hit; L1 miss (memory's first beat after d = 6 cycles) | both | 3 stall cycles (was 4); 14 (was 16) | -- |
 | FP load-to-use latency (`fpss_load_use`, FP subsystem bench) | both | 4 cycles (was 3: the TCDM response now enters the FP LSU's input register) | -- |
-| indirect gather rate (bench `stream_indirect`), 8/16/32-bit indices, partner free / busy | edge_main / sensor_node | 1.0, 0.990, 0.980 / 0.876, 0.799, 0.668 elements per cycle / 0.746, 0.743, 0.668 / 0.718, 0.710, 0.645 | 0.75 at sensor_node with a free partner (16-bit met; 32-bit bound by two index credits) |
+| indirect gather rate (bench `stream_indirect`), 8/16/32-bit indices, partner free / busy | edge_main / sensor_node | 0.995, 1.000, 0.985 / 0.880, 0.783, 0.659 elements per cycle / 0.749, 0.746, not measured / 0.718, 0.697, not measured (the sensor_node test stops at its busy-partner 16-bit check, 0.697 below its 0.6975 tolerance: known issues; 32-bit earlier 0.668 / 0.645) | 0.75 at sensor_node with a free partner (16-bit met; 32-bit bound by two index credits) |
 | synthesis, ASAP7 slow corner, 2.0 ns, before placement: `nj_core_complex` (`make synth CFG=edge_main SYN_PART=nj_core_complex`, the integration guide's TCDM budgets in `syn/part/nj_core_complex.sdc`) | edge_main | +108.3 ps with this release's RTL (was +95.1 before the layout fixes of the core, the FP subsystem and the FPU; -37.3 before the LSU's port valids became registers); BC hold +30.8 ps; 219,218 cells, 28,687 um2 | 0 or more (met; missed by 362, 106 and 37.3 ps in earlier attempts) |
 | synthesis: `nj_l1_icache`, `nj_tcdm_xbar`, `nj_axi_interconnect`, `nj_axi_to_tcdm`, `nj_ctrl`, `nj_power`, `nj_debug`, `nj_tcdm_bank`, `nj_dma` (WC setup / BC hold, ps) | edge_main | +468/+43.7, +490/+34.2, +1101/+37.0, +1022/+39.7, +751/+32.9, +1089/+30.8, +1036/+30.8, +408/+42.2, +301/+30.8 (`nj_l1_icache`, `nj_ctrl` and `nj_dma` with this release's RTL: 61,335, 68,941 and 221,481 cells; the others from earlier runs, not repeated) | 0 or more (met) |
 | assembled edge_main timing (`make sta-cluster`: 2,505,703 instances, every partition netlist of this release's RTL, one OpenSTA run, 8.9 GB, 7 min 23 s per corner) | edge_main | WC setup +139.9 ps between partitions (an LSU's request register into the narrow-master path), +153.0 ps inside partitions, soc_clk, the crossings and the ports over +300 ps; the reset synchronizers' unbuffered trees (before placement) reported apart at -117 ns; BC hold at least +28.8 ps (between partitions; inside each at least +30.8 ps). The run before the stream request queues gave -590 ps (the TCDM grant into the stream address generators) | 0 or more (met on data paths) |
