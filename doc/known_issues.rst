@@ -125,12 +125,12 @@ Missed targets
 --------------
 
 * CI time, after two attempts: ``.ci/run`` (``make lint test elab coverage formal
-  mutants``) from a clean clone took 68 min 21 s on the 8-core machine with the integer
-  core's layout beside it (aim: 30 minutes; the earlier attempts 43 min 52 s, 45 min 44 s
-  and 49 min 25 s; the previous landing's CI run took 17 min 57 s on the CI machine).
-  ``make mutants`` (36 rows) is now the critical path at 68 min 21 s, the regression 57 min
-  (196 CPU-minutes; 990 runs). ``make test JOBS=2`` was not measured: at 196 CPU-minutes it
-  needs at least 98 minutes on two cores.
+  mutants``) from a clean clone took 50 min 50 s on the 8-core machine with the FPU's
+  layout beside it (aim: 30 minutes; the earlier attempts 43 min 52 s, 45 min 44 s, 49 min
+  25 s and 68 min 21 s; the previous landing's CI run took 21 min 46 s on the CI machine).
+  ``make mutants`` (36 rows) is the critical path at 50 min 40 s, the regression 33 min
+  (157 CPU-minutes; 1,112 runs). ``make test JOBS=2`` was not measured: at 157 CPU-minutes
+  it needs at least 79 minutes on two cores.
 * Wake latency from a clock-gated WFI on the first wake after a program start: 24 cycles to
   the handler's first instruction (``wake_latency``, edge_main seed 55 and sensor_node seed
   56; 26 before the fetch forwards a response in its arrival cycle), whose fetch misses the
@@ -232,8 +232,8 @@ Verification not yet complete
   minutes. The plants ``p1`` (crossbar aging, by ``tcdm_aging``), ``p2`` (DMA realignment,
   by ``dma_shapes``) and ``p3`` (the write-stream reservation's S1 term, by
   ``fpss_sn_s1_busy_wr``) are killed, as are the power controller's ``m31`` to ``m33``.
-* ``make mutants`` (36 rows, 4 jobs, at a lower priority beside the regression) took 68 min
-  21 s wall in this release's CI run on this machine, with a layout beside it, and passed.
+* ``make mutants`` (36 rows, 4 jobs, at a lower priority beside the regression) took 50 min
+  40 s wall in this release's CI run on this machine, with a layout beside it, and passed.
 * Mutants are drawn only from the units that had a unit bench when the table was drawn; the
   power controller's three rows were written by hand and the table was not redrawn;
   ``rtl/top`` is tested at the top level only, where a mutant would need a cluster build per
@@ -257,8 +257,8 @@ Verification and sign-off not yet run
 -------------------------------------
 
 * Coverage (``make coverage``, in CI): over the whole regression every unit folder meets
-  90 % of lines and branches (README; lowest ``rtl/fpss`` branches 93.0 %). Of the test
-  plan's 101 cover points 97 are hit and 4 are not collected, each with its reason in
+  90 % of lines and branches (README; lowest ``rtl/fpss`` branches 93.1 %). Of the test
+  plan's 102 cover points 98 are hit and 4 are not collected, each with its reason in
   ``cover_points.txt``. The host slave never withholds ready, so the host agent's
   ``axi_s.backpressure`` counts stay 0 (``axi_s.stall_aw_w_ar`` is the agent's valid gaps).
 * ``make pnr`` has not closed sensor_node. Of its 18 partitions (at most 34,743 cells each,
