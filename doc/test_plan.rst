@@ -461,10 +461,12 @@ edge_main ``spdot`` 0.958 FPU operations per cycle (1068 cycles, target 0.9), ``
 (950 cycles, target 0.75: missed after two attempts, known failure), all results bit for
 bit correct; sensor_node ``spdot`` 0.685 (1496 cycles), ``spdot_i32`` 0.638 (1604 cycles),
 ``spmv`` 0.539 (1191 cycles), ``spscatter`` 0.284, ``dot_fp64_samebank`` 0.663, all pass.
-Indirect-stream bench: every test passes at both configurations (gather rates with a free
-partner for 8-, 16- and 32-bit indices 1.0, 0.990 and 0.980 elements per cycle at edge_main,
-0.746, 0.743 and 0.668 at sensor_node; with a busy partner 0.876, 0.799 and 0.668, and
-0.718, 0.710 and 0.645).
+Indirect-stream bench (each random source with a generator of its own): every test passes
+at edge_main (gather rates with a free partner for 8-, 16- and 32-bit indices 0.995, 1.000
+and 0.985 elements per cycle; with a busy partner 0.880, 0.783 and 0.659); at sensor_node
+0.749 and 0.746 with a free partner and 0.718 and 0.697 with a busy one for 8- and 16-bit
+indices, where ``sidx_sn_partner`` stops below its tolerance of 0.6975 (known failure; the
+32-bit figures, 0.668 and 0.645 before the generators changed, are not reached).
 
 Each host check was shown to fail with one broken expected value (stand-alone model runs:
 ``spdot`` with the fused result one ulp off, ``spmv`` with one row one ulp off,
@@ -515,7 +517,7 @@ names by cover properties named ``<group>_<point>``; ``dv/coverage/cover_points.
 the other names some are collected under and the reason for each point not collected.
 
 Cover-point status over the whole regression (``make coverage`` after ``make test``): of
-the plan's 101 points 97 are hit and 4 are not collected, each with its reason in
+the plan's 102 points 98 are hit and 4 are not collected, each with its reason in
 ``dv/coverage/cover_points.txt`` (``ecc.corr_each_bit``, ``ecc.uncorr``, ``dbg.halt_in_frep``
 and ``dbg.step``, whose behaviour the named tests check instead). The last three points not
 hit before are hit by ``host_valid_gap`` (``axi_s.stall_aw_w_ar``, the host agent's valid
