@@ -262,42 +262,46 @@ Verification and sign-off not yet run
   ``cover_points.txt``. The host slave never withholds ready, so the host agent's
   ``axi_s.backpressure`` counts stay 0 (``axi_s.stall_aw_w_ar`` is the agent's valid gaps).
 * ``make pnr`` has not closed sensor_node. Of its 18 partitions (at most 34,743 cells each,
-  integration guide) eight close at both corners (README): the integer core (first run: +42
-  ps WC setup, +26 ps BC hold), the TCDM bank, the power controller (laid out again on this
-  release's RTL: +264 ps WC setup), the debug module, the AXI-to-TCDM adapter, the DMA's
-  realignment block, the L0 (+22 ps) and the stream unit (+54 ps); the RTL of each is
-  unchanged since its layout apart from comments and an unused parameterization of the CDC
-  FIFO. The crossbar's third run (pins on M4 to M7) routes with no violation and no unrouted
-  net but fails WC setup by 4.6 ps on one endpoint, ``port_req_i`` (in at 500 ps) through
-  the request mux to ``bank_req_o`` (due at 1400 ps); after three attempts it is listed
-  here. ``nj_l1_icache``'s first run on this release's RTL stopped in global routing with
-  congestion (overflow 87 of 1.96 million resources) in the 2 um channel between the die
-  edge and its two SRAM macros, whose pins (all on one edge) the macro placer had turned to
-  face it; its configuration now places the macros mirrored, pins facing the logic
-  (``macro_place.tcl``), which has not been run. Every other partition without a closed
-  layout (``nj_fpu``, ``nj_ctrl``, ``nj_axi_interconnect``, ``nj_dma_tcdm``,
-  ``nj_dma_front``, ``nj_dma_cdc_bridge``, and ``nj_fpss`` synthesized with its FPU inside)
-  now shows no violation in the insertion-delay screen (``make pnr-screen``, integration
-  guide; ``nj_dma_tcdm`` failed its layout after clock-tree synthesis at -66.6 ps on its
-  outputs before its outputs became registers) and has not been laid out on this release's
-  RTL; ``nj_fpss`` and ``nj_dma`` need their blocks' layouts first. The core complex's own
-  glue, the TCDM control and ECC report, the AXI CDC bridges, the host gate, the peripheral
-  demultiplexers, the narrow-master converter and the synchronizers are in no layout
-  partition.
+  integration guide) eleven close at both corners (README): the integer core, the TCDM bank,
+  the power controller, the debug module, the AXI-to-TCDM adapter, the DMA's realignment
+  block and TCDM lanes (second run: +94 ps WC setup), the L0, the stream unit, the L1
+  instruction cache (second run, SRAM macros mirrored: +40 ps) and the FPU (+104 ps). The RTL
+  of each is unchanged since its layout apart from comments and an unused parameterization
+  of the CDC FIFO, except the DMA's realignment block, whose SDC since gives its part of the ready chain 400 ps (below; its layout with it has not finished); the debug module was laid out again after its ``cmderr`` became sticky. The crossbar's third run (pins on M4 to M7) routes with no
+  violation and no unrouted net but fails WC setup by 4.6 ps on one endpoint,
+  ``port_req_i`` (in at 500 ps) through the request mux to ``bank_req_o`` (due at 1400 ps);
+  after three attempts it is listed here. Not laid out: ``nj_ctrl``,
+  ``nj_axi_interconnect``, ``nj_dma_front`` and ``nj_dma_cdc_bridge`` (each clean in the
+  insertion-delay screen, ``make pnr-screen``), and the parents ``nj_fpss`` (the FPU's
+  abstract now exists) and ``nj_dma`` (its four blocks' layouts first; its flat screen with
+  the blocks inside is clean: worst +124.4 ps at a block's port, its own outputs +132.5
+  ps). The core complex's own glue, the TCDM control and ECC report, the AXI CDC bridges,
+  the host gate, the peripheral demultiplexers, the narrow-master converter and the
+  synchronizers are in no layout partition.
 * ``nj_fpss`` layout budgets: ``strm_wr_push_o`` and ``strm_wr_data_o`` come from the FPU's
   registers and ``strm_wr_reserve_o`` depends on the FPU's outputs; with the FPU as a macro
   its own clock-tree latency adds to the parent's on these paths, which the SDCs budget as
   one partition's (screen of the flat FP subsystem: +152.9, +42.3 and +6.7 ps).
-* ``make pnr-smoke`` passes on the routed netlists of the TCDM bank
-  (``tcdm_ports_sensor_node``), the AXI-to-TCDM adapter (``axi_path_sensor_node``), the L0
-  (``fetch_sensor_node``), the stream unit (``stream_ports_sensor_node``) and the power
-  controller (``power_ports``), and on the synthesized (not routed) netlists of the seven
-  partitions with a smoke bench and no closed layout (``nj_dma_tcdm``, ``nj_dma_front``,
-  ``nj_dma_cdc_bridge``, ``nj_ctrl``, ``nj_fpu``, ``nj_axi_interconnect``,
-  ``nj_tcdm_xbar``), with the RTL runs' counts and end times. ``nj_core`` and
-  ``nj_l1_icache`` have no ports-only bench (the core bench reads the execute stage; the
-  fetch bench injects parity errors through the L1's SRAM models). The assembled-cluster
-  netlist simulation is not built.
+* ``make pnr-screen`` on ``nj_fpss`` and ``nj_dma``: ``syn/part/sta.tcl`` reads no block
+  timing model, so OpenSTA makes each block macro a black box and the paths to and from it
+  are not timed; the parents are screened flat, their blocks inside, instead.
+* DMA: the ready chain from the CDC bridge's W FIFO flag through the write engine, the
+  realignment and the read engine into the bridge's R head register crosses three blocks in
+  one cycle; the block SDCs split it (the realignment's ``out_ready_i`` in at 800, its
+  readies out by 1200, the bridge's ``r_ready_i`` in at 1350, the lanes' ``src_ready_i`` in
+  at 1250) with 50 to 100 ps of layout margin per side, checked again through the blocks'
+  models in the ``nj_dma`` layout. The flat screen meets it with +772.4 ps.
+* ``make pnr-smoke`` passes on the routed netlists of the TCDM bank, the AXI-to-TCDM
+  adapter, the L0, the stream unit, the power controller, the integer core
+  (``core_ports_sensor_node``), the DMA's TCDM lanes, the L1 (``l1_ports_sensor_node``) and
+  the FPU and the debug module (``debug_ports``), and on the synthesized (not routed) netlists of the other partitions
+  with a bench (``nj_dma_front``, ``nj_dma_cdc_bridge``, ``nj_dma_realign``, ``nj_ctrl``,
+  ``nj_axi_interconnect``, ``nj_tcdm_xbar``, and ``nj_dma`` and ``nj_fpss`` with their
+  blocks' netlists), with the RTL runs' counts and end times; the two parents were
+  synthesized with OpenSTA timing models of their blocks' synthesized netlists in place of
+  the layouts' abstracts. The L1's bench injects no parity error (``fetch_sensor_node``
+  does, through the SRAM models' ``inject_flip``, which a netlist does not have). The
+  assembled-cluster netlist simulation is not built.
 * ``make sta-cluster`` (assembled edge_main timing, 2,505,703 instances, 8.9 GB, 7 min 23 s
   per corner; not repeated on this release's layout fixes): every data path met 2.0 ns at WC
   (at least +139.9 ps between partitions, +153.0 ps inside them; the run before the stream

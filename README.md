@@ -101,7 +101,7 @@ clock unless stated); a figure not listed was not measured.
 | assembled edge_main timing (`make sta-cluster`: 2,505,703 instances, every partition netlist of this release's RTL, one OpenSTA run, 8.9 GB, 7 min 23 s per corner) | edge_main | WC setup +139.9 ps between partitions (an LSU's request register into the narrow-master path), +153.0 ps inside partitions, soc_clk, the crossings and the ports over +300 ps; the reset synchronizers' unbuffered trees (before placement) reported apart at -117 ns; BC hold at least +28.8 ps (between partitions; inside each at least +30.8 ps). The run before the stream request queues gave -590 ps (the TCDM grant into the stream address generators) | 0 or more (met on data paths) |
 | whole sensor_node cluster (`make synth CFG=sensor_node`, `syn/nj_cluster.sdc`, one flat run, 35 min 56 s, 1.6 GB) | sensor_node | WC setup +339.7 ps with this release's RTL (worst: the integer core's execute-stage register through the CSR file into the fetch PC), BC hold +15.8 ps (the MBIST write data into the banks' SRAMs); 473,510 cells, 78,948 um2 (was +201.0 / +22.1 ps before the layout fixes; -767 ps before this release's FP LSU and stream response registers) | 0 or more (met) |
 | assembled sensor_node timing (`make sta-cluster CFG=sensor_node`: the whole cluster synthesized again with every module kept, 499,509 instances, 1.9 GB, 1 min 14 s per corner; layout partitions' budgets checked on its paths, integration guide) | sensor_node | WC: no data path within 300 ps of failing (worst +390.0 ps, inside the DMA launch unit; between layout partitions +475.2 ps), the reset synchronizers' unbuffered trees (before placement) apart at -30.9 ns; BC hold +19.2 ps. Every layout partition's budgets hold on the assembled paths but the stream unit's 200 ps after `tcdm_rsp_i` (216.8 ps in each of the four instances, 74 endpoints into its read-data FIFO head: -16.8 ps with its SDC before placement; those assembled paths meet with +689.5 ps) | 0 or more (met on data paths) |
-| layout (`make pnr`) of sensor_node | -- | 8 of 18 partitions close at both corners; see the layout paragraph below | closes at both clocks |
+| layout (`make pnr`) of sensor_node | -- | 11 of 18 partitions close at both corners; see the layout paragraph below | closes at both clocks |
 | formal (`make formal`, 21 proofs, all unbounded) | both | all pass; in CI beside the regression at a lower priority, 22 min 9 s wall | -- |
 
 Core-complex cells (edge_main, from the hierarchical synthesis report): integer core 34,834
@@ -123,7 +123,7 @@ partition from `make pnr-table`; slack in ps):
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|
 | `nj_tcdm_bank` | 32ca7b2 | 4,369 | 3 | 2,062 | 41.1 | +49 | +99 | +208 | +42 | 0 | 0 | 1:22:15 | 2.7 |
 | `nj_power` | 2d2e36b | 1,100 | 0 | 110 | 8.9 | +264 | +67 | +389 | +30 | 0 | 0 | 5:46 | 1.8 |
-| `nj_debug` | b841a03 | 1,824 | 0 | 208 | 51.7 | +169 | +36 | +348 | +18 | 0 | 0 | 30:41 | 2.9 |
+| `nj_debug` (again: `cmderr` sticky) | b8bb9b8 | 1,783 | 0 | 201 | 52.3 | +167 | +40 | +349 | +18 | 0 | 0 | 8:27 | 2.2 |
 | `nj_axi_to_tcdm` | b841a03 | 7,153 | 0 | 999 | 47.8 | +79 | +88 | +272 | +40 | 0 | 0 | 36:25 | 2.9 |
 | `nj_dma_realign` (block of `nj_dma`) | b841a03 | 7,147 | 0 | 994 | 37.6 | +124 | +87 | +355 | +38 | 0 | 0 | 30:56 | 3.7 |
 | `nj_l0` | 221521a | 10,448 | 0 | 1,345 | 47.2 | +22 | +84 | +346 | +38 | 0 | 0 | 49:51 | 4.0 |
@@ -132,31 +132,36 @@ partition from `make pnr-table`; slack in ps):
 | `nj_dma_tcdm` (block of `nj_dma`; second run: outputs from registers) | 28be3f1 | 10,415 | 0 | 1,460 | 37.1 | +94 | +86 | +299 | +37 | 0 | 0 | 49:30 | 4.9 |
 | `nj_l1_icache` (second run: SRAM macros mirrored, pins facing the logic) | 358cbff | 20,447 | 2 | 5,938 | 41.2 | +40 | +101 | +243 | +24 | 0 | 0 | 1:17:56 | 9.7 |
 | `nj_core` (first run) | 05269fd | 35,533 | 0 | 4,484 | 46.1 | +42 | +65 | +208 | +26 | 0 | 0 | 1:52:02 | 11.9 |
+| `nj_fpu` (block of `nj_fpss`; first complete run) | e335564 | 22,439 | 0 | 2,795 | 36.2 | +104 | +68 | +298 | +32 | 0 | 0 | 53:03 | 7.8 |
 
-Eight close at both corners (run beside builds on a machine at load 10 to 40); the RTL of
-each is unchanged since its layout apart from comments and an unused parameterization of the
-CDC FIFO. Routed netlists that pass the netlist smoke test (`make pnr-smoke PART=<p>`, the
-partition's ports-only unit bench with the platform's cells and this repository's flip-flop
-and SRAM models): the bank (`tcdm_ports_sensor_node`, 45,114 responses checked), the
-AXI-to-TCDM adapter (`axi_path_sensor_node`), the L0 (`fetch_sensor_node`: 42,091
+Eleven close at both corners (run beside builds and CI on a machine at load 10 to 40).
+The RTL of each is unchanged since its layout apart from comments and an unused
+parameterization of the CDC FIFO; the debug module was laid out again after its `cmderr`
+became sticky. The DMA's realignment block's row is from before its ready-chain budgets
+(its SDC now gives its part of the chain 400 ps: integration guide); its layout with them
+has not finished. The DMA's TCDM lanes were laid out before those budgets; their routed
+design timed with the new SDC still closes (WC setup +77 ps, BC +172 ps, hold unchanged). Routed netlists that pass the netlist smoke test (`make pnr-smoke PART=<p>`,
+the partition's ports-only unit bench with the platform's cells and this repository's
+flip-flop and SRAM models; counts equal the RTL run's): the bank (`tcdm_ports_sensor_node`),
+the AXI-to-TCDM adapter (`axi_path_sensor_node`), the L0 (`fetch_sensor_node`: 42,091
 instructions checked, 1,111 refill bursts, 55 parity errors injected), the stream unit
-(`stream_ports_sensor_node`: 5,839 data requests, 5,147 pops, 276 jobs, the RTL run's
-counts) and the power controller (`power_ports`: 41 accepts, 16 denials, 39 error
-responses). The smoke benches also pass on the synthesized netlists (`PNR_SMOKE_NETLIST`) of
-`nj_dma_tcdm`, `nj_dma_front`, `nj_dma_cdc_bridge`, `nj_ctrl`, `nj_fpu`,
-`nj_axi_interconnect` and `nj_tcdm_xbar`, which found and now guards against a synthesis
-front-end mismatch in the FPU's square root (known issues). The crossbar routes clean and
-misses WC setup by 4.6 ps on one endpoint after three attempts (listed). The integer core
-(`nj_core`) closes on its first run, beside the CI run (no smoke test: its bench reads the
-execute stage). The L1's
-first run stopped in global routing: its two SRAM macros' pins, all on one edge, faced the
-die edge across a 2 um channel; its configuration now mirrors them to face the logic
-(`syn/pnr/nj_l1_icache/macro_place.tcl`). Every partition without a closed layout now passes
-the insertion-delay screen (`make pnr-screen`, integration guide), which reproduces the
-failures of the earlier layouts on outputs behind logic; the DMA's TCDM lanes, which failed
-that way, now have their outputs from registers and have not been laid out again.
-sensor_node is divided into 18 partitions of at most 34,743 cells (integration guide, layout
-partitions).
+(`stream_ports_sensor_node`: 5,565 data requests, 5,088 pops, 276 jobs), the power
+controller (`power_ports`: 30 accepts, 26 denials, 58 error responses), the integer core
+(`core_ports_sensor_node`, new: 95 programs, the riscv-tests among them, 88,825 commits
+matched with Spike), the DMA's TCDM lanes (`dma_sensor_node`: 14 tests, the RTL's PERF
+figures), the L1 (`l1_ports_sensor_node`, new: 9,399 requests, 4,953 refills, 637 with an
+error response) and the FPU (`fpu_sensor_node`: 99,950 results checked against SoftFloat, cycle for cycle the RTL run) and the debug module (`debug_ports`, new: 2,014 DMI accesses, 116 abstract commands, power-on resets under traffic). The benches also pass on the
+synthesized netlists (`PNR_SMOKE_NETLIST`) of every other partition with a bench, the
+parents `nj_fpss` and `nj_dma` with their blocks' netlists beside theirs
+(`PNR_SMOKE_BLOCKS_<p>`, new). The crossbar routes clean and misses WC setup by 4.6 ps on one
+endpoint after three attempts (listed). The L1 closes on its second run, with its two SRAM
+macros mirrored so that their pins face the logic (`syn/pnr/nj_l1_icache/macro_place.tcl`;
+the first run stopped in global routing with congestion between the pins and the die
+edge). Not laid out yet: `nj_ctrl`, `nj_axi_interconnect`, `nj_dma_front`,
+`nj_dma_cdc_bridge`, and the parents `nj_fpss` (the FPU's abstract now exists) and `nj_dma`;
+every one passes the insertion-delay screen (`make pnr-screen`, integration guide), `nj_dma`
+flat with its blocks inside. sensor_node is divided into 18 partitions of at most 34,743
+cells (integration guide, layout partitions).
 
 Coverage of `rtl/` over the whole regression (`make coverage` in the CI run below; lines /
 branches, both configurations): all 99.1 / 95.9 %, axi 96.6 / 94.7 %, common 100 / 94.2 %,
