@@ -134,34 +134,36 @@ partition from `make pnr-table`; slack in ps):
 | `nj_core` (first run) | 05269fd | 35,533 | 0 | 4,484 | 46.1 | +42 | +65 | +208 | +26 | 0 | 0 | 1:52:02 | 11.9 |
 | `nj_fpu` (block of `nj_fpss`; first complete run) | e335564 | 22,439 | 0 | 2,795 | 36.2 | +104 | +68 | +298 | +32 | 0 | 0 | 53:03 | 7.8 |
 
-Eleven close at both corners (run beside builds and CI on a machine at load 10 to 40).
-The RTL of each is unchanged since its layout apart from comments and an unused
-parameterization of the CDC FIFO; the debug module was laid out again after its `cmderr`
-became sticky. The DMA's realignment block's row is from before its ready-chain budgets
-(its SDC now gives its part of the chain 400 ps: integration guide); its layout with them
-has not finished. The DMA's TCDM lanes were laid out before those budgets; their routed
-design timed with the new SDC still closes (WC setup +77 ps, BC +172 ps, hold unchanged). Routed netlists that pass the netlist smoke test (`make pnr-smoke PART=<p>`,
-the partition's ports-only unit bench with the platform's cells and this repository's
-flip-flop and SRAM models; counts equal the RTL run's): the bank (`tcdm_ports_sensor_node`),
-the AXI-to-TCDM adapter (`axi_path_sensor_node`), the L0 (`fetch_sensor_node`: 42,091
-instructions checked, 1,111 refill bursts, 55 parity errors injected), the stream unit
-(`stream_ports_sensor_node`: 5,565 data requests, 5,088 pops, 276 jobs), the power
-controller (`power_ports`: 30 accepts, 26 denials, 58 error responses), the integer core
-(`core_ports_sensor_node`, new: 95 programs, the riscv-tests among them, 88,825 commits
-matched with Spike), the DMA's TCDM lanes (`dma_sensor_node`: 14 tests, the RTL's PERF
-figures), the L1 (`l1_ports_sensor_node`, new: 9,399 requests, 4,953 refills, 637 with an
-error response) and the FPU (`fpu_sensor_node`: 99,950 results checked against SoftFloat, cycle for cycle the RTL run) and the debug module (`debug_ports`, new: 2,014 DMI accesses, 116 abstract commands, power-on resets under traffic). The benches also pass on the
-synthesized netlists (`PNR_SMOKE_NETLIST`) of every other partition with a bench, the
-parents `nj_fpss` and `nj_dma` with their blocks' netlists beside theirs
-(`PNR_SMOKE_BLOCKS_<p>`, new). The crossbar routes clean and misses WC setup by 4.6 ps on one
-endpoint after three attempts (listed). The L1 closes on its second run, with its two SRAM
-macros mirrored so that their pins face the logic (`syn/pnr/nj_l1_icache/macro_place.tcl`;
-the first run stopped in global routing with congestion between the pins and the die
-edge). Not laid out yet: `nj_ctrl`, `nj_axi_interconnect`, `nj_dma_front`,
-`nj_dma_cdc_bridge`, and the parents `nj_fpss` (the FPU's abstract now exists) and `nj_dma`;
-every one passes the insertion-delay screen (`make pnr-screen`, integration guide), `nj_dma`
-flat with its blocks inside. sensor_node is divided into 18 partitions of at most 34,743
-cells (integration guide, layout partitions).
+Eleven close at both corners (run beside builds and CI on a machine at load 10 to 40). The
+RTL of each is unchanged since its layout apart from comments and an unused parameterization
+of the CDC FIFO; the debug module was laid out again after its `cmderr` became sticky. The
+DMA's realignment block's row is from before its ready-chain budgets (its SDC now gives its
+part of the chain 400 ps: integration guide); its layout with them has not finished. The
+DMA's TCDM lanes were laid out before those budgets; their routed design timed with the new
+SDC still closes (WC setup +77 ps, BC +172 ps, hold unchanged). Routed netlists that pass
+the netlist smoke test (`make pnr-smoke PART=<p>`, the partition's ports-only unit bench
+with the platform's cells and this repository's flip-flop and SRAM models; counts equal the
+RTL run's): the bank (`tcdm_ports_sensor_node`), the AXI-to-TCDM adapter
+(`axi_path_sensor_node`), the L0 (`fetch_sensor_node`: 42,091 instructions checked, 1,111
+refill bursts, 55 parity errors injected), the stream unit (`stream_ports_sensor_node`:
+5,565 data requests, 5,088 pops, 276 jobs), the power controller (`power_ports`: 30 accepts,
+26 denials, 58 error responses), the integer core (`core_ports_sensor_node`, new: 95
+programs, the riscv-tests among them, 88,825 commits matched with Spike), the DMA's TCDM
+lanes (`dma_sensor_node`: 14 tests, the RTL's PERF figures), the L1 (`l1_ports_sensor_node`,
+new: 9,399 requests, 4,953 refills, 637 with an error response), the FPU (`fpu_sensor_node`:
+99,950 results checked against SoftFloat, cycle for cycle the RTL run) and the debug module
+(`debug_ports`, new: 2,014 DMI accesses, 116 abstract commands, power-on resets under
+traffic). The benches also pass on the synthesized netlists (`PNR_SMOKE_NETLIST`) of every
+other partition with a bench, the parents `nj_fpss` and `nj_dma` with their blocks' netlists
+beside theirs (`PNR_SMOKE_BLOCKS_<p>`, new). The crossbar routes clean and misses WC setup
+by 4.6 ps on one endpoint after three attempts (listed). The L1 closes on its second run,
+with its two SRAM macros mirrored so that their pins face the logic
+(`syn/pnr/nj_l1_icache/macro_place.tcl`; the first run stopped in global routing with
+congestion between the pins and the die edge). Not laid out yet: `nj_ctrl`,
+`nj_axi_interconnect`, `nj_dma_front`, `nj_dma_cdc_bridge`, and the parents `nj_fpss` (the
+FPU's abstract now exists) and `nj_dma`; every one passes the insertion-delay screen (`make
+pnr-screen`, integration guide), `nj_dma` flat with its blocks inside. sensor_node is
+divided into 18 partitions of at most 34,743 cells (integration guide, layout partitions).
 
 Coverage of `rtl/` over the whole regression (`make coverage` in the CI run below; lines /
 branches, both configurations): all 99.1 / 95.9 %, axi 96.6 / 94.7 %, common 100 / 94.2 %,
