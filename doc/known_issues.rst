@@ -265,19 +265,21 @@ Verification and sign-off not yet run
   integration guide) eleven close at both corners (README): the integer core, the TCDM bank,
   the power controller, the debug module, the AXI-to-TCDM adapter, the DMA's realignment
   block and TCDM lanes (second run: +94 ps WC setup), the L0, the stream unit, the L1
-  instruction cache (second run, SRAM macros mirrored: +40 ps) and the FPU (+104 ps). The RTL
-  of each is unchanged since its layout apart from comments and an unused parameterization
-  of the CDC FIFO, except the DMA's realignment block, whose SDC since gives its part of the ready chain 400 ps (below; its layout with it has not finished); the debug module was laid out again after its ``cmderr`` became sticky. The crossbar's third run (pins on M4 to M7) routes with no
-  violation and no unrouted net but fails WC setup by 4.6 ps on one endpoint,
-  ``port_req_i`` (in at 500 ps) through the request mux to ``bank_req_o`` (due at 1400 ps);
-  after three attempts it is listed here. Not laid out: ``nj_ctrl``,
-  ``nj_axi_interconnect``, ``nj_dma_front`` and ``nj_dma_cdc_bridge`` (each clean in the
-  insertion-delay screen, ``make pnr-screen``), and the parents ``nj_fpss`` (the FPU's
-  abstract now exists) and ``nj_dma`` (its four blocks' layouts first; its flat screen with
-  the blocks inside is clean: worst +124.4 ps at a block's port, its own outputs +132.5
-  ps). The core complex's own glue, the TCDM control and ECC report, the AXI CDC bridges,
-  the host gate, the peripheral demultiplexers, the narrow-master converter and the
-  synchronizers are in no layout partition.
+  instruction cache (second run, SRAM macros mirrored: +40 ps) and the FPU (+104 ps). The
+  RTL of each is unchanged since its layout apart from comments and an unused
+  parameterization of the CDC FIFO, and two were laid out again: the debug module after its
+  ``cmderr`` became sticky and the DMA's realignment block with the ready-chain budgets
+  below (+50 ps WC setup). The crossbar's third run (pins on M4 to M7) routes with no
+  violation and no unrouted net but fails WC setup by 4.6 ps on one endpoint, ``port_req_i``
+  (in at 500 ps) through the request mux to ``bank_req_o`` (due at 1400 ps); after three
+  attempts it is listed here. Not laid out: ``nj_ctrl``, ``nj_axi_interconnect``,
+  ``nj_dma_front`` and ``nj_dma_cdc_bridge`` (each clean in the insertion-delay screen,
+  ``make pnr-screen``), and the parents ``nj_fpss`` (the FPU's abstract now exists) and
+  ``nj_dma`` (its four blocks' layouts first; its flat screen with the blocks inside is
+  clean: worst +124.4 ps at a block's port, its own outputs +132.5 ps). The core complex's
+  own glue, the TCDM control and ECC report, the AXI CDC bridges, the host gate, the
+  peripheral demultiplexers, the narrow-master converter and the synchronizers are in no
+  layout partition.
 * ``nj_fpss`` layout budgets: ``strm_wr_push_o`` and ``strm_wr_data_o`` come from the FPU's
   registers and ``strm_wr_reserve_o`` depends on the FPU's outputs; with the FPU as a macro
   its own clock-tree latency adds to the parent's on these paths, which the SDCs budget as

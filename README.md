@@ -125,7 +125,7 @@ partition from `make pnr-table`; slack in ps):
 | `nj_power` | 2d2e36b | 1,100 | 0 | 110 | 8.9 | +264 | +67 | +389 | +30 | 0 | 0 | 5:46 | 1.8 |
 | `nj_debug` (again: `cmderr` sticky) | b8bb9b8 | 1,783 | 0 | 201 | 52.3 | +167 | +40 | +349 | +18 | 0 | 0 | 8:27 | 2.2 |
 | `nj_axi_to_tcdm` | b841a03 | 7,153 | 0 | 999 | 47.8 | +79 | +88 | +272 | +40 | 0 | 0 | 36:25 | 2.9 |
-| `nj_dma_realign` (block of `nj_dma`) | b841a03 | 7,147 | 0 | 994 | 37.6 | +124 | +87 | +355 | +38 | 0 | 0 | 30:56 | 3.7 |
+| `nj_dma_realign` (block of `nj_dma`; again, with the ready-chain budgets) | b8bb9b8 | 7,159 | 0 | 996 | 37.7 | +50 | +85 | +237 | +38 | 0 | 0 | 24:14 | 4.3 |
 | `nj_l0` | 221521a | 10,448 | 0 | 1,345 | 47.2 | +22 | +84 | +346 | +38 | 0 | 0 | 49:51 | 4.0 |
 | `nj_stream` (third attempt: outputs from registers) | 2b9e450 | 10,373 | 0 | 1,423 | 47.7 | +54 | +64 | +168 | +28 | 0 | 0 | 28:46 | 3.8 |
 | `nj_tcdm_xbar` (third attempt: pins on M4 to M7) | 9010e86 | 13,632 | 0 | 1,497 | 28.9 | -5 | +75 | +178 | +32 | 0 | 0 | 1:01:09 | 6.1 |
@@ -136,28 +136,28 @@ partition from `make pnr-table`; slack in ps):
 
 Eleven close at both corners (run beside builds and CI on a machine at load 10 to 40). The
 RTL of each is unchanged since its layout apart from comments and an unused parameterization
-of the CDC FIFO; the debug module was laid out again after its `cmderr` became sticky. The
-DMA's realignment block's row is from before its ready-chain budgets (its SDC now gives its
-part of the chain 400 ps: integration guide); its layout with them has not finished. The
-DMA's TCDM lanes were laid out before those budgets; their routed design timed with the new
-SDC still closes (WC setup +77 ps, BC +172 ps, hold unchanged). Routed netlists that pass
-the netlist smoke test (`make pnr-smoke PART=<p>`, the partition's ports-only unit bench
-with the platform's cells and this repository's flip-flop and SRAM models; counts equal the
-RTL run's): the bank (`tcdm_ports_sensor_node`), the AXI-to-TCDM adapter
-(`axi_path_sensor_node`), the L0 (`fetch_sensor_node`: 42,091 instructions checked, 1,111
-refill bursts, 55 parity errors injected), the stream unit (`stream_ports_sensor_node`:
-5,565 data requests, 5,088 pops, 276 jobs), the power controller (`power_ports`: 30 accepts,
-26 denials, 58 error responses), the integer core (`core_ports_sensor_node`, new: 95
-programs, the riscv-tests among them, 88,825 commits matched with Spike), the DMA's TCDM
-lanes (`dma_sensor_node`: 14 tests, the RTL's PERF figures), the L1 (`l1_ports_sensor_node`,
-new: 9,399 requests, 4,953 refills, 637 with an error response), the FPU (`fpu_sensor_node`:
-99,950 results checked against SoftFloat, cycle for cycle the RTL run) and the debug module
-(`debug_ports`, new: 2,014 DMI accesses, 116 abstract commands, power-on resets under
-traffic). The benches also pass on the synthesized netlists (`PNR_SMOKE_NETLIST`) of every
-other partition with a bench, the parents `nj_fpss` and `nj_dma` with their blocks' netlists
-beside theirs (`PNR_SMOKE_BLOCKS_<p>`, new). The crossbar routes clean and misses WC setup
-by 4.6 ps on one endpoint after three attempts (listed). The L1 closes on its second run,
-with its two SRAM macros mirrored so that their pins face the logic
+of the CDC FIFO; two were laid out again: the debug module after its `cmderr` became sticky,
+and the DMA's realignment block with its ready-chain budgets (its SDC now gives its part of
+the chain 400 ps: integration guide). The DMA's TCDM lanes were laid out before those
+budgets; their routed design timed with the new SDC still closes (WC setup +77 ps, BC +172
+ps, hold unchanged). Routed netlists that pass the netlist smoke test (`make pnr-smoke
+PART=<p>`, the partition's ports-only unit bench with the platform's cells and this
+repository's flip-flop and SRAM models; counts equal the RTL run's): the bank
+(`tcdm_ports_sensor_node`), the AXI-to-TCDM adapter (`axi_path_sensor_node`), the L0
+(`fetch_sensor_node`: 42,091 instructions checked, 1,111 refill bursts, 55 parity errors
+injected), the stream unit (`stream_ports_sensor_node`: 5,565 data requests, 5,088 pops, 276
+jobs), the power controller (`power_ports`: 30 accepts, 26 denials, 58 error responses), the
+integer core (`core_ports_sensor_node`, new: 95 programs, the riscv-tests among them, 88,825
+commits matched with Spike), the DMA's TCDM lanes (`dma_sensor_node`: 14 tests, the RTL's
+PERF figures), the L1 (`l1_ports_sensor_node`, new: 9,399 requests, 4,953 refills, 637 with
+an error response), the FPU (`fpu_sensor_node`: 99,950 results checked against SoftFloat,
+cycle for cycle the RTL run) and the debug module (`debug_ports`, new: 2,014 DMI accesses,
+116 abstract commands, power-on resets under traffic). The benches also pass on the
+synthesized netlists (`PNR_SMOKE_NETLIST`) of every other partition with a bench, the
+parents `nj_fpss` and `nj_dma` with their blocks' netlists beside theirs
+(`PNR_SMOKE_BLOCKS_<p>`, new). The crossbar routes clean and misses WC setup by 4.6 ps on
+one endpoint after three attempts (listed). The L1 closes on its second run, with its two
+SRAM macros mirrored so that their pins face the logic
 (`syn/pnr/nj_l1_icache/macro_place.tcl`; the first run stopped in global routing with
 congestion between the pins and the die edge). Not laid out yet: `nj_ctrl`,
 `nj_axi_interconnect`, `nj_dma_front`, `nj_dma_cdc_bridge`, and the parents `nj_fpss` (the
