@@ -148,13 +148,13 @@ repository's flip-flop and SRAM models; counts equal the RTL run's): the bank
 injected), the stream unit (`stream_ports_sensor_node`: 5,565 data requests, 5,088 pops, 276
 jobs), the power controller (`power_ports`: 30 accepts, 26 denials, 58 error responses), the
 integer core (`core_ports_sensor_node`, new: 95 programs, the riscv-tests among them, 88,825
-commits matched with Spike), the DMA's TCDM lanes (`dma_sensor_node`: 14 tests, the RTL's
-PERF figures), the L1 (`l1_ports_sensor_node`, new: 9,399 requests, 4,953 refills, 637 with
-an error response), the FPU (`fpu_sensor_node`: 99,950 results checked against SoftFloat,
-cycle for cycle the RTL run) and the debug module (`debug_ports`, new: 2,014 DMI accesses,
-116 abstract commands, power-on resets under traffic). The benches also pass on the
-synthesized netlists (`PNR_SMOKE_NETLIST`) of every other partition with a bench, the
-parents `nj_fpss` and `nj_dma` with their blocks' netlists beside theirs
+commits matched with Spike), the DMA's TCDM lanes and realignment block (`dma_sensor_node`:
+14 tests each, the RTL's PERF figures), the L1 (`l1_ports_sensor_node`, new: 9,399 requests,
+4,953 refills, 637 with an error response), the FPU (`fpu_sensor_node`: 99,950 results
+checked against SoftFloat, cycle for cycle the RTL run) and the debug module (`debug_ports`,
+new: 2,014 DMI accesses, 116 abstract commands, power-on resets under traffic). The benches
+also pass on the synthesized netlists (`PNR_SMOKE_NETLIST`) of every other partition with a
+bench, the parents `nj_fpss` and `nj_dma` with their blocks' netlists beside theirs
 (`PNR_SMOKE_BLOCKS_<p>`, new). The crossbar routes clean and misses WC setup by 4.6 ps on
 one endpoint after three attempts (listed). The L1 closes on its second run, with its two
 SRAM macros mirrored so that their pins face the logic
