@@ -127,18 +127,15 @@ Departures and limitations of built units
 Missed targets
 --------------
 
-* CI time, after two attempts: ``.ci/run`` (``make lint test elab coverage formal
-  mutants``) from a clean clone took 46 min 44 s on the 8-core machine with two layouts
-  and a netlist smoke test beside it (aim: 30 minutes; the earlier attempts 43 min 52 s,
-  45 min 44 s, 49 min 25 s, 68 min 21 s and 50 min 50 s; the previous landing's CI run
-  took 26 min 15 s on the CI machine). The regression is the critical path at 46 min 15 s
-  (220 CPU-minutes; 1,125 runs), ``make mutants`` (39 rows) 40 min 46 s. ``make test
-  JOBS=2`` was not measured: at 220 CPU-minutes it needs at least 110 minutes on two
-  cores.
 * Wake latency from a clock-gated WFI on the first wake after a program start: 24 cycles to
   the handler's first instruction (``wake_latency``, edge_main seed 55 and sensor_node seed
   56; 26 before the fetch forwards a response in its arrival cycle), whose fetch misses the
   L0 and the L1 (6 cycles with the handler in the L0, target 10).
+
+(``.ci/run`` from a clean clone of ``fcfc2cf`` passed in 16 min 30 s on the CI machine,
+against the aim of 30 minutes; on the 8-core development machine, with two layouts and a
+netlist smoke test beside it, the run of ``606333f`` took 46 min 44 s, the regression at
+220 CPU-minutes its critical path.)
 
 (The one-core FP64 dot product with FREP measures 0.996 FPU operations per cycle against
 0.9, the eight-core GEMM 95.7 % against 85 %, the DMA 0.999 read beats per SoC cycle against
@@ -231,19 +228,17 @@ Verification not yet complete
 * Narrow master: FP loads and stores reach the TCDM only; core data loads and stores from
   an error range are tested by ``ext_load_error`` (imprecise bus-error interrupt and the
   ``nj_memerr`` log), instruction refill errors by ``ext_traffic``.
-* Mutation table (``make mutants``, in CI): 37 of its 39 rows are killed (the 36 rows of the
-  last full run, and the debug module's ``m34`` to ``m36``, added since and run alone with
-  ``--filter``: all killed by ``debug_ports_directed``). ``m12`` (the L1's
-  pseudo-LRU victim choice: every way is a legal victim, only the hit rate changes) and
-  ``m04`` (``nj_fpss_issue``: the stream sequence counter counting down keeps the at most
-  seven tags of write-stream results in flight unique, and write-back uses only their
-  stream bits) are waived with their reasons in the table; ``m04``'s equivalence proof
-  (``dv/mutants/equiv_m04.sh``, a miter of the whole FP subsystem) did not finish in 40
-  minutes. The plants ``p1`` (crossbar aging, by ``tcdm_aging``), ``p2`` (DMA realignment,
-  by ``dma_shapes``) and ``p3`` (the write-stream reservation's S1 term, by
-  ``fpss_sn_s1_busy_wr``) are killed, as are the power controller's ``m31`` to ``m33``.
-* ``make mutants`` (36 rows, 4 jobs, at a lower priority beside the regression) took 50 min
-  40 s wall in this release's CI run on this machine, with a layout beside it, and passed.
+* Mutation table (``make mutants``, in CI): 37 of its 39 rows are killed in the CI run of
+  ``606333f`` (39 rows, 4 jobs, at a lower priority beside the regression, 40 min 46 s
+  wall). ``m12`` (the L1's pseudo-LRU victim choice: every way is a legal victim, only the
+  hit rate changes) and ``m04`` (``nj_fpss_issue``: the stream sequence counter counting
+  down keeps the at most seven tags of write-stream results in flight unique, and
+  write-back uses only their stream bits) are waived with their reasons in the table;
+  ``m04``'s equivalence proof (``dv/mutants/equiv_m04.sh``, a miter of the whole FP
+  subsystem) did not finish in 40 minutes. The plants ``p1`` (crossbar aging, by
+  ``tcdm_aging``), ``p2`` (DMA realignment, by ``dma_shapes``) and ``p3`` (the write-stream
+  reservation's S1 term, by ``fpss_sn_s1_busy_wr``) are killed, as are the power
+  controller's ``m31`` to ``m33`` and the debug module's ``m34`` to ``m36``.
 * Mutants are drawn only from the units that had a unit bench when the table was drawn; the
   power controller's three rows (``m31`` to ``m33``) and the debug module's three
   (``m34`` to ``m36``, against ``dv/unit/debug_ports``) were written by hand and the table
