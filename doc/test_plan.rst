@@ -575,7 +575,7 @@ scoreboard (eight outstanding loads and offloads), bypass, late write-back arbit
 backward-taken prediction, offload with credits, sync path, consistency address queue, stream
 configuration port, debug mode, interrupts including the local ones.
 
-Tests: unit bench with a memory model and an offload stub (``core_isa_random``: random
+Tests: unit bench with a memory model and an offload responder (``core_isa_random``: random
 instruction streams against the model's hart; ``core_scoreboard_full``; ``core_offload_credit``
 with credits withheld; ``core_irq_wfi``; ``core_exceptions``); top level ``isa_*``,
 ``dot_fp64``, ``core_sb_full`` (an FP32 and an integer division followed by ten
