@@ -172,10 +172,13 @@ Verification not yet complete
   64 commits of the cluster model takes the design's value without a comparison (the
   model performs stores at commit, before the design's bank is written; polling loops need
   this). Data exchanged after the hardware barrier or a fence is compared.
-* The model follows a debugger's abstract GPR, FPR and CSR writes, ``dpc`` writes and the
-  FP abort of a halt only when the host program tells it (``nj_tb_model_*`` after the
-  command succeeded); ``dcsr`` and ``dscratch0`` writes are not followed (no kernel reads
-  them).
+* The model follows a debugger's abstract GPR, FPR and CSR writes (``dcsr`` and
+  ``dscratch0`` included), ``dpc`` writes and the FP abort of a halt only when the host
+  program tells it (``nj_tb_model_*`` after the command succeeded). Debugger reads of
+  ``dcsr``, ``dpc`` and ``dscratch0`` are compared with the model only where the host
+  program asks (``nj_tb_model_csr_check``: ``dbg_halt_resume``), and ``dcsr.cause`` is not
+  compared (the model does not see Debug Mode entries); ``dcsr.step`` and ``stopcount`` are
+  held, not acted on, by the model.
 * ``cmderr`` 1 (busy) cannot be reached over the DMI: with the DMI agent offering each
   request in the cycle after the previous one was accepted (``dbg_abstract_fp``), the next
   access still reaches the debug module only after the request crossing's four-phase
@@ -222,8 +225,15 @@ Verification not yet complete
   prefetch; the design's L0 and L1 refill and prefetch more (``ecc_fetch_bad_line`` at
   sensor_node: 2 uncorrectable refill reads after the skip, the model 1), so fetch ECC
   counts are taken from the design in lock step.
-* Interrupts in lock step: the model checks that an interrupt the design takes is enabled
-  and, for MSIP and MEIP, pending, but not its priority against simultaneous sources.
+* Interrupts in lock step: the priority of a take is checked against the sources the model
+  knows (MEI, MSI, MTI with ``mtimecmp`` at or below the model's ``mtime``, which does not
+  advance in lock step, and wake) only once the hart has read ``mip`` showing them after
+  the model's last change; a program that does not read ``mip`` gets no priority check
+  (the random programs do not). The order among the DMA, bus-error and FP-idle interrupts
+  is not checked by the model (their levels depend on design timing; ``irq_priority``
+  checks wake over FP idle in its own log). A source cleared and raised again within the
+  few cycles the core's ``mip`` lags the model, with a ``mip`` read in between, could be
+  counted as seen while the core has it clear (no test does this).
 * With several harts running, AMO and LR results, SC outcomes and loads of words another
   hart stored last are taken from the design by the lock-step model (the final-memory and
   bank scoreboards still compare every word); the random programs use commutative AMOs on

@@ -165,6 +165,16 @@ test                   configurations      checks
                                            in the timer handler, taken from WFI, under the
                                            lock-step scoreboard; the host polls TCDM
                                            flags while the harts run
+``irq_priority``       both                three rounds on hart 0 with ``mstatus.MIE``
+                                           clear: MTI, MSI, MEI (the host's line); wake,
+                                           MTI, MSI; FP idle, wake, MTI, raised in the
+                                           reverse of their priority and polled in
+                                           ``mip`` until all show; then MIE set: the nine
+                                           takes must follow the core chapter's order
+                                           (kernel log against the host's table and the
+                                           model), and the lock-step scoreboard checks
+                                           each take against the enabled sources the
+                                           model knows pending and seen in ``mip``
 ``ext_traffic``        both                code and data in external memory over the
                                            narrow master with 40% backpressure and
                                            latency 8; a function in an SLVERR range:
@@ -197,6 +207,14 @@ test                   configurations      checks
                                            two GPRs and an FPR that the kernel uses after
                                            the resume (model follows; lock-step and
                                            final-memory checks), ``x0``, ``dscratch0``;
+                                           ``dcsr`` written all ones (but ``step``), 0,
+                                           ``step`` and ``stopcount``, and its reset
+                                           value, each read back against the field
+                                           table; the model follows ``dscratch0`` and
+                                           ``dcsr`` and compares every read of them and
+                                           of ``dpc`` (both harts) with its own;
+                                           after the resume the kernel's ``csrr`` of
+                                           ``dscratch0`` and ``dcsr`` trap as illegal;
                                            ``cmderr`` 2, 3 and 4 cases with W1C, a command
                                            ignored while ``cmderr`` is set, ``transfer`` =
                                            0; resume ack; halt and resume of a hart in WFI
@@ -1297,3 +1315,28 @@ assertions on).
   ``PERF_CORE`` after host and hart writes, absent mask bits of ``WAKE``,
   ``WAKE_IRQ_CLEAR`` and ``BARRIER_MASK``, ``RUN``, ``HART_STATUS``, ``WAKE_IRQ_STATUS``
   and ``BARRIER_STATUS``); a fault making absent ``MTIMECMP`` entries read zero fails both.
+* Interrupt priority and debug registers in lock step (``NJ_COV=0`` builds of both
+  configurations): ``irq_priority`` (edge_main 58, sensor_node 59) passes; its nine takes
+  follow the core chapter's order (11, 3, 7; 3, 7, 19; 7, 19, 16), five of them with a
+  lower-priority known source seen pending in ``mip`` (scoreboard count). Its first version
+  set ``mstatus.MIE`` and cleared it again in the next instruction: the design took no
+  interrupt (none is inserted right behind a CSR instruction) while the stand-alone model
+  took all nine; the kernel now waits for the round's takes with MIE set. With MSI above
+  MEI in the core's priority (``nj_core_csr``, a scratch copy) the test fails at edge_main:
+  the scoreboard reports interrupt 3 taken while 11 was enabled and seen pending, and the
+  kernel's and the host's log checks fail; with the same swap in the model's check alone
+  (the design unchanged) it fails with interrupt 11 taken while 3 was seen pending.
+  ``dbg_halt_resume`` (51, 52) passes with its ``dcsr`` cases (``0x400084c3``,
+  ``0x400000c3``, ``0x400004c7``, ``0x400004c3`` read back), ``dscratch0`` and both harts'
+  ``dpc`` equal to the model's, and the kernel's two illegal ``csrr`` of the debug
+  registers after the resume; with the host not telling the model of the ``dcsr`` write of
+  0 it fails (design ``0x400000c3``, model ``0x40008403``). The interrupt, ECC-interrupt
+  and debug tests of ``dv/tests/top.list`` (``irq_lockstep``, ``irq_gate_close``,
+  ``wake_latency``, ``qch_irq_stopped``, ``ext_load_error``, ``ecc_fetch_bad_line``,
+  ``ecc_fp_load_bad``, ``ecc_inject_selftest``, ``ecc_stream_prefetch``, ``dot_fp64`` and
+  every ``dbg_*``, model and design runs) pass at both configurations: 74 runs. The random
+  programs ``rnd_multi.1`` to ``.20`` (seeds 101 to 120) pass in lock step at both
+  configurations (they read no ``mip``, so no priority check engages there), and so do
+  ``isa_csr``, ``isa_exceptions`` and the ``rv32mi`` riscv-tests (model, Spike, design: 88
+  runs; ``rv32mi-p-breakpoint``, ``-pmpaddr`` and the Spike comparison of ``-csr`` XFAIL as
+  listed). Not run with the change: the rest of the regression and the coverage builds.

@@ -393,7 +393,7 @@ in lock step with the design at commit granularity:
 * At the end every queue must be empty.
 * A trap record whose cause (the core's ``mcause``, sampled with the record) is an
   exception must match the model's exception cause.
-* Debug following: the model does not model Debug Mode. A halt produces no trace record
+* Debug following: the model does not model Debug Mode's halts, steps or halted state. A halt produces no trace record
   (the halt point is re-executed after the resume), so the model stays in step through
   halts, resumes and single steps without help. Values a debugger writes into a halted
   hart are passed to the model by the host program after the abstract command completed
@@ -403,8 +403,20 @@ in lock step with the design at commit granularity:
   enters Debug Mode does not retire and has no record; the test moves ``dpc`` past it and
   the model follows. CSR writes the kernel depends on (``fcsr``, ``frm``, ``fflags``,
   ``mstatus``) are passed with ``nj_tb_model_csr`` (DPI ``nj_sb_dbg_csr``: the model's hart
-  performs the same write as an M-mode ``csrrw``); ``dcsr`` and ``dscratch0`` writes are not
-  followed (no kernel instruction reads them). A halt that aborts an FREP loop is followed
+  performs the same write as an M-mode ``csrrw``). The model also holds the core debug
+  registers: ``dcsr`` (reset value, ``ebreakm``, ``stopcount`` and ``step`` writable, the
+  other fields fixed as in the debug chapter's field table) and ``dscratch0`` take a
+  followed debugger write (``nj_tb_model_csr``), and ``nj_tb_model_csr_check`` (the same
+  mailbox request with bit 4 of the hart field set) hands the model a value the debugger
+  read from ``dcsr``, ``dpc`` or ``dscratch0``, which it compares with its own: ``dcsr``
+  but its ``cause`` field (written by the design's Debug Mode entry, which has no trace
+  record), ``dpc`` against the PC at which the model's hart continues (the boot address for
+  a parked hart), ``dscratch0`` once a write was followed (else the check is an error). A
+  kernel cannot read these registers (illegal outside Debug Mode). With ``ebreakm`` set in
+  the model an ``ebreak`` enters Debug Mode there (no trap, no retirement, ``cause`` 1), so a
+  design that traps or commits at it is reported; ``step`` and ``stopcount`` are held for
+  the comparison only (a step's halt has no trace record and ``mcycle`` is taken from the
+  design). A halt that aborts an FREP loop is followed
   with ``nj_tb_model_halt`` (DPI ``nj_sb_dbg_halt``, once the hart reports halted): the FP
   instructions the abort discarded are exactly the expected FP issue records the design has
   not shown; they are dropped with their expected register writes, and each FP register
@@ -523,17 +535,40 @@ depend on ``mtime``, on the bench's lines and on the design's timing), so the de
    The model first checks that its own state allows it: ``mstatus.MIE`` set, the cause
    enabled in ``mie``, no ``frep`` window open, and the interrupt pending where the model
    knows the source (``MSIP``, written by a hart's or the host's store to the control block;
-   ``MEIP``, from the bench's ``NJ_HOST_EXT_IRQ``). A violation is a scoreboard error.
+   ``MEIP``, from the bench's ``NJ_HOST_EXT_IRQ``; the wake interrupt, ``WAKE_IRQ_STATUS``).
+   It then checks the priority (core chapter: MEI, MSI, MTI, wake, DMA, bus error, FP
+   idle): no source of higher priority may be enabled in ``mie`` and pending where the
+   core sees it. A violation is a scoreboard error.
 3. The model's trap entry (``mepc`` = the displaced instruction, ``mcause``, ``mstatus``
    MIE/MPIE) is then compared like any other state: the next commit must be at the model's
    vector, and the handler's reads of ``mcause`` and ``mepc`` and its ``mret`` are compared.
    An interrupt taken while the hart sleeps in WFI displaces the instruction after the WFI.
 4. Reads of ``mip`` are taken from the design (volatile), as are ``mtime``.
 
+Priority sources. The model knows four levels independently of the design
+(``Hart::known_irq_levels``): ``MEIP`` (the bench's lines), ``MSIP`` (the control block's
+register, written by a hart's store or the host), ``MTIP`` where ``mtimecmp`` is at or below
+the model's ``mtime`` (which does not advance in lock step, so a set bit is certain and a
+clear one is not: ``mtimecmp`` = 0 is pending) and the wake interrupt (``WAKE`` naming a
+running hart, ``WAKE_IRQ_CLEAR``). Each changes in the model when its source does, some
+cycles before the core's ``mip`` shows it (the line's synchronizer, the data port and the
+peripheral port, the control block's registers, the core's ``mip`` register), and the
+lock step has no cycle time. A known level therefore counts against a lower-priority take
+only once the hart has read ``mip`` (the design's value) with that bit set after the model's
+last change of the level; until the model changes it again the core has it pending, since
+the design's clear follows the model's (``nj_model_dpi.cc``: a change count per bit, the
+count at the ``mip`` read). The DMA (18), bus-error (17) and FP-idle (16) levels are known
+only from the design (DMA completion timing is not modelled, the bus error is an imprecise
+response and the FP subsystem's idle flag follows its pipeline): the design's take of one
+of them stands for its level (it is accepted when enabled), and they never count against a
+lower take (so the order among 16 to 18 is not checked by the model). ``irq_priority``
+raises three sources in one window per round and checks the order (kernel log, host and
+lock step): MEI over MSI over MTI, MSI over MTI over wake, MTI over wake over FP idle (the
+last pair by the kernel's log only). The scoreboard's closing line counts per hart the takes
+that had a lower-priority known source seen pending.
+
 Cover counts ``trace.irq_taken.{msi,mti,mei,local}``, ``trace.irq_nested`` (an interrupt taken
-inside another's handler) and ``trace.irq_in_wfi`` count what a run exercised. A priority
-check between simultaneous sources is not made (the design registers its pending lines, so a
-source that becomes pending a cycle earlier in the model would be reported falsely).
+inside another's handler) and ``trace.irq_in_wfi`` count what a run exercised.
 
 Atomics and data shared between harts
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

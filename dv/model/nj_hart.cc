@@ -50,6 +50,7 @@ void Hart::reset() {
   mtvec_ = 0;
   mcycle_ = 0;
   minstret_ = 0;
+  dcsr_ = kDcsrReset;
   unfenced_stream_words_.clear();
   fetched_lines_.clear();
   fetch_line_ = ~0u;
@@ -72,6 +73,16 @@ uint32_t Hart::pending_irqs() const {
   if ((cl_.ext_irq() >> index_) & 1u) mip |= 1u << 11;
   if ((memerr_ & 1u) || fp_bus_err_) mip |= 1u << 17;
   mip |= 1u << 16;  // the model's FP subsystem is always idle between instructions
+  return mip;
+}
+
+uint32_t Hart::known_irq_levels() const {
+  const Ctrl &c = cl_.ctrl();
+  uint32_t mip = 0;
+  if (c.msip(index_)) mip |= 1u << 3;
+  if (c.mtip(index_)) mip |= 1u << 7;
+  if ((cl_.ext_irq() >> index_) & 1u) mip |= 1u << 11;
+  if (c.wake_irq(index_)) mip |= 1u << 19;
   return mip;
 }
 
@@ -98,8 +109,7 @@ void Hart::trap(uint32_t cause, uint32_t tval, Step &st) {
 
 bool Hart::take_interrupt(Step &st) {
   const uint32_t p = pending_irqs() & mie_;
-  static const unsigned order[] = {11, 3, 7, 19, 18, 17, 16};
-  for (unsigned code : order) {
+  for (unsigned code : kIrqPriority) {
     if ((p >> code) & 1u) {
       st.valid = true;
       st.irq = true;
@@ -117,18 +127,29 @@ void Hart::apply_amo(uint32_t addr, uint32_t f5, uint32_t src, uint32_t design_r
   if (f5 == 3 && design_rd == 0) store(addr, 4, src, false);
 }
 
-bool Hart::take_interrupt_code(unsigned code, Step &st, const char **why) {
-  *why = nullptr;
+bool Hart::take_interrupt_code(unsigned code, uint32_t visible, Step &st, std::string &why) {
+  why.clear();
   if (!((mstatus_ >> 3) & 1u)) {
-    *why = "mstatus.MIE is 0";
+    why = "mstatus.MIE is 0";
   } else if (!((mie_ >> code) & 1u)) {
-    *why = "the interrupt is not enabled in mie";
+    why = "the interrupt is not enabled in mie";
   } else if (frep_.active) {
-    *why = "inside an frep window";
-  } else if ((code == 3 || code == 11) && !((pending_irqs() >> code) & 1u)) {
-    *why = "the model has no such interrupt pending";
+    why = "inside an frep window";
+  } else if ((code == 3 || code == 11 || code == 19) && !((pending_irqs() >> code) & 1u)) {
+    why = "the model has no such interrupt pending";
+  } else {
+    // Priority: no enabled source of higher priority may be pending where the core sees it.
+    const uint32_t higher = visible & mie_;
+    for (unsigned c : kIrqPriority) {
+      if (c == code) break;
+      if ((higher >> c) & 1u) {
+        why = "interrupt " + std::to_string(c) +
+              " of higher priority is enabled and pending (seen in the hart's mip)";
+        break;
+      }
+    }
   }
-  if (*why) return false;
+  if (!why.empty()) return false;
   st.valid = true;
   st.irq = true;
   st.pc = pc_;
@@ -188,7 +209,7 @@ void Hart::step(Step &st) {
   const uint32_t old_pc = pc_;
   exec(insn, st);
   cl_.commit_seq++;
-  if (st.trap) return;
+  if (st.trap || st.dbg_entry) return;
   if (pc_ == old_pc && st.valid == false) return;
   if (!(mcountinhibit_ & 1u)) mcycle_++;
   if (!(mcountinhibit_ & 4u)) minstret_++;
@@ -795,7 +816,16 @@ void Hart::exec_system(uint32_t insn, Step &st) {
     }
     switch (insn >> 20) {
       case 0x000: trap(kEcallM, 0, st); return;
-      case 0x001: trap(kBreakpoint, pc_, st); return;
+      case 0x001:
+        if (dcsr_ & kDcsrEbreakm) {
+          // Debug Mode entry (debug chapter): the ebreak neither traps nor retires; dpc is
+          // its PC, where the model's hart stays until the debugger moves it.
+          dcsr_ = (dcsr_ & ~kDcsrCauseMask) | kDcsrCauseEbreak;
+          st.dbg_entry = true;
+          return;
+        }
+        trap(kBreakpoint, pc_, st);
+        return;
       case 0x302: {  // MRET
         const uint32_t mpie = (mstatus_ >> 7) & 1u;
         mstatus_ = (mstatus_ & ~(1u << 3)) | (mpie << 3) | (1u << 7);
@@ -829,6 +859,7 @@ void Hart::exec_system(uint32_t insn, Step &st) {
     trap(kIllegal, insn, st);
     return;
   }
+  st.mip_read = csr == 0x344;
   if ((csr == 0x7c2 || csr == 0x7c3) && !memerr_inflight_.empty()) {
     // Lock step: the design may not have logged the last error yet (imprecise).
     vol = true;
@@ -890,6 +921,36 @@ void Hart::exec_custom1(uint32_t insn, Step &st) {
     return;
   }
   trap(kIllegal, insn, st);
+}
+
+bool Hart::dbg_reg_write(uint32_t csr, uint32_t v) {
+  switch (csr) {
+    case kCsrDcsr: dcsr_ = (dcsr_ & ~kDcsrWritable) | (v & kDcsrWritable); return true;
+    case kCsrDpc: start(v & ~3u); return true;
+    case kCsrDscratch0:
+      dscratch0_ = v;
+      dscratch0_known_ = true;
+      return true;
+    default: return false;
+  }
+}
+
+bool Hart::dbg_reg_expect(uint32_t csr, uint32_t &value, uint32_t &known) const {
+  switch (csr) {
+    case kCsrDcsr:
+      value = dcsr_;
+      known = ~kDcsrCauseMask;
+      return true;
+    case kCsrDpc:
+      value = running_ ? pc_ : cl_.ctrl().boot_addr();
+      known = ~0u;
+      return true;
+    case kCsrDscratch0:
+      value = dscratch0_;
+      known = dscratch0_known_ ? ~0u : 0u;
+      return true;
+    default: return false;
+  }
 }
 
 }  // namespace nj

@@ -44,6 +44,8 @@ struct Step {
   uint32_t rd = 0;
   uint32_t rd_val = 0;
   bool rd_volatile = false;  // value the model cannot know (counters, timer)
+  bool mip_read = false;     // a read of mip (lock step: the design's value shows its levels)
+  bool dbg_entry = false;    // ebreak with dcsr.ebreakm: Debug Mode entry, no commit, no trap
   bool offloaded = false;  // offloaded to the FP subsystem
   std::vector<uint32_t> fp_issue;  // FP issue records (instruction words after staggering)
   std::vector<FpWrite> fp_wb;  // FP register writes
@@ -284,11 +286,24 @@ class Hart {
   void step(Step &st);
   // Lock step: the design entered a trap vector for an interrupt.
   bool take_interrupt(Step &st);
+  // Interrupt codes, highest priority first (core chapter, interrupts): MEI, MSI, MTI, then
+  // the local interrupts wake, DMA, bus error and FP idle.
+  static constexpr unsigned kIrqPriority[7] = {11, 3, 7, 19, 18, 17, 16};
+  // Interrupt levels the model knows independently of the design's timing, as mip bits:
+  // MEIP (the bench's irq_ext_i), MSIP (the control block's MSIP), MTIP (mtime >= mtimecmp
+  // with the model's mtime, which in lock step does not advance: a lower bound of the
+  // design's, so a set bit is certain and a clear bit is not), wake (WAKE_IRQ_STATUS). The
+  // DMA (18), bus-error (17) and FP-idle (16) levels depend on the design's timing.
+  static constexpr uint32_t kIrqKnownMask = (1u << 3) | (1u << 7) | (1u << 11) | (1u << 19);
+  uint32_t known_irq_levels() const;
   // Lock step: the design took interrupt `code` before the model's next instruction. Takes
-  // it when the model's state allows it (mstatus.MIE, mie, no frep window, and pending
-  // where the model knows the source: MSIP, MEIP); else returns false and the reason.
-  bool take_interrupt_code(unsigned code, Step &st, const char **why);
+  // it when the model's state allows it (mstatus.MIE, mie, no frep window, pending where
+  // the model knows the source: MSIP, MEIP, wake) and no source of higher priority in
+  // `visible` (mip bits the scoreboard knows the core sees pending) is enabled in mie; else
+  // returns false and the reason in why.
+  bool take_interrupt_code(unsigned code, uint32_t visible, Step &st, std::string &why);
   uint32_t pending_irqs() const;
+  uint32_t mie() const { return mie_; }
   bool running() const { return running_; }
   bool sleeping() const { return sleeping_; }
   void set_sleeping(bool s) { sleeping_ = s; }
@@ -317,8 +332,12 @@ class Hart {
   // Debug following: a value a debugger wrote into the halted hart's FP register.
   void set_f(unsigned r, uint64_t v) { f_[r & 31u] = v; }
   // Debug following: a CSR a debugger wrote (as an M-mode csrrw, with its side effects;
-  // an FP CSR write sets mstatus.FS to Dirty unless it is Off, debug chapter).
+  // an FP CSR write sets mstatus.FS to Dirty unless it is Off, debug chapter). The core
+  // debug registers dcsr, dpc and dscratch0 take the debugger's value with their fields'
+  // access rules (debug chapter, core debug registers); a dpc write is where the hart
+  // resumes.
   bool dbg_csr_write(uint32_t csr, uint32_t v) {
+    if (csr >= kCsrDcsr && csr <= kCsrDscratch0) return dbg_reg_write(csr, v);
     if (csr < 0x001 || csr > 0x003) return csr_write(csr, v);
     if (csr != 0x002) fflags_ = v & 0x1fu;
     if (csr == 0x002) frm_ = v & 7u;
@@ -326,6 +345,24 @@ class Hart {
     if (mstatus_ & (3u << 13)) mstatus_ |= 3u << 13;
     return true;
   }
+  // Debug following: the value of dcsr, dpc or dscratch0 the model expects a debugger to
+  // read from the halted hart, and the bits of it the model knows (dcsr.cause is written by
+  // the design's Debug Mode entry, which the model does not see; dpc is the PC at which the
+  // model's hart continues, the boot address for a parked hart; dscratch0 is known once a
+  // debugger's write was followed). Returns false for any other CSR.
+  bool dbg_reg_expect(uint32_t csr, uint32_t &value, uint32_t &known) const;
+  uint32_t dcsr() const { return dcsr_; }
+  static constexpr uint32_t kCsrDcsr = 0x7b0;
+  static constexpr uint32_t kCsrDpc = 0x7b1;
+  static constexpr uint32_t kCsrDscratch0 = 0x7b2;
+  // dcsr: reset value (debugver 4, stopcount 1, prv 3) and fields (debug chapter).
+  static constexpr uint32_t kDcsrReset = 0x40000403u;
+  static constexpr uint32_t kDcsrEbreakm = 1u << 15;
+  static constexpr uint32_t kDcsrStopcount = 1u << 10;
+  static constexpr uint32_t kDcsrStep = 1u << 2;
+  static constexpr uint32_t kDcsrWritable = kDcsrEbreakm | kDcsrStopcount | kDcsrStep;
+  static constexpr uint32_t kDcsrCauseMask = 7u << 6;
+  static constexpr uint32_t kDcsrCauseEbreak = 1u << 6;
   bool lockstep = false;
   uint64_t stream_accesses = 0;  // stream pops and pushes (cover point)
   void set_lockstep(bool l) {
@@ -385,8 +422,16 @@ class Hart {
   void fp_abort_settle();
   void fp_abort_apply();
 
+  bool dbg_reg_write(uint32_t csr, uint32_t v);
+
   Cluster &cl_;
   unsigned index_;
+  // Core debug registers. The model's dcsr changes only by a followed debugger write and
+  // by an ebreak it executes with ebreakm set (cause 1); step and stopcount are held for
+  // the comparison (a step's halt and mcycle are design events the host program follows).
+  uint32_t dcsr_ = kDcsrReset;
+  uint32_t dscratch0_ = 0;
+  bool dscratch0_known_ = false;
   bool running_ = false;
   bool sleeping_ = false;
   uint32_t pc_ = 0;

@@ -14,11 +14,23 @@
 // displaced, and the monitor passes the core's mcause, which holds the trap's cause in that
 // cycle. A trap record with an interrupt cause makes the model take that same interrupt
 // before the displaced instruction, at the same point of the program as the design, after
-// checking that the model's state allows it (mstatus.MIE, mie, outside an frep window, and
-// pending where the model knows the source: MSIP written by a hart, MEIP from the bench).
-// The model's vector is compared with the PC of the next commit; the handler's reads of
-// mcause and mepc compare the cause and the return address. Timer and local interrupts
-// come from design timing (mtime, FP idle, bus error), which the model does not follow.
+// checking that the model's state allows it (mstatus.MIE, mie, outside an frep window,
+// pending where the model knows the source: MSIP written by a hart or the host, MEIP from
+// the bench, the wake interrupt) and that no enabled source of higher priority (core
+// chapter: MEI, MSI, MTI, wake, DMA, bus error, FP idle) is pending where the core sees it.
+// The model knows the levels of MEIP, MSIP, MTIP (mtimecmp at or below the model's mtime,
+// which does not advance in lock step: certain when set) and the wake interrupt
+// (Hart::known_irq_levels); it changes them when the bench, the host or a hart's store
+// changes their source, which the design's core sees some cycles later (synchronizers,
+// peripheral port, control-block registers, the core's mip register). A known level
+// therefore counts as seen by the core once the hart has read mip (the design's value) with
+// that bit set after the model's last change of it; from then until the model changes it
+// again the core has it pending (the design's clear follows the model's). The DMA,
+// bus-error and FP-idle levels depend on design timing the model does not follow (DMA
+// completion, the imprecise error response, the FP subsystem's idle flag): an interrupt of
+// theirs that the design takes is accepted when enabled, and they never count against a
+// lower one. The model's vector is compared with the PC of the next commit; the handler's
+// reads of mcause and mepc compare the cause and the return address.
 #include <algorithm>
 #include <cinttypes>
 #include <cstdarg>
@@ -45,6 +57,7 @@ struct LateWrite {
   bool dma_launch = false;  // a DMA launch read: the value is the design's transfer ID
   uint32_t memerr_csr = 0;  // an nj_memerr read while an error is in flight (Step)
   std::vector<uint32_t> memerr_ok;
+  bool mip_read = false;  // a read of mip: its value shows the core's levels
 };
 
 struct HartSb {
@@ -65,6 +78,14 @@ struct HartSb {
   uint64_t irq_in_wfi = 0;
   unsigned irq_depth = 0;
   bool after_wfi = false;  // the last commit was a WFI (the hart sleeps until a wake-up)
+  // Interrupt levels the model knows (Hart::known_irq_levels) after the last event, a count
+  // of changes per mip bit, and the bits a read of mip showed pending with their change
+  // count at that read (still valid while the count is unchanged).
+  uint32_t irq_level = 0;
+  uint64_t irq_epoch[32] = {};
+  uint32_t irq_seen = 0;
+  uint64_t irq_seen_epoch[32] = {};
+  uint64_t irq_prio_checks = 0;  // takes with a seen lower-priority source (cover count)
   // Debug following of a halt that aborts an FREP loop: the last FP write of each register
   // the design showed (and the comparison accepted).
   uint64_t last_fpwb[32] = {};
@@ -125,6 +146,44 @@ void memerr_check(unsigned h, uint32_t pc, uint32_t csr, const std::vector<uint3
   g_cl->hart(h).memerr_observed(csr, data);
 }
 
+// Follows the interrupt levels the model knows: every change of one since the last call
+// advances that bit's change count (a level changes at most once per model event: one
+// store, one host write, one change of the bench's lines). Called after every event that
+// can change a source.
+void irq_track() {
+  for (unsigned h = 0; h < g_sb.size(); h++) {
+    HartSb &s = g_sb[h];
+    const uint32_t lv = g_cl->hart(h).known_irq_levels();
+    const uint32_t changed = lv ^ s.irq_level;
+    for (unsigned b = 0; b < 32; b++) {
+      if ((changed >> b) & 1u) s.irq_epoch[b]++;
+    }
+    s.irq_level = lv;
+  }
+}
+
+// A read of mip returned the design's value v: the known levels it shows pending, which the
+// model also has pending, are seen by the core from now on (until the model changes them).
+void irq_mip_observed(unsigned h, uint32_t v) {
+  HartSb &s = g_sb[h];
+  const uint32_t seen = v & s.irq_level & nj::Hart::kIrqKnownMask;
+  for (unsigned b = 0; b < 32; b++) {
+    if ((seen >> b) & 1u) s.irq_seen_epoch[b] = s.irq_epoch[b];
+  }
+  s.irq_seen |= seen;
+}
+
+// The known levels the core sees pending now: seen in a mip read and unchanged since.
+uint32_t irq_visible(unsigned h) {
+  HartSb &s = g_sb[h];
+  uint32_t v = 0;
+  for (unsigned b = 0; b < 32; b++) {
+    const bool valid = ((s.irq_seen >> b) & 1u) && s.irq_seen_epoch[b] == s.irq_epoch[b];
+    if (valid && ((s.irq_level >> b) & 1u)) v |= 1u << b;
+  }
+  return v;
+}
+
 // A hart's DMA launch takes the transfer ID the design returned.
 void bind(unsigned h, uint32_t id) {
   const std::string msg = g_cl->dma().bind_launch(h, id);
@@ -180,6 +239,7 @@ int nj_sb_init(int cfg_sel, int hart_id_base) {
   for (unsigned h = 0; h < cfg.num_harts; h++) g_cl->hart(h).set_lockstep(true);
   g_cl->dma().lockstep = true;
   g_sb.assign(cfg.num_harts, HartSb());
+  irq_track();
   g_errors = 0;
   g_mem_mismatches = 0;
   nj_host_set_ref_read(ref_read);
@@ -191,6 +251,7 @@ void nj_sb_host_write(int addr, int size, long long data) {
   if (!g_cl) return;
   g_cl->host_write(static_cast<uint32_t>(addr), static_cast<unsigned>(size),
                    static_cast<uint64_t>(data));
+  irq_track();
 }
 
 // One integer commit or trap record.
@@ -208,11 +269,15 @@ int nj_sb_int(int hart, int pc, int insn, int trap, int cause, int rd_we, int rd
     const unsigned code = ucause & 0x1fu;
     const bool wfi = s.after_wfi;
     s.after_wfi = false;
-    const char *why = nullptr;
-    if (!ht.take_interrupt_code(code, st, &why)) {
-      error(h, "design took interrupt %u displacing pc 0x%08x; model: %s", code, pc, why);
+    std::string why;
+    const uint32_t visible = irq_visible(h);
+    if (!ht.take_interrupt_code(code, visible, st, why)) {
+      error(h, "design took interrupt %u displacing pc 0x%08x; model: %s", code, pc,
+            why.c_str());
       return g_errors - before;
     }
+    // A source of lower priority seen pending and enabled: the take depended on priority.
+    if ((visible & ht.mie() & ~(1u << code)) != 0) s.irq_prio_checks++;
     s.irqs++;
     s.irq_class[code == 3 ? 0 : code == 7 ? 1 : code == 11 ? 2 : 3]++;
     if (s.irq_depth > 0) s.irq_nested++;
@@ -230,9 +295,15 @@ int nj_sb_int(int hart, int pc, int insn, int trap, int cause, int rd_we, int rd
     return g_errors - before;
   }
   ht.step(st);
+  irq_track();
   const bool launch = g_cl->dma().take_launch(h);
   if (!st.valid) {
     error(h, "commit at pc 0x%08x where the model's hart waits", pc);
+    return g_errors - before;
+  }
+  if (st.dbg_entry) {
+    error(h, "pc 0x%08x: the design %s an ebreak at which the model enters Debug Mode "
+          "(dcsr.ebreakm set by the debugger)", pc, trap ? "trapped at" : "committed");
     return g_errors - before;
   }
   // The word of an instruction access fault is not known: the data of an error line are
@@ -262,7 +333,7 @@ int nj_sb_int(int hart, int pc, int insn, int trap, int cause, int rd_we, int rd
     } else if (rd_late) {
       s.late.push_back(LateWrite{st.rd, st.rd_val, st.rd_volatile, st.pc, st.amo_deferred,
                                  st.amo_addr, st.amo_f5, st.amo_src, launch, st.memerr_csr,
-                                 st.memerr_ok});
+                                 st.memerr_ok, st.mip_read});
     } else if (rd_we) {
       if (launch) bind(h, static_cast<uint32_t>(data));
       if (st.amo_deferred) {
@@ -271,6 +342,7 @@ int nj_sb_int(int hart, int pc, int insn, int trap, int cause, int rd_we, int rd
       if (st.rd_volatile) {
         ht.set_x(st.rd, static_cast<uint32_t>(data));
         memerr_check(h, st.pc, st.memerr_csr, st.memerr_ok, static_cast<uint32_t>(data));
+        if (st.mip_read) irq_mip_observed(h, static_cast<uint32_t>(data));
       } else if (st.rd_val != static_cast<uint32_t>(data)) {
         error(h, "pc 0x%08x: x%d design 0x%08x, model 0x%08" PRIx32, pc, rd, data, st.rd_val);
       }
@@ -302,6 +374,7 @@ int nj_sb_int_wb(int hart, int rd, int data) {
     if (it->vol) {
       g_cl->hart(h).set_x(it->rd, static_cast<uint32_t>(data));
       memerr_check(h, it->pc, it->memerr_csr, it->memerr_ok, static_cast<uint32_t>(data));
+      if (it->mip_read) irq_mip_observed(h, static_cast<uint32_t>(data));
     } else if (it->data != static_cast<uint32_t>(data)) {
       error(h, "late write x%d (pc 0x%08" PRIx32 "): design 0x%08x, model 0x%08" PRIx32, rd,
             it->pc, data, it->data);
@@ -364,8 +437,10 @@ int nj_sb_final() {
     }
     if (s.commits) {
       std::printf("SB: hart %u: %" PRIu64 " commits, %" PRIu64 " late write-backs, %" PRIu64
-                  " FP issues, %" PRIu64 " FP writes, %" PRIu64 " interrupts\n",
-                  h, s.commits, s.late_writes, s.fp_issues, s.fp_writes, s.irqs);
+                  " FP issues, %" PRIu64 " FP writes, %" PRIu64 " interrupts (%" PRIu64
+                  " with a lower-priority source seen pending)\n",
+                  h, s.commits, s.late_writes, s.fp_issues, s.fp_writes, s.irqs,
+                  s.irq_prio_checks);
     }
   }
   return g_errors;
@@ -402,13 +477,25 @@ void nj_sb_tcdm_poison(int addr) {
 // (TCDM contents kept), every pending comparison is dropped; errors so far are kept.
 void nj_sb_reset() {
   if (!g_cl) return;
+  // dscratch0 has no reset (debug chapter): a value the model knows is kept.
+  std::vector<std::pair<uint32_t, uint32_t>> dscratch(g_sb.size());
+  for (unsigned h = 0; h < g_sb.size(); h++) {
+    g_cl->hart(h).dbg_reg_expect(nj::Hart::kCsrDscratch0, dscratch[h].first,
+                                 dscratch[h].second);
+  }
   g_cl->reset_keep_memory();
+  for (unsigned h = 0; h < g_sb.size(); h++) {
+    if (dscratch[h].second) g_cl->hart(h).dbg_csr_write(nj::Hart::kCsrDscratch0, dscratch[h].first);
+  }
   g_sb.assign(g_cl->cfg().num_harts, HartSb());
+  irq_track();
 }
 
 // External interrupt lines driven by the bench (bit per hart).
 void nj_sb_ext_irq(int mask) {
-  if (g_cl) g_cl->set_ext_irq(static_cast<uint32_t>(mask));
+  if (!g_cl) return;
+  g_cl->set_ext_irq(static_cast<uint32_t>(mask));
+  irq_track();
 }
 
 int nj_sb_mem_mismatches() { return g_mem_mismatches; }
@@ -600,13 +687,40 @@ void nj_sb_dbg_pc(int hart, int pc) {
   g_cl->hart(static_cast<unsigned>(hart)).start(static_cast<uint32_t>(pc));
 }
 
-// Debug following: the debugger wrote a CSR of the halted hart (fcsr, frm, fflags, ...)
-// through an abstract command that completed without cmderr; the model's hart performs the
-// same write as an M-mode csrrw would (side effects included).
+// Debug following: the debugger wrote a CSR of the halted hart (fcsr, frm, fflags, dcsr,
+// dpc, dscratch0, ...) through an abstract command that completed without cmderr; the
+// model's hart performs the same write as an M-mode csrrw would (side effects included; the
+// debug registers with their fields' access rules).
+// With kDbgCsrCheck in hart (nj_tb_model_csr_check): data is the value the debugger read
+// from debug register csr; it is compared with the model's (Hart::dbg_reg_expect) in the
+// bits the model knows, and a difference is a scoreboard error.
+constexpr int kDbgCsrCheck = 0x10;
 void nj_sb_dbg_csr(int hart, int csr, int data) {
+  const bool check = (hart & kDbgCsrCheck) != 0;
+  hart &= ~kDbgCsrCheck;
   if (!g_cl || hart < 0 || static_cast<size_t>(hart) >= g_sb.size()) return;
-  g_cl->hart(static_cast<unsigned>(hart)).dbg_csr_write(static_cast<uint32_t>(csr) & 0xfffu,
-                                                        static_cast<uint32_t>(data));
+  const unsigned h = static_cast<unsigned>(hart);
+  const uint32_t a = static_cast<uint32_t>(csr) & 0xfffu;
+  const uint32_t d = static_cast<uint32_t>(data);
+  if (!check) {
+    g_cl->hart(h).dbg_csr_write(a, d);
+    return;
+  }
+  uint32_t exp = 0;
+  uint32_t known = 0;
+  if (!g_cl->hart(h).dbg_reg_expect(a, exp, known)) {
+    error(h, "debugger read of CSR 0x%03" PRIx32 ": the model checks dcsr, dpc and dscratch0 only",
+          a);
+  } else if (known == 0) {
+    error(h, "debugger read of CSR 0x%03" PRIx32 " = 0x%08" PRIx32
+          ": the model does not know it (no debugger write followed)", a, d);
+  } else if (((d ^ exp) & known) != 0) {
+    error(h, "debugger read of CSR 0x%03" PRIx32 ": design 0x%08" PRIx32 ", model 0x%08" PRIx32
+          " (compared bits 0x%08" PRIx32 ")", a, d, exp, known);
+  } else {
+    std::printf("SB: hart %u: debugger read of CSR 0x%03" PRIx32 " = 0x%08" PRIx32
+                " agrees with the model\n", h, a, d);
+  }
 }
 
 }  // extern "C"

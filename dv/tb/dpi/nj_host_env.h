@@ -41,7 +41,8 @@ enum nj_host_kind {
                             wdata[31:0] (first), wdata[63:32] (others); read data: the last */
   NJ_HOST_DMI_POST = 16, /* DMI write of wdata to register addr after size SoC cycles, in the
                             background (completes at once) */
-  NJ_HOST_MODEL_CSR = 17, /* model debug following: addr = hart << 12 | csr, wdata value */
+  NJ_HOST_MODEL_CSR = 17, /* model debug following: addr = hart << 12 | csr, wdata value;
+                             hart bit 4 set: compare wdata with the model's debug register */
   NJ_HOST_MODEL_HALT = 18 /* model debug following: hart addr halted (FREP abort); read
                              data: FP instructions the halt discarded */
 };

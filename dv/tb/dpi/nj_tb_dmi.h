@@ -9,6 +9,9 @@
  *   nj_tb_model_fpr(h, r, v)   write that completed without cmderr), FPR likewise
  *   nj_tb_model_pc(h, pc)      the model's hart h continues at pc (a dpc write)
  *   nj_tb_model_csr(h, a, v)   the model's hart h performs the CSR write of v to a
+ *   nj_tb_model_csr_check(h, a, v)  the model compares v, read by the debugger from debug
+ *                              register a (dcsr, dpc, dscratch0) of hart h, with its own
+ *                              value (a difference is a scoreboard error)
  *   nj_tb_model_halt(h)        the model follows a halt of hart h (an aborted FREP loop);
  *                              returns the FP instructions the halt discarded
  *   nj_tb_dmi_seq(n, a, w, d)  n (2, 3) DMI accesses back to back (NJ_HOST_DMI_SEQ)
@@ -102,6 +105,16 @@ static inline void nj_tb_model_csr(unsigned hart, uint32_t csr, uint32_t value)
 {
     unsigned resp = 0;
     nj_host_env->access(NJ_HOST_MODEL_CSR, (hart << 12) | (csr & 0xfffu), 4, value, &resp);
+}
+
+/* The check request is NJ_HOST_MODEL_CSR with bit 4 of the hart field set. */
+#define NJ_TB_MODEL_CSR_CHECK 0x10u
+
+static inline void nj_tb_model_csr_check(unsigned hart, uint32_t csr, uint32_t value)
+{
+    unsigned resp = 0;
+    nj_host_env->access(NJ_HOST_MODEL_CSR, ((hart | NJ_TB_MODEL_CSR_CHECK) << 12) | (csr & 0xfffu),
+                        4, value, &resp);
 }
 
 static inline uint64_t nj_tb_model_halt(unsigned hart)

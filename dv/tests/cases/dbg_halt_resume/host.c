@@ -5,13 +5,18 @@
  *  1. Harts 0 and 1 are woken; hart 1 returns at once and sleeps in WFI, hart 0 counts in
  *     dbg_loop (kernel.S) after setting dbg_started, which the host polls. The DM is activated (dmstatus version 3, abstractcs datacount 2).
  *  2. Hart 0 is halted while running: dmstatus allhalted and not allrunning, haltsum0 bit
- *     0, dcsr.cause 3 (halt request), debugver 4, prv 3, dpc inside dbg_loop. Abstract
+ *     0, dcsr.cause 3 (halt request), debugver 4, prv 3, dpc inside dbg_loop and equal to
+ *     the model's next PC, dcsr equal to the model's reset value (but cause). Abstract
  *     reads of values the kernel set: s2, mscratch, and f9 (64 bits through data0/data1
  *     at FLEN 64, 32 bits at FLEN 32); x0 reads 0; t0 below the loop bound.
  *  3. Abstract writes: s4 and f10 (used by the kernel's stores after the resume) and t0 =
  *     N - 16 (ends the loop); the model adopts them (debug following), so the lock-step
  *     scoreboard and the final-memory scoreboard check the kernel's use of them. dscratch0
- *     written and read back.
+ *     written and read back; dcsr written all ones but step, zero, step and stopcount, and
+ *     its reset value: each read back has the values of the debug chapter's field table
+ *     (ebreakm, stopcount, step writable; debugver 4, prv 3, cause 3 kept; the other fields
+ *     0). The model follows each write (nj_tb_model_csr) and compares each read back
+ *     (nj_tb_model_csr_check), dscratch0 likewise.
  *  4. cmderr with W1C clearing: cmdtype 1 (2, not supported), postexec (2), aarsize 3 for
  *     a GPR (2), aarsize 3 for an FPR at FLEN 32 (2), regno 0x1040 (3), dscratch1 (3), a
  *     write to mhartid (3); a command written while cmderr is set is ignored (data0 keeps
@@ -20,7 +25,9 @@
  *     cmderr 4 (halt/resume); haltsum0 0.
  *  6. Hart 1 in WFI is halted (dcsr.cause 3, dpc = nj_sleep + 4: the wfi completes) and
  *     resumed. A nonexistent hart index reports allnonexistent.
- *  7. Hart 0's EOC; dbg_result holds the debugger's s4 and f10, the kernel's s2 and t0 = N.
+ *  7. Hart 0's EOC; dbg_result holds the debugger's s4 and f10, the kernel's s2 and t0 = N,
+ *     and 2 traps with mcause 2: the kernel's csrr of dscratch0 and dcsr after the resume
+ *     are illegal (the debug registers are reachable only through abstract commands).
  * Without a design (stand-alone model run) only the kernel runs to its end.
  */
 #include <stdint.h>
@@ -37,6 +44,11 @@
 #define MSCRATCH_CONST 0x2468ace0u
 #define S4_VALUE 0xcafef00du
 #define DSCRATCH_VALUE 0x0badf00du
+/* dcsr writes and their read back (debug chapter, core debug registers): debugver 4,
+ * cause 3 (the halt request), prv 3 whatever is written; ebreakm (15), stopcount (10) and
+ * step (2) as written; every other field 0. */
+#define DCSR_FIXED 0x400000c3u
+#define DCSR_RESET 0x40000403u
 #define F9_BITS64 0x400921fb54442d18ull
 #define F9_BITS32 0x40490fdbu
 #define F10_BITS64 0x4005bf0a8b145769ull
@@ -66,8 +78,10 @@ static void halted_checks(unsigned flen64)
     dbg_checkv(DCSR_CAUSE(v) == 3u, "dcsr.cause after a halt request", DCSR_CAUSE(v), 3);
     dbg_checkv((v >> 28) == 4u, "dcsr.debugver", v >> 28, 4);
     dbg_checkv((v & 3u) == 3u, "dcsr.prv", v & 3u, 3);
+    nj_tb_model_csr_check(0, CSR_DCSR, v);
     v = dbg_rd32(0, CSR_DPC, "dpc read");
     printf("HOST: hart 0 halted at dpc 0x%08x\n", v);
+    nj_tb_model_csr_check(0, CSR_DPC, v);
     dbg_checkv(v >= NJ_SYM_dbg_loop && v < NJ_SYM_dbg_loop_end, "dpc inside dbg_loop", v,
                NJ_SYM_dbg_loop);
     v = dbg_rd32(0, NJ_CMD_REG_GPR(REG_S2), "s2 read");
@@ -91,6 +105,18 @@ static void halted_checks(unsigned flen64)
     }
 }
 
+/* Writes dcsr (the model follows), reads it back and checks it against expect and against
+ * the model. */
+static void dcsr_case(uint32_t write, uint32_t expect, const char *what)
+{
+    uint32_t v;
+    dbg_wr32(0, CSR_DCSR, write, what);
+    nj_tb_model_csr(0, CSR_DCSR, write);
+    v = dbg_rd32(0, CSR_DCSR, what);
+    dbg_checkv(v == expect, what, v, expect);
+    nj_tb_model_csr_check(0, CSR_DCSR, v);
+}
+
 static void write_checks(unsigned flen64)
 {
     uint32_t v;
@@ -106,8 +132,17 @@ static void write_checks(unsigned flen64)
     v = dbg_rd32(0, NJ_CMD_REG_GPR(0), "x0 read after the write");
     dbg_checkv(v == 0, "x0 after a write", v, 0);
     dbg_wr32(0, CSR_DSCRATCH0, DSCRATCH_VALUE, "dscratch0 write");
+    nj_tb_model_csr(0, CSR_DSCRATCH0, DSCRATCH_VALUE);
     v = dbg_rd32(0, CSR_DSCRATCH0, "dscratch0 read");
     dbg_checkv(v == DSCRATCH_VALUE, "dscratch0 read back", v, DSCRATCH_VALUE);
+    nj_tb_model_csr_check(0, CSR_DSCRATCH0, v);
+    dcsr_case(~DCSR_STEP, DCSR_FIXED | DCSR_EBREAKM | DCSR_STOPCOUNT,
+              "dcsr written all ones but step");
+    dcsr_case(0u, DCSR_FIXED, "dcsr written 0");
+    dcsr_case(DCSR_STEP | DCSR_STOPCOUNT, DCSR_FIXED | DCSR_STEP | DCSR_STOPCOUNT,
+              "dcsr written step and stopcount");
+    /* The reset value again: no step at the resume, mcycle stopped while halted. */
+    dcsr_case(DCSR_RESET, DCSR_FIXED | DCSR_STOPCOUNT, "dcsr written its reset value");
     if (flen64) {
         err = dbg_reg_write(0, NJ_CMD_REG_FPR(10), 3, F10_BITS64);
         dbg_checkv(err == 0, "64-bit f10 write", err, 0);
@@ -163,7 +198,7 @@ int nj_host_main(const nj_host_env_t *env)
     uint32_t v;
     uint32_t done = 0;
     uint32_t code = 0;
-    uint64_t res[3] = {0, 0, 0};
+    uint64_t res[4] = {0, 0, 0, 0};
     unsigned n;
     c = dbg_open_load(env);
     if (c == NULL) {
@@ -213,6 +248,7 @@ int nj_host_main(const nj_host_env_t *env)
     v = dbg_rd32(1, CSR_DPC, "dpc read of hart 1");
     dbg_checkv(v == NJ_SYM_nj_sleep + 4u, "dpc of hart 1 halted in WFI", v,
                NJ_SYM_nj_sleep + 4u);
+    nj_tb_model_csr_check(1, CSR_DPC, v);
     v = dmi_rd(NJ_DM_HALTSUM0);
     dbg_checkv((v & 3u) == 2u, "haltsum0 with hart 1 halted", v, 2);
     dbg_resume(1);
@@ -239,6 +275,10 @@ int nj_host_main(const nj_host_env_t *env)
         dbg_checkv((uint32_t)res[2] == F10_BITS32, "kernel's store of the debugger's f10",
                    (uint32_t)res[2], F10_BITS32);
     }
+    dbg_checkv((uint32_t)res[3] == 2u, "traps of the kernel's dscratch0 and dcsr reads",
+               (uint32_t)res[3], 2);
+    dbg_checkv((uint32_t)(res[3] >> 32) == 2u, "mcause of the kernel's dcsr read",
+               (uint32_t)(res[3] >> 32), 2);
     nj_close(c);
     return dbg_failed;
 }

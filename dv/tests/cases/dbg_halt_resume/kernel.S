@@ -7,7 +7,11 @@
  * s4, f10 and t0 (t0 = DBG_LOOP_N - 16, so the loop ends soon after the resume) and
  * resumes it. After the loop the hart stores s4, s2, t0 and f10 into dbg_result, where
  * the host program and the final-memory scoreboard check them. Every other hart returns at
- * once and sleeps in WFI (nj_sleep), where the debugger halts hart 1. */
+ * once and sleeps in WFI (nj_sleep), where the debugger halts hart 1.
+ * After the stores hart 0 reads dscratch0 and dcsr with csrr, which the debugger wrote
+ * while it was halted: both are illegal outside Debug Mode (core chapter, CSRs); the shared
+ * handler (handler.S) skips them, and the trap count and the last mcause go into
+ * dbg_result + 24 and + 28. */
 #define DBG_LOOP_N 200000
 
   .text
@@ -46,6 +50,15 @@ dbg_loop_end:
 #else
   fsw     f10, 16(t2)
 #endif
+  la      t0, ill_handler
+  csrw    mtvec, t0
+  csrr    t3, 0x7b2               /* dscratch0 */
+  csrr    t3, 0x7b0               /* dcsr */
+  la      t0, trap_save
+  lw      t3, 12(t0)
+  sw      t3, 24(t2)
+  lw      t3, 4(t0)
+  sw      t3, 28(t2)
 2:
   li      a0, 0
   ret
@@ -66,6 +79,7 @@ dbg_started:
   .word   0
   .globl  dbg_result
 dbg_result:
+  .dword  0
   .dword  0
   .dword  0
   .dword  0
