@@ -46,8 +46,8 @@ port                       dir    clock         function
 ``irq_dma_o``              out    clk_i         DMA completion (any transfer; ``IRQ_ENABLE``)
 ``irq_err_o``              out    clk_i         error summary (uncorrectable ECC)
 ``qreqn_i``                in     async         AMBA Q-channel QREQn (synchronized inside);
-                                                high at reset release
-``qacceptn_o``             out    clk_i         QACCEPTn (reset 1), register
+                                                either level at reset release
+``qacceptn_o``             out    clk_i         QACCEPTn (reset 0), register
 ``qdeny_o``                out    clk_i         QDENY (reset 0), register
 ``qactive_o``              out    soc_clk_i     QACTIVE (register; works with ``clk_i``
                                                 stopped)
@@ -74,11 +74,21 @@ when it sees QACTIVE. A host access while stopped waits in the cluster's CDC FIF
 completes after the exit; keep ``soc_clk_i`` running. An idle cluster accepts within 6
 cluster cycles of QREQn being sampled low.
 
-QREQn must be high when the cluster's reset is released: the cluster leaves reset in
-Q_RUN (QACCEPTn high, QDENY low, QACTIVE low while idle), not in the Q_STOPPED or Q_EXIT
-state that the AMBA Low Power Interface Specification allows at a device's reset release
-(power controller chapter, "Q-channel states"). A controller that resets into Q_STOPPED
-must raise QREQn before it releases the cluster's reset.
+The cluster resets as the AMBA Low Power Interface Specification's device does (Q-Channel
+interface, "Device reset"; power controller chapter, "Q-channel states"): QACCEPTn and QDENY
+are low while ``rst_ni`` is asserted (QACTIVE low while idle), and QREQn may have either
+level when the reset is released. With QREQn high at the release the cluster leaves reset
+in Q_EXIT and raises QACCEPTn 6 cluster cycles after ``rst_ni`` rises (Q_RUN). With QREQn
+low it stays in Q_STOPPED until the controller raises QREQn, and QACCEPTn rises 4 cycles
+after QREQn is sampled high. Until then the host cannot load or start a program: host
+accesses wait in the host slave's CDC FIFOs (nothing is dropped) and raise QACTIVE, which
+the controller should take, as in any Q_STOPPED, as the request to raise QREQn; a
+controller that waits for software instead must raise QREQn before the host's first access
+(the driver's ``nj_open`` reads the identification registers). The harts stay parked, DMA
+launches wait, and the TCDM initializes while ``clk_i`` runs. Keep ``clk_i`` running while
+the reset is released (reset rule below); afterwards the SoC may stop ``clk_i`` in this
+Q_STOPPED as in any other (the memory initialization then waits for the clock) and must
+restart it before it raises QREQn.
 
 The driver's ``nj_quiesce`` and ``nj_unquiesce`` do not touch a register: they call the
 register-access layer's ``qchannel`` hook. With the memory-mapped back end the SoC supplies
@@ -746,7 +756,8 @@ Boot and wake flow
 ------------------
 
 1. After reset every hart is parked (its clock gated). ``BOOT_ADDR`` holds
-   ``Cfg.BootAddrReset``.
+   ``Cfg.BootAddrReset``. The Q-channel is in Q_EXIT or Q_STOPPED (above); host accesses
+   pass once the SoC's controller has raised QREQn and QACCEPTn is high.
 2. The host writes the program and its data into TCDM through ``s_axi`` (``nj_load``), and
    optionally ``BOOT_ADDR``.
 3. The host writes the hart mask to ``WAKE`` (``nj_wake``): each parked hart in the mask

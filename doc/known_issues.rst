@@ -27,9 +27,6 @@ Departures and limitations of built units
 * Fetch: both prefetchers stop at a 4 KiB boundary; straight-line code crossing it takes a
   demand miss.
 * Fetch: parity detects one error per 32-bit word or tag, not two.
-* Power: the Q-channel leaves reset in RUN (QACCEPTn high), so QREQn must be high at the
-  reset release; the AMBA Low Power Interface Specification's device drives QACCEPTn low
-  during reset and may be released in Q_STOPPED or Q_EXIT (power controller chapter).
 * DMA: all AXI bursts use ID 0 (responses in order); a slow subordinate therefore delays
   every later burst of the DMA.
 * DMA: the bursts of a killed transfer that were never issued still pass their beats

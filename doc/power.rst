@@ -22,7 +22,7 @@ Ports
 port                           dir    clock       function
 =============================  =====  ==========  =============================================
 ``qreqn_i``                    in     async       QREQn from the SoC's Q-channel controller
-``qacceptn_o``                 out    clk_i       QACCEPTn, from a register (reset 1)
+``qacceptn_o``                 out    clk_i       QACCEPTn, from a register (reset 0)
 ``qdeny_o``                    out    clk_i       QDENY, from a register (reset 0)
 ``qactive_o``                  out    soc_clk_i   QACTIVE, from a register (reset 0)
 ``hart_status_i[N]``           in     clk_i       parked, sleeping, fp_busy per hart
@@ -53,7 +53,7 @@ Q-channel states
 ----------------
 
 The device side follows the six states of the Q-channel. ``qreqn`` below is QREQn after its
-two-flop synchronizer (``nj_cdc_sync``, reset value 1); every output is a register loaded
+two-flop synchronizer (``nj_cdc_sync``, reset value 0); every output is a register loaded
 from the next state, so QACCEPTn and QDENY never glitch.
 
 ============  =======  ==========  =====  ==================================================
@@ -70,17 +70,40 @@ DENIED        0        1           1      host gate and DMA launches reopened; `
 CONTINUE      1        1           0      QDENY has fallen; next cycle RUN
 ============  =======  ==========  =====  ==================================================
 
-The controller resets into RUN (QACCEPTn = 1, QDENY = 0): QREQn must be high when the
-cluster reset is released. This departs from the AMBA Low Power Interface Specification
-(Q-Channel interface, device reset), whose device drives QACCEPTn and QDENY low during reset
-and is released either in Q_STOPPED (QREQn low) or in Q_EXIT (QREQn high, after which the
-device raises QACCEPTn). The reason: the cluster leaves reset with nothing in flight and its
-harts parked, and the host loads the program without a handshake first, so the controller
-starts in RUN; with QREQn high
-at the release the SoC's controller sees Q_RUN directly instead of the step from Q_EXIT to
-Q_RUN. A QREQn that is low at the release is seen, after the synchronizer's reset value 1,
-as a new request (REQUEST, then an accept or a denial), not as Q_STOPPED (from the RTL, not
-run). QACCEPTn = 0 together with QDENY = 1 never occurs. The
+Reset follows the AMBA Low Power Interface Specification (Q-Channel interface, "Device
+reset"): a device drives QACCEPTn and QDENY low during reset, and the controller releases it
+either with QREQn low, in Q_STOPPED, or with QREQn high, in Q_EXIT, after which the device
+raises QACCEPTn and enters Q_RUN. The controller therefore resets into STOPPED: QACCEPTn = 0,
+QDENY = 0, ``host_stop_o`` and ``dma_launch_stop_o`` high, and the host gate
+(``nj_power_host_gate``) resets closed. The synchronizer's reset value 0 is the QREQn of
+STOPPED, so a QREQn held low through reset shows no edge, and a QREQn high at the release
+is an ordinary rise in STOPPED:
+
+* QREQn high at the release (Q_EXIT): ``qreqn`` rises two cycles after the release, EXIT
+  follows (gate and DMA launches reopened) and QACCEPTn rises 4 cycles after the release,
+  counting the first rising edge of ``clk_i`` with the reset released as cycle 1 (as for any
+  exit, "Latencies"). At the cluster's ``rst_ni`` pin the reset synchronizer adds two
+  cycles: QACCEPTn rises 6 cycles after the pin.
+* QREQn low at the release (Q_STOPPED): the controller stays in STOPPED until QREQn rises,
+  then passes EXIT to RUN with the exit latency (QACCEPTn 4 cycles after QREQn is sampled
+  high).
+
+While STOPPED out of reset the cluster behaves as in any STOPPED ("What stops and what
+waits"): host AW and AR wait at the closed gate and in the bridge's CDC FIFOs and raise
+QACTIVE, DMA launches wait, and nothing is dropped. The harts stay parked (they start on a write
+of ``WAKE``, which comes through the host slave), so the host cannot load or start a program
+until the SoC raises QREQn; its first access (the driver's ``nj_open`` reads the
+identification registers) raises QACTIVE, the usual reason for a controller to leave
+Q_STOPPED. The TCDM's memory initialization runs on ``clk_i`` meanwhile. The core complex's
+clock-gate enables are forced on during reset and follow the parked harts afterwards (core,
+FPU and stream clocks gated, "Clock-gate enables"); the power controller does not change
+them. The SoC may stop ``clk_i`` in this STOPPED as in any other once the reset has been
+released with the clock running (integration chapter); the memory initialization then waits
+for the clock, and a host access waits as above. The controller is reset by the cluster's
+power-on reset, not by the debug module's ``ndmreset``, which resets the host gate (closed;
+it opens one cycle later in RUN) but leaves the channel's state alone.
+
+QACCEPTn = 0 together with QDENY = 1 never occurs. The
 controller expects the SoC to follow the protocol: QREQn falls only in RUN and rises only in
 STOPPED or DENIED; the bound checker reports a violation by the SoC.
 
@@ -142,7 +165,7 @@ transfer or an AXI transaction that does not finish within the timeout leads to 
 What stops and what waits
 -------------------------
 
-From REQUEST until EXIT or DENIED:
+From REQUEST until EXIT or DENIED, and from reset until EXIT:
 
 * Host slave: ``host_stop_o`` closes the gate ``nj_power_host_gate`` between the host bridge
   and the narrow interconnect. The gate closes each of AW and AR only in a cycle in which no
@@ -275,7 +298,12 @@ the synchronizer's first flop samples the new QREQn value:
   configurations (``power_quiesce``, seeds 5 and 6: 6 and 7 in each). A denial by the
   timeout of 256 measured 263.
 * STOPPED to EXIT: 3 after QREQn is sampled high; QACCEPTn rises 1 cycle later (4), and the
-  gate reopens with EXIT.
+  gate reopens with EXIT. Out of reset the same: with QREQn high at the release, QACCEPTn
+  rises 4 cycles after the release (``PERF power_reset_exit_cycles`` of the unit benches),
+  6 after the cluster's ``rst_ni`` pin (``PERF qch_reset_exit_cycles`` at the top level);
+  with QREQn low through the release, 4 after QREQn is sampled high
+  (``PERF power_reset_stopped_exit_cycles``; at the top level ``PERF
+  qch_reset_stopped_exit_cycles``, QREQn rising to QACCEPTn rising).
 * Denial: QDENY rises 1 cycle after the deny reason is registered. For the timeout the
   drain count starts in the cycle after the gate is seen closed and the reason is taken
   ``timeout_i`` cycles later, so QDENY rises ``timeout_i`` + 2 cycles after the gate closed
@@ -323,7 +351,8 @@ QDENY; with the memory-mapped back end, the SoC supplies the hook (integration c
 Verification
 ------------
 
-Bound checkers (``dv/assert/power``): QACCEPTn and QDENY never both asserted; QACCEPTn falls
+Bound checkers (``dv/assert/power``): during reset the state is STOPPED with QACCEPTn and
+QDENY low and the stops high; QACCEPTn and QDENY never both asserted; QACCEPTn falls
 only while the synchronized QREQn is low and the controller is in REQUEST, rises only from
 EXIT; QDENY rises only from REQUEST and falls only while QREQn is high; every denial pulses
 ``evt_deny_o`` once; no host AW or AR handshake passes the gate while it is closed; no W

@@ -235,6 +235,18 @@ test                   configurations      checks
                                            rises, the agent restarts the clock and exits,
                                            the hart takes the interrupt once (lock step,
                                            ``irq_seen`` against the model)
+``qch_reset_stopped``  both                ``+qch_reset_stopped``: the agent holds QREQn
+                                           low before and through reset, as a controller
+                                           that resets into ``Q_STOPPED``; QACCEPTn and
+                                           QDENY low during reset and ``Q_STOPPED`` after
+                                           it, the agent stops the clock; the driver's
+                                           first access waits at the closed host gate,
+                                           raises QACTIVE, the agent restarts the clock
+                                           and raises QREQn (``PERF
+                                           qch_reset_stopped_exit_cycles``), no response
+                                           while QACCEPTn is low; then load, hart 0 to its
+                                           EOC (result against the model), an accept with
+                                           the hart in WFI, denial counter 0
 ``irq_gate_close``     both                an interrupt at each offset -4 to +4 cycles
                                            from the cycle hart 0's core clock-gate enable
                                            falls (bench source ``nj_tb_irq_gate_src``):
@@ -833,7 +845,8 @@ Cover points: ``ctrl.barrier_partial``, ``ctrl.eoc_all``, ``ctrl.msip_each``,
 Power (``rtl/power``) and debug (``rtl/debug``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Features: clock-gate enables, Q-channel accept and deny with timeout, QACTIVE; DMI, halt,
+Features: clock-gate enables, Q-channel reset into Q_STOPPED, accept and deny with timeout,
+QACTIVE; DMI, halt,
 resume, step, ``ebreak`` into debug, abstract register access (GPR, FPR, CSR), halt during
 FREP.
 
@@ -846,7 +859,9 @@ outstanding external load, then WFI: the accept waits for the store's response; 
 while a hart's status read asleep with its accesses in flight), ``qch_fetch_wfi`` (a WFI
 behind which the L0's and the L1's next-line prefetches start a refill as the hart's status
 turns quiet: the accept waits for the refill, and nothing starts on a watched port while
-stopped; it failed while instruction fetch was not part of the status), ``qch_deny_busy`` (a DMI request pending in
+stopped; it failed while instruction fetch was not part of the status),
+``qch_reset_stopped`` (table above; it fails on the controller that reset into RUN),
+``qch_deny_busy`` (a DMI request pending in
 ``Q_REQUEST`` denies before the drain timeout; the clock controller's minimum stopped time
 ``+qch_min_stop``), with the Q-channel agent (protocol monitor, SoC clock
 controller) and the DMI agent. Bring-up test written by the power controller's designer
@@ -854,8 +869,9 @@ controller) and the DMI agent. Bring-up test written by the power controller's d
 a running hart by the drain timeout, accept with the hart in WFI, host accesses and the
 denial counter after the exits), edge_main and sensor_node. Bound checkers of the
 Q-channel rules in ``dv/assert/power`` run in every top-level test. Proved (verification
-chapter, formal proofs): the Q-channel states and transitions (``power_qch_em``,
-``power_qch_sn``) and the host gate's AXI4 rules (``power_host_gate``: valid held with a
+chapter, formal proofs): the Q-channel states and transitions, QACCEPTn and QDENY low in
+reset and QACCEPTn at most 4 cycles after QREQn rises (``power_qch_em``, ``power_qch_sn``)
+and the host gate's AXI4 rules (``power_host_gate``: valid held with a
 stable payload downstream, every handshake passed one for one, W only after its burst's
 AW, ``closed_o`` only with no AW or AR presented, open one cycle after the stop falls); the
 gate checker ``nj_power_host_gate_checker`` asserts the same properties and the upstream
@@ -890,6 +906,16 @@ gone); the Q-channel agent's protocol monitor and the bound checkers run through
   from an external interrupt line, the DMI request at the SoC face and the cluster's busy
   level; 40 random rounds (hart states, DMA, DMI, host and port traffic, timeouts, request
   and release times) with one reset of both domains under traffic.
+* ``power_reset_stopped`` (also ``power_sn_reset_stopped`` and
+  ``power_ports_reset_stopped``): eight resets with QREQn low before and through the
+  reset, released in either order with 0 to 7 SoC cycles between the releases: STOPPED
+  (QACCEPTn and QDENY low, stops high, host gate closed) for 20 to 200 cycles while QREQn
+  stays low, a host write or read held at the closed gate with QACTIVE high and no
+  response, then QACCEPTn 4 cycles after QREQn is sampled high and the access completed
+  with its data; each followed by a reset with QREQn high at the release (QACCEPTn 4
+  cycles after the release, as after every reset of the bench); then an accept and a
+  denial by the timeout. Every reset of every power test checks the reset values
+  (STOPPED) at each clock edge of the reset.
 * ``power_quiet_window``: directed accesses on each watched port presented in the cycle the
   hart status turns quiet, and held behind an earlier access; the controller never accepts
   with a transaction presented or outstanding (``a_stopped_ports_idle``). It failed on the
@@ -923,6 +949,7 @@ gone); the Q-channel agent's protocol monitor and the bound checkers run through
 Cover points: ``power.gate_close_irq`` (``.offset_m4`` to ``.offset_p4``), ``q.accept``,
 ``q.deny_busy``, ``q.deny_timeout``, ``q.exit``, ``q.continue``, ``q.exit_on_qactive``,
 ``q.qactive_stopped``, ``q.qactive_clock_stopped``, ``q.request_while_active``,
+``q.reset_exit``, ``q.reset_stopped``,
 ``power.qch_state`` (each of the six channel states), ``power.qch_accept``,
 ``power.qch_deny_activity``, ``power.qch_deny_timeout``, ``power.host_held``,
 ``power.qactive_stopped`` (the unit bench's cover properties), ``dbg.halt_in_frep``,

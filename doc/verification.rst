@@ -96,7 +96,10 @@ edges without having been seen low, so no checker stays silently off. The bench
 holds ``test_mode_i`` low throughout, as an SoC does; ``mbist_en_i`` is held inactive and the
 DMI inputs are driven by the DMI agent (idle unless a host program calls it). QREQn is
 driven by the Q-channel agent (``nj_qch_agent``) when the host program calls
-``nj_quiesce`` or ``nj_unquiesce``, and is high otherwise. The cluster clock ``clk_i`` is
+``nj_quiesce`` or ``nj_unquiesce``, and is high otherwise, through reset too (the cluster
+leaves reset in ``Q_EXIT``); with ``+qch_reset_stopped`` it is low before and through
+reset, as from a controller that resets into ``Q_STOPPED``, until the agent ends that
+stop. The cluster clock ``clk_i`` is
 the 500 MHz source through the SoC's clock gate, which the Q-channel agent closes in
 ``Q_STOPPED`` (the gate changes its enable only while the source is low, so the clock never
 glitches); the agent, the cycle counter of the control interface and the watchdog run on
@@ -306,7 +309,13 @@ accept to QACTIVE and any host-slave or DMI response that appeared between the a
 QACTIVE.
 Op 3 returns these observations (bit 0 QACTIVE seen, bit 1 stop ended, bit 2 a response
 while stopped, bit 3 the clock was stopped, bits 63:32 cycles). Every accept prints
-``PERF qch_accept_cycles``. Everything is timed on the source clock, so the agent works
+``PERF qch_accept_cycles``. At each reset of the cluster the agent resets with it: by
+default QREQn stays high, the device leaves reset in ``Q_EXIT`` and the agent prints
+``PERF qch_reset_exit_cycles`` (the release of the cluster's reset pin to QACCEPTn high).
+With ``+qch_reset_stopped`` QREQn is low through reset and the device leaves it in
+``Q_STOPPED``: the agent checks that state 4 to 8 cycles after the release, stops the
+clock, and ends the stop on QACTIVE as for op 2 (``PERF qch_reset_stopped_exit_cycles``,
+QREQn rising to QACCEPTn rising); op 3 then reports that stop. Everything is timed on the source clock, so the agent works
 while the cluster clock is stopped.
 
 The monitor samples QREQn, QACCEPTn, QDENY and QACTIVE at every falling edge of the source
@@ -314,13 +323,15 @@ clock and checks the specification's rules, each violation an error that fails t
 QACCEPTn low with QDENY high never occurs; QREQn falls only in ``Q_RUN`` and rises only in
 ``Q_STOPPED`` or ``Q_DENIED``; QACCEPTn falls only with QREQn and QDENY low and rises only
 with QREQn high; QDENY rises only with QREQn low and QACCEPTn high and falls only with
-QREQn high; the device is in ``Q_RUN`` out of reset; QACCEPTn and QDENY do not change while
+QREQn high; QACCEPTn and QDENY are low while the cluster's reset is asserted (the device
+leaves reset in ``Q_STOPPED`` or ``Q_EXIT``); QACCEPTn and QDENY do not change while
 the cluster clock is stopped, and the clock is stopped only in ``Q_STOPPED``. The
 covergroups sample request timing against activity (QACTIVE at the fall of QREQn and the
 cycles since QACTIVE last changed, crossed with the outcome), the accept latency with and
 without a clock stop, denials by activity or by the drain timeout (``QCH_TIMEOUT``, read
 from the control block), exit and continue with what ended them (QACTIVE or the host) and
-QACTIVE rising per channel state with the clock running or stopped. The same points are
+QACTIVE rising per channel state with the clock running or stopped, and the state the
+device leaves reset in (``q.reset_exit``, ``q.reset_stopped``). The same points are
 counted as ``q.<point>`` in ``cover_counts.txt`` (``q.accept``, ``q.deny_busy``,
 ``q.deny_timeout``, ``q.exit``, ``q.continue``, ``q.exit_on_qactive``,
 ``q.qactive_stopped``, ``q.qactive_clock_stopped`` among them). The agent replaces the
@@ -1012,8 +1023,10 @@ Smoke benches:
   in the upper half of their 256-byte windows, so the drain monitors must close a
   transaction on an error response. Tests: accept_deny (directed latencies, denials by
   activity and timeout, host accesses held at the closed gate, then 30 random rounds with
-  traffic and backpressure on every watched port and a reset under traffic), quiet_window
-  and reset_idle (QACTIVE low through resets of an idle cluster). In every cycle QACCEPTn, QDENY, both stops, the denial event, the gate's
+  traffic and backpressure on every watched port and a reset under traffic), quiet_window,
+  reset_idle (QACTIVE low through resets of an idle cluster) and reset_stopped (QREQn low
+  through reset: STOPPED until QREQn rises, a held host access, then EXIT; test plan). In
+  every cycle QACCEPTn, QDENY, both stops, the denial event, the gate's
   state and the host waiting flag are compared with the bench's reference model
   (``nj_power_tb_ref``).
 * ``core_ports_sensor_node`` (``nj_core``): the core bench ``tb_core`` built with
@@ -1524,13 +1537,17 @@ errors and the SRAM model's ``inject_flip`` are both checked. The AXI-to-TCDM ad
      - the core's rules: no allocation while full, allocation only of a register that is
        not busy or released in the same cycle (WAW stall), release only of a busy register
    * - ``power_qch_em``, ``power_qch_sn``
-     - ``nj_power``: the triple QREQn, QACCEPTn, QDENY is always one of the six states of
+     - ``nj_power``: QACCEPTn and QDENY low during reset (Q-Channel interface, device
+       reset); the triple QREQn, QACCEPTn, QDENY is always one of the six states of
        the AMBA Low Power Interface Specification (Q-Channel interface: handshake states
        RUN, REQUEST, STOPPED, EXIT, DENIED, CONTINUE) and changes only along its
-       transitions, one signal at a time
+       transitions, one signal at a time, from the triple of the last reset cycle on;
+       the triple stays EXIT for at most 4 cycles (QACCEPTn rises at most 4 cycles after
+       QREQn, out of reset too)
      - abc pdr, unbounded
-     - the controller lowers QREQn only in RUN and raises it only in STOPPED or DENIED, high
-       in reset; every quiesce condition free; QREQn sampled on the cluster clock (the
+     - the controller lowers QREQn only in RUN and raises it only in STOPPED or DENIED,
+       either level and free in reset; reset asserted in the first cycle and free later;
+       every quiesce condition free; QREQn sampled on the cluster clock (the
        device sees it only through its synchronizer); ``soc_clk_i`` tied to ``clk_i`` (the
        SoC domain forms QACTIVE only, which no property reads)
    * - ``power_host_gate``

@@ -3,8 +3,11 @@
 // Every quiesce condition (hart status, DMA idle, AXI traffic on the watched ports, host
 // gate, DMI, timeout) is a free input. QREQn is sampled on clk_i: the device sees it only
 // through its two-flop synchronizer, and a free input that may change at any edge covers
-// every delay the crossing can add. The controller rules and the device properties are
-// those of nj_power_formal_props (dv/assert/power). soc_clk_i is tied to clk_i: the SoC
+// every delay the crossing can add; it is free during reset (the device may be released in
+// STOPPED or EXIT). Reset is asserted in the first cycle and may be asserted again at any
+// time. The controller rules and the device properties are those of nj_power_formal_props
+// (dv/assert/power), with QACCEPTn rising at most 4 cycles after QREQn (two synchronizer
+// flops, the state register, the output register). soc_clk_i is tied to clk_i: the SoC
 // domain only forms QACTIVE, which no property reads, so it drops out of the model.
 module nj_power_formal #(
     parameter int unsigned CfgSel = nj_cfg_pkg::CfgSelEdgeMain,
@@ -57,7 +60,11 @@ module nj_power_formal #(
       .evt_deny_o       ()
   );
 
-  nj_power_formal_props u_formal_props (
+  // QREQn at the pin: STOPPED to EXIT through the synchronizer (two cycles) and the state
+  // register, QACCEPTn one cycle later.
+  nj_power_formal_props #(
+      .ExitCycles(4)
+  ) u_formal_props (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
       .qreqn_i   (qreqn_i),

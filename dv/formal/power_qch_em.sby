@@ -1,7 +1,8 @@
 # nj_power at edge_main: the Q-channel triple {QREQn, QACCEPTn, QDENY} is always one of
-# the six legal states and changes only along the handshake transitions, for a controller
-# that follows the QREQn rules and any quiesce condition. Unbounded (abc pdr). Run from
-# the repository root:
+# the six legal states and changes only along the handshake transitions, QACCEPTn and
+# QDENY are low during reset (the device leaves reset in STOPPED or EXIT) and QACCEPTn rises
+# at most 4 cycles after QREQn, for a controller that follows the QREQn rules (either level
+# in reset) and any quiesce condition. Unbounded (abc pdr). Run from the repository root:
 #   sby -f dv/formal/power_qch_em.sby -d build/formal/power_qch_em
 [options]
 mode prove

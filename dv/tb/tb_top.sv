@@ -72,7 +72,9 @@ module tb_top;
   logic gate_src_irq;
 
   initial test_mode = 1'b0;
-  initial u_qch_if.qreqn = 1'b1;
+  // QREQn from time 0: high, or low with +qch_reset_stopped (a Q-channel controller that
+  // resets into Q_STOPPED; nj_qch_agent).
+  initial u_qch_if.qreqn = !$test$plusargs("qch_reset_stopped");
   // The DMI is idle until the environment's DMI agent drives it (after a +nj_mbist run too).
   initial begin
     u_dmi_if.req_valid = 1'b0;
@@ -184,11 +186,12 @@ module tb_top;
       .clk  (clk),
       .rst_n(hart_rst_n)
   );
+  // The Q-channel's reset is the cluster's: QACCEPTn and QDENY are low while it is asserted.
   nj_qch_if u_qch_if (
       .clk     (clk),
       .clk_free(clk_free),
       .soc_clk (soc_clk),
-      .rst_n   (dut_soc_rst_n)
+      .rst_n   (dut_rst_n)
   );
   nj_dmi_if u_dmi_if (
       .clk  (soc_clk),

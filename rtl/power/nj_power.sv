@@ -1,14 +1,17 @@
 // nj_power: power controller, device side of the AMBA Q-channel.
 //
-// QREQn crosses through nj_cdc_sync (reset 1). On a request (RUN -> REQUEST) host_stop_o and
-// dma_launch_stop_o rise; the controller accepts (STOPPED, QACCEPTn low) once the registered
-// quiet condition holds (harts parked or asleep with idle FP subsystems, DMA idle, watched
-// AXI ports idle, host gate closed), or denies (DENIED, QDENY high, evt_deny_o pulse) on
-// activity (host request waiting at the closed gate, DMI request) or when the quiet
-// condition is not met timeout_i cycles after the gate closed. A raised QREQn leads through
-// EXIT or CONTINUE back to RUN; the stops drop with EXIT or DENIED. QACCEPTn, QDENY and the
-// stops are registers loaded from the next state. QACTIVE is formed in the SoC domain
-// (nj_power_qactive). Latency: an idle cluster accepts 6 cycles after QREQn is sampled low.
+// QREQn crosses through nj_cdc_sync (reset 0). Reset state STOPPED (QACCEPTn and QDENY low,
+// stops high): with QREQn high at the release the controller passes EXIT and raises QACCEPTn
+// 4 cycles after the release; with QREQn low it stays STOPPED until QREQn rises. On a request
+// (RUN -> REQUEST) host_stop_o and dma_launch_stop_o rise; the controller accepts (STOPPED,
+// QACCEPTn low) once the registered quiet condition holds (harts parked or asleep with idle
+// FP subsystems, DMA idle, watched AXI ports idle, host gate closed), or denies (DENIED,
+// QDENY high, evt_deny_o pulse) on activity (host request waiting at the closed gate, DMI
+// request) or when the quiet condition is not met timeout_i cycles after the gate closed. A
+// raised QREQn leads through EXIT or CONTINUE back to RUN; the stops drop with EXIT or
+// DENIED. QACCEPTn, QDENY and the stops are registers loaded from the next state. QACTIVE is
+// formed in the SoC domain (nj_power_qactive). Latency: an idle cluster accepts 6 cycles
+// after QREQn is sampled low.
 module nj_power #(
     parameter nj_cfg_pkg::nj_cfg_t Cfg = nj_cfg_pkg::NjCfgEdgeMain,
     parameter int unsigned NumAxiMon = 4,
@@ -83,9 +86,11 @@ module nj_power #(
   logic                          stop_q;
   logic                          evt_deny_q;
 
+  // Reset value 0, the QREQn of STOPPED: a QREQn held low through reset shows no edge, a
+  // QREQn high at the release rises two cycles later (STOPPED to EXIT).
   nj_cdc_sync #(
       .Width     (1),
-      .ResetValue(1'b1)
+      .ResetValue(1'b0)
   ) u_qreqn_sync (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
@@ -185,12 +190,13 @@ module nj_power #(
     endcase
   end
 
+  // Reset into STOPPED (QACCEPTn low, QDENY low, host gate and DMA launches stopped).
   always_ff @(posedge clk_i or negedge rst_ni) begin : proc_state_regs
     if (!rst_ni) begin
-      state_q    <= QchRun;
-      qacceptn_q <= 1'b1;
+      state_q    <= QchStopped;
+      qacceptn_q <= 1'b0;
       qdeny_q    <= 1'b0;
-      stop_q     <= 1'b0;
+      stop_q     <= 1'b1;
       evt_deny_q <= 1'b0;
     end else begin
       state_q    <= state_d;

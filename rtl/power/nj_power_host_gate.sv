@@ -11,8 +11,8 @@
 // the gate closed complete. waiting_o: an AW or AR held at the closed gate, or, while stop_i
 // is high, presented below the gate and not accepted (the gate cannot close behind it).
 // Latency: zero (combinational ANDs of registers and the AW valid); the gate closes one
-// cycle after stop_i rises at the earliest and opens one cycle after it falls. closed_o and
-// waiting_o are registers.
+// cycle after stop_i rises at the earliest and opens one cycle after it falls; it resets
+// closed. closed_o and waiting_o are registers.
 module nj_power_host_gate #(
     // AWs presented downstream whose last W beat has not passed: one presented and not yet
     // accepted, those in the interconnect's input slice, and those it counts as outstanding
@@ -68,10 +68,12 @@ module nj_power_host_gate #(
         (stop_i && dn_req_o.ar_valid && !dn_rsp_i.ar_ready);
   end
 
+  // Reset closed: the power controller leaves reset with the stop high (STOPPED); with the
+  // stop low after the release the gate opens one cycle later.
   always_ff @(posedge clk_i or negedge rst_ni) begin : proc_block_regs
     if (!rst_ni) begin
-      aw_block_q <= 1'b0;
-      ar_block_q <= 1'b0;
+      aw_block_q <= 1'b1;
+      ar_block_q <= 1'b1;
       waiting_q  <= 1'b0;
     end else begin
       aw_block_q <= aw_block_d;

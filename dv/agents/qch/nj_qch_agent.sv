@@ -23,11 +23,25 @@
 // QACTIVE seen while stopped, bit 1 the watcher ended the stop, bit 2 a host or DMI
 // response appeared while stopped, bit 3 the cluster clock was stopped, bits 63:32 the
 // cycles from the accept to QACTIVE.
+//
+// Reset (AMBA Low Power Interface Specification, Q-Channel interface, device reset): the
+// device leaves reset in Q_EXIT (QREQn high at the release; it raises QACCEPTn, printed as
+// "PERF qch_reset_exit_cycles", cluster cycles from the release of the cluster's reset pin)
+// or in Q_STOPPED (QREQn low). By default the controller holds QREQn high through reset.
+// With +qch_reset_stopped it behaves as a controller that resets into Q_STOPPED: QREQn low
+// before and through every reset; after the release the clock controller stops the cluster
+// clock (4 to 8 cycles after the release, so the cluster's reset synchronizers have
+// released, then 1 to 4 more) and a watcher ends the stop as for op 2 when QACTIVE rises
+// (the host program's first access waits at the closed host gate): the clock restarts, QREQn
+// rises, QACCEPTn rises ("PERF qch_reset_stopped_exit_cycles", QREQn rising to QACCEPTn
+// rising). Op 3 then reports that stop.
 class nj_qch_agent;
   virtual nj_qch_if vif;
   nj_qch_cov cov;
   nj_qch_monitor mon;
   bit clock_stop = 1;
+  bit reset_stopped = 0;
+  bit stop_from_reset = 0;
   int unsigned accepts = 0;
   int unsigned denials = 0;
   int unsigned errors = 0;
@@ -46,8 +60,9 @@ class nj_qch_agent;
     cov = new();
     mon = new(vif, cov);
     clock_stop = !$test$plusargs("qch_no_clock_stop");
+    reset_stopped = $test$plusargs("qch_reset_stopped");
     if (!$value$plusargs("qch_min_stop=%d", min_stop)) min_stop = 0;
-    vif.qreqn = 1'b1;
+    vif.qreqn = !reset_stopped;
     vif.clk_run = 1'b1;
   endfunction
 
@@ -57,7 +72,43 @@ class nj_qch_agent;
   endfunction
 
   task automatic run();
-    mon.run();
+    fork
+      mon.run();
+      reset_control();
+    join_none
+  endtask
+
+  // The controller through each reset of the cluster (vif.rst_n, the cluster's reset pin).
+  task automatic reset_control();
+    longint cycles;
+    forever begin
+      if (vif.rst_n !== 1'b0) @(negedge vif.rst_n);
+      // The controller and the clock controller reset with the cluster: clock running, QREQn
+      // high (Q_EXIT at the release) or, with +qch_reset_stopped, low (Q_STOPPED).
+      vif.qreqn <= !reset_stopped;
+      vif.clk_run <= 1'b1;
+      stopped = reset_stopped;
+      stop_from_reset = reset_stopped;
+      @(posedge vif.rst_n);
+      if (!reset_stopped) begin
+        wait_outputs(1'b1, 1'b0, 1'b0, 100, cycles);
+        if (cycles < 0) error("QACCEPTn did not rise after the reset with QREQn high");
+        else $display("PERF qch_reset_exit_cycles = %0d cycles", cycles);
+      end else begin
+        qactive_seen = 0;
+        auto_exited = 0;
+        rsp_while_stopped = 0;
+        clock_stopped = 0;
+        repeat ($urandom_range(8, 4)) @(negedge vif.clk_free);
+        if (vif.qacceptn !== 1'b0 || vif.qdeny !== 1'b0) begin
+          error("not in Q_STOPPED after the reset with QREQn low");
+        end
+        stop_clock();
+        fork
+          watch_stopped();
+        join_none
+      end
+    end
   endtask
 
   // Waits until the QACCEPTn/QDENY condition holds; cycles is the count waited or -1.
@@ -164,6 +215,10 @@ class nj_qch_agent;
     release_stop(100000, exit_cycles, exit_resp);
     mon.leave_by_qactive = 0;
     if (exit_resp != 0) error("QACCEPTn did not rise after QREQn");
+    else if (stop_from_reset) begin
+      $display("PERF qch_reset_stopped_exit_cycles = %0d cycles", exit_cycles);
+    end
+    stop_from_reset = 0;
     auto_exited = 1;
   endtask
 

@@ -9,6 +9,8 @@
 //   cg_deny     denial by activity or by the drain timeout, latency classes
 //   cg_leave    exit (STOPPED) and continue (DENIED): what ended the state, clock state
 //   cg_qactive  QACTIVE rising per channel state, with the cluster clock running or stopped
+//   cg_reset    the state the device is released from reset in: Q_STOPPED (QREQn low) or
+//               Q_EXIT (QREQn high)
 class nj_qch_cov;
   int unsigned counts[string];
 
@@ -72,7 +74,12 @@ class nj_qch_cov;
     x_state_clock: cross cp_state, cp_clock;
   endgroup
 
+  covergroup cg_reset with function sample (bit qreqn_low);
+    cp_release: coverpoint qreqn_low {bins exit_ = {0}; bins stopped = {1};}
+  endgroup
+
   function new();
+    cg_reset = new();
     cg_request = new();
     cg_accept = new();
     cg_deny = new();
@@ -128,6 +135,12 @@ class nj_qch_cov;
     cg_qactive.sample(state, clock_stopped);
     hit({"qactive_", state_name(state)});
     if (clock_stopped) hit("qactive_clock_stopped");
+  endfunction
+
+  // The device leaves reset: in Q_STOPPED (QREQn low at the release) or Q_EXIT.
+  function void reset_exit(bit qreqn_low);
+    cg_reset.sample(qreqn_low);
+    hit(qreqn_low ? "reset_stopped" : "reset_exit");
   endfunction
 
   function void dump(int fd);

@@ -4,7 +4,8 @@
 // (before the SoC's clock gate), clk the clock the cluster receives; clk_run is the SoC's
 // clock-gate enable of the cluster clock, driven by the Q-channel agent (applied glitch-free
 // by the test bench at a falling edge of clk_free). The agent samples on clk_free, so it
-// keeps working while the cluster clock is stopped; cycles counts clk_free cycles.
+// keeps working while the cluster clock is stopped; cycles counts clk_free cycles. rst_n is
+// the cluster's reset (the device's QACCEPTn and QDENY are low while it is asserted).
 interface nj_qch_if (
     input logic clk,
     input logic clk_free,

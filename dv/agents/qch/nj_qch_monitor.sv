@@ -11,7 +11,9 @@
 //     Q_STOPPED), raises it only with QREQn high (Q_EXIT to Q_RUN), raises QDENY only with
 //     QREQn low and QACCEPTn high (Q_REQUEST to Q_DENIED) and lowers it only with QREQn high
 //     (Q_CONTINUE to Q_RUN);
-//   * out of reset with QREQn high the device is in Q_RUN (QACCEPTn high, QDENY low);
+//   * during reset the device drives QACCEPTn and QDENY low, so it leaves reset in Q_STOPPED
+//     (QREQn low) or Q_EXIT (QREQn high; it then raises QACCEPTn), as the specification's
+//     device reset rule says; the interface's rst_n is the cluster's reset;
 //   * QACCEPTn and QDENY do not change while the cluster clock is stopped, and the SoC stops
 //     the clock only in Q_STOPPED.
 // Events go to the covergroups (nj_qch_cov): each request with its outcome and latency,
@@ -30,6 +32,9 @@ class nj_qch_monitor;
   // Set by the agent: the exit or continue was started because QACTIVE rose.
   bit leave_by_qactive = 0;
   bit clock_was_stopped = 0;
+  // The device has left reset and QACCEPTn has not risen since: that rise ends the reset's
+  // Q_EXIT or Q_STOPPED (counted by reset_exit), not a stop of a handshake.
+  bit after_reset = 0;
 
   function new(virtual nj_qch_if vif, nj_qch_cov cov);
     this.vif = vif;
@@ -57,7 +62,7 @@ class nj_qch_monitor;
 
   task automatic run();
     bit p_req = 1'b1;
-    bit p_acc = 1'b1;
+    bit p_acc = 1'b0;
     bit p_deny = 1'b0;
     bit p_act = 1'b0;
     bit p_run = 1'b1;
@@ -68,24 +73,30 @@ class nj_qch_monitor;
     bit c_act;
     forever begin
       @(negedge vif.clk_free);
-      if (!vif.rst_n) begin
-        in_reset = 1'b1;
-        continue;
-      end
       c_req = (vif.qreqn === 1'b1);
       c_acc = (vif.qacceptn === 1'b1);
       c_deny = (vif.qdeny === 1'b1);
       c_act = (vif.qactive === 1'b1);
-      if (in_reset) begin
-        in_reset = 1'b0;
-        if (c_req && !(c_acc && !c_deny)) error("not in Q_RUN after reset with QREQn high");
+      if (!vif.rst_n) begin
+        // The reset is asserted asynchronously: from the first sample on, QACCEPTn and QDENY
+        // are low; QREQn may take either level (the device is released in Q_STOPPED or
+        // Q_EXIT).
+        if (vif.qacceptn !== 1'b0 || vif.qdeny !== 1'b0) begin
+          error($sformatf("QACCEPTn %b QDENY %b during reset", vif.qacceptn, vif.qdeny));
+        end
+        in_reset = 1'b1;
         p_req = c_req;
-        p_acc = c_acc;
-        p_deny = c_deny;
+        p_acc = 1'b0;
+        p_deny = 1'b0;
         p_act = c_act;
         p_run = vif.clk_run;
-        state = decode(c_req, c_acc, c_deny);
+        state = decode(c_req, 1'b0, 1'b0);
         continue;
+      end
+      if (in_reset) begin
+        in_reset = 1'b0;
+        after_reset = 1'b1;
+        cov.reset_exit(!p_req);
       end
       if (!c_acc && c_deny) error("QACCEPTn low with QDENY high");
       // Controller (QREQn).
@@ -133,7 +144,10 @@ class nj_qch_monitor;
       // A denial by the drain timeout comes QCH_TIMEOUT cycles after the gate closed.
       cov.deny(vif.cycles - t_request >= longint'(vif.drain_timeout), vif.cycles - t_request);
     end
-    if (c_acc && !p_acc) cov.leave(1'b1, leave_by_qactive, clock_was_stopped);
+    if (c_acc && !p_acc) begin
+      if (!after_reset) cov.leave(1'b1, leave_by_qactive, clock_was_stopped);
+      after_reset = 0;
+    end
     if (!c_deny && p_deny) cov.leave(1'b0, leave_by_qactive, 1'b0);
     if (next >= 0) state = next;
   endfunction

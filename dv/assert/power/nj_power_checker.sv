@@ -1,7 +1,9 @@
 // nj_power_checker: Q-channel protocol rules of nj_power. Attached by bind
 // (nj_power_bind.sv); no effect on the design.
 //
-// Device side: QACCEPTn and QDENY never both asserted; QACCEPTn falls only from REQUEST with
+// Device side: during reset the controller is in STOPPED with QACCEPTn and QDENY low and the
+// stops high (AMBA Low Power Interface Specification, Q-Channel interface, device reset);
+// QACCEPTn and QDENY never both asserted; QACCEPTn falls only from REQUEST with
 // the synchronized QREQn low and rises only from EXIT with it high; QDENY rises only from
 // REQUEST and falls only with QREQn high; every denial pulses evt_deny_o once; the stops
 // are high exactly in REQUEST and STOPPED; in STOPPED the quiet condition held and the host
@@ -60,6 +62,12 @@ module nj_power_checker #(
   localparam logic [2:0] StExit = 3'd3;
   localparam logic [2:0] StDenied = 3'd4;
   localparam logic [2:0] StContinue = 3'd5;
+
+  // Sampled at clock edges while reset is asserted (the outputs are reset asynchronously).
+  a_reset_stopped :
+  assert property (@(posedge clk_i) disable iff (!rst_seen_q)
+      !rst_ni |-> (state_i == StStopped) && !qacceptn_i && !qdeny_i && stop_i && !evt_deny_i)
+  else $error("power: not in STOPPED with QACCEPTn and QDENY low during reset");
 
   a_accept_deny_exclusive :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q) !(!qacceptn_i && qdeny_i))

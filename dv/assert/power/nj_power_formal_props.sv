@@ -6,13 +6,21 @@
 // names six legal triples: RUN 110, REQUEST 010, STOPPED 000, EXIT 100, DENIED 011 and
 // CONTINUE 111; every transition changes one signal: the controller lowers QREQn in RUN and
 // raises it in STOPPED or DENIED, the device lowers QACCEPTn or raises QDENY in REQUEST,
-// raises QACCEPTn in EXIT and lowers QDENY in CONTINUE. Controller rules (assumptions in the
-// proof, assertions in simulation): QREQn changes only by its two transitions and is high
-// during reset. Device properties: the triple is always legal and changes only along the
-// transitions of the state table (so QACCEPTn and QDENY are never asserted together and
-// never change together or with QREQn). Under FORMAL the rules are assumptions and the
-// properties immediate assertions; otherwise all are concurrent assertions.
-module nj_power_formal_props (
+// raises QACCEPTn in EXIT and lowers QDENY in CONTINUE. Device reset (same specification):
+// QACCEPTn and QDENY low during reset, so the device leaves reset in STOPPED (QREQn low) or
+// EXIT (QREQn high). Controller rules (assumptions in the proof, assertions in simulation):
+// QREQn is free during reset and then changes only by its two transitions. Device
+// properties: QACCEPTn and QDENY low during reset; the triple is always legal and changes
+// only along the transitions of the state table (so QACCEPTn and QDENY are never asserted
+// together and never change together or with QREQn), from the triple of the last reset
+// cycle on; the triple stays EXIT for at most ExitCycles cycles (QACCEPTn rises that soon
+// after QREQn, out of reset too). Under FORMAL the rules are assumptions and the properties
+// immediate assertions; otherwise all are concurrent assertions.
+module nj_power_formal_props #(
+    // Cycles from QREQn rising in STOPPED to QACCEPTn rising, as this checker's QREQn shows
+    // it: 4 at the pin (the proof harness), 2 after the synchronizer (the bind).
+    parameter int unsigned ExitCycles = 2
+) (
     input logic clk_i,
     input logic rst_ni,
     input logic qreqn_i,
@@ -55,19 +63,42 @@ module nj_power_formal_props (
   logic state_legal;
   logic edge_legal;
   logic ctl_legal;
+  logic reset_legal;
+  logic exit_legal;
+  logic [2:0] exit_cnt_q;
 
   assign qch = {qreqn_i, qacceptn_i, qdeny_i};
 
-  // The previous cycle's triple (valid from the second cycle after reset on).
-  always_ff @(posedge clk_i or negedge rst_ni) begin : proc_prev
+  // The previous cycle's triple, sampled in reset too, so the first cycle after the release
+  // is checked against the reset triple (STOPPED or EXIT). Valid once a clock edge has
+  // sampled it.
+  always_ff @(posedge clk_i) begin : proc_prev
+    qch_q <= qch;
+  end
+`ifdef FORMAL
+  assign qch_valid_q = 1'b1;
+`else
+  initial qch_valid_q = 1'b0;
+  always @(posedge clk_i) qch_valid_q <= 1'b1;
+`endif
+
+  // Consecutive cycles out of reset in EXIT before this one.
+  always_ff @(posedge clk_i or negedge rst_ni) begin : proc_exit_cnt
     if (!rst_ni) begin
-      qch_q <= QRun;
-      qch_valid_q <= 1'b0;
-    end else begin
-      qch_q <= qch;
-      qch_valid_q <= 1'b1;
+      exit_cnt_q <= '0;
+    end else if ((qch == QExit) && (exit_cnt_q != '1)) begin
+      exit_cnt_q <= exit_cnt_q + 3'd1;
+    end else if (qch != QExit) begin
+      exit_cnt_q <= '0;
     end
   end
+
+  if (ExitCycles < 1 || ExitCycles > 6) begin : gen_exit_check
+    $error("nj_power_formal_props: ExitCycles must be 1 to 6");
+  end
+
+  assign reset_legal = !qacceptn_i && !qdeny_i;
+  assign exit_legal  = (qch != QExit) || (32'(exit_cnt_q) < ExitCycles);
 
   assign state_legal = (qch == QRun) || (qch == QRequest) || (qch == QStopped) ||
                        (qch == QExit) || (qch == QDenied) || (qch == QContinue);
@@ -93,33 +124,37 @@ module nj_power_formal_props (
 
 `ifdef FORMAL
   always_comb begin : proc_assume
-    if (!rst_ni) begin
-      assume (qreqn_i);
-    end else if (qch_valid_q) begin
+    if (rst_ni) begin
       assume (ctl_legal);
-    end else begin
-      assume (qreqn_i);
     end
   end
 
   always_comb begin : proc_assert
-    if (rst_ni) begin
+    if (!rst_ni) begin
+      assert (reset_legal);
+    end else begin
       assert (state_legal);
-      if (qch_valid_q) assert (edge_legal);
+      assert (edge_legal);
+      assert (exit_legal);
     end
   end
 
-  // Reachability: both handshakes complete.
+  // Reachability: both handshakes complete; each way out of reset.
   always_comb begin : proc_cover
-    if (rst_ni && qch_valid_q) begin
+    if (rst_ni) begin
       cover ((qch_q == QExit) && (qch == QRun));
       cover ((qch_q == QContinue) && (qch == QRun));
+      cover ((qch_q == QStopped) && (qch == QStopped) && (exit_cnt_q == '0));
     end
   end
 `else
   a_ctl_legal :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q) qch_valid_q |-> ctl_legal)
   else $error("Q-channel: QREQn changed outside RUN, STOPPED and DENIED (%b -> %b)", qch_q, qch);
+
+  a_reset_legal :
+  assert property (@(posedge clk_i) disable iff (!rst_seen_q) !rst_ni |-> reset_legal)
+  else $error("Q-channel: QACCEPTn or QDENY high during reset (%b)", qch);
 
   a_state_legal :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q) state_legal)
@@ -128,6 +163,10 @@ module nj_power_formal_props (
   a_edge_legal :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q) qch_valid_q |-> edge_legal)
   else $error("Q-channel: illegal transition %b -> %b", qch_q, qch);
+
+  a_exit_legal :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q) exit_legal)
+  else $error("Q-channel: QACCEPTn still low %0d cycles after QREQn rose", exit_cnt_q);
 `endif
 
 endmodule

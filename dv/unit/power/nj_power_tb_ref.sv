@@ -2,8 +2,11 @@
 // power chapter ("Q-channel states", "Quiesce conditions", "What stops and what waits",
 // "Latencies") and the AMBA Low Power Interface Specification, Q-Channel interface.
 //
-// Cycle-level: QREQn through two flops (reset 1); the state register, QACCEPTn, QDENY, the
-// stops and the denial event are loaded from the next state. The host gate closes AW and AR
+// Cycle-level: QREQn through two flops (reset 0); the state register, QACCEPTn, QDENY, the
+// stops and the denial event are loaded from the next state. Reset state STOPPED (QACCEPTn
+// and QDENY low, stops high, host gate closed), as the specification's device resets: with
+// QREQn high at the release the model passes EXIT to RUN, with QREQn low it stays in
+// STOPPED until QREQn rises. The host gate closes AW and AR
 // each in a cycle in which nothing is presented on it or the presented one is accepted, one
 // cycle after the stop at the earliest; closed and waiting are registers (waiting: an AW or
 // AR held at the closed gate, or presented below it and not accepted while the stop is
@@ -105,15 +108,15 @@ module nj_power_tb_ref #(
 
   always @(posedge clk_i or negedge rst_ni) begin : proc_model
     if (!rst_ni) begin
-      sync1 <= 1'b1;
-      sync2 <= 1'b1;
-      state <= StRun;
-      qacceptn_o <= 1'b1;
+      sync1 <= 1'b0;
+      sync2 <= 1'b0;
+      state <= StStopped;
+      qacceptn_o <= 1'b0;
       qdeny_o <= 1'b0;
-      stop_o <= 1'b0;
+      stop_o <= 1'b1;
       evt_deny_o <= 1'b0;
-      aw_blk <= 1'b0;
-      ar_blk <= 1'b0;
+      aw_blk <= 1'b1;
+      ar_blk <= 1'b1;
       waiting <= 1'b0;
       quiet <= 1'b0;
       activity <= 1'b0;

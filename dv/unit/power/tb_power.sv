@@ -8,12 +8,15 @@
 // DMI pending, interrupt lines and QCH_TIMEOUT are bench inputs. Clocks: cluster 500 MHz,
 // SoC 400 MHz, edges never coincide; inputs change at a falling edge of their clock.
 // Checks: every cycle the design's QACCEPTn, QDENY, stops, denial event, gate state and host
-// waiting flag against the reference model nj_power_tb_ref; latencies of the chapter
-// (accept 6, exit 4, timeout denial timeout + 6, QDENY fall 3, counted from the edge at
-// which the synchronizer samples QREQn as cycle 1); QACTIVE rules in the SoC domain; no
+// waiting flag against the reference model nj_power_tb_ref, and during reset their reset
+// values (STOPPED: QACCEPTn and QDENY low, stops high, gate closed); latencies of the chapter
+// (accept 6, exit 4 also out of reset, timeout denial timeout + 6, QDENY fall 3, counted
+// from the edge at which the synchronizer samples QREQn as cycle 1); QACTIVE rules in the
+// SoC domain; no
 // watched transaction outstanding at an accept; host data after held accesses; the
 // Q-channel monitor of dv/agents/qch; the bound checkers of dv/assert/power.
-// Tests (+test=): accept_deny, gate_enables, quiet_window, reset_idle (one file each).
+// Tests (+test=): accept_deny, gate_enables, quiet_window, reset_idle, reset_stopped (one
+// file each).
 // Plusargs: +seed=, +bp= (ready percent of the subordinates), +lat= (maximum response
 // latency), +iters= (random rounds). Every random source (each bench model, the test
 // sequence) draws from a generator of its own, seeded from +seed= and its name
@@ -411,13 +414,28 @@ module tb_power;
   logic p_sampled;
   logic p_qacceptn;
   logic p_qdeny;
+  bit in_reset_q = 1'b0;
 
   always @(negedge clk) begin : proc_check
     if (!rst_n) begin
-      p_sampled  = 1'b1;
-      p_qacceptn = 1'b1;
+      // Reset values (power chapter, "Q-channel states"): STOPPED. Checked from the second
+      // falling edge of the reset on (the reset may fall at this edge, and at time 0 the
+      // flops hold their random initial values until the first clock edge).
+      if (in_reset_q && (cyc != 0)) begin
+        if (qacceptn !== 1'b0 || qdeny !== 1'b0) begin
+          fail($sformatf("QACCEPTn %b QDENY %b during reset, expected 0 0", qacceptn, qdeny));
+        end
+        if (host_stop !== 1'b1 || dma_launch_stop !== 1'b1 || evt_deny !== 1'b0) begin
+          fail("stops not high (or a denial event) during reset");
+        end
+        if (host_closed !== 1'b1) fail("host gate not closed during reset");
+      end
+      in_reset_q = 1'b1;
+      p_sampled  = 1'b0;
+      p_qacceptn = 1'b0;
       p_qdeny    = 1'b0;
     end else begin
+      in_reset_q = 1'b0;
       if (check_en) begin
         n_checked++;
         if (qacceptn !== exp_qacceptn)
@@ -685,19 +703,41 @@ module tb_power;
     wait_clk(8);
   endtask
 
-  // Both resets together (the host bridge's rule); QREQn high while reset is released.
+  // Both resets together (the host bridge's rule); QREQn high while reset is released. The
+  // controller leaves reset in STOPPED and passes EXIT: QACCEPTn rises 4 cycles after the
+  // release (the first clock edge with the reset released is cycle 1; power chapter,
+  // "Latencies"), compared with the reference model from the release on.
+  longint unsigned t_release;
+
+  task automatic release_cluster_reset();
+    @(negedge clk);
+    rst_n = 1'b1;
+    t_release = cyc + 1;
+    check_en = 1'b1;
+  endtask
+
+  task automatic wait_reset_exit();
+    int unsigned n = 0;
+    while ((!qacceptn || qdeny) && (n < 20)) begin
+      @(negedge clk);
+      n++;
+    end
+    if (!qacceptn || qdeny) fail("no RUN after the reset with QREQn high");
+    #0.1;
+    expect_latency("reset_exit", t_exit, t_release, 4);
+  endtask
+
   task automatic apply_reset();
     check_en = 1'b0;
     rst_n = 1'b0;
     soc_rst_n = 1'b0;
     qreqn = 1'b1;
     repeat (4) @(posedge soc_clk);
-    @(negedge clk);
-    rst_n = 1'b1;
+    release_cluster_reset();
     @(negedge soc_clk);
     soc_rst_n = 1'b1;
-    wait_clk(4);
-    check_en = 1'b1;
+    wait_reset_exit();
+    wait_clk(2);
   endtask
 
   `include "nj_power_tb_test_accept_deny.svh"
@@ -710,6 +750,7 @@ module tb_power;
 `endif
   `include "nj_power_tb_test_quiet_window.svh"
   `include "nj_power_tb_test_reset_idle.svh"
+  `include "nj_power_tb_test_reset_stopped.svh"
 
   initial begin : proc_main
     int unsigned seed;
@@ -751,6 +792,7 @@ module tb_power;
     else if (test == "gate_enables") test_gate_enables();
     else if (test == "quiet_window") test_quiet_window();
     else if (test == "reset_idle") test_reset_idle();
+    else if (test == "reset_stopped") test_reset_stopped();
     else fail({"unknown test ", test});
     wait_clk(10);
     $display("power bench: %0d accepts, %0d denials by activity, %0d by timeout", n_accept,
