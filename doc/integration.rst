@@ -78,7 +78,8 @@ The cluster resets as the AMBA Low Power Interface Specification's device does (
 interface, "Device reset"; power controller chapter, "Q-channel states"): QACCEPTn and QDENY
 are low while ``rst_ni`` is asserted (QACTIVE low while idle), and QREQn may have either
 level when the reset is released. With QREQn high at the release the cluster leaves reset
-in Q_EXIT and raises QACCEPTn 6 cluster cycles after ``rst_ni`` rises (Q_RUN). With QREQn
+in Q_EXIT and raises QACCEPTn at the sixth rising edge of ``clk_i`` after ``rst_ni`` rises
+(Q_RUN). With QREQn
 low it stays in Q_STOPPED until the controller raises QREQn, and QACCEPTn rises 4 cycles
 after QREQn is sampled high. Until then the host cannot load or start a program: host
 accesses wait in the host slave's CDC FIFOs (nothing is dropped) and raise QACTIVE, which

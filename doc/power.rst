@@ -83,7 +83,7 @@ is an ordinary rise in STOPPED:
   follows (gate and DMA launches reopened) and QACCEPTn rises 4 cycles after the release,
   counting the first rising edge of ``clk_i`` with the reset released as cycle 1 (as for any
   exit, "Latencies"). At the cluster's ``rst_ni`` pin the reset synchronizer adds two
-  cycles: QACCEPTn rises 6 cycles after the pin.
+  cycles: QACCEPTn rises at the sixth rising edge of ``clk_i`` after the pin rises.
 * QREQn low at the release (Q_STOPPED): the controller stays in STOPPED until QREQn rises,
   then passes EXIT to RUN with the exit latency (QACCEPTn 4 cycles after QREQn is sampled
   high).
@@ -299,11 +299,14 @@ the synchronizer's first flop samples the new QREQn value:
   timeout of 256 measured 263.
 * STOPPED to EXIT: 3 after QREQn is sampled high; QACCEPTn rises 1 cycle later (4), and the
   gate reopens with EXIT. Out of reset the same: with QREQn high at the release, QACCEPTn
-  rises 4 cycles after the release (``PERF power_reset_exit_cycles`` of the unit benches),
-  6 after the cluster's ``rst_ni`` pin (``PERF qch_reset_exit_cycles`` at the top level);
-  with QREQn low through the release, 4 after QREQn is sampled high
-  (``PERF power_reset_stopped_exit_cycles``; at the top level ``PERF
-  qch_reset_stopped_exit_cycles``, QREQn rising to QACCEPTn rising).
+  rises 4 cycles after the release (``PERF power_reset_exit_cycles`` = 4 in every reset of
+  the three power benches), 6 after the cluster's ``rst_ni`` pin (the top-level bench
+  counts falling edges of ``clk_i`` from the pin's release, 7, as ``PERF
+  qch_reset_exit_cycles`` in every reset of the top-level Q-channel and power tests at both
+  configurations); with QREQn low through the release, 4 after QREQn is sampled high
+  (``PERF power_reset_stopped_exit_cycles`` = 4 in the unit benches; ``PERF
+  qch_reset_stopped_exit_cycles`` = 4, QREQn rising to QACCEPTn rising, in
+  ``qch_reset_stopped`` at both configurations).
 * Denial: QDENY rises 1 cycle after the deny reason is registered. For the timeout the
   drain count starts in the cycle after the gate is seen closed and the reason is taken
   ``timeout_i`` cycles later, so QDENY rises ``timeout_i`` + 2 cycles after the gate closed

@@ -239,7 +239,9 @@ test                   configurations      checks
                                            low before and through reset, as a controller
                                            that resets into ``Q_STOPPED``; QACCEPTn and
                                            QDENY low during reset and ``Q_STOPPED`` after
-                                           it, the agent stops the clock; the driver's
+                                           it, the agent stops the clock (at least 200
+                                           cycles, ``+qch_min_stop=200``; the TCDM
+                                           initialization waits for it); the driver's
                                            first access waits at the closed host gate,
                                            raises QACTIVE, the agent restarts the clock
                                            and raises QREQn (``PERF
@@ -1318,6 +1320,33 @@ assertions on).
   change; ``power_qch_em`` and ``power_qch_sn`` prove; ``make lint`` and ``make elab`` pass.
   The rest of the regression, edge_main
   top-level tests and coverage builds were not run on it.
+* Q-channel reset into Q_STOPPED (builds without coverage, three jobs): the 18 tests of the
+  three power benches (``power_reset_stopped``, ``power_sn_reset_stopped`` and
+  ``power_ports_reset_stopped`` new) pass, with every ``PERF`` line of the earlier tests
+  equal to a run of the tree before the change (only the new ``power_reset_exit_cycles``
+  = 4 after every reset added; the benches' exit counts now include the reset exits);
+  ``power_reset_stopped`` measures ``power_reset_stopped_exit_cycles`` = 4 in its eight
+  rounds. The top-level ``power_quiesce``, ``qch_host_stopped``, ``qch_dma_drain``,
+  ``qch_irq_stopped``, ``qch_deny_busy``, ``reset_rerun``, ``dbg_ndmreset`` and
+  ``host_backpressure`` at both configurations and ``qch_ext_store_wfi`` and
+  ``qch_fetch_wfi`` at sensor_node pass with every ``PERF`` line equal to that run (the
+  idle accept still 6 to 7 cycles; ``qch_reset_exit_cycles`` = 7 falling edges after every
+  reset pin release added), and the new ``qch_reset_stopped`` passes at both
+  configurations (``qch_reset_stopped_exit_cycles`` = 4, the clock stopped 200 cycles out
+  of reset, ``tcdm_init_cycles`` still 512); ``qch_reset_stopped``, ``power_quiesce`` and
+  ``qch_host_stopped`` were run again on the final agent, the other top-level tests on a
+  build whose agent differed in one message. On the earlier RTL (reset into
+  RUN, synchronizer reset 1) the three ``*_reset_stopped`` unit tests and
+  ``qch_reset_stopped`` at both configurations (before its ``+qch_min_stop``) fail at the
+  first clock edge of reset
+  (``a_reset_legal``: QACCEPTn high during reset); with the earlier bound checkers as well,
+  ``qch_reset_stopped`` still fails (sensor_node: 21 Q-channel agent errors, the monitor's
+  QACCEPTn high during reset and the agent's not in Q_STOPPED after it: the earlier
+  controller saw the low QREQn as a request and accepted). ``power_qch_em``,
+  ``power_qch_sn`` and ``power_host_gate`` prove; the two planted faults of the
+  verification chapter fail both Q-channel proofs. The power mutants ``m31`` to ``m33``
+  (lines moved) are killed; ``make lint`` and ``make elab`` pass. The rest of the
+  regression and the coverage builds were not run on it.
 * Control block bench at sensor_node (``dv/unit/ctrl_sensor_node``, the ``ctrl`` bench's
   sources with ``CfgSel`` 1): ``ctrl_sn_s1`` and ``ctrl_sn_s5`` pass (identification,
   concurrent accesses, every absent-hart entry of ``EOC``, ``MSIP``, ``MTIMECMP`` and

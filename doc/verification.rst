@@ -314,7 +314,8 @@ default QREQn stays high, the device leaves reset in ``Q_EXIT`` and the agent pr
 ``PERF qch_reset_exit_cycles`` (the release of the cluster's reset pin to QACCEPTn high).
 With ``+qch_reset_stopped`` QREQn is low through reset and the device leaves it in
 ``Q_STOPPED``: the agent checks that state 4 to 8 cycles after the release, stops the
-clock, and ends the stop on QACTIVE as for op 2 (``PERF qch_reset_stopped_exit_cycles``,
+clock (``qch_reset_stopped`` keeps it stopped at least 200 cycles with
+``+qch_min_stop=200``), and ends the stop on QACTIVE as for op 2 (``PERF qch_reset_stopped_exit_cycles``,
 QREQn rising to QACCEPTn rising); op 3 then reports that stop. Everything is timed on the source clock, so the agent works
 while the cluster clock is stopped.
 
@@ -1821,6 +1822,13 @@ Planted faults. Each proof was run once on a scratch copy of its block with one 
    * - ``power_qch_sn``
      - DENIED goes to CONTINUE without waiting for QREQn high
      - legal transition (step 7)
+   * - ``power_qch_em``, ``power_qch_sn``
+     - the controller resets into RUN (QACCEPTn 1, the QREQn synchronizer's reset value 1),
+       as before the reset into STOPPED
+     - QACCEPTn and QDENY low in reset (step 0)
+   * - ``power_qch_em``, ``power_qch_sn``
+     - QACCEPTn loaded from the state register instead of the next state (one cycle late)
+     - EXIT at most 4 cycles (step 5)
    * - ``power_host_gate``
      - the AW channel closes whenever ``stop_i`` is high (``aw_block_d = stop_i``)
      - downstream AW held until ready (step 2)

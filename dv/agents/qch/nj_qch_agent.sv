@@ -210,7 +210,8 @@ class nj_qch_agent;
     end
     qactive_seen = 1;
     qactive_cycles = vif.cycles - t0;
-    $display("QCH: QACTIVE %0d cluster cycles after the accept; ending the stop", qactive_cycles);
+    $display("QCH: QACTIVE %0d cluster cycles after the %s; ending the stop", qactive_cycles,
+             stop_from_reset ? "clock stop out of reset" : "accept");
     mon.leave_by_qactive = 1;
     release_stop(100000, exit_cycles, exit_resp);
     mon.leave_by_qactive = 0;

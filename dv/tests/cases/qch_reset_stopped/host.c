@@ -37,8 +37,8 @@ int nj_host_main(const nj_host_env_t *env)
     if (design) {
         /* The first access has completed: the stop out of reset has ended. */
         s = qch_request(QCH_OP_STATUS, 0, &resp);
-        printf("HOST: first access after the reset: QACTIVE %llu cluster cycles after the "
-               "release, status %llx\n",
+        printf("HOST: first access after the reset: QACTIVE %llu cluster cycles into the "
+               "stop, status %llx\n",
                (unsigned long long)(s >> 32), (unsigned long long)(s & 0xfu));
         check((s & QCH_STATUS_QACTIVE) != 0, "reset stop: QACTIVE did not rise");
         check((s & QCH_STATUS_ENDED) != 0, "reset stop: not ended by the controller");
