@@ -79,9 +79,8 @@ interface, "Device reset"; power controller chapter, "Q-channel states"): QACCEP
 are low while ``rst_ni`` is asserted (QACTIVE low while idle), and QREQn may have either
 level when the reset is released. With QREQn high at the release the cluster leaves reset
 in Q_EXIT and raises QACCEPTn at the sixth rising edge of ``clk_i`` after ``rst_ni`` rises
-(Q_RUN). With QREQn
-low it stays in Q_STOPPED until the controller raises QREQn, and QACCEPTn rises 4 cycles
-after QREQn is sampled high. Until then the host cannot load or start a program: host
+(Q_RUN). With QREQn low it stays in Q_STOPPED until the controller raises QREQn, and
+QACCEPTn rises 4 cycles after QREQn is sampled high. Until then the host cannot load or start a program: host
 accesses wait in the host slave's CDC FIFOs (nothing is dropped) and raise QACTIVE, which
 the controller should take, as in any Q_STOPPED, as the request to raise QREQn; a
 controller that waits for software instead must raise QREQn before the host's first access
