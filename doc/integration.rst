@@ -276,41 +276,44 @@ clock on the shared 8-core machine (load average about 45 during these runs), pe
 is the largest process.
 
 ``make synth CFG=edge_main``, one partition at a time with ``syn/part/partition.sdc``
-(``syn/part/nj_tcdm_xbar.sdc`` for the crossbar), RTL of commit ``6f82626``:
+(``syn/part/nj_tcdm_xbar.sdc`` for the crossbar, ``syn/part/nj_core_complex.sdc`` for the
+core complex), RTL and scripts of commit ``fcfc2cf`` (load average about 12 during the run):
 
 =======================  ========  ========  ========  ==========  =====================
 partition                WC setup  BC hold   cells     area (um2)  yosys run, peak
 =======================  ========  ========  ========  ==========  =====================
-``nj_l1_icache``         +457      +38.0     61,195    14,554      3 min 11 s, 0.2 GB
-``nj_tcdm_xbar``         +490      +34.2     189,476   23,001      17 min 0 s, 0.7 GB
-``nj_axi_interconnect``  +1101     +37.0     24,151    3,449       1 min 27 s, 0.2 GB
-``nj_axi_to_tcdm``       +1022     +39.7     6,650     947         18 s, 0.2 GB
-``nj_ctrl``              +662      +32.9     68,882    9,636       6 min 31 s, 0.4 GB
-``nj_power``             +1089     +30.8     597       92          8 s, 0.2 GB
-``nj_debug``             +1036     +30.8     2,411     286         17 s, 0.2 GB
-``nj_tcdm_bank``         +408      +42.2     3,644     2,024       25 s, 0.2 GB
-``nj_dma``               +398      +30.8     221,707   30,542      13 min 59 s, 0.5 GB
-``nj_core_complex``      -106      +30.8     215,778   28,147      21 min 23 s, 0.6 GB
+``nj_core_complex``      +108.6    +30.8     220,064   28,747      16 min 8 s, 0.8 GB
+``nj_l1_icache``         +467.6    +43.7     61,335    14,569      2 min 0 s, 0.2 GB
+``nj_tcdm_xbar``         +490.4    +34.2     189,476   23,001      8 min 42 s, 0.7 GB
+``nj_tcdm_bank``         +407.8    +42.2     3,644     2,024       10 s, 0.2 GB
+``nj_axi_interconnect``  +1100.9   +37.0     24,151    3,449       35 s, 0.2 GB
+``nj_axi_to_tcdm``       +1021.5   +39.7     6,650     947         7 s, 0.2 GB
+``nj_ctrl``              +750.7    +32.9     68,941    9,649       2 min 31 s, 0.4 GB
+``nj_dma``               +257.1    +30.8     223,302   30,974      5 min 5 s, 0.5 GB
+``nj_power``             +1066.7   +30.8     594       92          4 s, 0.2 GB
+``nj_debug``             +1011.8   +30.8     2,441     286         10 s, 0.2 GB
 =======================  ========  ========  ========  ==========  =====================
 
-With this release's RTL (the layout fixes of the core, the FP subsystem, the FPU, the
-control block and the DMA), the changed partitions again: ``nj_core_complex`` +108.3 / +30.8
-(219,218 cells, 28,687 um2), ``nj_l1_icache`` +467.6 / +43.7 (61,335 cells), ``nj_ctrl``
-+750.7 / +32.9 (68,941 cells) and ``nj_dma`` +300.7 / +30.8 (221,481 cells, 30,753 um2);
-the others were not run again.
-
-The seven partitions from ``nj_l1_icache`` to ``nj_debug`` took 37 min 30 s in one
-``make synth`` (peak 1.0 GB), the last three 40 min 43 s (peak 0.9 GB). The core complex
-fails only in the FMA's last stage into the FPU's output queue (324 endpoints, all in
-``u_fpss/u_fpu``: ``i_out_queue`` storage and ``i_out_slice``). Worst endpoints of the
-others: the L1's prefetch-address register (``u_repl/pf_q``, from the s1 line register; the
-refill forward into the L1's response register has +1016, the response outputs +1264),
-the crossbar's grant output, the interconnect's manager AR skid buffer, the AXI-to-TCDM
-response output, the control block's AXI port address register, ``qdeny_o`` and the debug
-module's abstract data register; the SoC-clock sides (``nj_power`` +1370, ``nj_debug``
-+1151, ``nj_dma`` +1019) and the crossings meet with more slack. At BC the worst hold
-endpoints are arbiter masks, synchronizer second stages and FIFO pointers (+30.8 ps is a
-flop-to-flop path with no logic).
+The ten took 42 min 34 s in one ``make synth`` (peak 0.8 GB). The partitions' earlier runs
+gave ``nj_dma`` +300.7 ps with 221,481 cells, ``nj_power`` +1089 with 597, ``nj_debug``
++1036 with 2,411 and ``nj_core_complex`` +108.3 with 219,218; since then the DMA's FIFOs
+present their heads from registers and its AXI engines share one address-channel unit, the
+host gate orders W after AW, the power counters take their widths from named limits, the
+debug module's ``cmderr`` is sticky and the FP issue stage forms the write-stream
+reservation differently. The crossbar keeps its cell count: the order-matrix grant applies
+to arbiters of up to 16 requesters (sensor_node's, not edge_main's). ``nj_l1_icache``,
+``nj_tcdm_bank``, ``nj_axi_interconnect``, ``nj_axi_to_tcdm`` and ``nj_ctrl`` repeat their
+earlier figures. Worst setup endpoints: the core complex's stream read-data FIFO
+storage (``gen_stream[1].u_stream/u_rdata/u_fifo.store_q``) from the TCDM response port (in
+at 1700); the L1's prefetch-address register (``u_repl/pf_q``), the crossbar's grant output,
+the bank's response output, the interconnect's manager AR skid buffer, the AXI-to-TCDM
+response output, the control block's AXI port beat counter, the DMA launch unit's extent
+product (``u_front/u_launch/prod_lo_q``, from the descriptor register), the power
+controller's quiet register (``quiet_q``, from the host request through the host gate and
+the drain monitors) and the debug module's abstract data register; the SoC-clock sides
+(``nj_power`` +1370.0, ``nj_debug`` +1150.7, ``nj_dma`` +986.3) and the crossings meet with
+more slack. At BC the worst hold endpoints are arbiter masks, synchronizer second stages and
+FIFO pointers (+30.8 ps is a flop-to-flop path with no logic).
 
 The whole sensor_node cluster (``make synth CFG=sensor_node`` and ``make sta-cluster
 CFG=sensor_node``) with this release's RTL: after the assembled edge_main timing below.
@@ -362,83 +365,97 @@ run time, peak memory (OpenSTA)           8 min 15 s,     8 min 18 s,
   stream units' address generators and job state from the grant, the FPU's output queue)
   and its TCDM request outputs by -34 ps (``tcdm_req_o`` from the LSU head register).
 
-The whole sensor_node cluster, RTL and scripts of commit ``358cbff`` (load average 3 to 11
-during these runs):
+The whole sensor_node cluster, RTL and scripts of commit ``fcfc2cf`` (load average about 12
+during these runs; the earlier run's figures, RTL of ``358cbff``, in brackets):
 
-* ``make synth CFG=sensor_node``: one flat run with ``syn/nj_cluster.sdc`` (35 min 56 s,
+* ``make synth CFG=sensor_node``: one flat run with ``syn/nj_cluster.sdc`` (26 min 22 s,
   peak 1.6 GB; the flow keeps every module above 1,000 gate equivalents, so every layout
-  partition but ``nj_debug`` and ``nj_power`` is a module of the netlist): WC setup +339.7
-  ps, BC hold +15.8 ps, 473,510 cells, 78,948 um2 (the run before the layout fixes: +201.0
-  and +22.1 ps, 476,015 cells). Worst setup: the integer core's execute-stage register
-  (``de_e_q``) through the execute control and the CSR file into the fetch PC
-  (``u_fetch.pc_q``), inside ``nj_core``; ``soc_clk`` +986.3 ps (a crossing: the DMA
-  bridge's AR FIFO storage to ``d_axi_ar*``). Worst hold: the TCDM control's MBIST
-  write-data register into the banks' SRAM data pins (+15.8 ps); inside every layout
-  partition at least +30.8 ps.
+  partition but ``nj_debug`` and ``nj_power`` is a module of the netlist): WC setup +279.8
+  ps (+339.7), BC hold +15.3 ps (+15.8), 474,822 cells (473,510), 79,203 um2 (78,948). Worst
+  setup: the integer core's execute-stage register (``de_e_q``) through the execute control
+  and the CSR file into the fetch PC (``u_fetch.pc_q``), inside ``nj_core``, as before (the
+  core's RTL is unchanged since that run; its synthesis in the flat run differs);
+  ``soc_clk`` +986.3 ps (a crossing: the DMA bridge's AR FIFO storage to ``d_axi_ar*``).
+  Worst hold: the TCDM control's MBIST write-data register into the banks' SRAM data pins
+  (+15.3 ps); inside every layout partition at least +30.8 ps.
 * ``make sta-cluster CFG=sensor_node``: sensor_node has no partitions in the Makefile
   (``STA_PARTS_sensor_node`` is empty), so the top level is the whole cluster synthesized
-  once more, with every module kept (31 min 42 s, 1.1 GB), 499,509 instances, and
-  ``syn/sta_cluster.tcl`` classifies every path as inside the top level (1 min 14 s and
-  1.9 GB per corner; 34 min 33 s for the target). WC: no data path within 300 ps of
-  failing (6 endpoints in the window, all in the reset group: ``u_sys_rst_sync``'s
-  unbuffered tree into the core complexes' clock-gate enables, -30.9 ns before placement,
-  as at edge_main). BC: 4,329 endpoints within 50 ps, worst +19.2 ps (the MBIST write data
-  into a bank's SRAM, as above), ``soc_clk`` and the crossings +30.8 ps, the reset group
-  +34.3 ps.
-* The layout partitions' budgets on the assembled paths (a check outside the flow, on the
-  ``make sta-cluster`` netlist, whose modules are the layout partitions of ``syn/pnr``):
-  each partition instance's module, cut from that netlist, timed with its layout SDC (its
-  own side of every class, with the cells it has in the cluster); and every endpoint
-  within 1,500 ps of failing at WC (52,456) followed through the partition ports its worst
-  path crosses, each crossing compared with that port's delay in the partition's SDC.
-  Cells and area per instance, the largest where instances differ (``nj_core`` 34,984 and
-  35,086 cells, ``nj_fpss`` 26,480 and 26,637, ``nj_l0`` 9,803 and 9,852); ``nj_fpss``
-  without its FPU and ``nj_dma`` without its four blocks, as laid out, their timing with
-  the blocks inside; slack the worst over the instances:
+  once more, with every module kept (24 min 4 s, 1.1 GB), 500,461 instances (499,509), and
+  ``syn/sta_cluster.tcl`` classifies every path as inside the top level (51 s and 1.9 GB at
+  WC, 43 s and 1.9 GB at BC; 25 min 43 s for the target). WC: 12 endpoints within 300 ps of
+  failing (6 before, all in the reset group), the worst data path +215.9 ps, inside
+  the DMA launch unit: the descriptor register (``u_launch/desc_o``) into the extent
+  product (``prod_hi_q``), where the earlier run gave +390.0 ps; the reset group
+  (``u_sys_rst_sync``'s unbuffered tree into the core complexes' clock-gate enables)
+  -30,965 ps before placement, as before. BC: 4,411 endpoints within 50 ps (4,329), worst
+  +19.2 ps (the MBIST write data into a bank's SRAM, as above), ``soc_clk`` and the
+  crossings +30.8 ps, the reset group +34.3 ps.
+* The layout partitions' budgets on the assembled paths (a check outside the flow, OpenSTA
+  on the ``make sta-cluster`` netlist, whose modules are the layout partitions of
+  ``syn/pnr``): each partition instance's module, cut from that netlist, timed with its
+  layout SDC by ``syn/part/sta.tcl`` (its own side of every class, with the cells it has in
+  the cluster), and each of its ports' arrival or required time under that SDC; every endpoint
+  within 1,500 ps of failing at WC (52,788) followed through the partition ports its worst
+  path crosses (50,294 crossings), each crossing compared with that port's delay in the
+  partition's SDC (an input: the path's slack plus its arrival at the port less the port's
+  input delay is the receiver's side; an output: the port's required time less the
+  arrival, the sender's); and, for the 70 port buses of the instances with a port within
+  150 ps of its SDC in the cut timing, the worst path of every endpoint through the bus
+  compared the same way. Cells and area per instance, the largest where instances differ
+  (``nj_core`` 35,021 and 35,123 cells, ``nj_fpss`` 26,426 and 26,652, ``nj_l0`` 9,803 and
+  9,852); ``nj_fpss`` without its FPU and ``nj_dma`` without its four blocks, as laid out,
+  their timing with the blocks inside; slack the worst over the instances:
 
   =======================  =====  ======  ========  ========  ========
   partition                inst.  cells   area um2  WC setup  BC hold
   =======================  =====  ======  ========  ========  ========
-  ``nj_core``              2      35,086  4,466     +101.4    +30.8
+  ``nj_core``              2      35,123  4,472     +101.4    +30.8
   ``nj_l0``                2      9,852   1,282     +148.6    +36.7
-  ``nj_stream``            4      10,748  1,483     -16.8     +31.5
-  ``nj_fpss``              2      26,637  3,499     +86.3     +30.8
-  ``nj_fpu``               2      22,131  2,831     +368.4    +37.4
-  ``nj_tcdm_xbar``         1      10,344  1,301     +87.7     +34.2
-  ``nj_tcdm_bank``         8      3,438   1,984     +97.8     +38.1
-  ``nj_axi_to_tcdm``       1      7,119   1,027     +156.4    +38.6
-  ``nj_axi_interconnect``  1      28,486  3,932     +360.8    +41.4
-  ``nj_l1_icache``         1      18,946  5,699     +361.3    +32.2
-  ``nj_ctrl``              1      29,468  3,957     +336.4    +32.9
-  ``nj_dma``               1      36,929  5,189     +197.4    +34.3
-  ``nj_dma_front``         1      28,918  3,529     +304.4    +37.0
-  ``nj_dma_cdc_bridge``    1      26,220  3,671     +242.7    +34.3
-  ``nj_dma_tcdm``          1      10,388  1,478     +197.4    +42.3
-  ``nj_dma_realign``       1      6,341   922       +359.5    +42.0
-  ``nj_debug``             1      1,616   202       +360.7    +33.5
-  ``nj_power``             1      576     90        +382.5    +30.8
-  in no partition          --     35,962  4,906     --        --
+  ``nj_stream``            4      10,767  1,487     -16.5     +31.5
+  ``nj_fpss``              2      26,652  3,511     +78.6     +30.8
+  ``nj_fpu``               2      22,097  2,823     +368.4    +37.4
+  ``nj_tcdm_xbar``         1      11,071  1,382     +180.4    +34.2
+  ``nj_tcdm_bank``         8      3,555   1,994     +97.8     +38.1
+  ``nj_axi_to_tcdm``       1      7,064   1,008     +151.9    +39.5
+  ``nj_axi_interconnect``  1      28,462  3,927     +360.8    +38.1
+  ``nj_l1_icache``         1      19,059  5,712     +361.3    +32.2
+  ``nj_ctrl``              1      29,436  3,966     +332.6    +32.9
+  ``nj_dma``               1      36,625  5,244     +197.4    +34.3
+  ``nj_dma_front``         1      28,329  3,460     +221.0    +37.0
+  ``nj_dma_cdc_bridge``    1      26,220  3,671     +215.6    +34.3
+  ``nj_dma_tcdm``          1      10,382  1,478     +169.7    +40.2
+  ``nj_dma_realign``       1      6,341   922       +159.5    +42.0
+  ``nj_debug``             1      1,630   203       +360.7    +33.5
+  ``nj_power``             1      584     91        +382.5    +30.8
+  in no partition          --     36,081  4,915     --        --
   =======================  =====  ======  ========  ========  ========
 
-  One budget is exceeded: the stream unit's side of the TCDM response through the core
-  complex's port mux (in at 1800: 200 ps from the port into its registers). In every stream
-  instance 74 endpoints take more, the worst 216.8 ps (-16.8 ps with its SDC):
-  ``tcdm_rsp_i`` through six gates of the read-data path (``u_rdata``) into the FIFO head
-  register (``u_rdata/u_fifo`` ``head_data_o``); on the assembled path, with the crossbar's
-  response mux as its driver, 15.8 ps over. The assembled paths through the streams'
-  ``tcdm_rsp_i`` meet with at least +689.5 ps: the banks and the crossbar deliver the
-  response long before the 1800 the class allows (at 970 ps on the path above). Every other
-  crossing is within both sides' budgets, the tightest the bank's ``req_valid_i`` (64.5 ps
-  left of its 600) and ``nj_core``'s ``tcdm_gnt_i`` (95.1 ps left of its 400). Worst
-  assembled path between partitions +475.2 ps (the FP subsystem's stream flush register into
-  the stream address generators' counters), inside one partition +390.0 ps (the DMA launch
-  unit's step register into its extent product, ``u_launch/prod_hi_q``; the integer core's
-  ``de_e_q`` into the fetch PC +454.1 ps). On the ``make synth`` netlist (coarser hierarchy,
-  473,510 cells) the same check gives the same single excess: three of the four stream
-  instances over by up to 26.5 ps with their SDC (hart 0's second into ``active_o``, hart
-  1's two into the FIFO head), 35.6 ps on the assembled path, which meets with +665.9 ps.
-  All before placement: the stream unit's layout (README) closes with its clock tree, whose
-  insertion delay its capture registers gain.
+  Against the earlier check: the crossbar gains 92.7 ps (+87.7 before the order-matrix
+  grant; worst endpoint the response output ``port_rsp_o``), ``nj_fpss`` loses
+  7.7 ps (+86.3; worst ``strm_rd_pop_o`` and ``strm_wr_reserve_o``), ``nj_dma_front`` 83.4
+  ps (+304.4; the launch unit's extent product above), and the DMA blocks ``nj_dma_realign``
+  (+359.5), ``nj_dma_cdc_bridge`` (+242.7) and ``nj_dma_tcdm`` (+197.4) are timed with their
+  SDCs' ready-chain budgets (worst ``row_ready_o``, the R FIFO's head register from
+  ``r_ready_i`` and ``err_o``); the other rows move by less than 5 ps.
+
+  One budget is exceeded, as before: the stream unit's side of the TCDM response through
+  the core complex's port mux (in at 1800: 200 ps from the port into its registers). In
+  every stream instance 74 endpoints take more, the worst 216.5 ps (-16.5 ps with its
+  SDC): ``tcdm_rsp_i`` through the read-data path (``u_rdata``) into the FIFO head register
+  (``u_rdata/u_fifo`` ``head_data_o``); on the assembled paths, with the crossbar's
+  response mux as the driver, 60 of the 198 endpoints reached through ``tcdm_rsp_i`` in
+  each instance are over, the worst by 21.6 ps (15.8 before). Those assembled paths meet
+  with at least +701.3 ps (+689.5): the banks and the crossbar deliver the response long
+  before the 1800 the class allows (at 946.5 ps on the worst path above). Every other
+  crossing is within both sides' budgets, the tightest the FP subsystem's ``strm_flush_o``
+  as sender (77.9 ps left of its 500: the flush register's fanout to both stream units),
+  the bank's ``req_valid_i`` (86.3 ps left of its 600; 64.5 before) and ``nj_core``'s
+  ``tcdm_gnt_i`` (95.1 ps left of its 400). Worst assembled path between partitions +387.1
+  ps (+475.2; the FP subsystem's stream flush register into the stream address generators'
+  counters), inside one partition +215.9 ps (+390.0; the DMA launch unit's extent product;
+  the integer core's ``de_e_q`` into the fetch PC +403.6 ps, +454.1 before). All before
+  placement: the stream unit's layout (README) closes with its clock tree, whose insertion
+  delay its capture registers gain.
 
 Layout partitions
 ~~~~~~~~~~~~~~~~~

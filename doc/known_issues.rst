@@ -37,8 +37,8 @@ Departures and limitations of built units
   very long rows takes time proportional to its remaining length before the queue moves on.
 * DMA: a TCDM write answered with ``err`` (partial write to an uncorrectable word) does not
   fail the transfer; the TCDM's own ECC reporting records it.
-* DMA: the synthesized ``nj_dma`` (edge_main) meets 2.0 ns (+300.7 ps) but takes 221,481
-  cells and 30,753 um2, more than a core complex: a
+* DMA: the synthesized ``nj_dma`` (edge_main) meets 2.0 ns (+257.1 ps) but takes 223,302
+  cells and 30,974 um2, more than a core complex: a
   third of it is the 512-bit R and W CDC FIFOs in flops. The platform's 1R1W register-file
   macros (separate read and write clocks) could hold them and the realignment row FIFO
   (DMA chapter, synthesis and area); that needs a dual-clock 1R1W technology wrapper and
@@ -144,9 +144,9 @@ Missed targets
 0.9, the eight-core GEMM 95.7 % against 85 %, the DMA 0.999 read beats per SoC cycle against
 0.9, the idle Q-channel accept 7 cycles against 20, and the 2.0 ns clock at the ASAP7 slow
 corner before placement: every edge_main partition meets its budgets, ``nj_core_complex``
-at +108.3 ps after it missed by 362, 106 and 37.3 ps in the earlier attempts, the assembled
+at +108.6 ps after it missed by 362, 106 and 37.3 ps in the earlier attempts, the assembled
 edge_main netlist of the earlier core complex at +139.9 ps (hold +28.8 ps), the whole
-sensor_node cluster at +339.7 ps (hold +15.8 ps): all met.)
+sensor_node cluster at +279.8 ps (hold +15.3 ps): all met.)
 
 Verification not yet complete
 -----------------------------
@@ -353,10 +353,16 @@ Verification and sign-off not yet run
   units' request queues gave -590 ps). The reset synchronizers' unbuffered trees are
   reported as their own group (-117 ns before placement; a placed design buffers them). The
   eight core complexes of the assembled run share one partition netlist (hart 0's).
-  ``make sta-cluster CFG=sensor_node`` ran on this release's RTL (``358cbff``): the Makefile
-  gives sensor_node no partitions, so it times the whole cluster synthesized once more with
-  every module kept (499,509 instances, 1.9 GB, 1 min 14 s per corner): no data path within
-  300 ps of failing at WC (reset trees -30.9 ns), BC hold +19.2 ps. The layout partitions'
-  budgets were checked on its paths outside the flow (integration guide): all hold but the
-  stream unit's 200 ps after ``tcdm_rsp_i`` (216.8 ps into its read-data FIFO head in all
-  four instances, before placement); the assembled paths through it meet with +689.5 ps.
+  ``make sta-cluster CFG=sensor_node`` and ``make synth CFG=sensor_node`` ran again on this
+  release's RTL (``fcfc2cf``, after the host gate's W ordering, the crossbar's order-matrix
+  arbiters and the FP issue stage's change): the Makefile gives sensor_node no partitions,
+  so ``sta-cluster`` times the whole cluster synthesized once more with every module kept
+  (500,461 instances, 1.9 GB, 51 s at WC and 43 s at BC): every data path meets at WC, the
+  worst +215.9 ps inside the DMA launch unit (its descriptor register into the extent
+  product; +390.0 ps in the run on ``358cbff``), the reset trees -31.0 ns before placement;
+  BC hold +19.2 ps. ``make synth``: +279.8 ps, hold +15.3 ps, 474,822 cells (+339.7 ps and
+  473,510 cells on ``358cbff``). The layout partitions' budgets were checked on the
+  ``sta-cluster`` paths outside the flow (integration guide): all hold but the stream
+  unit's 200 ps after ``tcdm_rsp_i`` (216.5 ps into its read-data FIFO head in all four
+  instances with its SDC, 21.6 ps over on the assembled paths, before placement); the
+  assembled paths through it meet with +701.3 ps.
