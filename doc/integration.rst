@@ -294,7 +294,7 @@ partition                WC setup  BC hold   cells     area (um2)  yosys run, pe
 ``nj_debug``             +1011.8   +30.8     2,441     286         10 s, 0.2 GB
 =======================  ========  ========  ========  ==========  =====================
 
-The ten took 42 min 34 s in one ``make synth`` (peak 0.8 GB). The partitions' earlier runs
+The ten took 42 min 32 s in one ``make synth`` (peak 0.8 GB). The partitions' earlier runs
 gave ``nj_dma`` +300.7 ps with 221,481 cells, ``nj_power`` +1089 with 597, ``nj_debug``
 +1036 with 2,411 and ``nj_core_complex`` +108.3 with 219,218; since then the DMA's FIFOs
 present their heads from registers and its AXI engines share one address-channel unit, the
@@ -368,7 +368,7 @@ run time, peak memory (OpenSTA)           8 min 15 s,     8 min 18 s,
 The whole sensor_node cluster, RTL and scripts of commit ``fcfc2cf`` (load average about 12
 during these runs; the earlier run's figures, RTL of ``358cbff``, in brackets):
 
-* ``make synth CFG=sensor_node``: one flat run with ``syn/nj_cluster.sdc`` (26 min 22 s,
+* ``make synth CFG=sensor_node``: one flat run with ``syn/nj_cluster.sdc`` (26 min 24 s,
   peak 1.6 GB; the flow keeps every module above 1,000 gate equivalents, so every layout
   partition but ``nj_debug`` and ``nj_power`` is a module of the netlist): WC setup +279.8
   ps (+339.7), BC hold +15.3 ps (+15.8), 474,822 cells (473,510), 79,203 um2 (78,948). Worst
@@ -382,7 +382,7 @@ during these runs; the earlier run's figures, RTL of ``358cbff``, in brackets):
   (``STA_PARTS_sensor_node`` is empty), so the top level is the whole cluster synthesized
   once more, with every module kept (24 min 4 s, 1.1 GB), 500,461 instances (499,509), and
   ``syn/sta_cluster.tcl`` classifies every path as inside the top level (51 s and 1.9 GB at
-  WC, 43 s and 1.9 GB at BC; 25 min 43 s for the target). WC: 12 endpoints within 300 ps of
+  WC, 43 s and 1.9 GB at BC; 25 min 45 s for the target). WC: 12 endpoints within 300 ps of
   failing (6 before, all in the reset group), the worst data path +215.9 ps, inside
   the DMA launch unit: the descriptor register (``u_launch/desc_o``) into the extent
   product (``prod_hi_q``), where the earlier run gave +390.0 ps; the reset group
@@ -390,21 +390,20 @@ during these runs; the earlier run's figures, RTL of ``358cbff``, in brackets):
   -30,965 ps before placement, as before. BC: 4,411 endpoints within 50 ps (4,329), worst
   +19.2 ps (the MBIST write data into a bank's SRAM, as above), ``soc_clk`` and the
   crossings +30.8 ps, the reset group +34.3 ps.
-* The layout partitions' budgets on the assembled paths (a check outside the flow, OpenSTA
-  on the ``make sta-cluster`` netlist, whose modules are the layout partitions of
-  ``syn/pnr``): each partition instance's module, cut from that netlist, timed with its
-  layout SDC by ``syn/part/sta.tcl`` (its own side of every class, with the cells it has in
-  the cluster), and each of its ports' arrival or required time under that SDC; every endpoint
-  within 1,500 ps of failing at WC (52,788) followed through the partition ports its worst
-  path crosses (50,294 crossings), each crossing compared with that port's delay in the
-  partition's SDC (an input: the path's slack plus its arrival at the port less the port's
-  input delay is the receiver's side; an output: the port's required time less the
-  arrival, the sender's); and, for the 70 port buses of the instances with a port within
-  150 ps of its SDC in the cut timing, the worst path of every endpoint through the bus
-  compared the same way. Cells and area per instance, the largest where instances differ
-  (``nj_core`` 35,021 and 35,123 cells, ``nj_fpss`` 26,426 and 26,652, ``nj_l0`` 9,803 and
-  9,852); ``nj_fpss`` without its FPU and ``nj_dma`` without its four blocks, as laid out,
-  their timing with the blocks inside; slack the worst over the instances:
+* The layout partitions' budgets on the assembled paths (a check outside the flow, OpenSTA on the
+  ``make sta-cluster`` netlist, whose modules are the layout partitions of ``syn/pnr``): each
+  partition instance's module, cut from that netlist, timed with its layout SDC by
+  ``syn/part/sta.tcl`` (its own side of every class, with the cells it has in the cluster), and
+  each of its ports' arrival or required time under that SDC; every endpoint within 1,500 ps of
+  failing at WC (52,788) followed through the partition ports its worst path crosses (50,294
+  crossings of 3,230 port bits), each crossing compared with that port's delay in the partition's
+  SDC (an input: the path's slack plus its arrival at the port less the port's input delay is the
+  receiver's side; an output: the port's required time less the arrival, the sender's); and, for
+  70 port buses (every bus with a port within 150 ps of its SDC in the cut timing), the worst path
+  of every endpoint through the bus compared the same way. Cells and area per instance, the
+  largest where instances differ (``nj_core`` 35,021 and 35,123 cells, ``nj_fpss`` 26,426 and
+  26,652, ``nj_l0`` 9,803 and 9,852); ``nj_fpss`` without its FPU and ``nj_dma`` without its four
+  blocks, as laid out, their timing with the blocks inside; slack the worst over the instances:
 
   =======================  =====  ======  ========  ========  ========
   partition                inst.  cells   area um2  WC setup  BC hold
