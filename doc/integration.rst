@@ -318,12 +318,17 @@ FIFO pointers (+30.8 ps is a flop-to-flop path with no logic).
 The whole sensor_node cluster (``make synth CFG=sensor_node`` and ``make sta-cluster
 CFG=sensor_node``) with this release's RTL: after the assembled edge_main timing below.
 
-``make sta-cluster CFG=edge_main`` (assembled): the top level synthesized with the ten
-partition modules as black boxes (3 min 50 s, 0.3 GB) and linked with the netlists above
-(each partition once with its default parameters: the eight core complexes use hart 0's,
-the 32 banks one bank's), 2,471,261 instances, 48 partition instances; syn/nj_cluster.sdc;
-``syn/sta_cluster.tcl`` classifies every endpoint within 300 ps (WC, 37,829 endpoints) or
-50 ps (BC) of failing by its path's start and end. Scripts of commit ``648de8a``, RTL of
+``make sta-cluster CFG=edge_main`` (assembled) has not run on the partition netlists of the
+table above (the run needs about 9 GB beside the layouts and was not started). Its last run,
+with the core complex from before this release's layout fixes (2,505,703 instances, 7 min 23
+s per corner), met at WC on every data path (at least +139.9 ps between partitions, +153.0
+ps inside them) and at BC (+28.8 ps; known issues). The run before the stream units' request
+queues, with the figures below: the top level synthesized with the ten partition modules as
+black boxes (3 min 50 s, 0.3 GB) and linked with that RTL's netlists (each partition once
+with its default parameters: the eight core complexes use hart 0's, the 32 banks one
+bank's), 2,471,261 instances, 48 partition instances; syn/nj_cluster.sdc;
+``syn/sta_cluster.tcl`` classifies every endpoint within 300 ps (WC, 37,829 endpoints) or 50
+ps (BC) of failing by its path's start and end. Scripts of commit ``648de8a``, RTL of
 ``6f82626``.
 
 ========================================  ==============  ==============
@@ -361,7 +366,7 @@ run time, peak memory (OpenSTA)           8 min 15 s,     8 min 18 s,
 * ``make synth`` did not see the stream path because ``partition.sdc`` gave the core
   complex's grant the generic 600 ps input delay. ``syn/part/nj_core_complex.sdc`` now
   gives its TCDM ports their classes (grant in at 1500, response in at 1700, request out
-  by 500); with it the partition netlist above fails by -634 ps (2,000 worst endpoints: the
+  by 500); with it that RTL's core complex netlist fails by -634 ps (2,000 worst endpoints: the
   stream units' address generators and job state from the grant, the FPU's output queue)
   and its TCDM request outputs by -34 ps (``tcdm_req_o`` from the LSU head register).
 

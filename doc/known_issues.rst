@@ -348,7 +348,10 @@ Verification and sign-off not yet run
   the SRAM models' ``inject_flip``, which a netlist does not have). The assembled-cluster
   netlist simulation is not built.
 * ``make sta-cluster`` (assembled edge_main timing, 2,505,703 instances, 8.9 GB, 7 min 23 s
-  per corner; not repeated on this release's layout fixes): every data path met 2.0 ns at WC
+  per corner; not repeated on this release's layout fixes nor on the later RTL changes: the
+  edge_main partitions were synthesized again on ``fcfc2cf``, all met, integration guide,
+  but the assembled run was not started beside the layouts for want of memory): every data
+  path met 2.0 ns at WC
   (at least +139.9 ps between partitions, +153.0 ps inside them; the run before the stream
   units' request queues gave -590 ps). The reset synchronizers' unbuffered trees are
   reported as their own group (-117 ns before placement; a placed design buffers them). The
