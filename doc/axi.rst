@@ -396,4 +396,8 @@ What was run
   the integration chapter). Every port signal leaves a register, so no RTL change was
   needed. Its routed-netlist smoke test is ``make pnr-smoke PART=nj_axi_interconnect`` (the
   unit bench ``axi_path_sensor_node``).
-* Not run: formal proofs of these modules, the layout (``make pnr``).
+* Formal (verification chapter, formal proofs): the interconnect and its error
+  subordinate are proved unbounded (``axi_ic_*``); the AXI-to-TCDM adapter likewise
+  (``axi_to_tcdm_*``).
+* Not run: formal proofs of the CDC bridge and the hart converter, the layout
+  (``make pnr``).

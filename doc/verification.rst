@@ -1441,7 +1441,21 @@ every decoded read of a known row, and the code-word property on every pipeline 
 the error pattern is the SRAM's output XOR the code word of that data word, so injected
 errors and the SRAM model's ``inject_flip`` are both checked. The AXI-to-TCDM adapter's properties module holds three groups, one proof each
 (``ProofGroup``); simulation asserts all three, and the third group's lemmas
-(``nj_axi_to_tcdm_formal_lemmas``, bound beside it by ``nj_axi_formal_bind``).
+(``nj_axi_to_tcdm_formal_lemmas``, bound beside it by ``nj_axi_formal_bind``). The
+interconnect's properties module (``nj_axi_interconnect_formal_props``) holds seven groups,
+one proof each, on ``nj_axi_interconnect`` as it is built (three managers, four subordinate
+ports and the internal error subordinate: the module has no smaller parameterization; the
+configuration only moves the cluster window, sensor_node's in the harness); its lemmas are
+part of the groups. Three groups need fields the interconnect moves without looking at
+them to carry tags: the harness puts each subordinate's index in R data bits [3:1]
+(``axi_ic_rsp``), the manager index in W data bits [1:0] and the manager's AW count in AW
+``{cache[0], qos}`` (``axi_ic_wdata``, ``axi_ic_worder``); those properties have no
+simulation form, the others are asserted in simulation (``nj_axi_formal_bind``, each next B
+and R beat tracked). The wide payloads stay in the proofs; the k-induction proofs do not
+depend on their width. The error subordinate has its own harness and properties module
+(``nj_axi_err_sub_formal``, ``nj_axi_err_sub_formal_props``, also bound in simulation);
+the response and W proofs cut it out of the interconnect (Yosys ``cutpoint`` on its cells:
+its outputs are free) and assume of it the rules its own proof and the write proof show.
 
 .. list-table::
    :header-rows: 1
@@ -1595,6 +1609,74 @@ errors and the SRAM model's ``inject_flip`` are both checked. The AXI-to-TCDM ad
        stages and request register, and the tracked beat at its place (without them,
        abc pdr had proved none of the group's four properties when stopped after 2.5
        minutes)
+   * - ``axi_ic_handshake``
+     - ``nj_axi_interconnect``: B and R at every manager port, AW, W and AR at every
+       subordinate port (the error subordinate's included) and the error subordinate's B
+       and R held until ready with a stable payload, every field
+     - k-induction (smtbmc yices, depth 2), unbounded
+     - managers' AW, W, AR and the external subordinates' B, R held until ready with a
+       stable payload; every field free, full width
+   * - ``axi_ic_route``
+     - ``nj_axi_interconnect``: an AW or AR at subordinate port s decodes to s by the
+       chapter's address map (the host's out-of-window and the DECERR region's to the
+       error subordinate, other managers' out-of-window to the external master), its ID's
+       manager field names a manager (both entries of every output slice)
+     - abc pdr, unbounded
+     - as ``axi_ic_handshake``
+   * - ``axi_ic_writes``
+     - ``nj_axi_interconnect``, writes: a manager's counter equals its transactions at the
+       subordinates (AW output slice, at the subordinate, B input slice), all at the
+       recorded subordinate (the chapter's ordering rule); the counter within
+       ``AxiIcMaxTxn``, a manager port's outstanding writes within
+       ``AxiIcMgrPortMaxTxn`` (equal to input slice plus counter plus B output slice), a
+       subordinate port's within ``AxiIcSubPortMaxTxn``; no B at a manager port without an
+       outstanding write; at most one subordinate presents a B for a manager; the error
+       subordinate answers only what it holds
+     - k-induction (smtbmc yices, depth 2), unbounded
+     - external subordinates give a B only with the ID of a manager that has a write
+       outstanding at them (AWs taken minus Bs given, per manager); the lemmas are part of
+       the group
+   * - ``axi_ic_reads``
+     - the same for reads (counter decremented by the last R beat; last R beats counted)
+     - k-induction (smtbmc yices, depth 2), unbounded
+     - external subordinates give R beats only for a manager with a read outstanding at
+       them
+   * - ``axi_ic_rsp``
+     - ``nj_axi_interconnect``, return path: every B and R beat of a subordinate reaches
+       the manager its ID names, in order per subordinate, with the low ID bits, resp (and
+       data, last) it had and the manager field cleared (one tracked beat, through its
+       input slice and the manager's output slice); responses in flight per manager never
+       above the slices' twelve entries and none at a manager that no subordinate gave; R
+       beats at a manager contiguous per burst (after a beat without last the next comes
+       from the same subordinate)
+     - k-induction (smtbmc yices, depth 2), unbounded
+     - subordinates' responses free; error subordinate cut out, its R data 0 (proved by
+       ``axi_ic_err_sub``); R data tag of the subordinate index
+   * - ``axi_ic_wdata``
+     - ``nj_axi_interconnect``, write data: no W beat at a subordinate port without a
+       granted AW whose last W beat has not passed; AWs owing W data within the routing
+       FIFO and the W output slice (at most 10); W entries carry their manager's tag, beats
+       after the last ``last`` in a W output slice belong to the routing FIFO's head
+     - k-induction (smtbmc yices, depth 2), unbounded
+     - as ``axi_ic_writes`` for every subordinate, the error subordinate's outputs free
+       under the same rules, and a B only after a W burst of its manager has completed at
+       that port (counted with the W tags); assumes the properties of ``axi_ic_writes``
+   * - ``axi_ic_worder``
+     - ``nj_axi_interconnect``, AW and W order: a tracked AW granted to subordinate s
+       reaches s's port behind the AWs granted before it, with its manager field and AW
+       number; its W burst at s's port is the one behind the bursts owed before it, every
+       beat from its manager, ended by ``last``
+     - k-induction (smtbmc yices, depth 2), unbounded
+     - as ``axi_ic_wdata``; assumes the properties of ``axi_ic_writes`` and
+       ``axi_ic_wdata``
+   * - ``axi_ic_err_sub``
+     - ``nj_axi_err_sub``: B and R held until ready with a stable payload; every B and R
+       DECERR; W taken only while an AW is held and its B not pending; one B per AW after
+       its last W beat, with its ID; ``len + 1`` R beats per AR with its ID, data 0, last
+       exactly on the final beat, none without an AR
+     - k-induction (smtbmc yices, depth 2), unbounded
+     - AW, W, AR held until ready with a stable payload; each AW's W burst ends with last
+       on beat ``len + 1``
 
 Run times: one ``make formal`` (four jobs) on the shared 8-core machine while other builds
 kept its load at 40 to 50: 16 min 35 s wall for the target, 4 min 29 s CPU in all. Wall
@@ -1861,6 +1943,37 @@ Planted faults. Each proof was run once on a scratch copy of its block with one 
      - k-induction: the tracked-beat lemma fails in the induction step (result
        ``UNKNOWN``, no base-case trace at depth 3); BMC of the same harness to 16 steps:
        the lemma and the tracked R's ID and last fail at step 7
+   * - ``axi_ic_handshake``, ``axi_ic_err_sub``
+     - the error subordinate loads the AR's ID on every AR valid, not only on an accepted
+       AR
+     - error subordinate's R stable (step 7); R with the AR's ID (step 3)
+   * - ``axi_ic_route``
+     - the host's out-of-window requests decode to the external master
+     - AW at subordinate 3 routed by its address (step 3)
+   * - ``axi_ic_writes``
+     - the ordering gate lets an AW join outstanding writes only at another subordinate
+       (``!=`` for ``==``)
+     - all writes at the recorded subordinate (step 4)
+   * - ``axi_ic_reads``
+     - the read counter decrements on every R beat taken, not only on the last
+     - counter equals the reads at the subordinates (step 4)
+   * - ``axi_ic_rsp``
+     - the R burst lock ignored (any subordinate granted mid-burst)
+     - contiguity lemma: beats behind an open burst carry its tag (step 4)
+   * - ``axi_ic_rsp``
+     - B ID bit 0 cleared on the way to the manager
+     - tracked B at its place with its ID (step 3)
+   * - ``axi_ic_err_sub``
+     - the last R beat one beat early (``rd_left_q == 8'd2``)
+     - ``len + 1`` beats with last on the final one (step 3)
+   * - ``axi_ic_wdata``, ``axi_ic_worder``
+     - the W output slice takes manager 0's W beat whatever the routing FIFO's head
+     - W entries of the FIFO head's manager (step 4); tracked W burst from its AW's
+       manager (step 4)
+   * - ``axi_ic_wdata``
+     - the routing FIFO pops on every W beat, not on the last
+     - bursts owed against FIFO entries (step 4); ``axi_ic_worder`` passes, as it assumes
+       ``axi_ic_wdata``'s properties
 
 Findings. The stream proofs found one RTL fault in the stream unit with indirect streams
 (read credits ``StreamFifoDepth + 1`` claimed by the request register, grant record, input
