@@ -160,15 +160,13 @@ Verification not yet complete
   (``tcdm_bank_ecc``) and the AXI-to-TCDM adapter's credits, handshakes and response
   order (``axi_to_tcdm_credit``, ``_beats``, ``_rsp``) are proved unbounded; the
   adapter's proofs see one bit of the data path (verification chapter).
-* Formal: the interconnect's proofs (``axi_ic_*``) leave out a manager's W beat being taken
-  by one subordinate only, the one its writes are outstanding at, and the per-subordinate
-  count of AWs against routing FIFO entries it rests on (group 8 of
-  ``nj_axi_interconnect_formal_props``; its k-induction did not finish in 10 minutes and
-  it is not in the formal list); simulation asserts the first (``a_w_take``, the
-  checker's ``a_w_onehot``, ``a_w_to_outstanding``). ``axi_ic_worder`` checks each W
-  burst's manager, not its burst number; the response proof compares R data bits [3:0]
-  (bit 0 free, [3:1] the source tag). The response and W proofs cut the error subordinate
-  out and assume of it the rules ``axi_ic_err_sub`` and ``axi_ic_writes`` prove.
+* Formal: the interconnect's proofs (``axi_ic_*``) run on the module as built (three
+  managers, four subordinates): it has no smaller parameterization. ``axi_ic_worder``
+  checks each W burst's manager, not its burst number; the response proof compares R data
+  bits [3:0] (bit 0 free, [3:1] the source tag). The response and W proofs cut the error
+  subordinate out and assume of it the rules ``axi_ic_err_sub`` and ``axi_ic_writes``
+  prove; the W proofs assume the write proof's properties. ``axi_ic_wcount`` closes with
+  bitwuzla only (yices did not finish its induction step in 10 minutes).
 * Formal: the power host gate's proof (``power_host_gate``) assumes at most
   ``MaxWOwed`` AWs owing W beats, the gate's count's range (asserted in simulation, where the
   power benches and the cluster runs keep it) and leaves ``waiting_o`` unproved; the power bench compares it

@@ -813,12 +813,14 @@ tests, verification chapter): response credits, R and B held with a stable paylo
 R and B only for accepted requests, R last on each burst's final beat, one B per AW after
 its W beats, responses in request order. Proved for the interconnect and its error
 subordinate (``axi_ic_handshake``, ``_route``, ``_writes``, ``_reads``, ``_rsp``,
-``_wdata``, ``_worder``, ``axi_ic_err_sub``; verification chapter, formal proofs): valid
+``_wdata``, ``_worder``, ``_wcount``, ``axi_ic_err_sub``; verification chapter, formal
+proofs): valid
 held with a stable payload at every output, AW and AR at the subordinate their address
 decodes to, the ordering rule and the ``AxiIcMaxTxn``, ``AxiIcMgrPortMaxTxn`` and
 ``AxiIcSubPortMaxTxn`` limits, B and R back to the manager their ID names with its ID, in
 order, none lost or created, R bursts contiguous, W bursts at each subordinate in its AW
-order from the AW's manager, DECERR with ``len + 1`` R beats; the properties without tags
+order from the AW's manager, a manager's W beats only to the subordinate of its
+outstanding writes, DECERR with ``len + 1`` R beats; the properties without tags
 are bound in the AXI path benches (run: ``axi_path``, ``axi_path_sensor_node``).
 
 Cover points: ``axi.burst_each_type``, ``axi.narrow_size``, ``axi.wrap``,

@@ -1442,15 +1442,15 @@ the error pattern is the SRAM's output XOR the code word of that data word, so i
 errors and the SRAM model's ``inject_flip`` are both checked. The AXI-to-TCDM adapter's properties module holds three groups, one proof each
 (``ProofGroup``); simulation asserts all three, and the third group's lemmas
 (``nj_axi_to_tcdm_formal_lemmas``, bound beside it by ``nj_axi_formal_bind``). The
-interconnect's properties module (``nj_axi_interconnect_formal_props``) holds seven groups,
+interconnect's properties module (``nj_axi_interconnect_formal_props``) holds eight groups,
 one proof each, on ``nj_axi_interconnect`` as it is built (three managers, four subordinate
 ports and the internal error subordinate: the module has no smaller parameterization; the
 configuration only moves the cluster window, sensor_node's in the harness); its lemmas are
 part of the groups. Three groups need fields the interconnect moves without looking at
 them to carry tags: the harness puts each subordinate's index in R data bits [3:1]
 (``axi_ic_rsp``), the manager index in W data bits [1:0] and the manager's AW count in AW
-``{cache[0], qos}`` (``axi_ic_wdata``, ``axi_ic_worder``); those properties have no
-simulation form, the others are asserted in simulation (``nj_axi_formal_bind``, each next B
+``{cache[0], qos}`` (``axi_ic_wdata``, ``axi_ic_worder``, ``axi_ic_wcount``); those
+properties have no simulation form, the others are asserted in simulation (``nj_axi_formal_bind``, each next B
 and R beat tracked). The wide payloads stay in the proofs; the k-induction proofs do not
 depend on their width. The error subordinate has its own harness and properties module
 (``nj_axi_err_sub_formal``, ``nj_axi_err_sub_formal_props``, also bound in simulation);
@@ -1669,6 +1669,16 @@ its outputs are free) and assume of it the rules its own proof and the write pro
      - k-induction (smtbmc yices, depth 2), unbounded
      - as ``axi_ic_wdata``; assumes the properties of ``axi_ic_writes`` and
        ``axi_ic_wdata``
+   * - ``axi_ic_wcount``
+     - ``nj_axi_interconnect``, W beats: a manager's W beat is taken by one subordinate
+       only, the one its writes are outstanding at, with its counter above zero; per
+       subordinate and manager, the AWs taken and not answered (AW output slice, at the
+       subordinate) equal the routing FIFO entries, the last W beats in the W output slice
+       and the bursts completed at the port without a B
+     - k-induction (smtbmc bitwuzla, depth 2), unbounded (yices did not finish the
+       induction step in 10 minutes)
+     - as ``axi_ic_wdata``; assumes the properties of ``axi_ic_writes`` and
+       ``axi_ic_wdata``
    * - ``axi_ic_err_sub``
      - ``nj_axi_err_sub``: B and R held until ready with a stable payload; every B and R
        DECERR; W taken only while an AW is held and its B not pending; one B per AW after
@@ -1794,6 +1804,17 @@ its three covers: a W beat held upstream (step 1), an AW held at the closed gate
 gate closed while a write burst still passes W beats (step 2 each). The proof found no
 fault in the gate. The other proofs were not run again with it.
 
+The interconnect's proofs (``axi_ic_handshake``, ``_route``, ``_writes``, ``_reads``,
+``_rsp``, ``_wdata``, ``_worder``, ``_wcount``) and ``axi_ic_err_sub`` were added later and
+run by ``make formal`` with ``FORMAL_SBY`` set to the nine files (``FORMAL_JOBS`` 2, beside
+other builds and a layout): all nine PASS, wall 15, 33, 18, 21, 51, 19, 14, 56 and 2 s in
+that order, 153 s CPU for the target in all; each takes under a minute of CPU. The depth-2
+k-induction proofs find no base-case trace for most planted faults (the faults need four
+to seven cycles from reset and give ``UNKNOWN``, which ``make formal`` reports as FAILED),
+so the planted-fault runs below raise the depth to 12: every fault then fails at least one
+proof with a trace. The proofs found no fault in the interconnect or the error
+subordinate. Not proved: the CDC bridges and the hart converter.
+
 Simulation. With the properties modules bound, these unit benches passed: ``common`` (2 of
 2 tests, with ``tb_common`` also running the FIFO harness), ``tcdm`` (2 of 2), ``core``
 (26 of 26: the scoreboard's allocation and release rules hold in the core), ``dma`` and
@@ -1818,6 +1839,13 @@ properties module bound (``dot_fp64`` seed 3, ``host_load_64k`` and the eight ``
 tests) passed. In a scratch copy whose R FIFO takes ``last`` from the first tag stage,
 ``axi_path_sensor_node_s1`` fails at ``a_r_order`` in the same cycle as the protocol
 checker's ``a_r_last``.
+With the interconnect's and the error subordinate's properties bound as well (their
+untagged groups: handshakes, routing, ordering and limits, subordinate rules, response
+counts and the tracked B and R beats, the W beat rule; every error subordinate property),
+``axi_path`` (2 of 2) and ``axi_path_sensor_node`` (1 of 1) passed (``NJ_COV=0``). A first
+build whose bind left the W routing inputs unconnected stopped at ``a_w_take`` in cycle
+13, so the bound module is live in these benches; no planted fault was run in simulation,
+and the cluster builds were not run with the new properties.
 
 With the host gate checker's properties and upstream rule (concurrent forms), the power
 benches ``power`` (5 of 5), ``power_sensor_node`` (5 of 5) and ``power_ports`` (2 of 2)
@@ -1974,6 +2002,10 @@ Planted faults. Each proof was run once on a scratch copy of its block with one 
      - the routing FIFO pops on every W beat, not on the last
      - bursts owed against FIFO entries (step 4); ``axi_ic_worder`` passes, as it assumes
        ``axi_ic_wdata``'s properties
+   * - ``axi_ic_wcount``
+     - the W output slice takes manager 0's W beat whatever the routing FIFO's head (as
+       above)
+     - AWs against FIFO entries, last beats and completed bursts (step 4)
 
 Findings. The stream proofs found one RTL fault in the stream unit with indirect streams
 (read credits ``StreamFifoDepth + 1`` claimed by the request register, grant record, input

@@ -1,3 +1,6 @@
+# nj_axi_err_sub: DECERR on every B and R, len + 1 R beats with last on the final one, one B
+# per AW after its W burst, IDs, handshakes. Unbounded (k-induction). Run from the repository root:
+#   sby -f dv/formal/axi_ic_err_sub.sby -d build/formal/axi_ic_err_sub
 [options]
 mode prove
 depth 2

@@ -1,3 +1,7 @@
+# nj_axi_interconnect: B and R at every manager port, AW, W and AR at every subordinate port
+# and the error subordinate's B and R held until ready with a stable payload. Unbounded
+# (k-induction). Run from the repository root:
+#   sby -f dv/formal/axi_ic_handshake.sby -d build/formal/axi_ic_handshake
 [options]
 mode prove
 depth 2

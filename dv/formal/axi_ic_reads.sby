@@ -1,3 +1,6 @@
+# nj_axi_interconnect, reads: as axi_ic_writes with the last R beats. Unbounded
+# (k-induction). Run from the repository root:
+#   sby -f dv/formal/axi_ic_reads.sby -d build/formal/axi_ic_reads
 [options]
 mode prove
 depth 2

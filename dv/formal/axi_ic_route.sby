@@ -1,3 +1,6 @@
+# nj_axi_interconnect: AW and AR at each subordinate port decode to it by the address map;
+# the ID's manager field names a manager. Unbounded (abc pdr). Run from the repository root:
+#   sby -f dv/formal/axi_ic_route.sby -d build/formal/axi_ic_route
 [options]
 mode prove
 

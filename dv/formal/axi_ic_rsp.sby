@@ -1,3 +1,7 @@
+# nj_axi_interconnect, return path: B and R to the manager their ID names, in order,
+# intact, none lost or created, R bursts contiguous; error subordinate cut out.
+# Unbounded (k-induction). Run from the repository root:
+#   sby -f dv/formal/axi_ic_rsp.sby -d build/formal/axi_ic_rsp
 [options]
 mode prove
 depth 2

@@ -1,3 +1,6 @@
+# nj_axi_interconnect, W routing lemmas: no W without a granted AW, routing FIFO and W
+# slice contents; assumes axi_ic_writes; error subordinate cut out. Unbounded (k-induction). Run from the repository root:
+#   sby -f dv/formal/axi_ic_wdata.sby -d build/formal/axi_ic_wdata
 [options]
 mode prove
 depth 2

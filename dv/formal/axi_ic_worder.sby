@@ -1,3 +1,6 @@
+# nj_axi_interconnect, AW and W order at each subordinate port, each W burst from its AW's
+# manager; assumes axi_ic_writes and axi_ic_wdata. Unbounded (k-induction). Run from the repository root:
+#   sby -f dv/formal/axi_ic_worder.sby -d build/formal/axi_ic_worder
 [options]
 mode prove
 depth 2

@@ -1,3 +1,7 @@
+# nj_axi_interconnect, writes: counters equal the transactions at the subordinates, all
+# at the recorded one; AxiIcMaxTxn, AxiIcMgrPortMaxTxn, AxiIcSubPortMaxTxn; B only for an
+# outstanding write, from one subordinate at a time. Unbounded (k-induction). Run from the repository root:
+#   sby -f dv/formal/axi_ic_writes.sby -d build/formal/axi_ic_writes
 [options]
 mode prove
 depth 2

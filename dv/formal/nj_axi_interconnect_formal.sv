@@ -104,6 +104,7 @@ module nj_axi_interconnect_formal #(
   logic               [NumSubInt-1:0][1:0]      w_out_l;
   logic               [NumSubInt-1:0][1:0][1:0] w_out_m;
   logic               [   NumMgr-1:0][1:0]      w_in_v;
+  logic [NumMgr-1:0] w_last;
   logic               [   NumMgr-1:0][1:0][1:0] w_in_m;
   logic               [   NumMgr-1:0][2:0]      r_lock_sub;
   logic               [   NumMgr-1:0][2:0]      r_take_sub;
@@ -121,6 +122,7 @@ module nj_axi_interconnect_formal #(
                          u_dut.u_rsp_mux.gen_mgr[m].u_r_out.out_data_q.last};
     assign b_take_sub[m] = u_dut.u_rsp_mux.gen_mgr[m].b_gnt_idx;
     assign r_take_sub[m] = u_dut.u_rsp_mux.gen_mgr[m].r_gnt_idx;
+    assign w_last[m] = u_dut.mgr_w[m].last;
     assign w_in_v[m] = {u_dut.gen_mgr[m].u_w_in.skid_valid_q,
                         u_dut.gen_mgr[m].u_w_in.out_valid_q};
     assign w_in_m[m] = {u_dut.gen_mgr[m].u_w_in.skid_data_q.data[1:0],
@@ -224,6 +226,7 @@ module nj_axi_interconnect_formal #(
       .r_lock_i    (r_lock),
       .r_lock_sub_i(r_lock_sub),
       .w_fire_i     (u_dut.sub_w_fire),
+      .w_last_i     (w_last),
       .w_route_mgr_i(u_dut.wroute_mgr),
       .route_cnt_i  (route_cnt),
       .route_rd_i   (route_rd),

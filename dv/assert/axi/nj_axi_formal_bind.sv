@@ -269,6 +269,7 @@ module nj_axi_formal_bind;
         u_rsp_mux.gen_mgr[0].r_lock_idx_q
       }),
       .w_fire_i(sub_w_fire),
+      .w_last_i({mgr_w[2].last, mgr_w[1].last, mgr_w[0].last}),
       .w_route_mgr_i(wroute_mgr),
       .route_cnt_i({
         gen_sub[4].u_wroute.count_q,

@@ -1,24 +1,18 @@
 // nj_axi_interconnect_formal_props: proved properties of nj_axi_interconnect (bound from
 // nj_axi_formal_bind; the proof harness is dv/formal/nj_axi_interconnect_formal.sv).
 //
-// Group 1, handshakes: B and R at every manager port, AW, W and AR at every subordinate
-// port and B and R of the error subordinate are held until ready with a stable payload.
-// Group 2, routing: an AW or AR at subordinate port s decodes (chapter's address map, host
-// or not by its manager field) to s, and its manager field names a manager.
-// Groups 3 and 4, writes and reads: the ordering rule and its limits. A manager's counter
-// equals its transactions at the subordinates (granted, not yet answered into its output
-// slice), all of them at the recorded subordinate; the counter stays within AxiIcMaxTxn,
-// a manager port's outstanding count within AxiIcMgrPortMaxTxn, a subordinate port's
-// within AxiIcSubPortMaxTxn; a B (last R) only for an outstanding request, at a manager
-// port and from only one subordinate at a time.
-// Group 5, responses: each B and R beat of a subordinate reaches the manager its ID names,
-// in order, with the low ID bits, resp, last and data it had (one tracked beat); counts of
-// responses in flight per manager never exceed the buffers (none lost or created).
-// Group 6, write data: a manager's W beat is taken by one subordinate, the one its writes
-// are outstanding at; no W beat at a subordinate port without a granted AW; with the
-// harness's tags, the AWs at each subordinate port pass in grant order and the W bursts at
-// the port follow them, every beat of a burst from that AW's manager.
-// Rules of the neighbours are assumptions under FORMAL and assertions in simulation.
+// Group 1: B and R at every manager port, AW, W and AR at every subordinate port, B and R
+// of the error subordinate held until ready with a stable payload. Group 2: an AW or AR at
+// subordinate port s decodes to s by the chapter's address map; its manager field names a
+// manager. Groups 3 and 4 (writes, reads): a manager's counter equals its transactions at
+// the subordinates, all at the recorded subordinate (ordering rule); AxiIcMaxTxn,
+// AxiIcMgrPortMaxTxn and AxiIcSubPortMaxTxn hold; a B (last R) only for an outstanding
+// request, from one subordinate at a time. Group 5: each B and R beat reaches the manager
+// its ID names, in order, intact (tracked beat); responses in flight within the buffers;
+// R bursts contiguous (R data tag). Groups 6 to 8 (W tags): no W without a granted AW and
+// routing FIFO lemmas (6); AWs and W bursts at a port in grant order, each burst from its
+// AW's manager (7); a W beat taken only by the subordinate of its manager's writes, AWs
+// against FIFO entries (8). Neighbour rules: assumptions under FORMAL, else assertions.
 module nj_axi_interconnect_formal_props #(
     parameter int unsigned ProofGroup = 1,
     parameter logic [31:0] ClusterBase = 32'h1000_0000,
@@ -80,6 +74,7 @@ module nj_axi_interconnect_formal_props #(
     // routing FIFO's head, the FIFO's state, the W output slices ([0] older) with their
     // last bits and manager tags (W data [1:0]), the managers' W input slices
     input logic                [NumSubInt-1:0]                     w_fire_i,
+    input logic                [   NumMgr-1:0]                     w_last_i,
     input logic                [NumSubInt-1:0][  MgrIdxWidth-1:0] w_route_mgr_i,
     input logic                [NumSubInt-1:0][              3:0] route_cnt_i,
     input logic                [NumSubInt-1:0][              2:0] route_rd_i,
@@ -710,6 +705,21 @@ module nj_axi_interconnect_formal_props #(
     end
   end
 
+  // Routing FIFO slots holding an entry, set by a push at the write pointer and cleared by
+  // a pop (the subordinate takes a W beat with last) at the read pointer.
+  logic [NumSubInt-1:0][WRouteDepth-1:0] route_v_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : proc_route_v
+    if (!rst_ni) begin
+      route_v_q <= '0;
+    end else begin
+      for (int unsigned s = 0; s < NumSubInt; s++) begin
+        if (w_fire_i[s] && w_last_i[w_route_mgr_i[s]]) route_v_q[s][route_rd_i[s]] <= 1'b0;
+        if (aw_accept_i[s]) route_v_q[s][route_wr_i[s]] <= 1'b1;
+      end
+    end
+  end
+
   // Tracked AW from its grant: its AW at the port (behind ta_ahead in the output slice)
   // and its W burst at the port (behind tw_ahead bursts).
   logic ta_q, tw_q;
@@ -835,9 +845,9 @@ module nj_axi_interconnect_formal_props #(
       end
       // FIFO slot j holds an entry when it is within count of the read pointer.
       for (int unsigned j = 0; j < WRouteDepth; j++) begin
-        if ({1'b0, 3'(3'(j) - route_rd_i[s])} < route_cnt_i[s]) begin
-          wroute_lemma[s] &= (32'(route_mem_i[s][j]) < NumMgr);
-        end
+        wroute_lemma[s] &= (route_v_q[s][j] == ({1'b0, 3'(3'(j) - route_rd_i[s])} <
+                                                  route_cnt_i[s]));
+        if (route_v_q[s][j]) wroute_lemma[s] &= (32'(route_mem_i[s][j]) < NumMgr);
       end
       wroute_lemma[s] &= (sum_t'(wq_q[s]) == sum_t'(route_cnt_i[s]) + lasts);
       // A burst whose last beat is not yet in the output slice still has its FIFO entry.
@@ -849,8 +859,7 @@ module nj_axi_interconnect_formal_props #(
         routes = '0;
         wl = '0;
         for (int unsigned j = 0; j < WRouteDepth; j++) begin
-          if (({1'b0, 3'(3'(j) - route_rd_i[s])} < route_cnt_i[s]) &&
-              (route_mem_i[s][j] == MgrIdxWidth'(m))) begin
+          if (route_v_q[s][j] && (route_mem_i[s][j] == MgrIdxWidth'(m))) begin
             routes = routes + 1'b1;
           end
         end
