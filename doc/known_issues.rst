@@ -78,22 +78,18 @@ Departures and limitations of built units
   cycle. The read credits bound ``gemm`` to 0.681 and ``conv2d`` to 0.615.
 * Indirect streams: a job that follows an indirect job starts two to three cycles after the
   indirect job's last element entered the request register (the element pipeline must be
-  empty before the job parameters change); at sensor_node two index credits bound a gather
-  with 32-bit indices to about 0.67 elements per cycle.
+  empty before the job parameters change).
 * ``spmv`` at edge_main misses its target after two attempts: aggregate FPU utilization
   0.640 (950 cycles, target 0.75; first attempt 0.433, 1560 cycles), results bit for bit
   correct. The FP subsystem now receives loops only (an FP instruction outside a loop waits
   until every running loop has finished) and the row loop fits the L0's four lines; about
   115 stream-stall cycles per hart (about 300 bank conflicts each), one FP store and one
   operand wait per row and the row's three-addition reduction remain.
-* Indirect streams at sensor_node: a gather with 32-bit indices runs at 0.668 elements per
-  cycle with a free partner (two index credits; 8- and 16-bit indices reach 0.746 and
-  0.743); with a busy partner 0.645 to 0.718. These figures predate the benches'
-  per-source generators; with them ``sidx_sn_partner`` measures 0.749 and 0.746 (8- and
-  16-bit, free partner) and 0.718 and 0.697 (busy partner), and fails: 0.697 is below its
-  tolerance of 93 % of the chapter's 0.75 (0.6975). The rate with a busy partner depends
-  on the bank conflicts of the random indices with the partner's read; the 32-bit figures
-  are not reached. Listed in ``dv/tests/known_failures.txt``.
+* Indirect streams at sensor_node with a busy partner: three read credits cover the
+  four-cycle round trip with no cycle to spare, so each arbitration a data request loses to
+  the partner's read costs the gather that cycle: ``sidx_sn_partner`` measures 0.729 and
+  0.726 elements per cycle (8- and 16-bit indices, chapter 0.75) and 0.633 (32-bit, chapter
+  0.667), within its tolerance of 93 %; with a free partner 0.749, 0.746 and 0.738.
 * FP subsystem: source fields naming the same stream take one element per cycle, so an
   addition with both operands from one stream takes two cycles; ``fft`` at edge_main, whose
   butterflies read both inputs from stream 0, reaches 0.444 FPU operations per cycle.
@@ -298,8 +294,10 @@ Verification and sign-off not yet run
   the control block (first run, +57 ps), the AXI interconnect (first run, +72 ps), the FP
   subsystem with the FPU as a macro (first run, +0.8 ps) and the TCDM crossbar (fourth
   attempt, +40 ps). The RTL of each is unchanged since its layout apart from comments, an
-  unused parameterization of the CDC FIFO and the shared simulation models of the macros;
-  five were laid out again: the debug module after its ``cmderr`` became sticky, the DMA's
+  unused parameterization of the CDC FIFO and the shared simulation models of the macros,
+  but for the stream unit, whose index word buffer and own-port fetch priority changed
+  after its layout (stream chapter; its insertion-delay screen is clean, its layout not yet
+  repeated); five were laid out again: the debug module after its ``cmderr`` became sticky, the DMA's
   realignment block with the ready-chain budgets below, the power controller after QACTIVE
   was made low through reset, the stream unit with the FP subsystem's budget on its
   write-data inputs (in at 600 ps, set by the FPU's result registers; the same figures),

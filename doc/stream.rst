@@ -54,7 +54,13 @@ Derived in ``nj_stream``: ``RdCredits = StreamFifoDepth + 1``, ``IdxWords =
 StreamFifoDepth`` (index word buffer entries and index credits), ``ElemQueue = max(2 *
 StreamFifoDepth, 6)`` (descriptors of walked indices: 8 at edge_main, 6 at sensor_node; at
 least the six cycles from the walk of a new word's first index to its word at the unpack
-stage), FIFO storage ``max(StreamFifoDepth, StreamWrFifoDepth)`` entries.
+stage), FIFO storage ``max(StreamFifoDepth, StreamWrFifoDepth)`` entries. ``IdxWordBypass``
+(0 at edge_main, 1 at sensor_node): set where ``2 * IdxWords`` 32-bit indices per six cycles
+(an index credit's round trip with the word a cycle in the index word buffer) are below the
+read data rate, ``min(RdCredits, 4) / 4`` elements per cycle; the index word buffer then
+passes a word that arrives while it is empty straight to the unpack stage (a five-cycle
+round trip). ``IdxUrgentCount`` (own-port fetch priority, request queue below): 5, or 4
+with ``IdxWordBypass``.
 
 Programmer's model
 ------------------
@@ -278,21 +284,32 @@ Indirect jobs: the element pipeline (index unpack, shifted add, address check) a
 cycles of latency ahead of the data request, not a round trip: a gather or a scatter
 sustains one element per cycle at edge_main while its index fetches use the partner's port
 (index words in flight for about six cycles per credit; four credits keep up with two or
-more indices per word). When they share the unit's own port, each index word costs one
-request cycle: with ``n`` indices per word (8, 4 or 2 for contiguous 8-, 16- or 32-bit
-indices) the rate is ``n / (n + 1)`` elements per cycle (at least the architecture's
-``1 - 1/n``). At sensor_node the data credits bound a gather to 0.75 elements per cycle
-and two index credits bound 32-bit indices to about 0.67.
+more indices per word; five cycles at sensor_node, where the word buffer falls through).
+When they share the unit's own port, each index word costs one request cycle: with ``n``
+indices per word (8, 4 or 2 for contiguous 8-, 16- or 32-bit indices) the rate is
+``n / (n + 1)`` elements per cycle (at least the architecture's ``1 - 1/n``). At sensor_node the
+data credits bound a gather to 0.75 elements per cycle; two index credits over the
+five-cycle round trip carry 0.8 32-bit indices per cycle (over six cycles, with the word a
+cycle in the buffer, they bound 32-bit indices to 0.67). The three read credits cover the
+four-cycle round trip with no cycle to spare, so every cycle a data request loses to a bank
+conflict, or to an index fetch on the own port, is lost to the rate.
 
 The element queue covers the index fetch: a new word's fetch is issued when the walk
 reaches its first index, which is at most ``ElemQueue`` indices ahead of the unpack stage,
 and the word reaches the unpack stage six cycles later (the walk cycle with a full queue,
-request queue, grant, two response stages, word buffer). With fewer than six entries
-the unpack stage waits for every word: at sensor_node four entries gave 16-bit indices
-four elements per six cycles (0.667); six entries give the 0.75 of the data credits. On a
-shared own port an index fetch that took the request queue from a data element holding
-a credit costs that element a cycle; it therefore waits for a cycle in which the data side
-does not load (request queue rule below), unless the element pipeline would run dry.
+request queue, grant, two response stages, word buffer; five with ``IdxWordBypass``). With
+fewer than six entries the unpack stage waits for every word: at sensor_node four entries
+gave 16-bit indices four elements per six cycles (0.667); six entries give the 0.75 of the
+data credits. On a shared own port an index fetch that took the request queue from a data
+element holding a credit costs that element a cycle; it therefore waits for a cycle in
+which the data side does not load (request queue rule below), unless the element pipeline
+would run dry. At sensor_node that cycle comes once in four (three read credits over the
+four-cycle round trip), while the walk, stopped at the new word, lets the queue drain from
+six descriptors by about three in four cycles: with the urgency threshold of five (a word a
+cycle in the buffer) 20 of the 48 own-port fetches of the bench's 16-bit gather with a busy
+partner took the place of a data element (0.697 elements per cycle); with the buffer
+falling through the word needs one cycle less, the threshold is four, and 1 of 48 does
+(0.726).
 
 Datapath and timing
 -------------------
@@ -314,20 +331,21 @@ reaches the address generator, the element pipeline, the credit counters or the 
 choice: ``gnt`` only pops the head (its valid bit and the load enable of its data, which
 take the tail or the new request by a select from registers) and starts the grant record.
 With one grant per cycle the queue holds one entry and sustains one request per cycle; a
-request that is not granted leaves room for one more load, after which the sources wait.
-A credit is taken when a request enters the queue. Sources: an index fetch of an indirect
-job routed to the own port, the element pipeline's next element (indirect job), the address
+request that is not granted leaves room for one more load, after which the sources wait. A
+credit is taken when a request enters the queue. Sources: an index fetch of an indirect job
+routed to the own port, the element pipeline's next element (indirect job), the address
 generator's element (affine job). A data read needs a read credit, an index fetch an index
-credit. The index fetch comes first when fewer than five descriptors wait in the element
-queue (the pipeline would run dry before its word arrives) or when the element is not
-expected to load in this cycle, judged from registers only (no element; no read credit
-free before this cycle's returns and no head element whose pop could return one; no write
-data); otherwise the element comes first and the fetch waits for the next cycle in which
-the data side does not load. The FP subsystem's pop therefore does not reach the walk and
-the address generator through the fetch's choice. Responses are matched through a
-two-stage record of grants (fixed latency 2) carrying the kind (data read, data write,
-index word), the FP32 half, the repeat count, the ``bad`` mark (checked and not presented:
-answered by the unit) and the ``drop`` mark (flushed).
+credit. The index fetch comes first when fewer than ``IdxUrgentCount`` descriptors (five;
+four with ``IdxWordBypass``, one per cycle from the fetch's load to its word at the unpack
+stage) wait in the element queue (the pipeline would run dry before its word arrives) or
+when the element is not expected to load in this cycle, judged from registers only (no
+element; no read credit free before this cycle's returns and no head element whose pop
+could return one; no write data); otherwise the element comes first and the fetch waits for
+the next cycle in which the data side does not load. The FP subsystem's pop therefore does
+not reach the walk and the address generator through the fetch's choice. Responses are
+matched through a two-stage record of grants (fixed latency 2) carrying the kind (data
+read, data write, index word), the FP32 half, the repeat count, the ``bad`` mark (checked
+and not presented: answered by the unit) and the ``drop`` mark (flushed).
 
 Responses on the unit's own port: an index word is taken into a register of its own
 (``idx_data_q``), straight from the port with only its load enable (from the grant record,
@@ -349,8 +367,9 @@ register plus the FIFO entries of a read job, and never exceeds ``RdCredits``; a
 response arrives only for a grant that holds a credit (room reserved in the input register
 and FIFO). Index credits (``u_idx_credit``, ``idx_credit_used``): taken by an index fetch
 loaded into either request queue, given back when the word leaves the index word buffer
-(its first element unpacked), when a dropped index response arrives, or at a flush for the
-queued fetches and words discarded; never more than ``IdxWords``.
+(its first element unpacked; with ``IdxWordBypass`` possibly in the cycle it arrives, never
+stored), when a dropped index response arrives, or at a flush for the queued fetches and
+words discarded; never more than ``IdxWords``.
 
 Element pipeline (``nj_stream_idx``, indirect jobs):
 
@@ -359,7 +378,9 @@ Element pipeline (``nj_stream_idx``, indirect jobs):
    fetch (an index credit and room in the request queue on the chosen port); the index's
    descriptor ``{a[2:0], new word, bad}`` enters the element queue (``ElemQueue`` entries).
 2. Unpack: the head descriptor and its word (the head of the index word buffer for a new
-   word, which then leaves the buffer into the current-word register; else the current word)
+   word, which then leaves the buffer into the current-word register; with
+   ``IdxWordBypass`` a word arriving at an empty buffer is its head in the same cycle; else
+   the current word)
    give the index: byte, half-word or word select by ``a[2:0]`` and ``IDX_SIZE``, then the
    left shift by ``SHIFT``, into the unpack register (39 bits, with the word's error bit).
 3. Add: ``data_base + (index << SHIFT)`` in 40 bits into the element address register

@@ -479,11 +479,14 @@ bit correct; sensor_node ``spdot`` 0.684 (1497 cycles), ``spdot_i32`` 0.638 (160
 ``spmv`` 0.539 (1191 cycles), ``spscatter`` 0.284 (3602 cycles), ``dot_fp64_samebank``
 0.663 (3090 cycles), all pass.
 Indirect-stream bench (each random source with a generator of its own): every test passes
-at edge_main (gather rates with a free partner for 8-, 16- and 32-bit indices 0.995, 1.000
-and 0.985 elements per cycle; with a busy partner 0.880, 0.783 and 0.659); at sensor_node
-0.749 and 0.746 with a free partner and 0.718 and 0.697 with a busy one for 8- and 16-bit
-indices, where ``sidx_sn_partner`` stops below its tolerance of 0.6975 (known failure; the
-32-bit figures, 0.668 and 0.645 before the generators changed, are not reached).
+at both configurations. Gather rates with a free partner for 8-, 16- and 32-bit indices:
+edge_main 0.995, 1.000 and 0.985 elements per cycle, with a busy partner 0.880, 0.783 and
+0.659; sensor_node 0.749, 0.746 and 0.738 (chapter 0.75), with a busy partner 0.729, 0.726
+(chapter 0.75) and 0.633 (chapter 0.667). Before the index word buffer fell through and
+the own-port fetch's urgency threshold followed it, ``sidx_sn_partner`` stopped at 0.697
+(16-bit, busy partner) below its tolerance of 0.6975, and 32-bit indices reached 0.668
+with a free partner; each of the two changes reverted alone makes the test fail (0.668
+below 0.6975 at 32 bits with a free partner; 0.6945 at 16 bits with a busy partner).
 
 Each host check was shown to fail with one broken expected value (stand-alone model runs:
 ``spdot`` with the fused result one ulp off, ``spmv`` with one row one ulp off,

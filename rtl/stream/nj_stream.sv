@@ -60,6 +60,17 @@ module nj_stream #(
   localparam int unsigned RdDepth = Cfg.StreamFifoDepth;
   localparam int unsigned WrDepth = Cfg.StreamWrFifoDepth;
   localparam int unsigned IdxWords = RdDepth;
+  // An index credit is in use from the fetch's load into a request queue to the word's
+  // first unpack: six cycles with the word a cycle in the index word buffer, so IdxWords
+  // credits carry 2 * IdxWords 32-bit indices (two per word) per six cycles. Where that is
+  // below the read data rate (RdDepth + 1 credits per four-cycle round trip, at most one
+  // element per cycle: sensor_node), the buffer passes a word that arrives while it is
+  // empty straight to the unpack stage (five cycles), and an own-port fetch needs one
+  // waiting descriptor fewer to reach the unpack stage in time.
+  localparam int unsigned IdxRoundTrip = 6;
+  localparam int unsigned RdPer4Cycles = (RdDepth + 1 < 4) ? RdDepth + 1 : 4;
+  localparam bit IdxWordBypass = (2 * IdxWords * 4 < IdxRoundTrip * RdPer4Cycles);
+  localparam int unsigned IdxUrgentCount = IdxWordBypass ? 4 : 5;
   localparam int unsigned DimWidth = (Dims > 1) ? $clog2(Dims) : 1;
   localparam int unsigned IdxCrWidth = $clog2(IdxWords + 1);
   // Element queue of nj_stream_idx (its fill decides an own-port index fetch's priority).
@@ -290,7 +301,8 @@ module nj_stream #(
   );
 
   nj_stream_idx #(
-      .Cfg(Cfg)
+      .Cfg       (Cfg),
+      .WordBypass(IdxWordBypass)
   ) u_idx (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -332,7 +344,8 @@ module nj_stream #(
   assign data_addr = job_indirect_q ? elem_addr : agen_addr;
 
   nj_stream_own_req #(
-      .Cfg(Cfg)
+      .Cfg           (Cfg),
+      .IdxUrgentCount(IdxUrgentCount)
   ) u_own_req (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),

@@ -9,16 +9,21 @@
 // register. Add: data_base + (index << SHIFT) in 40 bits into the element address register
 // (address and overflow), which the unit checks and loads into its request queue
 // (elem_take_i). Latency: an element leaves three cycles after its index word arrives at
-// the earliest; one element per cycle. Index words arrive in fetch order (word_valid_i, into
-// a buffer with room reserved by the unit's index credits). A configuration error (bad
+// the earliest (two with WordBypass); one element per cycle. Index words arrive in fetch
+// order (word_valid_i, into a buffer with room reserved by the unit's index credits; with
+// WordBypass a word that finds it empty is unpacked at once). A configuration error (bad
 // index address, or job_cfg_err_i at the first index) makes an erroneous element; a read
 // job's walk stops there (walk_stop_o), a write job's later indices are all erroneous.
 // flush_i empties the queue, the buffer and the stages.
 module nj_stream_idx #(
     parameter nj_cfg_pkg::nj_cfg_t Cfg = nj_cfg_pkg::NjCfgEdgeMain,
+    // A word that arrives while the index word buffer is empty is unpacked in its arrival
+    // cycle (the buffer falls through), one cycle earlier than from the buffer.
+    parameter bit WordBypass = 1'b0,
     // Cycles from the walk of a new word's first index to its word at the unpack stage (the
-    // walk cycle with a full queue, fetch, request, grant, two response stages, buffer):
-    // the queue covers them at one element per cycle whatever the index size.
+    // walk cycle with a full queue, fetch, request, grant, two response stages, buffer; one
+    // fewer with WordBypass): the queue covers them at one element per cycle whatever the
+    // index size.
     localparam int unsigned IdxFetchCycles = 6,
     localparam int unsigned ElemQueue = (2 * Cfg.StreamFifoDepth > IdxFetchCycles) ?
                                         2 * Cfg.StreamFifoDepth : IdxFetchCycles,
@@ -196,8 +201,9 @@ module nj_stream_idx #(
   );
 
   nj_fifo #(
-      .data_t(word_t),
-      .Depth (IdxWords)
+      .data_t     (word_t),
+      .Depth      (IdxWords),
+      .FallThrough(WordBypass)
   ) u_word_buf (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),

@@ -16,6 +16,10 @@
 // stage1_next_o: grant stage 1 after this cycle.
 module nj_stream_own_req #(
     parameter nj_cfg_pkg::nj_cfg_t Cfg = nj_cfg_pkg::NjCfgEdgeMain,
+    // Element queue fill of nj_stream_idx below which an own-port index fetch goes ahead of
+    // a data element: the fetch's cycles from its load here to its word at the unpack stage
+    // (5; 4 where the index word buffer falls through).
+    parameter int unsigned IdxUrgentCount = 5,
     localparam int unsigned IdxQueue = (2 * Cfg.StreamFifoDepth > 6) ?
         2 * Cfg.StreamFifoDepth : 6,
     localparam int unsigned IdxQueueCntWidth = $clog2(IdxQueue + 1)
@@ -72,9 +76,10 @@ module nj_stream_own_req #(
   localparam logic Flen64 = (Cfg.Flen == 64);
   localparam logic [11:0] WindowTag = Cfg.ClusterBase[31:20];
   localparam logic [19:0] TcdmLimit = 20'(Cfg.TcdmBytes);
-  // Queue fill of nj_stream_idx below which an own-port index fetch goes ahead of a data
-  // element (the fetch's cycles from walk to unpack, nj_stream_idx).
-  localparam int unsigned IdxUrgentCount = 5;
+
+  if (IdxUrgentCount < 1 || IdxUrgentCount > IdxQueue) begin : gen_urgent_check
+    $error("nj_stream_own_req: IdxUrgentCount must be 1 to the element queue's depth");
+  end
 
   typedef struct packed {
     nj_tcdm_req_t    req;

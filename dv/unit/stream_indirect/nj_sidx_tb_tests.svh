@@ -107,19 +107,23 @@ task automatic test_partner();
   job_t pj;
   int id;
   real rd_bound;
+  real idx_cycles;
   string cfg_name;
   cfg_name = (`NJ_CFG_SEL == 0) ? "edge_main" : "sensor_node";
   // Read data credits: StreamFifoDepth + 1 over the four-cycle round trip.
   rd_bound = real'(Depth + 1) / 4.0;
   if (rd_bound > 1.0) rd_bound = 1.0;
   if (N < 2) return;
+  // Index credits: IdxWords = StreamFifoDepth words, each in use six cycles from its fetch
+  // to its first unpack, or five where the index word buffer falls through (the chapter:
+  // where 2 * IdxWords 32-bit indices per six cycles are below the read data rate).
+  idx_cycles = (real'(2 * Depth) / 6.0 < rd_bound) ? 5.0 : 6.0;
   for (int size = 0; size < 3; size++) begin
     int ipw;
     real own_rate;
     real idx_bound;
     ipw = 8 >> size;
-    // Index credits (IdxWords = StreamFifoDepth words, about six cycles in flight each).
-    idx_bound = real'(Depth * ipw) / 6.0;
+    idx_bound = real'(Depth * ipw) / idx_cycles;
     // Partner free: every index fetch on the partner's port.
     u[Dut].port_expect = PortPartner;
     u[Dut].idx_own = 0;
