@@ -324,12 +324,14 @@ or index addresses (indirect job).
 Request queue (``nj_stream_req_queue`` in ``nj_stream_own_req``, two entries of
 ``nj_tcdm_req_t`` and the response meta data; the same queue holds the index fetches of
 ``nj_stream_lend``): a head register, presented on the port (``req`` and payload leave a
-flop with no select after it), and a tail register behind it. It is loaded while it is not
-full, judged from its registered occupancy only, so the grant (which arrives late in the
-cycle, about 1600 ps of 2000 at the unit's port, and may drive only a short path) never
-reaches the address generator, the element pipeline, the credit counters or the source
-choice: ``gnt`` only pops the head (its valid bit and the load enable of its data, which
-take the tail or the new request by a select from registers) and starts the grant record.
+flop with no select after it; the request valid is a flag register of its own, the head
+holding an entry not marked ``bad``, loaded with the head), and a tail register behind it.
+It is loaded while it is not full, judged from its registered occupancy only, so the grant
+(which arrives late in the cycle, about 1600 ps of 2000 at the unit's port, and may drive
+only a short path) never reaches the address generator, the element pipeline, the credit
+counters or the source choice: ``gnt`` only pops the head (its valid bits and the load
+enable of its data, which take the tail or the new request by a select from registers) and
+starts the grant record.
 With one grant per cycle the queue holds one entry and sustains one request per cycle; a
 request that is not granted leaves room for one more load, after which the sources wait. A
 credit is taken when a request enters the queue. Sources: an index fetch of an indirect job

@@ -40,6 +40,7 @@ module nj_stream_lend (
   } stage_t;
 
   logic         req_valid;
+  logic         req_show;
   logic         req_full;
   logic [15:0]  addr;
   logic         drop;
@@ -66,8 +67,10 @@ module nj_stream_lend (
       .flush_i          (flush_i),
       .push_i           (load_i),
       .push_data_i      (word_addr_i),
+      .push_show_i      (1'b1),
       .full_o           (req_full),
       .head_valid_o     (req_valid),
+      .head_show_o      (req_show),
       .head_o           (addr),
       .head_drop_o      (drop),
       .pop_i            (gnt),
@@ -88,7 +91,8 @@ module nj_stream_lend (
     lend_req_o.hart = hart_idx_i;
   end
 
-  assign lend_req_valid_o = req_valid;
+  // Every queued fetch is presented: req_show equals req_valid, a register of its own.
+  assign lend_req_valid_o = req_show;
 
   // Grant record: stage 0 the cycle after the grant, stage 1 the response cycle.
   always_comb begin : proc_stage_next

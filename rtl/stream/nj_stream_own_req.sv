@@ -87,6 +87,7 @@ module nj_stream_own_req #(
   } req_entry_t;
 
   logic                  head_valid;
+  logic                  head_show;
   req_entry_t            head;
   logic                  head_drop;
   nj_stream_meta_t       head_meta;
@@ -190,8 +191,10 @@ module nj_stream_own_req #(
       .flush_i       (flush_i),
       .push_i        (load),
       .push_data_i   ('{req: req_new, meta: meta_new}),
+      .push_show_i   (!meta_new.bad),
       .full_o        (full),
       .head_valid_o  (head_valid),
+      .head_show_o   (head_show),
       .head_o        (head),
       .head_drop_o   (head_drop),
       .pop_i         (gnt),
@@ -212,7 +215,9 @@ module nj_stream_own_req #(
     head_meta.drop = head_drop;
   end
 
-  assign tcdm_req_valid_o = head_valid && !head.meta.bad;
+  // head_show = head_valid && !head.meta.bad, from a register of its own (the request leaves
+  // a flop with no gate after it; bound checker).
+  assign tcdm_req_valid_o = head_show;
   assign tcdm_req_o = head.req;
 
   // The queue and grant stage 0 together after this cycle (BUSY, stream fence): the grant

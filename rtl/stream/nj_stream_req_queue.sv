@@ -11,7 +11,8 @@
 // credits) and marks the head dropped (a presented request stays until granted, TCDM rule;
 // head_drop_o). push_i must be 0 while flush_i is 1. Latency: a push is at the head in the
 // next cycle when the queue is empty or its head is popped with the tail empty.
-// slot_*_o: both entries, head first (status of the unit).
+// slot_*_o: both entries, head first (status of the unit). head_show_o: a register of its
+// own, the head holds an entry pushed with push_show_i (one to present on the port).
 module nj_stream_req_queue #(
     parameter type data_t = logic
 ) (
@@ -21,9 +22,11 @@ module nj_stream_req_queue #(
     // push side (registered room)
     input  logic            push_i,
     input  data_t           push_data_i,
+    input  logic            push_show_i,
     output logic            full_o,
     // head (presented)
     output logic            head_valid_o,
+    output logic            head_show_o,
     output data_t           head_o,
     output logic            head_drop_o,
     input  logic            pop_i,
@@ -39,6 +42,8 @@ module nj_stream_req_queue #(
   logic  head_valid_d;
   logic  head_drop_q;
   logic  head_drop_d;
+  logic  head_show_q;
+  logic  head_show_d;
   data_t head_q;
   data_t head_next;
   logic  head_load;
@@ -46,6 +51,7 @@ module nj_stream_req_queue #(
   logic  tail_valid_q;
   logic  tail_valid_d;
   data_t tail_q;
+  logic  tail_show_q;
   logic  tail_load;
   logic  pop;
 
@@ -64,6 +70,10 @@ module nj_stream_req_queue #(
     head_valid_d = head_keep || (!flush_i && (push_i || tail_valid_q));
     // An entry that moves into the head is fresh (a flush discards the tail instead).
     head_drop_d = head_keep && (head_drop_q || flush_i);
+    // The presented flag follows the entry into the head, so the port's valid leaves a flop
+    // with no gate after it.
+    head_show_d = head_keep ? head_show_q :
+                  (!flush_i && (tail_valid_q ? tail_show_q : (push_i && push_show_i)));
   end
 
   // The tail's data load needs no grant: when the head is popped with the tail empty the push
@@ -77,10 +87,12 @@ module nj_stream_req_queue #(
     if (!rst_ni) begin
       head_valid_q <= 1'b0;
       head_drop_q <= 1'b0;
+      head_show_q <= 1'b0;
       tail_valid_q <= 1'b0;
     end else begin
       head_valid_q <= head_valid_d;
       head_drop_q <= head_drop_d;
+      head_show_q <= head_show_d;
       tail_valid_q <= tail_valid_d;
     end
   end
@@ -91,10 +103,12 @@ module nj_stream_req_queue #(
     end
     if (tail_load) begin
       tail_q <= push_data_i;
+      tail_show_q <= push_show_i;
     end
   end
 
   assign head_valid_o = head_valid_q;
+  assign head_show_o = head_show_q;
   assign head_o = head_q;
   assign head_drop_o = head_drop_q;
   assign slot_valid_o = {tail_valid_q, head_valid_q};

@@ -10,6 +10,8 @@ bind nj_stream nj_stream_checker #(
     .tcdm_gnt_i      (tcdm_gnt_i),
     .tcdm_rsp_i      (tcdm_rsp_i),
     .rsp_expected    (stage_q[1].valid && !stage_q[1].meta.bad),
+    .req_valid_ref   (u_own_req.head_valid && !u_own_req.head.meta.bad),
+    .lend_valid_ref  (u_lend.req_valid),
     .lend_req_valid_o(lend_req_valid_o),
     .lend_req_o      (lend_req_o),
     .lend_gnt_i      (lend_gnt_i),

@@ -1,7 +1,8 @@
 // nj_stream_checker: bound assertions of a stream unit (attached by nj_stream_bind).
 //
-// TCDM requests on both ports stable until granted and one response per presented grant on
-// the own port, the read credit invariant, lend requests read-only, port selection of index fetches (a lend request
+// TCDM requests on both ports stable until granted, their valids equal to the queues' heads
+// to present, one response per presented grant on the own port, the read credit
+// invariant, lend requests read-only, port selection of index fetches (a lend request
 // only when the partner's port mux allows it and no index fetch is outstanding on the own
 // port, and the other way round; one index word per cycle), the index credit bound, the
 // shadow job never overwritten, and configuration read data exactly one cycle after a read
@@ -22,6 +23,8 @@ module nj_stream_checker #(
     input logic                  tcdm_gnt_i,
     input nj_pkg::nj_tcdm_rsp_t  tcdm_rsp_i,
     input logic                  rsp_expected,
+    input logic                  req_valid_ref,
+    input logic                  lend_valid_ref,
     // index fetches, partner's port
     input logic                  lend_req_valid_o,
     input nj_pkg::nj_tcdm_req_t  lend_req_o,
@@ -77,6 +80,12 @@ module nj_stream_checker #(
   assert property (tcdm_req_valid_o && !tcdm_gnt_i |=> tcdm_req_valid_o && $stable(tcdm_req_o));
   a_one_rsp :
   assert property (tcdm_rsp_i.valid == rsp_expected);
+  // The request valids are registers of their own: a queued request's head entry that is
+  // presented (own port: not marked bad; partner's port: every entry).
+  a_req_valid_reg :
+  assert property (tcdm_req_valid_o == req_valid_ref);
+  a_lend_valid_reg :
+  assert property (lend_req_valid_o == lend_valid_ref);
   a_lend_req_stable :
   assert property (lend_req_valid_o && !lend_gnt_i |=> lend_req_valid_o && $stable(lend_req_o));
   a_lend_gnt_valid :
