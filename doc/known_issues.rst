@@ -295,9 +295,9 @@ Verification and sign-off not yet run
   subsystem with the FPU as a macro (first run, +0.8 ps) and the TCDM crossbar (fourth
   attempt, +40 ps). The RTL of each is unchanged since its layout apart from comments, an
   unused parameterization of the CDC FIFO and the shared simulation models of the macros,
-  but for the stream unit, whose index word buffer and own-port fetch priority changed
-  after its layout (stream chapter; its insertion-delay screen is clean, its layout not yet
-  repeated); five were laid out again: the debug module after its ``cmderr`` became sticky, the DMA's
+  but for the stream unit, whose index word buffer, own-port fetch priority and request
+  valid registers changed after its layout (stream chapter; its insertion-delay screen is
+  clean, its layout not yet repeated); five were laid out again: the debug module after its ``cmderr`` became sticky, the DMA's
   realignment block with the ready-chain budgets below, the power controller after QACTIVE
   was made low through reset, the stream unit with the FP subsystem's budget on its
   write-data inputs (in at 600 ps, set by the FPU's result registers; the same figures),

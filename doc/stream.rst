@@ -342,8 +342,9 @@ four with ``IdxWordBypass``, one per cycle from the fetch's load to its word at 
 stage) wait in the element queue (the pipeline would run dry before its word arrives) or
 when the element is not expected to load in this cycle, judged from registers only (no
 element; no read credit free before this cycle's returns and no head element whose pop
-could return one; no write data); otherwise the element comes first and the fetch waits for
-the next cycle in which the data side does not load. The FP subsystem's pop therefore does
+could return one, or the head element left unpopped in the last cycle, ``rd_waited_q``: the
+FP subsystem waits, as between a kernel's loops; no write data); otherwise the element
+comes first and the fetch waits for the next cycle in which the data side does not load. The FP subsystem's pop therefore does
 not reach the walk and the address generator through the fetch's choice. Responses are
 matched through a two-stage record of grants (fixed latency 2) carrying the kind (data
 read, data write, index word), the FP32 half, the repeat count, the ``bad`` mark (checked
@@ -566,3 +567,28 @@ What was run
   +115.4 ps, ``rd_data_o`` +150.7 ps, ``rd_err_o`` +146.8 ps, ``active_o`` +150.4 ps, TNS 0;
   hold +28.6 ps at the fast corner; 1,350 um2 after synthesis. Routing was not run. The
   stream unit benches give the same figures as before (43 tests).
+* Index word bypass, own-port fetch priority and registered request valids (sensor_node
+  bench ``sidx_sn_partner`` seed 22, edge_main ``sidx_partner`` seed 2). Before:
+  ``sidx_sn_partner`` failed at 0.697 elements per cycle (16-bit indices, busy partner;
+  tolerance 0.6975), 20 of the gather's 48 own-port index fetches taking the place of a
+  data element (bench trace), and 32-bit indices reached 0.668 with a free partner. After
+  (the word buffer falling through, ``IdxUrgentCount`` 4, the ``rd_waited_q`` hint):
+  sensor_node 0.749, 0.746, 0.738 with a free partner and 0.729, 0.726, 0.633 with a busy
+  one (8-, 16-, 32-bit; 1 of 48 fetches displaces an element), all within tolerance;
+  reverting either the bypass (0.668 at 32 bits, free partner) or the threshold (0.6945 at
+  16 bits, busy partner) alone fails the test. edge_main derives the previous parameters
+  (``IdxWordBypass`` 0, ``IdxUrgentCount`` 5) and gives the same figures as before. The
+  designer's bench at sensor_node: 32-bit gather on the partner's port 0.751 (0.668 before),
+  8-bit on a shared own port 0.751 (0.728), the others unchanged. All stream unit benches
+  pass at both configurations (47 tests); the credit proofs ``stream_credit_em`` and
+  ``_sn`` pass. Top level at sensor_node (seeds of ``dv/tests/top.list``): ``spmv`` 1171
+  cycles, 0.548 (1191, 0.539 before; 1202 without the ``rd_waited_q`` hint), ``spdot``
+  1468, 0.698 (1497, 0.684), ``spscatter`` 3600 (3602), and ``dot_fp64`` (2747 cycles,
+  0.746), ``dot_fp64_samebank`` (0.663), ``axpy`` (1812, 0.283), ``gemm`` (48,140, 0.681),
+  ``conv2d`` (7488, 0.615) and ``spdot_i32`` (1605, 0.638) unchanged. Insertion-delay
+  screen of the layout partition (``make pnr-screen PART=nj_stream``, 250 ps, WC): before,
+  one violating endpoint, ``tcdm_req_valid_o`` -108.6 ps (the queue head's valid through
+  a gate shared with the grant logic and its buffers); after, none: ``tcdm_req_o``
+  +20.5 ps (the head register, unchanged), ``tcdm_req_valid_o`` and ``lend_req_valid_o``
+  +56.6 ps, inside the unit at least +235.9 ps; 1,362 um2 and 5,493 cells after synthesis
+  (1,350 and 5,414 before). The layout was not repeated.

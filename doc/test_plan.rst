@@ -475,9 +475,10 @@ edge_main ``spdot`` 0.958 FPU operations per cycle (1069 cycles, target 0.9), ``
 0.925 (1107 cycles), ``dot_fp64_samebank`` 0.996 (4112 cycles, target 0.95),
 ``spscatter`` 0.654 elements per cycle (1566 cycles), ``spmv`` 0.640 aggregate utilization
 (950 cycles, target 0.75: missed after two attempts, known failure), all results bit for
-bit correct; sensor_node ``spdot`` 0.684 (1497 cycles), ``spdot_i32`` 0.638 (1605 cycles),
-``spmv`` 0.539 (1191 cycles), ``spscatter`` 0.284 (3602 cycles), ``dot_fp64_samebank``
-0.663 (3090 cycles), all pass.
+bit correct; sensor_node ``spdot`` 0.698 (1468 cycles; 0.684 and 1497 before the index
+word bypass and the own-port fetch priority of the stream chapter), ``spdot_i32`` 0.638
+(1605 cycles), ``spmv`` 0.548 (1171 cycles; 0.539 and 1191 before), ``spscatter`` 0.284
+(3600 cycles; 3602 before), ``dot_fp64_samebank`` 0.663 (3090 cycles), all pass.
 Indirect-stream bench (each random source with a generator of its own): every test passes
 at both configurations. Gather rates with a free partner for 8-, 16- and 32-bit indices:
 edge_main 0.995, 1.000 and 0.985 elements per cycle, with a busy partner 0.880, 0.783 and

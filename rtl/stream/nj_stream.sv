@@ -180,6 +180,7 @@ module nj_stream #(
   logic [63:0]           wr_head;
   logic                  mode_wr_d;
   logic                  pop_err;
+  logic                  rd_waited;
   logic                  data_held_d;
   logic                  scfg_rsp_valid_d;
   // Index credits and status.
@@ -371,6 +372,7 @@ module nj_stream #(
       .rd_credit_ok_i   (rd_credit_ok),
       .rd_credit_free_i (rd_credit_free),
       .rd_valid_i       (rd_valid_o),
+      .rd_waited_i      (rd_waited),
       .wr_data_ok_i     (wr_data_ok),
       .wr_head_i        (wr_head),
       .own_word_valid_i (own_word_valid),
@@ -438,6 +440,7 @@ module nj_stream #(
       .wr_push_i     (wr_push_i),
       .wr_data_i     (wr_data_i),
       .mode_wr_next_o(mode_wr_d),
+      .rd_waited_o   (rd_waited),
       .pop_err_o     (pop_err),
       .held_next_o   (data_held_d)
   );

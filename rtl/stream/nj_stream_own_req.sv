@@ -53,6 +53,7 @@ module nj_stream_own_req #(
     input  logic                           rd_credit_ok_i,
     input  logic                           rd_credit_free_i,
     input  logic                           rd_valid_i,
+    input  logic                           rd_waited_i,
     input  logic                           wr_data_ok_i,
     input  logic [63:0]                    wr_head_i,
     input  logic                           own_word_valid_i,
@@ -143,11 +144,13 @@ module nj_stream_own_req #(
   // descriptors wait in the element queue than the fetch takes cycles to bring its word to
   // the unpack stage (the element pipeline would run dry), or when the element is not
   // expected to load in this cycle (no element; no read credit free and no head element
-  // whose pop would return one; no write data). Otherwise it waits for the data side's next
-  // idle cycle instead of displacing an element. The choice uses registers only, so the
-  // FP subsystem's pop does not reach the walk through it.
+  // whose pop would return one, or the head element left unpopped in the last cycle; no
+  // write data). Otherwise it waits for the data side's next idle cycle instead of
+  // displacing an element. The choice uses registers only, so the FP subsystem's pop does
+  // not reach the walk through it.
   assign data_ready_early = data_valid_i &&
-                            (job_write_i ? wr_data_ok_i : (rd_credit_free_i || rd_valid_i));
+                            (job_write_i ? wr_data_ok_i :
+                             (rd_credit_free_i || (rd_valid_i && !rd_waited_i)));
   assign idx_urgent = (idx_queue_count_i < IdxQueueCntWidth'(IdxUrgentCount));
   assign load_idx = fetch_valid_i && !route_lend && !lend_pending_i && !full &&
                       (idx_urgent || !data_ready_early);

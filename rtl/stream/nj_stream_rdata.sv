@@ -45,6 +45,7 @@ module nj_stream_rdata #(
     input  logic [63:0]              wr_data_i,
     // state
     output logic                     mode_wr_next_o,
+    output logic                     rd_waited_o,
     output logic                     pop_err_o,
     output logic                     held_next_o
 );
@@ -97,6 +98,7 @@ module nj_stream_rdata #(
   logic [CntWidth-1:0]  wr_resv_q;
   logic [CntWidth-1:0]  wr_resv_d;
   logic                 rd_valid_q;
+  logic                 rd_waited_q;
   logic                 wr_ready_q;
   logic                 rd_credit_give;
   logic [RdCrWidth-1:0] rd_credit_give_many;
@@ -250,6 +252,7 @@ module nj_stream_rdata #(
       wr_resv_q <= '0;
       mode_wr_q <= 1'b0;
       rd_valid_q <= 1'b0;
+      rd_waited_q <= 1'b0;
       wr_ready_q <= 1'b1;
     end else begin
       if (flush_i || rd_pop_last) begin
@@ -261,6 +264,10 @@ module nj_stream_rdata #(
       mode_wr_q <= mode_wr_d;
       rd_valid_q <= ((fifo_count_d != '0) || rsp_take || inreg_keep) &&
                     !mode_wr_d;
+      // The head element was offered and not taken (the FP subsystem waits, as between
+      // the loops of a kernel): a hint for the own port's choice between an index fetch
+      // and a data element (nj_stream_own_req).
+      rd_waited_q <= rd_valid_q && !rd_pop_i && !flush_i;
       // Write slots only while no read credit is in use (one direction at a time).
       wr_ready_q <= (rd_credit_used_next == '0) &&
                     ((CntWidth + 1)'(fifo_count_d) + (CntWidth + 1)'(wr_resv_d) <
@@ -273,6 +280,7 @@ module nj_stream_rdata #(
   assign rd_err_o = head_err;
   assign wr_ready_o = wr_ready_q;
   assign mode_wr_next_o = mode_wr_d;
+  assign rd_waited_o = rd_waited_q;
   assign pop_err_o = rd_pop_i && head_err;
   assign held_next_o = (fifo_count_d != '0) || rsp_valid_d || idx_take || (wr_resv_d != '0);
 
