@@ -54,7 +54,13 @@ Derived in ``nj_stream``: ``RdCredits = StreamFifoDepth + 1``, ``IdxWords =
 StreamFifoDepth`` (index word buffer entries and index credits), ``ElemQueue = max(2 *
 StreamFifoDepth, 6)`` (descriptors of walked indices: 8 at edge_main, 6 at sensor_node; at
 least the six cycles from the walk of a new word's first index to its word at the unpack
-stage), FIFO storage ``max(StreamFifoDepth, StreamWrFifoDepth)`` entries.
+stage), FIFO storage ``max(StreamFifoDepth, StreamWrFifoDepth)`` entries. ``IdxWordBypass``
+(0 at edge_main, 1 at sensor_node): set where ``2 * IdxWords`` 32-bit indices per six cycles
+(an index credit's round trip with the word a cycle in the index word buffer) are below the
+read data rate, ``min(RdCredits, 4) / 4`` elements per cycle; the index word buffer then
+passes a word that arrives while it is empty straight to the unpack stage (a five-cycle
+round trip). ``IdxUrgentCount`` (own-port fetch priority, request queue below): 5, or 4
+with ``IdxWordBypass``.
 
 Programmer's model
 ------------------
@@ -278,21 +284,32 @@ Indirect jobs: the element pipeline (index unpack, shifted add, address check) a
 cycles of latency ahead of the data request, not a round trip: a gather or a scatter
 sustains one element per cycle at edge_main while its index fetches use the partner's port
 (index words in flight for about six cycles per credit; four credits keep up with two or
-more indices per word). When they share the unit's own port, each index word costs one
-request cycle: with ``n`` indices per word (8, 4 or 2 for contiguous 8-, 16- or 32-bit
-indices) the rate is ``n / (n + 1)`` elements per cycle (at least the architecture's
-``1 - 1/n``). At sensor_node the data credits bound a gather to 0.75 elements per cycle
-and two index credits bound 32-bit indices to about 0.67.
+more indices per word; five cycles at sensor_node, where the word buffer falls through).
+When they share the unit's own port, each index word costs one request cycle: with ``n``
+indices per word (8, 4 or 2 for contiguous 8-, 16- or 32-bit indices) the rate is
+``n / (n + 1)`` elements per cycle (at least the architecture's ``1 - 1/n``). At sensor_node the
+data credits bound a gather to 0.75 elements per cycle; two index credits over the
+five-cycle round trip carry 0.8 32-bit indices per cycle (over six cycles, with the word a
+cycle in the buffer, they bound 32-bit indices to 0.67). The three read credits cover the
+four-cycle round trip with no cycle to spare, so every cycle a data request loses to a bank
+conflict, or to an index fetch on the own port, is lost to the rate.
 
 The element queue covers the index fetch: a new word's fetch is issued when the walk
 reaches its first index, which is at most ``ElemQueue`` indices ahead of the unpack stage,
 and the word reaches the unpack stage six cycles later (the walk cycle with a full queue,
-request queue, grant, two response stages, word buffer). With fewer than six entries
-the unpack stage waits for every word: at sensor_node four entries gave 16-bit indices
-four elements per six cycles (0.667); six entries give the 0.75 of the data credits. On a
-shared own port an index fetch that took the request queue from a data element holding
-a credit costs that element a cycle; it therefore waits for a cycle in which the data side
-does not load (request queue rule below), unless the element pipeline would run dry.
+request queue, grant, two response stages, word buffer; five with ``IdxWordBypass``). With
+fewer than six entries the unpack stage waits for every word: at sensor_node four entries
+gave 16-bit indices four elements per six cycles (0.667); six entries give the 0.75 of the
+data credits. On a shared own port an index fetch that took the request queue from a data
+element holding a credit costs that element a cycle; it therefore waits for a cycle in
+which the data side does not load (request queue rule below), unless the element pipeline
+would run dry. At sensor_node that cycle comes once in four (three read credits over the
+four-cycle round trip), while the walk, stopped at the new word, lets the queue drain from
+six descriptors by about three in four cycles: with the urgency threshold of five (a word a
+cycle in the buffer) 20 of the 48 own-port fetches of the bench's 16-bit gather with a busy
+partner took the place of a data element (0.697 elements per cycle); with the buffer
+falling through the word needs one cycle less, the threshold is four, and 1 of 48 does
+(0.726).
 
 Datapath and timing
 -------------------
@@ -307,27 +324,31 @@ or index addresses (indirect job).
 Request queue (``nj_stream_req_queue`` in ``nj_stream_own_req``, two entries of
 ``nj_tcdm_req_t`` and the response meta data; the same queue holds the index fetches of
 ``nj_stream_lend``): a head register, presented on the port (``req`` and payload leave a
-flop with no select after it), and a tail register behind it. It is loaded while it is not
-full, judged from its registered occupancy only, so the grant (which arrives late in the
-cycle, about 1600 ps of 2000 at the unit's port, and may drive only a short path) never
-reaches the address generator, the element pipeline, the credit counters or the source
-choice: ``gnt`` only pops the head (its valid bit and the load enable of its data, which
-take the tail or the new request by a select from registers) and starts the grant record.
+flop with no select after it; the request valid is a flag register of its own, the head
+holding an entry not marked ``bad``, loaded with the head), and a tail register behind it.
+It is loaded while it is not full, judged from its registered occupancy only, so the grant
+(which arrives late in the cycle, about 1600 ps of 2000 at the unit's port, and may drive
+only a short path) never reaches the address generator, the element pipeline, the credit
+counters or the source choice: ``gnt`` only pops the head (its valid bits and the load
+enable of its data, which take the tail or the new request by a select from registers) and
+starts the grant record.
 With one grant per cycle the queue holds one entry and sustains one request per cycle; a
-request that is not granted leaves room for one more load, after which the sources wait.
-A credit is taken when a request enters the queue. Sources: an index fetch of an indirect
-job routed to the own port, the element pipeline's next element (indirect job), the address
+request that is not granted leaves room for one more load, after which the sources wait. A
+credit is taken when a request enters the queue. Sources: an index fetch of an indirect job
+routed to the own port, the element pipeline's next element (indirect job), the address
 generator's element (affine job). A data read needs a read credit, an index fetch an index
-credit. The index fetch comes first when fewer than five descriptors wait in the element
-queue (the pipeline would run dry before its word arrives) or when the element is not
-expected to load in this cycle, judged from registers only (no element; no read credit
-free before this cycle's returns and no head element whose pop could return one; no write
-data); otherwise the element comes first and the fetch waits for the next cycle in which
-the data side does not load. The FP subsystem's pop therefore does not reach the walk and
-the address generator through the fetch's choice. Responses are matched through a
-two-stage record of grants (fixed latency 2) carrying the kind (data read, data write,
-index word), the FP32 half, the repeat count, the ``bad`` mark (checked and not presented:
-answered by the unit) and the ``drop`` mark (flushed).
+credit. The index fetch comes first when fewer than ``IdxUrgentCount`` descriptors (five;
+four with ``IdxWordBypass``, one per cycle from the fetch's load to its word at the unpack
+stage) wait in the element queue (the pipeline would run dry before its word arrives) or
+when the element is not expected to load in this cycle, judged from registers only (no
+element; no read credit free before this cycle's returns and no head element whose pop
+could return one, or the head element left unpopped in the last cycle, ``rd_waited_q``: the
+FP subsystem waits, as between a kernel's loops; no write data); otherwise the element
+comes first and the fetch waits for the next cycle in which the data side does not load. The FP subsystem's pop therefore does
+not reach the walk and the address generator through the fetch's choice. Responses are
+matched through a two-stage record of grants (fixed latency 2) carrying the kind (data
+read, data write, index word), the FP32 half, the repeat count, the ``bad`` mark (checked
+and not presented: answered by the unit) and the ``drop`` mark (flushed).
 
 Responses on the unit's own port: an index word is taken into a register of its own
 (``idx_data_q``), straight from the port with only its load enable (from the grant record,
@@ -349,8 +370,9 @@ register plus the FIFO entries of a read job, and never exceeds ``RdCredits``; a
 response arrives only for a grant that holds a credit (room reserved in the input register
 and FIFO). Index credits (``u_idx_credit``, ``idx_credit_used``): taken by an index fetch
 loaded into either request queue, given back when the word leaves the index word buffer
-(its first element unpacked), when a dropped index response arrives, or at a flush for the
-queued fetches and words discarded; never more than ``IdxWords``.
+(its first element unpacked; with ``IdxWordBypass`` possibly in the cycle it arrives, never
+stored), when a dropped index response arrives, or at a flush for the queued fetches and
+words discarded; never more than ``IdxWords``.
 
 Element pipeline (``nj_stream_idx``, indirect jobs):
 
@@ -359,7 +381,9 @@ Element pipeline (``nj_stream_idx``, indirect jobs):
    fetch (an index credit and room in the request queue on the chosen port); the index's
    descriptor ``{a[2:0], new word, bad}`` enters the element queue (``ElemQueue`` entries).
 2. Unpack: the head descriptor and its word (the head of the index word buffer for a new
-   word, which then leaves the buffer into the current-word register; else the current word)
+   word, which then leaves the buffer into the current-word register; with
+   ``IdxWordBypass`` a word arriving at an empty buffer is its head in the same cycle; else
+   the current word)
    give the index: byte, half-word or word select by ``a[2:0]`` and ``IDX_SIZE``, then the
    left shift by ``SHIFT``, into the unpack register (39 bits, with the word's error bit).
 3. Add: ``data_base + (index << SHIFT)`` in 40 bits into the element address register
@@ -543,3 +567,28 @@ What was run
   +115.4 ps, ``rd_data_o`` +150.7 ps, ``rd_err_o`` +146.8 ps, ``active_o`` +150.4 ps, TNS 0;
   hold +28.6 ps at the fast corner; 1,350 um2 after synthesis. Routing was not run. The
   stream unit benches give the same figures as before (43 tests).
+* Index word bypass, own-port fetch priority and registered request valids (sensor_node
+  bench ``sidx_sn_partner`` seed 22, edge_main ``sidx_partner`` seed 2). Before:
+  ``sidx_sn_partner`` failed at 0.697 elements per cycle (16-bit indices, busy partner;
+  tolerance 0.6975), 20 of the gather's 48 own-port index fetches taking the place of a
+  data element (bench trace), and 32-bit indices reached 0.668 with a free partner. After
+  (the word buffer falling through, ``IdxUrgentCount`` 4, the ``rd_waited_q`` hint):
+  sensor_node 0.749, 0.746, 0.738 with a free partner and 0.729, 0.726, 0.633 with a busy
+  one (8-, 16-, 32-bit; 1 of 48 fetches displaces an element), all within tolerance;
+  reverting either the bypass (0.668 at 32 bits, free partner) or the threshold (0.6945 at
+  16 bits, busy partner) alone fails the test. edge_main derives the previous parameters
+  (``IdxWordBypass`` 0, ``IdxUrgentCount`` 5) and gives the same figures as before. The
+  designer's bench at sensor_node: 32-bit gather on the partner's port 0.751 (0.668 before),
+  8-bit on a shared own port 0.751 (0.728), the others unchanged. All stream unit benches
+  pass at both configurations (47 tests); the credit proofs ``stream_credit_em`` and
+  ``_sn`` pass. Top level at sensor_node (seeds of ``dv/tests/top.list``): ``spmv`` 1171
+  cycles, 0.548 (1191, 0.539 before; 1202 without the ``rd_waited_q`` hint), ``spdot``
+  1468, 0.698 (1497, 0.684), ``spscatter`` 3600 (3602), and ``dot_fp64`` (2747 cycles,
+  0.746), ``dot_fp64_samebank`` (0.663), ``axpy`` (1812, 0.283), ``gemm`` (48,140, 0.681),
+  ``conv2d`` (7488, 0.615) and ``spdot_i32`` (1605, 0.638) unchanged. Insertion-delay
+  screen of the layout partition (``make pnr-screen PART=nj_stream``, 250 ps, WC): before,
+  one violating endpoint, ``tcdm_req_valid_o`` -108.6 ps (the queue head's valid through
+  a gate shared with the grant logic and its buffers); after, none: ``tcdm_req_o``
+  +20.5 ps (the head register, unchanged), ``tcdm_req_valid_o`` and ``lend_req_valid_o``
+  +56.6 ps, inside the unit at least +235.9 ps; 1,362 um2 and 5,493 cells after synthesis
+  (1,350 and 5,414 before). The layout was not repeated.

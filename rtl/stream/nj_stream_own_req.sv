@@ -16,6 +16,10 @@
 // stage1_next_o: grant stage 1 after this cycle.
 module nj_stream_own_req #(
     parameter nj_cfg_pkg::nj_cfg_t Cfg = nj_cfg_pkg::NjCfgEdgeMain,
+    // Element queue fill of nj_stream_idx below which an own-port index fetch goes ahead of
+    // a data element: the fetch's cycles from its load here to its word at the unpack stage
+    // (5; 4 where the index word buffer falls through).
+    parameter int unsigned IdxUrgentCount = 5,
     localparam int unsigned IdxQueue = (2 * Cfg.StreamFifoDepth > 6) ?
         2 * Cfg.StreamFifoDepth : 6,
     localparam int unsigned IdxQueueCntWidth = $clog2(IdxQueue + 1)
@@ -49,6 +53,7 @@ module nj_stream_own_req #(
     input  logic                           rd_credit_ok_i,
     input  logic                           rd_credit_free_i,
     input  logic                           rd_valid_i,
+    input  logic                           rd_waited_i,
     input  logic                           wr_data_ok_i,
     input  logic [63:0]                    wr_head_i,
     input  logic                           own_word_valid_i,
@@ -72,9 +77,10 @@ module nj_stream_own_req #(
   localparam logic Flen64 = (Cfg.Flen == 64);
   localparam logic [11:0] WindowTag = Cfg.ClusterBase[31:20];
   localparam logic [19:0] TcdmLimit = 20'(Cfg.TcdmBytes);
-  // Queue fill of nj_stream_idx below which an own-port index fetch goes ahead of a data
-  // element (the fetch's cycles from walk to unpack, nj_stream_idx).
-  localparam int unsigned IdxUrgentCount = 5;
+
+  if (IdxUrgentCount < 1 || IdxUrgentCount > IdxQueue) begin : gen_urgent_check
+    $error("nj_stream_own_req: IdxUrgentCount must be 1 to the element queue's depth");
+  end
 
   typedef struct packed {
     nj_tcdm_req_t    req;
@@ -82,6 +88,7 @@ module nj_stream_own_req #(
   } req_entry_t;
 
   logic                  head_valid;
+  logic                  head_show;
   req_entry_t            head;
   logic                  head_drop;
   nj_stream_meta_t       head_meta;
@@ -137,11 +144,13 @@ module nj_stream_own_req #(
   // descriptors wait in the element queue than the fetch takes cycles to bring its word to
   // the unpack stage (the element pipeline would run dry), or when the element is not
   // expected to load in this cycle (no element; no read credit free and no head element
-  // whose pop would return one; no write data). Otherwise it waits for the data side's next
-  // idle cycle instead of displacing an element. The choice uses registers only, so the
-  // FP subsystem's pop does not reach the walk through it.
+  // whose pop would return one, or the head element left unpopped in the last cycle; no
+  // write data). Otherwise it waits for the data side's next idle cycle instead of
+  // displacing an element. The choice uses registers only, so the FP subsystem's pop does
+  // not reach the walk through it.
   assign data_ready_early = data_valid_i &&
-                            (job_write_i ? wr_data_ok_i : (rd_credit_free_i || rd_valid_i));
+                            (job_write_i ? wr_data_ok_i :
+                             (rd_credit_free_i || (rd_valid_i && !rd_waited_i)));
   assign idx_urgent = (idx_queue_count_i < IdxQueueCntWidth'(IdxUrgentCount));
   assign load_idx = fetch_valid_i && !route_lend && !lend_pending_i && !full &&
                       (idx_urgent || !data_ready_early);
@@ -185,8 +194,10 @@ module nj_stream_own_req #(
       .flush_i       (flush_i),
       .push_i        (load),
       .push_data_i   ('{req: req_new, meta: meta_new}),
+      .push_show_i   (!meta_new.bad),
       .full_o        (full),
       .head_valid_o  (head_valid),
+      .head_show_o   (head_show),
       .head_o        (head),
       .head_drop_o   (head_drop),
       .pop_i         (gnt),
@@ -207,7 +218,9 @@ module nj_stream_own_req #(
     head_meta.drop = head_drop;
   end
 
-  assign tcdm_req_valid_o = head_valid && !head.meta.bad;
+  // head_show = head_valid && !head.meta.bad, from a register of its own (the request leaves
+  // a flop with no gate after it; bound checker).
+  assign tcdm_req_valid_o = head_show;
   assign tcdm_req_o = head.req;
 
   // The queue and grant stage 0 together after this cycle (BUSY, stream fence): the grant
