@@ -4,11 +4,12 @@
 // any order and ratio. The two domain resets come from one free reset pin through an
 // nj_rst_sync per domain, as in the cluster: asserted in both domains at once (in the first
 // step and at any later time), released in each domain on its own clock. All handshake
-// inputs and data are free. Synchronizer flops are modelled as flops (a metastable sample
-// settles to the new or the old value, which the one-bit gray steps make harmless; the
-// per-bit checker of nj_cdc_fifo_checker asserts the gray steps in simulation). The
-// properties are those of nj_cdc_fifo_formal_props (dv/assert/common). PortFlags and
-// DstHeadReg select the FIFO's layout-port variant.
+// inputs and data are free. Synchronizer flops are plain flops with the tech wrapper's
+// model (cdc_fifo_d4, _d8, _d4_port) or have metastability with the formal model
+// dv/formal/nj_tech_sync.sv (the _meta proofs: a bit that changed just before a sampling
+// edge may enter a cycle late; the per-bit checker of nj_cdc_fifo_checker asserts the
+// one-bit gray steps in simulation). The properties are those of nj_cdc_fifo_formal_props
+// (dv/assert/common). PortFlags and DstHeadReg select the FIFO's layout-port variant.
 module nj_cdc_fifo_formal #(
     parameter int unsigned Depth = 4,
     parameter int unsigned DataWidth = 8,

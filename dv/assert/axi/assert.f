@@ -7,4 +7,5 @@ nj_axi_from_mem32_checker.sv
 nj_axi_bind.sv
 nj_axi_to_tcdm_formal_props.sv
 nj_axi_to_tcdm_formal_lemmas.sv
+nj_axi_cdc_bridge_formal_props.sv
 nj_axi_formal_bind.sv

@@ -1,8 +1,21 @@
 // nj_axi_formal_bind: attaches the proved properties of the AXI-to-TCDM adapter's response
 // credits and subordinate handshakes (nj_axi_to_tcdm_formal_props, each next AR and AW
 // tracked) and the lemmas of their inductive proof (nj_axi_to_tcdm_formal_lemmas) to every
-// nj_axi_to_tcdm.
+// nj_axi_to_tcdm, and those of the CDC bridge's faces (nj_axi_cdc_bridge_formal_props) to
+// every nj_axi_cdc_bridge (its channels' crossing properties are bound to each nj_cdc_fifo
+// by nj_common_formal_bind).
 module nj_axi_formal_bind;
+
+  bind nj_axi_cdc_bridge nj_axi_cdc_bridge_formal_props u_formal_props (
+      .src_clk_i (src_clk_i),
+      .src_rst_ni(src_rst_ni),
+      .src_req_i (src_req_i),
+      .src_rsp_i (src_rsp_o),
+      .dst_clk_i (dst_clk_i),
+      .dst_rst_ni(dst_rst_ni),
+      .dst_req_i (dst_req_o),
+      .dst_rsp_i (dst_rsp_i)
+  );
 
   bind nj_axi_to_tcdm nj_axi_to_tcdm_formal_props #(
       .RDepth   (RDepth),

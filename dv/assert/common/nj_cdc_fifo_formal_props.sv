@@ -9,9 +9,13 @@
 // simulation), is recorded with its push number, and whenever the pop count reaches that
 // number the destination presents exactly that element. The tracked flag is set in the
 // source domain and cleared in the destination domain (two toggles), as the element
-// itself crosses. Under FORMAL the properties are immediate assertions (checked in every
-// step of the two-clock model); otherwise concurrent assertions on the clock of the side
-// they concern.
+// itself crosses. Flags never wrong for long: the tracked element, once at the head and
+// pushed SyncEdges destination edges ago, is presented (dst_valid_o high), and once the
+// pop count has been the same at SyncEdges source edges, src_ready_o is high unless that
+// pop count leaves the FIFO full. SyncEdges is 3: two synchronizer stages plus one edge
+// at which a first stage may resolve late. Under FORMAL the properties are immediate
+// assertions (checked in every step of the two-clock model); otherwise concurrent
+// assertions on the clock of the side they concern.
 module nj_cdc_fifo_formal_props #(
     parameter type data_t = logic,
     parameter int unsigned AddrWidth = 3,
@@ -67,6 +71,11 @@ module nj_cdc_fifo_formal_props #(
 
   typedef logic [AddrWidth:0] cnt_t;
 
+  // Receiving-clock edges after which a pointer change is certainly synchronized.
+  localparam int unsigned SyncEdges = 3;
+
+  typedef logic [$clog2(SyncEdges+1)-1:0] age_t;
+
   cnt_t  push_cnt_q;
   cnt_t  pop_cnt_q;
   cnt_t  level;
@@ -78,6 +87,11 @@ module nj_cdc_fifo_formal_props #(
   cnt_t  track_num_q;
   data_t track_data_q;
   logic  track_head;
+
+  age_t  track_age_q;
+  cnt_t  pop_seen_q;
+  age_t  pop_age_q;
+  cnt_t  level_seen;
 
   assign push = src_valid_i && src_ready_o;
   assign pop = dst_valid_o && dst_ready_i;
@@ -121,6 +135,36 @@ module nj_cdc_fifo_formal_props #(
     end
   end
 
+  // Destination edges since the tracked element's push (counted from the first edge that
+  // sees it tracked), saturating; cleared when it is popped.
+  always_ff @(posedge dst_clk_i or negedge dst_rst_ni) begin : proc_track_age
+    if (!dst_rst_ni) begin
+      track_age_q <= '0;
+    end else if (pop && track_head) begin
+      track_age_q <= '0;
+    end else if (tracking && (track_age_q != age_t'(SyncEdges))) begin
+      track_age_q <= track_age_q + 1'b1;
+    end
+  end
+
+  // Source edges at which the pop count was unchanged (1 at the edge that sees a change),
+  // saturating; level_seen is the level by the pop count as the source last sampled it.
+  always_ff @(posedge src_clk_i or negedge src_rst_ni) begin : proc_pop_age
+    if (!src_rst_ni) begin
+      pop_seen_q <= '0;
+      pop_age_q  <= '0;
+    end else begin
+      pop_seen_q <= pop_cnt_q;
+      if (pop_cnt_q != pop_seen_q) begin
+        pop_age_q <= age_t'(1);
+      end else if (pop_age_q != age_t'(SyncEdges)) begin
+        pop_age_q <= pop_age_q + 1'b1;
+      end
+    end
+  end
+
+  assign level_seen = push_cnt_q - pop_seen_q;
+
 `ifdef FORMAL
   always_comb begin : proc_assert
     if (src_rst_ni && dst_rst_ni) begin
@@ -128,6 +172,10 @@ module nj_cdc_fifo_formal_props #(
       if (dst_valid_o) assert (level != '0);
       if (tracking) assert (cnt_t'(track_num_q - pop_cnt_q) < level);
       if (track_head && dst_valid_o) assert (dst_data_o == track_data_q);
+      if (track_head && (track_age_q == age_t'(SyncEdges))) assert (dst_valid_o);
+      if ((pop_age_q == age_t'(SyncEdges)) && (level_seen != cnt_t'(Depth))) begin
+        assert (src_ready_o);
+      end
     end
   end
 
@@ -161,6 +209,18 @@ module nj_cdc_fifo_formal_props #(
       disable iff (!src_rst_ni || !src_rst_seen_q || !dst_rst_ni || !dst_rst_seen_q)
     track_head && dst_valid_o |-> dst_data_o == track_data_q)
   else $error("cdc fifo: tracked element out of order or changed");
+
+  a_valid_latency :
+  assert property (@(posedge dst_clk_i)
+      disable iff (!src_rst_ni || !src_rst_seen_q || !dst_rst_ni || !dst_rst_seen_q)
+    track_head && (track_age_q == age_t'(SyncEdges)) |-> dst_valid_o)
+  else $error("cdc fifo: head element pushed %0d edges ago not presented", SyncEdges);
+
+  a_ready_latency :
+  assert property (@(posedge src_clk_i)
+      disable iff (!src_rst_ni || !src_rst_seen_q || !dst_rst_ni || !dst_rst_seen_q)
+    (pop_age_q == age_t'(SyncEdges)) && (level_seen != cnt_t'(Depth)) |-> src_ready_o)
+  else $error("cdc fifo: not full for %0d source edges and src_ready_o low", SyncEdges);
 `endif
 
 endmodule
