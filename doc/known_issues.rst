@@ -154,9 +154,15 @@ Verification not yet complete
 * Formal: the TCDM crossbar's starvation bound is proved with sensor_node's 9 ports on 2
   of its 8 banks, without scrub accesses or ``hold_i``; at 41 ports (edge_main) and with 8
   banks the proof did not finish in 8 minutes. The 41-requester arbiter itself is proved.
-* Formal: the CDC FIFO proof models the synchronizers as plain flops (no metastability
-  model); the AXI CDC bridges, the TCDM bank's control (merge pipeline, reservations,
-  scrubber) and the FP subsystem have no proofs. The bank's SECDED code
+* Formal: the TCDM bank's control (merge pipeline, reservations, scrubber), the FP
+  subsystem, the DMA's CDC bridge (``nj_dma_cdc_bridge``; its ``nj_cdc_fifo`` variants are
+  proved alone, ``cdc_fifo_d4_port`` and ``_meta``), the handshake synchronizer
+  (``nj_cdc_handshake``) and the level synchronizer (``nj_cdc_sync``) have no proofs. The
+  AXI CDC bridge's proofs (``axi_cdc_bridge_*``) see two bits of each wide payload (data
+  abstraction, verification chapter) and prove safety and bounded flag latency, no
+  liveness under unbounded clock stalls; its synchronizers' metastability model lets a
+  bit that changed in the step before a sampling edge resolve late, which relies on the
+  SDC's skew bound on the gray pointer paths. The bank's SECDED code
   (``tcdm_bank_ecc``) and the AXI-to-TCDM adapter's credits, handshakes and response
   order (``axi_to_tcdm_credit``, ``_beats``, ``_rsp``) are proved unbounded; the
   adapter's proofs see one bit of the data path (verification chapter).

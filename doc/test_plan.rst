@@ -564,6 +564,12 @@ Tests: ``fifo_random`` (random push and pop, flush, all depths), ``skid_throughp
 ``ecc_all_single`` (every single-bit error corrected), ``ecc_double`` (every double detected
 on random words), ``lzc_exhaustive`` (small widths).
 
+Proved for the CDC FIFO with two free clocks, with the synchronizers as plain flops and
+with metastability (``cdc_fifo_d4``, ``_d8``, ``_d4_port`` and their ``_meta`` variants,
+verification chapter) and bound in every bench and cluster build: no overflow or
+underflow, order and data of a tracked element, the head element presented and
+``src_ready_o`` back within three edges of the receiving clock.
+
 Cover points: ``fifo.full_push_blocked``, ``fifo.flush_nonempty``,
 ``arb.all_requesting``, ``cdc.full``, ``ecc.corr_each_bit``, ``ecc.uncorr``.
 
@@ -811,7 +817,12 @@ AXI-to-TCDM adapter (``axi_to_tcdm_credit``, ``_beats``, ``_rsp``) and bound in 
 path benches and both cluster builds (run: the AXI path benches and ten sensor_node cluster
 tests, verification chapter): response credits, R and B held with a stable payload,
 R and B only for accepted requests, R last on each burst's final beat, one B per AW after
-its W beats, responses in request order.
+its W beats, responses in request order. Proved for the CDC bridge (``axi_cdc_bridge_aw``,
+``_w``, ``_ar``, ``_b``, ``_r``: Depth and RDepth 8, two free clocks, synchronizers with
+metastability, no interface rule assumed) and bound in every build that has the bridge
+(run: the AXI path and power benches, verification chapter): valid held until ready with
+a stable payload and low in reset on both faces, every channel's beats neither created
+nor lost, in order with their payload, flags back within three edges.
 
 Cover points: ``axi.burst_each_type``, ``axi.narrow_size``, ``axi.wrap``,
 ``axi.decerr_region``, ``axi.cdc_full``.

@@ -1443,6 +1443,29 @@ errors and the SRAM model's ``inject_flip`` are both checked. The AXI-to-TCDM ad
 (``ProofGroup``); simulation asserts all three, and the third group's lemmas
 (``nj_axi_to_tcdm_formal_lemmas``, bound beside it by ``nj_axi_formal_bind``).
 
+Synchronizers with metastability. The ``_meta`` proofs of the CDC FIFO and the
+``axi_cdc_bridge_*`` proofs read a formal model of the synchronizer wrapper
+(``dv/formal/nj_tech_sync.sv``, module ``nj_tech_sync``, listed in their ``.sby`` files in
+place of ``rtl/tech/nj_tech_sync.sv``; the RTL is unchanged). Its first stage may resolve
+late: when its input changed in the solver step just before a clock edge (inside the
+flop's setup and hold window), a free choice per bit and per edge samples the old value,
+so the new value enters the chain one cycle late; an earlier change is settled and
+sampled as it is. The reset synchronizers' release may so come a cycle late too. With
+free clocks every placement of a source edge against a sampling edge occurs, and a
+source flop changes at most every second step (one edge per period), so at a sampling
+edge only the bits of one source cycle are uncertain: one bit of a gray pointer, every
+changing bit of a binary one. The one-step history comes from a helper on the global
+clock of the multiclock model (``nj_formal_meta_sample``, read by Yosys's own front end,
+``read_verilog -formal``; ``read_slang`` has no global clock). A coarser model, in which
+every bit that changed at any time since the previous destination edge may come late (a
+first stage that may take the previous edge's input), was run once as an experiment on
+``cdc_fifo_d4_meta`` (scratch copy, not committed): with it the safety properties still
+hold (no overflow or underflow, tracked order and data; abc pdr, 113 s), but a pointer
+changing at a sampling edge can then be late at that edge and at the next one, so the
+head element is presented four edges after its push and the three-edge bound fails (step
+14). It also combines bits of two source cycles when the writer's clock is the faster
+one, which the SDC's skew bound on the gray pointer paths (AXI chapter) excludes.
+
 .. list-table::
    :header-rows: 1
    :widths: 18 40 16 26
@@ -1481,12 +1504,38 @@ errors and the SRAM model's ``inject_flip`` are both checked. The AXI-to-TCDM ad
      - ``nj_cdc_fifo``, depth 4 and 8 (``cdc_fifo_d4_port``: depth 4 with ``PortFlags`` and
        ``DstHeadReg``, as in the DMA's CDC bridge): the true level (source pushes minus
        destination pops) never above ``Depth`` (no overflow), ``dst_valid_o`` only while
-       above zero (no underflow), order and data of a tracked element
+       above zero (no underflow), order and data of a tracked element; flags never wrong
+       for long: the tracked element, at the head and pushed three destination edges
+       ago (counted from the first edge that sees it), is presented, and ``src_ready_o``
+       is high once the pop count has been the same at three source edges, unless that
+       count leaves the FIFO full
      - abc pdr, ``multiclock on``, unbounded
      - two free clocks (any order and ratio of edges). Both domain resets from one free pin
        through an ``nj_rst_sync`` each, as in the cluster (asserted at once, released on
-       each clock). Synchronizer flops are flops: a metastable sample resolving late is
-       covered by the free clock ratio, not modelled
+       each clock). Synchronizer flops are the tech wrapper's plain flops
+   * - ``cdc_fifo_d4_meta``, ``cdc_fifo_d8_meta``, ``cdc_fifo_d4_port_meta``
+     - the same three FIFOs and properties with synchronizers that may resolve late (above):
+       the gray pointers keep the flags safe (no loss, duplication or reordering, full and
+       empty never wrong) and the three-edge bounds hold with the late cycle
+     - abc pdr, ``multiclock on``, unbounded
+     - as above; the synchronizers (pointers and reset release) are the formal model
+       ``dv/formal/nj_tech_sync.sv``
+   * - ``axi_cdc_bridge_aw``, ``_w``, ``_ar``, ``_b``, ``_r``
+     - ``nj_axi_cdc_bridge`` with ``Depth`` and ``RDepth`` 8 (the host slave's and the narrow
+       master's instances, same in both configurations), one proof per channel (harness
+       parameter ``Channels``): on the manager face (destination clock) AW, W and AR, on
+       the subordinate face (source clock) B and R: valid held until ready with a stable
+       payload, also between edges (AXI4 handshake process), and low while the face's
+       reset is asserted (``nj_axi_cdc_bridge_formal_props``); per channel on the bridge's
+       ports the ``nj_cdc_fifo`` properties above: no beat created or lost, order and
+       payload of a tracked beat, head presented and ready back within three edges
+     - abc pdr, ``multiclock on``, unbounded
+     - two free clocks, synchronizers with metastability, both domain resets from one pin
+       through an ``nj_rst_sync`` each, asserted together as the AXI chapter requires
+       (released on each clock, possibly a cycle late). No interface rule assumed: every
+       request and response field free. Data abstraction: the bridge carries the whole
+       ``nj_pkg`` payloads, the properties see the first and last bit of each payload
+       (every bit takes the same path through the storage)
    * - ``stream_credit_em``, ``stream_credit_sn``
      - ``nj_stream`` (FIFO depth 4 and 2): reads in flight (request register and grant
        record, not dropped) plus FIFO entries never above the depth, i.e. the credits in use
@@ -1786,6 +1835,28 @@ Planted faults. Each proof was run once on a scratch copy of its block with one 
    * - ``cdc_fifo_d4_port``
      - the head register loads the entry at the current read pointer on a pop
      - tracked element at the head (step 12)
+   * - ``cdc_fifo_d4_meta``
+     - binary pointers cross instead of gray ones (``bin_to_gray`` returns the binary
+       pointer, the full flag compares in binary form); the same FIFO passes
+       ``cdc_fifo_d4``, whose synchronizers are plain flops (27 s)
+     - head element presented within three edges (step 12: a pointer sampled with one
+       changing bit late reads as an older pointer)
+   * - ``cdc_fifo_d4_meta``
+     - the full flag inverts only the top bit of the synchronized read pointer (the binary
+       form of the compare)
+     - level within ``Depth`` (step 15)
+   * - ``cdc_fifo_d4_meta``
+     - the pointer code is ``bin ^ (bin >> 2)`` instead of the gray code
+     - head element presented within three edges (step 12)
+   * - ``axi_cdc_bridge_b``
+     - B valid held low on the subordinate face
+     - head element presented within three edges (step 13)
+   * - ``axi_cdc_bridge_r``
+     - the R FIFO pops on ``b_ready`` instead of ``r_ready``
+     - R valid held until ready with a stable payload (step 18)
+   * - ``axi_cdc_bridge_w``
+     - the FIFOs' empty flag ignores bit 0 of the gray pointers
+     - head element presented within three edges (step 12)
    * - ``stream_credit_sn``
      - a read is loaded while all credits are in use (``<=`` for ``<``)
      - reads in flight plus entries within the depth (step 4)

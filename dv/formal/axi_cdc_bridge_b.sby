@@ -1,5 +1,6 @@
 # nj_axi_cdc_bridge, its B channel (one proof per channel; Channels=8), Depth and RDepth 8
-# (both cluster instances), the whole nj_pkg B payload (10 bits), two free clocks (multiclock on),
+# (both cluster instances), the nj_pkg payload (its first and last bit seen by the
+# properties: data abstraction in the harness), two free clocks (multiclock on),
 # synchronizers with metastability (the formal model dv/formal/nj_tech_sync.sv), both
 # domain resets from one pin through reset synchronizers: on the subordinate face (source clock)
 # B valid held until ready with a stable payload and low in reset; no beat created or lost

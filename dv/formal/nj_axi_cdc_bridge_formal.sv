@@ -16,10 +16,10 @@
 // properties are instantiated (bits AW, W, AR, B, R from 0), so that one proof can take a
 // few channels (the others' FIFOs then drive nothing and drop out of the model). Data
 // abstraction: the bridge carries the full payloads, but the properties see the first and
-// the last bit of the AW, AR, W and R payloads (every payload bit takes the same path
-// through the FIFO storage; the struct-level connections, which channel's payload enters
-// which FIFO and leaves on which port, are what differs) and every bit of B (10 bits);
-// the other bits are masked to zero before the properties, so their storage drops out.
+// the last bit of each payload (every payload bit takes the same path through the FIFO
+// storage; the struct-level connections, which channel's payload enters which FIFO and
+// leaves on which port, are what differs); the other bits are masked to zero before the
+// properties, so their storage drops out of the model.
 module nj_axi_cdc_bridge_formal #(
     parameter logic [4:0] Channels = 5'b11111
 ) (
@@ -50,10 +50,11 @@ module nj_axi_cdc_bridge_formal #(
   // Payload bits seen by the properties.
   localparam int unsigned AxBits = $bits(nj_axi_ax_t);
   localparam int unsigned WBits = $bits(nj_axi_w_t);
+  localparam int unsigned BBits = $bits(nj_axi_b_t);
   localparam int unsigned RBits = $bits(nj_axi_r_t);
   localparam nj_axi_ax_t AxLanes = nj_axi_ax_t'({1'b1, {(AxBits - 2) {1'b0}}, 1'b1});
   localparam nj_axi_w_t WLanes = nj_axi_w_t'({1'b1, {(WBits - 2) {1'b0}}, 1'b1});
-  localparam nj_axi_b_t BLanes = nj_axi_b_t'('1);
+  localparam nj_axi_b_t BLanes = nj_axi_b_t'({1'b1, {(BBits - 2) {1'b0}}, 1'b1});
   localparam nj_axi_r_t RLanes = nj_axi_r_t'({1'b1, {(RBits - 2) {1'b0}}, 1'b1});
 
   logic        src_rst_n;
