@@ -158,12 +158,15 @@ Verification not yet complete
   subsystem, the DMA's CDC bridge (``nj_dma_cdc_bridge``; its ``nj_cdc_fifo`` variants are
   proved alone, ``cdc_fifo_d4_port`` and ``_meta``), the handshake synchronizer
   (``nj_cdc_handshake``) and the level synchronizer (``nj_cdc_sync``) have no proofs. The
-  AXI CDC bridge's proofs (``axi_cdc_bridge_*``) see two bits of each wide payload (data
-  abstraction, verification chapter) and prove safety and bounded flag latency, no
-  liveness under unbounded clock stalls; its synchronizers' metastability model lets a
-  bit that changed in the step before a sampling edge resolve late, which relies on the
-  SDC's skew bound on the gray pointer paths. The bank's SECDED code
-  (``tcdm_bank_ecc``) and the AXI-to-TCDM adapter's credits, handshakes and response
+  AXI CDC bridge's proofs (``axi_cdc_bridge_*``) see two bits of each payload (data
+  abstraction, verification chapter) and prove safety and flag latency in edges of the
+  receiving clock, not liveness; each takes about 8 minutes of CPU on the loaded shared
+  machine (21 minutes wall three at a time), above the 5-minute target per proof. The
+  synchronizers' metastability model lets a bit that changed in the step before a
+  sampling edge resolve late, which relies on the SDC's skew bound on the gray pointer
+  paths; with the coarser model (late whenever the bit changed since the previous edge)
+  the depth-4 CDC FIFO stays safe but fails the three-edge bounds (verification chapter).
+  The bank's SECDED code (``tcdm_bank_ecc``) and the AXI-to-TCDM adapter's credits, handshakes and response
   order (``axi_to_tcdm_credit``, ``_beats``, ``_rsp``) are proved unbounded; the
   adapter's proofs see one bit of the data path (verification chapter).
 * Formal: the power host gate's proof (``power_host_gate``) assumes at most

@@ -1761,6 +1761,20 @@ its three covers: a W beat held upstream (step 1), an AW held at the closed gate
 gate closed while a write burst still passes W beats (step 2 each). The proof found no
 fault in the gate. The other proofs were not run again with it.
 
+The CDC proofs with metastability (``cdc_fifo_*_meta``, ``axi_cdc_bridge_*``) and the
+CDC FIFO's three-edge bounds were added later. Run: @@RUNS@@ A cover run (smtbmc yices) of
+``cdc_fifo_d4_meta`` (40 steps) reaches both of its covers (the FIFO full, the tracked
+element popped from a full FIFO; step 13), and of ``axi_cdc_bridge_r`` (25 steps) the R
+FIFO full and its tracked beat popped from it (step 20) and a B or R beat held on the
+subordinate face (step 11); the manager face's cover is masked in that proof
+(``Channels``). Simulation: with the bridge's face properties bound (``nj_axi_formal_bind``)
+and the CDC FIFO's new bounds in every ``nj_cdc_fifo``, the benches ``axi_path`` (2 of 2),
+``axi_path_sensor_node`` (1 of 1), ``common`` (2 of 2), ``power`` (6 of 6),
+``power_sensor_node`` (6 of 6) and ``power_ports`` (3 of 3) passed (``NJ_COV=0``). In a
+scratch copy whose write-pointer synchronizers have four stages instead of two (each
+beat presented two cycles later, no beat wrong), ``axi_path_s1`` stops at
+``a_valid_latency`` in the host bridge's AW FIFO.
+
 Simulation. With the properties modules bound, these unit benches passed: ``common`` (2 of
 2 tests, with ``tb_common`` also running the FIFO harness), ``tcdm`` (2 of 2), ``core``
 (26 of 26: the scoreboard's allocation and release rules hold in the core), ``dma`` and
