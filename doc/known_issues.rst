@@ -160,8 +160,8 @@ Verification not yet complete
   (``nj_cdc_handshake``) and the level synchronizer (``nj_cdc_sync``) have no proofs. The
   AXI CDC bridge's proofs (``axi_cdc_bridge_*``) see two bits of each payload (data
   abstraction, verification chapter) and prove safety and flag latency in edges of the
-  receiving clock, not liveness; each takes about 8 minutes of CPU on the loaded shared
-  machine (21 minutes wall three at a time), above the 5-minute target per proof. The
+  receiving clock, not liveness; each took 6 to 8.5 minutes of CPU on the loaded shared
+  machine (14 to 23 minutes wall, three at a time), above the 5-minute target per proof. The
   synchronizers' metastability model lets a bit that changed in the step before a
   sampling edge resolve late, which relies on the SDC's skew bound on the gray pointer
   paths; with the coarser model (late whenever the bit changed since the previous edge)

@@ -1762,7 +1762,15 @@ gate closed while a write burst still passes W beats (step 2 each). The proof fo
 fault in the gate. The other proofs were not run again with it.
 
 The CDC proofs with metastability (``cdc_fifo_*_meta``, ``axi_cdc_bridge_*``) and the
-CDC FIFO's three-edge bounds were added later. Run: @@RUNS@@ A cover run (smtbmc yices) of
+CDC FIFO's three-edge bounds were added later. Run by ``make formal`` with
+``FORMAL_SBY`` set to the eleven CDC proofs (the five bridge proofs, the three ``_meta``
+proofs and the three plain CDC FIFO proofs again, for the new bounds), three jobs, on the
+shared machine at a load of about 20: all PASS, 38 min wall for the target. Wall and CPU
+(s): ``axi_cdc_bridge_aw`` 1380 and 509, ``_w`` 1290 and 476, ``_r`` 1265 and 463,
+``_ar`` 925 and 413, ``_b`` 861 and 382; ``cdc_fifo_d8_meta`` 459 and 193,
+``cdc_fifo_d4_port_meta`` 120 and 58, ``cdc_fifo_d4_meta`` 67 and 31; ``cdc_fifo_d8``
+288 and 142, ``cdc_fifo_d4_port`` 85 and 44, ``cdc_fifo_d4`` 57 and 26. The bridge
+proofs are above the 5-minute target per proof (known issues). A cover run (smtbmc yices) of
 ``cdc_fifo_d4_meta`` (40 steps) reaches both of its covers (the FIFO full, the tracked
 element popped from a full FIFO; step 13), and of ``axi_cdc_bridge_r`` (25 steps) the R
 FIFO full and its tracked beat popped from it (step 20) and a B or R beat held on the
