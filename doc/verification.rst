@@ -1506,6 +1506,29 @@ depend on their width. The error subordinate has its own harness and properties 
 the response and W proofs cut it out of the interconnect (Yosys ``cutpoint`` on its cells:
 its outputs are free) and assume of it the rules its own proof and the write proof show.
 
+Synchronizers with metastability. The ``_meta`` proofs of the CDC FIFO and the
+``axi_cdc_bridge_*`` proofs read a formal model of the synchronizer wrapper
+(``dv/formal/nj_tech_sync.sv``, module ``nj_tech_sync``, listed in their ``.sby`` files in
+place of ``rtl/tech/nj_tech_sync.sv``; the RTL is unchanged). Its first stage may resolve
+late: when its input changed in the solver step just before a clock edge (inside the
+flop's setup and hold window), a free choice per bit and per edge samples the old value,
+so the new value enters the chain one cycle late; an earlier change is settled and
+sampled as it is. The reset synchronizers' release may so come a cycle late too. With
+free clocks every placement of a source edge against a sampling edge occurs, and a
+source flop changes at most every second step (one edge per period), so at a sampling
+edge only the bits of one source cycle are uncertain: one bit of a gray pointer, every
+changing bit of a binary one. The one-step history comes from a helper on the global
+clock of the multiclock model (``nj_formal_meta_sample``, read by Yosys's own front end,
+``read_verilog -formal``; ``read_slang`` has no global clock). A coarser model, in which
+every bit that changed at any time since the previous destination edge may come late (a
+first stage that may take the previous edge's input), was run once as an experiment on
+``cdc_fifo_d4_meta`` (scratch copy, not committed): with it the safety properties still
+hold (no overflow or underflow, tracked order and data; abc pdr, 113 s), but a pointer
+changing at a sampling edge can then be late at that edge and at the next one, so the
+head element is presented four edges after its push and the three-edge bound fails (step
+14). It also combines bits of two source cycles when the writer's clock is the faster
+one, which the SDC's skew bound on the gray pointer paths (AXI chapter) excludes.
+
 .. list-table::
    :header-rows: 1
    :widths: 18 40 16 26
@@ -1544,12 +1567,38 @@ its outputs are free) and assume of it the rules its own proof and the write pro
      - ``nj_cdc_fifo``, depth 4 and 8 (``cdc_fifo_d4_port``: depth 4 with ``PortFlags`` and
        ``DstHeadReg``, as in the DMA's CDC bridge): the true level (source pushes minus
        destination pops) never above ``Depth`` (no overflow), ``dst_valid_o`` only while
-       above zero (no underflow), order and data of a tracked element
+       above zero (no underflow), order and data of a tracked element; flags never wrong
+       for long: the tracked element, at the head and pushed three destination edges
+       ago (counted from the first edge that sees it), is presented, and ``src_ready_o``
+       is high once the pop count has been the same at three source edges, unless that
+       count leaves the FIFO full
      - abc pdr, ``multiclock on``, unbounded
      - two free clocks (any order and ratio of edges). Both domain resets from one free pin
        through an ``nj_rst_sync`` each, as in the cluster (asserted at once, released on
-       each clock). Synchronizer flops are flops: a metastable sample resolving late is
-       covered by the free clock ratio, not modelled
+       each clock). Synchronizer flops are the tech wrapper's plain flops
+   * - ``cdc_fifo_d4_meta``, ``cdc_fifo_d8_meta``, ``cdc_fifo_d4_port_meta``
+     - the same three FIFOs and properties with synchronizers that may resolve late (above):
+       the gray pointers keep the flags safe (no loss, duplication or reordering, full and
+       empty never wrong) and the three-edge bounds hold with the late cycle
+     - abc pdr, ``multiclock on``, unbounded
+     - as above; the synchronizers (pointers and reset release) are the formal model
+       ``dv/formal/nj_tech_sync.sv``
+   * - ``axi_cdc_bridge_aw``, ``_w``, ``_ar``, ``_b``, ``_r``
+     - ``nj_axi_cdc_bridge`` with ``Depth`` and ``RDepth`` 8 (the host slave's and the narrow
+       master's instances, same in both configurations), one proof per channel (harness
+       parameter ``Channels``): on the manager face (destination clock) AW, W and AR, on
+       the subordinate face (source clock) B and R: valid held until ready with a stable
+       payload, also between edges (AXI4 handshake process), and low while the face's
+       reset is asserted (``nj_axi_cdc_bridge_formal_props``); per channel on the bridge's
+       ports the ``nj_cdc_fifo`` properties above: no beat created or lost, order and
+       payload of a tracked beat, head presented and ready back within three edges
+     - abc pdr, ``multiclock on``, unbounded
+     - two free clocks, synchronizers with metastability, both domain resets from one pin
+       through an ``nj_rst_sync`` each, asserted together as the AXI chapter requires
+       (released on each clock, possibly a cycle late). No interface rule assumed: every
+       request and response field free. Data abstraction: the bridge carries the whole
+       ``nj_pkg`` payloads, the properties see the first and last bit of each payload
+       (every bit takes the same path through the storage)
    * - ``stream_credit_em``, ``stream_credit_sn``
      - ``nj_stream`` (FIFO depth 4 and 2): reads in flight (request register and grant
        record, not dropped) plus FIFO entries never above the depth, i.e. the credits in use
@@ -1866,7 +1915,28 @@ k-induction proofs find no base-case trace for most planted faults (the faults n
 to seven cycles from reset and give ``UNKNOWN``, which ``make formal`` reports as FAILED),
 so the planted-fault runs below raise the depth to 12: every fault then fails at least one
 proof with a trace. The proofs found no fault in the interconnect or the error
-subordinate. Not proved: the CDC bridges and the hart converter.
+subordinate. Not proved by these: the hart converter.
+The CDC proofs with metastability (``cdc_fifo_*_meta``, ``axi_cdc_bridge_*``) and the
+CDC FIFO's three-edge bounds were added later. Run by ``make formal`` with
+``FORMAL_SBY`` set to the eleven CDC proofs (the five bridge proofs, the three ``_meta``
+proofs and the three plain CDC FIFO proofs again, for the new bounds), three jobs, on the
+shared machine at a load of about 20: all PASS, 38 min wall for the target. Wall and CPU
+(s): ``axi_cdc_bridge_aw`` 1380 and 509, ``_w`` 1290 and 476, ``_r`` 1265 and 463,
+``_ar`` 925 and 413, ``_b`` 861 and 382; ``cdc_fifo_d8_meta`` 459 and 193,
+``cdc_fifo_d4_port_meta`` 120 and 58, ``cdc_fifo_d4_meta`` 67 and 31; ``cdc_fifo_d8``
+288 and 142, ``cdc_fifo_d4_port`` 85 and 44, ``cdc_fifo_d4`` 57 and 26. The bridge
+proofs are above the 5-minute target per proof (known issues). A cover run (smtbmc yices) of
+``cdc_fifo_d4_meta`` (40 steps) reaches both of its covers (the FIFO full, the tracked
+element popped from a full FIFO; step 13), and of ``axi_cdc_bridge_r`` (25 steps) the R
+FIFO full and its tracked beat popped from it (step 20) and a B or R beat held on the
+subordinate face (step 11); the manager face's cover is masked in that proof
+(``Channels``). Simulation: with the bridge's face properties bound (``nj_axi_formal_bind``)
+and the CDC FIFO's new bounds in every ``nj_cdc_fifo``, the benches ``axi_path`` (2 of 2),
+``axi_path_sensor_node`` (1 of 1), ``common`` (2 of 2), ``power`` (6 of 6),
+``power_sensor_node`` (6 of 6) and ``power_ports`` (3 of 3) passed (``NJ_COV=0``). In a
+scratch copy whose write-pointer synchronizers have four stages instead of two (each
+beat presented two cycles later, no beat wrong), ``axi_path_s1`` stops at
+``a_valid_latency`` in the host bridge's AW FIFO.
 
 Simulation. With the properties modules bound, these unit benches passed: ``common`` (2 of
 2 tests, with ``tb_common`` also running the FIFO harness), ``tcdm`` (2 of 2), ``core``
@@ -1949,6 +2019,28 @@ Planted faults. Each proof was run once on a scratch copy of its block with one 
    * - ``cdc_fifo_d4_port``
      - the head register loads the entry at the current read pointer on a pop
      - tracked element at the head (step 12)
+   * - ``cdc_fifo_d4_meta``
+     - binary pointers cross instead of gray ones (``bin_to_gray`` returns the binary
+       pointer, the full flag compares in binary form); the same FIFO passes
+       ``cdc_fifo_d4``, whose synchronizers are plain flops (27 s)
+     - head element presented within three edges (step 12: a pointer sampled with one
+       changing bit late reads as an older pointer)
+   * - ``cdc_fifo_d4_meta``
+     - the full flag inverts only the top bit of the synchronized read pointer (the binary
+       form of the compare)
+     - level within ``Depth`` (step 15)
+   * - ``cdc_fifo_d4_meta``
+     - the pointer code is ``bin ^ (bin >> 2)`` instead of the gray code
+     - head element presented within three edges (step 12)
+   * - ``axi_cdc_bridge_b``
+     - B valid held low on the subordinate face
+     - head element presented within three edges (step 13)
+   * - ``axi_cdc_bridge_r``
+     - the R FIFO pops on ``b_ready`` instead of ``r_ready``
+     - R valid held until ready with a stable payload (step 18)
+   * - ``axi_cdc_bridge_w``
+     - the FIFOs' empty flag ignores bit 0 of the gray pointers
+     - head element presented within three edges (step 12)
    * - ``stream_credit_sn``
      - a read is loaded while all credits are in use (``<=`` for ``<``)
      - reads in flight plus entries within the depth (step 4)

@@ -9,4 +9,5 @@ nj_axi_to_tcdm_formal_props.sv
 nj_axi_to_tcdm_formal_lemmas.sv
 nj_axi_interconnect_formal_props.sv
 nj_axi_err_sub_formal_props.sv
+nj_axi_cdc_bridge_formal_props.sv
 nj_axi_formal_bind.sv
