@@ -2,7 +2,8 @@
 BUILD  ?= ../../build/ctrl/sw_test
 CC     := gcc
 CFLAGS := -std=c11 -Wall -Wextra -Werror -O2 -I../include
-SRCS   := ../src/nj_driver.c ../src/nj_power.c ../src/nj_ral_mmio.c nj_driver_test.c
+SRCS   := ../src/nj_driver.c ../src/nj_power.c ../src/nj_ral_mmio.c ../src/nj_dma.c \
+          nj_driver_test.c
 
 .PHONY: test
 test: $(BUILD)/nj_driver_test

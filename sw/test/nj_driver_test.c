@@ -2,6 +2,9 @@
  * nj_driver_test.c: host-side test of the driver's argument checks and register accesses,
  * over a fake register-access back end (a 1 MiB array standing for the cluster window that
  * logs every access). Prints "TEST PASSED" and exits 0, or names each failed check.
+ * The DMA calls (nj_dma.h) run against the same array: the test writes the values the DMA
+ * would return (LAUNCH, XFER_STATUS, NEXT_ID) and checks the offsets and values the calls
+ * write and the status they derive, with offsets from the DMA chapter's register map.
  */
 #include <stdint.h>
 #include <stdio.h>
@@ -9,6 +12,7 @@
 #include <string.h>
 
 #include "nj_ctrl_regs.h"
+#include "nj_dma.h"
 #include "nj_driver.h"
 
 #define REG(member) (NJ_CTRL_OFFSET + (uint32_t)offsetof(nj_ctrl_regs_t, member))
@@ -257,6 +261,101 @@ static void test_misc(nj_t *c)
            "strerror of a denial");
 }
 
+/* DMA window offsets of the DMA chapter: window at 0x8_1000, host staging set 8 at 0x200. */
+#define DMA_HOST_SET 0x81200u
+#define DMA_LAUNCH (DMA_HOST_SET + 0x30u)
+#define DMA_DONE_ID 0x8140cu
+#define DMA_NEXT_ID 0x81410u
+#define DMA_ABORT 0x81414u
+#define DMA_XFER_STATUS 0x81480u
+
+static uint32_t xfer_entry(uint32_t seq, uint32_t state, uint32_t cause)
+{
+    return seq | (state << 16) | (cause << 24);
+}
+
+static void test_dma(nj_t *c)
+{
+    static const uint32_t stage_off[9] = {0x00, 0x04, 0x08, 0x0c, 0x10, 0x14, 0x18, 0x1c, 0x20};
+    nj_dma_desc_t d;
+    nj_dma_xfer_t x;
+    uint32_t id = 0;
+    uint32_t want[9];
+    int i;
+    nj_dma_desc_1d(&d, 0x10000100u, 0x40000000u, 4096);
+    d.reps1 = 0x10000u;
+    reset_counts();
+    expect(nj_dma_copy(c, &d, &id) == NJ_ERR_ARG && fake.writes == 0 && fake.reads == 0,
+           "DMA copy with reps1 above 65535 accesses nothing");
+    expect(nj_dma_copy(c, NULL, &id) == NJ_ERR_ARG, "DMA copy of NULL descriptor");
+    d.reps1 = 3;
+    d.src_stride1 = -64;
+    d.dst_stride1 = 0x200;
+    d.reps2 = 2;
+    d.src_stride2 = 0x1000;
+    d.dst_stride2 = -8;
+    want[0] = 0x40000000u;
+    want[1] = 0x10000100u;
+    want[2] = 4096;
+    want[3] = 3;
+    want[4] = 0xffffffc0u;
+    want[5] = 0x200;
+    want[6] = 2;
+    want[7] = 0x1000;
+    want[8] = 0xfffffff8u;
+    poke(DMA_LAUNCH, 0x00000123u);
+    reset_counts();
+    expect(nj_dma_copy(c, &d, &id) == NJ_OK && id == 0x123, "DMA copy accepted, ID returned");
+    expect(fake.writes == 9 && fake.reads == 1, "DMA copy: nine staging writes, one launch read");
+    for (i = 0; i < 9; i++) {
+        expect(peek(DMA_HOST_SET + stage_off[i]) == want[i], "DMA staging register value");
+    }
+    poke(DMA_LAUNCH, 0x83000000u);
+    expect(nj_dma_copy(c, &d, &id) == NJ_ERR_DMA_SIDES, "DMA launch refused with cause 3");
+    poke(DMA_LAUNCH, 0x81000000u);
+    expect(nj_dma_copy(c, &d, &id) == NJ_ERR_DMA_ZERO_LENGTH, "DMA launch refused with cause 1");
+
+    /* ID 0x123 uses XFER_STATUS entry 3. */
+    poke(DMA_NEXT_ID, 0x124);
+    poke(DMA_DONE_ID, 0x122);
+    poke(DMA_XFER_STATUS + 12, xfer_entry(0x123, 1, 0));
+    expect(nj_dma_status(c, 0x123, &x) == NJ_OK && x.state == NJ_DMA_LAUNCHED &&
+               x.done_id == 0x122,
+           "DMA status of a running transfer");
+    reset_counts();
+    expect(nj_dma_wait(c, 0x123, 5) == NJ_ERR_TIMEOUT && fake.reads == 6 * 4,
+           "DMA wait times out after timeout + 1 polls");
+    poke(DMA_XFER_STATUS + 12, xfer_entry(0x123, 2, 0));
+    expect(nj_dma_wait(c, 0x123, 0) == NJ_OK, "DMA wait sees done");
+    poke(DMA_XFER_STATUS + 12, xfer_entry(0x123, 3, 5));
+    expect(nj_dma_wait(c, 0x123, NJ_WAIT_FOREVER) == NJ_ERR_DMA_RD_SLVERR,
+           "DMA wait returns the failure cause");
+    expect(nj_dma_status(c, 0x124, &x) == NJ_ERR_DMA_NOT_LAUNCHED, "DMA ID not launched yet");
+    poke(DMA_NEXT_ID, 0x134);
+    poke(DMA_XFER_STATUS + 12, xfer_entry(0x133, 1, 0));
+    expect(nj_dma_status(c, 0x123, &x) == NJ_ERR_DMA_STALE, "DMA status entry reused");
+    poke(DMA_NEXT_ID, 0x0002);
+    poke(DMA_XFER_STATUS + 60, xfer_entry(0xffff, 2, 0));
+    expect(nj_dma_wait(c, 0xffff, 0) == NJ_OK, "DMA ID 0xFFFF launched before NEXT_ID wrapped");
+    expect(nj_dma_status(c, 0x10000u, &x) == NJ_ERR_ARG, "DMA status of an ID above 0xFFFF");
+
+    expect(nj_dma_abort(c, 0x10000u) == NJ_ERR_ARG, "DMA abort of an ID above 0xFFFF");
+    expect(nj_dma_abort(c, 0x123) == NJ_OK && fake.last_write_offset == DMA_ABORT &&
+               fake.last_write_value == 0x123,
+           "DMA abort writes the ID to ABORT");
+    poke(REG(IRQ_ENABLE), 0);
+    fake.irq_pending = 0;
+    expect(nj_dma_wait_irq(c, 0xffff, 2) == NJ_ERR_TIMEOUT, "DMA interrupt wait times out");
+    expect(peek(REG(IRQ_ENABLE)) == 0x2, "DMA interrupt wait enables the DMA line");
+    fake.irq_pending = 1;
+    expect(nj_dma_wait_irq(c, 0xffff, 2) == NJ_OK, "DMA interrupt wait, then done");
+    expect(nj_dma_cause_status(0) == NJ_OK && nj_dma_cause_status(10) == NJ_ERR_DMA_ABORTED,
+           "DMA cause to status");
+    expect(strcmp(nj_dma_strerror(NJ_ERR_DMA_ABORTED), "DMA transfer aborted by software") == 0 &&
+               strcmp(nj_dma_strerror(NJ_ERR_BUSY), nj_strerror(NJ_ERR_BUSY)) == 0,
+           "DMA strerror");
+}
+
 /* nj_quiesce and nj_unquiesce go to the back end's qchannel hook unchanged. */
 static void test_quiesce(void)
 {
@@ -351,6 +450,7 @@ int main(void)
         test_irq(c);
         test_perf(c);
         test_misc(c);
+        test_dma(c);
         nj_close(c);
     }
     test_quiesce();
