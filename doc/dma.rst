@@ -375,7 +375,8 @@ CDC bridge (``nj_dma_cdc_bridge``)
    (before: +3.2 ps, -98.1 ps and -175.3 ps, 154 violating endpoints); without insertion
    the worst path is +280.1 ps at a port and +975.3 ps inside (storage to the R head
    register under the crossing bound). 23,720 cells, 3,416 um2 (before 24,257 and 3,433).
-   At edge_main the head registers add 525 flops (R 519, B 6), not synthesized here.
+   At edge_main the head registers add 525 flops (R 519, B 6); the edge_main synthesis
+   below includes them.
 
 AXI manager properties
 ----------------------
@@ -410,34 +411,41 @@ own ``PERF`` lines):
 Synthesis and area (edge_main)
 ------------------------------
 
-``nj_dma`` synthesized alone as a partition (OpenROAD flow synthesis with the slang front
-end, ``syn/part/config.mk``, hierarchical, constraints ``syn/part/partition.sdc``) and timed
-with OpenSTA (``syn/part/sta.tcl``: ASAP7 slow corner, ideal clocks, no wires, data pins
-only): worst setup slack +398 ps on the cluster clock (the launch unit's extent products
-``prod_lo_q``/``prod_hi_q``), +1,019 ps on the SoC clock, no violating endpoint; 221,707
-cells, 30,542 um2, 38,103 flops (46 % of the area sequential). Where the cells go
+``nj_dma`` synthesized alone as a partition by ``make synth CFG=edge_main`` at commit
+fcfc2cf (the DMA's RTL is unchanged since; OpenROAD flow synthesis with the slang front end,
+``syn/part/config.mk``, hierarchical, constraints ``syn/part/partition.sdc``) and timed with
+OpenSTA (``syn/part/sta.tcl``: ASAP7 slow corner for setup and fast corner for hold, ideal
+clocks, no wires, data pins only): worst setup slack +257.1 ps on the cluster clock (the
+launch unit's descriptor register ``desc_o`` into its extent products
+``prod_lo_q``/``prod_hi_q``), +986.3 ps on the SoC clock (``soc_w_data_o`` from the W FIFO's
+storage), no violating endpoint; worst hold slack +30.8 ps (into the second stage of the CDC
+FIFOs' pointer synchronizers, in both clocks). 223,302 cells, 30,974 um2, 38,943 flops (46 %
+of the area sequential), the CDC bridge's R and B head registers included. Where the cells go
 (hierarchical ``synth_stat.txt``):
 
 ==========================================  ========  =====  ======  ========================
 part                                        cells     share  flops   largest array
 ==========================================  ========  =====  ======  ========================
-CDC bridge: R FIFO                          43,111    19 %   8,342   16 x 519 (data, ID,
-                                                                     resp, last)
-CDC bridge: W FIFO                          25,051    11 %   4,646   8 x 577 (data, strobes,
+CDC bridge: R FIFO                          44,603    20 %   8,863   16 x 519 (data, ID,
+                                                                     resp, last) and its
+                                                                     519-bit head register
+CDC bridge: W FIFO                          24,487    11 %   4,648   8 x 577 (data, strobes,
                                                                      last)
-CDC bridge: AW, AR, B FIFOs                 5,870     3 %    1,114   8 x 61 (AW, AR)
-TCDM lanes (8 x about 4,750) and their      38,859    18 %   7,449   per lane: write FIFO
-splitter                                                             4 x 93, response FIFO
-                                                                     4 x 69, read FIFO 2
-realignment: shifter stages                 22,310    10 %   3,430   pipeline registers of
+CDC bridge: AW, AR, B FIFOs                 5,971     3 %    1,126   8 x 61 (AW, AR)
+TCDM lanes (8 x about 4,600) and their      37,776    17 %   7,500   per lane: write FIFO
+splitter                                                             4 x 93, response head
+                                                                     register and FIFO,
+                                                                     read FIFO 2
+realignment: shifter stages                 22,332    10 %   3,430   pipeline registers of
                                                                      512 to 576 bits
-realignment: row FIFO                       12,289    6 %    2,295   20 x 114
+realignment: row FIFO                       13,434    6 %    2,410   20 x 114 and a head
+                                                                     register
 staging sets (``nj_dma_stage``, 9 sets)     17,410    8 %    2,636   9 x 292 (descriptor,
                                                                      IRQ, LAST_ID)
-register block, arbiter, host port, front   9,874     4 %    1,589
-launch unit (extent multiplies, checks)     14,534    7 %    802
+register block, arbiter, host port, front   9,848     4 %    1,592
+launch unit (extent multiplies, checks)     14,737    7 %    803
 descriptor queue                            12,294    6 %    2,226   8 x 278
-address generator, AXI engines, burst       20,105    9 %    3,574   side row FIFOs 4 deep
+address generator, AXI engines, burst       20,410    9 %    3,709   side row FIFOs 4 deep
 splitters, completion, side row FIFOs
 ==========================================  ========  =====  ======  ========================
 
@@ -450,14 +458,14 @@ large flop array:
 * R and W CDC FIFOs: written in the SoC clock and read in the cluster clock, one push and
   one pop per cycle. ``fakeram`` cannot hold them (one port, one clock). ``fakeregfile``
   can, electrically: the pointers stay in flops and cross as today, only the payload moves
-  into the array (12 x 32x46 for the R FIFO, about 990 um2 against its 6,236 um2 today;
-  13 x 32x46 for the W FIFO, about 1,070 um2 against 3,450 um2, using 8 of 32 words). It
+  into the array (12 x 32x46 for the R FIFO, about 990 um2 against its 6,385 um2 today;
+  13 x 32x46 for the W FIFO, about 1,070 um2 against 3,556 um2, using 8 of 32 words). It
   needs a read-ahead register at the output (synchronous read), a dual-clock 1R1W
   technology wrapper and a macro-backed variant of the common CDC FIFO; the present
   ``nj_tech_sram_tp`` has one clock and refuses two-port arrays above 4,096 bits on ASAP7.
   The largest saving of the unit, not made here (technology wrappers are another owner's).
 * Realignment row FIFO (20 x 114, one clock): fits 3 x 32x46 (about 250 um2 against
-  1,720 um2) behind the 1R1W wrapper with a read-ahead register.
+  1,836 um2) behind the 1R1W wrapper with a read-ahead register.
 * Descriptor queue (8 x 278): fits 7 x 32x46 (about 580 um2 against 1,700 um2) using a
   quarter of the depth; a smaller saving.
 * Staging sets (9 x 292): a 64x64 or 128x64 with the write mask could hold the 81

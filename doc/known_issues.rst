@@ -107,9 +107,6 @@ Departures and limitations of built units
   one OR level), not a flop: a registered flag costs a cycle per crossing, as the
   synchronized pointer is known only after its last stage; at the 250 ps insertion-delay
   screen they keep +30.1 to +57.3 ps, the partition's thinnest margins.
-* DMA: the edge_main synthesis and area figures of the DMA chapter's synthesis section
-  predate the CDC bridge's R and B head registers (525 more flops at edge_main); the
-  integration guide and the README give the figures of this release's RTL.
 * Synthesis front end: slang types a bit- or part-select of a value declared with a signed
   typedef as signed (IEEE 1800-2023 11.8.1: unsigned), so synthesis sign-extends it where
   Verilator zero-extends, and slang's lint does not report it. It made the synthesized FPU's
