@@ -177,10 +177,10 @@ request into a two-entry queue whose head register drives the port (``tcdm_req_o
 well, loaded with the head's next state (the entry that becomes the head, its CAQ check,
 and the outstanding count and target after this cycle's pop and response), so a request
 leaves the core from registers only: the TCDM byte enables, placed in the 64-bit word by
-``addr[2]``, are formed at the push and held in the queue entries beside the 32-bit ones. ``gnt``/``ready`` only pop the queue;
-execute stalls on the queue's registered full flag. A metadata queue of four entries
-(``MemOutstanding``) holds destination, size, sign, address and target of every access from
-push to response; execute also stalls when it is full.
+``addr[2]``, are formed at the push and held in the queue entries beside the 32-bit ones.
+``gnt``/``ready`` only pop the queue; execute stalls on the queue's registered full flag. A
+metadata queue of four entries (``MemOutstanding``) holds destination, size, sign, address
+and target of every access from push to response; execute also stalls when it is full.
 
 Targets, by byte address ``a`` and ``Cfg.ClusterBase`` (window = ``a[31:20]`` equals the
 base's bits ``[31:20]``, ``off`` = ``a[19:0]``):
@@ -238,13 +238,14 @@ Offload
 The offload register (``offload_valid_o``, ``offload_req_o``) is loaded when an offloaded
 instruction commits in execute, which needs a free credit (``Cfg.OffloadDepth`` credits at
 reset; one consumed per offload, one returned per increment of ``offload_credit_cnt_i``)
-and an empty offload register or one being sent. ``op_a``: the value of ``rs1``, the checked address for
-FP loads and stores, the write operand for CSR instructions (``rs1`` value or ``uimm``);
-``op_b``: 0 (no offloaded instruction reads an integer ``rs2``: FP stores take their data
-from the FP register file and the ``rs2`` field of ``frep`` is the body length). ``int_result`` as in the custom chapter; it allocates the
-scoreboard entry of ``rd``. ``perf_o.offload_stall`` is high in each cycle an offload waits
-for a credit. ``mstatus.FS`` becomes Dirty when any offload other than an FP store or an FP
-CSR read without write commits (conservative, as the privileged specification permits).
+and an empty offload register or one being sent. ``op_a``: the value of ``rs1``, the checked
+address for FP loads and stores, the write operand for CSR instructions (``rs1`` value or
+``uimm``); ``op_b``: 0 (no offloaded instruction reads an integer ``rs2``: FP stores take
+their data from the FP register file and the ``rs2`` field of ``frep`` is the body length).
+``int_result`` as in the custom chapter; it allocates the scoreboard entry of ``rd``.
+``perf_o.offload_stall`` is high in each cycle an offload waits for a credit. ``mstatus.FS``
+becomes Dirty when any offload other than an FP store or an FP CSR read without write
+commits (conservative, as the privileged specification permits).
 
 Gated clock and credits: the core clock may stop in WFI while the FP subsystem still works,
 so returned credits and CAQ retirements reach the core as levels, never as pulses.
@@ -288,9 +289,10 @@ Fences and WFI
   the wake interrupt is then taken on the next instruction (``mepc`` = ``wfi`` + 4).
   ``sleep_o`` (a register) is high in the WFI state while no enabled interrupt is pending,
   the scoreboard is empty, the data-port queues are empty, the divider and multiplier are
-  idle, no stream configuration access is pending and execute is empty. Offloaded FP work may continue while the core sleeps.
-  ``status_o.sleeping`` is ``sleep_o``: the control block and the power controller see a hart
-  asleep only once its data-port accesses have completed.
+  idle, no stream configuration access is pending and execute is empty. Offloaded FP work
+  may continue while the core sleeps. ``status_o.sleeping`` is ``sleep_o``: the control
+  block and the power controller see a hart asleep only once its data-port accesses have
+  completed.
 * Wake latency (clock running): ``irq_i`` rising at cycle 0 is registered at edge 1;
   the instruction after ``wfi`` enters execute as an interrupt at edge 2; the handler's
   first instruction is fetched at cycle 3 and enters execute at edge 5 on an L0 hit.
@@ -410,9 +412,10 @@ of a half, the two increments) is registered and applied to the counter register
 next cycle, and a read returns the counters with the registered update applied (a selection
 among registers, each half holding its value plus one), so reads and the counting are as
 if each update took effect at the end of its own cycle, while the late commit and retire
-conditions end in the update register instead of a carry chain. ``time``/``timeh`` read ``mtime_i``, a level the
-core complex receives from the control block; the two halves are read by separate
-instructions (software reads ``timeh``, ``time``, ``timeh`` again to detect a carry).
+conditions end in the update register instead of a carry chain. ``time``/``timeh`` read
+``mtime_i``, a level the core complex receives from the control block; the two halves are
+read by separate instructions (software reads ``timeh``, ``time``, ``timeh`` again to detect
+a carry).
 
 Debug Mode
 ----------

@@ -364,12 +364,12 @@ without writing it), instructions already issued complete, the stream units are 
 loop is not resumed: after the resume the hart continues at ``dpc`` (after the loop body);
 FP registers hold the results of the repetitions that issued before the abort.
 
-On ``ebreak`` and step without a pending halt request no abort is raised: the FP subsystem completes everything offloaded,
-including an FREP loop, before the hart reports halted. On any cause, if the FP subsystem is
-still not idle 1024 cycles after the halt point reached execute (for example an FP
-instruction waits for a stream element that never arrives), the abort is raised as above,
-so a halt always completes. Without an FREP loop and without this time-out, halting does
-not change the program's results.
+On ``ebreak`` and step without a pending halt request no abort is raised: the FP subsystem
+completes everything offloaded, including an FREP loop, before the hart reports halted. On
+any cause, if the FP subsystem is still not idle 1024 cycles after the halt point reached
+execute (for example an FP instruction waits for a stream element that never arrives), the
+abort is raised as above, so a halt always completes. Without an FREP loop and without this
+time-out, halting does not change the program's results.
 
 For the model: a halt is visible as ``dbg_rsp.halted`` rising and ``dpc``; the FP
 instructions a halt discarded are exactly the offloaded FP instructions that have no FP

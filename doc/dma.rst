@@ -361,22 +361,22 @@ CDC bridge (``nj_dma_cdc_bridge``)
    but the port, while push and pop take the same flags from a separate comparison against
    the gray form of the binary pointer, so a synchronized bit drives two XORs; the pointer's
    MSB, one flop for the gray and the binary pointer after synthesis, enters the port's
-   comparison from an inverted copy of its own. B and R have ``DstHeadReg``: ``b_o`` and the R payload come from a head
-   register loaded, when the FIFO is empty or on a pop, with the entry at the next read
-   position. An entry becomes visible one synchronizer stage after its write, so the
-   register holds it from the cycle ``dst_valid_o`` rises: the same values in the same
-   cycles as the storage read it replaces (checker ``a_dst_head``; proof
+   comparison from an inverted copy of its own. B and R have ``DstHeadReg``: ``b_o`` and the
+   R payload come from a head register loaded, when the FIFO is empty or on a pop, with the
+   entry at the next read position. An entry becomes visible one synchronizer stage after
+   its write, so the register holds it from the cycle ``dst_valid_o`` rises: the same values
+   in the same cycles as the storage read it replaces (checker ``a_dst_head``; proof
    ``cdc_fifo_d4_port``). The flags cannot be registers without a cycle more per crossing
    (the synchronized pointer is known only after its last stage), so they remain a
    comparison of two flops. AW, W and AR payloads leave on the SoC face through the read
    mux, within the SoC-side budget. The synchronizers are the ``nj_tech_sync`` cells of
-   ``nj_cdc_fifo``, unchanged. Insertion-delay screen of the sensor_node bridge (250 ps):
-   no violation; worst ``r_valid_o`` +30.1 ps, ``w_ready_o`` +35.2 ps, payloads +150.8 ps
-   (before: +3.2 ps, -98.1 ps and -175.3 ps, 154 violating endpoints); without insertion
-   the worst path is +280.1 ps at a port and +975.3 ps inside (storage to the R head
-   register under the crossing bound). 23,720 cells, 3,416 um2 (before 24,257 and 3,433).
-   At edge_main the head registers add 525 flops (R 519, B 6); the edge_main synthesis
-   below includes them.
+   ``nj_cdc_fifo``, unchanged. Insertion-delay screen of the sensor_node bridge (250 ps): no
+   violation; worst ``r_valid_o`` +30.1 ps, ``w_ready_o`` +35.2 ps, payloads +150.8 ps
+   (before: +3.2 ps, -98.1 ps and -175.3 ps, 154 violating endpoints); without insertion the
+   worst path is +280.1 ps at a port and +975.3 ps inside (storage to the R head register
+   under the crossing bound). 23,720 cells, 3,416 um2 (before 24,257 and 3,433). At
+   edge_main the head registers add 525 flops (R 519, B 6); the edge_main synthesis below
+   includes them.
 
 AXI manager properties
 ----------------------

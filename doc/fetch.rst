@@ -252,9 +252,9 @@ and becomes Free.
 
 A lookup in s1 during the write cycle read the SRAMs before the write, so for the line
 being written it misses and merges into the entry, which then responds from Respond and
-still includes it in the response. A lookup granted after the write cycle reads the written line. Hence a line is
-never in two ways and never in the cache and a miss entry at once, except for this one
-merge window.
+still includes it in the response. A lookup granted after the write cycle reads the written
+line. Hence a line is never in two ways and never in the cache and a miss entry at once,
+except for this one merge window.
 
 Next-line prefetch (L1)
 ^^^^^^^^^^^^^^^^^^^^^^^

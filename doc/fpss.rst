@@ -12,7 +12,8 @@ Files (``rtl/fpss/fpss.f``): ``nj_fpss_pkg`` (decoded instruction type, decoder,
 ``nj_fpss`` (top), ``nj_fpss_seq`` (sequencer and repetition buffer), ``nj_fpss_issue``
 (issue stage and FPU request register), ``nj_fpss_hazard`` (in-flight write tracking),
 ``nj_fpss_regfile``, ``nj_fpss_lsu``, ``nj_fpss_wb`` (write-back and trace),
-``nj_fpss_sync`` (integer destinations in flight and the sync buffer), ``nj_fpss_csr`` (FP CSRs and abort control). ``nj_fpu*`` belongs to the FPU chapter.
+``nj_fpss_sync`` (integer destinations in flight and the sync buffer), ``nj_fpss_csr`` (FP
+CSRs and abort control). ``nj_fpu*`` belongs to the FPU chapter.
 
 Pipeline overview
 -----------------
@@ -322,11 +323,11 @@ Sync path
 (``sync_valid_o`` and data from registers, ``sync_ready_i`` into a register), with the
 two-entry queue of the integer destinations of FPU operations in flight (pushed at issue,
 its head names the destination of the next FPU integer result) and the merge of the FPU's
-integer results with S0's local ones. Sources in offload order (integer-result rule of the issue stage):
-FPU integer results (``data`` = result [31:0]), ``fmv.x.w``, CSR reads, and discard
-responses (``discard`` = 1, ``rd`` from the instruction word) for discarded instructions
-with ``int_result``. A slot counter (entries plus integer results in flight, at most 2)
-guarantees that an integer result never waits at the FPU output.
+integer results with S0's local ones. Sources in offload order (integer-result rule of the
+issue stage): FPU integer results (``data`` = result [31:0]), ``fmv.x.w``, CSR reads, and
+discard responses (``discard`` = 1, ``rd`` from the instruction word) for discarded
+instructions with ``int_result``. A slot counter (entries plus integer results in flight, at
+most 2) guarantees that an integer result never waits at the FPU output.
 
 FP CSRs
 -------

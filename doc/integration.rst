@@ -80,15 +80,15 @@ are low while ``rst_ni`` is asserted (QACTIVE low while idle), and QREQn may hav
 level when the reset is released. With QREQn high at the release the cluster leaves reset
 in Q_EXIT and raises QACCEPTn at the sixth rising edge of ``clk_i`` after ``rst_ni`` rises
 (Q_RUN). With QREQn low it stays in Q_STOPPED until the controller raises QREQn, and
-QACCEPTn rises 4 cycles after QREQn is sampled high. Until then the host cannot load or start a program: host
-accesses wait in the host slave's CDC FIFOs (nothing is dropped) and raise QACTIVE, which
-the controller should take, as in any Q_STOPPED, as the request to raise QREQn; a
-controller that waits for software instead must raise QREQn before the host's first access
-(the driver's ``nj_open`` reads the identification registers). The harts stay parked, DMA
-launches wait, and the TCDM initializes while ``clk_i`` runs. Keep ``clk_i`` running while
-the reset is released (reset rule below); afterwards the SoC may stop ``clk_i`` in this
-Q_STOPPED as in any other (the memory initialization then waits for the clock) and must
-restart it before it raises QREQn.
+QACCEPTn rises 4 cycles after QREQn is sampled high. Until then the host cannot load or
+start a program: host accesses wait in the host slave's CDC FIFOs (nothing is dropped) and
+raise QACTIVE, which the controller should take, as in any Q_STOPPED, as the request to
+raise QREQn; a controller that waits for software instead must raise QREQn before the host's
+first access (the driver's ``nj_open`` reads the identification registers). The harts stay
+parked, DMA launches wait, and the TCDM initializes while ``clk_i`` runs. Keep ``clk_i``
+running while the reset is released (reset rule below); afterwards the SoC may stop
+``clk_i`` in this Q_STOPPED as in any other (the memory initialization then waits for the
+clock) and must restart it before it raises QREQn.
 
 The driver's ``nj_quiesce`` and ``nj_unquiesce`` do not touch a register: they call the
 register-access layer's ``qchannel`` hook. With the memory-mapped back end the SoC supplies

@@ -82,9 +82,10 @@ Narrow AXI4
 Types ``nj_axi_req_t`` (manager to subordinate: AW, W, AR and the B and R readies) and
 ``nj_axi_rsp_t`` (subordinate to manager). 64-bit data, 32-bit address, 8-bit IDs inside the
 cluster (``AxiIdWidth``). The host slave port's 4-bit external ID is zero-extended by
-``nj_cluster`` before the bridge. The interconnect prepends its manager index to IDs towards subordinates and strips
-it on B and R. Bursts: INCR, FIXED and WRAP on the host slave; the cluster's own managers
-issue INCR only. ``lock``, ``cache``, ``prot`` and ``qos`` are carried and not interpreted.
+``nj_cluster`` before the bridge. The interconnect prepends its manager index to IDs towards
+subordinates and strips it on B and R. Bursts: INCR, FIXED and WRAP on the host slave; the
+cluster's own managers issue INCR only. ``lock``, ``cache``, ``prot`` and ``qos`` are
+carried and not interpreted.
 
 Managers of the narrow interconnect, in index order: host (from the slave CDC bridge), L1
 refill, core external accesses. Subordinates: AXI-to-TCDM adapter (``0x0_0000`` to

@@ -81,13 +81,13 @@ field     bits         meaning
   Any other instruction in the body (including FP loads and stores, FP CSR accesses,
   another ``frep``, and an FP instruction with an invalid rounding mode) raises an
   illegal-instruction exception on that instruction. After any trap inside the body
-  (that one, or an instruction access fault) the core offloads one abort request (``csrrw x0, nj_fpstat, x0`` as
-  ``instr`` with ``op_a`` = ``0x15``, that is ABORT with CAUSE 5, see ``nj_fpstat``)
-  before any later offload, so the FP subsystem discards the partial body: the body
-  instructions offloaded before the trap complete their current pass (repetition 0 in
-  outer mode, all their repetitions in inner mode) and nothing is repeated after that;
-  ``nj_fpstat`` then reads ``ABORTED`` with ``CAUSE`` 5. A handler that returns past the
-  trapping instruction runs the rest of the body as ordinary instructions.
+  (that one, or an instruction access fault) the core offloads one abort request
+  (``csrrw x0, nj_fpstat, x0`` as ``instr`` with ``op_a`` = ``0x15``, that is ABORT with
+  CAUSE 5, see ``nj_fpstat``) before any later offload, so the FP subsystem discards the
+  partial body: the body instructions offloaded before the trap complete their current pass
+  (repetition 0 in outer mode, all their repetitions in inner mode) and nothing is repeated
+  after that; ``nj_fpstat`` then reads ``ABORTED`` with ``CAUSE`` 5. A handler that returns
+  past the trapping instruction runs the rest of the body as ordinary instructions.
 * From ``frep`` until its last body instruction has been offloaded the core takes no
   interrupt; the window is bounded by fetch alone.
 * Example: ``.insn r 0x2b, 2, 0x31, x0, a0, x3`` is ``frep.o a0`` with ``blen`` = 3 (four

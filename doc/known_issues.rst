@@ -156,8 +156,8 @@ Verification not yet complete
   bitwuzla only (yices did not finish its induction step in 10 minutes).
 * Formal: the power host gate's proof (``power_host_gate``) assumes at most
   ``MaxWOwed`` AWs owing W beats, the gate's count's range (asserted in simulation, where the
-  power benches and the cluster runs keep it) and leaves ``waiting_o`` unproved; the power bench compares it
-  with its reference model every cycle.
+  power benches and the cluster runs keep it) and leaves ``waiting_o`` unproved; the power
+  bench compares it with its reference model every cycle.
 * Formal: the stream credit proof assumes that the FP subsystem reserves no write slot
   while a read job has elements left. Without it the proof fails: ``wr_ready_o`` is a
   register, so a reservation accepted in the cycle a read request is loaded puts read and
@@ -303,7 +303,8 @@ Verification and sign-off not yet run
   unused parameterization of the CDC FIFO and the shared simulation models of the macros,
   but for the stream unit, whose index word buffer, own-port fetch priority and request
   valid registers changed after its layout (stream chapter; its insertion-delay screen is
-  clean, its layout not yet repeated); five were laid out again: the debug module after its ``cmderr`` became sticky, the DMA's
+  clean, its layout not yet repeated); five were laid out again: the debug module after its
+  ``cmderr`` became sticky, the DMA's
   realignment block with the ready-chain budgets below, the power controller after QACTIVE
   was made low through reset, the stream unit with the FP subsystem's budget on its
   write-data inputs (in at 600 ps, set by the FPU's result registers; the same figures),
@@ -344,9 +345,11 @@ Verification and sign-off not yet run
   adapter, the L0, the stream unit, the power controller (on its new layout), the integer
   core (``core_ports_sensor_node``), the DMA's TCDM lanes, the L1 (``l1_ports_sensor_node``),
   the FPU, the debug module (``debug_ports``), the DMA's realignment block, the control
-  block, the AXI interconnect, the crossbar (fourth layout) and the FP subsystem with the FPU's routed netlist beside its
+  block, the AXI interconnect, the crossbar (fourth layout) and the FP subsystem with the
+  FPU's routed netlist beside its
   own, and on the synthesized (not routed) netlists of the other partitions with a bench
-  (``nj_dma_front``, ``nj_dma_cdc_bridge`` and ``nj_dma`` with its blocks' netlists), with the RTL runs' counts and end times; ``nj_dma`` was synthesized
+  (``nj_dma_front``, ``nj_dma_cdc_bridge`` and ``nj_dma`` with its blocks' netlists), with
+  the RTL runs' counts and end times; ``nj_dma`` was synthesized
   with OpenSTA timing models of its blocks' synthesized netlists in place of the layouts'
   abstracts. The L1's bench injects no parity error (``fetch_sensor_node`` does, through
   the SRAM models' ``inject_flip``, which a netlist does not have). The assembled-cluster

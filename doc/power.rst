@@ -12,8 +12,8 @@ ungated clock domain; this unit only reads the harts' status.
 Files (``rtl/power/power.f``): ``nj_power`` (top: synchronizer, channel state machine, quiet
 condition), ``nj_power_axi_mon`` (outstanding-transaction monitor of one AXI port),
 ``nj_power_host_gate`` (holds new AW and AR of the host slave at the cluster side of its CDC
-bridge, and W beats until their AW has passed), ``nj_power_qactive`` (QACTIVE, in the SoC clock domain). Bound checkers:
-``dv/assert/power``.
+bridge, and W beats until their AW has passed), ``nj_power_qactive`` (QACTIVE, in the SoC
+clock domain). Bound checkers: ``dv/assert/power``.
 
 Ports
 -----
@@ -360,10 +360,10 @@ only while the synchronized QREQn is low and the controller is in REQUEST, rises
 EXIT; QDENY rises only from REQUEST and falls only while QREQn is high; every denial pulses
 ``evt_deny_o`` once; no host AW or AR handshake passes the gate while it is closed; no W
 beat passes before its AW has been presented downstream, and every W beat whose AW has
-passes; the gate never withdraws a presented valid; in the first cycle of STOPPED every watched port is idle
-(nothing presented, nothing outstanding), and later in STOPPED a watched port is busy only
-while some hart is not quiet (a hart woken by an interrupt may start transactions, see
-"What stops and what waits"; nothing else may); the transaction
+passes; the gate never withdraws a presented valid; in the first cycle of STOPPED every
+watched port is idle (nothing presented, nothing outstanding), and later in STOPPED a
+watched port is busy only while some hart is not quiet (a hart woken by an interrupt may
+start transactions, see "What stops and what waits"; nothing else may); the transaction
 counters stay within the bounds of "Counter widths" and never underflow; the SoC changes
-QREQn only in RUN, STOPPED and DENIED. The top-level Q-channel agent and its tests are written from this chapter by the
-verification team (test plan, "Power").
+QREQn only in RUN, STOPPED and DENIED. The top-level Q-channel agent and its tests are
+written from this chapter by the verification team (test plan, "Power").

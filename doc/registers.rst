@@ -207,7 +207,8 @@ Identification: ``VERSION``, ``NUM_HARTS`` .. ``CLUSTER_BASE``
     ``irq_ext_i[h]`` registered once.
 
 ``BARRIER_MASK`` (``0x200``), ``BARRIER_STATUS`` (``0x204``), ``BARRIER`` (``0x208``)
-    ``BARRIER_STATUS`` and ``BARRIER`` are read-only. See *Barrier* below. ``BARRIER_MASK`` resets to ``0xFF`` (every hart participates).
+    ``BARRIER_STATUS`` and ``BARRIER`` are read-only. See *Barrier* below. ``BARRIER_MASK``
+    resets to ``0xFF`` (every hart participates).
 
 ``PERF_CTRL`` (``0x300``)
     ``enable`` (bit 0, reset 1): the live counters count while it is 1. ``clear`` (bit 1,

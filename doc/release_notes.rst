@@ -408,9 +408,9 @@ A summary; :doc:`known_issues` gives each issue with its reason, and
   ``rv32ui-p-ma_data`` (misaligned accesses trap), ``rv32mi-p-breakpoint`` (no trigger
   module) and ``rv32mi-p-pmpaddr`` (no PMP), and the Spike comparison of ``rv32mi-p-csr``
   (``misa.X``).
-* Departures and limitations of the built units, among them: the DMA uses AXI ID 0 for every burst; the
-  debug module has no Program Buffer, no System Bus Access and no Access Memory command;
-  AXI exclusive accesses are performed as normal accesses; PMP is not implemented;
+* Departures and limitations of the built units, among them: the DMA uses AXI ID 0 for every
+  burst; the debug module has no Program Buffer, no System Bus Access and no Access Memory
+  command; AXI exclusive accesses are performed as normal accesses; PMP is not implemented;
   sensor_node's 2-deep stream FIFOs bound a read stream to 0.75 elements per cycle.
 * Timing figures are from synthesis only (ideal clocks, no wires), apart from the
   partitions whose layouts closed.

@@ -256,9 +256,9 @@ Throughput and FIFO depths
 Read path (affine and gather): grant in ``t``, response in ``t + 2`` into the FIFO (end of
 ``t + 2``; into the response input register instead when the FIFO is full or the input
 register holds older read data, which then enters the FIFO at the end of ``t + 3``), the
-element is at the head in ``t + 3``, pop in ``t + 3``, and the credit is used by the request presented in
-``t + 4`` (the pop is combinational into the request queue's load enable): a round trip
-of four cycles. The input register is one more entry and one more credit:
+element is at the head in ``t + 3``, pop in ``t + 3``, and the credit is used by the request
+presented in ``t + 4`` (the pop is combinational into the request queue's load enable): a
+round trip of four cycles. The input register is one more entry and one more credit:
 ``RdCredits = Cfg.StreamFifoDepth + 1``, five at edge_main, one cycle of slack beyond the
 round trip. When a request loses one bank conflict, its element still arrives before it is
 popped, so two streams popped by the same instruction (``dot_fp64`` with ``y = x + 32 KiB``)
@@ -344,11 +344,12 @@ when the element is not expected to load in this cycle, judged from registers on
 element; no read credit free before this cycle's returns and no head element whose pop
 could return one, or the head element left unpopped in the last cycle, ``rd_waited_q``: the
 FP subsystem waits, as between a kernel's loops; no write data); otherwise the element
-comes first and the fetch waits for the next cycle in which the data side does not load. The FP subsystem's pop therefore does
-not reach the walk and the address generator through the fetch's choice. Responses are
-matched through a two-stage record of grants (fixed latency 2) carrying the kind (data
-read, data write, index word), the FP32 half, the repeat count, the ``bad`` mark (checked
-and not presented: answered by the unit) and the ``drop`` mark (flushed).
+comes first and the fetch waits for the next cycle in which the data side does not load. The
+FP subsystem's pop therefore does not reach the walk and the address generator through the
+fetch's choice. Responses are matched through a two-stage record of grants (fixed latency 2)
+carrying the kind (data read, data write, index word), the FP32 half, the repeat count, the
+``bad`` mark (checked and not presented: answered by the unit) and the ``drop`` mark
+(flushed).
 
 Responses on the unit's own port: an index word is taken into a register of its own
 (``idx_data_q``), straight from the port with only its load enable (from the grant record,
@@ -365,14 +366,14 @@ Read data credits (``nj_stream_credit_cnt`` instance ``u_rdata.u_rd_credit``): t
 ``rd_credit_used`` is taken by a data read loaded into the request queue and given back
 when its entry leaves the FIFO after its last repeat, when its dropped response arrives, or
 at a flush for the queued request, the entries and the input register then discarded.
-Invariant: ``rd_credit_used`` equals the data reads in the request queue, in the grant record and in the input
-register plus the FIFO entries of a read job, and never exceeds ``RdCredits``; a data
-response arrives only for a grant that holds a credit (room reserved in the input register
-and FIFO). Index credits (``u_idx_credit``, ``idx_credit_used``): taken by an index fetch
-loaded into either request queue, given back when the word leaves the index word buffer
-(its first element unpacked; with ``IdxWordBypass`` possibly in the cycle it arrives, never
-stored), when a dropped index response arrives, or at a flush for the queued fetches and
-words discarded; never more than ``IdxWords``.
+Invariant: ``rd_credit_used`` equals the data reads in the request queue, in the grant
+record and in the input register plus the FIFO entries of a read job, and never exceeds
+``RdCredits``; a data response arrives only for a grant that holds a credit (room reserved
+in the input register and FIFO). Index credits (``u_idx_credit``, ``idx_credit_used``):
+taken by an index fetch loaded into either request queue, given back when the word leaves
+the index word buffer (its first element unpacked; with ``IdxWordBypass`` possibly in the
+cycle it arrives, never stored), when a dropped index response arrives, or at a flush for
+the queued fetches and words discarded; never more than ``IdxWords``.
 
 Element pipeline (``nj_stream_idx``, indirect jobs):
 
@@ -403,8 +404,8 @@ of its own and the others in storage flops behind it; the head register is refil
 pop, or while empty, from the storage, or from the push side while the storage is empty
 (a push into an empty FIFO is at the head in the next cycle). Flags ``rd_valid_o`` and
 ``wr_ready_o`` are registers computed from the next state. ``rd_valid_o`` is high when the
-head holds read data; ``rd_data_o``/``rd_err_o`` are the head register's flops. ``rd_pop_i`` delivers the head once; the
-entry leaves after ``repeat + 1`` pops.
+head holds read data; ``rd_data_o``/``rd_err_o`` are the head register's flops. ``rd_pop_i``
+delivers the head once; the entry leaves after ``repeat + 1`` pops.
 
 Partner port (``nj_stream_port_mux``, one per stream port in the core complex, instantiated
 when ``NumStreams`` > 1): port ``1 + p`` carries unit ``p``'s own requests and the index

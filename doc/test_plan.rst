@@ -75,7 +75,8 @@ test                   configurations      checks
                                            edge_main
 ``relu``               both                max(x, 0) under FREP from a read stream and two
                                            write streams (even and odd elements;
-                                           sensor_node: one); specials (signed zeros, infinities, NaNs,
+                                           sensor_node: one); specials (signed zeros,
+                                           infinities, NaNs,
                                            subnormals, largest finite); bit for bit against
                                            NumPy (bound zero) and the model
 ``conv2d``             both                3x3 filter over 34x34, every hart; filter taps
@@ -989,7 +990,8 @@ Cover points: ``power.gate_close_irq`` (``.offset_m4`` to ``.offset_p4``), ``q.a
 ``power.qactive_stopped`` (the unit bench's cover properties), ``dbg.halt_in_frep``,
 ``dbg.step``, ``dbg.abstract_fpr``, ``dbg.cmderr_busy`` (the cover property of
 ``dv/unit/debug_ports``: a DMI access to ``data0``, ``data1``, ``abstractcs`` or
-``command`` reaching the debug module while an abstract command is busy); counted: the Q-channel agent's ``q.*`` points, the
+``command`` reaching the debug module while an abstract command is busy); counted: the
+Q-channel agent's ``q.*`` points, the
 interrupt source's ``power.gate_close_irq.*``, the DMI agent's ``dmi.*`` points
 (``dmi.command.fpr64.w``, ``dmi.command.gpr.w``, ``dmi.command.csr.r``,
 ``dmi.command.unsupported_type``, ``dmi.back_to_back`` among them). ``dbg.*`` are not
@@ -1036,7 +1038,8 @@ assertions on).
   ``frep_b2b``: one loop of 128 and two back-to-back loops of 64 both 143 cycles
   (142 with the fence-ended window), bubble 0 (same). ``frep_sync_stall``: the compare's
   consumer stalls 646 cycles behind a 200-repetition dependent loop, 13 cycles
-  compare-to-use with the FP subsystem idle, and the integer loop run during the replay takes 163 cycles (same). ``stream_fence``: the
+  compare-to-use with the FP subsystem idle, and the integer loop run during the replay
+  takes 163 cycles (same). ``stream_fence``: the
   fence waits 330 cycles for the write stream (same); ``stream_nofence``: both unfenced
   loads returned the old value (same). ``frep_abort_stream``: partial sum 820 (3240) and
   ``nj_fpstat`` 0x0a (ABORTED, CAUSE 2).
@@ -1078,9 +1081,11 @@ assertions on).
   with a load of about 25 on 8 cores: 18 to 52 s at edge_main (``gemm`` the longest, most of
   it the host's word-by-word image load and result reads), 2 to 40 s at sensor_node.
 * DMA unit bench (``dv/unit/dma``, ``dv/unit/dma_sensor_node``, RTL of the DMA branch with
-  its bound checkers): every test of both ``tests.txt`` passes. ``align``: 4096 transfers at edge_main (every source and destination offset
+  its bound checkers): every test of both ``tests.txt`` passes. ``align``: 4096 transfers at
+  edge_main (every source and destination offset
   modulo 64 with every length residue), 256 at sensor_node; ``idwrap``: 65636 launches,
-  ``NEXT_ID`` wrapped to 100 (2 ms simulated, 132 s at edge_main, 96 s at sensor_node). Negative checks: the
+  ``NEXT_ID`` wrapped to 100 (2 ms simulated, 132 s at edge_main, 96 s at sensor_node).
+  Negative checks: the
   ``shapes`` test with an unexpected SLVERR range and the ``align`` test with an unexpected
   DECERR byte fail with cause, interrupt-state and memory mismatches, as they must.
   Measured (``dma_perf``, zero-wait memory, TCDM always granting): launch read on a hart
@@ -1139,7 +1144,8 @@ assertions on).
   turns old). ``tcdm_aging_sn`` (sensor_node, 9 ports, bound 34) passes too.
 * ``tcdm_rules`` (``dv/unit/tcdm_rules_sensor_node``, 13 runs, seeds 1 to 13): all pass. It
   found that two banks' uncorrectable errors in one cycle left ``ECC_STATUS.multiple`` at 0
-  against the registers chapter's "at least two"; ``nj_ctrl_ecc`` now sets it. Each run takes 0.2 to 1.3 s; the bench
+  against the registers chapter's "at least two"; ``nj_ctrl_ecc`` now sets it. Each run
+  takes 0.2 to 1.3 s; the bench
   builds in about 4 CPU-minutes on the loaded machine. Measured: initialization 512 cycles
   (also with ``rst_ni`` pulsed in its middle), 532 with 20 MBIST cycles; sweep 4096 cycles at
   interval 8 between two sweeps, 4098 from the enable, 512 at interval 0, 3298 after a
@@ -1217,7 +1223,8 @@ assertions on).
   broken expected value on the stand-alone model. At edge_main (build without coverage,
   seeds 141, 143, 145, 147) the four pass, 20 to 32 s each: 37 AW, 105 W and 47 AR gaps,
   every class at least 12 times; ``irq.dma`` raised and cleared twice; ``q.deny_busy``
-  after 30 to 31 cycles, 64 stopped cycles (63 and 69 measured in two runs). ``core.sb_full`` was not collected at
+  after 30 to 31 cycles, 64 stopped cycles (63 and 69 measured in two runs).
+  ``core.sb_full`` was not collected at
   edge_main (no coverage build); the results match the host's.
 * Host backpressure (Verilator 5.052 builds without coverage, seeds of
   ``dv/tests/top.list``): ``host_backpressure`` passes at both configurations; the host
@@ -1274,7 +1281,8 @@ assertions on).
   enable), at +1 to +4 it closed and reopened; at every offset the interrupt is taken 3
   cycles after it reaches the core complex (``PERF irq_gate_wake_cycles_offset_*`` 3).
   The same figures at edge_main (calibration 22 cycles, 3-cycle pin latency, 3-cycle wake
-  at every offset). Q-channel: idle accept 6 to 7 cycles; ``qch_irq_stopped``: QACTIVE 56 cycles after the
+  at every offset). Q-channel: idle accept 6 to 7 cycles; ``qch_irq_stopped``: QACTIVE 56
+  cycles after the
   accept for an interrupt raised 40 SoC cycles after it, the clock restarted and the
   interrupt taken once; ``qch_dma_drain``: accepts after 256 to 750 cycles of drain, three
   denials at the timeout (edge_main: 147 to 737 cycles, three denials; with this release's

@@ -315,9 +315,10 @@ default QREQn stays high, the device leaves reset in ``Q_EXIT`` and the agent pr
 With ``+qch_reset_stopped`` QREQn is low through reset and the device leaves it in
 ``Q_STOPPED``: the agent checks that state 4 to 8 cycles after the release, stops the
 clock (``qch_reset_stopped`` keeps it stopped at least 200 cycles with
-``+qch_min_stop=200``), and ends the stop on QACTIVE as for op 2 (``PERF qch_reset_stopped_exit_cycles``,
-QREQn rising to QACCEPTn rising); op 3 then reports that stop. Everything is timed on the source clock, so the agent works
-while the cluster clock is stopped.
+``+qch_min_stop=200``), and ends the stop on QACTIVE as for op 2
+(``PERF qch_reset_stopped_exit_cycles``,
+QREQn rising to QACCEPTn rising); op 3 then reports that stop. Everything is timed on the
+source clock, so the agent works while the cluster clock is stopped.
 
 The monitor samples QREQn, QACCEPTn, QDENY and QACTIVE at every falling edge of the source
 clock and checks the specification's rules, each violation an error that fails the test:
@@ -405,7 +406,8 @@ in lock step with the design at commit granularity:
 * At the end every queue must be empty.
 * A trap record whose cause (the core's ``mcause``, sampled with the record) is an
   exception must match the model's exception cause.
-* Debug following: the model does not model Debug Mode's halts, steps or halted state. A halt produces no trace record
+* Debug following: the model does not model Debug Mode's halts, steps or halted state. A
+  halt produces no trace record
   (the halt point is re-executed after the resume), so the model stays in step through
   halts, resumes and single steps without help. Values a debugger writes into a halted
   hart are passed to the model by the host program after the abstract command completed
@@ -777,7 +779,8 @@ every length residue for each), ``cross4k``, ``shapes`` (random 2-D and 3-D, neg
 zero strides, overlapping rows), ``queue`` (all ports at once, ``launch_stop_i``, in-flight
 bound, interrupt enables and clear), ``idwrap`` (more than 2^16 launches), ``baddesc``
 (every refusal cause and their priority; nothing accessed; at sensor_node the sets of the
-absent harts 2 to 7 read 0 after writes and refuse a launch as zero length), ``errors`` (SLVERR and DECERR on
+absent harts 2 to 7 read 0 after writes and refuse a launch as zero length), ``errors``
+(SLVERR and DECERR on
 R and B at the first, a middle and the last beat of a burst; uncorrectable TCDM words at the
 first, a middle and the last word), ``abort`` (running, queued, completed and unknown IDs),
 ``reset`` (both resets under traffic), ``contention`` (low TCDM grant rates), ``perf``
@@ -804,7 +807,8 @@ write, and every other transfer must complete with its exact destination. Plante
 lane instead of every lane returned its end token fails ``overlap`` at both configurations
 (bytes of the transfer not written at its done event); ``nj_dma_cpl`` matching an ABORT
 against the next ID's tag and sequence number fails ``abort_ids`` (and ``abort``) at both
-configurations (the target completes, the transfer after it fails with cause 10). The designer's bound checkers (``dv/assert/dma``) are added to the bench's file
+configurations (the target completes, the transfer after it fails with cause 10). The
+designer's bound checkers (``dv/assert/dma``) are added to the bench's file
 lists when they exist.
 
 Independent checks
@@ -877,8 +881,8 @@ indices; ``dv/sw/nj_kernel_regs.h`` the control-block addresses and custom CSRs.
 helpers are ``dv/sw/nj_kernel.h`` (element type per configuration, stream jobs, barrier,
 measurement window through ``PERF_CTRL``, the ``.noinit.result`` section for results that
 need not be loaded, the streamed FREP loop of AXPY and ReLU and the register-blocked FREP
-loops of GEMM and the convolution) and ``dv/sw/nj_kernel_host.h`` (host side: run, read results, compare
-with the model's memory and with NumPy's bound, print the ``PERF`` lines).
+loops of GEMM and the convolution) and ``dv/sw/nj_kernel_host.h`` (host side: run, read
+results, compare with the model's memory and with NumPy's bound, print the ``PERF`` lines).
 
 Code that several tests share lives in ``dv/tests/common/``, included by relative path:
 
@@ -905,7 +909,8 @@ Code that several tests share lives in ``dv/tests/common/``, included by relativ
 
 Moving code into these files left the kernel images (``kernel.bin``, ``kernel.nji``,
 ``ext.njx``) of all 317 test and configuration pairs of ``dv/tests/top.list`` and every
-header the generators write byte for byte unchanged; the 58 simulations of the tests whose host programs moved there gave
+header the generators write byte for byte unchanged; the 58 simulations of the tests whose
+host programs moved there gave
 the same ``PERF`` lines, end times and scoreboard counts as before (only informational
 ``HOST`` lines differ).
 
@@ -1481,14 +1486,16 @@ and ``nj_tcdm_xbar_formal``, whose bound the crossbar checker ``nj_tcdm_xbar_che
 asserts in simulation (with hold cycles and scrub accesses). The power host gate's
 properties are its bound checker's (``nj_power_host_gate_checker``, bound by
 ``nj_power_bind``), which holds both forms; its harness instantiates the checker on the
-gate's ports and its two channel block registers (by hierarchical reference). The bank's SECDED properties
+gate's ports and its two channel block registers (by hierarchical reference). The bank's
+SECDED properties
 (``nj_tcdm_bank_ecc_formal_props``) need the written word of the row being read: in the
 proof it is a free input, in simulation the bank checker ``nj_tcdm_bank_checker`` keeps a
 shadow of the data word of every SRAM write (zero for initialization, unknown after an
 MBIST write, not reset, as the array is not) and instantiates the properties module on
 every decoded read of a known row, and the code-word property on every pipeline write;
 the error pattern is the SRAM's output XOR the code word of that data word, so injected
-errors and the SRAM model's ``inject_flip`` are both checked. The AXI-to-TCDM adapter's properties module holds three groups, one proof each
+errors and the SRAM model's ``inject_flip`` are both checked. The AXI-to-TCDM adapter's
+properties module holds three groups, one proof each
 (``ProofGroup``); simulation asserts all three, and the third group's lemmas
 (``nj_axi_to_tcdm_formal_lemmas``, bound beside it by ``nj_axi_formal_bind``). The
 interconnect's properties module (``nj_axi_interconnect_formal_props``) holds eight groups,
@@ -1499,7 +1506,8 @@ part of the groups. Three groups need fields the interconnect moves without look
 them to carry tags: the harness puts each subordinate's index in R data bits [3:1]
 (``axi_ic_rsp``), the manager index in W data bits [1:0] and the manager's AW count in AW
 ``{cache[0], qos}`` (``axi_ic_wdata``, ``axi_ic_worder``, ``axi_ic_wcount``); those
-properties have no simulation form, the others are asserted in simulation (``nj_axi_formal_bind``, each next B
+properties have no simulation form, the others are asserted in simulation
+(``nj_axi_formal_bind``, each next B
 and R beat tracked). The wide payloads stay in the proofs; the k-induction proofs do not
 depend on their width. The error subordinate has its own harness and properties module
 (``nj_axi_err_sub_formal``, ``nj_axi_err_sub_formal_props``, also bound in simulation);
@@ -1601,7 +1609,8 @@ its outputs are free) and assume of it the rules its own proof and the write pro
        device sees it only through its synchronizer); ``soc_clk_i`` tied to ``clk_i`` (the
        SoC domain forms QACTIVE only, which no property reads)
    * - ``power_host_gate``
-     - ``nj_power_host_gate`` (``MaxWOwed`` 19 and a 5-bit count, as instantiated): downstream AW, AR and W
+     - ``nj_power_host_gate`` (``MaxWOwed`` 19 and a 5-bit count, as instantiated):
+       downstream AW, AR and W
        valid held until ready with a stable payload (AXI4 A3.2.1); AW, AR, W, B and R
        handshakes and payloads pass one for one (a handshake on one face exactly in the
        cycle of one on the other, nothing presented downstream that is not presented
@@ -1614,7 +1623,8 @@ its outputs are free) and assume of it the rules its own proof and the write pro
      - abc pdr, unbounded
      - upstream AW, AR and W valid held until ready with a stable payload; at most
        ``MaxWOwed`` (19) AWs owing W beats (the interconnect's and the
-       input slice's bound; asserted in simulation); ``stop_i``, every payload field and every downstream response free;
+       input slice's bound; asserted in simulation); ``stop_i``, every payload field and
+       every downstream response free;
        reset at any time. ``waiting_o`` is not a property of this proof
    * - ``rr_arbiter``
      - ``nj_rr_arbiter`` with 4 requesters (the older harness, also run by ``tb_common``)
