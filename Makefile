@@ -36,6 +36,7 @@ sim:
 	python3 dv/run.py sim --cfg $(CFG) --test $(TEST) --seed $(SEED) --build $(BUILD) --jobs $(JOBS)
 
 test:
+	$(MAKE) --no-print-directory -C sw/test BUILD=$(abspath $(BUILD))/sw_test
 	python3 dv/run.py test --build $(BUILD) --jobs $(JOBS)
 
 # Line and branch coverage of rtl/ merged over the last regression (make test builds every
