@@ -14,6 +14,7 @@
 // SRAM returns XOR the code word of that data word, so injected errors (inj_mask_i) and
 // flips of the SRAM model (inject_flip) are both covered.
 module nj_tcdm_bank_checker #(
+    parameter int unsigned NumBanks = 32,
     parameter int unsigned NumHarts = 8,
     parameter int unsigned Words = 512,
     localparam int unsigned RowWidth = $clog2(Words)
@@ -49,7 +50,20 @@ module nj_tcdm_bank_checker #(
     input logic [RowWidth-1:0]       row_s2_q,
     input logic [63:0]               dec_data,
     input logic                      dec_single_err,
-    input logic                      dec_double_err
+    input logic                      dec_double_err,
+    // Crossbar side, reservations, initialization, MBIST and scrub, for the control
+    // properties (nj_tcdm_bank_formal_props)
+    input nj_pkg::nj_tcdm_req_t      req_i,
+    input nj_pkg::nj_tcdm_rsp_t      rsp_o,
+    input logic [NumHarts-1:0]       res_clear_o,
+    input logic [NumHarts-1:0]       res_clear_i,
+    input logic [RowWidth-1:0]       init_row_i,
+    input logic                      mbist_req_i,
+    input logic                      mbist_we_i,
+    input logic [RowWidth-1:0]       mbist_row_i,
+    input logic [15:0]               scrub_wait_i,
+    input logic                      scrub_work,
+    input logic                      scrub_repair_hold
 );
 
   // Reset seen: the properties hold once the checker has seen its reset asserted. A reset
@@ -152,6 +166,35 @@ module nj_tcdm_bank_checker #(
       .enc_check_i (sram_req && sram_we && !mbist_en_i && !init_i),
       .enc_data_i  (encode_data),
       .enc_code_i  (encode_code)
+  );
+
+  // The bank's control against the TCDM chapter's pipeline, every row followed.
+  nj_tcdm_bank_formal_props #(
+      .NumBanks(NumBanks),
+      .Words   (Words),
+      .NumHarts(NumHarts),
+      .TrackAll(1'b1)
+  ) u_ctrl_formal_props (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .req_valid_i        (req_valid_i),
+      .req_i              (req_i),
+      .busy_i             (busy_o),
+      .rsp_i              (rsp_o),
+      .bank_res_clear_i   (res_clear_o),
+      .res_clear_i        (res_clear_i),
+      .init_i             (init_i),
+      .init_row_i         (init_row_i),
+      .mbist_en_i         (mbist_en_i),
+      .mbist_req_i        (mbist_req_i),
+      .mbist_we_i         (mbist_we_i),
+      .mbist_row_i        (mbist_row_i),
+      .scrub_wait_i       (scrub_wait_i),
+      .scrub_work_i       (scrub_work),
+      .scrub_issue_i      (scrub_issue),
+      .scrub_repair_hold_i(scrub_repair_hold),
+      .track_row_i        ('0),
+      .track_clean_i      (1'b0)
   );
 
 endmodule

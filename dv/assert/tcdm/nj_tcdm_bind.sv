@@ -23,6 +23,7 @@ module nj_tcdm_bind;
   );
 
   bind nj_tcdm_bank nj_tcdm_bank_checker #(
+      .NumBanks(NumBanks),
       .NumHarts(NumHarts),
       .Words   (Words)
   ) u_bank_checker (
@@ -56,7 +57,19 @@ module nj_tcdm_bind;
       .row_s2_q       (row_s2_q),
       .dec_data       (dec_data),
       .dec_single_err (dec_single_err),
-      .dec_double_err (dec_double_err)
+      .dec_double_err (dec_double_err),
+      .req_i          (req_i),
+      .rsp_o          (rsp_o),
+      .res_clear_o    (res_clear_o),
+      .res_clear_i    (res_clear_i),
+      .init_row_i     (init_row_i),
+      .mbist_req_i    (mbist_req_i),
+      .mbist_we_i     (mbist_we_i),
+      .mbist_row_i    (mbist_row_i),
+      .scrub_wait_i   (scrub_wait_i),
+      .scrub_work     (u_scrub.work),
+      .scrub_repair_hold((valid_s1_q && scrub_s1_q && merge_s1_q) ||
+                         (valid_s2_q && scrub_s2_q && merge_s2_q))
   );
 
   bind nj_tcdm_ctrl nj_tcdm_ctrl_checker #(
