@@ -52,6 +52,15 @@ Departures and limitations of built units
 * Control block: L1 misses are counted for the cluster, not per core (the L1 is shared).
 * TCDM: a bank's repair queue has one entry; a row corrected while it is full is repaired
   by the next sweep only (the scrubber is off after reset).
+* TCDM: a repair goes before a pending sweep read and the wait for a claim restarts after
+  each issue, so repairs queued one after another delay the sweep read beyond
+  ``max(SCRUB_WAIT, 1) + 2`` cycles, and a step can be dropped although
+  ``SCRUB_INTERVAL > SCRUB_WAIT + 2`` (a cover of the bank's proof harness: interval 4,
+  wait 1, a row queued in the issue cycle of the previous repair, the next step dropped 4
+  cycles later), which the TCDM chapter's sweep-time statement does not allow for.
+* TCDM: a claim raised for a sweep step that disabling the scrubber then drops still holds
+  the bank for one cycle with no access (found by ``tcdm_bank_ctrl``; allowed by its
+  property).
 * TCDM: enabling the MBIST port while TCDM accesses are in flight gives those accesses
   undefined results (MBIST is for test mode with the cluster idle).
 * Core: PMP is not implemented and traps as illegal; ``mstatus.FS`` becomes Dirty on any FP
@@ -155,11 +164,17 @@ Verification not yet complete
   of its 8 banks, without scrub accesses or ``hold_i``; at 41 ports (edge_main) and with 8
   banks the proof did not finish in 8 minutes. The 41-requester arbiter itself is proved.
 * Formal: the CDC FIFO proof models the synchronizers as plain flops (no metastability
-  model); the AXI CDC bridges, the TCDM bank's control (merge pipeline, reservations,
-  scrubber) and the FP subsystem have no proofs. The bank's SECDED code
+  model); the AXI CDC bridges and the FP subsystem have no proofs. The bank's SECDED code
   (``tcdm_bank_ecc``) and the AXI-to-TCDM adapter's credits, handshakes and response
   order (``axi_to_tcdm_credit``, ``_beats``, ``_rsp``) are proved unbounded; the
   adapter's proofs see one bit of the data path (verification chapter).
+* Formal: the TCDM bank's control proofs (``tcdm_bank_ctrl_sn``, ``_em``,
+  ``tcdm_bank_data_sn``, ``_em``) run the bank on a formal model of the SRAM wrapper (one
+  stored row, free data elsewhere), assume the SECDED contract that ``tcdm_bank_ecc``
+  proves instead of reasoning through the decoder, keep ``SCRUB_WAIT`` constant, inject
+  single-bit errors only (uncorrectable words, the skipped merge write and the
+  injection registers are checked in simulation only) and leave out the initialization
+  and MBIST muxes (verification chapter).
 * Formal: the power host gate's proof (``power_host_gate``) assumes at most
   ``MaxWOwed`` AWs owing W beats, the gate's count's range (asserted in simulation, where the
   power benches and the cluster runs keep it) and leaves ``waiting_o`` unproved; the power bench compares it

@@ -677,6 +677,15 @@ Tests: ``tcdm_random_ports`` (all ports random traffic against a flat memory mod
 two bit errors) is also proved (``tcdm_bank_ecc``) and asserted on every write and every
 decoded read of the TCDM benches against the bank checker's shadow of the written words
 (verification chapter, formal proofs).
+The bank's control is proved unbounded at both configurations' bank and hart counts
+(``tcdm_bank_ctrl_sn``, ``_em``: one response two cycles after each grant and none
+otherwise, ``sc_fail`` and the reservation clear by the LR/SC rules, the merge hold, every
+other held cycle a scrub access's, the scrub issue bound; ``tcdm_bank_data_sn``, ``_em``:
+a followed row with injected single-bit errors reads its last written value through
+partial-write merges, SC, AMOs and scrub repairs, its stored word never changes but by the
+chapter's writes, a queued repair happens within its bound), and the same properties
+(``nj_tcdm_bank_formal_props``, every row followed) are asserted by the bank checker in
+every TCDM bench and cluster build.
 
 ``tcdm_aging`` (``dv/unit/tcdm_aging``, ``dv/unit/tcdm_aging_sensor_node``; written from the
 TCDM chapter's arbitration rules, not by the crossbar's designer) drives ``nj_tcdm_xbar``

@@ -1439,7 +1439,13 @@ shadow of the data word of every SRAM write (zero for initialization, unknown af
 MBIST write, not reset, as the array is not) and instantiates the properties module on
 every decoded read of a known row, and the code-word property on every pipeline write;
 the error pattern is the SRAM's output XOR the code word of that data word, so injected
-errors and the SRAM model's ``inject_flip`` are both checked. The AXI-to-TCDM adapter's properties module holds three groups, one proof each
+errors and the SRAM model's ``inject_flip`` are both checked. The bank's control
+properties (``nj_tcdm_bank_formal_props``) follow one row in the proof (``TrackAll`` 0) and
+every row in simulation, where the bank checker instantiates them on every bank; there a
+row's value is unknown until the initialization or a full write, and again after an MBIST
+write or an uncorrectable read, and the crossbar's rules are assertions. The bank's proof
+harness reads a formal model of the SRAM wrapper (``dv/formal/models/nj_tech_sram_sp.sv``,
+the wrapper's ports and timing, one stored row) instead of the behavioural model. The AXI-to-TCDM adapter's properties module holds three groups, one proof each
 (``ProofGroup``); simulation asserts all three, and the third group's lemmas
 (``nj_axi_to_tcdm_formal_lemmas``, bound beside it by ``nj_axi_formal_bind``).
 
@@ -1564,6 +1570,43 @@ errors and the SRAM model's ``inject_flip`` are both checked. The AXI-to-TCDM ad
        ``single_err_o``
      - abc pdr, unbounded (no state: one step covers every cycle)
      - none: data and error pattern free; three or more errors unconstrained (SECDED)
+   * - ``tcdm_bank_ctrl_sn``, ``tcdm_bank_ctrl_em``
+     - ``nj_tcdm_bank`` with its scrub sequencer and AMO unit, 512 rows, 8 banks and 2
+       harts (sensor_node) and 32 banks and 8 harts (edge_main), against a reference of the
+       TCDM chapter's bank pipeline built from the accepted requests: one response exactly
+       two cycles after each accepted request and none otherwise (scrub accesses answer
+       nothing), so one per grant, in grant order; ``sc_fail`` as the chapter's LR/SC rules
+       give it (reservations set by LR, cleared by the broadcast and by requests that may
+       write the row; no reservation or an uncorrectable read fails); ``res_clear_o`` the
+       hart of an LR or SC in ``s1``; a merge holds the bank in ``s1`` and ``s2``; every other
+       held cycle is a scrub access's issue cycle or a repair's two hold cycles (so a sweep
+       read costs the masters one cycle, a repair three), apart from one cycle after a
+       disable drops claimed work; pending scrub work issues within
+       ``max(SCRUB_WAIT, 1) + 2`` cycles
+     - k-induction (smtbmc yices, depth 4), unbounded
+     - the crossbar's rules (no request while held, LR, SC and AMOs on a half, the
+       broadcast includes the bank's own clear; asserted in simulation);
+       requests, class, broadcast, scrub enable and steps free; ``SCRUB_WAIT`` a free
+       constant; no initialization, MBIST or injection. Formal SRAM model
+       (``dv/formal/models``: one row stored, every other row reads free data). Lemmas:
+       the bank's reservation table and the scrub wait count against the reference
+   * - ``tcdm_bank_data_sn``, ``tcdm_bank_data_em``
+     - the same harness, one followed row (a free constant) into which the harness flips
+       any single bit in any cycle in which the row holds no error: every read, LR, SC
+       and AMO of the row returns its last written value (full writes at ``s1``; partial
+       writes, successful SCs and the eight AMOs merged at ``s3``, from the chapter's merge
+       rules written in the properties module), never with ``err``; the stored word is
+       always the valid code word of that value plus the flipped bit, so no write but the
+       reference's (a scrub repair included) changes the value; a repair writes the row
+       only while it holds an error; a master read that corrects the row and queues it
+       (entry free) has the error gone within ``max(SCRUB_WAIT, 1) + 7`` cycles
+     - k-induction (smtbmc yices, depth 4), unbounded
+     - as ``tcdm_bank_ctrl``; the row starts as a valid code word of an arbitrary value;
+       the SECDED contract of ``tcdm_bank_ecc`` (a valid code word with at most one
+       flipped bit decodes to its data, flagged correctable exactly when a bit is
+       flipped) is assumed on the decoder: with the decoder itself in the proof, smtbmc
+       (yices) did not finish the third step of a bounded run in 12 minutes. Lemma: the
+       due repair waits in the entry or is in ``s1``, ``s2`` or ``s3``
    * - ``axi_to_tcdm_credit``
      - ``nj_axi_to_tcdm`` (R and B FIFOs of 8 in both configurations): R and B valid held
        until ready with a stable payload; R credits plus read beats between the beat
@@ -1712,6 +1755,17 @@ its three covers: a W beat held upstream (step 1), an AW held at the closed gate
 gate closed while a write burst still passes W beats (step 2 each). The proof found no
 fault in the gate. The other proofs were not run again with it.
 
+``tcdm_bank_ctrl_sn``, ``tcdm_bank_ctrl_em``, ``tcdm_bank_data_sn`` and
+``tcdm_bank_data_em`` were added later: run by ``make formal`` with ``FORMAL_SBY`` set to
+them and ``tcdm_bank_ecc`` (two jobs, the machine's load about 13 with other builds) all
+PASS, wall 2, 3, 12, 5 and 47 s. A cover run of the data harness (smtbmc yices, 14 steps)
+reaches a successful SC whose old word is checked (step 4), a checked response while a
+repair holds the bank (step 5), a checked read after a partial-write merge and after an
+AMO Add of the followed row (step 6 each), a repair write of that row (step 7) and a checked
+read after it (step 9). With the SECDED decoder in the proof instead of its contract, a
+bounded run of the same harness (smtbmc yices) had not finished its third step after 12
+minutes.
+
 Simulation. With the properties modules bound, these unit benches passed: ``common`` (2 of
 2 tests, with ``tb_common`` also running the FIFO harness), ``tcdm`` (2 of 2), ``core``
 (26 of 26: the scoreboard's allocation and release rules hold in the core), ``dma`` and
@@ -1736,6 +1790,11 @@ properties module bound (``dot_fp64`` seed 3, ``host_load_64k`` and the eight ``
 tests) passed. In a scratch copy whose R FIFO takes ``last`` from the first tag stage,
 ``axi_path_sensor_node_s1`` fails at ``a_r_order`` in the same cycle as the protocol
 checker's ``a_r_last``.
+
+With the bank's control properties in the bank checker (``nj_tcdm_bank_formal_props``,
+every row followed, ``NJ_COV=0``): RESULTS_PLACEHOLDER In a scratch copy whose merge takes
+the byte enables of bytes 0 to 3 for bytes 4 to 7, ``tcdm_sensor_node_s3`` stops at
+``a_rsp_data`` (row 257 of bank 7, cycle 850) in the same cycle as the bench's own check.
 
 With the host gate checker's properties and upstream rule (concurrent forms), the power
 benches ``power`` (5 of 5), ``power_sensor_node`` (5 of 5) and ``power_ports`` (2 of 2)
@@ -1850,6 +1909,33 @@ Planted faults. Each proof was run once on a scratch copy of its block with one 
      - the first two columns of the shared table swapped (a valid SECDED code, consistent
        in encoder and decoder)
      - code word of the chapter's matrix, single error corrected (step 0)
+   * - ``tcdm_bank_ctrl_sn``
+     - scrub accesses answer (``rsp_o.valid`` without ``!scrub_s2_q``)
+     - k-induction ``UNKNOWN``; BMC (12 steps): one response per grant (step 4)
+   * - ``tcdm_bank_ctrl_sn``, ``tcdm_bank_data_sn``
+     - the merge hold drops its ``s2`` cycle (``merge_busy`` without the ``s2`` term)
+     - merge holds the bank (step 3); the followed word's value (step 5)
+   * - ``tcdm_bank_ctrl_sn``
+     - an SC broadcasts no reservation clear (``res_clear_o`` for LR only)
+     - reservation clear of the LR or SC in ``s1`` (step 2)
+   * - ``tcdm_bank_ctrl_sn``, ``tcdm_bank_data_sn``
+     - partial writes and AMOs clear no reservation (the merge term left out of
+       ``writes_word_s1``)
+     - k-induction ``UNKNOWN``; BMC (12 steps): reservation table against the chapter's
+       (step 4)
+   * - ``tcdm_bank_ctrl_sn``
+     - the scrub claim one cycle late (``wait_q >= wait_i``)
+     - scrub wait count within ``max(SCRUB_WAIT, 1)`` (step 3)
+   * - ``tcdm_bank_data_sn``
+     - the merge byte mask: bytes 4 to 7 take the enables of bytes 0 to 3
+     - k-induction ``UNKNOWN``; BMC (12 steps): the followed word holds the reference's
+       value (step 5)
+   * - ``tcdm_bank_data_sn``
+     - AMO Min and Max compare unsigned
+     - k-induction ``UNKNOWN``; BMC (12 steps): the followed word's value (step 5)
+   * - ``tcdm_bank_data_sn``
+     - the repair address: a corrected read queues the row of ``s1`` instead of ``s2``
+     - k-induction ``UNKNOWN``; BMC (12 steps): the queued repair within its bound (step 4)
    * - ``axi_to_tcdm_credit``
      - a read beat taken in the cycle of an R handshake still takes a credit
      - R credits plus beats in flight plus entries (step 10)

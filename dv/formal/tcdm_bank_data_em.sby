@@ -3,8 +3,9 @@
 # errors injected into it in any cycle: every read, LR, SC and AMO of that row returns its
 # last written value (full writes at s1, partial-write merges, SC and AMO results at s3),
 # never an uncorrectable error; the stored word is always the valid code word of that value
-# plus the injected error, so a scrub repair rewrites the same value, and a repair writes
-# the row only while it holds an error. The SECDED contract (tcdm_bank_ecc) is assumed.
+# plus the injected error, so a scrub repair rewrites the same value; a repair writes the
+# row only while it holds an error, and a corrected read that queues it has the error gone
+# within max(SCRUB_WAIT, 1) + 7 cycles. The SECDED contract (tcdm_bank_ecc) is assumed.
 # Unbounded: k-induction (smtbmc yices, depth 4). Run from the repository root:
 #   sby -f dv/formal/tcdm_bank_data_em.sby -d build/formal/tcdm_bank_data_em
 [options]

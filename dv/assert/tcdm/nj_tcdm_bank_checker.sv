@@ -12,7 +12,8 @@
 // a shadow of the bank records the data word of every SRAM write (zero for
 // initialization), and an MBIST write makes its row unknown. The error pattern is what the
 // SRAM returns XOR the code word of that data word, so injected errors (inj_mask_i) and
-// flips of the SRAM model (inject_flip) are both covered.
+// flips of the SRAM model (inject_flip) are both covered. The control properties of
+// nj_tcdm_bank_formal_props (responses, LR/SC, holds, scrub bounds, data) follow every row.
 module nj_tcdm_bank_checker #(
     parameter int unsigned NumBanks = 32,
     parameter int unsigned NumHarts = 8,
