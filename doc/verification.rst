@@ -1757,8 +1757,8 @@ fault in the gate. The other proofs were not run again with it.
 
 ``tcdm_bank_ctrl_sn``, ``tcdm_bank_ctrl_em``, ``tcdm_bank_data_sn`` and
 ``tcdm_bank_data_em`` were added later: run by ``make formal`` with ``FORMAL_SBY`` set to
-them and ``tcdm_bank_ecc`` (two jobs, the machine's load about 13 with other builds) all
-PASS, wall 2, 3, 12, 5 and 47 s. A cover run of the data harness (smtbmc yices, 14 steps)
+them (two jobs, the machine's load about 20 with other builds) all PASS, wall 3, 8, 20 and
+17 s, CPU 1, 2, 6 and 6 s (an earlier run with ``tcdm_bank_ecc`` beside them: PASS, 47 s). A cover run of the data harness (smtbmc yices, 14 steps)
 reaches a successful SC whose old word is checked (step 4), a checked response while a
 repair holds the bank (step 5), a checked read after a partial-write merge and after an
 AMO Add of the followed row (step 6 each), a repair write of that row (step 7) and a checked
