@@ -1088,10 +1088,10 @@ assertions on).
 * TCDM bank control proofs (``tcdm_bank_ctrl_sn``, ``_em``, ``tcdm_bank_data_sn``,
   ``_em``, verification chapter): all pass, 2 to 12 s each; eight planted faults each fail
   one of them. With their properties in the bank checker, ``tcdm_sensor_node``,
-  ``tcdm_ports_sensor_node``, ``tcdm_aging`` (2 runs), ``tcdm_aging_sensor_node`` and the
-  sensor_node cluster run ``ecc_scrub_repair`` (seed 50) pass (``NJ_COV=0``); ``tcdm``,
-  ``tcdm_rel``, ``tcdm_rel_sensor_node`` and ``tcdm_rules_sensor_node`` were not run with
-  them.
+  ``tcdm_ports_sensor_node``, ``tcdm_aging`` (2 runs), ``tcdm_aging_sensor_node``,
+  ``tcdm_rel_sensor_node`` (2 runs), ``tcdm_rules_sensor_node`` (13 runs) and the
+  sensor_node cluster run ``ecc_scrub_repair`` (seed 50) pass (``NJ_COV=0``); ``tcdm`` and
+  ``tcdm_rel`` at edge_main were not run with them.
 * ``tcdm_rules`` (``dv/unit/tcdm_rules_sensor_node``, 13 runs, seeds 1 to 13): all pass. It
   found that two banks' uncorrectable errors in one cycle left ``ECC_STATUS.multiple`` at 0
   against the registers chapter's "at least two"; ``nj_ctrl_ecc`` now sets it. Each run takes 0.2 to 1.3 s; the bench
