@@ -1791,15 +1791,14 @@ tests) passed. In a scratch copy whose R FIFO takes ``last`` from the first tag 
 ``axi_path_sensor_node_s1`` fails at ``a_r_order`` in the same cycle as the protocol
 checker's ``a_r_last``.
 
-With the bank's control properties in the bank checker (``nj_tcdm_bank_formal_props``,
-every row followed, ``NJ_COV=0``): ``tcdm_sensor_node`` (1 of 1), ``tcdm_ports_sensor_node`` (1 of 1), ``tcdm_aging``
-(2 of 2), ``tcdm_aging_sensor_node`` (1 of 1), ``tcdm_rel_sensor_node`` (2 of 2) and
-``tcdm_rules_sensor_node`` (13 of 13) passed. The sensor_node cluster run
-``ecc_scrub_repair`` (seed 50) passed with them bound
-(``PERF scrub_first_sweep_cycles`` 131,095). Not run with them: ``tcdm`` and ``tcdm_rel``
-at edge_main (their builds had not finished on the loaded machine) and the other cluster
-tests. In a scratch copy whose merge takes
-the byte enables of bytes 0 to 3 for bytes 4 to 7, ``tcdm_sensor_node_s3`` stops at
+With the bank's control properties in the bank checker (``nj_tcdm_bank_formal_props``, every
+row followed, ``NJ_COV=0``): ``tcdm_sensor_node`` (1 of 1), ``tcdm_ports_sensor_node`` (1 of
+1), ``tcdm_aging`` (2 of 2), ``tcdm_aging_sensor_node`` (1 of 1), ``tcdm_rel_sensor_node``
+(2 of 2) and ``tcdm_rules_sensor_node`` (13 of 13) passed. The sensor_node cluster run
+``ecc_scrub_repair`` (seed 50) passed with them bound (``PERF scrub_first_sweep_cycles``
+131,095). Not run with them: ``tcdm`` and ``tcdm_rel`` at edge_main (their builds had not
+finished on the loaded machine) and the other cluster tests. In a scratch copy whose merge
+takes the byte enables of bytes 0 to 3 for bytes 4 to 7, ``tcdm_sensor_node_s3`` stops at
 ``a_rsp_data`` (row 257 of bank 7, cycle 850) in the same cycle as the bench's own check.
 
 With the host gate checker's properties and upstream rule (concurrent forms), the power
