@@ -720,6 +720,15 @@ Tests: ``tcdm_random_ports`` (all ports random traffic against a flat memory mod
 two bit errors) is also proved (``tcdm_bank_ecc``) and asserted on every write and every
 decoded read of the TCDM benches against the bank checker's shadow of the written words
 (verification chapter, formal proofs).
+The bank's control is proved unbounded at both configurations' bank and hart counts
+(``tcdm_bank_ctrl_sn``, ``_em``: one response two cycles after each grant and none
+otherwise, ``sc_fail`` and the reservation clear by the LR/SC rules, the merge hold, every
+other held cycle a scrub access's, the scrub issue bound; ``tcdm_bank_data_sn``, ``_em``:
+a followed row with injected single-bit errors reads its last written value through
+partial-write merges, SC, AMOs and scrub repairs, its stored word never changes but by the
+chapter's writes, a queued repair happens within its bound), and the same properties
+(``nj_tcdm_bank_formal_props``, every row followed) are asserted by the bank checker in
+every TCDM bench and cluster build.
 
 ``tcdm_aging`` (``dv/unit/tcdm_aging``, ``dv/unit/tcdm_aging_sensor_node``; written from the
 TCDM chapter's arbitration rules, not by the crossbar's designer) drives ``nj_tcdm_xbar``
@@ -1154,6 +1163,13 @@ assertions on).
   request that round robin alone would have granted; ``PERF tcdm_aging_worst_wait_cycles
   71`` (bound 130), 8 in the directed phase (a request below the pointer is granted when it
   turns old). ``tcdm_aging_sn`` (sensor_node, 9 ports, bound 34) passes too.
+* TCDM bank control proofs (``tcdm_bank_ctrl_sn``, ``_em``, ``tcdm_bank_data_sn``,
+  ``_em``, verification chapter): all pass, 2 to 12 s each; eight planted faults each fail
+  one of them. With their properties in the bank checker, ``tcdm_sensor_node``,
+  ``tcdm_ports_sensor_node``, ``tcdm_aging`` (2 runs), ``tcdm_aging_sensor_node``,
+  ``tcdm_rel_sensor_node`` (2 runs), ``tcdm_rules_sensor_node`` (13 runs) and the
+  sensor_node cluster run ``ecc_scrub_repair`` (seed 50) pass (``NJ_COV=0``); ``tcdm`` and
+  ``tcdm_rel`` at edge_main were not run with them.
 * ``tcdm_rules`` (``dv/unit/tcdm_rules_sensor_node``, 13 runs, seeds 1 to 13): all pass. It
   found that two banks' uncorrectable errors in one cycle left ``ECC_STATUS.multiple`` at 0
   against the registers chapter's "at least two"; ``nj_ctrl_ecc`` now sets it. Each run
