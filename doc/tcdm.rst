@@ -329,9 +329,15 @@ Progress under load. Work that has found no idle bank cycle for ``max(SCRUB_WAIT
 cycles raises the bank's claim, a register ORed into its hold output: in the next cycle the
 crossbar grants nothing to that bank and the work issues. Pending work thus issues at most
 ``max(SCRUB_WAIT, 1) + 2`` cycles after it became pending (the 2 for a merge in progress when the
-claim rose); each claimed access costs the bank's masters one cycle (a repair three). With
-``SCRUB_INTERVAL > SCRUB_WAIT + 2`` no step is ever dropped, so a sweep under any load still
-takes ``512 * SCRUB_INTERVAL`` cycles; the reset values (256, 64) satisfy this.
+claim rose); each claimed access costs the bank's masters one cycle (a repair three). A
+repair goes before a pending sweep read, and the wait restarts after each issue, so a sweep
+read waits behind every repair queued ahead of it. With ``SCRUB_INTERVAL > SCRUB_WAIT + 2``
+and no repair queued while a step is pending, no step is dropped and a sweep under any load
+takes ``512 * SCRUB_INTERVAL`` cycles; the reset values (256, 64) satisfy the condition.
+Repairs queued one after another (a corrected read of another row in the issue cycle of
+each repair) can delay the sweep read past the next step, which is then dropped: the sweep
+then takes longer, by one interval per dropped step (found by the bank's control proof
+harness, known issues).
 
 Error injection
 ---------------
