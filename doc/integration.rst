@@ -615,8 +615,28 @@ The two parents:
 * ``nj_dma``'s four blocks are on ``clk_i`` (the CDC bridge also on ``soc_clk_i``) with the
   parent's registers, so the clock tree synthesis balances them as above; its
   ``config.mk`` keeps the flow's default (no ``CTS_ARGS``, no ``-no_insertion_delay``).
-  ``NJ_BLOCK_CLOCK = balanced``. Its blocks are not laid out yet, so neither its screen with
-  their models nor its clock tree has been run.
+  ``NJ_BLOCK_CLOCK = balanced``. Its first layout (the budgets as for any partition) failed
+  after clock tree synthesis: its tree reaches the blocks' clock pins 474 to 523 ps after
+  ``clk_i`` (the pin on the die edge, a 204 um core at 40 %), its own registers at 581 ps,
+  and the blocks' clock-to-output arcs take about 400 ps more (their own insertion delay,
+  clock-to-Q and output buffering), so the 346 ports driven by a block (``tcdm_req_o`` from
+  the lanes, ``axi_rsp_o`` and ``periph_rsp_o`` from the front end, the events and
+  ``hart_irq_o``) arrived at up to 1031.8 ps against their 500: WC setup -531.8 ps (the run
+  was stopped in global routing). The blocks' budgets are those their own layouts closed
+  with, from their clock pins; the parent's tree in front of those pins is what the
+  partition budgets do not contain.
+
+Clock advance of a parent with block macros. The cluster's clock tree delivers ``nj_dma``'s
+``clk_i`` 550 ps ahead of the other partitions' clock pins, so that its blocks' clock pins
+see the clock at about the cluster's root time, as in their own layouts: its SDC declares a
+source latency of -550 ps on ``clk`` and gives its cluster-clock port delays from the
+cluster's root (``-source_latency_included``), so that its budgets are the same classes as
+every other partition's. Timed on the first layout's post-CTS database with that SDC, WC
+setup is +18.2 ps (-31.8 at 500 ps, -81.8 at 450), WC hold +73.4 ps. For the assembled
+cluster this is a requirement on its clock tree: every other partition's clock pin is 550
+ps later than ``nj_dma``'s, which the cluster's own SDC and the assembled timing (``make
+sta-cluster``, whose partitions are timed with ideal clocks) do not yet carry (known
+issues). ``nj_fpss`` needs no advance: its FPU is on a clock port of its own at the root.
 
 Budgets through a block macro. A block's SDC budgets its ports from its own clock pin, the
 parent's SDC from the parent's clock root. For a signal from a block's port through the
