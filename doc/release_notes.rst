@@ -251,34 +251,29 @@ Timing at 2.0 ns
 Before placement (ideal clocks, no wires), OpenSTA on the Yosys netlists, setup at the slow
 corner (WC), hold at the fast corner (BC), slack in ps:
 
-* ``make synth CFG=edge_main``, one partition at a time: ``nj_core_complex`` +108.3 WC setup,
-  +30.8 BC hold (219,218 cells, 28,687 um2); ``nj_l1_icache`` +468 / +43.7, ``nj_tcdm_xbar``
-  +490 / +34.2, ``nj_axi_interconnect`` +1101 / +37.0, ``nj_axi_to_tcdm`` +1022 / +39.7,
-  ``nj_ctrl`` +751 / +32.9, ``nj_power`` +1089 / +30.8, ``nj_debug`` +1036 / +30.8,
-  ``nj_tcdm_bank`` +408 / +42.2, ``nj_dma`` +301 / +30.8 (221,481 cells, 30,753 um2).
-  The core complex, the L1, the control block and the DMA were synthesized again after the
-  layout fixes of the core, the FP subsystem, the FPU, the control block and the DMA; the
-  others are from earlier runs and were not repeated. These figures were recorded at
-  ``ce46400``.
+* ``make synth CFG=edge_main``, one partition at a time, RTL of ``fcfc2cf``:
+  ``nj_core_complex`` +108.6 WC setup, +30.8 BC hold (220,064 cells, 28,747 um2);
+  ``nj_l1_icache`` +467.6 / +43.7, ``nj_tcdm_xbar`` +490.4 / +34.2, ``nj_tcdm_bank``
+  +407.8 / +42.2, ``nj_axi_interconnect`` +1100.9 / +37.0, ``nj_axi_to_tcdm`` +1021.5 /
+  +39.7, ``nj_ctrl`` +750.7 / +32.9, ``nj_dma`` +257.1 / +30.8 (223,302 cells, 30,974
+  um2), ``nj_power`` +1066.7 / +30.8, ``nj_debug`` +1011.8 / +30.8 (integration guide).
+* ``make synth CFG=sensor_node`` (the whole cluster, one flat run, RTL of ``fcfc2cf``): WC
+  setup +279.8 ps, BC hold +15.3 ps, 474,822 cells, 79,203 um2.
+* ``make sta-cluster CFG=sensor_node`` (500,461 instances, RTL of ``fcfc2cf``): every data
+  path meets at WC, the worst +215.9 ps (inside the DMA launch unit), +387.1 ps between
+  layout partitions; the reset trees -31.0 ns before placement; BC hold +19.2 ps. Every
+  layout partition's budgets hold on the assembled paths but the stream unit's 200 ps after
+  ``tcdm_rsp_i`` (21.6 ps over in each of its four instances, before placement); those
+  assembled paths meet with +701.3 ps.
 * ``make sta-cluster`` (assembled edge_main, 2,505,703 instances, one OpenSTA run per
-  corner): every data path meets at WC, at least +139.9 ps between partitions and
-  +153.0 ps inside them; BC hold at least +28.8 ps. The reset synchronizers' unbuffered
-  trees are reported apart (-117 ns before placement; a placed design buffers them).
-  Recorded at ``37f52c7``; not repeated on the layout fixes above.
-* ``make synth CFG=sensor_node`` (the whole cluster, one flat run, RTL of ``358cbff``):
-  WC setup +339.7 ps, BC hold +15.8 ps, 473,510 cells, 78,948 um2.
-* ``make sta-cluster CFG=sensor_node`` (499,509 instances, RTL of ``358cbff``): no data path
-  within 300 ps of failing at WC (worst +390.0 ps; between layout partitions +475.2 ps;
-  reset trees -30.9 ns before placement), BC hold +19.2 ps. Every layout partition's
-  budgets hold on the assembled paths but the stream unit's 200 ps after ``tcdm_rsp_i``
-  (216.8 ps in each of its four instances, before placement); those assembled paths meet
-  with +689.5 ps.
-* RTL changed after these runs: after the edge_main runs, the FPU's denormalizer limit
-  (``358cbff``, in the sensor_node runs); after all of them, the DMA's head-register FIFOs
-  and shared address-channel unit, the FP issue stage's write-reservation term, the crossbar
-  arbiter's order matrix, the power controller's host gate and QACTIVE through reset, and
-  the debug module's sticky ``cmderr``. These runs were not repeated on it; the layouts
-  below were made from the commits they name.
+  corner) on the partition netlists of ``37f52c7``: every data path meets at WC, at least
+  +139.9 ps between partitions and +153.0 ps inside them; BC hold at least +28.8 ps; the
+  reset synchronizers' unbuffered trees reported apart (-117 ns before placement). Not
+  repeated on this release's RTL (its 8.9 GB did not fit beside the layouts).
+* RTL changed after the ``fcfc2cf`` runs: the power controller's reset state (Q_STOPPED),
+  its host gate's reset value, and the stream unit's index path and request valids. Both
+  units were laid out again on the new RTL (below); the whole-cluster runs were not
+  repeated.
 
 Layout of sensor_node
 ~~~~~~~~~~~~~~~~~~~~~

@@ -10,11 +10,12 @@ create_clock -name clk -period $clk_period [get_ports clk_i]
 # Clock advance (integration guide, partitions with block macros): the blocks' budgets are
 # those of their own layouts, relative to their clock pins, and this layout's tree reaches
 # those pins 474 to 523 ps after clk_i (first layout). The cluster's clock tree therefore
-# delivers clk_i here 550 ps ahead of the other partitions' clock pins: a source latency of
-# -550 ps, and the cluster-clock port delays below count from the cluster's clock root
-# (-source_latency_included), as every other partition's do.
+# delivers clk_i here clk_advance ps ahead of the other partitions' clock pins, and every
+# cluster-clock port delay below is the budget class's delay from the cluster's root moved
+# by it: an output due by 500 has an output delay of 1500 - 550, an input in at 500 an
+# input delay of 500 + 550. (The flow's SDC writer keeps no -source_latency_included, so the
+# advance is not a source latency on clk.) The crossings to soc_clk keep their bounds.
 set clk_advance 550
-set_clock_latency -source -$clk_advance [get_clocks clk]
 # SoC-side ports (soc_*, dmi_*, qactive_o) are the cluster's own AXI, DMI and Q-channel
 # pins: 30 % of the 2500 SoC period on each side (750), as in the cluster's SDC. Crossings:
 # the gray pointers and the CDC FIFO storage read by the other domain (also on the way to a
@@ -30,8 +31,8 @@ set_output_delay 750 -clock soc_clk $soc_out
 set_max_delay $clk_period -from [get_clocks soc_clk] -to [get_clocks clk]
 set_max_delay $clk_period -from [get_clocks clk] -to [get_clocks soc_clk]
 set clk_in [delete_from_list [all_inputs] [concat [get_ports {clk_i soc_clk_i}] $soc_in]]
-set_input_delay 500 -clock clk -source_latency_included $clk_in
-set_output_delay 1500 -clock clk -source_latency_included \
+set_input_delay [expr {500 + $clk_advance}] -clock clk $clk_in
+set_output_delay [expr {1500 - $clk_advance}] -clock clk \
   [delete_from_list [all_outputs] $soc_out]
-set_input_delay 1500 -clock clk -source_latency_included [get_ports {tcdm_gnt_i*}]
-set_input_delay 1700 -clock clk -source_latency_included [get_ports {tcdm_rsp_i*}]
+set_input_delay [expr {1500 + $clk_advance}] -clock clk [get_ports {tcdm_gnt_i*}]
+set_input_delay [expr {1700 + $clk_advance}] -clock clk [get_ports {tcdm_rsp_i*}]
