@@ -628,15 +628,18 @@ The two parents:
 
 Clock advance of a parent with block macros. The cluster's clock tree delivers ``nj_dma``'s
 ``clk_i`` 550 ps ahead of the other partitions' clock pins, so that its blocks' clock pins
-see the clock at about the cluster's root time, as in their own layouts: its SDC declares a
-source latency of -550 ps on ``clk`` and gives its cluster-clock port delays from the
-cluster's root (``-source_latency_included``), so that its budgets are the same classes as
-every other partition's. Timed on the first layout's post-CTS database with that SDC, WC
-setup is +18.2 ps (-31.8 at 500 ps, -81.8 at 450), WC hold +73.4 ps. For the assembled
-cluster this is a requirement on its clock tree: every other partition's clock pin is 550
-ps later than ``nj_dma``'s, which the cluster's own SDC and the assembled timing (``make
-sta-cluster``, whose partitions are timed with ideal clocks) do not yet carry (known
-issues). ``nj_fpss`` needs no advance: its FPU is on a clock port of its own at the root.
+see the clock at about the cluster's root time, as in their own layouts. Its SDC states the
+budget classes from the cluster's root, moved by that advance into its own clock's time:
+every cluster-clock output delay 550 ps less (an output due by 500 has 950), every input
+delay 550 ps more (in at 500: 1050); the bounds of the crossings to ``soc_clk`` are kept. (A
+source latency of -550 ps on ``clk`` with port delays ``-source_latency_included`` says the
+same, but the flow's SDC writer drops that option: a run with it was stopped after clock
+tree synthesis at -533.0 ps.) Timed on the first layout's post-CTS database with the moved
+port delays, WC setup is +17.0 ps (the advance at 500 ps gives -31.8, at 450 -81.8), WC hold
++70.9 ps. For the assembled cluster this is a requirement on its clock tree: every other
+partition's clock pin is 550 ps later than ``nj_dma``'s, which the cluster's own SDC and
+the assembled timing (``make sta-cluster``, whose partitions are timed with ideal clocks) do
+not yet carry (known issues). ``nj_fpss`` needs no advance: its FPU is on a clock port of its own at the root.
 
 Budgets through a block macro. A block's SDC budgets its ports from its own clock pin, the
 parent's SDC from the parent's clock root. For a signal from a block's port through the
