@@ -634,9 +634,9 @@ every cluster-clock output delay 550 ps less (an output due by 500 has 950), eve
 delay 550 ps more (in at 500: 1050); the bounds of the crossings to ``soc_clk`` are kept. (A
 source latency of -550 ps on ``clk`` with port delays ``-source_latency_included`` says the
 same, but the flow's SDC writer drops that option: a run with it was stopped after clock
-tree synthesis at -533.0 ps.) Timed on the first layout's post-CTS database with the moved
-port delays, WC setup is +17.0 ps (the advance at 500 ps gives -31.8, at 450 -81.8), WC hold
-+70.9 ps. For the assembled cluster this is a requirement on its clock tree: every other
+tree synthesis at -533.0 ps.) Timed on that run's post-CTS database with the moved port
+delays, WC setup is +17.0 ps and WC hold +70.9 ps; the first layout's post-CTS database with
+the advance gave +18.2 ps (at 500 ps -31.8, at 450 -81.8). For the assembled cluster this is a requirement on its clock tree: every other
 partition's clock pin is 550 ps later than ``nj_dma``'s, which the cluster's own SDC and
 the assembled timing (``make sta-cluster``, whose partitions are timed with ideal clocks) do
 not yet carry (known issues). ``nj_fpss`` needs no advance: its FPU is on a clock port of its own at the root.
