@@ -316,33 +316,41 @@ Verification and sign-off not yet run
   an image load's first burst while the banks initialize after a reset: its readies are the
   flags of 8-entry CDC FIFOs and the host agent has one access in flight, so AW and AR
   never wait (the bridges' full FIFOs are covered by the AXI benches, ``axi.cdc_full``).
-* ``make pnr`` has not closed sensor_node. Of its 18 partitions (at most 34,743 cells each,
-  integration guide) fifteen close at both corners (README): the integer core, the TCDM
-  bank, the power controller, the debug module, the AXI-to-TCDM adapter, the DMA's
-  realignment block and TCDM lanes (second run: +94 ps WC setup), the L0, the stream unit,
-  the L1 instruction cache (second run, SRAM macros mirrored: +40 ps), the FPU (+104 ps),
-  the control block (first run, +57 ps), the AXI interconnect (first run, +72 ps), the FP
-  subsystem with the FPU as a macro (first run, +0.8 ps) and the TCDM crossbar (fourth
-  attempt, +40 ps). The RTL of each is unchanged since its layout apart from comments, an
-  unused parameterization of the CDC FIFO and the shared simulation models of the macros,
-  but for the stream unit, whose index word buffer, own-port fetch priority and request
-  valid registers changed after its layout (stream chapter; its insertion-delay screen is
-  clean, its layout not yet repeated); five were laid out again: the debug module after its
-  ``cmderr`` became sticky, the DMA's
-  realignment block with the ready-chain budgets below, the power controller after QACTIVE
-  was made low through reset, the stream unit with the FP subsystem's budget on its
-  write-data inputs (in at 600 ps, set by the FPU's result registers; the same figures),
-  and the FPU (unchanged) for the abstract the FP subsystem's layout needs. The crossbar's
-  third run (pins on M4 to M7) failed WC setup by 4.6 ps on one endpoint, ``port_req_i``
-  (in at 500 ps) through the request mux to ``bank_req_o`` (due at 1400 ps); its arbiters
-  now grant from an order matrix of their registered state (TCDM chapter, same grant in
-  every state), and its fourth attempt closes. Not laid out: ``nj_dma_front`` and
-  ``nj_dma_cdc_bridge`` (each clean in the insertion-delay screen, ``make pnr-screen``),
-  and the parent ``nj_dma`` (its four blocks' layouts first, in the same build folder; its
-  flat screen with the blocks inside is clean: worst +124.4 ps at a block's port, its own
-  outputs +132.5 ps). The core complex's own glue, the TCDM control and ECC report, the AXI
-  CDC bridges, the host gate, the peripheral demultiplexers, the narrow-master converter
-  and the synchronizers are in no layout partition.
+* ``make pnr`` of sensor_node: 17 of its 18 partitions (at most 34,743 cells each at synthesis,
+  integration guide) close at both corners and both clocks (README); the parent ``nj_dma``
+  does not close yet (below). The RTL of each closed partition is
+  unchanged since its layout apart from comments, an unused parameterization of the CDC
+  FIFO and the macros' shared simulation models. Laid out again on this release's last
+  RTL: the power controller (the Q-channel's reset state), the stream unit (the index path
+  and request valids), and, for the abstracts ``nj_dma`` places, the DMA's TCDM lanes and
+  realignment block. The crossbar's third run (pins on M4 to M7) had failed WC setup by 4.6
+  ps on ``port_req_i`` through the request mux to ``bank_req_o``; its arbiters grant from an
+  order matrix of their registered state (TCDM chapter) and its fourth attempt closes.
+  ``nj_dma_front``'s run was killed in detail routing by the kernel's out-of-memory killer
+  (a simulation build beside it) and resumed from its global-routing database; its time is
+  from the first start to the end. The core complex's own glue, the TCDM control and ECC
+  report, the AXI CDC bridges, the host gate, the peripheral demultiplexers, the
+  narrow-master converter and the synchronizers are in no layout partition.
+* ``nj_dma`` (the parent of the DMA's four blocks): its first run, with the same budget classes as every other partition,
+  failed after clock tree synthesis at -531.8 ps WC setup (hold -17.6 ps at WC before the
+  repair) on the 346 ports a block drives through the parent's output buffers
+  (``tcdm_req_o`` 178, ``axi_rsp_o`` 88, ``periph_rsp_o`` 68, the events, ``hart_irq_o``,
+  ``idle_o``): its tree reaches the blocks' clock pins 474 to 523 ps after ``clk_i`` (a
+  204 um core at 40 %, the clock pin on the die edge), the blocks' clock-to-output arcs
+  (their own insertion delay, clock-to-Q, output buffer) take about 400 ps, and the
+  parent's buffer and wire 110 ps more, against an output due by 500 (worst path
+  ``u_front`` to ``axi_rsp_o[89]``, arrival 1031.8 ps). That run was stopped in global
+  routing. Its constraints now have the cluster's clock tree deliver ``nj_dma``'s clock
+  550 ps early (integration guide, clock advance of a parent with block macros: the port
+  delays moved by 550 ps); a run with the advance as a source latency was stopped after
+  clock tree synthesis, as the flow's SDC writer dropped ``-source_latency_included``
+  (-533.0 ps). The run with the moved port delays (``a7487bf``) timed -13.8 ps WC setup
+  after clock tree synthesis on one endpoint (``axi_rsp_o[55]``; the next +0.3 ps), WC
+  hold +71.9 ps, BC setup +50.9 ps, BC hold +0.7 ps, and had not finished: global routing
+  had overflow left after 15 of its 30 congestion iterations. The advance is a requirement
+  on the assembled cluster's clock tree (every other partition's clock pin 550 ps after
+  ``nj_dma``'s) that the cluster's SDC and ``make sta-cluster`` do not carry. Its smoke
+  test has run only on its synthesized netlist with its blocks' (``PNR_SMOKE_NETLIST``).
 * ``nj_fpss`` layout: WC setup +0.8 ps, the thinnest margin of any closed partition, on the
   FP LSU's ``tcdm_req_o`` (register outputs due by 400 ps, whose registers the parent's
   clock tree reaches about 300 ps after the root, against the 250 ps the insertion-delay
@@ -351,33 +359,22 @@ Verification and sign-off not yet run
   merged GDS, as the configuration did not name the FPU's GDS; the configuration now does
   (``ADDITIONAL_GDS``, also for ``nj_dma``'s blocks), and that step alone was run again on
   the same routed design.
-* ``make pnr-screen`` of ``nj_dma`` with its blocks' timing models and its clock tree have
-  not run: its four blocks are not laid out (their abstracts come from their layouts). The
-  flow's clock tree synthesis balances the blocks' pins on the parent's clock net by their
-  insertion delay (integration guide); where a block's insertion delay exceeds the parent's
-  own tree, the parent's registers are delayed to it and its outputs lose that time (the
-  screen's ``balanced`` mode charges it). Its flat screen at 250 ps with 200 ps more on the
-  blocks' flops than on its own fails 342 port endpoints (DMA chapter), the case the
-  balancing avoids.
 * DMA: the ready chain from the CDC bridge's W FIFO flag through the write engine, the
   realignment and the read engine into the bridge's R head register crosses three blocks in
   one cycle; the block SDCs split it (the realignment's ``out_ready_i`` in at 800, its
   readies out by 1200, the bridge's ``r_ready_i`` in at 1350, the lanes' ``src_ready_i`` in
   at 1250) with 50 to 100 ps of layout margin per side, checked again through the blocks'
   models in the ``nj_dma`` layout. The flat screen meets it with +772.4 ps.
-* ``make pnr-smoke`` passes on the routed netlists of the TCDM bank, the AXI-to-TCDM
-  adapter, the L0, the stream unit, the power controller (on its new layout), the integer
-  core (``core_ports_sensor_node``), the DMA's TCDM lanes, the L1 (``l1_ports_sensor_node``),
-  the FPU, the debug module (``debug_ports``), the DMA's realignment block, the control
-  block, the AXI interconnect, the crossbar (fourth layout) and the FP subsystem with the
-  FPU's routed netlist beside its
-  own, and on the synthesized (not routed) netlists of the other partitions with a bench
-  (``nj_dma_front``, ``nj_dma_cdc_bridge`` and ``nj_dma`` with its blocks' netlists), with
-  the RTL runs' counts and end times; ``nj_dma`` was synthesized
-  with OpenSTA timing models of its blocks' synthesized netlists in place of the layouts'
-  abstracts. The L1's bench injects no parity error (``fetch_sensor_node`` does, through
-  the SRAM models' ``inject_flip``, which a netlist does not have). The assembled-cluster
-  netlist simulation is not built.
+* ``make pnr-smoke`` passes on the routed netlists of every closed partition with a bench
+  (README), with the RTL runs' counts, PERF lines and end times: the TCDM bank, the AXI-to-TCDM adapter, the L0, the stream unit and the
+  power controller (on their layouts of this release's RTL), the integer core, the DMA's
+  four blocks (front end, CDC bridge, TCDM lanes, realignment block: 14 of 14 each in
+  ``dma_sensor_node``), the L1, the FPU, the debug module, the control block, the AXI
+  interconnect, the crossbar, and the FP subsystem with the FPU's routed netlist beside
+  its own. The L1's bench
+  injects no parity error (``fetch_sensor_node`` does, through the SRAM models'
+  ``inject_flip``, which a netlist does not have). The assembled-cluster netlist simulation
+  is not built: each partition's routed netlist replaces its RTL in its unit bench instead.
 * ``make sta-cluster`` (assembled edge_main timing, 2,505,703 instances, 8.9 GB, 7 min 23 s
   per corner; not repeated on this release's layout fixes nor on the later RTL changes: the
   edge_main partitions were synthesized again on ``fcfc2cf``, all met, integration guide,

@@ -8,7 +8,9 @@ scripts and this documentation. The control block's ``VERSION`` register reads
 major version is 1 (:doc:`driver`).
 
 This chapter lists what 1.0 contains, the figures it was signed off with and its known
-issues. Every figure below was measured; each names the test or command that printed it. A
+issues. It is a release candidate: one of the eighteen layout partitions of sensor_node,
+the DMA's parent ``nj_dma``, does not close yet (below, and :doc:`known_issues`); every
+other sign-off check passes. Every figure below was measured; each names the test or command that printed it. A
 figure not listed was not measured. The complete list of known issues is
 :doc:`known_issues`.
 
@@ -289,43 +291,38 @@ made from.
             BC hold, DRC, unrouted, time, peak GB
 
    ``nj_tcdm_bank``, 32ca7b2, "4,369", 3, "2,062", 41.1, +49, +99, +208, +42, 0, 0, 1:22:15, 2.7
-   ``nj_power``, 606333f, "1,100", 0, 110, 8.8, +278, +67, +397, +31, 0, 0, 5:41, 2.1
+   ``nj_power``, f818640, "1,108", 0, 110, 8.8, +260, +68, +389, +31, 0, 0, 6:29, 2.1
    ``nj_debug``, b8bb9b8, "1,783", 0, 201, 52.3, +167, +40, +349, +18, 0, 0, 8:27, 2.2
    ``nj_axi_to_tcdm``, b841a03, "7,153", 0, 999, 47.8, +79, +88, +272, +40, 0, 0, 36:25, 2.9
-   ``nj_dma_realign``, b8bb9b8, "7,159", 0, 996, 37.7, +50, +85, +237, +38, 0, 0, 24:14, 4.3
+   ``nj_dma_realign``, 978a5e7, "7,159", 0, 996, 37.7, +50, +85, +237, +38, 0, 0, 17:35, 3.8
    ``nj_l0``, 221521a, "10,448", 0, "1,345", 47.2, +22, +84, +346, +38, 0, 0, 49:51, 4.0
-   ``nj_stream``, 9240b3f, "10,373", 0, "1,423", 47.7, +54, +64, +168, +28, 0, 0, 15:09, 4.8
+   ``nj_stream``, f818640, "10,452", 0, "1,438", 47.8, +77, +60, +158, +26, 0, 0, 27:08, 6.0
+   ``nj_dma_tcdm``, c109be4, "10,421", 0, "1,460", 37.1, +99, +91, +190, +41, 0, 0, 31:09, 4.4
    ``nj_tcdm_xbar``, 765329a, "13,731", 0, "1,518", 28.4, +40, +74, +184, +31, 0, 0, 25:33, 7.4
-   ``nj_dma_tcdm``, 28be3f1, "10,415", 0, "1,460", 37.1, +94, +86, +299, +37, 0, 0, 49:30, 4.9
    ``nj_l1_icache``, 358cbff, "20,447", 2, "5,938", 41.2, +40, +101, +243, +24, 0, 0, 1:17:56, 9.7
-   ``nj_core``, 05269fd, "35,533", 0, "4,484", 46.1, +42, +65, +208, +26, 0, 0, 1:52:02, 11.9
    ``nj_fpu``, 697bfc3, "22,439", 0, "2,795", 36.2, +104, +68, +298, +32, 0, 0, 1:09:31, 7.8
-   ``nj_ctrl``, 91537bf, "32,359", 0, "4,082", 48.6, +57, +82, +273, +37, 0, 0, 1:04:40, 9.9
+   ``nj_dma_cdc_bridge``, fcfc2cf, "24,678", 0, "3,563", 36.6, +33, +60, +260, +23, 0, 0, 53:37, 9.5
    ``nj_fpss``, 606333f, "25,778", 1, "11,846", 66.0, +0.8, +61, +140, +29, 0, 0, 51:04, 9.7
-   ``nj_axi_interconnect``, d2efc70, "26,557", 0, "3,692", 48.4, +72, +84, +282, +37, 0, 0, 34:29,
-   8.9
+   ``nj_axi_interconnect``, d2efc70, "26,557", 0, "3,692", 48.4, +72, +84, +282, +37, 0, 0, 34:29, 8.9
+   ``nj_dma_front``, 4e78ba3, "29,561", 0, "3,472", 35.7, +69, +84, +280, +36, 0, 0, 1:43:00, 10.9
+   ``nj_ctrl``, 91537bf, "32,359", 0, "4,082", 48.6, +57, +82, +273, +37, 0, 0, 1:04:40, 9.9
+   ``nj_core``, 05269fd, "35,533", 0, "4,484", 46.1, +42, +65, +208, +26, 0, 0, 1:52:02, 11.9
 
-The layouts of nj_dma_front, nj_dma_cdc_bridge and nj_dma are listed in the README.
-
-* Each partition above closes at both corners: every net routed, no router DRC violation,
-  no negative setup or hold slack. The RTL of each is unchanged since its layout apart from
-  comments, an unused parameterization of the CDC FIFO and the macros' simulation models.
-* Laid out again: the power controller (QACTIVE low through reset), the debug module
-  (``cmderr`` sticky), the DMA's realignment block (with the ready-chain budgets), the stream
-  unit (the FP subsystem's budget on its write-data inputs, in at 600 ps) and the FPU
-  (unchanged, for the abstract the FP subsystem's layout places). The TCDM crossbar closes
-  on its fourth attempt, with arbiters that grant from an order matrix of their registered
-  state; the L1 on its second run, with its SRAM macros mirrored; the DMA's TCDM lanes on
-  their second run, with outputs from registers (their routed design timed with the newer
-  SDC: WC setup +77 ps, BC +172 ps, hold unchanged). The FP subsystem (``nj_fpss``) holds
-  the FPU as a macro; its +0.8 ps WC setup is the thinnest margin of the table.
+* Seventeen partitions close at both corners and both clocks: every net routed, no router
+  DRC violation, no negative setup or hold slack. The RTL of each is unchanged since its
+  layout apart from comments, an unused parameterization of the CDC FIFO and the macros'
+  shared simulation models.
+* ``nj_dma``, the parent that places the DMA's four blocks, does not close yet: with the
+  budget classes of every other partition it failed after clock tree synthesis at -531.8
+  ps WC setup on the 346 ports its blocks drive, as its clock tree reaches the blocks' clock
+  pins about 500 ps after its clock port; with the clock advance of the integration guide
+  (the cluster's tree delivers its clock 550 ps early) a run timed -13.8 ps after clock tree
+  synthesis and had not finished global routing (known issues).
 * Netlist smoke test (``make pnr-smoke PART=<p>``, the partition's ports-only unit bench on
-  the routed netlist with the platform's cells): passes on the routed netlists of the TCDM
-  bank, the AXI-to-TCDM adapter, the L0, the stream unit, the power controller, the integer
-  core, the DMA's TCDM lanes and realignment block, the L1, the FPU, the debug module, the
-  control block, the FP subsystem with the FPU's routed netlist beside its own, the AXI
-  interconnect and the crossbar, with the counts and end times of the RTL runs; and on the
-  synthesized netlists of every other partition with a bench.
+  the routed netlist with the platform's cells): passes on the routed netlist of every
+  closed partition with a bench, with the counts, PERF lines and end times of the RTL runs;
+  the FP subsystem with the FPU's routed netlist beside its own. The assembled-cluster
+  netlist is not simulated.
 
 Regression, coverage, formal and mutation
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -387,18 +384,17 @@ Known issues
 A summary; :doc:`known_issues` gives each issue with its reason, and
 ``dv/tests/known_failures.txt`` lists the 22 expected failures of the regression.
 
-* ``make pnr`` has not closed sensor_node: 15 of its 18 partitions close at both corners;
-  ``nj_dma_front``, ``nj_dma_cdc_bridge`` and the parent ``nj_dma`` are not laid out in
-  these figures. The core complex's own logic, the TCDM control and ECC report, the AXI CDC
+* ``make pnr``: 17 of sensor_node's 18 partitions close at both corners; the parent
+  ``nj_dma`` does not close yet (its blocks' clock pins sit about 500 ps down its clock
+  tree; with the clock advance its post-CTS timing is -13.8 ps and its layout had not
+  finished). The core complex's own logic, the TCDM control and ECC report, the AXI CDC
   bridges, the host gate, the peripheral demultiplexers, the narrow-master converter and
   the synchronizers are in no layout partition, and no simulation of the assembled-cluster
   netlist is built.
-* Missed targets: the CI time (46 min 44 s against an aim of 30 minutes); the wake latency
-  on the first wake after a program start (24 cycles to the handler's first instruction,
-  whose fetch misses both instruction caches; 6 with the handler in the L0, target 10);
-  ``spmv`` at edge_main (0.640 against 0.75, results bit for bit correct).
-* Failing test: ``sidx_sn_partner`` (indirect gather at sensor_node with a busy partner,
-  0.697 elements per cycle below the bench's bound of 0.6975).
+* Missed targets: the wake latency on the first wake after a program start (24 cycles to
+  the handler's first instruction, whose fetch misses both instruction caches; 6 with the
+  handler in the L0, target 10); ``spmv`` at edge_main (0.640 against 0.75, results bit for
+  bit correct).
 * Expected failures that the M-mode-only hart cannot pass: the riscv-tests
   ``rv32ui-p-ma_data`` (misaligned accesses trap), ``rv32mi-p-breakpoint`` (no trigger
   module) and ``rv32mi-p-pmpaddr`` (no PMP), and the Spike comparison of ``rv32mi-p-csr``
@@ -409,9 +405,9 @@ A summary; :doc:`known_issues` gives each issue with its reason, and
   sensor_node's 2-deep stream FIFOs bound a read stream to 0.75 elements per cycle.
 * Timing figures are from synthesis only (ideal clocks, no wires), apart from the
   partitions whose layouts closed.
-* Verification gaps: formal proofs cover selected control blocks only (the crossbar's
-  starvation bound at sensor_node's size on two banks; no proof of the AXI CDC bridges, the
-  bank's control or the FP subsystem); the lock-step scoreboard takes some values from the
+* Verification gaps: the formal proofs cover control blocks, not the FP subsystem or the
+  DMA's CDC bridge, and the crossbar's starvation bound at sensor_node's size on two banks
+  only; the lock-step scoreboard takes some values from the
   design (shared data within the last 64 commits, AMO and LR results with several harts
   running, the ECC counts and log); the mutants are drawn from the units that had a unit
   bench when the table was drawn.

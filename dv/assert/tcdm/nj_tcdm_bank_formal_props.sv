@@ -248,31 +248,38 @@ module nj_tcdm_bank_formal_props #(
   end
 
   // Followed rows: initialization writes zero, a full write its data at s1, a merge its
-  // result at s3; an MBIST write or an uncorrectable read makes the row unknown.
-  for (genvar t = 0; t < NumTracked; t++) begin : gen_shadow
-    logic [RowWidth-1:0] row_t;
-    assign row_t = TrackAll ? RowWidth'(t) : track_row_i;
+  // result at s3; an MBIST write or an uncorrectable read makes the row unknown. One
+  // indexed update per source (not one block per row), so that following every row in
+  // simulation costs no more logic than following one.
+  logic full_write_s1;
+  logic merge_s3;
 
-    always_ff @(posedge clk_i) begin : proc_shadow
-      if (init_i) begin
-        if (init_row_i == row_t) begin
-          shadow_q[t] <= '0;
-          known_q[t]  <= 1'b1;
-        end
-      end else if (mbist_en_i) begin
-        if (mbist_req_i && mbist_we_i && (mbist_row_i == row_t)) begin
-          known_q[t] <= 1'b0;
-        end
-      end else begin
-        if (valid_s2_q && req_s2_q.old_data && uncorr_s2 && (req_s2_q.row == row_t)) begin
-          known_q[t] <= 1'b0;
-        end
-        if (valid_s1_q && req_s1_q.full_write && (req_s1_q.row == row_t)) begin
-          shadow_q[t] <= req_s1_q.wdata;
-          known_q[t]  <= 1'b1;
-        end else if (write_s3_q && (req_s3_q.row == row_t)) begin
-          shadow_q[t] <= merge_word(old_s3_q, req_s3_q);
-        end
+  assign full_write_s1 = valid_s1_q && req_s1_q.full_write &&
+                         row_followed(req_s1_q.row, track_row_i);
+  assign merge_s3      = write_s3_q && row_followed(req_s3_q.row, track_row_i) &&
+                         !(full_write_s1 && (req_s1_q.row == req_s3_q.row));
+
+  always_ff @(posedge clk_i) begin : proc_shadow
+    if (init_i) begin
+      if (row_followed(init_row_i, track_row_i)) begin
+        shadow_q[row_idx(init_row_i)] <= '0;
+        known_q[row_idx(init_row_i)]  <= 1'b1;
+      end
+    end else if (mbist_en_i) begin
+      if (mbist_req_i && mbist_we_i && row_followed(mbist_row_i, track_row_i)) begin
+        known_q[row_idx(mbist_row_i)] <= 1'b0;
+      end
+    end else begin
+      if (valid_s2_q && req_s2_q.old_data && uncorr_s2 &&
+          row_followed(req_s2_q.row, track_row_i)) begin
+        known_q[row_idx(req_s2_q.row)] <= 1'b0;
+      end
+      if (full_write_s1) begin
+        shadow_q[row_idx(req_s1_q.row)] <= req_s1_q.wdata;
+        known_q[row_idx(req_s1_q.row)]  <= 1'b1;
+      end
+      if (merge_s3) begin
+        shadow_q[row_idx(req_s3_q.row)] <= merge_word(old_s3_q, req_s3_q);
       end
     end
   end
