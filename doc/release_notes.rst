@@ -327,10 +327,15 @@ made from.
 Regression, coverage, formal and mutation
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The last CI run, ``.ci/run`` from a clean clone of ``606333f`` on the 8-core machine, with
-two layouts and a netlist smoke test beside it (load about 20); the commits after
-``606333f`` change documentation and the layout configurations of ``nj_fpss`` and
-``nj_dma`` only:
+``.ci/run`` from a clean clone of ``f818640`` (this release's RTL; the TCDM bank checker's
+shadow was rewritten after it, in ``25d6dcd``), on the 8-core development machine beside
+the ``nj_dma`` layout: ``make lint elab`` pass (15 min 34 s) and ``make formal`` passes, 47
+of 47 proofs (46 min 19 s wall, 51 CPU-minutes). In ``make test`` the unit benches pass;
+the edge_main cluster build was killed by the out-of-memory killer beside the layout, so
+its 167 top-level runs were started again from the same clone, and the regression,
+``make coverage`` and ``make mutants`` of that run had not finished when this chapter was
+written (README). The last complete run, a clean clone of ``606333f`` (two layouts and a
+netlist smoke test beside it):
 
 ==================  =========================================================================
 target              result
@@ -344,8 +349,8 @@ target              result
 ``make formal``     26 of 26 SymbiYosys proofs pass, all unbounded, 24 min 54 s
 ``make mutants``    37 of 39 rows killed, 2 waived with their reasons (``m12``, ``m04``), the
                     three planted bugs among the killed, 40 min 46 s
-``make lint elab``  23 min 32 s (at a lower priority beside the regression)
-all                 46 min 44 s (aim 30 minutes: missed on this machine)
+``make lint elab``  pass, 23 min 32 s (at a lower priority beside the regression)
+all                 46 min 44 s; the CI machine ran ``.ci/run`` of ``fcfc2cf`` in 16 min 30 s
 ==================  =========================================================================
 
 Per unit folder (lines / branches): axi 96.6 / 94.9 %, common 100 / 94.7 %, core
@@ -375,8 +380,7 @@ How 1.0 was verified
 * ``make formal``, ``make coverage`` and ``make mutants`` as above; the proofs and the
   mutation table are in :doc:`verification`.
 * Netlist smoke tests of the layout partitions as above. The driver's host-side test
-  (``make -C sw/test``, over a fake back end) is not part of CI; it passes on ``fcfc2cf``
-  (``TEST PASSED``).
+  (``sw/test``, over a fake back end, the DMA calls included) runs first in ``make test``.
 
 Known issues
 ------------
