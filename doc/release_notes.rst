@@ -240,7 +240,8 @@ Targets of the architecture and the unit chapters:
      - 0.640 aggregate (950 cycles)
      - missed after two attempts
    * - indirect gather at sensor_node with a free partner (bench ``stream_indirect``): 0.75
-     - 0.749, 0.746 and 0.738 elements per cycle (8-, 16- and 32-bit indices; busy partner 0.729, 0.726, 0.633)
+     - 0.749, 0.746 and 0.738 elements per cycle (8-, 16- and 32-bit indices; busy partner
+       0.729, 0.726, 0.633)
      - within the bench's bound of 93 % of 0.75
 
 The other measured figures (the kernel suite, FP32 SIMD, debug halt latency, fetch miss
