@@ -2002,6 +2002,13 @@ read after it (step 9). With the SECDED decoder in the proof instead of its cont
 bounded run of the same harness (smtbmc yices) had not finished its third step after 12
 minutes.
 
+All 47 proofs in one ``make formal`` (the CI run of ``f818640``, four jobs at a lower
+priority beside the regression and a layout on the 8-core machine): 47 of 47 PASS, 46 min
+19 s wall, 51 CPU-minutes, the five ``axi_cdc_bridge_*`` proofs most of it (they start
+first). The TCDM bank checker's shadow was rewritten after that run (one indexed update
+per source instead of one block per row, the same properties): the four bank proofs were
+run again and pass.
+
 Simulation. With the properties modules bound, these unit benches passed: ``common`` (2 of
 2 tests, with ``tb_common`` also running the FIFO harness), ``tcdm`` (2 of 2), ``core``
 (26 of 26: the scoreboard's allocation and release rules hold in the core), ``dma`` and
