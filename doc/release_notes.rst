@@ -333,9 +333,11 @@ shadow was rewritten after it, in ``25d6dcd``), on the 8-core development machin
 the ``nj_dma`` layout: ``make lint elab`` pass (15 min 34 s) and ``make formal`` passes, 47
 of 47 proofs (46 min 19 s wall, 51 CPU-minutes). In ``make test`` the unit benches pass;
 the edge_main cluster build was killed by the out-of-memory killer beside the layout, so
-its 167 top-level runs were started again from the same clone, and the regression,
-``make coverage`` and ``make mutants`` of that run had not finished when this chapter was
-written (README). The last complete run, a clean clone of ``606333f`` (two layouts and a
+the run was stopped before its coverage and mutants finished. On ``25d6dcd`` (the bank
+checker's shadow rewritten, nothing else in the verification code): the TCDM unit benches
+(24 of 24), the four bank proofs and every top-level simulation of both configurations
+(318 passed, 0 failed, 7 expected failures) pass; coverage and mutants were not run on
+this release's RTL (README). The last complete run, a clean clone of ``606333f`` (two layouts and a
 netlist smoke test beside it):
 
 ==================  =========================================================================

@@ -194,15 +194,18 @@ netlist runs in its unit bench instead.
 
 ## Verification
 
-`.ci/run` on a clean clone of f818640 (this release's RTL but for the TCDM bank checker's
-shadow rewrite of 25d6dcd), on the 8-core development machine beside the `nj_dma` layout
-(load about 15 to 25): `make lint elab` pass (15 min 34 s); `make formal` 47 of 47 proofs
-pass (46 min 19 s wall, 51 CPU-minutes). In `make test` the unit benches pass; the
-edge_main cluster build was killed by the kernel's out-of-memory killer (beside a layout
-and the mutation builds), so its 167 top-level runs failed to build; they were run again
-from the same clone, and the regression, `make coverage` and `make mutants` had not
-finished when this was written (known issues). The last complete run, of 606333f: `make
-test` 1,103 passed, 0 failed, 22 expected failures (46 min 15 s, 220 CPU-minutes); `make
+`.ci/run` on a clean clone of f818640, on the 8-core development machine beside the
+`nj_dma` layout (load about 15 to 25): `make lint elab` pass (15 min 34 s); `make formal`
+47 of 47 proofs pass (46 min 19 s wall, 51 CPU-minutes); in `make test` every unit bench
+that ran passed, but the kernel's out-of-memory killer took the edge_main cluster build, so
+the run was stopped before its coverage and mutants finished. On 25d6dcd, whose only change
+to the verification code is the TCDM bank checker's shadow (one indexed update per source
+instead of one block per row: the TCDM benches had taken over 30 minutes to build): every
+TCDM unit bench at both configurations (24 of 24), the four bank proofs, and every
+top-level simulation of both configurations (`dv/run.py test --filter '^sim/'`, without
+coverage instrumentation): 318 passed, 0 failed, 7 expected failures. Coverage and
+mutants were not run on this release's RTL. The last complete run, of 606333f: `make test`
+1,103 passed, 0 failed, 22 expected failures (46 min 15 s, 220 CPU-minutes); `make
 coverage` all 99.1 % lines / 96.0 % branches, lowest `rtl/fpss` 97.7 / 93.1 %, plan cover
 points 102 hit and 4 not collected (with reasons) of 106; `make mutants` 37 of 39 rows
 killed, 2 waived (`m12`, `m04`); 46 min 44 s in all. The CI machine ran `.ci/run` of
