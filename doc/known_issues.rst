@@ -309,6 +309,14 @@ Verification not yet complete
 Verification and sign-off not yet run
 -------------------------------------
 
+* The last ``.ci/run`` on this machine (``f818640``) passed lint, elab and formal (47 of
+  47) and every unit bench that ran; the out-of-memory killer took its edge_main cluster
+  build beside a layout, and it was stopped before ``make coverage`` and ``make mutants``
+  finished. On the final verification code (``25d6dcd``) the TCDM unit benches, the bank
+  proofs and every top-level simulation pass (README); ``make coverage`` and ``make
+  mutants`` were not run on this release's RTL (the figures given are those of
+  ``606333f``).
+
 * Coverage (``make coverage``, in CI): over the whole regression every unit folder meets
   90 % of lines and branches (README; lowest ``rtl/fpss`` branches 93.1 %). Of the test
   plan's 106 cover points 102 are hit and 4 are not collected, each with its reason in
