@@ -126,6 +126,11 @@ Departures and limitations of built units
 Missed targets
 --------------
 
+* Layout of ``nj_dma`` (sensor_node), after two attempts: the first failed WC setup by
+  531.8 ps after clock tree synthesis on the 346 ports its blocks drive; the second (the
+  clock advance) timed -13.8 ps after clock tree synthesis and failed global routing with
+  14,748 overflows (``make pnr`` below). The other 17 partitions close.
+
 * Wake latency from a clock-gated WFI on the first wake after a program start: 24 cycles to
   the handler's first instruction (``wake_latency``, edge_main seed 55 and sensor_node seed
   56; 26 before the fetch forwards a response in its arrival cycle), whose fetch misses the
@@ -326,7 +331,7 @@ Verification and sign-off not yet run
   never wait (the bridges' full FIFOs are covered by the AXI benches, ``axi.cdc_full``).
 * ``make pnr`` of sensor_node: 17 of its 18 partitions (at most 34,743 cells each at synthesis,
   integration guide) close at both corners and both clocks (README); the parent ``nj_dma``
-  does not close yet (below). The RTL of each closed partition is
+  misses after two attempts (below and missed targets). The RTL of each closed partition is
   unchanged since its layout apart from comments, an unused parameterization of the CDC
   FIFO and the macros' shared simulation models. Laid out again on this release's last
   RTL: the power controller (the Q-channel's reset state), the stream unit (the index path
@@ -352,10 +357,14 @@ Verification and sign-off not yet run
   550 ps early (integration guide, clock advance of a parent with block macros: the port
   delays moved by 550 ps); a run with the advance as a source latency was stopped after
   clock tree synthesis, as the flow's SDC writer dropped ``-source_latency_included``
-  (-533.0 ps). The run with the moved port delays (``a7487bf``) timed -13.8 ps WC setup
-  after clock tree synthesis on one endpoint (``axi_rsp_o[55]``; the next +0.3 ps), WC
-  hold +71.9 ps, BC setup +50.9 ps, BC hold +0.7 ps, and had not finished: global routing
-  had overflow left after 15 of its 30 congestion iterations. The advance is a requirement
+  (-533.0 ps). The run with the moved port delays (``a7487bf``, the second attempt) timed -13.8 ps WC
+  setup after clock tree synthesis on one endpoint (``axi_rsp_o[55]``; the next +0.3 ps),
+  WC hold +71.9 ps, BC setup +50.9 ps, BC hold +0.7 ps, and failed global routing with
+  congestion (``GRT-0116``): 14,748 overflows after 30 iterations (M6 9,539, M5 1,329, M7
+  2,770), at 13.1 % average use, so at hot spots by the blocks' pins and the M5/M6 power
+  grid over the blocks (``BLOCKS_grid_strategy.tcl``); 1:01:00 to the failure. The next
+  attempt would widen the channels between the blocks (halo, placement, pin sides) before
+  anything else. The advance is a requirement
   on the assembled cluster's clock tree (every other partition's clock pin 550 ps after
   ``nj_dma``'s) that the cluster's SDC and ``make sta-cluster`` do not carry. Its smoke
   test has run only on its synthesized netlist with its blocks' (``PNR_SMOKE_NETLIST``).

@@ -8,9 +8,8 @@ scripts and this documentation. The control block's ``VERSION`` register reads
 major version is 1 (:doc:`driver`).
 
 This chapter lists what 1.0 contains, the figures it was signed off with and its known
-issues. It is a release candidate: one of the eighteen layout partitions of sensor_node,
-the DMA's parent ``nj_dma``, does not close yet (below, and :doc:`known_issues`); every
-other sign-off check passes. Every figure below was measured; each names the test or command that printed it. A
+issues. One of the eighteen layout partitions of sensor_node, the DMA's parent ``nj_dma``,
+misses after two attempts (below, and :doc:`known_issues`). Every figure below was measured; each names the test or command that printed it. A
 figure not listed was not measured. The complete list of known issues is
 :doc:`known_issues`.
 
@@ -313,12 +312,13 @@ made from.
   DRC violation, no negative setup or hold slack. The RTL of each is unchanged since its
   layout apart from comments, an unused parameterization of the CDC FIFO and the macros'
   shared simulation models.
-* ``nj_dma``, the parent that places the DMA's four blocks, does not close yet: with the
-  budget classes of every other partition it failed after clock tree synthesis at -531.8
-  ps WC setup on the 346 ports its blocks drive, as its clock tree reaches the blocks' clock
-  pins about 500 ps after its clock port; with the clock advance of the integration guide
-  (the cluster's tree delivers its clock 550 ps early) a run timed -13.8 ps after clock tree
-  synthesis and had not finished global routing (known issues).
+* ``nj_dma``, the parent that places the DMA's four blocks, misses after two attempts:
+  with the budget classes of every other partition it failed after clock tree synthesis
+  at -531.8 ps WC setup on the 346 ports its blocks drive, as its clock tree reaches the
+  blocks' clock pins about 500 ps after its clock port; with the clock advance of the
+  integration guide (the cluster's tree delivers its clock 550 ps early) it timed -13.8
+  ps after clock tree synthesis and failed global routing with congestion (14,748
+  overflows, known issues).
 * Netlist smoke test (``make pnr-smoke PART=<p>``, the partition's ports-only unit bench on
   the routed netlist with the platform's cells): passes on the routed netlist of every
   closed partition with a bench, with the counts, PERF lines and end times of the RTL runs;
@@ -392,9 +392,9 @@ A summary; :doc:`known_issues` gives each issue with its reason, and
 ``dv/tests/known_failures.txt`` lists the 22 expected failures of the regression.
 
 * ``make pnr``: 17 of sensor_node's 18 partitions close at both corners; the parent
-  ``nj_dma`` does not close yet (its blocks' clock pins sit about 500 ps down its clock
-  tree; with the clock advance its post-CTS timing is -13.8 ps and its layout had not
-  finished). The core complex's own logic, the TCDM control and ECC report, the AXI CDC
+  ``nj_dma`` misses after two attempts (its blocks' clock pins sit about 500 ps down its
+  clock tree; with the clock advance its post-CTS timing is -13.8 ps and its global
+  routing failed with congestion). The core complex's own logic, the TCDM control and ECC report, the AXI CDC
   bridges, the host gate, the peripheral demultiplexers, the narrow-master converter and
   the synchronizers are in no layout partition, and no simulation of the assembled-cluster
   netlist is built.

@@ -1,7 +1,7 @@
 # Nightjar-CC
 
-Release 1.0 candidate (one layout partition, `nj_dma`, is not closed yet: known issues).
-Nightjar-CC is an eight-core RISC-V floating-point compute cluster for
+Release 1.0 (one of the 18 layout partitions, `nj_dma`, misses after two attempts: known
+issues). Nightjar-CC is an eight-core RISC-V floating-point compute cluster for
 industrial and edge SoCs, in hand-written SystemVerilog: small in-order RV32IMA cores hand
 FP work to a decoupled FP subsystem per core, stream units turn affine memory walks into FP
 operands, a repetition buffer (FREP) loops FP instructions while the integer core runs
@@ -161,21 +161,23 @@ layout was made from; time and peak memory of the flow):
 | `nj_dma_front` (block of `nj_dma`) | 4e78ba3 | 29,561 | 0 | 3,472 | 35.7 | +69 | +84 | +280 | +36 | 0 | 0 | 1:43:00 | 10.9 |
 | `nj_ctrl` | 91537bf | 32,359 | 0 | 4,082 | 48.6 | +57 | +82 | +273 | +37 | 0 | 0 | 1:04:40 | 9.9 |
 | `nj_core` | 05269fd | 35,533 | 0 | 4,484 | 46.1 | +42 | +65 | +208 | +26 | 0 | 0 | 1:52:02 | 11.9 |
-| `nj_dma` (the four DMA blocks as macros) | a7487bf | not finished | 4 | -- | -- | -- | -- | -- | -- | -- | -- | -- | -- |
+| `nj_dma` (the four DMA blocks as macros; misses after two attempts) | a7487bf | -- | 4 | -- | -- | -13.8 after CTS | +71.9 after CTS | +50.9 after CTS | +0.7 after CTS | -- | not routed: global routing congested, 14,748 overflows | 1:01:00 to the failure | 1.8 |
 
 Seventeen of the eighteen partitions close at both corners and both clocks. The RTL of
 each is unchanged since its layout apart from comments, an unused parameterization of the
-CDC FIFO and the macros' shared simulation models. The parent `nj_dma` does not close yet.
-Its first run, with the same budget classes as every other partition, failed after clock
-tree synthesis at -531.8 ps WC setup on the 346 ports a block drives (`tcdm_req_o`,
-`axi_rsp_o`, `periph_rsp_o`): its tree reaches the blocks' clock pins 474 to 523 ps after
-`clk_i`, and the blocks' budgets are from those pins. The layout configuration now has the
-cluster's clock tree deliver `nj_dma`'s clock 550 ps early (integration guide, clock advance
-of a parent with block macros); the run with it timed -13.8 ps after clock tree synthesis
-(one endpoint, `axi_rsp_o[55]`; WC hold +71.9, BC setup +50.9, BC hold +0.7) and had not
-finished (global routing, overflow left after 15 of its 30 congestion iterations). `nj_dma_front`'s run was killed in detail routing by the kernel's
-out-of-memory killer and resumed from its global-routing database (time from the first
-start). The layouts ran one to three at a time beside builds and a CI run (load 10 to 25).
+CDC FIFO and the macros' shared simulation models. The parent `nj_dma` misses after two
+attempts (its row: the timing after clock tree synthesis, the run stopped in global
+routing). Its first run, with the same budget classes as every other partition, failed
+after clock tree synthesis at -531.8 ps WC setup on the 346 ports a block drives
+(`tcdm_req_o`, `axi_rsp_o`, `periph_rsp_o`): its tree reaches the blocks' clock pins 474 to
+523 ps after `clk_i`, and the blocks' budgets are from those pins. Its second, with the
+cluster's clock tree delivering `nj_dma`'s clock 550 ps early (integration guide, clock
+advance of a parent with block macros), timed -13.8 ps after clock tree synthesis (one
+endpoint, `axi_rsp_o[55]`) and failed global routing with congestion: 14,748 overflows
+after 30 iterations, 9,539 of them on M6, at 13.1 % average use (hot spots at the blocks'
+pins). `nj_dma_front`'s run was killed in detail routing by the kernel's out-of-memory
+killer and resumed from its global-routing database (time from the first start). The
+layouts ran one to three at a time beside builds and a CI run (load 10 to 25).
 
 Netlist smoke test (`make pnr-smoke PART=<p>`: the partition's routed netlist, the
 platform's standard-cell models and this repository's flip-flop and SRAM models in place of
