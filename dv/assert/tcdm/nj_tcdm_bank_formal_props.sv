@@ -253,11 +253,14 @@ module nj_tcdm_bank_formal_props #(
   // simulation costs no more logic than following one.
   logic full_write_s1;
   logic merge_s3;
+  logic lost_s2;
 
   assign full_write_s1 = valid_s1_q && req_s1_q.full_write &&
                          row_followed(req_s1_q.row, track_row_i);
   assign merge_s3      = write_s3_q && row_followed(req_s3_q.row, track_row_i) &&
                          !(full_write_s1 && (req_s1_q.row == req_s3_q.row));
+  assign lost_s2       = valid_s2_q && req_s2_q.old_data && uncorr_s2 &&
+                         row_followed(req_s2_q.row, track_row_i);
 
   always_ff @(posedge clk_i) begin : proc_shadow
     if (init_i) begin
@@ -270,8 +273,7 @@ module nj_tcdm_bank_formal_props #(
         known_q[row_idx(mbist_row_i)] <= 1'b0;
       end
     end else begin
-      if (valid_s2_q && req_s2_q.old_data && uncorr_s2 &&
-          row_followed(req_s2_q.row, track_row_i)) begin
+      if (lost_s2) begin
         known_q[row_idx(req_s2_q.row)] <= 1'b0;
       end
       if (full_write_s1) begin
