@@ -33,9 +33,16 @@ export SYNTH_CANONICALIZE_TCL = $(NJ_ROOT)/syn/pnr/block_macros.tcl
 # (make pnr-screen, syn/part/sta.tcl) places the block pins the same way.
 export NJ_BLOCK_CLOCK = balanced
 
-# Floorplan from the area: about 34,000 cells (4,600 um2) and the four block macros
-# (about 12,000 um2 of blocks at their 45 % utilization), halo MACRO_PLACE_HALO.
-export CORE_UTILIZATION = 40
+# Floorplan from the area: about 34,000 cells (4,800 um2) and the four block macros
+# (28,700 um2). The blocks have pins on all four sides (each block's pin placer spread
+# them), so every side of a block needs a routing channel, also the sides facing the die
+# edge: with the platform's 2 um halo the macro placer put the blocks 2 um from the edge,
+# and the 504 pins of the register and peripheral ports between the die edge and the
+# front end's outer sides were routed over the block on M6 and M7 (14,748 global-routing
+# overflows). The halo of 18 um keeps 18 um channels to the die edge and 36 um between
+# blocks, free of standard cells; 34 % utilization leaves the glue room outside them.
+export CORE_UTILIZATION = 34
+export MACRO_PLACE_HALO = 18 18
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.6
