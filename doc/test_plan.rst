@@ -665,6 +665,17 @@ in S0 while S1 waits for the divider's input: one to four divisions of normal nu
 one or three additions, multiplications or fused multiply-adds into the write stream, FP64
 and FP32; no slot is reserved before the operation issues, every push matches a
 reservation, the stream drains for the nj_ssr clear); top level ``dot_fp64``, ``frep_*``.
+Proved unbounded (verification chapter, formal proofs): the FP LSU at ``Flen`` 64 and 32
+(``fpss_lsu_em``, ``_sn``: at most two accesses held, requests held until granted, one
+completion three cycles after each grant; a tracked access's request payload, its single
+write of ``rd`` with the word, the FP32 half or the NaN-boxed half, no write and
+``ld_err_o`` on an error, ``st_err_o``, one ``caq_pop_o``; one access per cycle under
+grants in every cycle), the sync path (``fpss_sync``: at most two integer results in
+flight, nothing pushed into a full queue or buffer, each result taken by the core once in
+issue order with its own ``rd``, data and ``discard``) and the in-flight write tracking
+(``fpss_hazard``: a register's pending bit exactly while a writer of it is in flight,
+with the set-beside-clear and overtaking-writer rules). Their harnesses hold the
+properties; no simulation binds them.
 
 Cover points: ``fpu.rm_each``, ``fpu.flag_each``, ``fpu.subnormal_in``, ``fpu.nan_in``,
 ``fpu.div_sqrt_overlap``, ``fpss.frep_back_to_back``, ``fpss.stagger_each_field``,
@@ -1163,6 +1174,11 @@ assertions on).
   request that round robin alone would have granted; ``PERF tcdm_aging_worst_wait_cycles
   71`` (bound 130), 8 in the directed phase (a request below the pointer is granted when it
   turns old). ``tcdm_aging_sn`` (sensor_node, 9 ports, bound 34) passes too.
+* FP subsystem proofs (``fpss_lsu_em``, ``fpss_lsu_sn``, ``fpss_sync``, ``fpss_hazard``,
+  verification chapter): all pass, under 1 to 12 s of CPU each; each fails on four or more
+  planted faults (``fpss_lsu_sn`` passes the NaN-box fault, which ``Flen`` 32 cannot show;
+  ``fpss_hazard`` passes the dropped register compare of ``clr_a_skip_o``, which the issue
+  stage's rule makes redundant). Not run in a unit bench or cluster build.
 * TCDM bank control proofs (``tcdm_bank_ctrl_sn``, ``_em``, ``tcdm_bank_data_sn``,
   ``_em``, verification chapter): all pass, 2 to 12 s each; eight planted faults each fail
   one of them. With their properties in the bank checker, ``tcdm_sensor_node``,

@@ -1483,7 +1483,11 @@ of elements ahead of it; simulation tracks every element in turn. Data widths in
 are small (2 to 8 bits): the cells pass data through without looking at it. Two harnesses
 keep their properties inline: ``nj_rr_arbiter_formal`` (concurrent forms for ``tb_common``)
 and ``nj_tcdm_xbar_formal``, whose bound the crossbar checker ``nj_tcdm_xbar_checker``
-asserts in simulation (with hold cycles and scrub accesses). The power host gate's
+asserts in simulation (with hold cycles and scrub accesses). The FP subsystem's three
+harnesses (``nj_fpss_lsu_formal``, ``nj_fpss_sync_formal``, ``nj_fpss_hazard_formal``) also
+keep their properties inline, with concurrent forms beside the immediate ones; no unit bench
+or cluster build instantiates them (the environment rules they assume are partly asserted
+by ``nj_fpss_checker``, below). The power host gate's
 properties are its bound checker's (``nj_power_host_gate_checker``, bound by
 ``nj_power_bind``), which holds both forms; its harness instantiates the checker on the
 gate's ports and its two channel block registers (by hierarchical reference). The bank's
@@ -1648,6 +1652,58 @@ one, which the SDC's skew bound on the gray pointer paths (AXI chapter) excludes
      - k-induction (smtbmc yices, depth 4), unbounded
      - the core's rules: no allocation while full, allocation only of a register that is
        not busy or released in the same cycle (WAW stall), release only of a busy register
+   * - ``fpss_lsu_em``, ``fpss_lsu_sn``
+     - ``nj_fpss_lsu``, ``Flen`` 64 and 32: the unit holds exactly the accesses accepted and
+       not granted (at most two; ``ready_o`` exactly while fewer, ``tcdm_req_valid_o`` while
+       any, ``idle_o`` exactly when none is queued and no grant of the last three cycles
+       awaits its completion); a request not granted is presented again with the same
+       payload; one completion (``caq_pop_o``, with any write-back or error) exactly three
+       cycles after each grant and none otherwise. A tracked access is requested behind
+       exactly the accesses ahead of it with its word address ``addr[18:3]``, ``we``, byte
+       enables (``8'hff``, or ``8'h0f``/``8'hf0`` by ``addr[2]``), write data (FP32
+       replicated), hart and no AMO; three cycles after its grant a load writes its ``rd``
+       once with the response word (FP64) or the half ``addr[2]`` selects (FP32: upper half
+       all ones when ``box_i`` was set, at ``Flen`` 64), or on an error writes nothing and
+       raises ``ld_err_o`` and ``pend_clr_o``; a store raises ``st_err_o`` on an error only;
+       ``caq_pop_o`` pulses once. While every request has been granted in its first cycle,
+       ``ready_o`` stays high and an accepted access is presented in the next cycle (one
+       access per cycle, completion four cycles after acceptance)
+     - abc pdr, unbounded
+     - none: accesses (valid without ready included, FP64 accesses at ``Flen`` 32 too),
+       grants (also without a request) and response data and error free; the TCDM rule
+       (response two cycles after its grant, in order) decides which access a response
+       belongs to. Full address and data widths (32 and 64 bits)
+   * - ``fpss_sync``
+     - ``nj_fpss_sync`` (no parameter: one proof for both configurations): FPU integer
+       results in flight never above two and equal to the rd queue's count; no push into
+       the full rd queue or sync buffer; results held plus results in flight equal the
+       issue stage's slots in use (at most two); ``sync_valid_o`` only with a held result,
+       held with a stable payload until ``sync_ready_i``; a tracked result (FPU result or
+       local ``fmv.x.w``, CSR read or discard response) reaches the core once, behind
+       exactly the results issued before it, with its own ``rd``, data and ``discard``
+       (an FPU result's ``rd`` is the queue head at its write-back), one cycle after it
+       entered the buffer if nothing is ahead of it
+     - abc pdr, unbounded
+     - the issue stage's rules (rule 5, its ``sync_used`` counter): no FPU integer
+       destination and local result in one cycle; either only while the slots in use,
+       without this cycle's pop, are below two; a local result only with no integer result
+       in flight; an FPU integer result only with one in flight (``nj_fpss_checker``'s
+       ``a_int_result_counted``); the write-back's ``rd`` from ``int_rd_head_o``, as
+       ``nj_fpss_wb`` drives it; the core's ready free
+   * - ``fpss_hazard``
+     - ``nj_fpss_hazard``, one FP register followed (a free constant): its pending bit is
+       set exactly while a writer of it is in flight (from the cycle after the set to the
+       cycle after the last write or drop; a set beside a clear leaves it set; an
+       overtaking set keeps it over the overtaken writer's port-A write); a port-A write
+       of it is effective (``clr_a_eff_o``) exactly when no other writer remains, and
+       reported overtaken (``clr_a_skip_o``) exactly when the overtaking one does
+     - abc pdr, unbounded
+     - the issue stage's WAW rule (rule 2): a writer issues only with none in flight, or
+       with the one in flight completing in the same cycle, or with ``set_skip_i`` while
+       the one in flight does not complete now and completes on port A in the next cycle
+       (late forwarding); ``set_skip_i`` only with ``set_i``; clears only of a register
+       with a writer in flight, not on both ports at once (for writes
+       ``a_wb_ports_distinct``)
    * - ``power_qch_em``, ``power_qch_sn``
      - ``nj_power``: QACCEPTn and QDENY low during reset (Q-Channel interface, device
        reset); the triple QREQn, QACCEPTn, QDENY is always one of the six states of
@@ -2009,6 +2065,36 @@ first). The TCDM bank checker's shadow was rewritten after that run (one indexed
 per source instead of one block per row, the same properties): the four bank proofs were
 run again and pass.
 
+``fpss_lsu_em``, ``fpss_lsu_sn``, ``fpss_sync`` and ``fpss_hazard`` were added later: run by
+``make formal`` with ``FORMAL_SBY`` set to the four files (``FORMAL_JOBS`` 2, the machine's
+load about 9 with other builds and a layout) all PASS, wall 13, 11, 2 and 1 s, CPU 12, 10, 1
+and under 1 s (abc pdr; sby's process times, 23 s in all). The other proofs were not run
+again with them. Cover runs of the same harnesses (smtbmc yices, 12 to 16 steps; ``mode
+cover`` on scratch copies of the ``.sby`` files) reach every cover: for the FP LSU at
+``Flen`` 64 and 32 a tracked FP32 load with ``box_i`` written, a load with an error response
+and an FP64 store with one (step 5 each), the tracked access waiting behind another with
+``ready_o`` low and a request held (step 3), and four accesses accepted in consecutive
+cycles under grants in every cycle with the first one's load written in the cycle of the
+fourth's acceptance (step 5); for the sync path both buffer entries held while the core is
+not ready (step 3), a discard response taken (step 2), a tracked FPU result written back
+behind a held result, one waiting while the FPU result ahead of it is written back, and one
+taken in the cycle after it entered with another integer result in flight (step 3 each); for
+the hazard block an overtaken writer's port-A write of the followed register (step 3), a set
+beside a port-B clear and beside an effective port-A clear (step 2 each). The harnesses'
+concurrent forms were run in Verilator 5.052 (``--assert``) by throwaway random benches
+outside the repository (200,000 cycles each with random resets, the issue stage's rules kept
+through the harness's counters): no assertion fails; with the planted faults ``lsu_half``,
+``sync_mux`` and ``hazard_eff`` (below) they fail at ``a_trk_write``, ``a_trk_rsp`` and
+``a_clr_a``. No unit bench or cluster build runs them. Of the environment rules,
+``nj_fpss_checker`` asserts in every FP subsystem simulation that an FPU integer result
+finds one in flight (``a_int_result_counted``), that the FPU's and S0's results never reach
+the sync path in one cycle (``a_sync_one_source``) and that the register-file write ports
+never write one register together (``a_wb_ports_distinct``); the others (S0's one
+instruction per cycle, the slot and order conditions of rule 5, the WAW conditions of rule
+2, the overtaken writer completing on port A in the next cycle) are the issue stage's code
+(``nj_fpss_issue``: ``sync_free``, ``no_int_pending``, ``dst_ok``, ``waw_next``,
+``pend_skip_o``) and are not asserted. The proofs found no fault in the three blocks.
+
 Simulation. With the properties modules bound, these unit benches passed: ``common`` (2 of
 2 tests, with ``tb_common`` also running the FIFO harness), ``tcdm`` (2 of 2), ``core``
 (26 of 26: the scoreboard's allocation and release rules hold in the core), ``dma`` and
@@ -2266,6 +2352,60 @@ Planted faults. Each proof was run once on a scratch copy of its block with one 
      - the W output slice takes manager 0's W beat whatever the routing FIFO's head (as
        above)
      - AWs against FIFO entries, last beats and completed bursts (step 4)
+   * - ``fpss_lsu_em``, ``fpss_lsu_sn``
+     - ``lsu_be``: the FP32 byte enables swapped (``8'h0f`` for ``addr[2]`` set)
+     - tracked request's payload (step 2)
+   * - ``fpss_lsu_em``, ``fpss_lsu_sn``
+     - ``lsu_half``: the FP32 load takes the other half of the response word
+     - tracked load's write data (step 5)
+   * - ``fpss_lsu_em``, ``fpss_lsu_sn``
+     - ``lsu_errwe``: a load with an error response still writes its ``rd``
+     - tracked completion: write enable (step 5)
+   * - ``fpss_lsu_em``, ``fpss_lsu_sn``
+     - ``lsu_nogntrec``: the grant record takes every presented request, granted or not
+     - one completion three cycles after each grant, none otherwise (step 5)
+   * - ``fpss_lsu_em``, ``fpss_lsu_sn``
+     - ``lsu_pop``: the request queue also pops on ``valid_i`` (a request dropped
+       without a grant)
+     - ``ready_o`` exactly while fewer than two accesses are held (step 3)
+   * - ``fpss_lsu_em``
+     - ``lsu_skidload``: the request queue's output register (``nj_skid_buffer``, scratch
+       copy) also loads while its request waits for a grant
+     - request held with its payload until granted (step 3)
+   * - ``fpss_lsu_em``
+     - ``lsu_box``: the NaN-box of an FP32 load ``32'h7fff_ffff``
+     - tracked load's write data (step 5); ``fpss_lsu_sn`` passes (``Flen`` 32 drops
+       the upper half: the fault is not observable there)
+   * - ``fpss_sync``
+     - ``sync_mux``: the buffer's input takes the FPU result while S0 pushes
+     - tracked result's ``rd``, data and ``discard`` at the core (step 2)
+   * - ``fpss_sync``
+     - ``sync_depth``: the rd queue has one entry
+     - no push into a full rd queue (step 2)
+   * - ``fpss_sync``
+     - ``sync_lost``: S0's local results are not pushed into the buffer
+     - results held plus in flight equal the slots in use (step 2)
+   * - ``fpss_sync``
+     - ``sync_ready``: the buffer's output also drains whenever a result enters
+     - results held plus in flight equal the slots in use (step 3)
+   * - ``fpss_hazard``
+     - ``hazard_eff``: ``clr_a_eff_o`` ignores the overtaken writer (``clr_a_i`` alone)
+     - port-A write effective exactly when no other writer remains (step 3)
+   * - ``fpss_hazard``
+     - ``hazard_order``: a clear in the cycle of a set of the same register wins
+     - pending bit exactly while a writer is in flight (step 4)
+   * - ``fpss_hazard``
+     - ``hazard_clrb``: a port-B clear is dropped in a cycle with any set
+     - pending bit exactly while a writer is in flight (step 6)
+   * - ``fpss_hazard``
+     - ``hazard_skipset``: every set, not only an overtaking one, marks the next port-A
+       write as overtaken
+     - port-A write effective and reported overtaken as the writers give (step 2)
+   * - ``fpss_hazard``
+     - ``hazard_skiprd``: ``clr_a_skip_o`` without the register compare (``skip_q`` alone)
+     - none: passes. Under the issue stage's rule the port-A write after an overtaking
+       set is always the overtaken writer's, so the compare never decides (not a fault
+       the cluster can show)
 
 Findings. The stream proofs found one RTL fault in the stream unit with indirect streams
 (read credits ``StreamFifoDepth + 1`` claimed by the request register, grant record, input
