@@ -607,6 +607,16 @@ verification chapter) and bound in every bench and cluster build: no overflow or
 underflow, order and data of a tracked element, the head element presented and
 ``src_ready_o`` back within three edges of the receiving clock.
 
+Proved for the handshake synchronizer (``cdc_handshake``: the DMI crossings' cell, 41-bit
+payload) and the level synchronizer (``cdc_sync_w1_hold``, ``_w9``, ``_w3_rv5``) with free
+clocks and metastability (verification chapter), and run in ``tb_common`` as concurrent
+assertions: one payload open at a time, presented once, unchanged and held until taken,
+``src_ready_o`` only after the four phases, phase bounds of 3, 4, 4 and 3 edges of the
+receiving clock, both resets asserted together; every bit at its reset value in reset and
+at its input's value 3 edges after it last changed, and with each level held across two
+edges no level lost or added. A reset of one side alone is not proved (it can duplicate
+or lose a payload; verification chapter, findings).
+
 Cover points: ``fifo.full_push_blocked``, ``fifo.flush_nonempty``,
 ``arb.all_requesting``, ``cdc.full``, ``ecc.corr_each_bit``, ``ecc.uncorr``.
 

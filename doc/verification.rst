@@ -1542,6 +1542,19 @@ head element is presented four edges after its push and the three-edge bound fai
 14). It also combines bits of two source cycles when the writer's clock is the faster
 one, which the SDC's skew bound on the gray pointer paths (AXI chapter) excludes.
 
+Handshake and level synchronizers. The ``cdc_handshake`` and ``cdc_sync_*`` proofs read the
+same synchronizer model. Their harnesses (``nj_cdc_handshake_formal``,
+``nj_cdc_sync_formal``) keep their properties inline, both forms side by side, and
+``tb_common`` runs them with random inputs on two clocks (``tb_common_props``). The
+handshake harness counts accepted payloads in the source domain and taken ones in the
+destination domain, keeps the last accepted payload, and per phase of the four-phase
+protocol counts the edges of the receiving clock since the level that opened the phase
+changed. The level synchronizer's harness drives each input bit from a flop on its own free
+clock (an asynchronous level that may change at any time, at most once per two solver
+steps) and counts per bit the ``clk_i`` edges since the input last changed, from a
+"changed since the last edge" flag (set by a toggle in the input's domain, cleared by one
+at each edge, so no number of changes between two edges goes unseen).
+
 .. list-table::
    :header-rows: 1
    :widths: 18 40 16 26
@@ -1612,6 +1625,45 @@ one, which the SDC's skew bound on the gray pointer paths (AXI chapter) excludes
        request and response field free. Data abstraction: the bridge carries the whole
        ``nj_pkg`` payloads, the properties see the first and last bit of each payload
        (every bit takes the same path through the storage)
+   * - ``cdc_handshake``
+     - ``nj_cdc_handshake`` (both crossings of ``nj_debug_dmi``), 41-bit payload (the width
+       of ``nj_dmi_req_t``): at most one payload open (none overwritten or lost);
+       ``dst_valid_o`` only while one is open (none created or presented twice), with
+       that payload, held until ``dst_ready_i`` with a stable payload, also between
+       edges; ``src_ready_o`` only once the payload was taken and the destination's
+       acknowledge and request synchronizer are back to idle (all four phases done), so
+       the payload register, which holds the open payload, changes only while the
+       destination cannot sample it; ``dst_valid_o`` and the acknowledge low in the
+       destination's reset. Phase bounds in edges of the receiving clock: request to
+       ``dst_valid_o`` 3 destination edges, acknowledge to request low 4 source edges,
+       request low to acknowledge low 4 destination edges, acknowledge low to
+       ``src_ready_o`` 3 source edges (each phase reaches one edge less: covers)
+     - abc pdr, ``multiclock on``, unbounded; covers ``cdc_handshake_cover`` (smtbmc
+       yices, 40 steps)
+     - two free clocks, synchronizers with metastability, both domain resets from one pin
+       through an ``nj_rst_sync`` each: the crossing's resets are the power-on resets
+       (debug chapter), which the integration chapter asserts together; a reset of one
+       side alone is not covered (findings). Inputs free, no interface rule. The cell
+       stores and forwards its payload bit by bit: the 34-bit response crossing is the
+       same logic with fewer bits, and with free clocks the direction does not matter
+   * - ``cdc_sync_w1_hold``, ``cdc_sync_w9``, ``cdc_sync_w3_rv5``
+     - ``nj_cdc_sync``: every bit at its reset value while the reset is asserted and equal
+       to its input once that has been stable for 3 ``clk_i`` edges (2 edges are not
+       enough: cover). ``cdc_sync_w1_hold`` (Width 1, reset 0: QREQn in ``nj_power``):
+       with every input level held across at least two ``clk_i`` edges, no level lost or
+       added (the input's changes seen at the edges, from the reset value, and the
+       output's changes differ by at most one, and by none once the input is stable for 3
+       edges). ``cdc_sync_w9``: Width 9, reset 0 (edge_main's two level synchronizers);
+       ``cdc_sync_w3_rv5``: Width 3 (sensor_node's), reset ``3'b101`` (per-bit reset
+       values; every instance has 0)
+     - abc pdr, ``multiclock on``, unbounded; covers ``cdc_sync_cover`` (smtbmc yices,
+       40 steps)
+     - each input bit from a flop on its own free clock with free values; the reset from
+       a pin through an ``nj_rst_sync`` on ``clk_i``; synchronizers with metastability.
+       ``cdc_sync_w1_hold`` assumes each level held across two edges out of reset (QREQn
+       is held by the Q-channel handshake; the integration chapter limits ``rtc_i`` to
+       ``clk_i``/4); held across one edge, a level sampled late at that edge is lost
+       (the lag property fails at step 14 with ``MinHold`` 1)
    * - ``stream_credit_em``, ``stream_credit_sn``
      - ``nj_stream`` (FIFO depth 4 and 2): reads in flight (request register and grant
        record, not dropped) plus FIFO entries never above the depth, i.e. the credits in use
@@ -2009,6 +2061,20 @@ first). The TCDM bank checker's shadow was rewritten after that run (one indexed
 per source instead of one block per row, the same properties): the four bank proofs were
 run again and pass.
 
+``cdc_handshake``, ``cdc_handshake_cover``, ``cdc_sync_w1_hold``, ``cdc_sync_w9``,
+``cdc_sync_w3_rv5`` and ``cdc_sync_cover`` were added later: run by ``make formal`` with
+``FORMAL_SBY`` set to the six files (``FORMAL_JOBS`` 2, beside other builds and a layout)
+all PASS, 8 s wall for the target and 13 s CPU in all (a second run: 31 s wall, most of it
+waiting for a shared slot, 14 s CPU). Wall and CPU (s), each proof run alone:
+``cdc_handshake`` 8.8 and 8.1 (abc pdr; 1.8 and 1.6 with a 2-bit payload),
+``cdc_sync_w1_hold`` 1.1 and 0.7, ``cdc_sync_w9`` 1.5 and 1.2, ``cdc_sync_w3_rv5`` 0.9 and
+0.6, ``cdc_handshake_cover`` 3.2 and 2.2, ``cdc_sync_cover`` 1.0 and 0.7. ``cdc_handshake_cover`` reaches a payload held without ``dst_ready_i`` (step 12),
+a second payload taken (step 30) and each phase one edge below its bound with the phase
+still open, which needs a first stage resolving late (request step 10, acknowledge step 17,
+request low step 22, acknowledge low step 25); ``cdc_sync_cover`` reaches the output still
+at the old level two edges after a change (step 10) and a change on its way (step 7). The
+other proofs were not run again with them.
+
 Simulation. With the properties modules bound, these unit benches passed: ``common`` (2 of
 2 tests, with ``tb_common`` also running the FIFO harness), ``tcdm`` (2 of 2), ``core``
 (26 of 26: the scoreboard's allocation and release rules hold in the core), ``dma`` and
@@ -2067,6 +2133,15 @@ passes (in its two tests no AW waits downstream in a cycle in which the stop ris
 checker on the gate's downstream port (cycles 1740 and 2279); with that checker removed
 from the scratch bench, ``qchannel_accept_deny`` fails at the gate checker's
 ``a_aw_stable`` in the same cycle.
+
+With the handshake and level synchronizer harnesses in ``tb_common_props`` (two handshake
+harnesses with a 41-bit payload, one from ``clk`` to ``clk_b`` and one back, ``clk_b`` at
+1.3 times the period; the three ``cdc_sync`` parameterizations sampling on ``clk_b``
+inputs that change on ``clk``, the ``MinHold`` input at most every fourth ``clk`` cycle),
+the ``common`` bench passed (2 of 2, ``NJ_COV=0``). A scratch bench with the same
+harnesses (not committed) stopped at ``a_ready_idle`` with the handshake's request dropped
+on the unsynchronized acknowledge, and at ``a_lag`` with the level synchronizer's input
+inverted.
 
 Planted faults. Each proof was run once on a scratch copy of its block with one fault
 (never committed); every one failed with a counterexample:
@@ -2266,6 +2341,52 @@ Planted faults. Each proof was run once on a scratch copy of its block with one 
      - the W output slice takes manager 0's W beat whatever the routing FIFO's head (as
        above)
      - AWs against FIFO entries, last beats and completed bursts (step 4)
+   * - ``cdc_handshake``
+     - ``src_ready_o`` without the synchronized acknowledge (``!src_req_q`` alone)
+     - ready only after the four phases (step 17)
+   * - ``cdc_handshake``
+     - ``dst_valid_o`` without the acknowledge (``dst_req_sync`` alone)
+     - presented only while open (step 12: the payload presented twice)
+   * - ``cdc_handshake``
+     - the payload register loads on every ``src_valid_i``
+     - payload register holds the open payload (step 9)
+   * - ``cdc_handshake``
+     - the acknowledge drops one cycle after it rises, whatever the request
+     - presented only while open (step 15)
+   * - ``cdc_handshake``
+     - three stages in the request synchronizer
+     - request to ``dst_valid_o`` within 3 edges (step 12)
+   * - ``cdc_handshake``
+     - three stages in the acknowledge synchronizer
+     - acknowledge to request low within 4 edges (step 19)
+   * - ``cdc_handshake``
+     - ``dst_data_o`` from ``src_data_i`` instead of the payload register
+     - presented with the open payload (step 10)
+   * - ``cdc_handshake``
+     - the request drops on the destination's acknowledge flop, not synchronized
+     - ready only after the four phases (step 13)
+   * - ``cdc_handshake``
+     - the acknowledge resets to 1
+     - valid and acknowledge low in reset (step 0)
+   * - ``cdc_handshake``
+     - the acknowledge rises on ``dst_valid_o`` without ``dst_ready_i``
+     - held until ready (step 13)
+   * - ``cdc_sync_w1_hold``, ``cdc_sync_w9``, ``cdc_sync_w3_rv5``
+     - three stages per synchronizer
+     - output equal to an input stable for 3 edges (steps 15, 11, 11)
+   * - ``cdc_sync_w1_hold``, ``cdc_sync_w9``, ``cdc_sync_w3_rv5``
+     - each bit's reset value inverted
+     - reset value in reset (step 0)
+   * - ``cdc_sync_w1_hold``, ``cdc_sync_w9``, ``cdc_sync_w3_rv5``
+     - each input bit inverted
+     - ``w1_hold``: no level lost or added (step 9); the others: output equal to a stable
+       input (step 11)
+   * - ``cdc_sync_w9``, ``cdc_sync_w3_rv5``
+     - every bit synchronizes input bit 0 (the same at Width 1: ``w1_hold`` passes)
+     - output equal to a stable input (step 11)
+   * - ``cdc_sync_w3_rv5``
+     - every bit takes the reset value of bit 0 (the same with reset 0: ``w9`` passes)
+     - reset value in reset (step 0)
 
 Findings. The stream proofs found one RTL fault in the stream unit with indirect streams
 (read credits ``StreamFifoDepth + 1`` claimed by the request register, grant record, input
@@ -2290,6 +2411,26 @@ read credits and cannot fill in read mode. Further observations:
   Round robin alone already serves a request that stays asserted within ``NumReq - 1``
   grants; aging changes whom the bank serves first, which only the "aged request first"
   property detects (the aging plant above passes every other property).
+* Handshake synchronizer, one side reset alone (a scratch harness, not committed: a
+  second reset pin per domain, the shadow counts on the common pin; bounded runs, smtbmc
+  yices). A destination reset after the destination took a payload but before the source
+  saw the acknowledge clears the acknowledge while the request is still high: after the
+  release the destination presents the same payload again (``src_ready_o`` high with the
+  request synchronizer not idle, step 19). A source reset with a payload open clears the
+  request: the payload is lost and ``src_ready_o`` is high again (step 11). While the
+  source's reset is asserted ``src_ready_o`` is high (request and acknowledge synchronizer
+  reset), so a payload offered then completes the source handshake and is dropped. The
+  cluster relies on none of these: the DMI crossings are reset only by the power-on resets
+  (not by ``ndmreset``; debug chapter), which the integration chapter asserts together
+  with both clocks running, and once both domain resets are asserted at the same time
+  every flop of the cell holds its reset value, the proof's starting state.
+* Level synchronizers of more than one bit: the two instances (``{rtc_i, irq_ext_i}`` in
+  ``nj_cluster_body``, ``{cluster_busy_i, irq_ext_i}`` in ``nj_power_qactive``; Width 9 at
+  edge_main, 3 at sensor_node) carry independent one-bit levels, each used on its own
+  (``mip.MEIP`` per hart, the rising edges of ``rtc_i`` for ``mtime``, the OR into
+  QACTIVE): no bus crosses, so no Gray code or coherence is needed. ``nj_cdc_sync``'s
+  header says its bits are not coherent; the instances' comments name the signals as
+  levels but do not say that each bit is used alone.
 
 What was run
 ------------

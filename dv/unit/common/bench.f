@@ -16,6 +16,8 @@ tb_common_sram_tp.sv
 tb_common_clk_gate.sv
 ../../formal/nj_fifo_formal.sv
 ../../formal/nj_rr_arbiter_formal.sv
+../../formal/nj_cdc_handshake_formal.sv
+../../formal/nj_cdc_sync_formal.sv
 tb_common_props.sv
 tb_common.sv
 --top-module tb_common
