@@ -47,6 +47,16 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.6
 
+# Most input ports drive a block pin through nothing but the port buffer the flow inserts,
+# in front of the block's own input buffer; on the crossbar's grant and response inputs of
+# the TCDM lanes that buffer (33 to 56 ps) was the difference between the budget and the
+# arrival (-14.5 ps WC, -14.6 ps BC after global routing). Only the outputs are buffered;
+# the flow's repair still buffers an input net that needs it. The timing repair aims at a
+# 20 ps margin, for the ready chain through three blocks into the CDC bridge (+1.6 ps
+# after global routing), before the parasitics of detailed routing.
+export BUFFER_PORTS_ARGS = -outputs
+export SETUP_SLACK_MARGIN = 20
+
 # The platform's power grid for a layout with block macros: M5/M6 ring and stripes, and the
 # blocks' M5 pins joined from M6.
 export PDN_TCL = $(PLATFORM_DIR)/openRoad/pdn/BLOCKS_grid_strategy.tcl
