@@ -191,6 +191,12 @@ Verification not yet complete
   while a read job has elements left. Without it the proof fails: ``wr_ready_o`` is a
   register, so a reservation accepted in the cycle a read request is loaded puts read and
   write data into the FIFO at once (a program that writes a read stream's register).
+* Formal: the write-back proofs (``fpss_wb_em``, ``_sn``) show the trace queue without
+  overflow only while at most eight FP register writes are in flight (issued and not yet
+  written; with nine the queue can overflow). The issue stage has no such rule (loads in
+  the FP LSU's queue and grant record plus operations in S1 and the FPU can exceed eight),
+  so the cluster's margin rests on the writers' latencies, which the proof does not model;
+  ``nj_fpss_checker``'s ``a_trace_room`` checks it in simulation only.
 * Lock-step scoreboard: a load of a TCDM word that another hart stored to within the last
   64 commits of the cluster model takes the design's value without a comparison (the
   model performs stores at commit, before the design's bank is written; polling loops need

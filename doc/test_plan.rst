@@ -675,7 +675,17 @@ flight, nothing pushed into a full queue or buffer, each result taken by the cor
 issue order with its own ``rd``, data and ``discard``) and the in-flight write tracking
 (``fpss_hazard``: a register's pending bit exactly while a writer of it is in flight,
 with the set-beside-clear and overtaking-writer rules). Their harnesses hold the
-properties; no simulation binds them.
+properties; no simulation binds them. Also proved
+unbounded: the write-back at both configurations (``fpss_wb_em``, ``_sn``: every FPU result
+to exactly the destination its tag names, with the NaN-box of ``tag[7]``, and its flags to
+``fflags``; the trace queue without overflow while at most eight FP register writers are in
+flight, one record per cycle, a tracked port-A or port-B record shown once, in order, with
+its ``rd`` and data), the FPU request register (``fpss_fpu_req``: S1 held until taken, a
+forwarded operand captured when not taken, the forward flag only in the cycle its producer
+is on the FPU output, the forwarding record, the in-flight count and clock enable) and the
+FP CSRs (``fpss_csr``, against a reference model: reads, the read-modify-write of each
+funct3, ``fflags`` accumulation, the four abort sources with ``ABORTED`` and ``CAUSE``, the
+flush after an abort once the FPU is empty, the sticky bus error and its clear).
 
 Cover points: ``fpu.rm_each``, ``fpu.flag_each``, ``fpu.subnormal_in``, ``fpu.nan_in``,
 ``fpu.div_sqrt_overlap``, ``fpss.frep_back_to_back``, ``fpss.stagger_each_field``,
@@ -1179,6 +1189,10 @@ assertions on).
   planted faults (``fpss_lsu_sn`` passes the NaN-box fault, which ``Flen`` 32 cannot show;
   ``fpss_hazard`` passes the dropped register compare of ``clr_a_skip_o``, which the issue
   stage's rule makes redundant). Not run in a unit bench or cluster build.
+* FP subsystem proofs (``fpss_wb_em``, ``fpss_wb_sn``, ``fpss_fpu_req``, ``fpss_csr``,
+  verification chapter): all pass, under 3 s of CPU each (5 s in all); each fails on five
+  or more planted faults (``fpss_wb_sn`` passes the NaN-box fault, which ``Flen`` 32
+  cannot show); every cover is reached. Not run in a unit bench or cluster build.
 * TCDM bank control proofs (``tcdm_bank_ctrl_sn``, ``_em``, ``tcdm_bank_data_sn``,
   ``_em``, verification chapter): all pass, 2 to 12 s each; eight planted faults each fail
   one of them. With their properties in the bank checker, ``tcdm_sensor_node``,

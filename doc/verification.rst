@@ -1487,7 +1487,10 @@ asserts in simulation (with hold cycles and scrub accesses). The FP subsystem's 
 harnesses (``nj_fpss_lsu_formal``, ``nj_fpss_sync_formal``, ``nj_fpss_hazard_formal``) also
 keep their properties inline, with concurrent forms beside the immediate ones; no unit bench
 or cluster build instantiates them (the environment rules they assume are partly asserted
-by ``nj_fpss_checker``, below). The power host gate's
+by ``nj_fpss_checker``, below). The write-back, FPU request register and FP CSR harnesses
+(``nj_fpss_wb_formal``, ``nj_fpss_fpu_req_formal``, ``nj_fpss_csr_formal``) are written the
+same way; the CSR harness compares the block with a reference model of its registers
+written from the chapters. The power host gate's
 properties are its bound checker's (``nj_power_host_gate_checker``, bound by
 ``nj_power_bind``), which holds both forms; its harness instantiates the checker on the
 gate's ports and its two channel block registers (by hierarchical reference). The bank's
@@ -1704,6 +1707,69 @@ one, which the SDC's skew bound on the gray pointer paths (AXI chapter) excludes
        (late forwarding); ``set_skip_i`` only with ``set_i``; clears only of a register
        with a writer in flight, not on both ports at once (for writes
        ``a_wb_ports_distinct``)
+   * - ``fpss_wb_em``, ``fpss_wb_sn``
+     - ``nj_fpss_wb``, ``Flen`` 64 with 3 streams and ``Flen`` 32 with 2: every FPU result
+       goes to exactly the destination its tag names and nowhere else (port A with
+       ``tag[4:0]`` and the result NaN-boxed per ``tag[7]``, ``Flen`` bits; the push
+       strobe and data of stream ``tag[1:0]`` only; the sync path with ``int_rd_i`` and
+       result bits [31:0], ``discard`` 0; nothing for ``DestNone``) and its flags to
+       ``fflags`` in the same cycle; the trace queue never overflows (``trace_overflow_o``
+       never high), shows a record only while it holds one and one in every cycle while
+       it holds one; a tracked record (port A or B; port B behind port A in one cycle) is
+       shown once, behind exactly the records written before it, with its ``rd`` and data
+       (64 bits, the upper half all ones at ``Flen`` 32, also with no record). Lemmas: the
+       queue's pointers are its count apart, records held plus writers owed at most one
+       above the bound; the tracked record waits in the entry it was written to, the
+       records ahead of it between the read pointer and that entry
+     - k-induction (smtbmc yices, depth 4), unbounded
+     - the FPU's push strobes are its register of "valid and the tag names stream
+       ``s``" (``nj_fpu_checker``'s ``a_strm_push``); a stream tag names a stream below
+       ``NumStreams``; S0 issues at most one FP register writer per cycle, each port-A or
+       port-B write is of one issued in an earlier cycle, and at most 8 are issued and not
+       written (``MaxOwed``; with 9 the queue can overflow, below). That bound is not a
+       rule of the issue stage (known issues)
+   * - ``fpss_fpu_req``
+     - ``nj_fpss_fpu_req`` (no parameter: one proof for both configurations): S1 is valid
+       from a load while ``free_o`` until the FPU takes it (``free_o`` exactly while S1 is
+       empty or taken) and presents the loaded request and modes; an operand forwarded in
+       a cycle the FPU did not take it is replaced by the forwarded value (the FPU result
+       as the register file holds it, boxed per mode bit 0, unboxed per mode bit 1 with the
+       canonical NaN for an improperly boxed value) and its flag cleared; a forward flag
+       is at the FPU input exactly in the cycle after a load with it, while a pipelined
+       FP-destination operation accepted four cycles earlier is on the FPU output; the
+       forwarding record names exactly the pipelined FP-destination operations accepted
+       three cycles earlier, with their ``rd`` and box; ``inflight_o`` equals S1 valid
+       plus the operations accepted and not returned, ``clk_en_o`` exactly when it is not
+       zero
+     - abc pdr, unbounded
+     - S0 sets a forward flag only while the forwarding record is valid (issue stage rule
+       1); the FPU returns a pipelined operation exactly four cycles after accepting it,
+       returns results only of accepted operations and accepts while fewer than 14 are
+       outstanding (``MaxFpuOps``, above what the FPU's credits allow; the count has 4
+       bits); S0's loads (also while S1 is not free), requests, modes, the FPU's ready and
+       its other results free
+   * - ``fpss_csr``
+     - ``nj_fpss_csr`` (no parameter: one proof for both configurations) against a
+       reference model in the harness, written from the FP subsystem chapter (FP CSRs,
+       Abort) and the custom instruction chapter (``nj_ssr``, ``nj_fpstat``):
+       ``csr_rdata_o`` is the addressed CSR's old value (``fflags``, ``frm``, ``fcsr``,
+       ``nj_ssr``, ``nj_fpstat`` with ``ABORT`` reading 0; 0 for any other number);
+       ``csrrw``/``csrrs``/``csrrc`` written at the end of the cycle, nothing without
+       ``csr_write_i``; ``fflags`` ORs the result flags (after a same-cycle write); a
+       software abort, a stream error, a load error and a rising edge of ``dbg_abort_i``
+       give ``abort_o`` in that cycle (``abort_ext_o`` for the last two) and ``ABORTED``
+       with ``CAUSE`` in the next (stream 2 before load 3 before debug 4 before the written
+       CAUSE or 1: the chapters do not order simultaneous sources, the model takes the
+       RTL's order); the flush pulse one cycle after the first cycle after an abort with
+       ``fpu_empty_i``, and one cycle after a write that clears ``nj_ssr`` bit 0;
+       ``flush_pending_o`` from the abort to the pulse; ``bus_err_o`` set by an FP load,
+       store or stream write error and kept, cleared by an ``nj_fpstat`` write with bit 1
+       zero unless an error arrives in that cycle; ``stream_clk_en_o`` exactly while
+       ``nj_ssr`` is set or a flush is pending
+     - abc pdr, unbounded
+     - none beyond a CSR funct3 with an access (low bits 01, 10 or 11): accesses of any
+       number in any cycle (also with operations in flight), flags, errors, ``fpu_empty_i``
+       and ``dbg_abort_i`` free
    * - ``power_qch_em``, ``power_qch_sn``
      - ``nj_power``: QACCEPTn and QDENY low during reset (Q-Channel interface, device
        reset); the triple QREQn, QACCEPTn, QDENY is always one of the six states of
@@ -2095,6 +2161,39 @@ instruction per cycle, the slot and order conditions of rule 5, the WAW conditio
 (``nj_fpss_issue``: ``sync_free``, ``no_int_pending``, ``dst_ok``, ``waw_next``,
 ``pend_skip_o``) and are not asserted. The proofs found no fault in the three blocks.
 
+``fpss_wb_em``, ``fpss_wb_sn``, ``fpss_fpu_req`` and ``fpss_csr`` were added later: run by
+``make formal`` with ``FORMAL_SBY`` set to the four files (``FORMAL_JOBS`` 2, through the
+machine's shared slots beside a layout and other builds) all PASS, wall 1, 1, 2 and 1 s;
+run again one at a time, CPU (user plus system) 1.3, 1.0, 2.2 and 0.4 s (5 s in all). The
+other proofs were not run again with them. The write-back proofs use k-induction with the
+harness's lemmas: abc pdr proved an earlier form of ``fpss_wb_sn`` (a bound of seven
+writers, no lemmas) in 243 s of CPU, beyond the time aimed at per proof. Cover runs
+(smtbmc yices, ``mode cover`` on scratch copies, 16 steps, 24 for the write-back) reach
+every cover: for the write-back at both configurations the trace queue full (eight records
+held, one shown, step 16), a tracked port-B record shown behind the port-A record of its
+cycle (step 6), a tracked record with seven records ahead (step 14), both ports writing
+with a NaN-boxed port-A value, a push to the last stream with the box flag and an integer
+result with flags (steps 1 to 3); for the FPU request register a forwarded operand taken,
+two forwarded operands captured (one with both modes), S1 waiting in a later cycle while a
+producer is on the FPU output, a take and a load in one cycle with a forward flag (step 6
+each) and six operations in flight at a result (step 7); for the CSRs a software abort with
+CAUSE 5 beside result flags, an abort while a flush is pending, a flush with another abort
+pending, the bus error cleared beside a store error, a ``csrrc`` of ``fcsr`` beside result
+flags and a debug abort beside a load error (steps 1 to 3). The tightness of the trace
+queue's bound: with ``MaxOwed`` 9 a bounded run (smtbmc yices, 24 steps, scratch copy of
+``fpss_wb_sn``) overflows the queue at step 17. The harnesses' concurrent forms were run in
+Verilator 5.052 (``--assert``) by throwaway random benches outside the repository (200,000
+cycles each with random resets, the environment rules kept by the bench; the write-back at
+both configurations, with the queue full in bursts): no assertion fails; with the planted
+faults ``wb_bslot``, ``req_nocapture`` and ``csr_buserr`` (below) they fail at
+``a_lemma_trk``, ``a_s1_hold`` and ``a_bus_err``. No unit bench or cluster build runs them.
+Of the environment rules, ``nj_fpu_checker`` asserts the FPU's push strobes
+(``a_strm_push``); the FPU's four-cycle latency of pipelined operations is the FPU
+chapter's rule and the forward flag's condition is the issue stage's code, not asserted; the
+trace queue's bound of eight writers owed is not a rule of the issue stage (known issues):
+``nj_fpss_checker``'s ``a_trace_room`` checks the overflow in every FP subsystem
+simulation. The proofs found no fault in the three blocks.
+
 Simulation. With the properties modules bound, these unit benches passed: ``common`` (2 of
 2 tests, with ``tb_common`` also running the FIFO harness), ``tcdm`` (2 of 2), ``core``
 (26 of 26: the scoreboard's allocation and release rules hold in the core), ``dma`` and
@@ -2406,6 +2505,61 @@ Planted faults. Each proof was run once on a scratch copy of its block with one 
      - none: passes. Under the issue stage's rule the port-A write after an overtaking
        set is always the overtaken writer's, so the compare never decides (not a fault
        the cluster can show)
+   * - ``fpss_wb_em``, ``fpss_wb_sn``
+     - ``wb_none``: port A also writes results whose tag says ``DestNone``
+     - port-A write enable and one destination per result (step 2)
+   * - ``fpss_wb_em``, ``fpss_wb_sn``
+     - ``wb_bslot``: port B's trace record written into port A's entry
+     - k-induction ``UNKNOWN``; BMC (20 steps): the tracked record in its entry (step 4)
+   * - ``fpss_wb_em``, ``fpss_wb_sn``
+     - ``wb_pop``: the trace queue pops only while it holds two or more records
+     - k-induction ``UNKNOWN``; BMC (20 steps): one record per cycle while a tracked one
+       waits (step 4)
+   * - ``fpss_wb_em``, ``fpss_wb_sn``
+     - ``wb_ovf``: ``trace_overflow_o`` compares with ``>=`` (raised with eight records)
+     - k-induction ``UNKNOWN``; BMC (20 steps): no overflow (step 15, the queue filled)
+   * - ``fpss_wb_em``, ``fpss_wb_sn``
+     - ``wb_intrd``: the sync response's ``rd`` from the tag instead of ``int_rd_i``
+     - integer result's ``rd`` and data (step 1)
+   * - ``fpss_wb_em``
+     - ``wb_box``: the NaN-box of an FP32 result ``32'h7fff_ffff``
+     - stream data (step 1); ``fpss_wb_sn`` passes (``Flen`` 32 drops the upper half:
+       not observable there)
+   * - ``fpss_fpu_req``
+     - ``req_nocapture``: a forwarded operand not taken is not captured (S1 keeps its
+       old operand)
+     - S1's request against the loaded one with forwarded operands (step 7)
+   * - ``fpss_fpu_req``
+     - ``req_fwdkeep``: the forward flags kept while S1 waits
+     - S1's forward flags (step 7)
+   * - ``fpss_fpu_req``
+     - ``req_accpipe``: the forwarding record also takes divide and square-root
+       operations
+     - forwarding record of pipelined operations three cycles back (step 5)
+   * - ``fpss_fpu_req``
+     - ``req_inflight``: the in-flight count adds ``load_i`` also while S1 is not free
+     - in-flight count equals S1 plus accepted, not returned (step 3)
+   * - ``fpss_fpu_req``
+     - ``req_unbox``: an improperly boxed forwarded value unboxes to ``CanonNanS ^ 1``
+     - S1's request with the captured operand (step 7)
+   * - ``fpss_csr``
+     - ``csr_clear``: ``csrrc`` computes ``old & wdata``
+     - read value and ``fflags`` against the model (step 3)
+   * - ``fpss_csr``
+     - ``csr_flags``: result flags replace ``fflags`` instead of ORing into it
+     - read value and ``fflags`` (step 2)
+   * - ``fpss_csr``
+     - ``csr_dbglevel``: the debug abort on the level of ``dbg_abort_i``, not its edge
+     - ``abort_o`` and ``abort_ext_o`` (step 2)
+   * - ``fpss_csr``
+     - ``csr_buserr``: the clearing write also drops an error of the same cycle
+     - ``bus_err_o`` (step 2)
+   * - ``fpss_csr``
+     - ``csr_flushnow``: the flush fires without waiting for ``fpu_empty_i``
+     - ``flush_o`` (step 3)
+   * - ``fpss_csr``
+     - ``csr_cause``: a load error records CAUSE 2
+     - read value and ``CAUSE`` (step 2)
 
 Findings. The stream proofs found one RTL fault in the stream unit with indirect streams
 (read credits ``StreamFifoDepth + 1`` claimed by the request register, grant record, input
