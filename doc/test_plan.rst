@@ -670,6 +670,20 @@ Cover points: ``fpu.rm_each``, ``fpu.flag_each``, ``fpu.subnormal_in``, ``fpu.na
 ``fpu.div_sqrt_overlap``, ``fpss.frep_back_to_back``, ``fpss.stagger_each_field``,
 ``fpss.abort_during_replay``, ``fpss.fp_ooo_wb``.
 
+Formal: the sequencer (``nj_fpss_seq``) is proved unbounded at both ring sizes
+(``fpss_seq_em``, ``fpss_seq_sn``; verification chapter, formal proofs) against a reference
+of the FREP semantics written from the custom instruction and FP subsystem chapters: the S0
+outputs are the expansion of the popped offload stream (plain entries once and in order,
+``frep.o`` and ``frep.i`` bodies with every repetition count and register staggering,
+captures cut by the core's abort request), the abort and the chapter's discard count with
+discard responses for entries with an integer result, no pop of an empty queue,
+``idle_o``, and progress without bubbles. Its covers reach both loop records with the ring
+full, the hand-over from one loop to the next, staggered replays from the ring in both
+modes after the stagger counter wrapped, cuts that keep and that remove a loop, an abort
+with more body to come than queued entries, discard responses and a discard extended by an
+``frep``. Not covered by the proof: the input queue itself (``fifo_*`` proofs) and the
+issue stage.
+
 Stream units (``rtl/stream``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

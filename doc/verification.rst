@@ -1648,6 +1648,42 @@ one, which the SDC's skew bound on the gray pointer paths (AXI chapter) excludes
      - k-induction (smtbmc yices, depth 4), unbounded
      - the core's rules: no allocation while full, allocation only of a register that is
        not busy or released in the same cycle (WAW stall), release only of a busy register
+   * - ``fpss_seq_em``, ``fpss_seq_sn``
+     - ``nj_fpss_seq`` with 16 and 4 ring entries (edge_main, sensor_node; input queue 8)
+       against a reference of the FREP semantics (``dv/formal/models/nj_fpss_seq_ref.sv``,
+       written from the custom instruction and FP subsystem chapters): the S0 outputs are
+       the expansion of the popped stream, each plain entry once, unstaggered, in its pop
+       cycle and only with no loop registered; an ``frep.o`` body of ``blen + 1`` entries
+       whole per pass, an ``frep.i`` body entry by entry, ``op_a + 1`` repetitions each,
+       the fields of ``smsk`` advanced by ``i mod (scnt + 1)`` (checked by the data of an
+       arbitrary tracked body entry, so every output is checked, first pass from the queue
+       and later ones from the ring); a capture cut by a CSR access keeps its captured
+       entries (outer mode: the current pass only) or leaves if all have issued; at most
+       two loops; no pop of an empty queue; nothing popped or issued in an abort cycle, the
+       loop table empty after it; then exactly the chapter's discard count of entries
+       discarded (queue after the cycle's push, or the rest of the body being captured, or
+       what an earlier discard still owes; an ``frep`` among them raises it to its
+       ``blen + 1``), those with an integer result to S0 with ``s0_discard_o`` in their pop
+       cycle, the others silently, and the entries after them executed normally;
+       ``s0_valid_o`` only with ``s0_ready_i`` (it is a load strobe, so a valid is always
+       taken); ``idle_o`` exactly while no loop is registered and no discard is pending.
+       Progress (as a zero-latency safety property): in a cycle without abort, with
+       ``s0_ready_i`` and work (a discard, a plain entry or ``frep`` with no loop, or the
+       head loop's next entry captured or at the queue head) the sequencer issues, pops or
+       cuts a capture, and the head loop's captured next entry issues (no bubble, also from
+       one loop to the next); body entries, discarded entries without integer result and an
+       ``frep`` with a free record and ring room are popped whatever ``s0_ready_i``
+     - k-induction (smtbmc bitwuzla, depth 2), unbounded; 39 lemma assertions tie the reference's
+       loop records, replay position, discard count and tracked entry to the sequencer's
+       registers and ring
+     - the input queue as ``nj_fifo`` presents it (head stable until popped, no push while
+       full), not the FIFO itself (``fifo_*`` proofs); the core's offload rules: the
+       ``blen + 1`` entries after ``frep`` are body instructions (no ``frep``, no CSR
+       access, no integer result) or end at a CSR access without result (the core's abort
+       request), ``blen + 1`` at most the ring size. Iteration counts (32 bits, the
+       architecture's limit), ``op_a``, every other field, ``abort_i`` (any cycle) and
+       ``s0_ready_i`` free; reset at any time. Properties inline in the harness, immediate
+       form only (no simulation form)
    * - ``power_qch_em``, ``power_qch_sn``
      - ``nj_power``: QACCEPTn and QDENY low during reset (Q-Channel interface, device
        reset); the triple QREQn, QACCEPTn, QDENY is always one of the six states of
