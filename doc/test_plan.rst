@@ -682,7 +682,9 @@ full, the hand-over from one loop to the next, staggered replays from the ring i
 modes after the stagger counter wrapped, cuts that keep and that remove a loop, an abort
 with more body to come than queued entries, discard responses and a discard extended by an
 ``frep``. Not covered by the proof: the input queue itself (``fifo_*`` proofs) and the
-issue stage.
+issue stage. The same properties and the reference (``nj_fpss_seq_formal_props``, the core's
+offload rules as assertions) are bound to every sequencer in the FP subsystem benches and
+the cluster builds.
 
 Stream units (``rtl/stream``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -1518,6 +1518,15 @@ depend on their width. The error subordinate has its own harness and properties 
 (``nj_axi_err_sub_formal``, ``nj_axi_err_sub_formal_props``, also bound in simulation);
 the response and W proofs cut it out of the interconnect (Yosys ``cutpoint`` on its cells:
 its outputs are free) and assume of it the rules its own proof and the write proof show.
+The sequencer's properties module (``nj_fpss_seq_formal_props``) instantiates a reference
+of the FREP semantics (``dv/formal/models/nj_fpss_seq_ref.sv``) that follows the popped
+offload stream and names the next S0 output; it keeps the data of one body entry, picked
+at its pop (the proof's free choice, in simulation a pseudo-random pick whenever none is
+kept), so the data of every output is checked in the proof. The lemmas that make the
+proof 2-inductive (the reference's loop records, replay position, discard count and
+stream position against the sequencer's registers, the tracked entry in its ring slot)
+are in the harness only; with its parameter ``Lemmas`` at 0 the harness asserts the
+properties alone, as in the planted-fault runs.
 
 Synchronizers with metastability. The ``_meta`` proofs of the CDC FIFO and the
 ``axi_cdc_bridge_*`` proofs read a formal model of the synchronizer wrapper
@@ -1682,8 +1691,9 @@ one, which the SDC's skew bound on the gray pointer paths (AXI chapter) excludes
        access, no integer result) or end at a CSR access without result (the core's abort
        request), ``blen + 1`` at most the ring size. Iteration counts (32 bits, the
        architecture's limit), ``op_a``, every other field, ``abort_i`` (any cycle) and
-       ``s0_ready_i`` free; reset at any time. Properties inline in the harness, immediate
-       form only (no simulation form)
+       ``s0_ready_i`` free; reset at any time. Properties module
+       ``nj_fpss_seq_formal_props`` (``dv/assert/fpss``), bound to every sequencer in
+       simulation (``nj_fpss_formal_bind``); the lemmas are the harness's (proof only)
    * - ``power_qch_em``, ``power_qch_sn``
      - ``nj_power``: QACCEPTn and QDENY low during reset (Q-Channel interface, device
        reset); the triple QREQn, QACCEPTn, QDENY is always one of the six states of
@@ -2045,6 +2055,21 @@ first). The TCDM bank checker's shadow was rewritten after that run (one indexed
 per source instead of one block per row, the same properties): the four bank proofs were
 run again and pass.
 
+``fpss_seq_em`` and ``fpss_seq_sn`` were added later: run by ``make formal`` with
+``FORMAL_SBY`` set to the two files (two jobs, through the machine's shared slots beside
+other builds and a layout): both PASS, wall 4 and 3 s, CPU 4 and 2 s (k-induction closes
+at depth 2; with yices instead of bitwuzla the edge_main induction step took 3 min 17 s).
+A cover run of each (smtbmc bitwuzla) reaches, at both configurations, a discard response
+and a discard extended by an ``frep`` (step 2), an abort with more body to come than
+queued entries and the core's abort request discarded with later offloads (step 3, see
+findings), a cut that keeps the captured entries (step 4), a cut that removes the second
+loop record, both records with the ring full and the tracked entry replayed in inner mode
+with offset 2 and all four fields staggered (step 5), and the head loop's last output with
+the next loop captured (step 6); the tracked entry replayed in outer mode after the
+stagger counter wrapped, from a ring slot past the index wrap, at step 14 at sensor_node,
+and not within 23 steps at edge_main (run stopped after 8 minutes; the index wraps after
+16 captures there). The other proofs were not run again with them.
+
 Simulation. With the properties modules bound, these unit benches passed: ``common`` (2 of
 2 tests, with ``tb_common`` also running the FIFO harness), ``tcdm`` (2 of 2), ``core``
 (26 of 26: the scoreboard's allocation and release rules hold in the core), ``dma`` and
@@ -2056,6 +2081,17 @@ subsystem rules of the stream proof, the direction rule included, hold in the be
 properties module bound in the cluster builds (the power unit's only there). The first
 edge_main cluster build was stopped by the kernel's out-of-memory killer (concurrent builds
 had exhausted the shared machine's memory) and passed when rebuilt.
+
+With the sequencer's properties and reference bound (``nj_fpss_formal_bind``, the core's
+offload rules as assertions, ``NJ_COV=0``), ``fpss`` (12 of 12) and ``fpss_sensor_node``
+(10 of 10) passed, and the cluster runs ``frep_modes``, ``frep_b2b``, ``frep_ldst``,
+``frep_abort_stream`` and ``dbg_halt_frep`` at sensor_node passed. With the module as it
+was before its no-bubble property also covered the first pass from the queue,
+``frep_sync_stall``, ``dot_fp64`` and ``gemm`` at sensor_node and ``frep_modes``,
+``frep_b2b``, ``dot_fp64`` and ``frep_abort_stream`` at edge_main passed. In a scratch copy whose stagger counter wraps one step late,
+``fpss_prog1`` stops at ``a_trk_data`` (about cycle 1620) while ``fpss_dot_perf`` and
+``fpss_frep_cut`` stop at the bench's own register checks first (the tracked entry is a
+pseudo-random pick), so the bound module is live.
 
 With the SECDED properties in the bank checker, the eight TCDM benches passed (``tcdm``,
 ``tcdm_rel``, ``tcdm_aging``, ``tcdm_sensor_node``, ``tcdm_rel_sensor_node``,
@@ -2302,6 +2338,47 @@ Planted faults. Each proof was run once on a scratch copy of its block with one 
      - the W output slice takes manager 0's W beat whatever the routing FIFO's head (as
        above)
      - AWs against FIFO entries, last beats and completed bursts (step 4)
+   * - ``fpss_seq_sn``, ``fpss_seq_em``
+     - the stagger counter wraps one step late (``stg_q > scnt``)
+     - tracked entry's output (step 4 in both)
+   * - ``fpss_seq_sn``, ``fpss_seq_em``
+     - ``frep.i`` keeps the stagger counter when it moves to the next body entry
+     - tracked entry's output (step 5)
+   * - ``fpss_seq_sn``, ``fpss_seq_em``
+     - discard mode hands every entry but ``frep`` to S0, integer result or not
+     - a discarded entry without integer result popped without waiting for S0 (step 2)
+   * - ``fpss_seq_sn``, ``fpss_seq_em``
+     - the abort's discard count leaves out the entry pushed in the abort cycle
+     - ``idle_o`` exactly without loop or discard (step 2)
+   * - ``fpss_seq_sn``, ``fpss_seq_em``
+     - ``idle_o`` ignores discard mode
+     - ``idle_o`` (step 2)
+   * - ``fpss_seq_sn``, ``fpss_seq_em``
+     - a cut keeps the head loop when all its captured entries have issued
+     - ``idle_o`` (step 5)
+   * - ``fpss_seq_sn``, ``fpss_seq_em``
+     - an ``frep`` met in discard mode extends the count only when its length exceeds the
+       count by two
+     - ``idle_o`` (step 3)
+   * - ``fpss_seq_sn``, ``fpss_seq_em``
+     - pass-through ignores ``s0_ready_i``
+     - ``s0_valid_o`` only with ``s0_ready_i`` (step 2)
+   * - ``fpss_seq_sn``, ``fpss_seq_em``
+     - a cut of the second loop record in outer mode keeps its iteration count
+     - ``idle_o`` (step 9)
+   * - ``fpss_seq_sn``; ``fpss_seq_em``
+     - an ``frep`` is allocated with one ring entry fewer free than its body needs
+     - tracked entry's output, overwritten in the ring (sensor_node, step 9); at edge_main
+       the overwrite needs more than the 14 steps run, with the lemmas the ring-occupancy
+       lemma fails (step 5)
+   * - ``fpss_seq_sn``, ``fpss_seq_em``
+     - row ``m13`` of the mutation table (the second record's rest of body counted with
+       ``+ captured``)
+     - ``idle_o`` (step 8)
+
+The sequencer's plants were run bounded (smtbmc bitwuzla, 14 steps) with the harness's
+``Lemmas`` at 0, so the failing assertion is a property, not a lemma; the last row's
+edge_main run kept the lemmas (8 steps).
 
 Findings. The stream proofs found one RTL fault in the stream unit with indirect streams
 (read credits ``StreamFifoDepth + 1`` claimed by the request register, grant record, input
@@ -2326,6 +2403,28 @@ read credits and cannot fill in read mode. Further observations:
   Round robin alone already serves a request that stays asserted within ``NumReq - 1``
   grants; aging changes whom the bank serves first, which only the "aged request first"
   property detects (the aging plant above passes every other property).
+* FP sequencer, discard count against a body the core cuts short (the proofs pass: they
+  check the FP subsystem chapter's count). An abort while a body is being captured, or an
+  ``frep`` met in discard mode, sets the discard count to the whole rest of that body. If
+  the core then traps inside the body (an illegal body instruction), it offloads its abort
+  request (``csrrw x0, nj_fpstat``) instead of the rest: the sequencer discards the request
+  as a body entry and as many later offloads as the count still holds, although they were
+  offloaded after the abort cycle (the chapter: they execute normally); one with an integer
+  result gets a discard response and its register is not written. If fewer follow, the
+  sequencer stays in discard mode (``idle_o`` low, so no ``fpss_idle``) until enough
+  offloads arrive. The same holds when the abort finds the request at the queue head (a
+  capture is not cut in an abort cycle). Outside discard mode a CSR access ends the body;
+  the discard count does not look at it. A cover of ``fpss_seq_sn`` reaches it at step 3:
+  an abort in the cycle an ``frep`` of three body entries is offloaded, the ``frep``
+  discarded (count raised to 3), the core's request next, discarded, and the two offloads
+  after it discarded too.
+* FP sequencer: in the cycle the capture of the second loop record is cut (the core's
+  abort request at the queue head while the first loop replays), the first loop issues
+  nothing (its replay waits for the cut): one bubble per cut, the only cycle the no-bubble
+  property excludes. ``s0_valid_o`` is a load strobe, high only with ``s0_ready_i``
+  (proved), so an output never waits to be taken. The ring stores ``op_a`` for every body
+  entry (512 flops at edge_main) although body instructions have no integer operand (the
+  core offloads ``op_a`` 0 for them); the proofs leave ``op_a`` free and show it carried.
 
 What was run
 ------------

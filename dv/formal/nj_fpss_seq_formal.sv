@@ -1,24 +1,18 @@
 // nj_fpss_seq_formal: proof harness of the FP sequencer nj_fpss_seq for SymbiYosys.
 //
-// The input queue is an abstract nj_fifo head: a count, valid while above zero, the head
-// stable until popped, no push into a full queue (the core's credits). The core's offload
-// rules (custom instruction chapter) are assumed of the popped stream: the blen + 1 entries
-// after an frep are body instructions (not frep, not a CSR access, no integer result) or
-// end early at the core's abort request (a CSR access without result); an frep has
-// blen + 1 <= RepBufEntries and no integer result. Iteration counts, op_a, abort_i and
-// s0_ready_i are free. Reset in the first cycle and at any time. nj_fpss_seq_ref
-// (dv/formal/models) names the next S0 output; proved: every output is the one it names
-// (data and staggering through an arbitrary tracked body entry), popped plain entries leave
-// in their pop cycle, no pop of an empty queue, no pop or output in an abort cycle,
-// s0_valid_o only with s0_ready_i (a load strobe), idle_o exactly without loop or discard,
-// the loop table empty after an abort, and progress: with s0_ready_i and work pending, each
-// cycle without abort outputs, pops or cuts a capture, and a captured head-loop entry
-// leaves in every such cycle (no bubble, also between loops); body entries, discards
-// without result and an frep with room are popped without waiting for S0. Lemmas tie the
-// reference's state to the sequencer's for k-induction.
+// The input queue is an abstract nj_fifo head (the fifo proofs cover the FIFO): a count of
+// entries in a harness register, valid while above zero; the head's data and every other
+// input are free, constrained by nj_fpss_seq_formal_props (dv/assert/fpss): the head stable
+// until popped, no push into a full queue (the core's credits) and the core's offload rules
+// for FREP bodies. Iteration counts, op_a, abort_i and s0_ready_i are free; trk_arm_i picks
+// the tracked body entry. Reset is asserted in the first cycle and may be asserted again at
+// any time. The properties are those of nj_fpss_seq_formal_props against the reference
+// nj_fpss_seq_ref (dv/formal/models). This harness adds the lemmas that tie the
+// reference's state to the sequencer's registers and ring (k-induction) and the covers;
+// with Lemmas at 0 only the properties are asserted (planted-fault runs, bounded).
 module nj_fpss_seq_formal #(
     parameter int unsigned CfgSel = nj_cfg_pkg::CfgSelEdgeMain,
-    parameter bit Lemmas = 1'b1,  // 0: properties only (planted-fault runs, bounded)
+    parameter bit Lemmas = 1'b1,
     localparam nj_cfg_pkg::nj_cfg_t Cfg = nj_cfg_pkg::cfg_select(CfgSel),
     localparam int unsigned Entries = Cfg.RepBufEntries,
     localparam int unsigned Depth = Cfg.OffloadDepth,
@@ -35,9 +29,6 @@ module nj_fpss_seq_formal #(
     input logic                    trk_arm_i
 );
 
-  localparam logic [6:0] OpcSystem = 7'b1110011;
-  localparam logic [6:0] OpcCustom1 = 7'b0101011;
-
   typedef logic [IdxWidth-1:0] idx_t;
   typedef logic [LenWidth-1:0] len_t;
 
@@ -51,6 +42,7 @@ module nj_fpss_seq_formal #(
   logic                 s0_discard;
   logic                 idle;
   logic                 pop;
+  logic [QCntWidth-1:0] cnt_q;
 
   nj_fpss_seq #(
       .Cfg(Cfg)
@@ -72,21 +64,52 @@ module nj_fpss_seq_formal #(
       .idle_o         (idle)
   );
 
-  assign pop = q_pop && q_valid;
+  nj_fpss_seq_formal_props #(
+      .Cfg(Cfg)
+  ) u_formal_props (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .q_valid_i      (q_valid),
+      .q_data_i       (q_data_i),
+      .q_count_i      (q_count),
+      .q_push_i       (q_push_i),
+      .q_pop_o        (q_pop),
+      .abort_i        (abort_i),
+      .s0_ready_i     (s0_ready_i),
+      .s0_valid_o     (s0_valid),
+      .s0_instr_o     (s0_instr),
+      .s0_op_a_o      (s0_op_a),
+      .s0_int_result_o(s0_int_result),
+      .s0_discard_o   (s0_discard),
+      .idle_o         (idle),
+      .loop_valid_i   ({u_dut.loop_q[1].valid, u_dut.loop_q[0].valid}),
+      .trk_arm_i      (trk_arm_i)
+  );
 
-  // ---------------------------------------------------------------------------------------
-  // Reference.
-  // ---------------------------------------------------------------------------------------
-  logic                 exp_pop;
-  logic                 exp_loop;
-  logic                 exp_loop_trk;
-  logic [         31:0] exp_instr;
-  logic [         31:0] exp_op_a;
-  logic                 exp_int_result;
-  logic                 exp_discard;
-  logic                 err_pop_abort;
-  logic                 err_plain_early;
-  logic                 err_table_full;
+  // Input queue level: pushes minus pops, as nj_fifo counts them.
+  assign pop = q_pop && q_valid;
+  assign q_valid = (cnt_q != '0);
+  assign q_count = cnt_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : proc_queue
+    if (!rst_ni) begin
+      cnt_q <= '0;
+    end else begin
+      cnt_q <= cnt_q + QCntWidth'(q_push_i) - QCntWidth'(pop);
+    end
+  end
+
+  logic init_q = 1'b1;
+
+  always_ff @(posedge clk_i) begin : proc_init
+    init_q <= 1'b0;
+  end
+
+  always_comb begin : proc_assume
+    if (init_q) assume (!rst_ni);
+  end
+
+  // The reference's state and the properties module's stream position.
   logic [          1:0] r_valid;
   len_t                 r_len          [2];
   len_t                 r_ncap         [2];
@@ -106,183 +129,42 @@ module nj_fpss_seq_formal #(
   idx_t                 r_trk_j;
   logic [         31:0] r_trk_instr;
   logic [         31:0] r_trk_op_a;
+  logic                 exp_loop;
+  logic                 exp_loop_trk;
+  len_t                 body_rem_q;
+  logic                 head_frep;
+  logic                 head_sys;
+  logic [   LenWidth:0] used_sum;
+  idx_t                 trk_slot;
 
-  nj_fpss_seq_ref #(
-      .Entries  (Entries),
-      .QCntWidth(QCntWidth)
-  ) u_ref (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .q_valid_i        (q_valid),
-      .q_instr_i        (q_data_i.instr),
-      .q_op_a_i         (q_data_i.op_a),
-      .q_int_result_i   (q_data_i.int_result),
-      .q_count_i        (q_count),
-      .q_push_i         (q_push_i),
-      .pop_i            (pop),
-      .abort_i          (abort_i),
-      .out_i            (s0_valid),
-      .trk_arm_i        (trk_arm_i),
-      .exp_pop_o        (exp_pop),
-      .exp_loop_o       (exp_loop),
-      .exp_loop_trk_o   (exp_loop_trk),
-      .exp_instr_o      (exp_instr),
-      .exp_op_a_o       (exp_op_a),
-      .exp_int_result_o (exp_int_result),
-      .exp_discard_o    (exp_discard),
-      .err_pop_abort_o  (err_pop_abort),
-      .err_plain_early_o(err_plain_early),
-      .err_table_full_o (err_table_full),
-      .loop_valid_o     (r_valid),
-      .loop_len_o       (r_len),
-      .loop_ncap_o      (r_ncap),
-      .loop_max_o       (r_max),
-      .loop_inner_o     (r_inner),
-      .loop_smsk_o      (r_smsk),
-      .loop_scnt_o      (r_scnt),
-      .rep_j_o          (r_j),
-      .rep_i_o          (r_i),
-      .rep_off_o        (r_off),
-      .disc_o           (r_disc),
-      .cap_o            (r_cap),
-      .cap_sel_o        (r_cap_sel),
-      .cut_o            (r_cut),
-      .trk_valid_o      (r_trk_valid),
-      .trk_loop_o       (r_trk_loop),
-      .trk_j_o          (r_trk_j),
-      .trk_instr_o      (r_trk_instr),
-      .trk_op_a_o       (r_trk_op_a)
-  );
-
-  // ---------------------------------------------------------------------------------------
-  // Environment: queue head and the core's offload rules.
-  // ---------------------------------------------------------------------------------------
-  logic                    head_frep;
-  logic                    head_sys;
-  logic [QCntWidth-1:0]    cnt_q;
-  logic                    held_q;
-  nj_pkg::nj_offload_req_t held_data_q;
-  len_t                    body_rem_q;
-
-  assign head_frep = (q_data_i.instr[6:0] == OpcCustom1) && (q_data_i.instr[14:13] == 2'b01);
-  assign head_sys = (q_data_i.instr[6:0] == OpcSystem);
-  assign q_valid = (cnt_q != '0);
-  assign q_count = cnt_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin : proc_queue
-    if (!rst_ni) begin
-      cnt_q <= '0;
-      held_q <= 1'b0;
-      held_data_q <= '0;
-      body_rem_q <= '0;
-    end else begin
-      cnt_q <= cnt_q + QCntWidth'(q_push_i) - QCntWidth'(pop);
-      held_q <= q_valid && !pop;
-      held_data_q <= q_data_i;
-      if (pop) begin
-        if (body_rem_q != '0) begin
-          body_rem_q <= head_sys ? len_t'(0) : body_rem_q - len_t'(1);
-        end else if (head_frep) begin
-          body_rem_q <= len_t'(q_data_i.instr[24:20]) + len_t'(1);
-        end
-      end
-    end
+  for (genvar k = 0; k < 2; k++) begin : gen_ref_loop
+    assign r_len[k] = u_formal_props.r_len[k];
+    assign r_ncap[k] = u_formal_props.r_ncap[k];
+    assign r_max[k] = u_formal_props.r_max[k];
+    assign r_smsk[k] = u_formal_props.r_smsk[k];
+    assign r_scnt[k] = u_formal_props.r_scnt[k];
   end
-
-  logic init_q = 1'b1;
-
-  always_ff @(posedge clk_i) begin : proc_init
-    init_q <= 1'b0;
-  end
-
-  always_comb begin : proc_assume
-    if (init_q) assume (!rst_ni);
-    if (q_push_i) assume (cnt_q < QCntWidth'(Depth));
-    if (held_q) assume (q_data_i == held_data_q);
-    if (q_valid && (body_rem_q != '0)) begin
-      if (head_sys) begin
-        assume (!q_data_i.int_result);
-      end else begin
-        assume (!head_frep && !q_data_i.int_result);
-      end
-    end
-    if (q_valid && (body_rem_q == '0) && head_frep) begin
-      assume ((q_data_i.instr[24:20] < 5'(Entries)) && !q_data_i.int_result);
-    end
-  end
-
-  // ---------------------------------------------------------------------------------------
-  // Properties.
-  // ---------------------------------------------------------------------------------------
-  logic abort_prev_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin : proc_prev
-    if (!rst_ni) begin
-      abort_prev_q <= 1'b0;
-    end else begin
-      abort_prev_q <= abort_i;
-    end
-  end
-
-  // Ring entries the registered loops hold; the tracked entry's ring slot.
-  logic [LenWidth:0] used_sum;
-  idx_t              trk_slot;
-
-  assign used_sum = (r_valid[0] ? {1'b0, r_len[0]} : '0) + (r_valid[1] ? {1'b0, r_len[1]} : '0);
+  assign r_valid = u_formal_props.r_valid;
+  assign r_inner = u_formal_props.r_inner;
+  assign r_j = u_formal_props.r_j;
+  assign r_i = u_formal_props.r_i;
+  assign r_off = u_formal_props.r_off;
+  assign r_disc = u_formal_props.r_disc;
+  assign r_cap = u_formal_props.r_cap;
+  assign r_cap_sel = u_formal_props.r_cap_sel;
+  assign r_cut = u_formal_props.r_cut;
+  assign r_trk_valid = u_formal_props.r_trk_valid;
+  assign r_trk_loop = u_formal_props.r_trk_loop;
+  assign r_trk_j = u_formal_props.r_trk_j;
+  assign r_trk_instr = u_formal_props.r_trk_instr;
+  assign r_trk_op_a = u_formal_props.r_trk_op_a;
+  assign exp_loop = u_formal_props.exp_loop;
+  assign exp_loop_trk = u_formal_props.exp_loop_trk;
+  assign body_rem_q = u_formal_props.body_rem_q;
+  assign head_frep = u_formal_props.head_frep;
+  assign head_sys = u_formal_props.head_sys;
+  assign used_sum = u_formal_props.used_sum;
   assign trk_slot = u_dut.loop_q[r_trk_loop].start + r_trk_j;
-
-  // Work the sequencer can do in this cycle with S0 ready: a discard, the head loop's next
-  // entry (captured, or at the queue head), a pass-through or an frep with no loop.
-  logic work;
-  logic head_entry_ready;
-
-  assign head_entry_ready = r_valid[0] && (len_t'(r_j) < r_ncap[0]);
-  assign work = !abort_i && s0_ready_i &&
-                (((r_disc != '0) && q_valid) || head_entry_ready ||
-                 (r_valid[0] && q_valid) || (!r_valid[0] && q_valid));
-
-  always_comb begin : proc_assert
-    if (rst_ni && !init_q) begin
-      // Handshakes and status.
-      assert (!q_pop || q_valid);
-      assert (!s0_valid || s0_ready_i);
-      assert (idle == (!r_valid[0] && (r_disc == '0)));
-      assert (!abort_prev_q || (!u_dut.loop_q[0].valid && !u_dut.loop_q[1].valid));
-      // The chapter's pop rules.
-      assert (!err_pop_abort);
-      assert (!err_plain_early);
-      assert (!err_table_full);
-      // Every output is the one the reference names; popped plain and discarded entries
-      // with an integer result leave in their pop cycle.
-      assert (!s0_valid || exp_pop || exp_loop);
-      assert (!exp_pop || s0_valid);
-      if (s0_valid && exp_pop) begin
-        assert (s0_instr == exp_instr);
-        assert (s0_op_a == exp_op_a);
-        assert (s0_int_result == exp_int_result);
-        assert (s0_discard == exp_discard);
-      end
-      if (s0_valid && exp_loop) begin
-        assert (!s0_int_result && !s0_discard);
-      end
-      if (s0_valid && exp_loop_trk) begin
-        assert (s0_instr == exp_instr);
-        assert (s0_op_a == exp_op_a);
-      end
-      assert (!(abort_i && s0_valid));
-      // Progress and no bubble.
-      assert (!work || s0_valid || pop || r_cut);
-      assert (!(work && head_entry_ready && !r_cut) || s0_valid);
-      // Pops that wait for nothing: a body entry (S0 back-pressure does not stop capture),
-      // an frep with a free record and ring room, a discarded entry without integer result.
-      assert (!(!abort_i && (r_disc == '0) && r_cap && q_valid && !head_sys) || pop);
-      assert (!(!abort_i && (r_disc == '0) && !r_cap && !r_valid[1] && q_valid && head_frep &&
-                (used_sum + (LenWidth + 1)'(q_data_i.instr[24:20]) + 1'b1 <=
-                 (LenWidth + 1)'(Entries))) || pop);
-      assert (!(!abort_i && (r_disc != '0) && q_valid &&
-                (!q_data_i.int_result || head_frep || s0_ready_i)) || pop);
-    end
-  end
 
   // ---------------------------------------------------------------------------------------
   // Lemmas: the reference's state as the sequencer holds it.

@@ -158,6 +158,7 @@ module nj_fpss_seq_ref #(
   always_comb begin : proc_next
     ref_loop_t new_loop;
     logic      last;
+    new_loop = '0;
     loop_d[0] = loop_q[0];
     loop_d[1] = loop_q[1];
     j_d = j_q;
@@ -213,7 +214,6 @@ module nj_fpss_seq_ref #(
           trk_op_a_d = q_op_a_i;
         end
       end else if (head_frep) begin
-        new_loop = '0;
         new_loop.valid = 1'b1;
         new_loop.len = head_len;
         new_loop.max = q_op_a_i;
