@@ -2084,7 +2084,8 @@ had exhausted the shared machine's memory) and passed when rebuilt.
 
 With the sequencer's properties and reference bound (``nj_fpss_formal_bind``, the core's
 offload rules as assertions, ``NJ_COV=0``), ``fpss`` (12 of 12) and ``fpss_sensor_node``
-(10 of 10) passed, and the cluster runs ``frep_modes``, ``frep_b2b``, ``frep_ldst``,
+(10 of 10) passed, as did ``power`` and ``power_sensor_node`` (7 of 7 each; they read the
+same assertion list), and the cluster runs ``frep_modes``, ``frep_b2b``, ``frep_ldst``,
 ``frep_abort_stream`` and ``dbg_halt_frep`` at sensor_node passed. With the module as it
 was before its no-bubble property also covered the first pass from the queue,
 ``frep_sync_stall``, ``dot_fp64`` and ``gemm`` at sensor_node and ``frep_modes``,
