@@ -839,7 +839,14 @@ bench"): ``align``, ``cross4k``, ``shapes``, ``queue``, ``idwrap``, ``baddesc``,
 ``errors``, ``abort``, ``reset``, ``contention``, ``perf``, ``random``. Top level:
 ``dma_copy``, ``dma_errors``, ``dma_bw``, ``dma_double_buffer``, ``dma_irq_host`` (the host
 waits on ``irq_dma_o`` through the driver, checks the copied data and that the clear drops
-the line); planned ``qchannel_dma_busy``.
+the line); planned ``qchannel_dma_busy``. Proved (verification chapter, formal proofs): the
+CDC bridge (``dma_cdc_bridge_em``, ``_sn``: at both data widths, with each CDC FIFO read as
+its proved contract, every channel's beats neither created nor lost, in order with their
+payload, flags back within three edges; ``dma_cdc_bridge_flags_em``, ``_flags_sn``: on the
+RTL FIFOs with synchronizers that may resolve late, every face valid and ready equal to its
+FIFO's push or pop flag and a function of its own domain's pointer flops and last
+synchronizer stages alone, checked structurally on the fan-in cones and by no change in a
+step with its clock low, valids low in reset and held until ready with a stable payload).
 
 Cover points (memory agent ``axi_d.*`` counts of ``cover_counts.txt``): bursts ending at a
 4 KiB boundary, R and B responses per kind, outstanding-burst classes per direction,
@@ -1163,6 +1170,11 @@ assertions on).
   request that round robin alone would have granted; ``PERF tcdm_aging_worst_wait_cycles
   71`` (bound 130), 8 in the directed phase (a request below the pointer is granted when it
   turns old). ``tcdm_aging_sn`` (sensor_node, 9 ports, bound 34) passes too.
+* DMA CDC bridge proofs (``dma_cdc_bridge_em``, ``_sn``, ``dma_cdc_bridge_flags_em``,
+  ``_flags_sn``, verification chapter): all pass, 2 to 6 s of CPU each (18 s together); nine
+  planted faults each fail at least one of them (each proof at least three); their cover
+  runs at sensor_node reach full FIFOs, a tracked beat popped from a full FIFO and a held
+  valid on every channel. No simulation was run for them (no bench changed).
 * TCDM bank control proofs (``tcdm_bank_ctrl_sn``, ``_em``, ``tcdm_bank_data_sn``,
   ``_em``, verification chapter): all pass, 2 to 12 s each; eight planted faults each fail
   one of them. With their properties in the bank checker, ``tcdm_sensor_node``,

@@ -1542,6 +1542,30 @@ head element is presented four edges after its push and the three-edge bound fai
 14). It also combines bits of two source cycles when the writer's clock is the faster
 one, which the SDC's skew bound on the gray pointer paths (AXI chapter) excludes.
 
+Contract models of the CDC FIFO. The DMA CDC bridge's crossing proofs
+(``dma_cdc_bridge_em``, ``_sn``) read ``dv/formal/models/nj_cdc_fifo.sv`` (module
+``nj_cdc_fifo``, the RTL's parameters and ports) in place of the RTL FIFO. Its ready, valid
+and read data are free in every solver step (one ``nj_formal_anyseq`` per bit, read by
+``read_verilog -formal``: ``read_slang`` drives an unassigned variable with x, and each use
+of that x may later take its own value), constrained by the six properties of
+``nj_cdc_fifo_formal_props`` restated as assumptions on the model's own ports with the same
+auxiliary state, and the read data is the tracked element whenever that is at the head and
+presented. The tracked element is picked by the harness's ``track_i`` (an upward reference),
+so the harness's properties on the bridge's faces follow the same element. The model
+guarantees what the ``cdc_fifo_*`` proofs prove and nothing more (not, for example, that a
+valid is held until ready: the flags proofs show that of the RTL FIFOs, assuming only no
+overflow and no underflow of each). Those proofs run at depth 4 and 8 (the ``PortFlags`` and
+``DstHeadReg`` variant at 4); the bridge's FIFOs have 8 entries (AW, W, AR, B) and 16 (R),
+all with ``PortFlags``. The FIFO's logic is the same at every depth (pointers of
+``$clog2(Depth) + 1`` bits, the full flag from the two top gray bits), and the contract
+relies on that for depth 16 and for the port variant at 8. Payload stability on the SoC face
+is not a property of the crossing proofs (the model's data is free except for the tracked
+beat; the tracked-payload property, which holds for every beat, implies it); the flags proofs
+prove it of the RTL FIFOs. The lemmas make both groups k-inductive at depth 3 and 4. Without
+them abc pdr had proved none of the crossing group's 30 properties after 45 s at sensor_node,
+and on the RTL FIFOs the AW channel alone (no overflow, no underflow and valid held, proved
+instead of assumed) took 92 s of CPU.
+
 .. list-table::
    :header-rows: 1
    :widths: 18 40 16 26
@@ -1612,6 +1636,41 @@ one, which the SDC's skew bound on the gray pointer paths (AXI chapter) excludes
        request and response field free. Data abstraction: the bridge carries the whole
        ``nj_pkg`` payloads, the properties see the first and last bit of each payload
        (every bit takes the same path through the storage)
+   * - ``dma_cdc_bridge_em``, ``dma_cdc_bridge_sn``
+     - ``nj_dma_cdc_bridge`` as ``nj_dma`` builds it (``Depth`` 8, ``RDepth`` 16) at
+       ``DataWidth`` 512 and 128, every ``nj_cdc_fifo`` read as its contract model (below):
+       per channel on the bridge's two faces the ``nj_cdc_fifo`` properties above (no beat
+       created or lost, order and payload of a tracked beat, head presented and ready back
+       within three edges of the receiving face's clock), so the channel packing and the
+       clock and reset of every FIFO are what is proved; lemmas: the faces' auxiliary
+       state (counts, tracked beat, edge ages) equals each model's, the reset synchronizers
+       release by shifting ones in
+     - k-induction (smtbmc yices, depth 3), ``multiclock on``, unbounded
+     - two free clocks, both domain resets from one pin through an ``nj_rst_sync`` each
+       (asserted together, as the AXI chapter and the integration guide require), every
+       input free. Contract models instead of the FIFOs; data abstraction: the properties
+       see the first and last bit of every field the bridge packs or unpacks (W data,
+       strobes, last; R ID, data, response, last), of AW and AR, and all of B
+   * - ``dma_cdc_bridge_flags_em``, ``dma_cdc_bridge_flags_sn``
+     - the same bridge with its RTL FIFOs: every face valid and ready (``aw_ready_o``,
+       ``w_ready_o``, ``ar_ready_o``, ``b_valid_o``, ``r_valid_o`` and the five on the SoC
+       face) equals the flag its FIFO pushes or pops with (so the handshake a neighbour sees
+       is the FIFO's push or pop), and never changes in a solver step in which its own
+       clock is low (other-domain edges and input changes come in such steps, so it is a
+       function of its own domain's flops alone); B and R valid low while the cluster reset
+       is asserted, AW, W and AR valid while the SoC reset is; every destination valid held
+       until ready with a stable payload, in every step (AXI4 handshake process).
+       Structural check in the ``.sby`` script before the proof, on the flattened bridge:
+       the fan-in cone of each of the ten flags, through logic up to flops, holds no port
+       and no flop but its FIFO's local pointer (gray bits and MSB copy) and the last stage
+       of each synchronizer bit of the other side's pointer, all clocked by the face's clock
+     - k-induction (smtbmc yices, depth 4), ``multiclock on``, unbounded
+     - as above, synchronizers with metastability (``dv/formal/nj_tech_sync.sv``); no
+       overflow or underflow assumed on each FIFO's ports (``nj_cdc_fifo_formal_props``'
+       first two properties, proved by the ``cdc_fifo_*`` proofs). Lemmas: gray pointers
+       and MSB copies follow the binary pointers, which count the port handshakes; the two
+       stages of the synchronized write pointer lie, in that order, between the read and
+       the write pointer; the read pointer is 0 while the source is in reset
    * - ``stream_credit_em``, ``stream_credit_sn``
      - ``nj_stream`` (FIFO depth 4 and 2): reads in flight (request register and grant
        record, not dropped) plus FIFO entries never above the depth, i.e. the credits in use
@@ -2009,6 +2068,22 @@ first). The TCDM bank checker's shadow was rewritten after that run (one indexed
 per source instead of one block per row, the same properties): the four bank proofs were
 run again and pass.
 
+The DMA CDC bridge's proofs (``dma_cdc_bridge_em``, ``_sn``, ``dma_cdc_bridge_flags_em``,
+``_flags_sn``) were added later: run by ``make formal`` with ``FORMAL_SBY`` set to the four
+files (``FORMAL_JOBS`` 2, beside other builds and a layout; the machine's load about 9): all
+PASS, 8 s wall for the target; wall and CPU (s) 4 and 6, 2 and 2, 5 and 6, 3 and 4. The flags
+proofs' structural check (Yosys ``select`` assertions on the flattened bridge) runs before
+each proof and fails the proof with an error if a cone holds anything else. A cover run
+(smtbmc yices, 48 steps) of ``dma_cdc_bridge_sn`` reaches, for every channel, the FIFO full on
+the faces and the tracked beat popped from a full FIFO (step 20 or 21; R, 16 entries, at step
+36), and of ``dma_cdc_bridge_flags_sn`` every source face's ready low (steps 20 and 21, R at
+36) and every destination valid held while not ready (steps 11 and 12). The proofs found no
+fault in the bridge. Not proved: resets asserted in one domain before the other (``ndmreset``
+asserts each system reset two cycles of its own clock after the request, debug chapter; the
+proofs assert both at once, as the AXI chapter and the integration guide require of the reset
+pins), and the bridge's properties have no simulation form (the FIFO's own properties,
+``nj_cdc_fifo_formal_props``, are bound to the bridge's five FIFOs in every simulation).
+
 Simulation. With the properties modules bound, these unit benches passed: ``common`` (2 of
 2 tests, with ``tb_common`` also running the FIFO harness), ``tcdm`` (2 of 2), ``core``
 (26 of 26: the scoreboard's allocation and release rules hold in the core), ``dma`` and
@@ -2266,6 +2341,43 @@ Planted faults. Each proof was run once on a scratch copy of its block with one 
      - the W output slice takes manager 0's W beat whatever the routing FIFO's head (as
        above)
      - AWs against FIFO entries, last beats and completed bursts (step 4)
+   * - ``dma_cdc_bridge_em``, ``dma_cdc_bridge_sn`` (every run of these plants with depth
+       24, so that the base case finds a trace)
+     - the bridge's W strobes taken from the data field (``w_out.data`` for ``w_out.strb``)
+     - tracked W payload at the head (step 7)
+   * - ``dma_cdc_bridge_em``, ``dma_cdc_bridge_sn``
+     - the R response's two bits swapped where the bridge packs R
+     - lemma: tracked R beat's payload in the model (step 6)
+   * - ``dma_cdc_bridge_em``, ``dma_cdc_bridge_sn``, ``dma_cdc_bridge_flags_em``,
+       ``_flags_sn``
+     - the B FIFO's destination clock is ``soc_clk_i``
+     - lemma: faces' auxiliary state equals the model's (step 6); flags proofs: the
+       structural check (a flop in ``b_valid_o``'s cone not clocked by ``clk_i``), and
+       with the check removed ``b_valid_o`` changes in a step with ``clk_i`` low (step 10)
+   * - ``dma_cdc_bridge_em``, ``dma_cdc_bridge_sn``
+     - the AR FIFO pushes on ``aw_valid_i``
+     - lemma: faces' auxiliary state equals the model's (step 7)
+   * - ``dma_cdc_bridge_em``, ``dma_cdc_bridge_sn``
+     - the W FIFO's destination reset is the cluster reset
+     - lemma: faces' auxiliary state (step 6), and level within ``Depth`` (step 6). The
+       flags proofs give ``UNKNOWN`` (induction step only, no base-case trace
+       in 24 steps)
+   * - ``dma_cdc_bridge_flags_em``, ``_flags_sn``
+     - the CDC FIFO's ``dst_valid_o`` ANDed with ``dst_ready_i`` (scratch copy of
+       ``nj_cdc_fifo``)
+     - structural check (an input port in the cone of ``b_valid_o``, the first destination
+       valid checked); with the check removed: face valid equals the pop flag (step 9)
+   * - ``dma_cdc_bridge_flags_em``, ``_flags_sn``
+     - the write pointer's MSB copy (``PortFlags``) resets to 0
+     - lemma: MSB copy follows the binary pointer (step 0); with that lemma removed the
+       ready equal to the push flag fails in the induction step only (``UNKNOWN``, 24
+       steps)
+   * - ``dma_cdc_bridge_flags_em``, ``_flags_sn``
+     - the CDC FIFO pops on ``dst_ready_i`` without ``dst_valid_o`` (a beat lost)
+     - lemma: read pointer counts the destination face's handshakes (step 6)
+   * - ``dma_cdc_bridge_flags_em``, ``_flags_sn``
+     - the CDC FIFO's storage read takes the entry after the head (AW, W, AR)
+     - destination payload stable while valid and not ready (step 12)
 
 Findings. The stream proofs found one RTL fault in the stream unit with indirect streams
 (read credits ``StreamFifoDepth + 1`` claimed by the request register, grant record, input
