@@ -345,9 +345,14 @@ module nj_dma_cdc_bridge_formal #(
   // GroupFlags: face flags of the RTL FIFOs
   // ---------------------------------------------------------------------------------------
   if (Group == GroupFlags) begin : gen_flags
-    // Pointers, synchronized write pointer and flags of each RTL FIFO (hierarchical
-    // references; 5 bits hold the widest pointer, RDepth 16), and its port handshakes.
+    // Clocks, resets, pointers, synchronized write pointer, flags and port handshakes of
+    // each RTL FIFO (hierarchical references; 5 bits hold the widest pointer, RDepth 16).
     typedef logic [4:0] ptr_t;
+
+    logic [NumCh-1:0] fifo_src_clk;
+    logic [NumCh-1:0] fifo_src_rst_n;
+    logic [NumCh-1:0] fifo_dst_clk;
+    logic [NumCh-1:0] fifo_dst_rst_n;
 
     ptr_t [NumCh-1:0] fifo_wr_bin;
     ptr_t [NumCh-1:0] fifo_wr_gray;
@@ -364,6 +369,10 @@ module nj_dma_cdc_bridge_formal #(
     logic [NumCh-1:0] fifo_dst_valid;
 
     `define NJ_DMA_CDC_FIFO_INT(ch, fifo, addr_width) \
+      assign fifo_src_clk[ch] = u_dut.fifo.src_clk_i; \
+      assign fifo_src_rst_n[ch] = u_dut.fifo.src_rst_ni; \
+      assign fifo_dst_clk[ch] = u_dut.fifo.dst_clk_i; \
+      assign fifo_dst_rst_n[ch] = u_dut.fifo.dst_rst_ni; \
       assign fifo_wr_bin[ch] = ptr_t'(u_dut.fifo.src_wr_bin_q); \
       assign fifo_wr_gray[ch] = ptr_t'(u_dut.fifo.src_wr_gray_q); \
       assign fifo_wr_msb_n[ch] = u_dut.fifo.gen_src_full_bin.src_wr_msb_n_q; \
@@ -404,7 +413,7 @@ module nj_dma_cdc_bridge_formal #(
 
       typedef logic [A:0] cnt_t;
 
-      // Pushes and pops on the FIFO's ports, each in its domain (the contract's counts).
+      // Pushes and pops on the FIFO's ports, on its clocks and resets (the contract's counts).
       cnt_t push_cnt_q;
       cnt_t pop_cnt_q;
       cnt_t level;
@@ -427,22 +436,27 @@ module nj_dma_cdc_bridge_formal #(
         return bin;
       endfunction
 
-      always_ff @(posedge ch_src_clk[c] or negedge ch_src_rst_n[c]) begin : proc_push_cnt
-        if (!ch_src_rst_n[c]) begin
+      always_ff @(posedge fifo_src_clk[c] or negedge fifo_src_rst_n[c]) begin : proc_push_cnt
+        if (!fifo_src_rst_n[c]) begin
           push_cnt_q <= '0;
         end else if (fifo_push[c]) begin
           push_cnt_q <= push_cnt_q + 1'b1;
         end
       end
 
-      always_ff @(posedge ch_dst_clk[c] or negedge ch_dst_rst_n[c]) begin : proc_pop_cnt
+      always_ff @(posedge fifo_dst_clk[c] or negedge fifo_dst_rst_n[c]) begin : proc_pop_cnt
+        if (!fifo_dst_rst_n[c]) begin
+          pop_cnt_q <= '0;
+        end else if (fifo_pop[c]) begin
+          pop_cnt_q <= pop_cnt_q + 1'b1;
+        end
+      end
+
+      // Presented and not taken at the last edge of the destination face.
+      always_ff @(posedge ch_dst_clk[c] or negedge ch_dst_rst_n[c]) begin : proc_dst_wait
         if (!ch_dst_rst_n[c]) begin
-          pop_cnt_q  <= '0;
           dst_wait_q <= 1'b0;
         end else begin
-          if (fifo_pop[c]) begin
-            pop_cnt_q <= pop_cnt_q + 1'b1;
-          end
           dst_wait_q <= ch_dst_valid[c] && !ch_dst_ready[c];
         end
       end
@@ -472,7 +486,7 @@ module nj_dma_cdc_bridge_formal #(
       // What the cdc_fifo_* proofs prove of every nj_cdc_fifo (nj_cdc_fifo_formal_props):
       // no overflow, no underflow, assumed on this FIFO's ports.
       always_comb begin : proc_contract
-        if (rst_n && soc_rst_n) begin
+        if (fifo_src_rst_n[c] && fifo_dst_rst_n[c]) begin
           assume (level <= cnt_t'(ChDepth));
           if (fifo_dst_valid[c]) assume (level != '0);
         end
@@ -511,7 +525,7 @@ module nj_dma_cdc_bridge_formal #(
         assert (cnt_t'(wr_sync1_bin - rd_bin) <= cnt_t'(wr_bin - rd_bin));
         // While the source is in reset (after a reset of both, the destination released
         // first) the destination has nothing to pop.
-        if (!ch_src_rst_n[c]) assert (rd_bin == '0);
+        if (!fifo_src_rst_n[c]) assert (rd_bin == '0);
       end
 
       always_comb begin : proc_cover
