@@ -2070,19 +2070,28 @@ run again and pass.
 
 The DMA CDC bridge's proofs (``dma_cdc_bridge_em``, ``_sn``, ``dma_cdc_bridge_flags_em``,
 ``_flags_sn``) were added later: run by ``make formal`` with ``FORMAL_SBY`` set to the four
-files (``FORMAL_JOBS`` 2, beside other builds and a layout; the machine's load about 9): all
-PASS, 8 s wall for the target; wall and CPU (s) 4 and 6, 2 and 2, 5 and 6, 3 and 4. The flags
-proofs' structural check (Yosys ``select`` assertions on the flattened bridge) runs before
-each proof and fails the proof with an error if a cone holds anything else. A cover run
-(smtbmc yices, 48 steps) of ``dma_cdc_bridge_sn`` reaches, for every channel, the FIFO full on
-the faces and the tracked beat popped from a full FIFO (step 20 or 21; R, 16 entries, at step
-36), and of ``dma_cdc_bridge_flags_sn`` every source face's ready low (steps 20 and 21, R at
-36) and every destination valid held while not ready (steps 11 and 12). The proofs found no
-fault in the bridge. Not proved: resets asserted in one domain before the other (``ndmreset``
-asserts each system reset two cycles of its own clock after the request, debug chapter; the
-proofs assert both at once, as the AXI chapter and the integration guide require of the reset
-pins), and the bridge's properties have no simulation form (the FIFO's own properties,
-``nj_cdc_fifo_formal_props``, are bound to the bridge's five FIFOs in every simulation).
+files (``FORMAL_JOBS`` 2, beside other builds and a layout; the machine's load about 8): all
+PASS, 11 s wall for the target, 20 s CPU in all; wall and CPU of each proof (s) 5 and 6, 2 and
+2, 6 and 5, 3 and 3. The flags proofs' structural check (Yosys ``select`` assertions on the
+flattened bridge) runs before each proof and fails the proof with an error if a cone holds
+anything else. A cover run (smtbmc yices, 48 steps) of ``dma_cdc_bridge_sn`` reaches, for
+every channel, the FIFO full on the faces and the tracked beat popped from a full FIFO (step
+20 or 21; R, 16 entries, at step 36), and of ``dma_cdc_bridge_flags_sn`` every source face's
+ready low (steps 20 and 21, R at 36) and every destination valid held while not ready (steps
+11 and 12). The proofs found no fault in the bridge. A bounded check of a scratch harness (not
+committed; abc bmc3) with the cluster's reset scheme (the power-on pin and the debug module's
+``ndmreset`` as the request of one ``nj_rst_sync`` per domain) and the clocks fixed at 500 and
+400 MHz with free phases found no SoC-face AW or AR handshake beyond the beats pushed when
+``ndmreset`` is held for 15 or more cluster cycles, to 133 solver steps (about 16 cluster
+cycles); with a one-cycle ``ndmreset`` pulse, which the SoC reset synchronizer can miss, the
+cluster side alone resets and a stale AW is presented and taken on the SoC face (step 51). The
+debug module changes ``ndmreset`` only by DMI writes through its handshake crossing; whether
+two of them can take effect within two SoC cycles was not checked. Not proved: resets asserted
+in one domain before the other (``ndmreset`` asserts each system reset two cycles of its own
+clock after the request, debug chapter; the proofs assert both at once, as the AXI chapter and
+the integration guide require of the reset pins), and the bridge's properties have no
+simulation form (the FIFO's own properties, ``nj_cdc_fifo_formal_props``, are bound to the
+bridge's five FIFOs in every simulation).
 
 Simulation. With the properties modules bound, these unit benches passed: ``common`` (2 of
 2 tests, with ``tb_common`` also running the FIFO harness), ``tcdm`` (2 of 2), ``core``
