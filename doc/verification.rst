@@ -2872,9 +2872,6 @@ Planted faults. Each proof was run once on a scratch copy of its block with one 
        ``+ captured``)
      - ``idle_o`` (step 8)
 
-The sequencer's plants were run bounded (smtbmc bitwuzla, 14 steps) with the harness's
-``Lemmas`` at 0, so the failing assertion is a property, not a lemma; the last row's
-edge_main run kept the lemmas (8 steps).
    * - ``dma_cdc_bridge_em``, ``dma_cdc_bridge_sn`` (every run of these plants with depth
        24, so that the base case finds a trace)
      - the bridge's W strobes taken from the data field (``w_out.data`` for ``w_out.strb``)
@@ -2912,6 +2909,10 @@ edge_main run kept the lemmas (8 steps).
    * - ``dma_cdc_bridge_flags_em``, ``_flags_sn``
      - the CDC FIFO's storage read takes the entry after the head (AW, W, AR)
      - destination payload stable while valid and not ready (step 12)
+
+The sequencer's plants were run bounded (smtbmc bitwuzla, 14 steps) with the harness's
+``Lemmas`` at 0, so the failing assertion is a property, not a lemma; the ``m13`` row's
+edge_main run kept the lemmas (8 steps).
 
 Findings. The stream proofs found one RTL fault in the stream unit with indirect streams
 (read credits ``StreamFifoDepth + 1`` claimed by the request register, grant record, input
