@@ -73,6 +73,15 @@ Departures and limitations of built units
   credits over the four-cycle TCDM round trip, so one read stream sustains 0.75 elements per
   cycle (``dot_fp64`` at sensor_node: 0.746 FPU operations per cycle; 0.663 with ``y`` in
   the same bank order as ``x``, where three credits leave no slack to absorb conflicts).
+* FP sequencer: an abort while an FREP body is being captured (or an ``frep`` met in discard
+  mode) sets the discard count to the rest of that body; if the core then cuts the same body
+  short with its abort request (an illegal body instruction), the sequencer discards that
+  request and as many later offloads as the count still holds (an integer-result one answers
+  with a discard and its register is not written), and with fewer offloads it stays in
+  discard mode, so the FP subsystem never reports idle. It needs two faults in one body: an
+  FP-side abort (load error, stream error, debug halt or software abort) and an illegal body
+  instruction. Found by ``fpss_seq_sn`` (witness at step 3; the proof checks the chapter's
+  discard count); the RTL is unchanged, as ``nj_fpss``'s layout is closed on it.
 * FP subsystem: after an abort, the consistency address queue entries of discarded FP loads
   and stores are retired only once the FP LSU is idle, so a core access to one of those
   words can wait a few cycles longer than needed (ordering is never violated).
@@ -113,7 +122,8 @@ Departures and limitations of built units
   dropped (both sides of the AXI CDC bridges are reset).
 * DMA: the CDC bridge's cluster-side valid and ready outputs (``r_valid_o``, ``b_valid_o``,
   ``aw_ready_o``, ``w_ready_o``, ``ar_ready_o``) are a comparison of two flops (one XOR and
-  one OR level), not a flop: a registered flag costs a cycle per crossing, as the
+  one OR level; proved equal to their FIFOs' push and pop flags and a function of the local
+  pointer and the last synchronizer stages alone, ``dma_cdc_bridge_flags_*``), not a flop: a registered flag costs a cycle per crossing, as the
   synchronized pointer is known only after its last stage; at the 250 ps insertion-delay
   screen they keep +30.1 to +57.3 ps, the partition's thinnest margins.
 * Synthesis front end: slang types a bit- or part-select of a value declared with a signed
@@ -155,9 +165,22 @@ Verification not yet complete
 * Formal: the TCDM crossbar's starvation bound is proved with sensor_node's 9 ports on 2
   of its 8 banks, without scrub accesses or ``hold_i``; at 41 ports (edge_main) and with 8
   banks the proof did not finish in 8 minutes. The 41-requester arbiter itself is proved.
-* Formal: the FP subsystem, the DMA's CDC bridge (``nj_dma_cdc_bridge``; its ``nj_cdc_fifo`` variants are
-  proved alone, ``cdc_fifo_d4_port`` and ``_meta``), the handshake synchronizer
-  (``nj_cdc_handshake``) and the level synchronizer (``nj_cdc_sync``) have no proofs. The
+* Formal: of the FP subsystem, the sequencer (``fpss_seq_em``, ``_sn``), the FP LSU, the
+  sync path, the in-flight write tracking, the write-back, the FPU request register and the
+  CSRs are proved unbounded, each alone; the issue stage (``nj_fpss_issue``) and the FPU
+  have no proofs, and the block proofs assume the issue stage's rules, which
+  ``nj_fpss_checker`` asserts in simulation only in part (verification chapter). The
+  sequencer's proof models the input queue by its head. The DMA's CDC bridge is proved
+  compositionally (``dma_cdc_bridge_em``, ``_sn``: each ``nj_cdc_fifo`` read as the contract
+  the ``cdc_fifo_*`` proofs establish at depths 4 and 8, relied on for the bridge's 8- and
+  16-entry instances; ``dma_cdc_bridge_flags_em``, ``_sn``: its valids and readies on the
+  RTL FIFOs), with both domains' resets asserted together (``ndmreset`` reaches the two
+  domains two cycles of their own clocks after the request; one bounded check only: a
+  one-cycle ``ndmreset`` pulse could be missed by the SoC side, which DMI writes, several
+  SoC cycles apart, never give), and its bridge-level properties have no simulation form.
+  ``nj_cdc_handshake`` (``cdc_handshake``) is proved with both resets asserted together, as
+  the DMI crossings use it (a reset of one side alone can repeat or lose a payload), and
+  ``nj_cdc_sync`` (``cdc_sync_*``) with each level held for two edges. The
   AXI CDC bridge's proofs (``axi_cdc_bridge_*``) see two bits of each payload (data
   abstraction, verification chapter) and prove safety and flag latency in edges of the
   receiving clock, not liveness; each took 6 to 8.5 minutes of CPU on the loaded shared
