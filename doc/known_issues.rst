@@ -85,12 +85,6 @@ Departures and limitations of built units
 * Indirect streams: a job that follows an indirect job starts two to three cycles after the
   indirect job's last element entered the request register (the element pipeline must be
   empty before the job parameters change).
-* ``spmv`` at edge_main misses its target after two attempts: aggregate FPU utilization
-  0.640 (950 cycles, target 0.75; first attempt 0.433, 1560 cycles), results bit for bit
-  correct. The FP subsystem now receives loops only (an FP instruction outside a loop waits
-  until every running loop has finished) and the row loop fits the L0's four lines; about
-  115 stream-stall cycles per hart (about 300 bank conflicts each), one FP store and one
-  operand wait per row and the row's three-addition reduction remain.
 * Indirect streams at sensor_node with a busy partner: three read credits cover the
   four-cycle round trip with no cycle to spare, so each arbitration a data request loses to
   the partner's read costs the gather that cycle: ``sidx_sn_partner`` measures 0.729 and

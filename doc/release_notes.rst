@@ -236,8 +236,8 @@ Targets of the architecture and the unit chapters:
      - 1069 cycles, 0.958; 1107 cycles, 0.925
      - met
    * - ``spmv`` (CSR matrix times vector on all harts): 0.75
-     - 0.640 aggregate (950 cycles)
-     - missed after two attempts
+     - 0.757 aggregate (802 cycles)
+     - met
    * - indirect gather at sensor_node with a free partner (bench ``stream_indirect``): 0.75
      - 0.749, 0.746 and 0.738 elements per cycle (8-, 16- and 32-bit indices; busy partner
        0.729, 0.726, 0.633)
@@ -389,7 +389,7 @@ Known issues
 ------------
 
 A summary; :doc:`known_issues` gives each issue with its reason, and
-``dv/tests/known_failures.txt`` lists the 22 expected failures of the regression.
+``dv/tests/known_failures.txt`` lists the 20 expected failures of the regression.
 
 * ``make pnr``: 17 of sensor_node's 18 partitions close at both corners; the parent
   ``nj_dma`` misses after two attempts (its blocks' clock pins sit about 500 ps down its
@@ -400,8 +400,7 @@ A summary; :doc:`known_issues` gives each issue with its reason, and
   netlist is built.
 * Missed targets: the wake latency on the first wake after a program start (24 cycles to
   the handler's first instruction, whose fetch misses both instruction caches; 6 with the
-  handler in the L0, target 10); ``spmv`` at edge_main (0.640 against 0.75, results bit for
-  bit correct).
+  handler in the L0, target 10).
 * Expected failures that the M-mode-only hart cannot pass: the riscv-tests
   ``rv32ui-p-ma_data`` (misaligned accesses trap), ``rv32mi-p-breakpoint`` (no trigger
   module) and ``rv32mi-p-pmpaddr`` (no PMP), and the Spike comparison of ``rv32mi-p-csr``

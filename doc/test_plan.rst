@@ -486,12 +486,14 @@ test                    checks
                         sensor_node (partner busy) against the index port bound
                         ``1 - 1/(indices per word)`` (printed, not a target)
 ``spmv``                CSR matrix (rows of 0 to 56 nonzeros, about one in five empty) times
-                        a dense vector on every hart, row ranges split by nonzeros; per hart
-                        one affine values job and one gather over 16-bit column indices;
-                        rows alternate between two accumulator sets so a row's reduction
-                        runs behind the next row's ``frep``; empty rows stored by the core.
-                        ``PERF spmv_fpu_utilization`` (counters, as ``gemm``), target 0.75
-                        at edge_main
+                        a dense vector on every hart, one row range per hart; per hart one
+                        affine values job and one gather over 16-bit column indices; a
+                        row's reduction runs in the next row's first ``frep`` pass; empty
+                        rows stored by the core. edge_main: each hart's values, copy of the
+                        vector and indices in four banks of its own (layout in ``gen.py``),
+                        accumulator sets alternating between rows, the row split chosen by
+                        measured loop cycles. ``PERF spmv_fpu_utilization`` (counters, as
+                        ``gemm``), target 0.75 at edge_main
 ``spscatter``           ``d[idx[j]] = alpha v[j]`` through a scatter with 8-bit indices
                         over a 32 x 32 index matrix walked in two dimensions (column
                         order), indices repeated (also back to back): the later index wins,
@@ -507,11 +509,16 @@ Measured on the design in the regression (``make test``, seeds of ``dv/tests/top
 edge_main ``spdot`` 0.958 FPU operations per cycle (1069 cycles, target 0.9), ``spdot_i32``
 0.925 (1107 cycles), ``dot_fp64_samebank`` 0.996 (4112 cycles, target 0.95),
 ``spscatter`` 0.654 elements per cycle (1566 cycles), ``spmv`` 0.640 aggregate utilization
-(950 cycles, target 0.75: missed after two attempts, known failure), all results bit for
-bit correct; sensor_node ``spdot`` 0.698 (1468 cycles; 0.684 and 1497 before the index
-word bypass and the own-port fetch priority of the stream chapter), ``spdot_i32`` 0.638
-(1605 cycles), ``spmv`` 0.548 (1171 cycles; 0.539 and 1191 before), ``spscatter`` 0.284
-(3600 cycles; 3602 before), ``dot_fp64_samebank`` 0.663 (3090 cycles), all pass.
+(950 cycles) with the kernel of that run, all results bit for bit correct; sensor_node
+``spdot`` 0.698 (1468 cycles; 0.684 and 1497 before the index word bypass and the own-port
+fetch priority of the stream chapter), ``spdot_i32`` 0.638 (1605 cycles), ``spmv`` 0.548
+(1171 cycles; 0.539 and 1191 before), ``spscatter`` 0.284 (3600 cycles; 3602 before),
+``dot_fp64_samebank`` 0.663 (3090 cycles), all pass. The present ``spmv`` kernel (banked
+layout, alternating accumulator sets, measured split), run alone on this release's RTL
+(seeds 75 and 76 of ``dv/tests/top.list``, builds without coverage): edge_main 0.757
+aggregate utilization (802 cycles, target 0.75 met; the same at seeds 1 and 7), sensor_node
+0.548 (1171 cycles, unchanged), results bit for bit equal to the fused references and to
+the model's memory; the stand-alone model passes at both configurations.
 Indirect-stream bench (each random source with a generator of its own): every test passes
 at both configurations. Gather rates with a free partner for 8-, 16- and 32-bit indices:
 edge_main 0.995, 1.000 and 0.985 elements per cycle, with a busy partner 0.880, 0.783 and
@@ -525,7 +532,10 @@ below 0.6975 at 32 bits with a free partner; 0.6945 at 16 bits with a busy partn
 Each host check was shown to fail with one broken expected value (stand-alone model runs:
 ``spdot`` with the fused result one ulp off, ``spmv`` with one row one ulp off,
 ``spscatter`` with the reference computed in reverse index order, so that the earlier
-index wins).
+index wins). ``spmv`` at edge_main on the design also fails with one column index of hart
+2 changed in the layout (row 50 differs from the fused and NumPy references) and with the
+partial sums paired as ``(a0 + a2) + (a1 + a3)`` in the kernel (59 rows differ from the
+fused reference, all within the NumPy bound).
 
 Top-level cover points
 ~~~~~~~~~~~~~~~~~~~~~~
