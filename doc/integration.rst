@@ -287,98 +287,101 @@ is the largest process.
 
 ``make synth CFG=edge_main``, one partition at a time with ``syn/part/partition.sdc``
 (``syn/part/nj_tcdm_xbar.sdc`` for the crossbar, ``syn/part/nj_core_complex.sdc`` for the
-core complex), RTL and scripts of commit ``fcfc2cf`` (load average about 12 during the run):
+core complex), all ten in one run on the RTL and scripts of commit ``a9494e5`` (load average
+about 7 to 11 during the run):
 
 =======================  ========  ========  ========  ==========  =====================
 partition                WC setup  BC hold   cells     area (um2)  yosys run, peak
 =======================  ========  ========  ========  ==========  =====================
-``nj_core_complex``      +108.6    +30.8     220,064   28,747      16 min 8 s, 0.8 GB
-``nj_l1_icache``         +467.6    +43.7     61,335    14,569      2 min 0 s, 0.2 GB
-``nj_tcdm_xbar``         +490.4    +34.2     189,476   23,001      8 min 42 s, 0.7 GB
-``nj_tcdm_bank``         +407.8    +42.2     3,644     2,024       10 s, 0.2 GB
-``nj_axi_interconnect``  +1100.9   +37.0     24,151    3,449       35 s, 0.2 GB
-``nj_axi_to_tcdm``       +1021.5   +39.7     6,650     947         7 s, 0.2 GB
-``nj_ctrl``              +750.7    +32.9     68,941    9,649       2 min 31 s, 0.4 GB
-``nj_dma``               +257.1    +30.8     223,302   30,974      5 min 5 s, 0.5 GB
+``nj_core_complex``      +108.5    +30.8     219,989   28,808      11 min 13 s, 0.8 GB
+``nj_l1_icache``         +467.6    +43.7     61,335    14,569      1 min 55 s, 0.2 GB
+``nj_tcdm_xbar``         +490.4    +34.2     189,476   23,001      9 min 6 s, 0.7 GB
+``nj_tcdm_bank``         +407.8    +42.2     3,644     2,024       11 s, 0.2 GB
+``nj_axi_interconnect``  +1100.9   +37.0     24,151    3,449       43 s, 0.2 GB
+``nj_axi_to_tcdm``       +1021.5   +39.7     6,650     947         10 s, 0.2 GB
+``nj_ctrl``              +750.7    +32.9     68,941    9,649       2 min 46 s, 0.4 GB
+``nj_dma``               +257.1    +30.8     223,302   30,974      5 min 11 s, 0.5 GB
 ``nj_power``             +1066.7   +30.8     594       92          4 s, 0.2 GB
-``nj_debug``             +1011.8   +30.8     2,441     286         10 s, 0.2 GB
+``nj_debug``             +1011.8   +30.8     2,441     286         8 s, 0.2 GB
 =======================  ========  ========  ========  ==========  =====================
 
-The ten took 42 min 32 s in one ``make synth`` (peak 0.8 GB). The partitions' earlier runs
-gave ``nj_dma`` +300.7 ps with 221,481 cells, ``nj_power`` +1089 with 597, ``nj_debug``
-+1036 with 2,411 and ``nj_core_complex`` +108.3 with 219,218; since then the DMA's FIFOs
-present their heads from registers and its AXI engines share one address-channel unit, the
-host gate orders W after AW, the power counters take their widths from named limits, the
-debug module's ``cmderr`` is sticky and the FP issue stage forms the write-stream
-reservation differently. The crossbar keeps its cell count: the order-matrix grant applies
-to arbiters of up to 16 requesters (sensor_node's, not edge_main's). ``nj_l1_icache``,
-``nj_tcdm_bank``, ``nj_axi_interconnect``, ``nj_axi_to_tcdm`` and ``nj_ctrl`` repeat their
-earlier figures. Worst setup endpoints: the core complex's stream read-data FIFO
-storage (``gen_stream[1].u_stream/u_rdata/u_fifo.store_q``) from the TCDM response port (in
-at 1700); the L1's prefetch-address register (``u_repl/pf_q``), the crossbar's grant output,
-the bank's response output, the interconnect's manager AR skid buffer, the AXI-to-TCDM
-response output, the control block's AXI port beat counter, the DMA launch unit's extent
-product (``u_front/u_launch/prod_lo_q``, from the descriptor register), the power
-controller's quiet register (``quiet_q``, from the host request through the host gate and
-the drain monitors) and the debug module's abstract data register; the SoC-clock sides
-(``nj_power`` +1370.0, ``nj_debug`` +1150.7, ``nj_dma`` +986.3) and the crossings meet with
-more slack. At BC the worst hold endpoints are arbiter masks, synchronizer second stages and
-FIFO pointers (+30.8 ps is a flop-to-flop path with no logic).
+The ten took 38 min 39 s in one ``make synth`` (peak 0.8 GB). Against the run on ``fcfc2cf``,
+whose RTL differs in the stream unit (index path, request valids) and the power controller
+(Q-channel reset state), only the core complex moves: +108.5 ps (+108.6), 219,989 cells
+(220,064), 28,808 um2 (28,747). ``nj_power`` keeps +1066.7 ps and 594 cells: the reset state
+changes the reset values of its state flops, not their number (the netlist's ``qacceptn_o``
+flop now resets to 0). The other eight have the RTL of that run and repeat its figures. Worst
+setup endpoints: the core complex's stream read-data FIFO storage
+(``gen_stream[0].u_stream/u_rdata/u_fifo.store_q``) from the TCDM response port (in at 1700);
+the L1's prefetch-address register (``u_repl/pf_q``), the crossbar's grant output, the bank's
+response output, the interconnect's manager AR skid buffer, the AXI-to-TCDM response output,
+the control block's AXI port beat counter, the DMA launch unit's extent product
+(``u_front/u_launch/prod_lo_q``, from the descriptor register), the power controller's quiet
+register (``quiet_q``, from the host request through the host gate and the drain monitors) and
+the debug module's abstract data register; the SoC-clock sides (``nj_power`` +1370.0,
+``nj_debug`` +1150.7, ``nj_dma`` +986.3) and the crossings meet with more slack. At BC the
+worst hold endpoints are arbiter masks, synchronizer second stages (``nj_dma``, ``nj_power``,
+``nj_debug``) and the stream unit's request stage (``u_own_req``, core complex): +30.8 ps is a
+flop-to-flop path with no logic.
 
 The whole sensor_node cluster (``make synth CFG=sensor_node`` and ``make sta-cluster
-CFG=sensor_node``) with this release's RTL: after the assembled edge_main timing below.
+CFG=sensor_node``), on the RTL of ``fcfc2cf``: after the assembled edge_main timing below.
 
-``make sta-cluster CFG=edge_main`` (assembled) has not run on the partition netlists of the
-table above (the run needs about 9 GB beside the layouts and was not started). Its last run,
-with the core complex from before this release's layout fixes (2,505,703 instances, 7 min 23
-s per corner), met at WC on every data path (at least +139.9 ps between partitions, +153.0
-ps inside them) and at BC (+28.8 ps; known issues). The run before the stream units' request
-queues, with the figures below: the top level synthesized with the ten partition modules as
-black boxes (3 min 50 s, 0.3 GB) and linked with that RTL's netlists (each partition once
-with its default parameters: the eight core complexes use hart 0's, the 32 banks one
-bank's), 2,471,261 instances, 48 partition instances; syn/nj_cluster.sdc;
-``syn/sta_cluster.tcl`` classifies every endpoint within 300 ps (WC, 37,829 endpoints) or 50
-ps (BC) of failing by its path's start and end. Scripts of commit ``648de8a``, RTL of
-``6f82626``.
+``make sta-cluster CFG=edge_main`` (assembled) on the partition netlists of the table above:
+the top level synthesized with the ten partition modules as black boxes (1 min 38 s, 0.3 GB)
+and linked with the partition netlists (each partition once with its default parameters: the
+eight core complexes use hart 0's, the 32 banks one bank's), 2,507,201 instances, 48 partition
+instances; ``syn/nj_cluster.sdc``; ``syn/sta_cluster.tcl`` classifies every endpoint within
+300 ps (WC) or 50 ps (BC) of failing by its path's start and end. RTL and scripts of commit
+``a9494e5``; 11 min 18 s for the target, started with 21 GB of the machine's memory
+available beside a layout:
 
 ========================================  ==============  ==============
 group                                     WC setup        BC hold
 ========================================  ==============  ==============
-clock ``clk``                             -117,411        +28.8
+clock ``clk``                             -121,483        +28.8
 clock ``soc_clk``                         > +300          +30.8
-inside one partition (start and end)      -578            +30.8
-between partitions or with the top level  -590            +28.8
+inside one partition (start and end)      +257.1          +30.8
+between partitions or with the top level  > +300          +28.8
 clock-domain crossings (max delay 2000)   > +300          +30.8
 cluster ports                             > +300          > +50
-from the reset synchronizers              -117,411        +34.3
-run time, peak memory (OpenSTA)           8 min 15 s,     8 min 18 s,
-                                          8.8 GB          8.9 GB
+from the reset synchronizers              -121,483        +34.3
+run time, peak memory (OpenSTA)           4 min 55 s,     4 min 42 s,
+                                          8.9 GB          9.0 GB
 ========================================  ==============  ==============
 
-* Hold meets everywhere at BC (12,963 endpoints within 50 ps); the worst, +28.8 ps, is the
-  TCDM control's MBIST write-data register into the banks' SRAM macro data pins. Both
-  corners took 16 min 35 s in one ``make sta-cluster``; the assembled run fits the machine
-  (8.9 GB), so no subset was needed.
-* Reset group: ``u_sys_rst_sync`` drives every flop's reset of the cluster domain through
-  one AO21x2 (the test-mode bypass), 95.6 ns before placement, and from there reaches data
-  pins too: the core complexes' clock-gate enables (``u_fpu_clk_gate``, ``u_core_clk_gate``),
-  -117.4 ns. The tree is built after placement; the partitions do not time it either (their
-  reset ports are false paths). Not a design failure before placement.
-* The ten worst paths between partitions (-590 to -557 ps) are all one path: a core's LSU
-  request register (``u_core/u_exec/u_lsu/head_q``) through its TCDM request (at the core
-  complex's port at 534 ps, class budget 500) and the crossbar's arbitration into the
-  grant of another core's stream unit (arriving at about 1480 ps, class budget 1500), which
-  the stream's address generator uses for its whole counter update (``u_stream/u_agen``
-  ``cnt_q``, ``ptr_q``, ``addr_o``; about 860 ps after the grant, where the class leaves
-  500 for popping a queue). The worst "inside" path (-578 ps, core complex) is the same
-  path through the crossbar back into the requesting core's own stream unit. The FMA's
-  stage 4 (-106 ps in the partition) is inside this window too.
-* ``make synth`` did not see the stream path because ``partition.sdc`` gave the core
-  complex's grant the generic 600 ps input delay. ``syn/part/nj_core_complex.sdc`` now
-  gives its TCDM ports their classes (grant in at 1500, response in at 1700, request out
-  by 500); with it that RTL's core complex netlist fails by -634 ps (2,000 worst endpoints: the
-  stream units' address generators and job state from the grant, the FPU's output queue)
-  and its TCDM request outputs by -34 ps (``tcdm_req_o`` from the LSU head register).
+* Setup meets on every data path at WC. Of the 31 endpoints within 300 ps, all but the reset
+  group's are inside ``nj_dma``: the worst, +257.1 ps, is the launch unit's descriptor
+  register (``u_front/u_launch/desc_o``) into its extent product (``prod_lo_q``), the path and
+  slack of the partition alone. No path between partitions, with the top level, through a
+  cluster port or across the clocks is within 300 ps, so the run gives those groups as a bound
+  (a second WC run with an 800 ps window, for their figures, was killed by the kernel's
+  out-of-memory killer when the layout beside it grew to 22.6 GB). The assembled run on the
+  partition netlists of ``37f52c7`` (before the layout fixes of the core, the FP subsystem and
+  the FPU; 2,505,703 instances) gave +139.9 ps between partitions and +153.0 ps inside them.
+* Hold meets everywhere at BC (13,090 endpoints within 50 ps); the worst, +28.8 ps, is the
+  TCDM control's MBIST write-data register (``u_tcdm/u_ctrl/bank_mbist_wdata_o``) into the
+  banks' SRAM macro data pins, between the top level and the banks; inside every partition at
+  least +30.8 ps, as each partition alone; the crossings +30.8 ps (the power controller's busy
+  flag into the QACTIVE level synchronizer).
+* Reset group: ``u_sys_rst_sync`` drives every flop's reset of the cluster domain through one
+  AO21x2 (the test-mode bypass), 95.7 ns before placement, and from there reaches data pins
+  too: the core complexes' clock-gate enables (``u_core_clk_gate``), -121.5 ns (-117.4 in the
+  earlier runs). The tree is built after placement; the partitions do not time it either
+  (their reset ports are false paths). Not a design failure before placement.
+* The run before the stream units' request queues (RTL of ``6f82626``, 2,471,261 instances)
+  failed by -590 ps between partitions and -578 ps inside the core complex: a core's LSU
+  request register through the crossbar's arbitration into the grant of a stream unit, whose
+  address generator used the grant for its whole counter update. ``make synth`` had not seen
+  it because ``partition.sdc`` gave the core complex's grant the generic 600 ps input delay;
+  ``syn/part/nj_core_complex.sdc`` gives its TCDM ports their classes since (grant in at 1500,
+  response in at 1700, request out by 500).
+* The layout partitions' budget check (below, for sensor_node) does not apply to edge_main:
+  edge_main is not laid out, and its ``make synth`` SDCs do not split the cycle between sender
+  and receiver (``partition.sdc`` has every input in at 600 and every output due by 1400, so
+  both sides of a signal have 1,400 of the 2,000; the crossbar's SDC has its inputs in at 100,
+  the banks' responses at 900, and its outputs due by 1900, the grant by 1500). The assembled
+  run is edge_main's check of the sum on the real paths.
 
 The whole sensor_node cluster, RTL and scripts of commit ``fcfc2cf`` (load average about 12
 during these runs; the earlier run's figures, RTL of ``358cbff``, in brackets):

@@ -149,8 +149,8 @@ netlist smoke test beside it, the run of ``606333f`` took 46 min 44 s, the regre
 0.9, the eight-core GEMM 95.7 % against 85 %, the DMA 0.999 read beats per SoC cycle against
 0.9, the idle Q-channel accept 7 cycles against 20, and the 2.0 ns clock at the ASAP7 slow
 corner before placement: every edge_main partition meets its budgets, ``nj_core_complex``
-at +108.6 ps after it missed by 362, 106 and 37.3 ps in the earlier attempts, the assembled
-edge_main netlist of the earlier core complex at +139.9 ps (hold +28.8 ps), the whole
+at +108.5 ps after it missed by 362, 106 and 37.3 ps in the earlier attempts, the assembled
+edge_main netlist at +257.1 ps (hold +28.8 ps), the whole
 sensor_node cluster at +279.8 ps (hold +15.3 ps): all met.)
 
 Verification not yet complete
@@ -415,18 +415,23 @@ Verification and sign-off not yet run
   injects no parity error (``fetch_sensor_node`` does, through the SRAM models'
   ``inject_flip``, which a netlist does not have). The assembled-cluster netlist simulation
   is not built: each partition's routed netlist replaces its RTL in its unit bench instead.
-* ``make sta-cluster`` (assembled edge_main timing, 2,505,703 instances, 8.9 GB, 7 min 23 s
-  per corner; not repeated on this release's layout fixes nor on the later RTL changes: the
-  edge_main partitions were synthesized again on ``fcfc2cf``, all met, integration guide,
-  but the assembled run was not started beside the layouts for want of memory): every data
-  path met 2.0 ns at WC
-  (at least +139.9 ps between partitions, +153.0 ps inside them; the run before the stream
-  units' request queues gave -590 ps). The reset synchronizers' unbuffered trees are
-  reported as their own group (-117 ns before placement; a placed design buffers them). The
-  eight core complexes of the assembled run share one partition netlist (hart 0's).
-  ``make sta-cluster CFG=sensor_node`` and ``make synth CFG=sensor_node`` ran again on this
-  release's RTL (``fcfc2cf``, after the host gate's W ordering, the crossbar's order-matrix
-  arbiters and the FP issue stage's change): the Makefile gives sensor_node no partitions,
+* ``make sta-cluster`` (assembled edge_main timing) on this release's RTL (``a9494e5``, the
+  ten partitions synthesized again in one ``make synth CFG=edge_main``, all met, integration
+  guide; 2,507,201 instances, 8.9 and 9.0 GB, 4 min 55 s and 4 min 42 s per corner): every
+  data path meets 2.0 ns at WC, the worst +257.1 ps inside ``nj_dma`` (the launch unit's
+  extent product, as in the partition alone); no path between partitions, with the top
+  level, through a cluster port or across the clocks is within the report's 300 ps window,
+  so those groups are known to have more than +300 ps, not their figures (a wider run was
+  killed by the out-of-memory killer beside a layout). BC hold +28.8 ps (the MBIST write
+  data into the banks' SRAMs). The reset synchronizers' unbuffered trees are reported as
+  their own group (-121.5 ns before placement; a placed design buffers them). The eight core
+  complexes of the assembled run share one partition netlist (hart 0's), the 32 banks one
+  bank's. The layout partitions' budget check does not apply to edge_main, which is not laid
+  out and whose partition SDCs do not split the cycle (integration guide).
+  ``make sta-cluster CFG=sensor_node`` and ``make synth CFG=sensor_node`` ran on the RTL of
+  ``fcfc2cf`` (after the host gate's W ordering, the crossbar's order-matrix arbiters and
+  the FP issue stage's change) and were not repeated after the stream unit's and the power
+  controller's last changes: the Makefile gives sensor_node no partitions,
   so ``sta-cluster`` times the whole cluster synthesized once more with every module kept
   (500,461 instances, 1.9 GB, 51 s at WC and 43 s at BC): every data path meets at WC, the
   worst +215.9 ps inside the DMA launch unit (its descriptor register into the extent

@@ -253,8 +253,8 @@ Timing at 2.0 ns
 Before placement (ideal clocks, no wires), OpenSTA on the Yosys netlists, setup at the slow
 corner (WC), hold at the fast corner (BC), slack in ps:
 
-* ``make synth CFG=edge_main``, one partition at a time, RTL of ``fcfc2cf``:
-  ``nj_core_complex`` +108.6 WC setup, +30.8 BC hold (220,064 cells, 28,747 um2);
+* ``make synth CFG=edge_main``, one partition at a time, RTL of ``a9494e5``:
+  ``nj_core_complex`` +108.5 WC setup, +30.8 BC hold (219,989 cells, 28,808 um2);
   ``nj_l1_icache`` +467.6 / +43.7, ``nj_tcdm_xbar`` +490.4 / +34.2, ``nj_tcdm_bank``
   +407.8 / +42.2, ``nj_axi_interconnect`` +1100.9 / +37.0, ``nj_axi_to_tcdm`` +1021.5 /
   +39.7, ``nj_ctrl`` +750.7 / +32.9, ``nj_dma`` +257.1 / +30.8 (223,302 cells, 30,974
@@ -267,15 +267,15 @@ corner (WC), hold at the fast corner (BC), slack in ps:
   layout partition's budgets hold on the assembled paths but the stream unit's 200 ps after
   ``tcdm_rsp_i`` (21.6 ps over in each of its four instances, before placement); those
   assembled paths meet with +701.3 ps.
-* ``make sta-cluster`` (assembled edge_main, 2,505,703 instances, one OpenSTA run per
-  corner) on the partition netlists of ``37f52c7``: every data path meets at WC, at least
-  +139.9 ps between partitions and +153.0 ps inside them; BC hold at least +28.8 ps; the
-  reset synchronizers' unbuffered trees reported apart (-117 ns before placement). Not
-  repeated on this release's RTL (its 8.9 GB did not fit beside the layouts).
+* ``make sta-cluster`` (assembled edge_main, 2,507,201 instances, one OpenSTA run per
+  corner) on those partition netlists: every data path meets at WC, the worst +257.1 ps
+  inside ``nj_dma`` (the DMA launch unit); between partitions, at the cluster ports and on
+  the crossings more than +300 ps (the report's window); BC hold at least +28.8 ps; the
+  reset synchronizers' unbuffered trees reported apart (-121.5 ns before placement).
 * RTL changed after the ``fcfc2cf`` runs: the power controller's reset state (Q_STOPPED),
   its host gate's reset value, and the stream unit's index path and request valids. Both
-  units were laid out again on the new RTL (below); the whole-cluster runs were not
-  repeated.
+  units were laid out again on the new RTL (below) and the edge_main runs above are on it;
+  the whole sensor_node cluster was not synthesized or timed again.
 
 Layout of sensor_node
 ~~~~~~~~~~~~~~~~~~~~~
