@@ -644,6 +644,24 @@ partition's clock pin is 550 ps later than ``nj_dma``'s, which the cluster's own
 the assembled timing (``make sta-cluster``, whose partitions are timed with ideal clocks) do
 not yet carry (known issues). ``nj_fpss`` needs no advance: its FPU is on a clock port of its own at the root.
 
+The advance has to match the parent's own tree, and that tree depends on the floorplan.
+``nj_dma``'s later layouts (known issues, four attempts) keep the 550 ps of the first: with
+18 um macro halos (the blocks have pins on all four sides, so each side needs a routing
+channel, also towards the die edge) on a 318 um die at 34 %, its tree reaches the blocks'
+clock pins at 227 (TCDM lanes) to 290 ps WC after extraction, 163 to 224 ps BC, and 317 ps
+for the lanes in the global-routing estimate. An input into a block is then late by the
+advance less that latency: the lanes' grant inputs, due 1500 ps after the cluster's root,
+arrive 2059.9 ps after ``clk_i`` against 1979.7 required (-80.2 ps WC; -64 ps BC on the
+response inputs), while the blocks' outputs have that much spare. An output driven by a
+block arrives about its pin's latency plus 530 ps after ``clk_i`` (first layout), so it
+needs an advance of at least the front end's pin plus about 30 ps; the lanes' grant inputs
+allow at most their pin plus 242 ps (their setup arc 247.7 ps, the wire 10 ps): for the
+fourth layout's tree between about 310 and 470 ps. The flow's input port buffers
+(``buffer_ports``) add 33 to 56 ps in front of a block pin that has its own input buffer;
+``nj_dma`` buffers its outputs only (``BUFFER_PORTS_ARGS = -outputs``). The advance is one
+figure in the SDC for both corners, where a tree at BC takes about three quarters of its
+WC delay.
+
 Budgets through a block macro. A block's SDC budgets its ports from its own clock pin, the
 parent's SDC from the parent's clock root. For a signal from a block's port through the
 parent's wires, buffers or logic to a port of the parent, the parent's port budget has to

@@ -130,10 +130,13 @@ Departures and limitations of built units
 Missed targets
 --------------
 
-* Layout of ``nj_dma`` (sensor_node), after two attempts: the first failed WC setup by
-  531.8 ps after clock tree synthesis on the 346 ports its blocks drive; the second (the
-  clock advance) timed -13.8 ps after clock tree synthesis and failed global routing with
-  14,748 overflows (``make pnr`` below). The other 17 partitions close.
+* Layout of ``nj_dma`` (sensor_node), after four attempts: routed with no DRC violation
+  and no unrouted net, WC setup -80.2 ps on the TCDM lanes' two ``tcdm_gnt_i`` inputs and BC
+  setup -64 ps on 131 of their ``tcdm_gnt_i`` and ``tcdm_rsp_i`` inputs (hold and every other
+  path met). Earlier attempts: -531.8 ps after clock tree synthesis (no clock advance),
+  global routing congested (the advance, blocks 2 um from the die edge), -14.6 ps after
+  global routing (halos; stopped in detailed routing). The other 17 partitions close
+  (``make pnr`` below).
 
 * Wake latency from a clock-gated WFI on the first wake after a program start: 24 cycles to
   the handler's first instruction (``wake_latency``, edge_main seed 55 and sensor_node seed
@@ -354,7 +357,7 @@ Verification and sign-off not yet run
   never wait (the bridges' full FIFOs are covered by the AXI benches, ``axi.cdc_full``).
 * ``make pnr`` of sensor_node: 17 of its 18 partitions (at most 34,743 cells each at synthesis,
   integration guide) close at both corners and both clocks (README); the parent ``nj_dma``
-  misses after two attempts (below and missed targets). The RTL of each closed partition is
+  misses by 80.2 ps after four attempts (below and missed targets). The RTL of each closed partition is
   unchanged since its layout apart from comments, an unused parameterization of the CDC
   FIFO and the macros' shared simulation models. Laid out again on this release's last
   RTL: the power controller (the Q-channel's reset state), the stream unit (the index path
@@ -367,30 +370,44 @@ Verification and sign-off not yet run
   from the first start to the end. The core complex's own glue, the TCDM control and ECC
   report, the AXI CDC bridges, the host gate, the peripheral demultiplexers, the
   narrow-master converter and the synchronizers are in no layout partition.
-* ``nj_dma`` (the parent of the DMA's four blocks): its first run, with the same budget classes as every other partition,
-  failed after clock tree synthesis at -531.8 ps WC setup (hold -17.6 ps at WC before the
-  repair) on the 346 ports a block drives through the parent's output buffers
-  (``tcdm_req_o`` 178, ``axi_rsp_o`` 88, ``periph_rsp_o`` 68, the events, ``hart_irq_o``,
-  ``idle_o``): its tree reaches the blocks' clock pins 474 to 523 ps after ``clk_i`` (a
-  204 um core at 40 %, the clock pin on the die edge), the blocks' clock-to-output arcs
-  (their own insertion delay, clock-to-Q, output buffer) take about 400 ps, and the
-  parent's buffer and wire 110 ps more, against an output due by 500 (worst path
-  ``u_front`` to ``axi_rsp_o[89]``, arrival 1031.8 ps). That run was stopped in global
-  routing. Its constraints now have the cluster's clock tree deliver ``nj_dma``'s clock
-  550 ps early (integration guide, clock advance of a parent with block macros: the port
-  delays moved by 550 ps); a run with the advance as a source latency was stopped after
-  clock tree synthesis, as the flow's SDC writer dropped ``-source_latency_included``
-  (-533.0 ps). The run with the moved port delays (``a7487bf``, the second attempt) timed -13.8 ps WC
-  setup after clock tree synthesis on one endpoint (``axi_rsp_o[55]``; the next +0.3 ps),
-  WC hold +71.9 ps, BC setup +50.9 ps, BC hold +0.7 ps, and failed global routing with
-  congestion (``GRT-0116``): 14,748 overflows after 30 iterations (M6 9,539, M5 1,329, M7
-  2,770), at 13.1 % average use, so at hot spots by the blocks' pins and the M5/M6 power
-  grid over the blocks (``BLOCKS_grid_strategy.tcl``); 1:01:00 to the failure. The next
-  attempt would widen the channels between the blocks (halo, placement, pin sides) before
-  anything else. The advance is a requirement
-  on the assembled cluster's clock tree (every other partition's clock pin 550 ps after
-  ``nj_dma``'s) that the cluster's SDC and ``make sta-cluster`` do not carry. Its smoke
-  test has run only on its synthesized netlist with its blocks' (``PNR_SMOKE_NETLIST``).
+* ``nj_dma`` (the parent of the DMA's four blocks), four attempts:
+
+  1. the same budget classes as every other partition: WC setup -531.8 ps after clock
+     tree synthesis on the 346 ports a block drives through the parent's output buffers
+     (``tcdm_req_o`` 178, ``axi_rsp_o`` 88, ``periph_rsp_o`` 68, the events, ``hart_irq_o``,
+     ``idle_o``): its tree reached the blocks' clock pins 474 to 523 ps after ``clk_i`` (a
+     204 um core at 40 %, the clock pin on the die edge), the blocks' clock-to-output arcs
+     took about 400 ps and the parent's buffer and wire 110 ps more, against an output due
+     by 500 (worst ``u_front`` to ``axi_rsp_o[89]``, 1031.8 ps; stopped in global routing);
+  2. the cluster's clock tree delivering ``nj_dma``'s clock 550 ps early (integration guide,
+     clock advance of a parent with block macros; the port delays moved by 550 ps, as the
+     flow's SDC writer drops ``-source_latency_included``): -13.8 ps WC after clock tree
+     synthesis (``axi_rsp_o[55]``), then global routing failed with 14,748 overflows (M6
+     9,539) at 13.1 % average use: the macro placer had put the blocks 2 um from the die
+     edge, and the blocks' pins are on all four sides, so the 504 pins of the register and
+     peripheral ports were routed over the front end on M6 and M7;
+  3. 18 um macro halos and 34 % utilization (``a9494e5``, a 318 um die): global routing
+     with no overflow, then -14.5 ps WC and -14.6 ps BC after it on the lanes' inputs
+     behind the flow's input port buffers (33 to 56 ps); stopped in detailed routing;
+  4. outputs only buffered at the ports, a 20 ps setup repair margin (``53ac732``): +24.2 ps
+     WC and +25.2 ps BC setup, +81.2 / +37.3 ps hold after global routing; after detailed
+     routing (0 violations after 6 iterations; 23.2 GB peak, the machine's swap in use) and
+     extraction, WC setup -80.2 ps on ``tcdm_gnt_i[1]`` and ``[0]`` into the lanes
+     (``u_tcdm``) and BC setup -64 ps on 131 of their grant and response inputs, TNS
+     -7,044 ps; WC hold +79 ps, BC hold +36 ps; 7 slew violations on buffers of the AXI
+     write engine (at most 57 ps over the 320 ps limit).
+
+  The fourth layout's tree reaches the blocks' clock pins at 227 (lanes) to 290 ps WC, not
+  the first layout's 474 to 523, and the extracted tree is faster than the global-routing
+  estimate (lanes' pin 317 ps). A grant input is due 1500 ps after the cluster's root, so
+  with the 550 ps advance it arrives 2059.9 ps after ``clk_i`` against 1979.7 required
+  (the lanes' pin at 2227.4 less their setup arc of 247.7 ps). From the figures, an advance
+  of about 400 ps would leave margin on the lanes' inputs (at most about 470 ps) and on the
+  blocks' outputs (at least about 310 ps); the fifth run was not made. The advance is also
+  a requirement on the assembled cluster's clock tree (every other partition's clock pin
+  that much later than ``nj_dma``'s) that the cluster's SDC and ``make sta-cluster`` do not
+  carry; the SDC applies the same advance at both corners, where a tree's delay at BC is
+  about three quarters of WC (lanes 163 against 227 ps).
 * ``nj_fpss`` layout: WC setup +0.8 ps, the thinnest margin of any closed partition, on the
   FP LSU's ``tcdm_req_o`` (register outputs due by 400 ps, whose registers the parent's
   clock tree reaches about 300 ps after the root, against the 250 ps the insertion-delay

@@ -9,7 +9,7 @@ major version is 1 (:doc:`driver`).
 
 This chapter lists what 1.0 contains, the figures it was signed off with and its known
 issues. One of the eighteen layout partitions of sensor_node, the DMA's parent ``nj_dma``,
-misses after two attempts (below, and :doc:`known_issues`). Every figure below was measured; each names the test or command that printed it. A
+misses by 80.2 ps after four attempts (below, and :doc:`known_issues`). Every figure below was measured; each names the test or command that printed it. A
 figure not listed was not measured. The complete list of known issues is
 :doc:`known_issues`.
 
@@ -307,18 +307,21 @@ made from.
    ``nj_dma_front``, 4e78ba3, "29,561", 0, "3,472", 35.7, +69, +84, +280, +36, 0, 0, 1:43:00, 10.9
    ``nj_ctrl``, 91537bf, "32,359", 0, "4,082", 48.6, +57, +82, +273, +37, 0, 0, 1:04:40, 9.9
    ``nj_core``, 05269fd, "35,533", 0, "4,484", 46.1, +42, +65, +208, +26, 0, 0, 1:52:02, 11.9
+   ``nj_dma`` (misses), 53ac732, "42,736", 4, "33,915", 34.5, -80, +79, -64, +36, 0, 0, 1:36:10, 23.2
 
 * Seventeen partitions close at both corners and both clocks: every net routed, no router
   DRC violation, no negative setup or hold slack. The RTL of each is unchanged since its
   layout apart from comments, an unused parameterization of the CDC FIFO and the macros'
   shared simulation models.
-* ``nj_dma``, the parent that places the DMA's four blocks, misses after two attempts:
-  with the budget classes of every other partition it failed after clock tree synthesis
-  at -531.8 ps WC setup on the 346 ports its blocks drive, as its clock tree reaches the
-  blocks' clock pins about 500 ps after its clock port; with the clock advance of the
-  integration guide (the cluster's tree delivers its clock 550 ps early) it timed -13.8
-  ps after clock tree synthesis and failed global routing with congestion (14,748
-  overflows, known issues).
+* ``nj_dma``, the parent that places the DMA's four blocks (``53ac732``: 42,736 cells, 4
+  macros, 33,915 um2, 34.5 %; 1:36:10, 23.2 GB), misses after four attempts: every net
+  routed, no DRC violation, hold met, setup -80.2 ps WC on the TCDM lanes' two grant inputs
+  and -64 ps BC on 131 of their grant and response inputs. Its clock tree reaches the
+  blocks' clock pins 227 to 290 ps after its clock port, while its constraints advance its
+  clock by the 550 ps of its first layout's tree (integration guide); the earlier attempts
+  failed after clock tree synthesis (-531.8 ps, no advance), in global routing (14,748
+  overflows, blocks against the die edge) and after global routing (-14.6 ps, input port
+  buffers). The netlist smoke test on its routed netlist and its blocks' is given below.
 * Netlist smoke test (``make pnr-smoke PART=<p>``, the partition's ports-only unit bench on
   the routed netlist with the platform's cells): passes on the routed netlist of every
   closed partition with a bench, with the counts, PERF lines and end times of the RTL runs;
@@ -392,9 +395,9 @@ A summary; :doc:`known_issues` gives each issue with its reason, and
 ``dv/tests/known_failures.txt`` lists the 20 expected failures of the regression.
 
 * ``make pnr``: 17 of sensor_node's 18 partitions close at both corners; the parent
-  ``nj_dma`` misses after two attempts (its blocks' clock pins sit about 500 ps down its
-  clock tree; with the clock advance its post-CTS timing is -13.8 ps and its global
-  routing failed with congestion). The core complex's own logic, the TCDM control and ECC report, the AXI CDC
+  ``nj_dma`` misses by 80.2 ps after four attempts (routed and DRC-clean; its clock advance
+  of 550 ps is larger than its tree's 227 to 290 ps to the blocks' clock pins, which the
+  TCDM lanes' grant and response inputs cannot absorb). The core complex's own logic, the TCDM control and ECC report, the AXI CDC
   bridges, the host gate, the peripheral demultiplexers, the narrow-master converter and
   the synchronizers are in no layout partition, and no simulation of the assembled-cluster
   netlist is built.

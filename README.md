@@ -1,7 +1,7 @@
 # Nightjar-CC
 
-Release 1.0 (one of the 18 layout partitions, `nj_dma`, misses after two attempts: known
-issues). Nightjar-CC is an eight-core RISC-V floating-point compute cluster for
+Release 1.0 (one of the 18 layout partitions, `nj_dma`, misses by 80.2 ps after four
+attempts: known issues). Nightjar-CC is an eight-core RISC-V floating-point compute cluster for
 industrial and edge SoCs, in hand-written SystemVerilog: small in-order RV32IMA cores hand
 FP work to a decoupled FP subsystem per core, stream units turn affine memory walks into FP
 operands, a repetition buffer (FREP) loops FP instructions while the integer core runs
@@ -161,23 +161,36 @@ layout was made from; time and peak memory of the flow):
 | `nj_dma_front` (block of `nj_dma`) | 4e78ba3 | 29,561 | 0 | 3,472 | 35.7 | +69 | +84 | +280 | +36 | 0 | 0 | 1:43:00 | 10.9 |
 | `nj_ctrl` | 91537bf | 32,359 | 0 | 4,082 | 48.6 | +57 | +82 | +273 | +37 | 0 | 0 | 1:04:40 | 9.9 |
 | `nj_core` | 05269fd | 35,533 | 0 | 4,484 | 46.1 | +42 | +65 | +208 | +26 | 0 | 0 | 1:52:02 | 11.9 |
-| `nj_dma` (the four DMA blocks as macros; misses after two attempts) | a7487bf | -- | 4 | -- | -- | -13.8 after CTS | +71.9 after CTS | +50.9 after CTS | +0.7 after CTS | -- | not routed: global routing congested, 14,748 overflows | 1:01:00 to the failure | 1.8 |
+| `nj_dma` (the four DMA blocks as macros; misses after four attempts) | 53ac732 | 42,736 | 4 | 33,915 | 34.5 | -80 | +79 | -64 | +36 | 0 | 0 | 1:36:10 | 23.2 |
 
 Seventeen of the eighteen partitions close at both corners and both clocks. The RTL of
 each is unchanged since its layout apart from comments, an unused parameterization of the
-CDC FIFO and the macros' shared simulation models. The parent `nj_dma` misses after two
-attempts (its row: the timing after clock tree synthesis, the run stopped in global
-routing). Its first run, with the same budget classes as every other partition, failed
-after clock tree synthesis at -531.8 ps WC setup on the 346 ports a block drives
-(`tcdm_req_o`, `axi_rsp_o`, `periph_rsp_o`): its tree reaches the blocks' clock pins 474 to
-523 ps after `clk_i`, and the blocks' budgets are from those pins. Its second, with the
-cluster's clock tree delivering `nj_dma`'s clock 550 ps early (integration guide, clock
-advance of a parent with block macros), timed -13.8 ps after clock tree synthesis (one
-endpoint, `axi_rsp_o[55]`) and failed global routing with congestion: 14,748 overflows
-after 30 iterations, 9,539 of them on M6, at 13.1 % average use (hot spots at the blocks'
-pins). `nj_dma_front`'s run was killed in detail routing by the kernel's out-of-memory
-killer and resumed from its global-routing database (time from the first start). The
-layouts ran one to three at a time beside builds and a CI run (load 10 to 25).
+CDC FIFO and the macros' shared simulation models. The parent `nj_dma` is routed with no
+DRC violation but misses setup after four attempts, on the TCDM lanes' inputs only: WC
+-80.2 ps on the two `tcdm_gnt_i` pins (2 endpoints), BC -64 ps on 131 `tcdm_gnt_i` and
+`tcdm_rsp_i` pins; every other path meets. Its attempts (known issues, missed targets):
+1. the budget classes of every other partition: -531.8 ps WC after clock tree synthesis on
+   the 346 ports a block drives, as its tree reached the blocks' clock pins 474 to 523 ps
+   after `clk_i` and the blocks' budgets are from those pins;
+2. the cluster's tree delivering `nj_dma`'s clock 550 ps early (integration guide, clock
+   advance of a parent with block macros): -13.8 ps after clock tree synthesis, then
+   global routing failed with 14,748 overflows: the macro placer had put each block 2 um
+   from the die edge, and the blocks have pins on all four sides;
+3. 18 um halos and 34 % utilization (channels on every side): global routing with no
+   overflow, -14.5 ps WC / -14.6 ps BC on the lanes' inputs behind the flow's input port
+   buffers (stopped in detailed routing);
+4. only the outputs buffered at the ports and a 20 ps repair margin: +24.2 ps WC and
+   +25.2 ps BC after global routing, but after detailed routing and extraction the tree
+   reaches the lanes' clock pin at 227 ps (WC; 317 ps estimated after global routing), so
+   the 550 ps advance leaves their grant and response inputs, due 1500 and 1700 ps after
+   the root, 80.2 ps short. Its detailed routing peaked at 23.2 GB.
+The blocks' pins are reached at 227 to 290 ps in the fourth layout, not the first
+layout's 474 to 523: from its figures, an advance of about 400 ps would leave margin on
+both the lanes' inputs (at most about 470) and the blocks' outputs (at least about 310;
+integration guide). That fifth run was not made.
+`nj_dma_front`'s run was killed in detail routing by the kernel's out-of-memory killer and
+resumed from its global-routing database (time from the first start). The layouts ran one
+to three at a time beside builds and a CI run (load 10 to 25).
 
 Netlist smoke test (`make pnr-smoke PART=<p>`: the partition's routed netlist, the
 platform's standard-cell models and this repository's flip-flop and SRAM models in place of
