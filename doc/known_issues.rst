@@ -426,7 +426,8 @@ Verification and sign-off not yet run
   (README), with the RTL runs' counts, PERF lines and end times: the TCDM bank, the AXI-to-TCDM adapter, the L0, the stream unit and the
   power controller (on their layouts of this release's RTL), the integer core, the DMA's
   four blocks (front end, CDC bridge, TCDM lanes, realignment block: 14 of 14 each in
-  ``dma_sensor_node``), the L1, the FPU, the debug module, the control block, the AXI
+  ``dma_sensor_node``), the routed ``nj_dma`` with those four blocks' routed netlists
+  (14 of 14; its setup misses are not visible in a zero-delay simulation), the L1, the FPU, the debug module, the control block, the AXI
   interconnect, the crossbar, and the FP subsystem with the FPU's routed netlist beside
   its own. The L1's bench
   injects no parity error (``fetch_sensor_node`` does, through the SRAM models'

@@ -321,11 +321,13 @@ made from.
   clock by the 550 ps of its first layout's tree (integration guide); the earlier attempts
   failed after clock tree synthesis (-531.8 ps, no advance), in global routing (14,748
   overflows, blocks against the die edge) and after global routing (-14.6 ps, input port
-  buffers). The netlist smoke test on its routed netlist and its blocks' is given below.
+  buffers). Its routed netlist with its blocks' passes the netlist smoke test (``dma_sensor_node``,
+  14 of 14).
 * Netlist smoke test (``make pnr-smoke PART=<p>``, the partition's ports-only unit bench on
   the routed netlist with the platform's cells): passes on the routed netlist of every
   closed partition with a bench, with the counts, PERF lines and end times of the RTL runs;
-  the FP subsystem with the FPU's routed netlist beside its own. The assembled-cluster
+  the FP subsystem with the FPU's routed netlist beside its own, and the routed ``nj_dma``
+  with its four blocks' (14 of 14, though its setup misses). The assembled-cluster
   netlist is not simulated.
 
 Regression, coverage, formal and mutation
