@@ -143,10 +143,10 @@ Missed targets
   56; 26 before the fetch forwards a response in its arrival cycle), whose fetch misses the
   L0 and the L1 (6 cycles with the handler in the L0, target 10).
 
-(``.ci/run`` from a clean clone of ``fcfc2cf`` passed in 16 min 30 s on the CI machine,
-against the aim of 30 minutes; on the 8-core development machine, with two layouts and a
-netlist smoke test beside it, the run of ``606333f`` took 46 min 44 s, the regression at
-220 CPU-minutes its critical path.)
+(``.ci/run`` from a clean clone of ``b0e2fea`` passed in 31 min 13 s on the 8-core
+development machine, against the aim of 30 minutes: the formal suite (67 runs, 31 min 14 s
+wall at four jobs beside the regression) is its critical path; the CI machine ran the
+previous commit's suite of 47 in 29 min 18 s.)
 
 (The one-core FP64 dot product with FREP measures 0.996 FPU operations per cycle against
 0.9, the eight-core GEMM 95.7 % against 85 %, the DMA 0.999 read beats per SoC cycle against
@@ -291,7 +291,7 @@ Verification not yet complete
   an error range are tested by ``ext_load_error`` (imprecise bus-error interrupt and the
   ``nj_memerr`` log), instruction refill errors by ``ext_traffic``.
 * Mutation table (``make mutants``, in CI): 37 of its 39 rows are killed in the CI run of
-  ``606333f`` (39 rows, 4 jobs, at a lower priority beside the regression, 40 min 46 s
+  ``b0e2fea`` (39 rows, 4 jobs, at a lower priority beside the regression, 30 min 14 s
   wall). ``m12`` (the L1's pseudo-LRU victim choice: every way is a legal victim, only the
   hit rate changes) and ``m04`` (``nj_fpss_issue``: the stream sequence counter counting
   down keeps the at most seven tags of write-stream results in flight unique, and
@@ -340,17 +340,14 @@ Verification not yet complete
 Verification and sign-off not yet run
 -------------------------------------
 
-* The last ``.ci/run`` on this machine (``f818640``) passed lint, elab and formal (47 of
-  47) and every unit bench that ran; the out-of-memory killer took its edge_main cluster
-  build beside a layout, and it was stopped before ``make coverage`` and ``make mutants``
-  finished. On the final verification code (``25d6dcd``) the TCDM unit benches, the bank
-  proofs and every top-level simulation pass (README); ``make coverage`` and ``make
-  mutants`` were not run on this release's RTL (the figures given are those of
-  ``606333f``).
+* ``.ci/run`` on a clean clone of ``b0e2fea`` (the release's RTL and verification code)
+  passed every target: ``make test`` 1,116 passed, 0 failed, 20 expected failures; coverage,
+  formal (67 of 67) and mutants (37 of 39 killed, 2 waived) as in the README.
 
 * Coverage (``make coverage``, in CI): over the whole regression every unit folder meets
-  90 % of lines and branches (README; lowest ``rtl/fpss`` branches 93.1 %). Of the test
-  plan's 106 cover points 102 are hit and 4 are not collected, each with its reason in
+  90 % of lines and branches (README; all of ``rtl/`` 99.1 % lines and 95.8 % branches,
+  lowest ``rtl/fpss`` branches 93.1 %). Of the test plan's 108 cover points 104 are hit
+  and 4 are not collected, each with its reason in
   ``cover_points.txt``. At the top level the host slave withholds its W ready only, from
   an image load's first burst while the banks initialize after a reset: its readies are the
   flags of 8-entry CDC FIFOs and the host agent has one access in flight, so AW and AR

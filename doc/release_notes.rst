@@ -333,37 +333,31 @@ made from.
 Regression, coverage, formal and mutation
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``.ci/run`` from a clean clone of ``f818640`` (this release's RTL; the TCDM bank checker's
-shadow was rewritten after it, in ``25d6dcd``), on the 8-core development machine beside
-the ``nj_dma`` layout: ``make lint elab`` pass (15 min 34 s) and ``make formal`` passes, 47
-of 47 proofs (46 min 19 s wall, 51 CPU-minutes). In ``make test`` the unit benches pass;
-the edge_main cluster build was killed by the out-of-memory killer beside the layout, so
-the run was stopped before its coverage and mutants finished. On ``25d6dcd`` (the bank
-checker's shadow rewritten, nothing else in the verification code): the TCDM unit benches
-(24 of 24), the four bank proofs and every top-level simulation of both configurations
-(318 passed, 0 failed, 7 expected failures) pass; coverage and mutants were not run on
-this release's RTL (README). The last complete run, a clean clone of ``606333f`` (two layouts and a
-netlist smoke test beside it):
+``.ci/run`` from a clean clone of ``b0e2fea`` (this release's RTL and verification code;
+the later commits change documentation and layout comments only), on the 8-core
+development machine with nothing else running but a netlist smoke test in its first
+minutes: exit 0 in 31 min 13 s.
 
 ==================  =========================================================================
 target              result
 ==================  =========================================================================
-``make test``       1,103 passed, 0 failed, 22 expected failures
-                    (``dv/tests/known_failures.txt``), 46 min 15 s wall, 220 CPU-minutes
+``make test``       1,116 passed, 0 failed, 20 expected failures
+                    (``dv/tests/known_failures.txt``), 27 min 46 s wall, 130 CPU-minutes
 ``make coverage``   passes: lines / branches of ``rtl/`` over the whole regression, both
-                    configurations, all 99.1 / 96.0 %; lowest unit folder ``rtl/fpss``
-                    97.7 / 93.1 %; every unit folder at 90 % or more; plan cover points 102
-                    hit, 0 not hit and 4 not collected (each with its reason) of 106
-``make formal``     26 of 26 SymbiYosys proofs pass, all unbounded, 24 min 54 s
+                    configurations, all 99.1 / 95.8 %; lowest unit folder ``rtl/fpss``
+                    97.7 / 93.1 %; every unit folder at 90 % or more; plan cover points 104
+                    hit, 0 not hit and 4 not collected (each with its reason) of 108
+``make formal``     67 of 67 SymbiYosys runs pass (65 unbounded proofs, 2 cover runs),
+                    31 min 14 s wall, 48 CPU-minutes (the run's critical path)
 ``make mutants``    37 of 39 rows killed, 2 waived with their reasons (``m12``, ``m04``), the
-                    three planted bugs among the killed, 40 min 46 s
-``make lint elab``  pass, 23 min 32 s (at a lower priority beside the regression)
-all                 46 min 44 s; the CI machine ran ``.ci/run`` of ``fcfc2cf`` in 16 min 30 s
+                    three planted bugs among the killed, 30 min 14 s
+``make lint elab``  pass, 18 min 30 s (at a lower priority beside the regression)
+all                 31 min 13 s; the CI machine ran the previous commit's in 29 min 18 s
 ==================  =========================================================================
 
-Per unit folder (lines / branches): axi 96.6 / 94.9 %, common 100 / 94.7 %, core
+Per unit folder (lines / branches): axi 96.6 / 94.9 %, common 100 / 94.5 %, core
 99.8 / 97.7 %, ctrl 99.3 / 96.0 %, debug 98.1 / 94.0 %, dma 99.7 / 99.6 %, fetch 100 /
-99.4 %, fpss 97.7 / 93.1 %, power 100 / 99.2 %, stream 100 / 98.2 %, tcdm 100 / 95.0 %,
+99.4 %, fpss 97.7 / 93.1 %, power 100 / 99.2 %, stream 100 / 96.4 %, tcdm 100 / 95.0 %,
 tech 100 / 100 %, top 100 / 99.8 %; the exclusions and their reasons are in
 ``dv/coverage/coverage.vlt``.
 

@@ -2287,6 +2287,12 @@ first). The TCDM bank checker's shadow was rewritten after that run (one indexed
 per source instead of one block per row, the same properties): the four bank proofs were
 run again and pass.
 
+All 67 runs in one ``make formal`` (65 proofs and the two cover runs ``cdc_handshake_cover``
+and ``cdc_sync_cover``; the ``.ci/run`` of ``b0e2fea``, four jobs at a lower priority
+beside the regression on the 8-core machine): 67 of 67 PASS, 31 min 14 s wall, 48
+CPU-minutes; the 20 runs added after ``f818640`` took 76 s together in a run of their own
+(``FORMAL_JOBS`` 2).
+
 ``fpss_lsu_em``, ``fpss_lsu_sn``, ``fpss_sync`` and ``fpss_hazard`` were added later: run by
 ``make formal`` with ``FORMAL_SBY`` set to the four files (``FORMAL_JOBS`` 2, the machine's
 load about 9 with other builds and a layout) all PASS, wall 13, 11, 2 and 1 s, CPU 12, 10, 1

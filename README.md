@@ -211,22 +211,14 @@ netlist runs in its unit bench instead.
 
 ## Verification
 
-`.ci/run` on a clean clone of f818640, on the 8-core development machine beside the
-`nj_dma` layout (load about 15 to 25): `make lint elab` pass (15 min 34 s); `make formal`
-47 of 47 proofs pass (46 min 19 s wall, 51 CPU-minutes); in `make test` every unit bench
-that ran passed, but the kernel's out-of-memory killer took the edge_main cluster build, so
-the run was stopped before its coverage and mutants finished. On 25d6dcd, whose only change
-to the verification code is the TCDM bank checker's shadow (one indexed update per source
-instead of one block per row: the TCDM benches had taken over 30 minutes to build): every
-TCDM unit bench at both configurations (24 of 24), the four bank proofs, and every
-top-level simulation of both configurations (`dv/run.py test --filter '^sim/'`, without
-coverage instrumentation): 318 passed, 0 failed, 7 expected failures. Coverage and
-mutants were not run on this release's RTL. The last complete run, of 606333f: `make test`
-1,103 passed, 0 failed, 22 expected failures (46 min 15 s, 220 CPU-minutes); `make
-coverage` all 99.1 % lines / 96.0 % branches, lowest `rtl/fpss` 97.7 / 93.1 %, plan cover
-points 102 hit and 4 not collected (with reasons) of 106; `make mutants` 37 of 39 rows
-killed, 2 waived (`m12`, `m04`); 46 min 44 s in all. The CI machine ran `.ci/run` of
-fcfc2cf in 16 min 30 s.
+`.ci/run` on a clean clone of b0e2fea (this release's RTL and verification code; later
+commits change documentation and layout comments only), on the 8-core development
+machine: exit 0 in 31 min 13 s. `make lint elab` pass (18 min 30 s); `make test` 1,116
+passed, 0 failed, 20 expected failures (27 min 46 s, 130 CPU-minutes); `make coverage` all
+of `rtl/` 99.1 % lines / 95.8 % branches, lowest `rtl/fpss` 97.7 / 93.1 %, plan cover
+points 104 hit and 4 not collected (with reasons) of 108; `make formal` 67 of 67 (31 min
+14 s wall, 48 CPU-minutes: the critical path); `make mutants` 37 of 39 rows killed, 2
+waived (`m12`, `m04`; 30 min 14 s).
 
 - Regression (`make test`): the driver's host test, the unit benches of every unit, the
   top-level tests of both configurations against the C++ cluster model in lock step, the
@@ -236,13 +228,17 @@ fcfc2cf in 16 min 30 s.
 - Coverage (`make coverage`): line and branch coverage of `rtl/` merged over the whole
   regression, 90 % per unit folder. The exclusions and their reasons are in
   `dv/coverage/coverage.vlt`; the plan's cover points in `dv/coverage/cover_points.txt`.
-- Formal (`make formal`): 47 SymbiYosys proofs, all unbounded (k-induction or pdr), all
-  pass: among them the TCDM arbiter and crossbar, the bank's SECDED code and
-  its control (response order, LR/SC, merge, scrubber), the CDC FIFOs under a
-  synchronizer model with metastability, the AXI CDC bridge's five channels, the AXI
-  interconnect and its error subordinate, the AXI-to-TCDM adapter, the DMA's AXI engines
-  and lanes, the stream credits, the core's scoreboard and the power controller's
-  Q-channel and host gate. List and properties: verification chapter.
+- Formal (`make formal`): 67 SymbiYosys runs, 65 unbounded proofs (k-induction or pdr)
+  and 2 cover runs, all pass: among them the TCDM arbiter and crossbar, the bank's SECDED
+  code and its control (response order, LR/SC, merge, scrubber), the CDC FIFOs, the
+  handshake and level synchronizers under a synchronizer model with metastability, the
+  AXI CDC bridge's five channels, the DMA's CDC bridge, the AXI interconnect and its error
+  subordinate, the AXI-to-TCDM adapter, the DMA's AXI engines and lanes, the stream
+  credits, the core's scoreboard, the power controller's Q-channel and host gate, and in
+  the FP subsystem the FREP sequencer (against a reference of the FREP semantics), the FP
+  LSU, the sync path, the write tracking, the write-back, the FPU request register and the
+  CSRs. The FP issue stage and the FPU have no proofs. List and properties: verification
+  chapter.
 - Mutation (`make mutants`): 39 rows (`dv/mutants/mutants.tsv`), each mutant on a scratch
   copy of the sources against its unit's tests; two waived with their reasons, three
   planted bugs among the rows.
