@@ -325,8 +325,11 @@ Verification not yet complete
   the control block's (``rtl/ctrl``, being laid out); the port lists the DMA's top and CDC
   bridge pass through, and those of the two AXI engines and of the macro models (one module
   per macro name).
-* Test code: runs of six or more repeated lines remain in ``dv/`` (808 pairs of places,
-  598 of them alike in shape only): the riscv-tests fixtures (taken unchanged), the bound
+* Test code: runs of six or more repeated lines remain in ``dv/`` (1,019 pairs of places,
+  820 of them alike in shape only; 808 and 598 before the formal harnesses of the FP
+  subsystem, the synchronizers and the DMA's CDC bridge, whose port lists, reset and
+  tracking blocks resemble the other harnesses', and the CDC FIFO's contract model, which
+  restates its proof's properties as assumptions): the riscv-tests fixtures (taken unchanged), the bound
   checkers and formal harnesses (``dv/assert``, ``dv/formal``), the agents, the boot and
   riscv-tests host programs of ``dv/tb/host``, the unit benches' own code (the core bench's
   FP64 and FP32 ``fp_offload`` programs, the common cells' CDC and SRAM benches, the stream
