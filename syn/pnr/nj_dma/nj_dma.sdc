@@ -12,13 +12,14 @@ create_clock -name clk -period $clk_period [get_ports clk_i]
 # those pins 474 to 523 ps after clk_i (first layout). The cluster's clock tree therefore
 # delivers clk_i here clk_advance ps ahead of the other partitions' clock pins, and every
 # cluster-clock port delay below is the budget class's delay from the cluster's root moved
-# by it: an output due by 500 has an output delay of 1500 - 550, an input in at 500 an
-# input delay of 500 + 550. (The flow's SDC writer keeps no -source_latency_included, so the
+# by it: an output due by 500 has an output delay of 1500 - clk_advance, an input in at
+# 500 an input delay of 500 + clk_advance. (The flow's SDC writer keeps no -source_latency_included, so the
 # advance is not a source latency on clk.) The crossings to soc_clk keep their bounds.
-# The fourth layout (18 um halos, 34 %) reaches the block pins at 227 to 290 ps, so 550
-# leaves the TCDM lanes' grant and response inputs 80.2 ps short; its tree would take an
-# advance of about 310 to 470 ps (integration guide). Not changed: no run was made with it.
-set clk_advance 550
+# The first layout's tree gave 550. The fourth layout (18 um halos, 34 %) reaches the block
+# pins at 227 to 290 ps, so 550 left the TCDM lanes' grant and response inputs 80.2 ps short;
+# the outputs the blocks drive need at least about 310 ps and those inputs allow at most
+# about 470 (integration guide): 400.
+set clk_advance 400
 # SoC-side ports (soc_*, dmi_*, qactive_o) are the cluster's own AXI, DMI and Q-channel
 # pins: 30 % of the 2500 SoC period on each side (750), as in the cluster's SDC. Crossings:
 # the gray pointers and the CDC FIFO storage read by the other domain (also on the way to a
