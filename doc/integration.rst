@@ -630,22 +630,24 @@ The two parents:
   partition budgets do not contain.
 
 Clock advance of a parent with block macros. The cluster's clock tree delivers ``nj_dma``'s
-``clk_i`` 550 ps ahead of the other partitions' clock pins, so that its blocks' clock pins
+``clk_i`` ahead of the other partitions' clock pins (550 ps for its first layouts, 400 ps for
+the one that closes, below), so that its blocks' clock pins
 see the clock at about the cluster's root time, as in their own layouts. Its SDC states the
 budget classes from the cluster's root, moved by that advance into its own clock's time:
-every cluster-clock output delay 550 ps less (an output due by 500 has 950), every input
-delay 550 ps more (in at 500: 1050); the bounds of the crossings to ``soc_clk`` are kept. (A
+every cluster-clock output delay less by the advance (at 550 ps an output due by 500 has
+950), every input delay more by it (in at 500: 1050); the bounds of the crossings to ``soc_clk`` are kept. (A
 source latency of -550 ps on ``clk`` with port delays ``-source_latency_included`` says the
 same, but the flow's SDC writer drops that option: a run with it was stopped after clock
 tree synthesis at -533.0 ps.) Timed on that run's post-CTS database with the moved port
 delays, WC setup is +17.0 ps and WC hold +70.9 ps; the first layout's post-CTS database with
 the advance gave +18.2 ps (at 500 ps -31.8, at 450 -81.8). For the assembled cluster this is a requirement on its clock tree: every other
-partition's clock pin is 550 ps later than ``nj_dma``'s, which the cluster's own SDC and
+partition's clock pin is 400 ps later than ``nj_dma``'s, which the cluster's own SDC and
 the assembled timing (``make sta-cluster``, whose partitions are timed with ideal clocks) do
 not yet carry (known issues). ``nj_fpss`` needs no advance: its FPU is on a clock port of its own at the root.
 
 The advance has to match the parent's own tree, and that tree depends on the floorplan.
-``nj_dma``'s later layouts (known issues, four attempts) keep the 550 ps of the first: with
+``nj_dma``'s third and fourth layouts (known issues, five attempts) kept the 550 ps of the
+first: with
 18 um macro halos (the blocks have pins on all four sides, so each side needs a routing
 channel, also towards the die edge) on a 318 um die at 34 %, its tree reaches the blocks'
 clock pins at 227 (TCDM lanes) to 290 ps WC after extraction, 163 to 224 ps BC, and 317 ps
@@ -656,7 +658,8 @@ response inputs), while the blocks' outputs have that much spare. An output driv
 block arrives about its pin's latency plus 530 ps after ``clk_i`` (first layout), so it
 needs an advance of at least the front end's pin plus about 30 ps; the lanes' grant inputs
 allow at most their pin plus 242 ps (their setup arc 247.7 ps, the wire 10 ps): for the
-fourth layout's tree between about 310 and 470 ps. The flow's input port buffers
+fourth layout's tree between about 310 and 470 ps. The fifth layout, with 400 ps, closes
+(known issues). The flow's input port buffers
 (``buffer_ports``) add 33 to 56 ps in front of a block pin that has its own input buffer;
 ``nj_dma`` buffers its outputs only (``BUFFER_PORTS_ARGS = -outputs``). The advance is one
 figure in the SDC for both corners, where a tree at BC takes about three quarters of its

@@ -130,13 +130,6 @@ Departures and limitations of built units
 Missed targets
 --------------
 
-* Layout of ``nj_dma`` (sensor_node), after four attempts: routed with no DRC violation
-  and no unrouted net, WC setup -80.2 ps on the TCDM lanes' two ``tcdm_gnt_i`` inputs and BC
-  setup -64 ps on 131 of their ``tcdm_gnt_i`` and ``tcdm_rsp_i`` inputs (hold and every other
-  path met). Earlier attempts: -531.8 ps after clock tree synthesis (no clock advance),
-  global routing congested (the advance, blocks 2 um from the die edge), -14.6 ps after
-  global routing (halos; stopped in detailed routing). The other 17 partitions close
-  (``make pnr`` below).
 
 * Wake latency from a clock-gated WFI on the first wake after a program start: 24 cycles to
   the handler's first instruction (``wake_latency``, edge_main seed 55 and sensor_node seed
@@ -355,9 +348,9 @@ Verification and sign-off not yet run
   an image load's first burst while the banks initialize after a reset: its readies are the
   flags of 8-entry CDC FIFOs and the host agent has one access in flight, so AW and AR
   never wait (the bridges' full FIFOs are covered by the AXI benches, ``axi.cdc_full``).
-* ``make pnr`` of sensor_node: 17 of its 18 partitions (at most 34,743 cells each at synthesis,
-  integration guide) close at both corners and both clocks (README); the parent ``nj_dma``
-  misses by 80.2 ps after four attempts (below and missed targets). The RTL of each closed partition is
+* ``make pnr`` of sensor_node: all 18 partitions (at most 34,743 cells each at synthesis,
+  integration guide) close at both corners and both clocks (README), the parent ``nj_dma``
+  on its fifth attempt (below). The RTL of each partition is
   unchanged since its layout apart from comments, an unused parameterization of the CDC
   FIFO and the macros' shared simulation models. Laid out again on this release's last
   RTL: the power controller (the Q-channel's reset state), the stream unit (the index path
@@ -370,7 +363,7 @@ Verification and sign-off not yet run
   from the first start to the end. The core complex's own glue, the TCDM control and ECC
   report, the AXI CDC bridges, the host gate, the peripheral demultiplexers, the
   narrow-master converter and the synchronizers are in no layout partition.
-* ``nj_dma`` (the parent of the DMA's four blocks), four attempts:
+* ``nj_dma`` (the parent of the DMA's four blocks), five attempts:
 
   1. the same budget classes as every other partition: WC setup -531.8 ps after clock
      tree synthesis on the 346 ports a block drives through the parent's output buffers
@@ -397,17 +390,17 @@ Verification and sign-off not yet run
      -7,044 ps; WC hold +79 ps, BC hold +36 ps; 7 slew violations on buffers of the AXI
      write engine (at most 57 ps over the 320 ps limit).
 
-  The fourth layout's tree reaches the blocks' clock pins at 227 (lanes) to 290 ps WC, not
-  the first layout's 474 to 523, and the extracted tree is faster than the global-routing
-  estimate (lanes' pin 317 ps). A grant input is due 1500 ps after the cluster's root, so
-  with the 550 ps advance it arrives 2059.9 ps after ``clk_i`` against 1979.7 required
-  (the lanes' pin at 2227.4 less their setup arc of 247.7 ps). From the figures, an advance
-  of about 400 ps would leave margin on the lanes' inputs (at most about 470 ps) and on the
-  blocks' outputs (at least about 310 ps); the fifth run was not made. The advance is also
-  a requirement on the assembled cluster's clock tree (every other partition's clock pin
-  that much later than ``nj_dma``'s) that the cluster's SDC and ``make sta-cluster`` do not
-  carry; the SDC applies the same advance at both corners, where a tree's delay at BC is
-  about three quarters of WC (lanes 163 against 227 ps).
+  5. the advance set to 400 ps (``06d5b5a``; the fourth layout's tree reaches the blocks'
+     clock pins at 227 (lanes) to 290 ps WC after extraction, not the first layout's 474 to
+     523, and a block's output needs an advance of at least about its pin plus 30 ps, an
+     input of the lanes at most their pin plus 242 ps): it closes, WC setup +86 ps and hold
+     +81 ps, BC setup +93 ps and hold +31 ps, no DRC violation, no unrouted net
+     (1:18:59, 23.1 GB).
+
+  The advance is a requirement on the assembled cluster's clock tree (every other
+  partition's clock pin 400 ps later than ``nj_dma``'s) that the cluster's SDC and ``make
+  sta-cluster`` do not carry; the SDC applies the same advance at both corners, where a
+  tree's delay at BC is about three quarters of WC (lanes 163 against 227 ps).
 * ``nj_fpss`` layout: WC setup +0.8 ps, the thinnest margin of any closed partition, on the
   FP LSU's ``tcdm_req_o`` (register outputs due by 400 ps, whose registers the parent's
   clock tree reaches about 300 ps after the root, against the 250 ps the insertion-delay
@@ -427,7 +420,7 @@ Verification and sign-off not yet run
   power controller (on their layouts of this release's RTL), the integer core, the DMA's
   four blocks (front end, CDC bridge, TCDM lanes, realignment block: 14 of 14 each in
   ``dma_sensor_node``), the routed ``nj_dma`` with those four blocks' routed netlists
-  (14 of 14; its setup misses are not visible in a zero-delay simulation), the L1, the FPU, the debug module, the control block, the AXI
+  (its fourth layout: 14 of 14), the L1, the FPU, the debug module, the control block, the AXI
   interconnect, the crossbar, and the FP subsystem with the FPU's routed netlist beside
   its own. The L1's bench
   injects no parity error (``fetch_sensor_node`` does, through the SRAM models'

@@ -8,8 +8,8 @@ scripts and this documentation. The control block's ``VERSION`` register reads
 major version is 1 (:doc:`driver`).
 
 This chapter lists what 1.0 contains, the figures it was signed off with and its known
-issues. One of the eighteen layout partitions of sensor_node, the DMA's parent ``nj_dma``,
-misses by 80.2 ps after four attempts (below, and :doc:`known_issues`). Every figure below was measured; each names the test or command that printed it. A
+issues. All eighteen layout partitions of sensor_node close (the DMA's parent ``nj_dma`` on
+its fifth attempt). Every figure below was measured; each names the test or command that printed it. A
 figure not listed was not measured. The complete list of known issues is
 :doc:`known_issues`.
 
@@ -307,27 +307,25 @@ made from.
    ``nj_dma_front``, 4e78ba3, "29,561", 0, "3,472", 35.7, +69, +84, +280, +36, 0, 0, 1:43:00, 10.9
    ``nj_ctrl``, 91537bf, "32,359", 0, "4,082", 48.6, +57, +82, +273, +37, 0, 0, 1:04:40, 9.9
    ``nj_core``, 05269fd, "35,533", 0, "4,484", 46.1, +42, +65, +208, +26, 0, 0, 1:52:02, 11.9
-   ``nj_dma`` (misses), 53ac732, "42,736", 4, "33,915", 34.5, -80, +79, -64, +36, 0, 0, 1:36:10, 23.2
+   ``nj_dma``, 06d5b5a, "42,726", 4, "33,920", 34.5, +86, +81, +93, +31, 0, 0, 1:18:59, 23.1
 
-* Seventeen partitions close at both corners and both clocks: every net routed, no router
+* All eighteen partitions close at both corners and both clocks: every net routed, no router
   DRC violation, no negative setup or hold slack. The RTL of each is unchanged since its
   layout apart from comments, an unused parameterization of the CDC FIFO and the macros'
   shared simulation models.
-* ``nj_dma``, the parent that places the DMA's four blocks (``53ac732``: 42,736 cells, 4
-  macros, 33,915 um2, 34.5 %; 1:36:10, 23.2 GB), misses after four attempts: every net
-  routed, no DRC violation, hold met, setup -80.2 ps WC on the TCDM lanes' two grant inputs
-  and -64 ps BC on 131 of their grant and response inputs. Its clock tree reaches the
-  blocks' clock pins 227 to 290 ps after its clock port, while its constraints advance its
-  clock by the 550 ps of its first layout's tree (integration guide); the earlier attempts
-  failed after clock tree synthesis (-531.8 ps, no advance), in global routing (14,748
-  overflows, blocks against the die edge) and after global routing (-14.6 ps, input port
-  buffers). Its routed netlist with its blocks' passes the netlist smoke test (``dma_sensor_node``,
-  14 of 14).
+* ``nj_dma``, the parent that places the DMA's four blocks, closes on its fifth attempt
+  (``06d5b5a``, clock advance 400 ps): the earlier attempts failed after clock tree
+  synthesis (-531.8 ps, no advance), in global routing (14,748 overflows, blocks against
+  the die edge), after global routing (-14.6 ps, input port buffers) and after detailed
+  routing (-80.2 ps: the 550 ps advance was larger than its tree's 227 to 290 ps to the
+  blocks' clock pins, which the TCDM lanes' grant and response inputs cannot absorb). Its
+  routed netlist with its blocks' passes the netlist smoke test (``dma_sensor_node``, 14 of
+  14).
 * Netlist smoke test (``make pnr-smoke PART=<p>``, the partition's ports-only unit bench on
   the routed netlist with the platform's cells): passes on the routed netlist of every
   closed partition with a bench, with the counts, PERF lines and end times of the RTL runs;
   the FP subsystem with the FPU's routed netlist beside its own, and the routed ``nj_dma``
-  with its four blocks' (14 of 14, though its setup misses). The assembled-cluster
+  with its four blocks' (its fourth layout: 14 of 14). The assembled-cluster
   netlist is not simulated.
 
 Regression, coverage, formal and mutation
@@ -390,10 +388,9 @@ Known issues
 A summary; :doc:`known_issues` gives each issue with its reason, and
 ``dv/tests/known_failures.txt`` lists the 20 expected failures of the regression.
 
-* ``make pnr``: 17 of sensor_node's 18 partitions close at both corners; the parent
-  ``nj_dma`` misses by 80.2 ps after four attempts (routed and DRC-clean; its clock advance
-  of 550 ps is larger than its tree's 227 to 290 ps to the blocks' clock pins, which the
-  TCDM lanes' grant and response inputs cannot absorb). The core complex's own logic, the TCDM control and ECC report, the AXI CDC
+* ``make pnr``: all 18 of sensor_node's partitions close at both corners; the parent
+  ``nj_dma`` needs the cluster's clock tree to deliver its clock 400 ps ahead of the other
+  partitions' (integration guide), which the cluster's SDC does not carry. The core complex's own logic, the TCDM control and ECC report, the AXI CDC
   bridges, the host gate, the peripheral demultiplexers, the narrow-master converter and
   the synchronizers are in no layout partition, and no simulation of the assembled-cluster
   netlist is built.

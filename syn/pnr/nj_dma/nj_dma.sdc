@@ -13,12 +13,13 @@ create_clock -name clk -period $clk_period [get_ports clk_i]
 # delivers clk_i here clk_advance ps ahead of the other partitions' clock pins, and every
 # cluster-clock port delay below is the budget class's delay from the cluster's root moved
 # by it: an output due by 500 has an output delay of 1500 - clk_advance, an input in at
-# 500 an input delay of 500 + clk_advance. (The flow's SDC writer keeps no -source_latency_included, so the
-# advance is not a source latency on clk.) The crossings to soc_clk keep their bounds.
+# 500 an input delay of 500 + clk_advance. (The flow's SDC writer keeps no
+# -source_latency_included, so the advance is not a source latency on clk.) The crossings
+# to soc_clk keep their bounds.
 # The first layout's tree gave 550. The fourth layout (18 um halos, 34 %) reaches the block
 # pins at 227 to 290 ps, so 550 left the TCDM lanes' grant and response inputs 80.2 ps short;
 # the outputs the blocks drive need at least about 310 ps and those inputs allow at most
-# about 470 (integration guide): 400.
+# about 470 (integration guide): 400, with which the fifth layout closes.
 set clk_advance 400
 # SoC-side ports (soc_*, dmi_*, qactive_o) are the cluster's own AXI, DMI and Q-channel
 # pins: 30 % of the 2500 SoC period on each side (750), as in the cluster's SDC. Crossings:

@@ -1,7 +1,6 @@
 # Nightjar-CC
 
-Release 1.0 (one of the 18 layout partitions, `nj_dma`, misses by 80.2 ps after four
-attempts: known issues). Nightjar-CC is an eight-core RISC-V floating-point compute cluster for
+Release 1.0. Nightjar-CC is an eight-core RISC-V floating-point compute cluster for
 industrial and edge SoCs, in hand-written SystemVerilog: small in-order RV32IMA cores hand
 FP work to a decoupled FP subsystem per core, stream units turn affine memory walks into FP
 operands, a repetition buffer (FREP) loops FP instructions while the integer core runs
@@ -161,14 +160,12 @@ layout was made from; time and peak memory of the flow):
 | `nj_dma_front` (block of `nj_dma`) | 4e78ba3 | 29,561 | 0 | 3,472 | 35.7 | +69 | +84 | +280 | +36 | 0 | 0 | 1:43:00 | 10.9 |
 | `nj_ctrl` | 91537bf | 32,359 | 0 | 4,082 | 48.6 | +57 | +82 | +273 | +37 | 0 | 0 | 1:04:40 | 9.9 |
 | `nj_core` | 05269fd | 35,533 | 0 | 4,484 | 46.1 | +42 | +65 | +208 | +26 | 0 | 0 | 1:52:02 | 11.9 |
-| `nj_dma` (the four DMA blocks as macros; misses after four attempts) | 53ac732 | 42,736 | 4 | 33,915 | 34.5 | -80 | +79 | -64 | +36 | 0 | 0 | 1:36:10 | 23.2 |
+| `nj_dma` (the four DMA blocks as macros; fifth attempt) | 06d5b5a | 42,726 | 4 | 33,920 | 34.5 | +86 | +81 | +93 | +31 | 0 | 0 | 1:18:59 | 23.1 |
 
-Seventeen of the eighteen partitions close at both corners and both clocks. The RTL of
-each is unchanged since its layout apart from comments, an unused parameterization of the
-CDC FIFO and the macros' shared simulation models. The parent `nj_dma` is routed with no
-DRC violation but misses setup after four attempts, on the TCDM lanes' inputs only: WC
--80.2 ps on the two `tcdm_gnt_i` pins (2 endpoints), BC -64 ps on 131 `tcdm_gnt_i` and
-`tcdm_rsp_i` pins; every other path meets. Its attempts (known issues, missed targets):
+All eighteen partitions close at both corners and both clocks. The RTL of each is
+unchanged since its layout apart from comments, an unused parameterization of the CDC FIFO
+and the macros' shared simulation models. The parent `nj_dma` closes on its fifth attempt
+(known issues give each attempt and its failing paths):
 1. the budget classes of every other partition: -531.8 ps WC after clock tree synthesis on
    the 346 ports a block drives, as its tree reached the blocks' clock pins 474 to 523 ps
    after `clk_i` and the blocks' budgets are from those pins;
@@ -177,18 +174,19 @@ DRC violation but misses setup after four attempts, on the TCDM lanes' inputs on
    global routing failed with 14,748 overflows: the macro placer had put each block 2 um
    from the die edge, and the blocks have pins on all four sides;
 3. 18 um halos and 34 % utilization (channels on every side): global routing with no
-   overflow, -14.5 ps WC / -14.6 ps BC on the lanes' inputs behind the flow's input port
-   buffers (stopped in detailed routing);
-4. only the outputs buffered at the ports and a 20 ps repair margin: +24.2 ps WC and
-   +25.2 ps BC after global routing, but after detailed routing and extraction the tree
-   reaches the lanes' clock pin at 227 ps (WC; 317 ps estimated after global routing), so
-   the 550 ps advance leaves their grant and response inputs, due 1500 and 1700 ps after
-   the root, 80.2 ps short. Its detailed routing peaked at 23.2 GB.
-The blocks' pins are reached at 227 to 290 ps in the fourth layout, not the first
-layout's 474 to 523: from its figures, an advance of about 400 ps would leave margin on
-both the lanes' inputs (at most about 470) and the blocks' outputs (at least about 310;
-integration guide). That fifth run was not made.
-`nj_dma_front`'s run was killed in detail routing by the kernel's out-of-memory killer and
+   overflow, -14.5 ps WC / -14.6 ps BC on the TCDM lanes' inputs behind the flow's input
+   port buffers (stopped in detailed routing);
+4. only the outputs buffered at the ports and a 20 ps repair margin: routed with no DRC
+   violation, but its tree reaches the blocks' clock pins at 227 to 290 ps (WC, after
+   extraction), so the 550 ps advance left the lanes' grant and response inputs 80.2 ps
+   short (WC; -64 ps BC on 131 of them);
+5. the advance set to 400 ps, inside the window that tree leaves (the blocks' outputs need
+   at least about 310, the lanes' inputs allow at most about 470): +86 ps WC and +93 ps
+   BC setup, +81 / +31 ps hold.
+
+The advance is a requirement on the assembled cluster's clock tree (every other
+partition's clock pin 400 ps after `nj_dma`'s), which the cluster's SDC and `make
+sta-cluster` do not carry yet (known issues). `nj_dma_front`'s run was killed in detail routing by the kernel's out-of-memory killer and
 resumed from its global-routing database (time from the first start). The layouts ran one
 to three at a time beside builds and a CI run (load 10 to 25).
 
@@ -204,9 +202,8 @@ layout), the power controller (`power_ports`, 4 of 4 on its new layout, among th
 the control block (`ctrl_sensor_node`), the crossbar (`tcdm_sensor_node`), the FP subsystem
 with the FPU's routed netlist beside its own (`fpss_sensor_node`), and the DMA's four blocks
 (`dma_sensor_node`, 14 of 14 each on the front end, the CDC bridge, the TCDM lanes and the
-realignment block), and the routed `nj_dma` with its four blocks' routed netlists (14 of
-14, the same counts and PERF lines; its timing misses, which a zero-delay simulation does
-not show). The assembled-cluster netlist simulation is not built; each partition's
+realignment block), and the routed `nj_dma` with its four blocks' routed netlists (fourth
+layout: 14 of 14, the same counts and PERF lines; fifth layout: below). The assembled-cluster netlist simulation is not built; each partition's
 netlist runs in its unit bench instead.
 
 ## Verification
