@@ -420,7 +420,7 @@ Verification and sign-off not yet run
   power controller (on their layouts of this release's RTL), the integer core, the DMA's
   four blocks (front end, CDC bridge, TCDM lanes, realignment block: 14 of 14 each in
   ``dma_sensor_node``), the routed ``nj_dma`` with those four blocks' routed netlists
-  (its fourth layout: 14 of 14), the L1, the FPU, the debug module, the control block, the AXI
+  (14 of 14 on its fourth and on its fifth layout), the L1, the FPU, the debug module, the control block, the AXI
   interconnect, the crossbar, and the FP subsystem with the FPU's routed netlist beside
   its own. The L1's bench
   injects no parity error (``fetch_sensor_node`` does, through the SRAM models'

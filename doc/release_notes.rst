@@ -325,7 +325,7 @@ made from.
   the routed netlist with the platform's cells): passes on the routed netlist of every
   closed partition with a bench, with the counts, PERF lines and end times of the RTL runs;
   the FP subsystem with the FPU's routed netlist beside its own, and the routed ``nj_dma``
-  with its four blocks' (its fourth layout: 14 of 14). The assembled-cluster
+  with its four blocks' (14 of 14 on its fourth and on its fifth layout). The assembled-cluster
   netlist is not simulated.
 
 Regression, coverage, formal and mutation

@@ -202,8 +202,9 @@ layout), the power controller (`power_ports`, 4 of 4 on its new layout, among th
 the control block (`ctrl_sensor_node`), the crossbar (`tcdm_sensor_node`), the FP subsystem
 with the FPU's routed netlist beside its own (`fpss_sensor_node`), and the DMA's four blocks
 (`dma_sensor_node`, 14 of 14 each on the front end, the CDC bridge, the TCDM lanes and the
-realignment block), and the routed `nj_dma` with its four blocks' routed netlists (fourth
-layout: 14 of 14, the same counts and PERF lines; fifth layout: below). The assembled-cluster netlist simulation is not built; each partition's
+realignment block), and the routed `nj_dma` with its four blocks' routed netlists (14 of
+14 on its fourth layout and on its fifth, the one in the table, with the same counts and
+PERF lines). The assembled-cluster netlist simulation is not built; each partition's
 netlist runs in its unit bench instead.
 
 ## Verification
