@@ -259,7 +259,10 @@ resynchronization is needed.
 
 The ``frep`` body window: after ``frep`` commits, the next ``blen + 1`` committed
 instructions must be body instructions; interrupts are not taken while the window is open
-(or while ``frep`` is in execute). A non-body instruction in the window traps as illegal;
+(or while ``frep`` is in execute). Decode's view of the window closes in the cycle the last
+body instruction is in execute (a registered flag: one body instruction left), so the
+instruction after the body can take an interrupt or become a halt point as it enters
+execute. A non-body instruction in the window traps as illegal;
 the core then sends the synthetic abort offload before any later offload.
 
 Stream configuration
@@ -398,7 +401,8 @@ address    name                access  notes
 
 Reset values: ``mstatus`` 0 (``FS`` Off, ``MIE`` 0), ``mie`` 0, ``mtvec`` 0, ``mcause``
 0, counters 0, the ``frm`` copy 0, the memory-error log clear; ``mepc``, ``mtval`` and
-``mscratch`` are not reset.
+``mscratch`` are not reset (``mepc`` holds bits 31:2 only, so bits 1:0 read 0 and the
+``mret`` target is aligned before its first write).
 
 Any other address is illegal: PMP is not implemented, and the debug CSRs ``dcsr``,
 ``dpc`` and ``dscratch0`` (``0x7B0`` to ``0x7B2``) are reachable only through the debug
@@ -407,7 +411,8 @@ module's abstract commands (debug chapter), so an M-mode access to them is illeg
 set or the hart is halted with ``dcsr.stopcount`` set; ``minstret`` counts every committed
 instruction (including offloaded ones, excluding trapping ones and the ``ebreak`` that
 enters Debug Mode) unless ``mcountinhibit.IR`` is set. A CSR write to a counter takes
-precedence over that cycle's increment. Implementation: a cycle's counter update (the write
+precedence over that cycle's increment. A write of one half replaces that half's update; an
+instruction that writes ``minstret`` or ``minstreth`` is not counted in either half. Implementation: a cycle's counter update (the write
 of a half, the two increments) is registered and applied to the counter registers in the
 next cycle, and a read returns the counters with the registered update applied (a selection
 among registers, each half holding its value plus one), so reads and the counting are as

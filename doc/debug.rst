@@ -81,9 +81,9 @@ The DM and both sides of its DMI crossing are reset only by the power-on resets
 ``dmcontrol.ndmreset`` = 1 holds the rest of the cluster in reset: every core complex
 (integer core with ``dcsr``, ``dpc``, ``dscratch0``; FP subsystem; stream units; L0), the
 L1 instruction cache, the narrow AXI interconnect, the AXI-to-TCDM adapter, the control
-block (including ``mtime``, ``BOOT_ADDR`` and the counters), the DMA window, the power
-controller's host gate, and both sides of the AXI CDC bridges. The power controller itself
-(``nj_power``, Q-channel state) is on the power-on reset, like the DM. The DM's
+block (including ``BOOT_ADDR`` and the counters), the DMA window, the power controller's
+host gate, transaction counts and ``mtime`` (power chapter), and both sides of the AXI CDC
+bridges. The power controller's Q-channel state is on the power-on reset, like the DM. The DM's
 ``ndmreset`` register is the synchronous reset request of one reset synchronizer per domain
 (``nj_rst_sync``, whose asynchronous input is the power-on reset): the system reset asserts
 two cycles of that domain's clock after ``ndmreset`` is written 1 and releases two cycles
@@ -348,7 +348,8 @@ port idle, the offload register empty with every credit back, and the FP subsyst
 (registered, two cycles). Then ``dcsr.cause`` and ``dpc`` are written, fetch is stopped and
 ``halted`` rises. Loads, stores and offloaded FP instructions older than the halt point
 complete; nothing younger starts. The halt point produces no commit trace record and does
-not retire.
+not retire. A halt waits for an outstanding ``BARRIER`` read; a host write of
+``BARRIER_MASK`` that removes the missing harts releases it.
 
 FP subsystem and FREP on halt
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -356,20 +357,28 @@ FP subsystem and FREP on halt
 The FP subsystem runs on its own until it is idle, with one exception: on a halt request
 (cause 3) while the FP sequencer holds an FREP loop (``frep_active``: a loop being captured
 or replayed, or discard mode), the core raises the FP subsystem's debug abort
-(``dbg_abort_i`` of ``nj_fpss``). The abort acts as the FP subsystem chapter describes
-(CAUSE 4): the loop and every offloaded FP instruction queued behind it that has not issued
-are discarded (a discarded instruction with an integer result releases its destination
-without writing it), instructions already issued complete, the stream units are flushed
-(their jobs are cancelled), and ``nj_fpstat`` records ``ABORTED`` = 1, ``CAUSE`` = 4. The
-loop is not resumed: after the resume the hart continues at ``dpc`` (after the loop body);
-FP registers hold the results of the repetitions that issued before the abort.
+(``dbg_abort_i`` of ``nj_fpss``, a one-cycle pulse) from the registered halt request,
+wherever the halt point is (two cycles after the request for a running loop), and again for
+each ``frep`` the core still sends after that abort (one that waited in execute or was in
+the offload register); body instructions the core offloads after an abort are discarded
+with their loop. The abort acts as the FP subsystem chapter describes (CAUSE 4): the loop
+and every offloaded FP instruction queued behind it that has not issued are discarded (a
+discarded instruction with an integer result releases its destination without writing it),
+instructions already issued complete, the stream units are flushed (their jobs are
+cancelled), and ``nj_fpstat`` records ``ABORTED`` = 1, ``CAUSE`` = 4. The loop is not
+resumed: after the resume the hart continues at ``dpc`` (after the loop body); FP registers
+hold the results of the repetitions that issued before the abort.
 
 On ``ebreak`` and step without a pending halt request no abort is raised: the FP subsystem
 completes everything offloaded, including an FREP loop, before the hart reports halted. On
-any cause, if the FP subsystem is still not idle 1024 cycles after the halt point reached
-execute (for example an FP instruction waits for a stream element that never arrives), the
-abort is raised as above, so a halt always completes. Without an FREP loop and without this
-time-out, halting does not change the program's results.
+any cause, if the FP subsystem stays busy for 1024 consecutive cycles while a halt waits
+(from the registered halt request, the stepped instruction's entry into execute or an
+``ebreak`` reaching execute, until the entry), the abort is raised as above, and again
+after every further 1024 busy cycles, so a halt always completes, also while execute waits
+behind the FP subsystem (a ``fence``, an offload without a credit, an FP instruction
+waiting for a stream element that never arrives; the halt point is then the instruction
+after the one execute waited with). Without an FREP loop and without this time-out, halting
+does not change the program's results.
 
 For the model: a halt is visible as ``dbg_rsp.halted`` rising and ``dpc``; the FP
 instructions a halt discarded are exactly the offloaded FP instructions that have no FP
@@ -436,9 +445,9 @@ Latencies
 ---------
 
 Cluster cycles from the level change at the hart's debug port (add the DMI crossing, about
-7 SoC cycles, for the debugger's view). Measured in the core bench's debug sequence
-(``dbg_seq``) and, for the debug module, the FP subsystem and the DMI, in the designer's
-smoke benches:
+7 SoC cycles, for the debugger's view). Measured in the core bench's debug sequences
+(``dbg_seq``, ``dbg_frep``) and, for the debug module, the FP subsystem and the DMI, in the
+designer's smoke benches:
 
 ============================================  ================================================
 event                                         cycles
@@ -448,8 +457,12 @@ FP subsystem idle                             execute as halt point, quiet check
 halt request to ``halted``, hart in a         4 (the clock gate opens on the halt request)
 clock-gated WFI
 halt request to ``halted``, parked hart       2
+halt request to the FP abort, FREP loop       2 (register, abort register), wherever the
+running                                       halt point is
 halt with an FREP loop: FP abort to FP        6, then the quiet check and entry (4)
 subsystem idle
+halt request to the FP abort, FP subsystem    1025 (register, 1024 busy cycles), then the
+busy without an FREP loop                     drain and entry
 abstract GPR, core CSR or debug CSR access    5 (``busy`` high)
 abstract FPR or FP CSR access                 7 (``busy`` high)
 resume request to ``halted`` low              1; the first instruction enters execute about
@@ -484,7 +497,15 @@ What was run
   divide stalled in execute) and one rising while the ``ebreak`` already waits in execute
   (for the divider) both give cause 3 with ``dpc`` = the ``ebreak``; resumed there, the
   ``ebreak`` enters with cause 1 and the same ``dpc``. Before the fix of the priority the
-  second order gave cause 1.
+  second order gave cause 1. ``dbg_frep`` (with ``+fp_hold``: the bench's FP subsystem
+  holds its credits behind a long ``frep`` or a stuck instruction until the debug abort)
+  checks a step of ``frep`` (cause 4, ``dpc`` = the instruction after the body, none of it
+  executed), an interrupt pending across ``frep`` (taken on the instruction after the
+  body), and halt requests while execute waits behind the FP subsystem: a ``fence`` behind
+  a stuck instruction (abort 1025 cycles after the request, halted 1031), a ``fence``
+  behind a long FREP loop (abort 2, halted 9), an offload, a second ``frep``'s body or a
+  second ``frep`` waiting for a credit behind one (abort 2, halted 14 to 19; two aborts
+  for the second ``frep``), each with cause 3 and ``dpc`` by the entry rule.
 * Designer smoke benches (build area, not in the suite): ``nj_debug`` alone with
   behavioural harts and two clocks (every ``dmcontrol``/``dmstatus`` field used here,
   ``hartsel`` width, nonexistent harts, have-reset and its acknowledge, halt, ``haltsum0``,

@@ -151,6 +151,7 @@ module nj_core #(
   logic             off_credits_all;
   logic             wfi;
   logic             frep_window;
+  logic             frep_sent;
   logic             offload_stall;
 
   // debug
@@ -296,6 +297,7 @@ module nj_core #(
       .sb_alloc_o          (sb_alloc_e),
       .wfi_o               (wfi),
       .frep_window_o       (frep_window),
+      .frep_sent_o         (frep_sent),
       .offload_stall_o     (offload_stall),
       .units_idle_o        (units_idle),
       .off_credits_all_o   (off_credits_all),
@@ -446,6 +448,7 @@ module nj_core #(
       .dpc_o         (dbg_dpc),
       .cycle_stop_o  (dbg_cycle_stop),
       .frep_active_i (frep_active_i),
+      .frep_sent_i   (frep_sent),
       .fpss_abort_o  (fpss_dbg_abort_o),
       .fp_req_o      (fp_dbg_req_o),
       .fp_rdata_i    (fp_dbg_rdata_i),

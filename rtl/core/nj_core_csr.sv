@@ -109,7 +109,7 @@ module nj_core_csr #(
   logic [31:0] mie_q;
   logic [31:0] mtvec_q;
   logic [31:0] mscratch_q;
-  logic [31:0] mepc_q;
+  logic [31:2] mepc_q;     // IALIGN = 32: bits 1:0 are zero
   logic [31:0] mcause_q;
   logic [31:0] mtval_q;
   logic [31:0] irq_q;
@@ -140,7 +140,7 @@ module nj_core_csr #(
       CsrMie: csr_rdata_o = mie_q;
       CsrMtvec: csr_rdata_o = mtvec_q;
       CsrMscratch: csr_rdata_o = mscratch_q;
-      CsrMepc: csr_rdata_o = mepc_q;
+      CsrMepc: csr_rdata_o = {mepc_q, 2'b00};
       CsrMcause: csr_rdata_o = mcause_q;
       CsrMtval: csr_rdata_o = mtval_q;
       CsrMip: csr_rdata_o = mip;
@@ -212,11 +212,11 @@ module nj_core_csr #(
 
   always_ff @(posedge clk_i) begin : proc_trap_regs
     if (trap_i) begin
-      mepc_q  <= trap_pc_i;
+      mepc_q  <= trap_pc_i[31:2];
       mtval_q <= trap_tval_i;
     end else begin
       if (wr && (csr_addr_i == CsrMepc)) begin
-        mepc_q <= {wdata[31:2], 2'b00};
+        mepc_q <= wdata[31:2];
       end
       if (wr && (csr_addr_i == CsrMtval)) begin
         mtval_q <= wdata;
@@ -434,7 +434,11 @@ module nj_core_csr #(
   assign trap_target_o = (mtvec_q[0] && trap_irq_i) ?
       ({mtvec_q[31:2], 2'b00} + {25'd0, trap_code_i, 2'b00}) : {mtvec_q[31:2], 2'b00};
 
-  assign mepc_o = mepc_q;
+  assign mepc_o = {mepc_q, 2'b00};
+
+  // PCs are 4-byte aligned; their bits 1:0 are not kept.
+  logic unused_trap_pc;
+  assign unused_trap_pc = ^trap_pc_i[1:0];
   assign fs_o = fs_q;
   assign frm_o = frm_q;
   assign mie_o = mie_q;

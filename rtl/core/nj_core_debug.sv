@@ -4,13 +4,16 @@
 //
 // Halt points: haltreq (registered once) or a completed single step mark the next
 // instruction entering execute (halt_pending_o, decided in decode); ebreak with
-// dcsr.ebreakm is decided in execute. dcsr.cause at entry: haltreq over ebreak over step. Execute holds the halt point until halt_quiet_i, then
-// pulses enter_i; a parked hart halts directly. Resume: once per rising resumereq level,
-// one-cycle resume_o (execute redirects fetch to dpc). Abstract accesses: four-phase with
-// the debug module (cmd_valid held until cmd_ack, cmd_ack held until cmd_valid falls);
-// GPR and core CSR accesses take one cycle, FPR and FP CSR accesses three (request
-// register, FP subsystem answer register, capture). All outputs to the debug module and
-// the FP subsystem are registers.
+// dcsr.ebreakm is decided in execute. dcsr.cause at entry: haltreq over ebreak over step.
+// Execute holds the halt point until halt_quiet_i, then pulses enter_i; a parked hart
+// halts directly. FP abort (one-cycle pulse fpss_abort_o), wherever the halt point is:
+// registered haltreq with an FREP loop in the FP subsystem (again for each frep sent
+// after it), or the FP subsystem busy for DrainLimit + 1 cycles while a halt waits. Resume:
+// once per rising resumereq level, one-cycle resume_o (execute redirects fetch to dpc).
+// Abstract accesses: four-phase with the debug module (cmd_valid held until cmd_ack,
+// cmd_ack held until cmd_valid falls); GPR and core CSR accesses take one cycle, FPR and
+// FP CSR accesses three (request register, FP subsystem answer register, capture). All
+// outputs to the debug module and the FP subsystem are registers.
 module nj_core_debug #(
     parameter nj_cfg_pkg::nj_cfg_t Cfg = nj_cfg_pkg::NjCfgEdgeMain
 ) (
@@ -43,6 +46,7 @@ module nj_core_debug #(
     output logic                           cycle_stop_o,     // mcycle stopped (stopcount)
     // FP subsystem
     input  logic                           frep_active_i,
+    input  logic                           frep_sent_i,      // an frep is being offloaded
     output logic                           fpss_abort_o,
     output nj_pkg::nj_fp_dbg_req_t         fp_req_o,
     input  logic                    [63:0] fp_rdata_i,
@@ -85,9 +89,10 @@ module nj_core_debug #(
   logic                   ebreakm_q;
   logic                   stopcount_q;
   logic                   dcsr_step_q;
-  logic            [31:0] dpc_q;
+  logic            [31:2] dpc_q;
   logic            [31:0] dscratch0_q;
   logic                   abort_q;
+  logic                   frep_abort_done_q;
   logic [DrainWidth-1:0]  drain_cnt_q;
   logic                   frep_active_q;
   logic                   fpss_idle_q;
@@ -103,6 +108,9 @@ module nj_core_debug #(
   logic            [63:0] fp_wdata_q;
 
   logic                   park_halt;
+  logic                   halt_wait;
+  logic                   frep_abort;
+  logic                   drain_abort;
   logic             [2:0] entry_cause;
   logic                   resume;
   logic                   cmd_start;
@@ -175,32 +183,47 @@ module nj_core_debug #(
 
   always_ff @(posedge clk_i) begin : proc_dpc_reg
     if (park_halt) begin
-      dpc_q <= boot_addr_i & 32'hffff_fffc;
+      dpc_q <= boot_addr_i[31:2];
     end else if (enter_i) begin
-      dpc_q <= entry_pc_i;
+      dpc_q <= entry_pc_i[31:2];
     end else if (cmd_start && csr_dbg && dbg_req_i.cmd_write &&
                  (dbg_req_i.cmd_regno == CsrDpc)) begin
-      dpc_q <= {dbg_req_i.cmd_wdata[31:2], 2'b00};
+      dpc_q <= dbg_req_i.cmd_wdata[31:2];
     end
   end
 
-  // The halt of a halt request waiting for a running FREP loop aborts the loop; any halt
-  // that waits for the FP subsystem longer than DrainLimit cycles aborts it as well.
+  // A halt waits from the registered halt request, the stepped instruction's entry into
+  // execute or a halt point in execute, until it enters (halt_quiet_q). A halt request
+  // aborts an FREP loop once; an frep the core sends after that abort (it was in execute
+  // or in the offload register) arms it again, as that loop reaches the FP subsystem after
+  // the abort. A halt that waits while the FP subsystem stays busy for DrainLimit + 1
+  // cycles aborts it as well, again after each further DrainLimit + 1 busy cycles. Neither
+  // depends on where the halt point is, so execute waiting behind the FP subsystem (fence,
+  // credit, stream operand) ends.
+  assign halt_wait = !halted_q && !halt_quiet_q && (haltreq_q || step_sent_q || entry_wait_i);
+  assign frep_abort = halt_wait && haltreq_q && frep_active_q && !frep_abort_done_q;
+  assign drain_abort = halt_wait && (drain_cnt_q == DrainWidth'(DrainLimit));
+
   always_ff @(posedge clk_i or negedge rst_ni) begin : proc_abort_regs
     if (!rst_ni) begin
-      abort_q     <= 1'b0;
-      drain_cnt_q <= '0;
+      abort_q           <= 1'b0;
+      frep_abort_done_q <= 1'b0;
+      drain_cnt_q       <= '0;
     end else begin
-      if (!entry_wait_i) begin
+      abort_q <= frep_abort || drain_abort;
+      if (!halt_wait || fpss_idle_q || drain_abort) begin
         drain_cnt_q <= '0;
-      end else if (drain_cnt_q != DrainWidth'(DrainLimit)) begin
+      end else begin
         drain_cnt_q <= drain_cnt_q + 1'b1;
       end
-      if (halted_q || !entry_wait_i) begin
-        abort_q <= 1'b0;
-      end else if (((entry_cause == DbgCauseHaltreq) && frep_active_q) ||
-                   (drain_cnt_q == DrainWidth'(DrainLimit))) begin
-        abort_q <= 1'b1;
+      // An frep in the offload register in the abort cycle is in the FP subsystem's queue
+      // when the abort arrives there (one cycle later), so the abort covers it.
+      if (!halt_wait) begin
+        frep_abort_done_q <= 1'b0;
+      end else if (frep_abort) begin
+        frep_abort_done_q <= 1'b1;
+      end else if (frep_sent_i) begin
+        frep_abort_done_q <= 1'b0;
       end
     end
   end
@@ -212,7 +235,11 @@ module nj_core_debug #(
   assign halted_o = halted_q;
   assign halted_next_o = enter_i || park_halt || (halted_q && !resume);
   assign resume_o = resume;
-  assign dpc_o = dpc_q;
+  assign dpc_o = {dpc_q, 2'b00};
+
+  // PCs are 4-byte aligned; dpc keeps bits 31:2.
+  logic unused_pc_low;
+  assign unused_pc_low = ^{boot_addr_i[1:0], entry_pc_i[1:0]};
   assign ebreakm_o = ebreakm_q;
   assign cycle_stop_o = halted_q && stopcount_q;
   assign fpss_abort_o = abort_q;
@@ -226,7 +253,7 @@ module nj_core_debug #(
   always_comb begin : proc_dbg_csr_read
     unique case (dbg_req_i.cmd_regno)
       CsrDcsr: dbg_csr_rdata = dcsr;
-      CsrDpc: dbg_csr_rdata = dpc_q;
+      CsrDpc: dbg_csr_rdata = {dpc_q, 2'b00};
       default: dbg_csr_rdata = dscratch0_q;
     endcase
   end

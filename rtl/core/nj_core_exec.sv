@@ -32,6 +32,7 @@ module nj_core_exec #(
     output logic                                     sb_alloc_o,         // rd written late
     output logic                                     wfi_o,
     output logic                                     frep_window_o,
+    output logic                                     frep_sent_o,
     output logic                                     offload_stall_o,
     output logic                                     units_idle_o,       // LSU, mul, div, scfg
     output logic                                     off_credits_all_o,
@@ -276,6 +277,7 @@ module nj_core_exec #(
       .fcsr_write_o       (fcsr_write_o),
       .wfi_o              (wfi_o),
       .frep_window_o      (frep_window_o),
+      .frep_sent_o        (frep_sent_o),
       .fetch_flush_o      (fetch_flush_o),
       .fetch_flush_next_o (fetch_flush_next_o),
       .offload_stall_o    (offload_stall_o)

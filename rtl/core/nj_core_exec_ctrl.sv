@@ -81,7 +81,8 @@ module nj_core_exec_ctrl #(
     output logic                                 fcsr_write_o,
     // core state
     output logic                                 wfi_o,             // WFI state
-    output logic                                 frep_window_o,     // inside an frep body
+    output logic                                 frep_window_o,     // decode: inside a body
+    output logic                                 frep_sent_o,       // frep in offload register
     output logic                                 fetch_flush_o,     // fence.i flush level
     output logic                                 fetch_flush_next_o,  // its next value
     output logic                                 offload_stall_o
@@ -139,7 +140,14 @@ module nj_core_exec_ctrl #(
   // ---------------------------------------------------------------------------------------
   // frep body window
   // ---------------------------------------------------------------------------------------
+  // frep_remaining_q: body instructions still to commit; frep_last_q: it is 1, so the
+  // instruction in execute, if any, is the last one of the window (it commits or traps
+  // whenever decode advances).
   logic [5:0] frep_remaining_q;
+  logic [5:0] frep_remaining_d;
+  logic       frep_last_q;
+  logic       frep_last_d;
+  logic       frep_sent_q;
   logic       frep_window;
   logic       is_frep;
 
@@ -419,27 +427,45 @@ module nj_core_exec_ctrl #(
   // ---------------------------------------------------------------------------------------
   logic wfi_q;
 
+  // The commit selects among precomputed values only (the count compares are of registers
+  // and decoded fields), so it meets no comparator on its way into frep_last_q.
+  always_comb begin : proc_frep_next
+    frep_remaining_d = frep_remaining_q;
+    frep_last_d = frep_last_q;
+    if (trap_o) begin
+      frep_remaining_d = '0;
+      frep_last_d = 1'b0;
+    end else if (off_push_o && is_frep) begin
+      frep_remaining_d = {1'b0, dec.frep_body_len} + 6'd1;
+      frep_last_d = (dec.frep_body_len == '0);
+    end else if (off_push_o && frep_window) begin
+      frep_remaining_d = frep_remaining_q - 6'd1;
+      frep_last_d = (frep_remaining_q == 6'd2);
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin : proc_state
     if (!rst_ni) begin
       wfi_q            <= 1'b0;
       frep_remaining_q <= '0;
+      frep_last_q      <= 1'b0;
+      frep_sent_q      <= 1'b0;
     end else begin
       if (commit_o && (dec.fu == FuWfi) && !irq_wake_i) begin
         wfi_q <= 1'b1;
       end else if (irq_wake_i || dbg_wake_i) begin
         wfi_q <= 1'b0;
       end
-      if (trap_o) begin
-        frep_remaining_q <= '0;
-      end else if (off_push_o && is_frep) begin
-        frep_remaining_q <= {1'b0, dec.frep_body_len} + 6'd1;
-      end else if (off_push_o && frep_window) begin
-        frep_remaining_q <= frep_remaining_q - 6'd1;
-      end
+      frep_remaining_q <= frep_remaining_d;
+      frep_last_q      <= frep_last_d;
+      frep_sent_q      <= off_push_o && is_frep;
     end
   end
 
   assign wfi_o = wfi_q;
-  assign frep_window_o = frep_window;
+  // Decode's window closes in the cycle the last body instruction is in execute: when the
+  // next instruction advances, that one commits (or traps, which discards decode).
+  assign frep_window_o = frep_window && !(frep_last_q && valid_i);
+  assign frep_sent_o = frep_sent_q;
 
 endmodule

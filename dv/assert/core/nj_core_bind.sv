@@ -43,7 +43,13 @@ bind nj_core nj_core_checker #(
     .trap_i            (trap_e),
     .caq_push_i        (u_exec.caq_push),
     .caq_full_i        (u_exec.caq_full),
-    .caq_used_i        (u_exec.u_caq.used)
+    .caq_used_i        (u_exec.u_caq.used),
+    .frep_remaining_i  (u_exec.u_exec_ctrl.frep_remaining_q),
+    .frep_last_i       (u_exec.u_exec_ctrl.frep_last_q),
+    .valid_e_i         (valid_e_q),
+    .mark_d_i          (advance_d && (de_d.dbg || de_d.irq)),
+    .fpss_abort_i      (fpss_dbg_abort_o),
+    .halted_i          (dbg_halted)
 );
 
 bind nj_core_csr nj_core_counter_checker u_counter_checker (

@@ -49,7 +49,14 @@ module nj_core_checker #(
     // consistency address queue
     input logic                           caq_push_i,
     input logic                           caq_full_i,
-    input logic [nj_pkg::CaqCntWidth-1:0] caq_used_i
+    input logic [nj_pkg::CaqCntWidth-1:0] caq_used_i,
+    // frep body window and Debug Mode
+    input logic [5:0]                     frep_remaining_i, // body instructions to commit
+    input logic                           frep_last_i,      // registered: one left
+    input logic                           valid_e_i,        // an instruction in execute
+    input logic                           mark_d_i,         // halt point or interrupt enters
+    input logic                           fpss_abort_i,
+    input logic                           halted_i
 );
 
   // Reset seen: the properties hold once the checker has seen its reset asserted. A reset
@@ -139,5 +146,20 @@ module nj_core_checker #(
   assert property (caq_used_i <= nj_pkg::CaqCntWidth'(nj_pkg::CaqDepth));
   a_caq_overflow :
   assert property (caq_push_i |-> !caq_full_i);
+
+  // The registered last-body flag is the count of one; an instruction marked as a halt
+  // point or an interrupt enters execute only outside the window, or as the last body
+  // instruction leaves execute (it commits or traps in that cycle).
+  a_frep_last :
+  assert property (frep_last_i == (frep_remaining_i == 6'd1));
+  a_frep_mark :
+  assert property (mark_d_i |-> (frep_remaining_i == '0) ||
+                                (frep_last_i && valid_e_i && (commit_i || trap_i)));
+
+  // The FP debug abort is a one-cycle pulse, never raised while halted.
+  a_dbg_abort_pulse :
+  assert property (fpss_abort_i |=> !fpss_abort_i);
+  a_dbg_abort_halted :
+  assert property (halted_i |-> !fpss_abort_i);
 
 endmodule

@@ -7,7 +7,11 @@
 // program can predict it); sync_valid_o holds until sync_ready_i. fpss_idle_o is high
 // while nothing is pending. More offloads in flight than OffloadDepth is a protocol error
 // (credit overrun). Credit delays and sync gaps draw from generators of their own
-// (nj_tb_rand_pkg).
+// (nj_tb_rand_pkg). With +fp_hold the model stands for an FP subsystem that waits behind
+// work which never completes until the core's debug abort (abort_i, rising edge): an frep
+// with op_a >= HoldReps (a long loop: frep_active_o high) or the word HoldInstr (an
+// operand that never arrives) holds every credit from then on; the abort returns them all
+// (one per cycle, the discarded instructions) and counts in aborts_o.
 module nj_core_tb_offload #(
     parameter int unsigned OffloadDepth = 8
 ) (
@@ -22,6 +26,9 @@ module nj_core_tb_offload #(
     output logic                    fpss_idle_o,
     output logic                    caq_pop_o,
     output int unsigned             num_offloads_o,
+    input  logic                    abort_i,
+    output logic                    frep_active_o,
+    output int unsigned             aborts_o,
     output logic                    proto_err_o
 );
   import nj_pkg::*;
@@ -36,12 +43,19 @@ module nj_core_tb_offload #(
   nj_offload_req_t log_q  [$];
   longint unsigned now;
   int unsigned     max_lat;
+  bit              hold_en;
+  bit              holding;
+  logic            abort_q;
+  // fmin.s f30, f30, f30: the instruction whose operand never arrives
+  localparam logic [31:0] HoldInstr = 32'h29ef_0f53;
+  localparam logic [31:0] HoldReps = 32'd1000;
   nj_tb_rand_pkg::nj_tb_rand rng_credit;
   nj_tb_rand_pkg::nj_tb_rand rng_sync;
 
   initial begin
     max_lat = 8;
     void'($value$plusargs("olat=%d", max_lat));
+    hold_en = $test$plusargs("fp_hold");
     rng_credit = new($sformatf("%m.credit"));
     rng_sync   = new($sformatf("%m.sync"));
   end
@@ -57,9 +71,28 @@ module nj_core_tb_offload #(
       sync_rsp_o <= '0;
       fpss_idle_o <= 1'b1;
       num_offloads_o <= 0;
+      holding = 1'b0;
+      abort_q <= 1'b0;
+      frep_active_o <= 1'b0;
+      aborts_o <= 0;
       proto_err_o <= 1'b0;
     end else begin
       now++;
+      abort_q <= abort_i;
+      if (abort_i && !abort_q) begin
+        aborts_o <= aborts_o + 1;
+        holding = 1'b0;
+        frep_active_o <= 1'b0;
+        foreach (pend_q[i]) pend_q[i].due = now;
+      end
+      if (offload_valid_i && hold_en) begin
+        if ((offload_req_i.instr[6:0] == 7'h2b) && (offload_req_i.instr[14:13] == 2'b01) &&
+            (offload_req_i.op_a >= HoldReps)) begin
+          holding = 1'b1;
+          frep_active_o <= 1'b1;
+        end
+        if (offload_req_i.instr == HoldInstr) holding = 1'b1;
+      end
       if (offload_valid_i) begin
         pend_t p;
         logic [6:0] opc;
@@ -81,7 +114,7 @@ module nj_core_tb_offload #(
       end
       credit_o  <= 1'b0;
       caq_pop_o <= 1'b0;
-      if (pend_q.size() > 0 && pend_q[0].due <= now) begin
+      if (pend_q.size() > 0 && pend_q[0].due <= now && !holding) begin
         credit_o  <= 1'b1;
         caq_pop_o <= pend_q[0].mem;
         void'(pend_q.pop_front());

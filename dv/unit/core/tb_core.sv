@@ -17,7 +17,8 @@
 // Plusargs: +prog= +exp= +sym= +imiss= +gnt= +pready= +plat= +eready= +elat= +timeout=
 // +perf (no random stalls) +ungated (clock gate forced open, for comparison) +reset_at=
 // (reset under traffic, then the program runs again) +trace (print the commit trace)
-// +olat= (longest credit return of the offload model). With NJ_TB_PORTS_ONLY the bench
+// +olat= (longest credit return of the offload model) +fp_hold (the offload model holds
+// its credits behind a long frep or a stuck instruction until the debug abort). With NJ_TB_PORTS_ONLY the bench
 // reads nothing inside nj_core (the debug-entry priority sequence, which samples the
 // execute stage, is left out), so the core may be a netlist.
 `timescale 1ns / 1ps
@@ -96,6 +97,8 @@ module tb_core;
   nj_dbg_rsp_t dbg_rsp;
   nj_fp_dbg_req_t fp_dbg_req;
   logic fpss_dbg_abort;
+  logic frep_active;
+  int unsigned fp_aborts;
 
   logic p_wr_valid, e_wr_valid;
   logic [31:0] p_wr_addr, p_wr_data, e_wr_addr, e_wr_data;
@@ -149,7 +152,7 @@ module tb_core;
       .dbg_rsp_o         (dbg_rsp),
       .fp_dbg_req_o      (fp_dbg_req),
       .fp_dbg_rdata_i    (64'd0),
-      .frep_active_i     (1'b0),
+      .frep_active_i     (frep_active),
       .fpss_dbg_abort_o  (fpss_dbg_abort),
       .sleep_o           (sleep),
       .status_o          (status),
@@ -278,6 +281,9 @@ module tb_core;
       .fpss_idle_o    (fpss_idle),
       .caq_pop_o      (caq_pop),
       .num_offloads_o (num_offloads),
+      .abort_i        (fpss_dbg_abort),
+      .frep_active_o  (frep_active),
+      .aborts_o       (fp_aborts),
       .proto_err_o    (o_perr)
   );
 
@@ -309,6 +315,7 @@ module tb_core;
 
   `include "nj_core_tb_ctrl.svh"
   `include "nj_core_tb_dbg.svh"
+  `include "nj_core_tb_dbg_frep.svh"
 `ifndef NJ_TB_PORTS_ONLY
   `include "nj_core_tb_dbg_prio.svh"
 `endif

@@ -1,14 +1,18 @@
 /* bench: no-spike. CSR behaviour the core chapter fixes and Spike does not share: misa,
-   identification registers, writable masks of mie, mtvec, mcause, mepc and mstatus,
-   mstatush and mip, the custom memory-error CSRs, counters (minstret counts committed
-   instructions; a write takes precedence over that cycle's increment), mcountinhibit
-   (CY and IR stop mcycle and minstret, TM reads 0), time and timeh (the bench's mtime
-   advances once every four cycles), and illegal addresses (PMP, reserved custom
-   addresses, the debug CSRs). */
+   identification registers, mepc bits 1:0 before its first write (mepc is not reset),
+   writable masks of mie, mtvec, mcause, mepc and mstatus, mstatush and mip, the custom
+   memory-error CSRs, counters (minstret counts committed instructions; a write takes
+   precedence over that cycle's increment), mcountinhibit (CY and IR stop mcycle and
+   minstret, TM reads 0), time and timeh (the bench's mtime advances once every four
+   cycles), and illegal addresses (PMP, reserved custom addresses, the debug CSRs). */
 #include "nj_core_tb.h"
   .text
   .globl main
 main:
+  /* mepc before any trap or write of it (not reset): bits 1:0 read 0 */
+  csrr t0, mepc
+  andi t0, t0, 3
+  CHECK(t0, 0, 42)
   la t0, handler
   csrw mtvec, t0
   li s1, 0
