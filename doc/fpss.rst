@@ -83,9 +83,14 @@ Repetition and staggering, with ``n`` = iteration count minus one and ``k`` = ``
 * ``frep.i``: each body entry ``n + 1`` times before the next; ``i`` restarts at 0 for each
   entry.
 * A stagger counter runs 0 .. ``k`` and wraps (no modulo operator); each field selected by
-  ``smsk`` (``rd`` bits [11:7], ``rs1`` [19:15], ``rs2`` [24:20], ``rs3`` [31:27]) gets the
-  counter added modulo 32 before decode. The staggered word is what S0, the FP trace and the
-  FPU see.
+  ``smsk`` that names a register gets the counter added modulo 32 before decode
+  (``nj_fpss_pkg::stagger``): ``rd`` bits [11:7] and ``rs1`` [19:15] in OP-FP, custom-3
+  and the R4 opcodes (MADD, MSUB, NMSUB, NMADD, custom-2); ``rs2`` [24:20] in the R4
+  opcodes, in OP-FP with ``funct5`` bit 3 clear (it is set in ``fsqrt``, ``fcvt``,
+  ``fclass`` and ``fmv``, where ``rs2`` is a function field) and in custom-3 other than
+  ``vfsqrt.s`` and ``vfsum.s``; ``rs3`` [31:27] in the R4 opcodes only. Words of other
+  opcodes (never in a body) are not changed. The staggered word is what S0, the FP trace
+  and the FPU see.
 
 Body instructions carry no integer result (the core rejects them), so repeating a body never
 produces sync responses. The sequencer's ring, loop table and counters are reset by an abort.
@@ -529,7 +534,8 @@ What was run
 * The FP subsystem bench (``dv/unit/fpss``, written by another team member from this
   chapter, at edge_main; ``dv/unit/fpss_sensor_node`` at sensor_node): all tests pass at
   edge_main (random programs with streams, FREP, aborts, CSRs, NaN-boxing, back-pressure,
-  reset under traffic; the dot product at 1.000 FPU operations per cycle;
+  reset under traffic; ``fpss_stagger_fields``: staggering of every body format against
+  the issue trace's words; the dot product at 1.000 FPU operations per cycle;
   ``fpss_load_use``: load-to-use latency 4 cycles, 3 before the response input register).
   The stream bench (``dv/unit/stream``): all 10 tests pass.
 * Top level: ``dot_fp64`` (0.9964 FPU operations per cycle at edge_main, 0.498 at

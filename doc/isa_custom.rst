@@ -68,8 +68,13 @@ field     bits         meaning
 * The body runs ``rs1 + 1`` times (``rs1`` unsigned, 33-bit sum: 0, and ``rs1`` = ``x0``,
   run it once; ``0xFFFF_FFFF`` runs it 2**32 times). There is no zero-iteration form:
   software that may have no work branches around the ``frep`` and its body.
-* In repetition ``i`` (from 0), every operand field selected by ``smsk`` is replaced by
-  ``(field + (i mod (scnt + 1))) mod 32``. With ``smsk`` = 0 nothing is staggered.
+* In repetition ``i`` (from 0), every field selected by ``smsk`` that names a register is
+  replaced by ``(field + (i mod (scnt + 1))) mod 32``; the others stay as they are. In
+  every body instruction ``rd`` and ``rs1`` name FP registers; ``rs2`` does except in
+  ``fsqrt``, ``fcvt.s.d``, ``fcvt.d.s``, ``vfsqrt.s`` and ``vfsum.s`` (a format or function
+  field there); ``rs3`` (bits ``[31:27]``) only in the R4 formats (MADD, MSUB, NMSUB,
+  NMADD, custom-2), as those bits are ``funct5`` elsewhere. With ``smsk`` = 0 nothing is
+  staggered.
 * ``blen + 1`` greater than ``Cfg.RepBufEntries`` is malformed (illegal instruction).
 * ``frep`` is an FP instruction: with ``mstatus.FS`` = Off it is illegal.
 * Offload payload: ``instr`` the instruction word, ``op_a`` the value of ``rs1``, ``op_b``
@@ -181,8 +186,9 @@ follow the FP CSR rules: illegal with ``mstatus.FS`` = Off, offloaded in program
 =========  ===========  ==================================================================
 bits       field        meaning
 =========  ===========  ==================================================================
-0          ``ABORT``    write 1: abort the repetition and everything queued behind it;
-                        reads 0
+0          ``ABORT``    write 1: discard the FP instructions offloaded after this write
+                        and still queued when it executes (it executes after every older
+                        loop has finished); reads 0
 1          ``ABORTED``  set by any abort; cleared by writing 0 to it
 4:2        ``CAUSE``    cause of the last abort, written by aborts only (meaningful
                         while ``ABORTED``; clearing ``ABORTED`` keeps it): 1 software
@@ -316,8 +322,7 @@ Any other ``funct7``, and ``f3`` values not listed, are illegal instructions. As
 ``.insn r 0x7b, f3, funct7, rd, rs1, rs2`` (``rs2`` = ``f0``, i.e. field 0, for
 ``vfsqrt.s`` and ``vfsum.s``). ``dv/sw/nj_custom.h`` has the macros.
 
-* All SIMD instructions are FP computational instructions: legal in an ``frep`` body, with
-  ``smsk`` staggering the fields ``rd``, ``rs1``, ``rs2`` and (custom-2) ``rs3``.
+* All SIMD instructions are FP computational instructions: legal in an ``frep`` body.
 * Stream semantics apply unchanged: a stream source delivers one 64-bit TCDM word, that is
   two FP32 elements (lane 0 at the lower address); a stream destination writes one 64-bit
   word. Streams feeding SIMD instructions use a stride of 8 bytes per word.

@@ -111,6 +111,22 @@ unsigned fp_fields(uint32_t insn) {
   }
 }
 
+// frep register staggering of one body instruction in a repetition with stagger offset k:
+// each field selected by smsk (bit 0 rd, 1 rs1, 2 rs2, 3 rs3) that names a register in
+// this instruction gets k added modulo 32. Every body instruction names FP registers only.
+uint32_t stagger(uint32_t insn, unsigned smsk, unsigned k) {
+  static const unsigned kLo[4] = {7, 15, 20, 27};
+  const unsigned sel = smsk & fp_fields(insn);
+  uint32_t w = insn;
+  for (unsigned f = 0; f < 4; f++) {
+    if (sel & (1u << f)) {
+      const unsigned lo = kLo[f];
+      w = (w & ~(31u << lo)) | (((bits(w, lo + 4, lo) + k) & 31u) << lo);
+    }
+  }
+  return w;
+}
+
 }  // namespace
 
 uint32_t Hart::unbox_s(uint64_t v) const {
@@ -415,13 +431,7 @@ void Hart::exec_fp(uint32_t insn, Step &st) {
     const uint64_t reps_now = f.inner ? f.count : 1;
     fp_aborted_ = false;
     for (uint64_t i = 0; i < reps_now && !fp_aborted_; i++) {
-      uint32_t w = insn;
-      const unsigned k = i % f.scnt;
-      if (f.smsk & 1u) w = (w & ~(31u << 7)) | (((bits(w, 11, 7) + k) & 31u) << 7);
-      if (f.smsk & 2u) w = (w & ~(31u << 15)) | (((bits(w, 19, 15) + k) & 31u) << 15);
-      if (f.smsk & 4u) w = (w & ~(31u << 20)) | (((bits(w, 24, 20) + k) & 31u) << 20);
-      if (f.smsk & 8u) w = (w & ~(31u << 27)) | (((bits(w, 31, 27) + k) & 31u) << 27);
-      exec_fp_body(w, st);
+      exec_fp_body(stagger(insn, f.smsk, static_cast<unsigned>(i % f.scnt)), st);
     }
     if (fp_aborted_) {
       frep_ = Frep();
@@ -442,12 +452,7 @@ void Hart::frep_replay(Step &st) {
   for (uint64_t i = 1; i < f.count && !fp_aborted_; i++) {
     const unsigned k = i % f.scnt;
     for (uint32_t insn : f.body) {
-      uint32_t w = insn;
-      if (f.smsk & 1u) w = (w & ~(31u << 7)) | (((bits(w, 11, 7) + k) & 31u) << 7);
-      if (f.smsk & 2u) w = (w & ~(31u << 15)) | (((bits(w, 19, 15) + k) & 31u) << 15);
-      if (f.smsk & 4u) w = (w & ~(31u << 20)) | (((bits(w, 24, 20) + k) & 31u) << 20);
-      if (f.smsk & 8u) w = (w & ~(31u << 27)) | (((bits(w, 31, 27) + k) & 31u) << 27);
-      exec_fp_body(w, st);
+      exec_fp_body(stagger(insn, f.smsk, k), st);
       if (fp_aborted_) break;
     }
   }

@@ -22,6 +22,7 @@ package nj_fpss_pkg;
   localparam logic [6:0] OpcCustom3 = 7'b1111011;  // 2xFP32 SIMD computational
 
   // custom-3 funct5 values (bits [31:27]; bits [26:25] are 0).
+  localparam logic [4:0] SimdF5Sqrt = 5'b01011;
   localparam logic [4:0] SimdF5Pack = 5'b01100;
   localparam logic [4:0] SimdF5Sum = 5'b01101;
 
@@ -312,14 +313,32 @@ package nj_fpss_pkg;
     return dec;
   endfunction
 
-  // Applies FREP register staggering to the selected fields of an instruction word.
+  // Operand fields that FREP staggering may change (bit 0 rd, 1 rs1, 2 rs2, 3 rs3): those
+  // naming a register. rd and rs1 in OP-FP, custom-3 and the R4 formats (MADD, MSUB, NMSUB,
+  // NMADD, custom-2); rs2 in the R4 formats, in OP-FP with funct5 bit 3 clear (set in fsqrt,
+  // fcvt, fclass and fmv, where rs2 is a function field) and in custom-3 other than vfsqrt.s
+  // and vfsum.s; rs3 in the R4 formats. Other opcodes (never in a loop body): none.
+  function automatic logic [3:0] stagger_fields(logic [6:0] opcode, logic [4:0] funct5);
+    logic [3:0] fields;
+    unique case (opcode)
+      OpcMadd, OpcMsub, OpcNmsub, OpcNmadd, OpcCustom2: fields = 4'b1111;
+      OpcOpFp: fields = {1'b0, !funct5[3], 2'b11};
+      OpcCustom3: fields = {1'b0, (funct5 != SimdF5Sqrt) && (funct5 != SimdF5Sum), 2'b11};
+      default: fields = 4'b0000;
+    endcase
+    return fields;
+  endfunction
+
+  // Applies FREP register staggering to the fields selected by smsk that name a register.
   function automatic logic [31:0] stagger(logic [31:0] instr, logic [3:0] smsk, logic [2:0] offset);
     logic [31:0] result;
+    logic [ 3:0] sel;
     result = instr;
-    if (smsk[0]) result[11:7] = instr[11:7] + 5'(offset);
-    if (smsk[1]) result[19:15] = instr[19:15] + 5'(offset);
-    if (smsk[2]) result[24:20] = instr[24:20] + 5'(offset);
-    if (smsk[3]) result[31:27] = instr[31:27] + 5'(offset);
+    sel = smsk & stagger_fields(instr[6:0], instr[31:27]);
+    if (sel[0]) result[11:7] = instr[11:7] + 5'(offset);
+    if (sel[1]) result[19:15] = instr[19:15] + 5'(offset);
+    if (sel[2]) result[24:20] = instr[24:20] + 5'(offset);
+    if (sel[3]) result[31:27] = instr[31:27] + 5'(offset);
     return result;
   endfunction
 

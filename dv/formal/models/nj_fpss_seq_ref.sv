@@ -82,15 +82,37 @@ module nj_fpss_seq_ref #(
     logic [2:0]  scnt;   // stagger count minus one
   } ref_loop_t;
 
-  // Register staggering as the custom instruction chapter states it.
+  // Register staggering as the custom instruction and FP subsystem chapters state it: only
+  // the selected fields that name a register. rd and rs1 in OP-FP, the R4 opcodes (MADD,
+  // MSUB, NMSUB, NMADD, custom-2) and custom-3; rs2 there too, except in the OP-FP words
+  // with funct5 bit 3 set (fsqrt 01011, fcvt between FP formats 01000, fcvt to and from
+  // integer 11000 and 11010, fclass and fmv 11100 and 11110) and in custom-3 vfsqrt.s
+  // (01011) and vfsum.s (01101); rs3 in the R4 opcodes only. Other opcodes stay as they are.
   function automatic logic [31:0] ref_stagger(logic [31:0] instr, logic [3:0] smsk,
                                               logic [2:0] off);
     logic [31:0] word;
+    logic [ 6:0] opc;
+    logic [ 4:0] f5;
+    logic        fp_op;
+    logic        r4;
+    logic        rs2_reg;
+    opc = instr[6:0];
+    f5 = instr[31:27];
+    r4 = (opc == 7'h43) || (opc == 7'h47) || (opc == 7'h4b) || (opc == 7'h4f) ||
+         (opc == 7'h5b);
+    fp_op = r4 || (opc == 7'h53) || (opc == 7'h7b);
+    rs2_reg = r4;
+    if (opc == 7'h53) begin
+      rs2_reg = !f5[3];
+    end
+    if (opc == 7'h7b) begin
+      rs2_reg = (f5 != 5'b01011) && (f5 != 5'b01101);
+    end
     word = instr;
-    if (smsk[0]) word[11:7] = instr[11:7] + {2'b00, off};
-    if (smsk[1]) word[19:15] = instr[19:15] + {2'b00, off};
-    if (smsk[2]) word[24:20] = instr[24:20] + {2'b00, off};
-    if (smsk[3]) word[31:27] = instr[31:27] + {2'b00, off};
+    if (fp_op && smsk[0]) word[11:7] = instr[11:7] + {2'b00, off};
+    if (fp_op && smsk[1]) word[19:15] = instr[19:15] + {2'b00, off};
+    if (rs2_reg && smsk[2]) word[24:20] = instr[24:20] + {2'b00, off};
+    if (r4 && smsk[3]) word[31:27] = instr[31:27] + {2'b00, off};
     return word;
   endfunction
 

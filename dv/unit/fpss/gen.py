@@ -12,13 +12,14 @@ write of nj_fpstat, a stream element with err, an FP load error, the debug abort
 The expected values come from an instruction-level model written here from the RISC-V F and
 D extensions, the FP subsystem chapter and the custom instruction chapter; every arithmetic
 result and flag is computed by softfloatpy (Berkeley SoftFloat), all five rounding modes.
-Four directed programs: prog_dot.txt (the dot product of the performance target),
+Five directed programs: prog_dot.txt (the dot product of the performance target),
 prog_ldu.txt (FP loads, each followed at once by an addition of its destination, for the
 load-to-use latency), prog_frep_cut.txt (debug aborts while an FREP body is being
 captured, in the first or the second loop record, with every captured count: the rest of
-the body is offloaded after the abort and discarded, what follows executes) and
+the body is offloaded after the abort and discarded, what follows executes),
 prog_s1_busy.txt (write-stream destinations ready in S0 behind an operation that waits in
-S1 for the divider).
+S1 for the divider) and prog_stagger.txt (FREP staggering of every body format, with the
+issue trace's words).
 
 Lines (hexadecimal numbers):
   I instr op_a int_result   offload        G maxgap   random gap before offloads
@@ -32,6 +33,8 @@ Lines (hexadecimal numbers):
   R stream phase data err hold   read stream element (hold: presented only after P)
   P stream                  release the held element of a stream
   X stream data             write stream element, in order
+  W instr                   issue trace word, in order (when a program has W lines, every
+                            issued instruction has one)
   C n                       FP loads and stores completed (caq_pop_o pulses) after the last
                             reset
   Z n phase                 after n cycles, reset under traffic; the expectations written
@@ -125,6 +128,8 @@ class Gen:
         self.seg = 0
         self.stored = set()
         self.unknown = set()
+        self.issue_words = False  # W lines: the issue trace's words (directed programs)
+        self.in_frep = False
 
     def int_rd(self, zero_ok=True):
         # integer destinations rotate, so integer results in flight never share a tag
@@ -168,6 +173,8 @@ class Gen:
 
     def offload(self, instr, op_a=0, int_result=0):
         self.emit(f"I {instr:08x} {op_a & 0xFFFFFFFF:08x} {int_result}")
+        if self.issue_words and not self.in_frep:
+            self.emit(f"W {instr:08x}")
 
     def sync(self, rd, data):
         if rd:
@@ -673,12 +680,28 @@ class Gen:
                      sf.Int32.from_int(x))
         self.result(f, rd, bits(r))
 
+    @staticmethod
+    def stagger_fields(w):
+        """Fields of a body instruction that name a register (custom instruction chapter):
+        bit 0 rd, 1 rs1, 2 rs2, 3 rs3. rs3 only in the R4 formats; rs2 is a function or
+        format field in fsqrt, fcvt.s.d, fcvt.d.s, vfsqrt.s and vfsum.s."""
+        opc, f5 = w & 0x7F, w >> 27
+        if opc in (0x43, 0x47, 0x4B, 0x4F, 0x5B):
+            return 0b1111
+        if opc == 0x53 and f5 in (0b01011, 0b01000):
+            return 0b0011
+        if opc == 0x7B and f5 in (0b01011, 0b01101):
+            return 0b0011
+        return 0b0111
+
     def frep(self, inner, n, body, smsk, scnt, reps=None):
         blen = len(body) - 1
         ins = (scnt << 29) | (smsk << 25) | (blen << 20) | (7 << 15) | ((2 | inner) << 12) | 0x2B
+        self.in_frep = True
         self.offload(ins, n, 0)
         for b in body:
             self.offload(b)
+        self.in_frep = False
         order = []
         if inner:
             for b in body:
@@ -692,28 +715,82 @@ class Gen:
         for b, i in order:
             st = i % (scnt + 1)
             w = b
+            sel = smsk & self.stagger_fields(b)
             for bit, lo in ((0, 7), (1, 15), (2, 20), (3, 27)):
-                if smsk >> bit & 1:
+                if sel >> bit & 1:
                     fld = ((w >> lo) + st) & 31
                     w = (w & ~(31 << lo)) | (fld << lo)
             self.out = []
             self.execute_word(w)
-            saved += [x for x in self.out if not x.startswith("I ")]
+            if self.issue_words:
+                saved.append(f"W {w:08x}")
+            saved += [x for x in self.out if not x.startswith(("I ", "W "))]
         self.out = saved
 
     def execute_word(self, w):
-        """Model of one computational body instruction (FMA opcodes and add/sub/mul)."""
+        """Model of one body instruction: FMA opcodes, add/sub/mul/div/sqrt, sign injection,
+        fcvt.s.d/fcvt.d.s and (Flen 64) the SIMD instructions of custom-2 and custom-3."""
         opc = w & 0x7F
         rd, rm, rs1, rs2, rs3 = (w >> 7) & 31, (w >> 12) & 7, (w >> 15) & 31, (w >> 20) & 31, \
             w >> 27
         fb = (w >> 25) & 3
         f = FS if fb == 0 else FD
-        if opc == 0x53:
-            op = {0: "add", 1: "sub", 2: "mul"}[(w >> 27) & 31]
+        if opc in (0x5B, 0x7B):
+            self.simd_word(w)
+        elif opc == 0x53 and rs3 == 0b01000:
+            src, dst = (FD, FS) if rs2 == 1 else (FS, FD)
+            assert (rs2, fb) in ((1, 0), (0, 1))
+            r, fl = call(self.res_rm(rm), getattr(sf, ("f64_to_f32" if src is FD else
+                                                        "f32_to_f64")), src.sf(self.src(rs1, src)))
+            self.fflags |= fl
+            self.result(dst, rd, bits(r))
+        elif opc == 0x53 and rs3 == 0b00100:
+            a, b = self.src(rs1, f), self.src(rs2, f)
+            sg = 1 << (f.w - 1)
+            v = [(a & (sg - 1)) | (b & sg), (a & (sg - 1)) | ((b & sg) ^ sg), a ^ (b & sg)][rm]
+            self.wr_reg(rd, self.box(v) if f is FS else v, "s" if f is FS else "d")
+        elif opc == 0x53:
+            op = {0: "add", 1: "sub", 2: "mul", 3: "div", 0b01011: "sqrt"}[rs3]
+            assert op != "sqrt" or rs2 == 0
             self.arith(f, [op], rd=rd, srcs=[rs1, rs2], rm=rm)
         else:
             op = {0x43: "fmadd", 0x47: "fmsub", 0x4B: "fnmsub", 0x4F: "fnmadd"}[opc]
             self.arith(f, [op], rd=rd, srcs=[rs1, rs2, rs3], rm=rm)
+
+    def simd_word(self, w):
+        """2xFP32 SIMD (ISA chapter): lane 0 in bits 31:0, lane 1 in 63:32, 64-bit operands
+        as they are, each lane as the scalar FP32 instruction, flags OR-ed; vfsum.s gives the
+        NaN-boxed FP32 sum of the two lanes of rs1."""
+        opc = w & 0x7F
+        rd, rm, rs1, rs2, rs3 = (w >> 7) & 31, (w >> 12) & 7, (w >> 15) & 31, (w >> 20) & 31, \
+            w >> 27
+        op2 = (w >> 25) & 3
+        rmode = self.res_rm(rm)
+        a, b, c = self.regs[rs1], self.regs[rs2], self.regs[rs3]
+        lane = [lambda v: v & 0xFFFF_FFFF, lambda v: v >> 32]
+        sg = 1 << 31
+        if opc == 0x7B and rs3 == 0b01101:
+            assert rs2 == 0
+            r, fl = call(rmode, sf.f32_add, FS.sf(lane[0](a)), FS.sf(lane[1](a)))
+            self.fflags |= fl
+            self.wr_reg(rd, self.box(self.canon(FS, bits(r))), "s")
+            return
+        res = 0
+        for ln in (0, 1):
+            x, y, z = lane[ln](a), lane[ln](b), lane[ln](c)
+            if opc == 0x5B:
+                xs = x ^ sg if op2 in (2, 3) else x
+                zs = z ^ sg if op2 in (1, 3) else z
+                r, fl = call(rmode, sf.f32_mul_add, FS.sf(xs), FS.sf(y), FS.sf(zs))
+            elif rs3 == 0b01011:
+                assert rs2 == 0
+                r, fl = call(rmode, sf.f32_sqrt, FS.sf(x))
+            else:
+                fn = {0: sf.f32_add, 1: sf.f32_sub, 2: sf.f32_mul, 3: sf.f32_div}[rs3]
+                r, fl = call(rmode, fn, FS.sf(x), FS.sf(y))
+            self.fflags |= fl
+            res |= self.canon(FS, bits(r)) << (32 * ln)
+        self.wr_reg(rd, res, "v")
 
     def frep_plain(self):
         n = self.r.randint(0, 3)
@@ -734,8 +811,6 @@ class Gen:
             else:
                 f5 = self.r.choice([0, 1, 2])
                 body.append(self.op_fp((f5 << 2) | fb, rs[1], rs[0], self.rm(), rd))
-        if any(b & 0x7F == 0x53 for b in body):
-            smsk &= 0b0111  # the rs3 field of OP-FP is funct5
         self.frep(inner, n, body, smsk, scnt)
 
     # aborts
@@ -1090,6 +1165,48 @@ class Gen:
                     self.csr(CSR_SSR, 5, rd=0, rs1=0)
         self.finish()
 
+    def stagger_program(self):
+        """FREP staggering of the operand fields that name a register (custom instruction
+        chapter): every body format, smsk with rs2 and rs3 set, both modes, stagger counts
+        2 to 4, fields that wrap past f31. The issue trace's words (W) show the fields that
+        must stay as they are (rs2 of fsqrt, fcvt.s.d, fcvt.d.s, vfsqrt.s and vfsum.s, bits
+        31:27 of every R-type word); the register writes show their effect."""
+        self.issue_words = True
+        for reg in range(32):
+            if self.r.random() < 0.5:
+                self.load(rd=reg)
+            else:
+                self.fmv_w_x_to(reg)
+        self.emit("G 2")
+        d = 1 if self.flen == 64 else 0
+        madd = self.r4(0x43, 20, d, 16, 12, 0, 8)
+        nmsub = self.r4(0x4B, 29, d, 30, 3, 1, 21)
+        add = self.op_fp((0 << 2) | d, 17, 13, 0, 24)
+        sub = self.op_fp((1 << 2) | d, 5, 4, 2, 28)
+        mul = self.op_fp((2 << 2) | d, 7, 6, 3, 14)
+        sqrt = self.op_fp((0b01011 << 2) | d, 0, 2, 0, 30)
+        sgnjx = self.op_fp((0b00100 << 2) | d, 9, 10, 2, 18)
+        bodies = [[madd, add], [sub], [sqrt], [mul, nmsub], [sgnjx, sqrt, madd]]
+        if self.flen == 64:
+            cvt_sd = self.op_fp(0b0100000, 1, 12, 0, 24)
+            cvt_ds = self.op_fp(0b0100001, 0, 4, 0, 8)
+            bodies += [[cvt_sd], [cvt_ds, cvt_sd]]
+            vmadd = self.r4(0x5B, 20, 0, 16, 12, 0, 8)
+            vsqrt = (0b0101100 << 25) | (2 << 15) | (0 << 12) | (24 << 7) | 0x7B
+            vsum = (0b0110100 << 25) | (10 << 15) | (0 << 12) | (26 << 7) | 0x7B
+            vadd = (0b0000000 << 25) | (17 << 20) | (13 << 15) | (28 << 7) | 0x7B
+            bodies += [[vmadd, vsqrt, vsum, vadd], [vsqrt], [vsum]]
+        k = 0
+        for body in bodies:
+            if len(body) > self.repbuf:
+                body = body[:self.repbuf]
+            for smsk in (0b1111, 0b1100, 0b1000, 0b0100):
+                inner = k % 2
+                scnt = 1 + k % 3
+                self.frep(inner, 2 + k % 3, body, smsk, scnt)
+                k += 1
+        self.finish()
+
     def fmv_w_x_to(self, reg):
         x = self.rand_val(FS)
         self.offload(self.op_fp(0b1111000, 0, 1, 0, reg), x, 0)
@@ -1126,7 +1243,11 @@ def main():
     g.s1_busy_program()
     with open(os.path.join(a.out, "prog_s1_busy.txt"), "w") as f:
         f.write("\n".join(g.out) + "\n")
-    print(f"wrote {len(SEEDS) + 4} programs to {a.out}")
+    g = Gen(95, a.flen)
+    g.stagger_program()
+    with open(os.path.join(a.out, "prog_stagger.txt"), "w") as f:
+        f.write("\n".join(g.out) + "\n")
+    print(f"wrote {len(SEEDS) + 5} programs to {a.out}")
 
 
 if __name__ == "__main__":

@@ -9,7 +9,8 @@
 // models (valid held until popped, random presentation delays, err on chosen elements,
 // discarded by strm_flush_o), expected write stream pushes (slots reserved, drained after
 // random delays), the TCDM data port served by a memory model with random grants, the final
-// TCDM words, and the number and order of caq_pop_o pulses. Inputs are driven at the falling
+// TCDM words, the number and order of caq_pop_o pulses and, where the program lists them,
+// the words of the issue trace in order. Inputs are driven at the falling
 // edge; monitors sample at the rising edge. PERF lines: FPU operations per cycle (checked
 // against +min_fpu_rate) and the FP load-to-use latency (checked against +max_load_use).
 // The offload sequence, the stream models and the memory model draw from generators of
@@ -190,6 +191,8 @@ module tb_fpss;
   relem_t rq[NumStreams][$];
   exp_val_t exp_x_q[NumStreams][$];
   exp_mem_t exp_mem_q[$];
+  logic [31:0] exp_w_q[$];
+  bit check_words = 1'b0;
   int exp_caq = -1;
   longint cyc = 0;
   int credits;
@@ -336,6 +339,11 @@ module tb_fpss;
         "X": begin
           n = $sscanf(line, "X %h %h", a, b);
           exp_x_q[a[1:0]].push_back('{data: b, seg: seg});
+        end
+        "W": begin
+          n = $sscanf(line, "W %h", a);
+          exp_w_q.push_back(a[31:0]);
+          check_words = 1'b1;
         end
         "C": begin
           n = $sscanf(line, "C %h", a);
@@ -490,6 +498,11 @@ module tb_fpss;
         logic [31:0] w;
         w = trace_fp_issue.instr;
         issue_cnt++;
+        if (check_words) begin
+          if (exp_w_q.size() == 0) fail($sformatf("unexpected issue of %h", w));
+          if (w !== exp_w_q[0]) fail($sformatf("issued %h, expected %h", w, exp_w_q[0]));
+          void'(exp_w_q.pop_front());
+        end
         if (ldu_issue_cyc >= 0 && w[6:0] == 7'h53 && (w[19:15] == ldu_rd || w[24:20] == ldu_rd))
         begin
           int lat;
@@ -637,6 +650,9 @@ module tb_fpss;
         fail($sformatf("%0d pushes to stream %0d missing", exp_x_q[s].size(), s));
       if (rq[s].size() != 0)
         fail($sformatf("%0d elements of stream %0d not consumed", rq[s].size(), s));
+    end
+    if (exp_w_q.size() != 0) begin
+      fail($sformatf("%0d instructions not issued, next %h", exp_w_q.size(), exp_w_q[0]));
     end
     foreach (exp_mem_q[i]) begin
       if (u_mem.mem[exp_mem_q[i].word] !== exp_mem_q[i].data) begin
