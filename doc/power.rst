@@ -4,7 +4,9 @@ Power controller and Q-channel
 ``nj_power`` (``rtl/power``) is the cluster's power controller. It implements the device side
 of the AMBA Q-channel (AMBA Low Power Interface Specification, Q-Channel interface): on a
 quiesce request it stops new work from entering the cluster, waits for the work in flight to
-drain, and then accepts (the SoC may stop the cluster clock) or denies. The per-core clock
+drain, and then accepts (the SoC may stop the cluster clock) or denies. It also counts
+``mtime`` in the SoC clock domain, so that ``mtime`` and the timer compare run while the
+cluster clock is stopped ("mtime" below). The per-core clock
 gates of the core complex are not part of this unit: their enables stay in
 ``nj_core_complex`` (core complex chapter, "Clock gates"), computed from levels in the
 ungated clock domain; this unit only reads the harts' status.
@@ -13,7 +15,8 @@ Files (``rtl/power/power.f``): ``nj_power`` (top: synchronizer, channel state ma
 condition), ``nj_power_axi_mon`` (outstanding-transaction monitor of one AXI port),
 ``nj_power_host_gate`` (holds new AW and AR of the host slave at the cluster side of its CDC
 bridge, and W beats until their AW has passed), ``nj_power_qactive`` (QACTIVE, in the SoC
-clock domain). Bound checkers: ``dv/assert/power``.
+clock domain), ``nj_power_mtime`` (``mtime`` and the timer term of QACTIVE). Bound
+checkers: ``dv/assert/power``.
 
 Ports
 -----
@@ -36,6 +39,12 @@ port                           dir    clock       function
                                                   or below the closing gate (below)
 ``soc_host_req_i``/``_rsp_i``  in     soc_clk_i   SoC face of the host slave's bridge
 ``irq_ext_i[N]``               in     async       external interrupts (QACTIVE only)
+``rtc_i``                      in     async       real-time clock (``mtime`` counts its
+                                                  rising edges)
+``mtimecmp_min_i[63:0]``       in     clk_i       least ``MTIMECMP`` of the present harts
+``mtimecmp_settling_i``        in     clk_i       ``mtimecmp_min_i`` does not yet show a
+                                                  ``MTIMECMP`` write
+``mtime_o[63:0]``              out    clk_i       ``mtime``, from a register (reset 0)
 ``soc_dmi_pending_i``          in     soc_clk_i   DMI request pending (QACTIVE only)
 ``dmi_pending_i``              in     clk_i       the debug module has a DMI request waiting
 ``timeout_i[15:0]``            in     clk_i       drain timeout in cycles (``QCH_TIMEOUT``)
@@ -44,7 +53,12 @@ port                           dir    clock       function
 ``evt_deny_o``                 out    clk_i       one-cycle pulse per denial (counter event)
 =============================  =====  ==========  =============================================
 
-``timeout_i`` comes from the control block's ``QCH_TIMEOUT`` register (reset value 256).
+Resets: ``rst_ni`` and ``soc_rst_ni`` are the power-on resets of the two domains,
+``sys_rst_ni`` and ``soc_sys_rst_ni`` the system resets (power-on reset or ``ndmreset``).
+
+``timeout_i`` comes from the control block's ``QCH_TIMEOUT`` register (reset value 256);
+``mtimecmp_min_i`` and ``mtimecmp_settling_i`` come from the control block (registers
+chapter), and ``mtime_o`` goes to it.
 ``dmi_pending_i`` and ``soc_dmi_pending_i`` come from the debug module. ``dma_idle_i`` comes
 from the DMA engine; until the DMA engine is in the cluster it is 1 (nothing can be
 outstanding on the DMA port).
@@ -99,9 +113,16 @@ clock-gate enables are forced on during reset and follow the parked harts afterw
 FPU and stream clocks gated, "Clock-gate enables"); the power controller does not change
 them. The SoC may stop ``clk_i`` in this STOPPED as in any other once the reset has been
 released with the clock running (integration chapter); the memory initialization then waits
-for the clock, and a host access waits as above. The controller is reset by the cluster's
-power-on reset, not by the debug module's ``ndmreset``, which resets the host gate (closed;
-it opens one cycle later in RUN) but leaves the channel's state alone.
+for the clock, and a host access waits as above. The channel's state (the synchronizer, the
+state machine, the quiet condition and the drain count, QACTIVE) is reset by the cluster's
+power-on resets, not by the debug module's ``ndmreset``. What watches a port takes that
+port's reset, the system reset of its domain: ``ndmreset`` resets the host gate (closed; it
+opens one cycle later in RUN), the drain monitors (``nj_power_axi_mon``), QACTIVE's counts
+at the SoC face of the host bridge and ``mtime``. A transaction outstanding at ``ndmreset``
+is dropped with its port (debug chapter), and its count goes with it: afterwards an idle
+cluster's QACTIVE is low and a quiesce is accepted as if the transaction had never been
+(``power_ndmreset``: with the counts on the power-on resets QACTIVE stayed high and every
+quiesce was denied by the timeout).
 
 QACCEPTn = 0 together with QDENY = 1 never occurs. The
 controller expects the SoC to follow the protocol: QREQn falls only in RUN and rises only in
@@ -121,6 +142,11 @@ In REQUEST the controller evaluates, every cycle, the quiet condition (registere
   cycle in which no AW, W or AR is presented and every accepted AW has had its B and every
   accepted AR its last R in an earlier cycle (``nj_power_axi_mon``: counters of accepted and
   completed transactions, and the port's valids of that cycle);
+* the SoC side's copy of the least ``MTIMECMP`` is current (``nj_power_mtime``): neither
+  is ``mtimecmp_settling_i`` high nor does ``mtimecmp_min_i`` differ from the value the
+  crossing last took. Once the crossing has taken a value the SoC side loads it without the
+  cluster clock, so a compare value written before the accept is the one the SoC side
+  compares while the clock is stopped;
 * the host gate is closed (``host_closed_i``).
 
 All terms describe the same cycle: the hart status and ``dma_idle_i`` are that cycle's
@@ -250,9 +276,14 @@ stopped), set while any of these holds:
   the SoC domain);
 * the debug module has a DMI request pending at its SoC face (``soc_dmi_pending_i``, a
   register of the SoC domain, so it works while the cluster clock is stopped);
-* the cluster is busy: the quiet condition without the host gate term is false (a register
-  in the cluster domain, reset 0, through ``nj_cdc_sync``). While the cluster clock is
-  stopped this level keeps its last value, which was 0 at the accept.
+* a timer interrupt is pending: the SoC domain's ``mtime`` is at or above the least
+  ``MTIMECMP`` of the present harts (``nj_power_mtime``, a register of the SoC domain, so a
+  timer that expires while the cluster clock is stopped raises QACTIVE and the SoC restarts
+  the clock). Like an external interrupt line, the term does not look at ``mie``: software
+  that leaves a hart's timer unused keeps its ``MTIMECMP`` at all ones (its reset value);
+* the cluster is busy: the quiet condition without the host gate and timer terms is false
+  (a register in the cluster domain, reset 0, through ``nj_cdc_sync``). While the cluster
+  clock is stopped this level keeps its last value, which was 0 at the accept.
 
 The specification lets a device reset QACTIVE high or low and recommends low unless the
 device must do start-up work when it leaves reset. The cluster's start-up work (the banks'
@@ -323,10 +354,42 @@ the synchronizer's first flop samples the new QREQn value:
   follow the last R beat by one cycle each and its idle register by one more, so QACCEPTn
   falls 6 cycles after the refill's last R beat (7 when the L1's lookup stage was busy in
   the write cycle; from the RTL, not measured).
-* QACTIVE: 1 SoC cycle after a host request or a DMI request appears at the SoC face, 3
-  SoC cycles after an external interrupt line or the cluster's busy level changes.
+* QACTIVE: 1 SoC cycle after a host request, 2 after a DMI request, appears at the SoC face, 3
+  SoC cycles after an external interrupt line or the cluster's busy level changes, 3 SoC
+  cycles after the SoC count of ``mtime`` reaches the least ``MTIMECMP`` (at the sixth SoC
+  edge after the ``rtc_i`` edge at the latest).
+* Timer crossing: a change of ``mtimecmp_min_i`` is taken by the crossing in the next cycle
+  when it is idle, and the next one about 6 cluster and 5 SoC cycles later (the
+  acknowledge's round trip); the quiet condition waits for it. ``power_timer`` measured the
+  accept 10 cycles after QREQn was sampled low with a second value waiting (6 without).
 
 The SoC's Q-channel controller adds its own synchronization of QACCEPTn and QDENY.
+
+mtime
+-----
+
+``nj_power_mtime`` keeps the cluster's ``mtime`` (registers chapter, ``MTIME``) where a
+clock runs while the cluster clock is stopped:
+
+* SoC domain: ``rtc_i`` through a two-flop synchronizer (``nj_cdc_sync``, reset 1); a rising
+  edge (a cycle with the synchronized level 1 after one with it 0; a level high at the reset
+  release is no edge) increments a 64-bit count and loads its Gray code into a register in
+  the same cycle. The count, the Gray register and the copy below take ``soc_sys_rst_ni``.
+* Cluster domain: the Gray register through one ``nj_tech_sync`` per bit, decoded (bit i is
+  the XOR of bits 63 to i, a prefix in six levels) into the register ``mtime_o``, reset by
+  ``sys_rst_ni``. Consecutive counts differ in one bit and, with ``rtc_i`` at most a quarter
+  of ``soc_clk_i``, are at least four SoC cycles apart, while the crossing's maximum delay
+  (one cluster period) bounds the skew between bits: every value sampled is one the count
+  held, so ``mtime_o`` never tears and never decreases. While ``clk_i`` is stopped the
+  count goes on; the first cluster cycles after the restart sample its current value.
+* Compare: ``mtimecmp_min_i`` crosses to the SoC domain through ``nj_cdc_handshake``
+  whenever it differs from the value the crossing last took (reset all ones on both sides,
+  the reset value of every ``MTIMECMP``); the SoC side compares the count with its copy in
+  two registered stages (the 32-bit halves, then their combination) into the QACTIVE term.
+
+Latency of an ``rtc_i`` edge: the SoC count 3 SoC edges later (the first samples the level),
+``mtime_o`` 3 cluster edges after that, 9 to 14.5 ns at 400 and 500 MHz (measured 10 to 13 ns
+in the unit benches); the control block registers it once more (registers chapter).
 
 Clock-gate enables
 ------------------
@@ -365,5 +428,13 @@ watched port is idle (nothing presented, nothing outstanding), and later in STOP
 watched port is busy only while some hart is not quiet (a hart woken by an interrupt may
 start transactions, see "What stops and what waits"; nothing else may); the transaction
 counters stay within the bounds of "Counter widths" and never underflow; the SoC changes
-QREQn only in RUN, STOPPED and DENIED. The top-level Q-channel agent and its tests are
-written from this chapter by the verification team (test plan, "Power").
+QREQn only in RUN, STOPPED and DENIED; the SoC count of ``mtime`` steps by at most one per
+SoC cycle and its Gray register encodes it, ``mtime_o`` never decreases, and the SoC copy of
+the least ``MTIMECMP`` changes only on a transfer of the crossing. The unit benches
+(``dv/unit/power``, ``power_ports``, ``power_sensor_node``) toggle ``rtc_i`` in every test
+and check ``mtime_o`` at every cluster edge against their count of its edges;
+``power_timer`` stops the cluster clock for 4,000 SoC cycles after an accept (QACTIVE rises
+when the count reaches the compare value, ``mtime`` advances by the edges of the stop) and
+``power_ndmreset`` drops an outstanding transaction on every watched port. The top-level
+Q-channel agent and its tests are written from this chapter by the verification team (test
+plan, "Power").

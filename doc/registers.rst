@@ -104,7 +104,9 @@ write                              first cycle of the effect
                                    ``irq_eoc_o``: ``W+3``
 ``IRQ_CLEAR``                      ``IRQ_STATUS`` bit low: ``W+2``; ``irq_*_o`` low: ``W+3``
 ``IRQ_ENABLE``                     ``irq_*_o``: ``W+2``
-``MTIMECMP[h]``                    ``hart_ctrl_o.mtip``: ``W+3``
+``MTIMECMP[h]``                    ``hart_ctrl_o.mtip``: ``W+3``; ``mtimecmp_settling_o``:
+                                   ``W+1`` to ``W+L``; ``mtimecmp_min_o``: ``W+L+1``
+                                   (``L`` below)
 ``PERF_CTRL.clear``                live counters zero in ``W+2``
 ``PERF_CTRL.snapshot``             shadows readable from ``W+2`` with the live values of
                                    cycle ``W+1``
@@ -192,16 +194,29 @@ Identification: ``VERSION``, ``NUM_HARTS`` .. ``CLUSTER_BASE``
     Bit 0 drives ``hart_ctrl_o[h].msip``. Resets to zero.
 
 ``MTIME_LO`` / ``MTIME_HI`` (``0x140``, ``0x144``, read-only)
-    64-bit ``mtime``, reset to zero, incremented once per rising edge of ``rtc_i`` (a cycle in
-    which ``rtc_i`` is 1 and was 0 in the previous cycle; ``rtc_i`` is already synchronized).
-    The increment is visible in the cycle after the edge. The two halves are read separately:
-    read ``HI``, ``LO``, ``HI`` again and retry when the two ``HI`` values differ.
+    64-bit ``mtime``, reset to zero by the system reset (power-on reset or ``ndmreset``),
+    incremented once per rising edge of the cluster's ``rtc_i``. The power controller counts
+    the edges in the SoC clock domain, so ``mtime`` advances while ``clk_i`` is stopped, and
+    passes the count to the cluster domain Gray-coded (power chapter, "mtime"); the control
+    block registers that copy (``mtime_i``) once into ``mtime_o``, which ``MTIME`` and the
+    cores' ``time`` read. An edge is visible in ``mtime_o`` 3 SoC edges and 4 cluster edges
+    after it, 11 to 16.5 ns at 400 and 500 MHz (``mtime_i`` measured 10 to 13 ns), and a
+    value never tears. The two halves are read separately: read ``HI``, ``LO``, ``HI`` again
+    and retry when the two ``HI`` values differ.
 
 ``MTIMECMP[h]`` (``0x180 + 8*h`` low, ``0x184 + 8*h`` high)
     Resets to all ones. ``hart_ctrl_o[h].mtip`` is ``mtime >= mtimecmp[h]`` (unsigned, 64 bits),
-    computed in two registered stages: three cycles after ``mtime`` or ``mtimecmp`` changes.
+    computed in two registered stages: three cycles after ``mtime_o`` or ``mtimecmp`` changes.
     Writing the halves one at a time may raise ``mtip`` in between; write ``HI`` to all ones
     first, then ``LO``, then ``HI``.
+
+    ``mtimecmp_min_o`` is the least ``mtimecmp`` of the ``Cfg.NumHarts`` present harts, for
+    the power controller's compare in the SoC clock domain (which raises QACTIVE when a
+    timer interrupt becomes pending while ``clk_i`` is stopped): a tree of registered
+    pairwise minima, ``L`` = ``max(1, ceil(log2(Cfg.NumHarts)))`` levels (3 at edge_main, 1
+    at sensor_node). ``mtimecmp_settling_o``, a register, is high from the cycle after a
+    ``MTIMECMP`` write (of any entry) until ``mtimecmp_min_o`` shows it; the power
+    controller does not accept a quiesce while it is high.
 
 ``hart_ctrl_o[h].meip``
     ``irq_ext_i[h]`` registered once.
@@ -219,7 +234,8 @@ Identification: ``VERSION``, ``NUM_HARTS`` .. ``CLUSTER_BASE``
 ``PERF_CORE[h]`` (``0x400 + 0x40*h``), ``PERF_CLUSTER`` (``0x600``), read-only shadows
     Each counter is 64 bits, reset to zero, and its shadow resets to zero. Per hart (offsets
     inside ``PERF_CORE[h]``): ``CYCLES`` ``0x00`` (``perf_i.cycle_active``), ``INSTRET``
-    ``0x08`` (``instr_retired``), ``FPU_BUSY`` ``0x10`` (``fpu_busy``), ``STREAM_STALL``
+    ``0x08`` (``instr_retired``: instructions that commit, as ``minstret`` counts them,
+    regardless of ``mcountinhibit``), ``FPU_BUSY`` ``0x10`` (``fpu_busy``), ``STREAM_STALL``
     ``0x18`` (``stream_stall``), ``BANK_CONFLICT`` ``0x20`` (``bank_conflict``), ``L0_MISS``
     ``0x28`` (``l0_miss``), ``OFFLOAD_STALL`` ``0x30`` (``offload_stall``), ``GATED`` ``0x38``
     (``cycle_gated``: the core's clock gate was closed); each adds 1 per cycle in which its
@@ -356,7 +372,8 @@ Hart control outputs
 (``WAKE_IRQ_STATUS[h]``) and ``dma_irq`` (zero while no DMA exists).
 
 Other outputs, all registers: ``mtime_o[63:0]`` (``mtime``, for the cores' ``time`` and
-``timeh`` CSRs), ``qch_timeout_o[15:0]`` (``QCH_TIMEOUT``, to the power controller) and
+``timeh`` CSRs), ``mtimecmp_min_o[63:0]`` and ``mtimecmp_settling_o`` (``MTIMECMP`` above,
+to the power controller), ``qch_timeout_o[15:0]`` (``QCH_TIMEOUT``, to the power controller) and
 ``tcdm_cfg_o`` (type ``nj_pkg::nj_tcdm_cfg_t``, to the TCDM): ``scrub_enable``,
 ``scrub_interval``, ``scrub_wait``, ``inj_arm`` and ``inj_disarm`` (single-cycle pulses in
 ``W+1``), ``inj_bank``, ``inj_mask = {INJ_CHECK, INJ_DATA_HI, INJ_DATA_LO}``.
@@ -396,7 +413,8 @@ module                     function
                            decode, storage, two-stage read-back (``--rt-read-fanin``)
 ``nj_ctrl_wake``           run levels, wake interrupts, EOC done bits, host interrupt events
 ``nj_ctrl_barrier``        barrier arrivals, release, episode count
-``nj_ctrl_timer``          ``mtime``, two-stage ``mtime >= mtimecmp`` compare, ``meip``
+``nj_ctrl_timer``          ``mtime`` register, two-stage ``mtime >= mtimecmp`` compare,
+                           least ``mtimecmp`` and its settling flag, ``meip``
 ``nj_ctrl_perf``           live 64-bit counters (the register block holds only the cluster
                            shadows)
 ``nj_ctrl_hart_regs``      storage of the per-hart arrays ``EOC``, ``MSIP``, ``MTIMECMP``

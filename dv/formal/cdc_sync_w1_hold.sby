@@ -1,6 +1,6 @@
 # nj_cdc_sync, Width 1, reset value 0 (QREQn in nj_power), every input level held across at
 # least two clk_i edges (MinHold 2: QREQn is held by the Q-channel handshake; also the
-# rtc_i bit of the level synchronizers, which the integration chapter limits to clk_i/4),
+# rtc_i synchronizer of nj_power_mtime, which the integration chapter limits to soc_clk_i/4),
 # a free clock driving the input, the synchronizer with metastability (the formal model
 # dv/formal/nj_tech_sync.sv), the reset from a pin through a reset synchronizer: reset
 # value in reset, output equal to an input stable for 3 edges, no level lost or added.

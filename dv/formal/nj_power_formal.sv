@@ -8,7 +8,9 @@
 // time. The controller rules and the device properties are those of nj_power_formal_props
 // (dv/assert/power), with QACCEPTn rising at most 4 cycles after QREQn (two synchronizer
 // flops, the state register, the output register). soc_clk_i is tied to clk_i: the SoC
-// domain only forms QACTIVE, which no property reads, so it drops out of the model.
+// domain only forms QACTIVE and counts mtime, which no property reads. The system resets are
+// the power-on reset or a free request (ndmreset), and the timer's quiet term is free
+// (mtimecmp_settling_i), rtc_i and mtimecmp_min_i constant.
 module nj_power_formal #(
     parameter int unsigned CfgSel = nj_cfg_pkg::CfgSelEdgeMain,
     localparam nj_cfg_pkg::nj_cfg_t Cfg = nj_cfg_pkg::cfg_select(CfgSel),
@@ -17,6 +19,7 @@ module nj_power_formal #(
 ) (
     input logic                                   clk_i,
     input logic                                   rst_ni,
+    input logic                                   sys_rst_req_i,
     input logic                                   qreqn_i,
     input nj_pkg::nj_hart_status_t [NumHarts-1:0] hart_status_i,
     input logic                                   dma_idle_i,
@@ -25,11 +28,15 @@ module nj_power_formal #(
     input logic                                   host_closed_i,
     input logic                                   host_waiting_i,
     input logic                                   dmi_pending_i,
-    input logic                    [        15:0] timeout_i
+    input logic                    [        15:0] timeout_i,
+    input logic                                   mtimecmp_settling_i
 );
 
   logic qacceptn;
   logic qdeny;
+  logic sys_rst_n;
+
+  assign sys_rst_n = rst_ni && !sys_rst_req_i;
 
   nj_power #(
       .Cfg      (Cfg),
@@ -37,8 +44,10 @@ module nj_power_formal #(
   ) u_dut (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
+      .sys_rst_ni       (sys_rst_n),
       .soc_clk_i        (clk_i),
       .soc_rst_ni       (rst_ni),
+      .soc_sys_rst_ni   (sys_rst_n),
       .qreqn_i          (qreqn_i),
       .qacceptn_o       (qacceptn),
       .qdeny_o          (qdeny),
@@ -55,6 +64,10 @@ module nj_power_formal #(
       .soc_host_rsp_i   ('0),
       .soc_dmi_pending_i(1'b0),
       .irq_ext_i        ('0),
+      .rtc_i            (1'b0),
+      .mtimecmp_min_i   ('1),
+      .mtimecmp_settling_i(mtimecmp_settling_i),
+      .mtime_o          (),
       .host_stop_o      (),
       .dma_launch_stop_o(),
       .evt_deny_o       ()

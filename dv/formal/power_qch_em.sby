@@ -11,7 +11,7 @@ mode prove
 abc pdr
 
 [script]
-read_slang -D FORMAL nj_cfg_pkg.sv nj_pkg.sv nj_tech_sync.sv nj_cdc_sync.sv nj_power_axi_mon.sv nj_power_qactive.sv nj_power.sv nj_power_formal_props.sv nj_power_formal.sv --top nj_power_formal -G CfgSel=0
+read_slang -D FORMAL nj_cfg_pkg.sv nj_pkg.sv nj_tech_sync.sv nj_cdc_sync.sv nj_cdc_handshake.sv nj_power_axi_mon.sv nj_power_qactive.sv nj_power_mtime.sv nj_power.sv nj_power_formal_props.sv nj_power_formal.sv --top nj_power_formal -G CfgSel=0
 prep -top nj_power_formal
 
 [files]
@@ -19,8 +19,10 @@ rtl/pkg/nj_cfg_pkg.sv
 rtl/pkg/nj_pkg.sv
 rtl/tech/nj_tech_sync.sv
 rtl/common/nj_cdc_sync.sv
+rtl/common/nj_cdc_handshake.sv
 rtl/power/nj_power_axi_mon.sv
 rtl/power/nj_power_qactive.sv
+rtl/power/nj_power_mtime.sv
 rtl/power/nj_power.sv
 dv/assert/power/nj_power_formal_props.sv
 dv/formal/nj_power_formal.sv

@@ -3,6 +3,7 @@
 // own clock), the external interrupt lines and the cluster cycle count (clk: the cluster
 // clock at its source, which runs while the SoC has stopped the cluster's clock). sys_rst_n
 // and soc_sys_rst_n are the cluster's system resets (power-on reset or ndmreset), observed.
+// rtc_edges counts the rising edges of the cluster's rtc_i input (rtc, driven by the bench).
 interface nj_tb_ctl_if (
     input logic clk
 );
@@ -11,12 +12,16 @@ interface nj_tb_ctl_if (
   longint unsigned cycles;
   logic sys_rst_n;
   logic soc_sys_rst_n;
+  logic rtc;
+  longint unsigned rtc_edges;
 
   initial begin
     rst_req = 1'b0;
     irq_ext = '0;
     cycles = 0;
+    rtc_edges = 0;
   end
 
   always @(posedge clk) cycles <= cycles + 1;
+  always @(posedge rtc) rtc_edges <= rtc_edges + 1;
 endinterface

@@ -22,7 +22,9 @@ package nj_tb_pkg;
     HostDmiSeq = 15,
     HostDmiPost = 16,
     HostModelCsr = 17,
-    HostModelHalt = 18
+    HostModelHalt = 18,
+    HostWriteAwOnly = 19,
+    HostRtcEdges = 20
   } nj_host_kind_e;
 
   // Counts of the TCDM bank shadow-memory scoreboard (nj_tcdm_bank_sb, bound in every bank).

@@ -59,9 +59,20 @@ module tb_top;
     forever #(SocClkHalfPs) soc_clk = ~soc_clk;
   end
 
+  // rtc_i: 1 MHz, or with +rtc_half_ps=<lo> each half period lo ps, and with
+  // +rtc_half_ps_max=<hi> (hi > lo) each half period drawn from lo to hi ps. Its rising
+  // edges are counted in u_ctl_if.rtc_edges (host mailbox NJ_HOST_RTC_EDGES).
   initial begin
+    int unsigned half_lo;
+    int unsigned half_hi;
+    if (!$value$plusargs("rtc_half_ps=%d", half_lo)) half_lo = RtcHalfPs;
+    if (!$value$plusargs("rtc_half_ps_max=%d", half_hi) || half_hi < half_lo) half_hi = half_lo;
     rtc = 1'b0;
-    forever #(RtcHalfPs) rtc = ~rtc;
+    forever begin
+      if (half_hi > half_lo) #($urandom_range(half_hi, half_lo));
+      else #(half_lo);
+      rtc = ~rtc;
+    end
   end
 
   // Each reset starts high and falls at 1 ps, so that every asynchronously reset flop sees a
@@ -138,6 +149,7 @@ module tb_top;
   assign hart_rst_n = dut_rst_n && (sys_rst_n !== 1'b0);
   assign u_ctl_if.sys_rst_n = sys_rst_n;
   assign u_ctl_if.soc_sys_rst_n = soc_sys_rst_n;
+  assign u_ctl_if.rtc = rtc;
 
   // Shadow-memory checker in every TCDM bank: each read returns the last word written.
   bind nj_tcdm_bank nj_tcdm_bank_sb #(

@@ -3,10 +3,10 @@
 // The PeakRDL-generated register block nj_ctrl_regs (map in nj_ctrl_regs.rdl) behind a
 // round-robin arbiter fed by the host's AXI4 port and one peripheral port per hart, plus the
 // hand-written state a register block cannot hold: wake and EOC (nj_ctrl_wake), the barrier
-// (nj_ctrl_barrier), mtime and the timer interrupts (nj_ctrl_timer), the live performance
-// counters (nj_ctrl_perf), the per-hart register arrays sized by Cfg.NumHarts
-// (nj_ctrl_hart_regs) and the TCDM ECC log and scrubber counters (nj_ctrl_ecc). Every output
-// is a register.
+// (nj_ctrl_barrier), the timer interrupts and the least mtimecmp (nj_ctrl_timer; mtime comes
+// from the power controller), the live performance counters (nj_ctrl_perf), the per-hart
+// register arrays sized by Cfg.NumHarts (nj_ctrl_hart_regs) and the TCDM ECC log and
+// scrubber counters (nj_ctrl_ecc). Every output is a register.
 // Latency and handshakes: see nj_ctrl_axi_port, nj_ctrl_hart_port and the registers chapter
 // of the documentation (a hart's register write answers 3 cycles after its handshake, a read
 // 4 cycles; a barrier read waits for the release without blocking other ports).
@@ -31,10 +31,10 @@ module nj_ctrl #(
     input  nj_pkg::nj_hart_status_t [Cfg.NumHarts-1:0] hart_status_i,
     input  nj_pkg::nj_perf_event_t  [Cfg.NumHarts-1:0] perf_i,
 
-    // Straps, interrupt sources (already synchronized) and cluster events
+    // Straps, interrupt sources (already synchronized), mtime and cluster events
     input logic [31:0]               hart_id_base_i,
     input logic [Cfg.NumHarts-1:0]   irq_ext_i,
-    input logic                      rtc_i,
+    input logic [63:0]               mtime_i,
     input nj_ctrl_pkg::nj_ctrl_evt_t evt_i,
 
     // TCDM reliability: register values out, ECC events and state in
@@ -43,8 +43,10 @@ module nj_ctrl #(
     input  nj_pkg::nj_tcdm_status_t  tcdm_status_i,
 
     // Power controller and cores
-    output logic [15:0] qch_timeout_o,  // QCH_TIMEOUT
-    output logic [63:0] mtime_o,        // mtime, for the time CSRs
+    output logic [15:0] qch_timeout_o,        // QCH_TIMEOUT
+    output logic [63:0] mtime_o,              // mtime, for the time CSRs
+    output logic [63:0] mtimecmp_min_o,       // least MTIMECMP of the present harts
+    output logic        mtimecmp_settling_o,  // mtimecmp_min_o does not show a write yet
 
     // Host interrupts
     output logic irq_eoc_o,
@@ -108,6 +110,7 @@ module nj_ctrl #(
   logic [nj_ctrl_pkg::NumIrqs-1:0] irq;
 
   logic [NumHarts-1:0][63:0] mtimecmp;
+  logic mtimecmp_write;
   logic [NumHarts-1:0] msip;
   logic [63:0] mtime;
   logic [NumHarts-1:0] mtip;
@@ -258,17 +261,29 @@ module nj_ctrl #(
       .irq_o             (irq)
   );
 
+  // A MTIMECMP write of any hart (absent harts' entries change nothing; counting them only
+  // lengthens the settling flag).
+  always_comb begin : proc_mtimecmp_write
+    mtimecmp_write = 1'b0;
+    for (int unsigned h = 0; h < MapHarts; h++) begin
+      mtimecmp_write |= hwif_out.MTIMECMP[h].req && hwif_out.MTIMECMP[h].req_is_wr;
+    end
+  end
+
   nj_ctrl_timer #(
       .NumHarts(NumHarts)
   ) u_timer (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .rtc_i     (rtc_i),
-      .irq_ext_i (irq_ext_i),
-      .mtimecmp_i(mtimecmp),
-      .mtime_o   (mtime),
-      .mtip_o    (mtip),
-      .meip_o    (meip)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .irq_ext_i          (irq_ext_i),
+      .mtime_i            (mtime_i),
+      .mtimecmp_i         (mtimecmp),
+      .mtimecmp_write_i   (mtimecmp_write),
+      .mtime_o            (mtime),
+      .mtip_o             (mtip),
+      .meip_o             (meip),
+      .mtimecmp_min_o     (mtimecmp_min_o),
+      .mtimecmp_settling_o(mtimecmp_settling_o)
   );
 
   nj_ctrl_perf #(

@@ -1,17 +1,20 @@
-// nj_power: power controller, device side of the AMBA Q-channel.
+// nj_power: power controller, device side of the AMBA Q-channel, and mtime.
 //
 // QREQn crosses through nj_cdc_sync (reset 0). Reset state STOPPED (QACCEPTn and QDENY low,
 // stops high): with QREQn high at the release the controller passes EXIT and raises QACCEPTn
 // 4 cycles after the release; with QREQn low it stays STOPPED until QREQn rises. On a request
 // (RUN -> REQUEST) host_stop_o and dma_launch_stop_o rise; the controller accepts (STOPPED,
 // QACCEPTn low) once the registered quiet condition holds (harts parked or asleep with idle
-// FP subsystems, DMA idle, watched AXI ports idle, host gate closed), or denies (DENIED,
-// QDENY high, evt_deny_o pulse) on activity (host request waiting at the closed gate, DMI
-// request) or when the quiet condition is not met timeout_i cycles after the gate closed. A
-// raised QREQn leads through EXIT or CONTINUE back to RUN; the stops drop with EXIT or
-// DENIED. QACCEPTn, QDENY and the stops are registers loaded from the next state. QACTIVE is
-// formed in the SoC domain (nj_power_qactive). Latency: an idle cluster accepts 6 cycles
-// after QREQn is sampled low.
+// FP subsystems, DMA idle, watched AXI ports idle, the timer compare's SoC copy current, host
+// gate closed), or denies (DENIED, QDENY high, evt_deny_o pulse) on activity (host request
+// waiting at the closed gate, DMI request) or when the quiet condition is not met timeout_i
+// cycles after the gate closed. A raised QREQn leads through EXIT or CONTINUE back to RUN;
+// the stops drop with EXIT or DENIED. QACCEPTn, QDENY and the stops are registers loaded from
+// the next state. QACTIVE is formed in the SoC domain (nj_power_qactive), mtime in the SoC
+// domain (nj_power_mtime). The channel state takes the power-on resets (rst_ni, soc_rst_ni);
+// the transaction counters and mtime take the system resets of the ports they watch
+// (sys_rst_ni, soc_sys_rst_ni). Latency: an idle cluster accepts 6 cycles after QREQn is
+// sampled low.
 module nj_power #(
     parameter nj_cfg_pkg::nj_cfg_t Cfg = nj_cfg_pkg::NjCfgEdgeMain,
     parameter int unsigned NumAxiMon = 4,
@@ -19,8 +22,10 @@ module nj_power #(
 ) (
     input  logic                                   clk_i,
     input  logic                                   rst_ni,
+    input  logic                                   sys_rst_ni,
     input  logic                                   soc_clk_i,
     input  logic                                   soc_rst_ni,
+    input  logic                                   soc_sys_rst_ni,
     // Q-channel (QREQn asynchronous, QACCEPTn and QDENY on clk_i, QACTIVE on soc_clk_i)
     input  logic                                   qreqn_i,
     output logic                                   qacceptn_o,
@@ -41,6 +46,11 @@ module nj_power #(
     input  nj_pkg::nj_axi_rsp_t                    soc_host_rsp_i,
     input  logic                                   soc_dmi_pending_i,
     input  logic                    [NumHarts-1:0] irq_ext_i,
+    // mtime (rtc_i asynchronous; the others on clk_i)
+    input  logic                                   rtc_i,
+    input  logic                    [        63:0] mtimecmp_min_i,
+    input  logic                                   mtimecmp_settling_i,
+    output logic                    [        63:0] mtime_o,
     // stops and events
     output logic                                   host_stop_o,
     output logic                                   dma_launch_stop_o,
@@ -85,6 +95,8 @@ module nj_power #(
   logic                          qdeny_q;
   logic                          stop_q;
   logic                          evt_deny_q;
+  logic                          timer_busy;
+  logic                          soc_timer_pending;
 
   // Reset value 0, the QREQn of STOPPED: a QREQn held low through reset shows no edge, a
   // QREQn high at the release rises two cycles later (STOPPED to EXIT).
@@ -103,7 +115,7 @@ module nj_power #(
         .MaxTxn(AxiMonMaxTxn)
     ) u_axi_mon (
         .clk_i    (clk_i),
-        .rst_ni   (rst_ni),
+        .rst_ni   (sys_rst_ni),
         .axi_req_i(axi_req_i[m]),
         .axi_rsp_i(axi_rsp_i[m]),
         .idle_o   (axi_idle[m])
@@ -111,9 +123,27 @@ module nj_power #(
   end
 
   // -------------------------------------------------------------------------------------
+  // mtime and the timer's QACTIVE term. timer_busy: the SoC copy of the least MTIMECMP may
+  // lag (a quiet term: once the clock stops, the SoC side alone must see the compare).
+  // -------------------------------------------------------------------------------------
+  nj_power_mtime u_mtime (
+      .clk_i              (clk_i),
+      .rst_ni             (sys_rst_ni),
+      .soc_clk_i          (soc_clk_i),
+      .soc_rst_ni         (soc_sys_rst_ni),
+      .rtc_i              (rtc_i),
+      .mtimecmp_min_i     (mtimecmp_min_i),
+      .mtimecmp_settling_i(mtimecmp_settling_i),
+      .mtime_o            (mtime_o),
+      .cmp_busy_o         (timer_busy),
+      .soc_timer_pending_o(soc_timer_pending)
+  );
+
+  // -------------------------------------------------------------------------------------
   // Quiet condition and deny reasons (registered). busy: the cluster has work apart from
-  // the host gate's state (also a QACTIVE source; it resets to 0, so an idle cluster's
-  // QACTIVE stays low through and after reset, whichever reset is released first). Every term describes the same cycle:
+  // the host gate's and the timer crossing's state (also a QACTIVE source; it resets to 0,
+  // so an idle cluster's QACTIVE stays low through and after reset, whichever reset is
+  // released first). Every term describes the same cycle:
   // the hart status and dma_idle_i are levels of that cycle, and the monitors' idle flags
   // are combinational from the ports' valids and their count registers, so a transaction
   // that first appears on a watched port in the cycle in which a hart's status turns quiet
@@ -139,7 +169,7 @@ module nj_power #(
       drain_cnt_q     <= '0;
     end else begin
       busy_q     <= busy_d;
-      quiet_q    <= !busy_d && host_closed_i;
+      quiet_q    <= !busy_d && !timer_busy && host_closed_i;
       activity_q <= host_waiting_i || dmi_pending_i;
       if (state_q != QchRequest) begin
         drain_started_q <= 1'b0;
@@ -213,14 +243,16 @@ module nj_power #(
   nj_power_qactive #(
       .NumIrqs(NumHarts)
   ) u_qactive (
-      .soc_clk_i     (soc_clk_i),
-      .soc_rst_ni    (soc_rst_ni),
-      .soc_host_req_i(soc_host_req_i),
-      .soc_host_rsp_i(soc_host_rsp_i),
-      .irq_ext_i     (irq_ext_i),
-      .soc_dmi_pending_i(soc_dmi_pending_i),
-      .cluster_busy_i   (busy_q),
-      .qactive_o     (qactive_o)
+      .soc_clk_i          (soc_clk_i),
+      .soc_rst_ni         (soc_rst_ni),
+      .soc_sys_rst_ni     (soc_sys_rst_ni),
+      .soc_host_req_i     (soc_host_req_i),
+      .soc_host_rsp_i     (soc_host_rsp_i),
+      .irq_ext_i          (irq_ext_i),
+      .soc_dmi_pending_i  (soc_dmi_pending_i),
+      .soc_timer_pending_i(soc_timer_pending),
+      .cluster_busy_i     (busy_q),
+      .qactive_o          (qactive_o)
   );
 
   assign qacceptn_o        = qacceptn_q;

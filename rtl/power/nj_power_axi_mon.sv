@@ -8,7 +8,9 @@
 // cycle as the hart status the power controller combines it with: a transaction that first
 // appears in the cycle in which a hart's status turns quiet makes that cycle's condition
 // false. MaxTxn: the most transactions per direction the port can have outstanding (the
-// counters hold it; the bound checker asserts it and that they never underflow).
+// counters hold it; the bound checker asserts it and that they never underflow). rst_ni is
+// the reset of the observed port (the system reset), so a transaction the port drops on
+// ndmreset is not left counted.
 // Latency: a presented request clears idle_o in its cycle; idle_o rises in the cycle after
 // the last B or last-R handshake.
 module nj_power_axi_mon #(

@@ -3,11 +3,14 @@
 // QACTIVE must follow host requests while the cluster clock is stopped, so it is formed on
 // soc_clk_i: a host request presented at the SoC face of the host bridge (AW, W or AR
 // valid) or accepted there and not yet answered (AW until B, AR until the last R, counted
-// up to MaxTxn per direction); a DMI request pending at the debug module's SoC face (a
-// SoC-domain register); any external interrupt line; and the cluster's busy state (a
-// cluster-domain level, reset 0). Interrupt lines and the busy level cross through
-// nj_cdc_sync. Latency: one SoC cycle from the host and DMI faces, three from the
-// synchronized levels. qactive_o is a register (reset 0).
+// up to MaxTxn per direction); a DMI request pending at the debug module's SoC face and a
+// pending timer interrupt (SoC-domain registers); any external interrupt line; and the
+// cluster's busy state (a cluster-domain level, reset 0). Interrupt lines and the busy level
+// cross through nj_cdc_sync. The counters take the SoC system reset (soc_sys_rst_ni), like
+// the bridge face they watch, so a transaction the bridge drops on ndmreset is not left
+// counted; qactive_o and the synchronizers take the power-on reset. Latency: one SoC cycle
+// from the host, DMI and timer terms, three from the synchronized levels. qactive_o is a
+// register (reset 0).
 module nj_power_qactive #(
     parameter  int unsigned NumIrqs  = 8,
     // Outstanding per direction at the SoC face of the host bridge: a request FIFO full of
@@ -20,12 +23,14 @@ module nj_power_qactive #(
 ) (
     input  logic                soc_clk_i,
     input  logic                soc_rst_ni,
+    input  logic                soc_sys_rst_ni,
     // SoC face of the host slave's bridge
     input  nj_pkg::nj_axi_req_t soc_host_req_i,
     input  nj_pkg::nj_axi_rsp_t soc_host_rsp_i,
     // asynchronous and cluster-domain levels
     input  logic [NumIrqs-1:0]  irq_ext_i,
     input  logic                soc_dmi_pending_i,
+    input  logic                soc_timer_pending_i,
     input  logic                cluster_busy_i,
     // Q-channel
     output logic                qactive_o
@@ -60,15 +65,21 @@ module nj_power_qactive #(
   assign host_pending = soc_host_req_i.aw_valid || soc_host_req_i.w_valid ||
       soc_host_req_i.ar_valid || (wr_cnt_q != '0) || (rd_cnt_q != '0);
 
-  always_ff @(posedge soc_clk_i or negedge soc_rst_ni) begin : proc_regs
+  always_ff @(posedge soc_clk_i or negedge soc_sys_rst_ni) begin : proc_cnt_regs
+    if (!soc_sys_rst_ni) begin
+      wr_cnt_q <= '0;
+      rd_cnt_q <= '0;
+    end else begin
+      wr_cnt_q <= wr_cnt_q + CntWidth'(aw_fire) - CntWidth'(b_fire);
+      rd_cnt_q <= rd_cnt_q + CntWidth'(ar_fire) - CntWidth'(rlast_fire);
+    end
+  end
+
+  always_ff @(posedge soc_clk_i or negedge soc_rst_ni) begin : proc_qactive_reg
     if (!soc_rst_ni) begin
-      wr_cnt_q  <= '0;
-      rd_cnt_q  <= '0;
       qactive_q <= 1'b0;
     end else begin
-      wr_cnt_q  <= wr_cnt_q + CntWidth'(aw_fire) - CntWidth'(b_fire);
-      rd_cnt_q  <= rd_cnt_q + CntWidth'(ar_fire) - CntWidth'(rlast_fire);
-      qactive_q <= host_pending || soc_dmi_pending_i || (|level_sync);
+      qactive_q <= host_pending || soc_dmi_pending_i || soc_timer_pending_i || (|level_sync);
     end
   end
 

@@ -5,9 +5,10 @@
 // adapter, the control block and the DMA engine. SoC domain (soc_clk_i): the SoC faces of
 // the AXI CDC bridges of the 64-bit host slave and the 64-bit narrow master, as
 // nj_axi_req_t and nj_axi_rsp_t, and of the DMA manager (Cfg.DmaDataWidth data). Each
-// domain has its own reset synchronizer; levels (irq_ext_i, rtc_i) cross through two-flop
-// synchronizers. The power controller (nj_power) answers the Q-channel and holds new host
-// requests in nj_power_host_gate. nj_cluster maps the flat SoC ports onto these.
+// domain has its own reset synchronizer; irq_ext_i crosses through two-flop synchronizers.
+// The power controller (nj_power) answers the Q-channel, holds new host requests in
+// nj_power_host_gate and counts mtime (rtc_i edges) in the SoC domain, so that it runs while
+// clk_i is stopped. nj_cluster maps the flat SoC ports onto these.
 // Debug: the debug module (with its DMI crossing) is reset by the power-on resets only;
 // its ndmreset resets everything else through a second reset synchronizer per domain,
 // except the TCDM's memory initialization and contents (power-on reset only).
@@ -113,7 +114,6 @@ module nj_cluster_body
   logic                soc_sys_rst_n;
   logic                ndmreset;
   logic [NumHarts-1:0] irq_ext_sync;
-  logic                rtc_sync;
 
   // ndmreset is a register of the debug module (cluster domain): a synchronous reset request
   // of both system resets, so every reset net is driven by a synchronizer flop.
@@ -131,12 +131,12 @@ module nj_cluster_body
   );
 
   nj_cdc_sync #(
-      .Width(NumHarts + 1)
+      .Width(NumHarts)
   ) u_level_sync (
       .clk_i (clk_i),
       .rst_ni(sys_rst_n),
-      .d_i   ({rtc_i, irq_ext_i}),
-      .q_o   ({rtc_sync, irq_ext_sync})
+      .d_i   (irq_ext_i),
+      .q_o   (irq_ext_sync)
   );
 
   // ---------------------------------------------------------------------------------------
@@ -259,6 +259,11 @@ module nj_cluster_body
   logic soc_dmi_pending;
   // The control block's mtime, read by the cores' time and timeh CSRs.
   logic [63:0] mtime;
+  // mtime from the power controller (SoC-domain count, cluster-domain copy), and the least
+  // MTIMECMP from the control block to the power controller's SoC-side compare.
+  logic [63:0] pwr_mtime;
+  logic [63:0] mtimecmp_min;
+  logic        mtimecmp_settling;
 
   nj_debug #(
       .Cfg(Cfg)
@@ -544,13 +549,15 @@ module nj_cluster_body
       .perf_i            (hart_perf),
       .hart_id_base_i    (hart_id_base_i),
       .irq_ext_i         (irq_ext_sync),
-      .rtc_i             (rtc_sync),
+      .mtime_i           (pwr_mtime),
       .evt_i             (cluster_event),
       .tcdm_cfg_o        (tcdm_cfg),
       .tcdm_ecc_i        (tcdm_ecc),
       .tcdm_status_i     (tcdm_status),
       .qch_timeout_o     (qch_timeout),
       .mtime_o           (mtime),
+      .mtimecmp_min_o    (mtimecmp_min),
+      .mtimecmp_settling_o(mtimecmp_settling),
       .irq_eoc_o         (irq_eoc_o),
       .irq_dma_o         (irq_dma_o),
       .irq_err_o         (irq_err_o)
@@ -578,7 +585,9 @@ module nj_cluster_body
   end
 
   // Watched ports: the host slave after the gate, the refill and core managers, and the
-  // narrow master at the cluster side of its bridge.
+  // narrow master at the cluster side of its bridge. Their monitors, and the SoC face's
+  // counters of QACTIVE, take the system resets of those ports; the channel state takes the
+  // power-on resets.
   assign pwr_axi_req = {sub_req[SubExt], mgr_req[MgrCores], mgr_req[MgrRefill], mgr_req[MgrHost]};
   assign pwr_axi_rsp = {sub_rsp[SubExt], mgr_rsp[MgrCores], mgr_rsp[MgrRefill], mgr_rsp[MgrHost]};
 
@@ -588,8 +597,10 @@ module nj_cluster_body
   ) u_power (
       .clk_i            (clk_i),
       .rst_ni           (rst_n),
+      .sys_rst_ni       (sys_rst_n),
       .soc_clk_i        (soc_clk_i),
       .soc_rst_ni       (soc_rst_n),
+      .soc_sys_rst_ni   (soc_sys_rst_n),
       .qreqn_i          (qreqn_i),
       .qacceptn_o       (qacceptn_o),
       .qdeny_o          (qdeny_o),
@@ -606,6 +617,10 @@ module nj_cluster_body
       .soc_host_rsp_i   (soc_host_rsp_o),
       .soc_dmi_pending_i(soc_dmi_pending),
       .irq_ext_i        (irq_ext_i),
+      .rtc_i            (rtc_i),
+      .mtimecmp_min_i   (mtimecmp_min),
+      .mtimecmp_settling_i(mtimecmp_settling),
+      .mtime_o          (pwr_mtime),
       .host_stop_o      (host_stop),
       .dma_launch_stop_o(dma_launch_stop),
       .evt_deny_o       (evt_qch_deny)

@@ -16,6 +16,12 @@
 // agent withdraws it and completes the request with the timeout code 4, counted in
 // dropped_by_reset; the test expects it.
 //
+// A held write (mailbox kind NJ_HOST_WRITE_AW_ONLY) presents the AW of an INCR burst of 64-bit
+// beats and never its W beats: the request completes with OKAY once AW has been accepted
+// and the agent serves the mailbox on (reads only: a write requested while one is held
+// fails the test). The write stays outstanding until the cluster's system reset drops it,
+// counted in dropped_by_reset; one still held when the host program returns fails the test.
+//
 // Valid-gap mode (+host_valid_gap=<pct>, default 0: off): once the agent has a transaction,
 // each of its AW, W and AR valids, and each later W beat of a burst, is held low with
 // probability pct percent for a gap whose length takes the classes 1, 2 to 7 and 8 to 15
@@ -65,6 +71,7 @@ class nj_axi_host_agent;
   int unsigned accesses = 0;
   int unsigned dropped_by_reset = 0;
   bit dropped = 0;
+  bit held_w = 0;
   bit done = 0;
   longint host_rc = 0;
 
@@ -222,6 +229,7 @@ class nj_axi_host_agent;
     int unsigned n = 0;
     int unsigned aw_gap;
     int unsigned w_gap;
+    if (held_w) error($sformatf("write 0x%08h while a write's W beats are held", addr));
     random_delay();
     strb = 8'((16'(1) << size) - 1) << addr[2:0];
     wd = data << (8 * addr[2:0]);
@@ -377,6 +385,7 @@ class nj_axi_host_agent;
     int unsigned aw_waited = 0;
     int unsigned b_waited = 0;
     int unsigned w_hold;
+    if (held_w) error($sformatf("burst write 0x%08h while a write's W beats are held", addr));
     random_delay();
     aw_gap = valid_gap(0);
     w_hold = valid_gap(1);
@@ -466,6 +475,46 @@ class nj_axi_host_agent;
     bursts_written++;
     @(posedge vif.clk);
     vif.bready <= 1'b1;
+  endtask
+
+  // The AW of an INCR write of beats 64-bit words with its W beats held (W valid stays low):
+  // returns once AW has been accepted; a watcher then waits for the cluster's system reset,
+  // which drops the write.
+  task automatic write_aw_only(bit [31:0] addr, int unsigned beats, output bit [1:0] resp);
+    int unsigned n = 0;
+    if (held_w) error($sformatf("held write 0x%08h while one is held", addr));
+    resp = 2'b00;
+    random_delay();
+    @(posedge vif.clk);
+    vif.awid <= 4'($urandom);
+    vif.awaddr <= addr;
+    vif.awlen <= 8'(beats - 1);
+    vif.awsize <= 3'd3;
+    vif.awburst <= 2'b01;
+    vif.awvalid <= 1'b1;
+    vif.wvalid <= 1'b0;
+    do begin
+      @(negedge vif.clk);
+      n++;
+    end while (!vif.awready && n < timeout);
+    @(posedge vif.clk);
+    vif.awvalid <= 1'b0;
+    if (n >= timeout) begin
+      error($sformatf("held write 0x%08h: AW timeout", addr));
+      resp = 2'b10;
+      return;
+    end
+    cov.stall(0, n - 1);
+    held_w = 1;
+    $display("HOST AGENT: write 0x%08h of %0d beats: AW accepted, W beats held", addr, beats);
+    fork
+      begin
+        while (ctl.soc_sys_rst_n !== 1'b0) @(posedge vif.clk);
+        held_w = 0;
+        dropped_by_reset++;
+        $display("HOST AGENT: held write 0x%08h dropped by the cluster's system reset", addr);
+      end
+    join_none
   endtask
 
   // Both cluster resets asserted for cycles SoC cycles; the model resets with them.
@@ -582,6 +631,9 @@ class nj_axi_host_agent;
           end else if (addr == 3) begin
             cycles = longint'(qch.status());
             qresp = 0;
+          end else if (addr == 4) begin
+            cycles = longint'(qch.vif.qactive === 1'b1);
+            qresp = 0;
           end else begin
             qch.release_stop(wdata, cycles, qresp);
           end
@@ -589,6 +641,8 @@ class nj_axi_host_agent;
           continue;
         end
         nj_tb_pkg::HostWriteBurst: burst_write(addr, size, resp);
+        nj_tb_pkg::HostWriteAwOnly: write_aw_only(addr, size, resp);
+        nj_tb_pkg::HostRtcEdges: rdata = 64'(ctl.rtc_edges);
         nj_tb_pkg::HostReset: reset_cluster(addr);
         nj_tb_pkg::HostExtIrq: begin
           ctl.irq_ext <= 8'(addr);
@@ -652,6 +706,7 @@ class nj_axi_host_agent;
           else dmi.post_write(7'(addr), 32'(wdata), size);
         end
         nj_tb_pkg::HostDone: begin
+          if (held_w) error("a write's W beats are still held at the end of the host program");
           valid_gap_report();
           backpressure_report();
           host_rc = longint'(wdata);

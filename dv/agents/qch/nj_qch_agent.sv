@@ -22,7 +22,8 @@
 // while QACCEPTn is low, and ends the stop as release_stop() does. Op 3 (status): bit 0
 // QACTIVE seen while stopped, bit 1 the watcher ended the stop, bit 2 a host or DMI
 // response appeared while stopped, bit 3 the cluster clock was stopped, bits 63:32 the
-// cycles from the accept to QACTIVE.
+// cycles from the accept to QACTIVE. Op 4 (served by the host agent): QACTIVE's level now,
+// in bit 0.
 //
 // Reset (AMBA Low Power Interface Specification, Q-Channel interface, device reset): the
 // device leaves reset in Q_EXIT (QREQn high at the release; it raises QACCEPTn, printed as

@@ -1,5 +1,5 @@
-// Binds the control block's checkers into nj_ctrl, nj_ctrl_reg_arb, nj_ctrl_ecc and the
-// AXI and hart ports.
+// Binds the control block's checkers into nj_ctrl, nj_ctrl_reg_arb, nj_ctrl_timer,
+// nj_ctrl_ecc and the AXI and hart ports.
 module nj_ctrl_bind;
 
   bind nj_ctrl nj_ctrl_checker #(
@@ -30,6 +30,17 @@ module nj_ctrl_bind;
       .rsp_valid_o   (rsp_valid_o),
       .cpuif_rd_ack_i(cpuif_rd_ack_i),
       .cpuif_wr_ack_i(cpuif_wr_ack_i)
+  );
+
+  bind nj_ctrl_timer nj_ctrl_timer_checker #(
+      .NumHarts(NumHarts)
+  ) u_nj_ctrl_timer_checker (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .mtimecmp_i         (mtimecmp_i),
+      .mtimecmp_write_i   (mtimecmp_write_i),
+      .mtimecmp_min_o     (mtimecmp_min_o),
+      .mtimecmp_settling_o(mtimecmp_settling_o)
   );
 
   bind nj_ctrl_ecc nj_ctrl_ecc_checker u_nj_ctrl_ecc_checker (

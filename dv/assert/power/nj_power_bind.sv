@@ -49,13 +49,25 @@ module nj_power_bind;
       .rlast_fire_i(rlast_fire)
   );
 
-  // The SoC face's counters of QACTIVE, in the SoC clock domain.
+  bind nj_power_mtime nj_power_mtime_checker u_checker (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .soc_clk_i      (soc_clk_i),
+      .soc_rst_ni     (soc_rst_ni),
+      .soc_mtime_i    (soc_mtime_q),
+      .soc_gray_i     (soc_gray_q),
+      .mtime_i        (mtime_q),
+      .soc_cmp_i      (soc_cmp_q),
+      .soc_cmp_valid_i(soc_cmp_valid)
+  );
+
+  // The SoC face's counters of QACTIVE, in the SoC clock domain (SoC system reset).
   bind nj_power_qactive nj_power_axi_mon_checker #(
       .MaxTxn  (MaxTxn),
       .CntWidth(CntWidth)
   ) u_checker (
       .clk_i       (soc_clk_i),
-      .rst_ni      (soc_rst_ni),
+      .rst_ni      (soc_sys_rst_ni),
       .wr_cnt_i    (wr_cnt_q),
       .rd_cnt_i    (rd_cnt_q),
       .aw_fire_i   (aw_fire),

@@ -24,8 +24,9 @@ enum nj_host_kind {
   NJ_HOST_WAIT_IRQ = 2, /* wait until an interrupt line in mask addr is high */
   NJ_HOST_DELAY = 3,    /* let addr SoC clock cycles pass */
   NJ_HOST_DONE = 4,     /* the host program returned wdata (0 pass) */
-  NJ_HOST_QCH = 5,      /* Q-channel: addr 0 quiesce, 1 resume; wdata timeout in cluster
-                           cycles; read data: cluster cycles to QACCEPTn or QDENY */
+  NJ_HOST_QCH = 5,      /* Q-channel: addr 0 quiesce, 1 resume (2 auto-exit, 3 status, 4
+                           QACTIVE level: nj_qch_agent); wdata timeout in cluster cycles;
+                           read data: cluster cycles to QACCEPTn or QDENY */
   NJ_HOST_WRITE_BURST = 6, /* INCR write of size 64-bit beats at addr (8-byte aligned, at
                               most 256 beats, not crossing 4 KiB); wdata points to the data */
   NJ_HOST_RESET = 7,    /* assert the cluster's resets for addr SoC cycles, then release */
@@ -43,8 +44,12 @@ enum nj_host_kind {
                             background (completes at once) */
   NJ_HOST_MODEL_CSR = 17, /* model debug following: addr = hart << 12 | csr, wdata value;
                              hart bit 4 set: compare wdata with the model's debug register */
-  NJ_HOST_MODEL_HALT = 18 /* model debug following: hart addr halted (FREP abort); read
-                             data: FP instructions the halt discarded */
+  NJ_HOST_MODEL_HALT = 18, /* model debug following: hart addr halted (FREP abort); read
+                              data: FP instructions the halt discarded */
+  NJ_HOST_WRITE_AW_ONLY = 19, /* the AW of an INCR write of size 64-bit beats at addr, its W
+                                 beats held: completes once AW is accepted; the write stays
+                                 outstanding until the cluster's system reset drops it */
+  NJ_HOST_RTC_EDGES = 20 /* read data: rising edges of rtc_i since the start of simulation */
 };
 
 /* AXI responses. */

@@ -5,7 +5,8 @@
 // backpressure, each hart port by its own nj_mem32 tasks. Checked: identification
 // registers, BOOT_ADDR, reserved offsets answering SLVERR/err, WAKE of parked and running
 // harts and the wake interrupt, EOC codes and the EOC host interrupt when every woken hart
-// is done, interrupt enable and clear, MSIP, mtime from rtc_i edges and mtimecmp/mtip,
+// is done, interrupt enable and clear, MSIP, mtime (mtime_i, driven by the bench) and
+// mtimecmp/mtip, the least mtimecmp with its settling flag (mtimecmp_min_o),
 // meip, the barrier with three participants in several orders while other ports keep
 // working, performance counters (enable, clear, snapshot) against event counts of the
 // bench, concurrent random traffic from every port, and (tb_ctrl_tcdm_tests.svh) the
@@ -74,13 +75,15 @@ module tb_ctrl #(
   nj_hart_status_t [N-1:0] hart_status;
   nj_perf_event_t  [N-1:0] perf;
   logic            [N-1:0] irq_ext;
-  logic                    rtc;
+  logic            [63:0]  mtime_in;
   nj_ctrl_pkg::nj_ctrl_evt_t evt;
   nj_tcdm_cfg_t tcdm_cfg;
   nj_tcdm_ecc_evt_t tcdm_ecc;
   nj_tcdm_status_t tcdm_status;
   logic [15:0] qch_timeout;
   logic [63:0] mtime;
+  logic [63:0] mtimecmp_min;
+  logic mtimecmp_settling;
   logic irq_eoc;
   logic irq_dma;
   logic irq_err;
@@ -101,13 +104,15 @@ module tb_ctrl #(
       .perf_i            (perf),
       .hart_id_base_i    (HartIdBase),
       .irq_ext_i         (irq_ext),
-      .rtc_i             (rtc),
+      .mtime_i           (mtime_in),
       .evt_i             (evt),
       .tcdm_cfg_o        (tcdm_cfg),
       .tcdm_ecc_i        (tcdm_ecc),
       .tcdm_status_i     (tcdm_status),
       .qch_timeout_o     (qch_timeout),
       .mtime_o           (mtime),
+      .mtimecmp_min_o    (mtimecmp_min),
+      .mtimecmp_settling_o(mtimecmp_settling),
       .irq_eoc_o         (irq_eoc),
       .irq_dma_o         (irq_dma),
       .irq_err_o         (irq_err)
@@ -410,17 +415,13 @@ module tb_ctrl #(
     hwr(RegMtimecmp + 8 * 1, lo + 5);
     hwr(RegMtimecmp + 8 * 1 + 4, hi);
     for (int e = 0; e < 4; e++) begin
-      repeat (3) @(negedge clk);
-      rtc = 1'b1;
-      repeat (3) @(negedge clk);
-      rtc = 1'b0;
+      repeat (6) @(negedge clk);
+      mtime_in = mtime_in + 64'd1;
     end
     repeat (6) @(posedge clk);
     if (hart_ctrl[1].mtip) fail("mtip before mtime reached mtimecmp");
-    repeat (3) @(negedge clk);
-    rtc = 1'b1;
-    repeat (3) @(negedge clk);
-    rtc = 1'b0;
+    repeat (6) @(negedge clk);
+    mtime_in = mtime_in + 64'd1;
     repeat (6) @(posedge clk);
     if (!hart_ctrl[1].mtip) fail("mtip missing at mtime == mtimecmp");
     hexpect(RegMtimeLo, lo + 5);
@@ -432,6 +433,47 @@ module tb_ctrl #(
     repeat (3) @(posedge clk);
     if (!hart_ctrl[0].meip || !hart_ctrl[7].meip || hart_ctrl[1].meip) fail("meip");
     irq_ext = '0;
+  endtask
+
+  // Least mtimecmp (registers chapter, MTIMECMP): mtimecmp_min_o is the least MTIMECMP of
+  // the present harts, mtimecmp_settling_o is high from the cycle after a write until the
+  // output shows it (the bound checker asserts that the output changes only while the flag
+  // is high, and equals the least value whenever it is low). Writes of random values (some
+  // equal, one zero) to each present hart, each followed by the expected least value within
+  // 6 cycles of its response; writes to absent harts change nothing; then all ones again.
+  task automatic test_mtimecmp_min();
+    logic [63:0] cmp[nj_cfg_pkg::MaxHarts];
+    logic [63:0] least;
+    int unsigned n;
+    if ((mtimecmp_min !== '1) || mtimecmp_settling) fail("least mtimecmp not all ones at reset");
+    for (int h = 0; h < nj_cfg_pkg::MaxHarts; h++) cmp[h] = '1;
+    for (int r = 0; r < 3 * N; r++) begin
+      automatic int unsigned h = $urandom_range(nj_cfg_pkg::MaxHarts - 1);
+      automatic logic [63:0] v = {$urandom(), $urandom()};
+      if (r == 2) v = '0;
+      if ((r % 4) == 3) v = cmp[$urandom_range(N-1)];
+      hwr(RegMtimecmp + 12'(8 * h) + 12'h4, v[63:32]);
+      hwr(RegMtimecmp + 12'(8 * h), v[31:0]);
+      if (h < N) cmp[h] = v;
+      least = '1;
+      for (int k = 0; k < N; k++) if (cmp[k] < least) least = cmp[k];
+      n = 0;
+      while ((mtimecmp_settling || (mtimecmp_min !== least)) && (n < 6)) begin
+        @(negedge clk);
+        n++;
+      end
+      if (mtimecmp_min !== least) begin
+        fail($sformatf("least mtimecmp %h, expected %h (hart %0d written)", mtimecmp_min, least, h
+             ));
+      end
+      if (mtimecmp_settling) fail("mtimecmp settling flag stuck");
+    end
+    for (int h = 0; h < N; h++) begin
+      hwr(RegMtimecmp + 12'(8 * h) + 12'h4, 32'hffff_ffff);
+      hwr(RegMtimecmp + 12'(8 * h), 32'hffff_ffff);
+    end
+    repeat (6) @(negedge clk);
+    if ((mtimecmp_min !== '1) || mtimecmp_settling) fail("least mtimecmp not all ones again");
   endtask
 
   // Barrier: participants 1, 4 and 6 arrive in order `order`; hart 0 and the host keep
@@ -568,7 +610,7 @@ module tb_ctrl #(
     hart_status = '0;
     perf = '0;
     irq_ext = '0;
-    rtc = 1'b0;
+    mtime_in = '0;
     evt = '0;
     tcdm_ecc = '0;
     tcdm_status = '0;
@@ -581,6 +623,7 @@ module tb_ctrl #(
       test_ident();
       test_errors();
       test_wake_eoc();
+      test_mtimecmp_min();
       test_msip_timer();
       test_barrier();
       test_counters();
@@ -590,6 +633,7 @@ module tb_ctrl #(
       test_ecc_log();
     end else begin
       test_ident();
+      test_mtimecmp_min();
       test_concurrent();
       test_absent_harts();
     end

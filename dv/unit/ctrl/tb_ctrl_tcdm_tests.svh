@@ -60,13 +60,18 @@ task automatic test_tcdm_regs();
   hexpect(RegQchTimeout, 32'h0000_1234);
   expect_eq("qch_timeout_o", 32'(qch_timeout), 32'h1234);
   hwr(RegQchTimeout, 32'd256);
-  repeat (2) begin
-    @(negedge clk) rtc = 1'b1;
-    @(negedge clk) rtc = 1'b0;
-  end
+  // mtime_i is registered once: mtime_o and MTIME show it from the next cycle.
+  @(negedge clk) mtime_in = 64'h0123_4567_89ab_cdef;
+  @(negedge clk);
+  if (mtime !== 64'h0123_4567_89ab_cdef) fail("mtime_o does not follow mtime_i after a cycle");
+  hexpect(RegMtimeLo, 32'h89ab_cdef);
+  hexpect(RegMtimeHi, 32'h0123_4567);
+  @(negedge clk) mtime_in = mtime_in + 64'd2;
   repeat (3) @(posedge clk);
   hrd(RegMtimeLo, d);
   expect_eq("mtime_o matches MTIME_LO", mtime[31:0], d);
+  expect_eq("MTIME_LO after two increments", d, 32'h89ab_cdf1);
+  @(negedge clk) mtime_in = '0;
   // TCDM status and injection state.
   @(negedge clk) tcdm_status = '{init_done: 1'b1, mbist_active: 1'b0, inj_armed: 1'b1,
                                  sweep_done: 1'b0, repairs: '0};

@@ -16,7 +16,10 @@
 // level of the same cycle. The quiet condition, the activity (host waiting or DMI pending)
 // and the busy level are registered once. In REQUEST activity denies first, then quiet
 // accepts, then the timeout denies: the timeout allows timeout_i + 1 evaluations of the
-// quiet condition, counted from the first cycle after the host gate was seen closed.
+// quiet condition, counted from the first cycle after the host gate was seen closed. The
+// host gate and the port counts take the system reset (sys_rst_ni, applied at a clock edge:
+// the bench compares nothing around it), the channel state the power-on reset; timer_busy_i
+// (the timer's quiet term, driven by the bench) keeps the quiet condition false.
 // Outputs are the expected values of the design's.
 `timescale 1ns / 1ps
 module nj_power_tb_ref #(
@@ -25,11 +28,13 @@ module nj_power_tb_ref #(
 ) (
     input  logic                                   clk_i,
     input  logic                                   rst_ni,
+    input  logic                                   sys_rst_ni,
     input  logic                                   qreqn_i,
     input  nj_pkg::nj_hart_status_t [NumHarts-1:0] hart_status_i,
     input  logic                                   dma_idle_i,
     input  logic                                   dmi_pending_i,
     input  logic                    [        15:0] timeout_i,
+    input  logic                                   timer_busy_i,
     // host gate: manager face (from the bridge) and subordinate response
     input  nj_pkg::nj_axi_req_t                    host_up_req_i,
     input  nj_pkg::nj_axi_rsp_t                    host_dn_rsp_i,
@@ -140,12 +145,20 @@ module nj_power_tb_ref #(
       stop_o <= (state_n == StRequest) || (state_n == StStopped);
       evt_deny_o <= (state == StRequest) && (state_n == StDenied);
       if ((state == StRequest) && (state_n == StDenied)) deny_by_activity_o <= activity;
-      // Host gate.
-      aw_blk <= stop_o && (aw_blk || !req[0].aw_valid || host_dn_rsp_i.aw_ready);
-      ar_blk <= stop_o && (ar_blk || !req[0].ar_valid || host_dn_rsp_i.ar_ready);
-      waiting <= (aw_blk && host_up_req_i.aw_valid) || (ar_blk && host_up_req_i.ar_valid) ||
+      // Host gate (system reset: closed).
+      aw_blk <= !sys_rst_ni || (stop_o && (aw_blk || !req[0].aw_valid || host_dn_rsp_i.aw_ready));
+      ar_blk <= !sys_rst_ni || (stop_o && (ar_blk || !req[0].ar_valid || host_dn_rsp_i.ar_ready));
+      waiting <= sys_rst_ni && ((aw_blk && host_up_req_i.aw_valid) ||
+          (ar_blk && host_up_req_i.ar_valid) ||
           (stop_o && req[0].aw_valid && !host_dn_rsp_i.aw_ready) ||
-          (stop_o && req[0].ar_valid && !host_dn_rsp_i.ar_ready);
+          (stop_o && req[0].ar_valid && !host_dn_rsp_i.ar_ready));
+      // Port counts (system reset: nothing outstanding).
+      if (!sys_rst_ni) begin
+        for (int m = 0; m < NumPorts; m++) begin
+          wr_cnt[m] = 0;
+          rd_cnt[m] = 0;
+        end
+      end
       // Watched ports: idle in this cycle (before this cycle's handshakes are counted).
       for (int m = 0; m < NumPorts; m++) begin
         idle_now[m] = !req[m].aw_valid && !req[m].w_valid && !req[m].ar_valid &&
@@ -164,7 +177,7 @@ module nj_power_tb_ref #(
       idle_q <= idle_now;
       all_idle = harts_quiet() && dma_idle_i && (&idle_now);
       busy <= !all_idle;
-      quiet <= all_idle && aw_blk && ar_blk;
+      quiet <= all_idle && aw_blk && ar_blk && !timer_busy_i;
       activity <= waiting || dmi_pending_i;
       if (state != StRequest) begin
         drain_started <= 1'b0;

@@ -15,8 +15,13 @@
 // SoC domain; no
 // watched transaction outstanding at an accept; host data after held accesses; the
 // Q-channel monitor of dv/agents/qch; the bound checkers of dv/assert/power.
-// Tests (+test=): accept_deny, gate_enables, quiet_window, reset_idle, reset_stopped (one
-// file each).
+// mtime: rtc_i toggles with random half periods of 8 to 20 ns in every test; mtime_o is
+// checked against the bench's count of rising edges (within the chapter's latency) and the
+// timer term of QACTIVE against that count and the bench's mtimecmp_min_i. The system
+// resets (sys_rst_n, soc_sys_rst_n: the bench's ndmreset request through two flops per
+// domain) reset the host bridge, the gate and the ports' bench models, as in the cluster.
+// Tests (+test=): accept_deny, gate_enables, quiet_window, reset_idle, reset_stopped,
+// ndmreset, timer (one file each).
 // Plusargs: +seed=, +bp= (ready percent of the subordinates), +lat= (maximum response
 // latency), +iters= (random rounds). Every random source (each bench model, the test
 // sequence) draws from a generator of its own, seeded from +seed= and its name
@@ -54,15 +59,52 @@ module tb_power;
   // Clocks and resets
   // ---------------------------------------------------------------------------------------
   logic clk;
+  logic clk_free;
+  logic clk_run;
+  logic clk_run_q;
   logic soc_clk;
   logic rst_n;
   logic soc_rst_n;
-  initial clk = 1'b0;
-  always #1 clk = !clk;
+  initial clk_free = 1'b0;
+  always #1 clk_free = !clk_free;
+  // The SoC's clock gate of the cluster clock: clk_run applied at a falling edge of clk_free.
+  initial clk_run = 1'b1;
+  initial clk_run_q = 1'b1;
+  always @(negedge clk_free) clk_run_q <= clk_run;
+  assign clk = clk_free && clk_run_q;
   initial begin
     soc_clk = 1'b0;
     #0.3;
     forever #1.25 soc_clk = !soc_clk;
+  end
+
+  // System resets: the power-on reset, or the bench's ndmreset request (a cluster-domain
+  // level) through two flops of each domain (the cluster's nj_rst_sync request inputs).
+  logic ndm_req;
+  logic [1:0] ndm_clk_q;
+  logic [1:0] ndm_soc_q;
+  logic sys_rst_n;
+  logic soc_sys_rst_n;
+  initial ndm_req = 1'b0;
+  initial ndm_clk_q = '0;
+  initial ndm_soc_q = '0;
+  always @(posedge clk) ndm_clk_q <= {ndm_clk_q[0], ndm_req};
+  always @(posedge soc_clk) ndm_soc_q <= {ndm_soc_q[0], ndm_req};
+  assign sys_rst_n = rst_n && !ndm_clk_q[1];
+  assign soc_sys_rst_n = soc_rst_n && !ndm_soc_q[1];
+
+  // Real-time clock: random half periods of 8 to 20 ns (at most a quarter of the SoC clock).
+  logic rtc;
+  logic rtc_run;
+  initial rtc = 1'b0;
+  initial rtc_run = 1'b1;
+  initial begin : proc_rtc
+    nj_tb_rand_pkg::nj_tb_rand rng_rtc;
+    rng_rtc = new("tb_power.rtc");
+    forever begin
+      #(1ns * (8 + rng_rtc.urange(12)));
+      if (rtc_run) rtc = !rtc;
+    end
   end
 
   // ---------------------------------------------------------------------------------------
@@ -75,6 +117,8 @@ module tb_power;
   logic                      soc_dmi_pending;
   logic            [N-1:0]   irq_ext;
   logic            [15:0]    timeout;
+  logic            [63:0]    mtimecmp_min;
+  logic                      mtimecmp_settling;
   int unsigned               bp_pct;
   int unsigned               lat_max;
   logic            [NumMon-1:1] port_rand_en;
@@ -101,6 +145,7 @@ module tb_power;
   logic evt_deny;
   logic host_closed;
   logic host_waiting;
+  logic [63:0] mtime;
 
   nj_power #(
       .Cfg      (Cfg),
@@ -108,8 +153,10 @@ module tb_power;
   ) u_dut (
       .clk_i            (clk),
       .rst_ni           (rst_n),
+      .sys_rst_ni       (sys_rst_n),
       .soc_clk_i        (soc_clk),
       .soc_rst_ni       (soc_rst_n),
+      .soc_sys_rst_ni   (soc_sys_rst_n),
       .qreqn_i          (qreqn),
       .qacceptn_o       (qacceptn),
       .qdeny_o          (qdeny),
@@ -126,6 +173,10 @@ module tb_power;
       .soc_host_rsp_i   (soc_host_rsp),
       .soc_dmi_pending_i(soc_dmi_pending),
       .irq_ext_i        (irq_ext),
+      .rtc_i            (rtc),
+      .mtimecmp_min_i   (mtimecmp_min),
+      .mtimecmp_settling_i(mtimecmp_settling),
+      .mtime_o          (mtime),
       .host_stop_o      (host_stop),
       .dma_launch_stop_o(dma_launch_stop),
       .evt_deny_o       (evt_deny)
@@ -133,7 +184,7 @@ module tb_power;
 
   nj_power_host_gate u_gate (
       .clk_i    (clk),
-      .rst_ni   (rst_n),
+      .rst_ni   (sys_rst_n),
       .stop_i   (host_stop),
       .closed_o (host_closed),
       .waiting_o(host_waiting),
@@ -148,11 +199,11 @@ module tb_power;
       .RDepth(HostCdcRDepth)
   ) u_host_bridge (
       .src_clk_i (soc_clk),
-      .src_rst_ni(soc_rst_n),
+      .src_rst_ni(soc_sys_rst_n),
       .src_req_i (soc_host_req),
       .src_rsp_o (soc_host_rsp),
       .dst_clk_i (clk),
-      .dst_rst_ni(rst_n),
+      .dst_rst_ni(sys_rst_n),
       .dst_req_o (host_up_req),
       .dst_rsp_i (host_up_rsp)
   );
@@ -169,7 +220,7 @@ module tb_power;
 
   nj_power_tb_axi_mgr u_host_mgr (
       .clk_i        (soc_clk),
-      .rst_ni       (soc_rst_n),
+      .rst_ni       (soc_sys_rst_n),
       .rand_en_i    (host_rand_en),
       .addr_base_i  (HostBase + 32'h100),
       .issue_pct_i  (10),
@@ -188,20 +239,24 @@ module tb_power;
 
   // host_ar_hold stalls the host memory's AR channel (AR ready low towards the gate, AR
   // valid hidden from the memory), as the interconnect stalls a host AR queued behind a
-  // LAUNCH read that the DMA launch stop holds.
+  // LAUNCH read that the DMA launch stop holds. host_b_hold withholds the memory's B (a
+  // write stays outstanding on the watched port).
   logic        host_ar_hold;
+  logic        host_b_hold;
   nj_axi_req_t host_sub_req;
   nj_axi_rsp_t host_sub_rsp;
   always_comb begin
     host_sub_req          = host_dn_req;
     host_sub_req.ar_valid = host_dn_req.ar_valid && !host_ar_hold;
+    host_sub_req.b_ready  = host_dn_req.b_ready && !host_b_hold;
     host_dn_rsp           = host_sub_rsp;
     host_dn_rsp.ar_ready  = host_sub_rsp.ar_ready && !host_ar_hold;
+    host_dn_rsp.b_valid   = host_sub_rsp.b_valid && !host_b_hold;
   end
 
   nj_power_tb_axi_sub u_host_sub (
       .clk_i      (clk),
-      .rst_ni     (rst_n),
+      .rst_ni     (sys_rst_n),
       .ready_pct_i(100 - bp_pct),
       .lat_max_i  (lat_max),
       .req_i      (host_sub_req),
@@ -213,16 +268,28 @@ module tb_power;
 
   // The other watched ports (refill, cores' external accesses, narrow master), each with
   // random traffic and one directed access at a time (port_cmd_*, held until done).
+  // port_rsp_hold withholds a port's B and R (its transactions stay outstanding).
   int unsigned port_outstanding[NumMon];
   logic [NumMon-1:1] port_cmd_valid;
   logic [NumMon-1:1] port_cmd_write;
   logic [NumMon-1:1] port_cmd_done;
+  logic [NumMon-1:1] port_rsp_hold;
   for (genvar m = 1; m < NumMon; m++) begin : gen_port
     logic [63:0] unused_rdata;
     nj_axi_resp_e unused_resp;
+    nj_axi_req_t sub_req;
+    nj_axi_rsp_t sub_rsp;
+    always_comb begin
+      sub_req         = mon_req[m];
+      sub_req.b_ready = mon_req[m].b_ready && !port_rsp_hold[m];
+      sub_req.r_ready = mon_req[m].r_ready && !port_rsp_hold[m];
+      mon_rsp[m]         = sub_rsp;
+      mon_rsp[m].b_valid = sub_rsp.b_valid && !port_rsp_hold[m];
+      mon_rsp[m].r_valid = sub_rsp.r_valid && !port_rsp_hold[m];
+    end
     nj_power_tb_axi_mgr u_mgr (
         .clk_i        (clk),
-        .rst_ni       (rst_n),
+        .rst_ni       (sys_rst_n),
         .rand_en_i    (port_rand_en[m]),
         .addr_base_i  (32'h2000_0000 + 32'(m) * 32'h1000),
         .issue_pct_i  (15),
@@ -242,15 +309,15 @@ module tb_power;
         .ErrUpper(ErrResp)
     ) u_sub (
         .clk_i      (clk),
-        .rst_ni     (rst_n),
+        .rst_ni     (sys_rst_n),
         .ready_pct_i(100 - bp_pct),
         .lat_max_i  (lat_max),
-        .req_i      (mon_req[m]),
-        .rsp_o      (mon_rsp[m])
+        .req_i      (sub_req),
+        .rsp_o      (sub_rsp)
     );
     nj_axi_protocol_checker u_port_checker (
         .clk_i (clk),
-        .rst_ni(rst_n),
+        .rst_ni(sys_rst_n),
         .req_i (mon_req[m]),
         .rsp_i (mon_rsp[m])
     );
@@ -258,13 +325,13 @@ module tb_power;
 
   nj_axi_protocol_checker u_soc_host_checker (
       .clk_i (soc_clk),
-      .rst_ni(soc_rst_n),
+      .rst_ni(soc_sys_rst_n),
       .req_i (soc_host_req),
       .rsp_i (soc_host_rsp)
   );
   nj_axi_protocol_checker u_host_dn_checker (
       .clk_i (clk),
-      .rst_ni(rst_n),
+      .rst_ni(sys_rst_n),
       .req_i (host_dn_req),
       .rsp_i (host_dn_rsp)
   );
@@ -339,11 +406,13 @@ module tb_power;
   ) u_ref (
       .clk_i             (clk),
       .rst_ni            (rst_n),
+      .sys_rst_ni        (sys_rst_n),
       .qreqn_i           (qreqn),
       .hart_status_i     (hart_status),
       .dma_idle_i        (dma_idle),
       .dmi_pending_i     (dmi_pending),
       .timeout_i         (timeout),
+      .timer_busy_i      (mtimecmp_settling),
       .host_up_req_i     (host_up_req),
       .host_dn_rsp_i     (host_dn_rsp),
       .port_req_i        (mon_req),
@@ -366,7 +435,7 @@ module tb_power;
 
   nj_qch_if u_qch_if (
       .clk     (clk),
-      .clk_free(clk),
+      .clk_free(clk_free),
       .soc_clk (soc_clk),
       .rst_n   (rst_n)
   );
@@ -508,13 +577,90 @@ module tb_power;
     end
   end
 
+  // mtime reference: rising edges of rtc_i since the SoC system reset, counted once rtc_i has
+  // been sampled low by a SoC clock edge after that reset (a level high at the release is no
+  // edge), with their times.
+  longint unsigned rtc_rises;
+  realtime rtc_rise_t[$];
+  bit rtc_low_seen;
+  initial rtc_rises = 0;
+  initial rtc_low_seen = 1'b0;
+  always @(posedge soc_clk or negedge soc_sys_rst_n) begin : proc_rtc_low
+    if (!soc_sys_rst_n) rtc_low_seen = 1'b0;
+    else if (!rtc) rtc_low_seen = 1'b1;
+  end
+  always @(negedge soc_sys_rst_n) begin : proc_rtc_reset
+    rtc_rises = 0;
+    rtc_rise_t.delete();
+  end
+  always @(posedge rtc) begin : proc_rtc_count
+    if (soc_sys_rst_n && rtc_low_seen) begin
+      rtc_rises++;
+      rtc_rise_t.push_back($realtime);
+      if (rtc_rise_t.size() > 64) void'(rtc_rise_t.pop_front());
+    end
+  end
+
+  // Edges of rtc_i counted up to time t.
+  function automatic longint unsigned rises_until(realtime t);
+    longint unsigned n = rtc_rises;
+    for (int i = rtc_rise_t.size() - 1; i >= 0; i--) begin
+      if (rtc_rise_t[i] <= t) break;
+      n--;
+    end
+    return n;
+  endfunction
+
+  // mtime_o (power chapter, "mtime"): an edge shows 3 SoC edges and 3 cluster edges after
+  // it, each with its sampling phase, 9 to 14.5 ns: at a falling edge of clk, mtime_o lies
+  // between the edges counted 15 ns and 8 ns earlier. Not checked while a system reset is
+  // asserted (either domain's clears mtime_o at once; the guard below is set by another
+  // process at the same edge) nor in the 8 cluster cycles after a reset or a restart of the
+  // clock (the copy is then being loaded).
+  int unsigned mtime_guard;
+  longint unsigned n_mtime_checked;
+  realtime mtime_lat_min;
+  realtime mtime_lat_max;
+  logic [63:0] p_mtime;
+  initial mtime_guard = 8;
+  initial n_mtime_checked = 0;
+  initial mtime_lat_min = 1e9;
+  initial mtime_lat_max = 0;
+  always @(negedge clk_free) begin : proc_mtime_guard
+    if (!sys_rst_n || !soc_sys_rst_n || !clk_run_q) mtime_guard = 8;
+  end
+  always @(negedge clk) begin : proc_mtime_check
+    if (!sys_rst_n || !soc_sys_rst_n) begin
+      mtime_guard = 8;
+    end else if (mtime_guard != 0) begin
+      mtime_guard--;
+    end else begin
+      automatic longint unsigned lo = rises_until($realtime - 15ns);
+      automatic longint unsigned hi = rises_until($realtime - 8ns);
+      n_mtime_checked++;
+      if ((mtime < lo) || (mtime > hi)) begin
+        fail($sformatf("mtime %0d, expected %0d to %0d (rtc_i edges)", mtime, lo, hi));
+      end
+      // Latency of each edge, from its time to the first falling edge of clk showing it.
+      if ((mtime == p_mtime + 1) && (mtime == rtc_rises - 0) && (rtc_rise_t.size() != 0)) begin
+        automatic realtime lat = $realtime - rtc_rise_t[rtc_rise_t.size()-1] - 1ns;
+        if (lat < mtime_lat_min) mtime_lat_min = lat;
+        if (lat > mtime_lat_max) mtime_lat_max = lat;
+      end
+    end
+    p_mtime = mtime;
+  end
+
   // QACTIVE (SoC domain): one SoC cycle after a host request or a DMI request at the SoC
   // face; within three SoC cycles (plus one for the asynchronous sampling) of an interrupt
-  // line or the cluster's busy level; low once every source has been low that long.
+  // line or the cluster's busy level; low once every source has been low that long. The
+  // timer term (the bench's edge count at or above mtimecmp_min): within 32 SoC cycles
+  // (the count's latency, the crossing of a new mtimecmp_min and the compare).
   int unsigned soc_wr_out;
   int unsigned soc_rd_out;
   logic soc_face_q;
   logic [4:0] level_hist;
+  logic [31:0] timer_hist;
   int unsigned n_qactive_stopped;
   logic p_qactive;
 
@@ -524,11 +670,16 @@ module tb_power;
       soc_rd_out = 0;
       soc_face_q <= 1'b0;
       level_hist <= '0;
+      timer_hist <= '0;
       p_qactive  <= 1'b0;
     end else begin
       // Pending before this edge's handshakes (a B or last R ends it from the next cycle).
-      automatic
-      bit
+      automatic bit face;
+      // The host bridge's face takes the SoC system reset: nothing is outstanding after it.
+      if (!soc_sys_rst_n) begin
+        soc_wr_out = 0;
+        soc_rd_out = 0;
+      end
       face = soc_host_req.aw_valid || soc_host_req.w_valid ||
           soc_host_req.ar_valid || (soc_wr_out != 0) || (soc_rd_out != 0) || soc_dmi_pending;
       if (soc_host_req.aw_valid && soc_host_rsp.aw_ready) soc_wr_out++;
@@ -539,12 +690,16 @@ module tb_power;
         // qactive now reflects the sources before this edge.
         if (soc_face_q && !qactive) fail("QACTIVE low one SoC cycle after a host/DMI request");
         if ((&level_hist[3:0]) && !qactive) fail("QACTIVE low with a level source held high");
-        if (!soc_face_q && (level_hist == '0) && qactive) fail("QACTIVE high with no source");
+        if ((&timer_hist) && !qactive) fail("QACTIVE low with a timer interrupt pending");
+        if (!soc_face_q && (level_hist == '0) && (timer_hist == '0) && qactive) begin
+          fail("QACTIVE high with no source");
+        end
       end
       if (qactive && !p_qactive && !qacceptn) n_qactive_stopped++;
       p_qactive  <= qactive;
       soc_face_q <= face;
       level_hist <= {level_hist[3:0], (|irq_ext) || exp_busy};
+      timer_hist <= {timer_hist[30:0], soc_sys_rst_n && (64'(rtc_rises) >= mtimecmp_min)};
     end
   end
 
@@ -751,6 +906,8 @@ module tb_power;
   `include "nj_power_tb_test_quiet_window.svh"
   `include "nj_power_tb_test_reset_idle.svh"
   `include "nj_power_tb_test_reset_stopped.svh"
+  `include "nj_power_tb_test_ndmreset.svh"
+  `include "nj_power_tb_test_timer.svh"
 
   initial begin : proc_main
     int unsigned seed;
@@ -779,6 +936,10 @@ module tb_power;
     host_cmd_addr = '0;
     host_cmd_wdata = '0;
     host_ar_hold = 1'b0;
+    host_b_hold = 1'b0;
+    port_rsp_hold = '0;
+    mtimecmp_min = '1;
+    mtimecmp_settling = 1'b0;
     cc_run = 1'b0;
     cc_msip = 1'b0;
     cc_status_to_power = 1'b0;
@@ -793,6 +954,8 @@ module tb_power;
     else if (test == "quiet_window") test_quiet_window();
     else if (test == "reset_idle") test_reset_idle();
     else if (test == "reset_stopped") test_reset_stopped();
+    else if (test == "ndmreset") test_ndmreset();
+    else if (test == "timer") test_timer();
     else fail({"unknown test ", test});
     wait_clk(10);
     $display("power bench: %0d accepts, %0d denials by activity, %0d by timeout", n_accept,
@@ -802,6 +965,12 @@ module tb_power;
     $display("power bench: %0d QACTIVE rises while stopped", n_qactive_stopped);
     $display("power bench: %0d cycles (%0d compared with the reference model)", cyc, n_checked);
     $display("power bench: %0d error responses on watched ports", n_err_rsp);
+    $display("power bench: %0d rtc_i edges, mtime checked at %0d cluster edges", rtc_rises,
+             n_mtime_checked);
+    if (mtime_lat_max > 0) begin
+      $display("PERF power_mtime_latency_ns = %0.1f to %0.1f", mtime_lat_min, mtime_lat_max);
+    end
+    if (n_mtime_checked == 0) fail("mtime never checked");
     if (ErrResp && (test == "accept_deny") && (n_err_rsp == 0)) begin
       fail("no error response on a watched port");
     end
