@@ -141,13 +141,21 @@ synth:
 # partitions of make synth as black boxes, linked with their netlists from
 # $(BUILD)/syn/<cfg>/<partition>/ (make synth first; each partition once, with its default
 # parameters, so the eight core complexes share hart 0's netlist) and timed by OpenSTA with
-# syn/nj_cluster.sdc, setup at the slow corner and hold at the fast one. Reports in
-# $(BUILD)/syn/<cfg>/cluster_<corner>.rpt, run time and peak memory in cluster_<corner>.time.
+# syn/nj_cluster.sdc (with nj_dma's clock advance), setup at the slow corner and hold at the
+# fast and the slow one. Reports in $(BUILD)/syn/<cfg>/cluster_<corner>.rpt (WC setup, BC
+# hold) and cluster_WC_hold.rpt, run time and peak memory in the .time files of the same
+# names. Paths are classified by the partitions of STA_GROUPS_<cfg> (sensor_node: its
+# layout partitions), each boundary between two of them with its worst slack.
 # OpenSTA's netlist reader takes no parameter overrides, so those of the black-box instances
 # (Cfg, HartIdx) are removed from the top-level netlist first, and the flow stops at the
 # yosys netlist (its synth target reads it into OpenROAD). The top level keeps all its
 # modules (no minimum size: the size estimate has no figure for a black box).
 STA_PARTS_edge_main := $(SYN_PARTS_edge_main)
+STA_GROUPS_edge_main := $(STA_PARTS_edge_main)
+STA_GROUPS_sensor_node := nj_core nj_l0 nj_stream nj_fpss nj_l1_icache nj_tcdm_xbar \
+                          nj_tcdm_bank nj_axi_to_tcdm nj_axi_interconnect nj_ctrl nj_dma \
+                          nj_debug nj_power
+STA_CHECKS := WC:max:WC BC:min:BC WC:min:WC_hold
 
 sta-cluster:
 	@d=$(abspath $(BUILD))/syn/$(CFG); w=$$d/top; mkdir -p $$w; echo "sta-cluster: $(CFG) top level"; \
@@ -163,13 +171,14 @@ sta-cluster:
 	  [ -f $$f ] || { echo "sta-cluster: no netlist of $$p (make synth CFG=$(CFG))"; exit 1; }; \
 	  nl="$$nl $$f"; \
 	done; \
-	for c in WC BC; do \
-	  echo "sta-cluster: $(CFG) $$c"; \
-	  NJ_NETLISTS="$$nl" NJ_PARTITIONS="$(STA_PARTS_$(CFG))" NJ_SDC=syn/nj_cluster.sdc \
-	    NJ_CORNER=$$c /usr/bin/time -v \
-	    -o $$d/cluster_$$c.time sta -no_init -exit syn/sta_cluster.tcl > $$d/cluster_$$c.rpt 2>&1; \
-	  grep -E '^(WORST|CORNER|PARTITIONS|RESET|Endpoints)' $$d/cluster_$$c.rpt; \
-	  grep -E 'Maximum resident|Elapsed' $$d/cluster_$$c.time; \
+	for k in $(STA_CHECKS); do \
+	  c=$${k%%:*}; m=$${k#*:}; m=$${m%%:*}; r=$${k##*:}; \
+	  echo "sta-cluster: $(CFG) $$c $$m"; \
+	  NJ_NETLISTS="$$nl" NJ_PARTITIONS="$(STA_GROUPS_$(CFG))" NJ_SDC=syn/nj_cluster.sdc \
+	    NJ_CORNER=$$c NJ_DELAY=$$m /usr/bin/time -v \
+	    -o $$d/cluster_$$r.time sta -no_init -exit syn/sta_cluster.tcl > $$d/cluster_$$r.rpt 2>&1; \
+	  grep -E '^(WORST|CORNER|PARTITIONS|RESET|Endpoints|BOUNDARY)' $$d/cluster_$$r.rpt; \
+	  grep -E 'Maximum resident|Elapsed' $$d/cluster_$$r.time; \
 	done
 
 # Layout of sensor_node (outside CI): the stock OpenROAD flow takes each partition

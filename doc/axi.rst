@@ -90,21 +90,24 @@ Reset: both resets must be asserted together (each is the output of its domain's
 synchronizer from the same cluster reset). Resetting one side alone while the other holds
 pointers is not supported.
 
-Constraints the SDC must state for every ``nj_cdc_fifo`` instance in both bridges
-(``u_aw_fifo``, ``u_w_fifo``, ``u_ar_fifo``, ``u_b_fifo``, ``u_r_fifo``):
+Constraints (``syn/nj_cluster.sdc``; integration guide, timing constraints) on every
+``nj_cdc_fifo`` instance in both bridges (``u_aw_fifo``, ``u_w_fifo``, ``u_ar_fifo``,
+``u_b_fifo``, ``u_r_fifo``):
 
 * gray write pointer (``src_wr_gray_q``) to the first flop of each
-  ``gen_wr_ptr_sync[*].u_sync`` chain, and gray read pointer (``dst_rd_gray_q``) to the first
-  flop of each ``gen_rd_ptr_sync[*].u_sync`` chain: ``set_max_delay -datapath_only 2.0``
-  (ns; the shorter of the two clock periods, 500 MHz), so that the skew between the bits of
-  one gray pointer stays under one period of either clock and the reader sees at most one
-  changing bit;
-* storage flops (``mem_q``) to every flop in the reader's clock domain fed through
-  ``dst_data_o``: ``set_max_delay -datapath_only 2.0``; an entry is written at least two
-  reader cycles before the pointer exposing it is synchronized, so one period is enough
-  margin;
+  ``gen_wr_ptr_sync[*].u_sync`` chain, gray read pointer (``dst_rd_gray_q``) to the first
+  flop of each ``gen_rd_ptr_sync[*].u_sync`` chain, and storage flops (``mem_q``) to every
+  flop in the reader's clock domain fed through ``dst_data_o``: ``set_max_delay 2000``
+  between the two clocks in both directions (the shorter clock period, 500 MHz), so that
+  the skew between the bits of one gray pointer stays under one period of either clock and
+  the reader sees at most one changing bit; an entry is written at least two reader cycles
+  before the pointer exposing it is synchronized, so one period is enough margin for the
+  storage;
 * no other path crosses; ``set_false_path`` is not used on these paths (it would drop the
-  skew bound). The synchronizer flops are kept together (no retiming, ``dont_touch``).
+  bound);
+* each pointer bit's two-flop chain (``nj_tech_sync``) is kept whole by synthesis and
+  layout and its stage-to-stage path is bounded to 200 ps (integration guide,
+  synchronizers).
 
 nj_axi_interconnect
 -------------------

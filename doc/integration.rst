@@ -41,7 +41,9 @@ port                       dir    clock         function
                                                 size inside 4 KiB pages (:doc:`dma`)
 ``irq_ext_i[N-1:0]``       in     async level   external interrupt per hart (``mip.MEIP``)
 ``rtc_i``                  in     async         real-time clock; ``mtime`` counts its rising
-                                                edges (at most ``clk_i``/4)
+                                                edges on ``soc_clk_i``, also while
+                                                ``clk_i`` is stopped (at most
+                                                ``soc_clk_i``/4)
 ``irq_eoc_o``              out    clk_i         end of computation (all woken harts done)
 ``irq_dma_o``              out    clk_i         DMA completion (any transfer; ``IRQ_ENABLE``)
 ``irq_err_o``              out    clk_i         error summary (uncorrectable ECC)
@@ -69,9 +71,11 @@ waits up to ``QCH_TIMEOUT`` cycles for the AXI ports, the DMA and the FP subsyst
 while every hart is parked or in WFI, and then lowers QACCEPTn (the SoC may stop ``clk_i``)
 or raises QDENY. Synchronize QACCEPTn and QDENY into the controller's clock domain. QACTIVE
 rises for host requests at the SoC face of the host slave (also while ``clk_i`` is stopped),
-external interrupts, DMI requests and a busy cluster; the controller should leave STOPPED
-when it sees QACTIVE. A host access while stopped waits in the cluster's CDC FIFOs and
-completes after the exit; keep ``soc_clk_i`` running. An idle cluster accepts within 6
+external interrupts, DMI requests, a pending timer interrupt (``mtime`` and its compare run
+on ``soc_clk_i``, so a timer that expires while ``clk_i`` is stopped raises QACTIVE) and a
+busy cluster; the controller should leave STOPPED when it sees QACTIVE. A host access while
+stopped waits in the cluster's CDC FIFOs and completes after the exit; keep ``soc_clk_i``
+running. An idle cluster accepts within 6
 cluster cycles of QREQn being sampled low.
 
 The cluster resets as the AMBA Low Power Interface Specification's device does (Q-Channel
@@ -116,11 +120,14 @@ Clocks, resets and crossings
   asynchronous FIFO per AXI channel (``nj_axi_cdc_bridge``, depth 8) for the host slave and
   for the narrow master, and the DMA manager's own bridge (``nj_dma_cdc_bridge``: AW, W, 280
   and B depth 8, R depth 16, data ``Cfg.DmaDataWidth``); two-flop synchronizers for
-  ``irq_ext_i`` and ``rtc_i``.
+  ``irq_ext_i`` (into ``clk_i``) and ``rtc_i`` (into ``soc_clk_i``); ``mtime``'s Gray-coded
+  count into ``clk_i``, one synchronizer per bit, and the least ``MTIMECMP`` into
+  ``soc_clk_i`` through a handshake crossing (power chapter, "mtime").
 * Constraints (``syn/nj_cluster.sdc``, next section): the gray pointers and the FIFO storage
   read paths between the domains are bounded by ``set_max_delay`` of the shorter clock
-  period; the synchronizer flops are kept together (no retiming); the level inputs are
-  ``set_false_path`` into their first synchronizer flop.
+  period; every synchronizer chain is kept whole and its stages are bounded
+  (synchronizers, below); the level inputs are ``set_false_path`` into their first
+  synchronizer flop.
 * Reset: assert ``rst_ni`` and ``soc_rst_ni`` together for at least four cycles of the slower
   clock with both clocks running; release in any order. Each is deasserted synchronously
   inside. AXI transactions in flight across a reset are lost; the host must not reset one
@@ -135,9 +142,13 @@ corner (``WC``: SS libraries) for setup and at the fast corner (``BC``: FF libra
 hold. Every port has a delay: the SoC-side ports (``s_axi_*``, ``m_axi_*``, ``d_axi_*``,
 ``qreqn_i``, ``qacceptn_o``, ``qdeny_o``, ``qactive_o``, ``dmi_*``) 30 % of the SoC period
 on ``soc_clk`` in each direction, the cluster-side outputs and the MBIST port 30 % of the
-cluster period on ``clk``; the remaining inputs are timing exceptions. The clocks are not
-declared asynchronous: a clock-group declaration would cut the crossings, whose bound is
-then never checked.
+cluster period on ``clk``; the remaining inputs are timing exceptions. These are maximum
+delays; the minimum delays are 0 (the SoC's registers change no earlier than the clock's
+edge at the cluster's pin and need no hold time after it). The clocks are not declared
+asynchronous: a clock-group declaration would cut the crossings, whose bound is then never
+checked. Before placement the SDC also gives the registers of ``nj_dma``'s cluster clock the
+clock latency of its clock advance (layout partitions, below): its least tree delay to its
+blocks less the advance, -173 at WC and -237 at BC, every other register at the root.
 
 Timing exceptions
 ~~~~~~~~~~~~~~~~~
@@ -160,14 +171,17 @@ Every exception in ``syn/`` has its reason beside it in its SDC; this is the com
 * ``set_false_path -from test_mode_i``: static in function (0); it only bypasses the reset
   synchronizers and opens the clock gates in test.
 * ``set_false_path -from hart_id_base_i``: a strap, constant while the cluster runs.
+* ``set_max_delay 200`` from each stage of every synchronizer chain to the next (also in
+  ``syn/part/partition.sdc`` and in the layouts of ``nj_power``, ``nj_debug`` and
+  ``nj_dma_cdc_bridge``): synchronizers, below.
 
 ``syn/part/partition.sdc`` (``make synth``, every edge_main partition but the crossbar):
 
 * ``set_max_delay 2000`` in both directions between ``clk`` and ``soc_clk``, in the
   partitions with ``soc_clk_i``: the crossings inside the partition, as above.
-* ``set_false_path -from rst_ni init_rst_ni`` and ``-from soc_rst_ni``: the unit's
-  asynchronous resets leave reset synchronizers; their trees are unbuffered before
-  placement, so synthesis does not time them.
+* ``set_false_path -from rst_ni init_rst_ni sys_rst_ni`` and ``-from soc_rst_ni
+  soc_sys_rst_ni``: the unit's asynchronous resets leave reset synchronizers; their trees
+  are unbuffered before placement, so synthesis does not time them.
 
 ``set_false_path -from rst_ni``, for the same reason, in ``syn/part/nj_tcdm_xbar.sdc``,
 ``syn/core/nj_core.sdc``, ``syn/fetch/nj_l1_icache.sdc``, ``syn/fpu/constraint.sdc``,
@@ -188,11 +202,42 @@ the cluster level.
 
 There is no ``set_multicycle_path``, no ``set_clock_groups`` and no ``set_min_delay`` in
 ``syn/``. The layouts' SDCs (``syn/pnr``) carry no exception but the crossing bound and the
-``nj_core`` and ``nj_stream`` straps: their
+``nj_core`` and ``nj_stream`` straps and the synchronizers' stage bound: their
 resets have input delays and are timed (recovery and removal) with the clock tree built.
 The timing scripts (``syn/part/sta.tcl``, ``syn/sta_cluster.tcl``) add no exception; before
 placement they report the clock groups only (data pins), leaving the recovery and removal
-checks of the unbuffered reset trees to the placed design.
+checks of the unbuffered reset trees to the placed design, and the synchronizers' stage
+paths apart (``SYNC STAGES``, ``WORST group sync``).
+
+Synchronizers
+~~~~~~~~~~~~~
+
+Every two-flop chain (``nj_tech_sync``: in ``nj_cdc_sync``, ``nj_cdc_fifo``'s pointer bits,
+``nj_cdc_handshake`` and ``nj_rst_sync``) is held in ``nj_power``, ``nj_debug``,
+``nj_dma_cdc_bridge`` or the top level (the AXI CDC bridges, the reset and level
+synchronizers). Its flops are named ``sync_q[<stage>]``, and the flow keeps it whole:
+
+* synthesis (``syn/part/config.mk``, every ``make synth`` and layout synthesis):
+  ``syn/part/sync_keep.tcl``, the yosys hook ``SYNTH_CANONICALIZE_TCL``, puts
+  ``keep_hierarchy`` on each instance's module and ``keep`` on its cells and stage wires,
+  so no pass flattens, merges, retimes or removes a stage or moves logic between stages
+  (``syn/pnr/block_macros.tcl``, the hook of ``nj_fpss`` and ``nj_dma``, sources it);
+* layout: ``syn/part/sync_dont_touch.tcl``, the OpenROAD hook ``POST_SYNTH_TCL``, marks
+  the nets between each chain's flops and inverters ``dont_touch`` before the flow writes
+  its first database, so no buffering or hold repair enters the chain (the cells are not
+  marked: OpenROAD connects no clock tree to a ``dont_touch`` cell and buffers no reset net
+  that reaches one; the flow only resizes them); its input (bounded by the crossing's
+  maximum delay) and its output net stay free;
+* timing: ``set_max_delay 200`` from every stage to the next in each SDC of a partition
+  with chains (``syn/nj_cluster.sdc``, ``syn/part/partition.sdc``, the layouts of
+  ``nj_power``, ``nj_debug`` and ``nj_dma_cdc_bridge``), found by the flops' names; it
+  leaves at least 1800 of the 2000 cluster period (2300 of the 2500 SoC period) for a
+  metastable first stage to resolve and keeps the flops of a chain next to each other.
+  Before placement a stage path takes 139 ps with its setup at WC (+61.3 ps in the
+  ``nj_power`` screen).
+
+A partition that gains a chain needs the SDC block of these (the hooks find chains in every
+partition).
 
 Partition budgets
 ~~~~~~~~~~~~~~~~~
@@ -272,6 +317,41 @@ The partition SDCs give these figures beside the ports they apply to, each with 
 interface it comes from (:doc:`interfaces`). A SoC-side output that reads CDC FIFO storage
 written in the cluster domain is a crossing path: the bound of 2000 less its output delay
 of 750 leaves it 1250.
+
+Hold budgets. The maximum delays above are the setup budgets (``-max`` in the SDCs); every
+port also has a minimum delay (``-min``), its hold budget. The rule: for every signal from
+partition A to partition B, A's minimum output delay plus B's minimum input delay is at most
+0, so the earliest change A guarantees (its output may change no earlier than minus its
+minimum output delay after the clock root) is no earlier than the one B takes (its minimum
+input delay). The split point is the earliest change of a register output, 100 ps after its
+partition's clock pin at the fast corner: the least clock tree a layout gives its registers,
+taken as 65 ps (about two thirds of the least measured, ``nj_fpu``'s 93.8 ps at BC), and the
+platform's flip-flop clock to output into a short wire, 34.4 ps at FF. So every cluster-clock
+input of a layout SDC has a minimum input delay of 100 and every output a minimum output
+delay of -100. Each side meets its budget in its own layout: a sender whose registers are
+clocked earlier, or whose output follows an input through logic, by hold repair at its
+outputs; a receiver whose capture registers are clocked later, by hold repair at its inputs
+(the flow's ``repair_timing`` inserts the delay there, as far as the input's setup budget
+allows). SoC-side ports are cluster pins: minimum delays 0 (timing constraints, above), but
+for the SoC-side resets, which leave the cluster's SoC-domain reset synchronizer (100).
+
+``nj_dma``'s registers are clocked ahead of every other partition's by its clock advance
+less its tree delay to its blocks (layout partitions, below; 400 - 163 = 237 at BC, the
+least tree, the TCDM lanes' pins), so what it launches changes from ``dma_early`` = 100 -
+237 = -137 in the other partitions' time. The inputs it drives take -137: the crossbar's
+DMA-lane requests (``port_req_valid_i`` and ``port_req_i`` of ports 6 and 7),
+``nj_axi_interconnect``'s ``sub_rsp_i`` of subordinate 2, ``nj_ctrl``'s ``evt_i``,
+``nj_power``'s ``dma_idle_i``, and ``nj_core``'s ``periph_req_ready_i``, ``periph_rsp_i``
+and ``irq_i`` (through the peripheral demultiplexer and the core complex). So do the
+crossbar's grants and bank requests, combinational from every request (its minimum output
+delay +137 on ``port_gnt_o``, ``bank_req_valid_o``, ``bank_req_o`` and ``bank_port_o``), at
+every master's ``tcdm_gnt_i`` (``nj_core``, ``nj_fpss``, ``nj_stream``, also ``lend_gnt_i``,
+``nj_axi_to_tcdm``) and the banks' ``req_valid_i``, ``req_i`` and ``req_src_i``. ``nj_dma``'s
+own SDC, in its clock's time: inputs in from 500 (100 and the advance), ``tcdm_gnt_i`` (the
+crossbar's arbitration of its own lanes' requests) from 263 (100 + 163), outputs changing
+from 263 (minimum output delay -263). Its blocks' SDCs are from their own clock pins, which
+its tree reaches together with its registers: 100 both ways. One figure serves both corners;
+at WC the trees and the flops are slower, so the budgets hold there with margin.
 
 A partition whose own path is longer than its side of a class fails its layout's timing
 (the budget is not moved to hide it); the partition SDCs give the few signals inside a unit
@@ -383,33 +463,79 @@ run time, peak memory (OpenSTA)           4 min 55 s,     4 min 42 s,
   the banks' responses at 900, and its outputs due by 1900, the grant by 1500). The assembled
   run is edge_main's check of the sum on the real paths.
 
-The whole sensor_node cluster, RTL and scripts of commit ``fcfc2cf`` (load average about 12
-during these runs; the earlier run's figures, RTL of ``358cbff``, in brackets):
+The whole sensor_node cluster, RTL of ``548b103`` with the hold budgets, ``nj_dma``'s clock
+advance and the synchronizer constraints and hooks above (load average about 27 during
+these runs):
 
-* ``make synth CFG=sensor_node``: one flat run with ``syn/nj_cluster.sdc`` (26 min 24 s,
-  peak 1.6 GB; the flow keeps every module above 1,000 gate equivalents, so every layout
-  partition but ``nj_debug`` and ``nj_power`` is a module of the netlist): WC setup +279.8
-  ps (+339.7), BC hold +15.3 ps (+15.8), 474,822 cells (473,510), 79,203 um2 (78,948). Worst
-  setup: the integer core's execute-stage register (``de_e_q``) through the execute control
-  and the CSR file into the fetch PC (``u_fetch.pc_q``), inside ``nj_core``, as before (the
-  core's RTL is unchanged since that run; its synthesis in the flat run differs);
-  ``soc_clk`` +986.3 ps (a crossing: the DMA bridge's AR FIFO storage to ``d_axi_ar*``).
-  Worst hold: the TCDM control's MBIST write-data register into the banks' SRAM data pins
-  (+15.3 ps); inside every layout partition at least +30.8 ps.
-* ``make sta-cluster CFG=sensor_node``: sensor_node has no partitions in the Makefile
-  (``STA_PARTS_sensor_node`` is empty), so the top level is the whole cluster synthesized
-  once more, with every module kept (24 min 4 s, 1.1 GB), 500,461 instances (499,509), and
-  ``syn/sta_cluster.tcl`` classifies every path as inside the top level (51 s and 1.9 GB at
-  WC, 43 s and 1.9 GB at BC; 25 min 45 s for the target). WC: 12 endpoints within 300 ps of
-  failing (6 before, all in the reset group), the worst data path +215.9 ps, inside
-  the DMA launch unit: the descriptor register (``u_launch/desc_o``) into the extent
-  product (``prod_hi_q``), where the earlier run gave +390.0 ps; the reset group
-  (``u_sys_rst_sync``'s unbuffered tree into the core complexes' clock-gate enables)
-  -30,965 ps before placement, as before. BC: 4,411 endpoints within 50 ps (4,329), worst
-  +19.2 ps (the MBIST write data into a bank's SRAM, as above), ``soc_clk`` and the
-  crossings +30.8 ps, the reset group +34.3 ps.
+* ``make synth CFG=sensor_node``: one flat run with ``syn/nj_cluster.sdc`` (1 h 28 min at
+  that load; the flow keeps every module above 1,000 gate equivalents, and every
+  synchronizer chain): WC setup +61.3 ps, the synchronizers' stage bound (137 chains, 200
+  ps), the worst data path +325.8 ps (the integer core's fetch PC, ``u_fetch.pc_q``, inside
+  ``nj_core``; the DMA launch unit's extent product +368.1 ps), ``soc_clk`` +1,018.7 ps;
+  478,847 cells, 79,618 um2. BC hold -206.2 ps: ``nj_dma``'s event registers into
+  ``nj_ctrl``'s event register with the advance (below); the synchronizers' stages +34.3 ps.
+* ``make sta-cluster CFG=sensor_node``: ``STA_PARTS_sensor_node`` is empty, so the top level
+  is the whole cluster synthesized once more with every module kept (1 h 19 min at that
+  load), 500,765 instances; ``syn/sta_cluster.tcl`` classifies paths by the layout
+  partitions (``STA_GROUPS_sensor_node``; ``nj_fpss`` with ``nj_fpu``, ``nj_dma`` with its
+  four blocks), ``nj_dma``'s cluster-clock registers at -173 ps (WC) and -237 ps (BC). WC
+  setup (2 min 36 s, 1.9 GB): no data path within 300 ps of failing, between partitions or
+  inside; the synchronizers' stages +61.3 ps; the reset group -31.0 ns before placement, as
+  before. BC hold (2 min 0 s, 2.0 GB) and WC hold (1 min 42 s, 1.9 GB), worst per boundary
+  in ps:
+
+  ========================================  ========  =======  ========  ====================================
+  boundary (sender -> receiver)             BC hold   WC hold  BC fails  worst endpoint
+  ========================================  ========  =======  ========  ====================================
+  ``nj_dma`` -> ``nj_ctrl``                 -206.2    -105.8   5         event register (``evt_q``)
+  ``nj_dma`` -> ``nj_core``                 -193.8    -79.0    490       CSR ``irq_q`` (the DMA's interrupt);
+                                                                         LSU (grant, peripheral response)
+  ``nj_dma`` -> ``nj_tcdm_xbar``            -184.4    -63.1    225       arbiters' aging state
+                                                                         (``port_age_q``) from the lanes'
+                                                                         requests
+  ``nj_dma`` -> top level                   -179.5    -50.8    30        peripheral demultiplexers
+                                                                         (``target_dma_q``)
+  ``nj_dma`` -> ``nj_axi_interconnect``     -174.2    -44.0    586       subordinate 2's response skid
+                                                                         buffers
+  ``nj_dma`` -> ``nj_power``                -165.3    -20.8    2         ``quiet_q`` (``dma_idle_i``)
+  ``nj_dma`` -> ``nj_tcdm_bank``            -143.8    +25.7    1,008     bank input stage, through the
+                                                                         crossbar's request mux
+  ``nj_dma`` -> ``nj_fpss``                 -105.2    > +50    1,624     FP LSU, through the grant
+  ``nj_dma`` -> ``nj_stream``               -64.7     > +50    1,176     lend port stage, through the grant
+  ``nj_dma`` -> ``nj_axi_to_tcdm``          -49.0     > +50    121       request slice, through the grant
+  every other boundary                      >= +19.2  > +50    0         MBIST write data into the banks'
+                                                                         SRAMs, as before
+  ========================================  ========  =======  ========  ====================================
+
+  At BC 5,557 endpoints fail in all. Inside every partition at least +30.8 ps; cluster
+  ports -1.2 ps (the DMI request into ``nj_debug``'s SoC-side register, minimum delay 0);
+  crossings -198.4 ps (``nj_dma``'s cluster-clock registers into its CDC bridge's SoC-side
+  synchronizers and, through the FIFO storage, the ``d_axi`` outputs: the clocks have no
+  phase relation, and the figure shows only because they are not declared asynchronous).
+  Every endpoint that fails at BC has, on the assembled paths, a WC setup slack of at least
+  2.4 times its hold deficit plus 478 ps (2.4: a gate's delay at SS over FF on this
+  platform, 13.9 over 5.7 ps for an INVx3), so delay at those endpoints would mend the
+  assembled design. In the layouts each receiver mends its inputs within its own budgets:
+  a register-class input (in at 500 to 800: ``nj_ctrl``'s ``evt_i``, ``nj_power``'s
+  ``dma_idle_i``, ``nj_core``'s ``periph_*`` and ``irq_i``, ``nj_axi_interconnect``'s
+  ``sub_rsp_i``) has most of the cycle for the delay; the crossbar's grant (masters in at
+  1500 to 1600, 400 to 500 ps before their registers) and bank requests (in at 1400) do
+  not, as the grant and the request mux also carry every other master's requests
+  (known issues).
+* Each layout partition cut from that netlist and timed with its layout SDC at BC
+  (``syn/part/sta.tcl``, before placement): with ideal clocks every register output
+  misses its minimum output delay by 61.5 ps, the 65 ps of clock tree the rule counts; with
+  65 ps of latency on the registers every output meets (at least +1.8 ps), and the inputs
+  in from 100 meet. With 110 ps (``nj_fpu``'s tree at BC) the inputs in from 100 need up to
+  15.9 ps of delay (``nj_l0`` -15.9, ``nj_l1_icache`` -10.1, ``nj_fpu`` -6.5, the DMA
+  blocks -14.3 to -15.6 ps), the SoC-side inputs (0) about the tree (``nj_debug`` -111.2,
+  ``nj_dma_cdc_bridge`` -106.9 ps), and the inputs ``nj_dma`` drives about the tree and
+  the advance's 237 ps (-216.9 ``nj_power`` to -257.0 ps ``nj_core`` and ``nj_ctrl``).
+* The earlier run, RTL of ``fcfc2cf`` without these constraints, gave for ``make synth`` WC
+  +279.8 ps and BC +15.3 ps (474,822 cells) and for ``make sta-cluster`` WC +215.9 ps and
+  BC +19.2 ps (500,461 instances).
 * The layout partitions' budgets on the assembled paths (a check outside the flow, OpenSTA on the
-  ``make sta-cluster`` netlist, whose modules are the layout partitions of ``syn/pnr``): each
+  ``make sta-cluster`` netlist of ``fcfc2cf``, whose modules are the layout partitions of ``syn/pnr``): each
   partition instance's module, cut from that netlist, timed with its layout SDC by
   ``syn/part/sta.tcl`` (its own side of every class, with the cells it has in the cluster), and
   each of its ports' arrival or required time under that SDC; every endpoint within 1,500 ps of
@@ -641,9 +767,10 @@ same, but the flow's SDC writer drops that option: a run with it was stopped aft
 tree synthesis at -533.0 ps.) Timed on that run's post-CTS database with the moved port
 delays, WC setup is +17.0 ps and WC hold +70.9 ps; the first layout's post-CTS database with
 the advance gave +18.2 ps (at 500 ps -31.8, at 450 -81.8). For the assembled cluster this is a requirement on its clock tree: every other
-partition's clock pin is 400 ps later than ``nj_dma``'s, which the cluster's own SDC and
-the assembled timing (``make sta-cluster``, whose partitions are timed with ideal clocks) do
-not yet carry (known issues). ``nj_fpss`` needs no advance: its FPU is on a clock port of its own at the root.
+partition's clock pin is 400 ps later than ``nj_dma``'s. The cluster's SDC carries it
+into the assembled timing (``make sta-cluster``, ideal clocks) as a clock latency on
+``nj_dma``'s cluster-clock registers (timing constraints, above), and the layout SDCs'
+hold budgets carry it at ``nj_dma``'s boundaries (partition budgets, above). ``nj_fpss`` needs no advance: its FPU is on a clock port of its own at the root.
 
 The advance has to match the parent's own tree, and that tree depends on the floorplan.
 ``nj_dma``'s third and fourth layouts (known issues, five attempts) kept the 550 ps of the

@@ -36,11 +36,70 @@ set soc_outputs [get_ports {s_axi_awready s_axi_wready s_axi_b* s_axi_arready s_
                             m_axi_aw* m_axi_w* m_axi_bready m_axi_ar* m_axi_rready \
                             d_axi_aw* d_axi_w* d_axi_bready d_axi_ar* d_axi_rready \
                             qacceptn_o qdeny_o qactive_o dmi_req_ready_o dmi_rsp_*}]
-set_input_delay  [expr $soc_clk_period * $io_delay_frac] -clock soc_clk $soc_inputs
-set_output_delay [expr $soc_clk_period * $io_delay_frac] -clock soc_clk $soc_outputs
+set_input_delay  -max [expr $soc_clk_period * $io_delay_frac] -clock soc_clk $soc_inputs
+set_output_delay -max [expr $soc_clk_period * $io_delay_frac] -clock soc_clk $soc_outputs
 
 # Cluster-side ports.
 set clk_inputs  [get_ports {mbist_*_i}]
 set clk_outputs [get_ports {irq_eoc_o irq_dma_o irq_err_o mbist_rdata_o mbist_rvalid_o}]
-set_input_delay  [expr $clk_period * $io_delay_frac] -clock clk $clk_inputs
-set_output_delay [expr $clk_period * $io_delay_frac] -clock clk $clk_outputs
+set_input_delay  -max [expr $clk_period * $io_delay_frac] -clock clk $clk_inputs
+set_output_delay -max [expr $clk_period * $io_delay_frac] -clock clk $clk_outputs
+
+# Hold at the cluster's pins: the SoC's registers change their outputs no earlier than the
+# clock's edge at the cluster's pin and need no hold time after it (minimum delays 0).
+set_input_delay  -min 0 -clock soc_clk $soc_inputs
+set_output_delay -min 0 -clock soc_clk $soc_outputs
+set_input_delay  -min 0 -clock clk $clk_inputs
+set_output_delay -min 0 -clock clk $clk_outputs
+
+# Clock advance of nj_dma (integration guide, clock advance of a parent with block macros):
+# the cluster's clock tree reaches nj_dma's clock pin clk_advance before every other
+# partition's, and nj_dma's own tree reaches its blocks' clock pins (and its own registers,
+# balanced with the blocks') dma_tree later, so before placement (ideal clocks, every other
+# register at the root) the registers of nj_dma's cluster clock are clocked dma_tree -
+# clk_advance after the root: the least tree delay of its layout at each corner (the TCDM
+# lanes' pins, 227 at WC and 163 at BC), so that both the setup of paths into nj_dma and the
+# hold of paths out of it take the larger skew. The corner is the timing script's (its
+# corner variable; WC where it has none). The soc_clk registers of nj_dma keep the root.
+set clk_advance 400
+set dma_tree [dict get {WC 227 BC 163} \
+                [expr {[info exists corner] && $corner eq "BC" ? "BC" : "WC"}]]
+set dma_regs {}
+foreach cell [get_cells -quiet -hierarchical -filter "ref_name =~ nj_dma*" *] {
+  if {[regexp {^nj_dma($|\$)} [get_property $cell ref_name]]} {
+    set prefix "[get_full_name $cell]/"
+    foreach pin [all_registers -clock clk -clock_pins] {
+      if {[string first $prefix [get_full_name $pin]] == 0} {
+        lappend dma_regs $pin
+      }
+    }
+  }
+}
+if {[llength $dma_regs]} {
+  set_clock_latency [expr {$dma_tree - $clk_advance}] $dma_regs
+}
+# Synchronizer chains (integration guide, synchronizers): every stage of an nj_tech_sync
+# chain (its flops are named <chain>/sync_q[<stage>]; synthesis keeps the chain as a module
+# of its own, the layout marks its inner nets dont_touch) reaches the next stage within sync_stage_max,
+# so that at least 1800 of the 2000 cluster period (2300 of the 2500 SoC period) are left for
+# a metastable stage to resolve before the next one samples it, and the flops of a chain
+# stay next to each other (a long wire or a buffer shows as delay).
+set sync_stage_max 200
+set sync_stages [dict create]
+foreach cell [get_cells -quiet -hierarchical *sync_q*] {
+  if {[regexp {^(.*)sync_q\\?\[([0-9]+)\\?\]} [get_full_name $cell] -> chain stage]} {
+    dict lappend sync_stages $chain [list $stage $cell]
+  }
+}
+set sync_from {}
+set sync_to {}
+dict for {chain stages} $sync_stages {
+  set stages [lsort -integer -index 0 $stages]
+  foreach from [lrange $stages 0 end-1] to [lrange $stages 1 end] {
+    lappend sync_from [lindex $from 1]
+    lappend sync_to [lindex $to 1]
+  }
+}
+if {[llength $sync_from]} {
+  set_max_delay $sync_stage_max -from $sync_from -to $sync_to
+}

@@ -2,13 +2,15 @@
 # make synth and the top-level netlist (nj_cluster synthesized with the partitions as black
 # boxes) linked into one design and timed by OpenSTA with syn/nj_cluster.sdc, before
 # placement (ideal clocks, no wires). Environment: NJ_NETLISTS (top-level netlist first,
-# then the partitions), NJ_PARTITIONS (the partition modules), NJ_SDC, NJ_CORNER (WC: setup
-# at the slow corner, the default; BC: hold at the fast corner), NJ_SLACK (endpoints up to
-# this slack are classified, ps; 300 at WC, 50 at BC by default).
+# then the partitions), NJ_PARTITIONS (the partition modules), NJ_SDC, NJ_CORNER (WC: the
+# slow corner, the default; BC: the fast corner), NJ_DELAY (max: setup, the default at WC;
+# min: hold, the default at BC), NJ_SLACK (endpoints up to this slack are classified, ps;
+# 300 for setup, 50 for hold by default).
 # Reports the worst slack per clock, per group (inside one partition or inside the top
 # level, between two partitions or a partition and the top level, clock-domain crossings,
-# cluster ports, paths from the reset synchronizers) and inside each partition module, the
-# ten worst paths between partitions and the worst path of each other group.
+# cluster ports, paths from the reset synchronizers, the synchronizer chains' stages) and
+# inside each partition module, per boundary (sender and receiver partition module), the
+# ten worst paths between partitions and the worst path of each boundary and other group.
 set platform $::env(FLOW_HOME)/platforms/asap7
 set corner WC
 if {[info exists ::env(NJ_CORNER)]} {
@@ -16,6 +18,9 @@ if {[info exists ::env(NJ_CORNER)]} {
 }
 set lib_corner [dict get {WC SS BC FF} $corner]
 set delay [dict get {WC max BC min} $corner]
+if {[info exists ::env(NJ_DELAY)] && $::env(NJ_DELAY) ne ""} {
+  set delay $::env(NJ_DELAY)
+}
 foreach lib [glob $platform/lib/NLDM/*RVT_${lib_corner}*.lib*] {
   read_liberty $lib
 }
@@ -30,14 +35,20 @@ link_design nj_cluster
 read_sdc $::env(NJ_SDC)
 puts "CORNER $corner ($delay delay), [llength [get_cells -hierarchical *]] instances"
 
-# The partitions: the instances of the partition modules (NJ_PARTITIONS, the modules of
-# make synth) anywhere in the hierarchy (they sit below nj_cluster_body and nj_tcdm), by
-# full instance name. A pin belongs to the outermost partition instance above it; the top
-# level's own cells and glue modules (synchronizers, CDC bridges, TCDM control) are "top".
+# The partitions: the instances of the partition modules (NJ_PARTITIONS: the modules of
+# make synth, or for a configuration synthesized whole the layout partitions of syn/pnr)
+# anywhere in the hierarchy (they sit below nj_cluster_body and nj_tcdm), by full instance
+# name; a module synthesized with the rest keeps its name with the instance's path after a
+# "$". A pin belongs to the outermost partition instance above it (nj_fpss holds nj_fpu,
+# nj_dma its four blocks); the top level's own cells and glue modules (synchronizers, CDC
+# bridges, TCDM control) are "top".
 set partition_inst [dict create]
 foreach module $::env(NJ_PARTITIONS) {
-  foreach cell [get_cells -quiet -hierarchical -filter "ref_name == $module" *] {
-    dict set partition_inst [get_full_name $cell] $module
+  foreach cell [get_cells -quiet -hierarchical -filter "ref_name =~ $module*" *] {
+    set ref [get_property $cell ref_name]
+    if {$ref eq $module || [string match "${module}\$*" $ref]} {
+      dict set partition_inst [get_full_name $cell] $module
+    }
   }
 }
 puts "PARTITIONS [dict size $partition_inst] instances of [llength $::env(NJ_PARTITIONS)] modules"
@@ -106,8 +117,8 @@ proc group_of {path_end} {
 }
 
 # Hold slack before placement is small at nearly every flop (ideal clocks, no wires), so
-# the fast corner classifies a narrower window by default.
-set limit [dict get {WC 300 BC 50} $corner]
+# hold classifies a narrower window by default.
+set limit [dict get {max 300 min 50} $delay]
 if {[info exists ::env(NJ_SLACK)]} {
   set limit $::env(NJ_SLACK)
 }
@@ -135,6 +146,14 @@ foreach path_end $ends {
   }
   if {$group eq "between"} {
     lappend between [list $slack $path_end]
+    set start_part [partition_of [get_property $path_end startpoint]]
+    set end_part [partition_of [get_property $path_end endpoint]]
+    set names [dict merge {top top} $partition_inst]
+    set key "[dict get $names $start_part] -> [dict get $names $end_part]"
+    if {![info exists boundary($key)] || $slack < $boundary($key)} {
+      set boundary($key) $slack
+      set boundary_path($key) $path_end
+    }
   }
 }
 puts "Endpoints with slack up to $limit ps: [llength $ends]"
@@ -148,6 +167,14 @@ foreach key {"clock clk" "clock soc_clk" "group inside" "group between" "group c
 }
 foreach key [lsort [array names worst "inside *"]] {
   puts [format "WORST %-28s %9.1f ps" $key $worst($key)]
+}
+# Worst slack per boundary (sender module -> receiver module) within the window, worst first.
+set boundaries {}
+foreach key [array names boundary] {
+  lappend boundaries [list $boundary($key) $key]
+}
+foreach item [lsort -real -index 0 $boundaries] {
+  puts [format "BOUNDARY %-40s %9.1f ps" [lindex $item 1] [lindex $item 0]]
 }
 puts "TEN WORST PATHS BETWEEN PARTITIONS"
 foreach item [lrange [lsort -real -index 0 $between] 0 9] {
@@ -163,10 +190,35 @@ foreach item [lrange [lsort -real -index 0 $between] 0 9] {
   lappend worst_between [lindex $item 1]
 }
 sta::report_path_ends $worst_between
+puts "WORST PATH OF EACH BOUNDARY"
+foreach item [lsort -real -index 0 $boundaries] {
+  puts "BOUNDARY [lindex $item 1]"
+  sta::report_path_ends [list $boundary_path([lindex $item 1])]
+}
 puts "WORST PATH OF EACH GROUP"
 foreach key {"group inside" "group crossing" "group ports" "group reset"} {
   if {[info exists worst_path($key)]} {
     puts "GROUP [lindex $key 1]"
     sta::report_path_ends [list $worst_path($key)]
   }
+}
+# The synchronizer chains' stage-to-stage paths (the SDC's sync_from and sync_to, bounded by
+# its set_max_delay), last: a new search frees the path ends of the one above.
+if {[info exists sync_from] && [llength $sync_from]} {
+  set sync_paths [find_timing_paths -path_delay $delay -from $sync_from -to $sync_to \
+                    -group_path_count [llength $sync_to] -endpoint_path_count 1]
+  set sync_worst ""
+  foreach path_end $sync_paths {
+    set slack [get_property $path_end slack]
+    if {$sync_worst eq "" || $slack < $sync_worst} {
+      set sync_worst $slack
+      set sync_path $path_end
+    }
+  }
+  puts [format "WORST %-16s %9.1f ps (%d stage-to-stage paths, set_max_delay %s)" \
+          "group sync" $sync_worst [llength $sync_paths] $sync_stage_max]
+}
+if {[info exists sync_path]} {
+  puts "GROUP sync"
+  sta::report_path_ends [list $sync_path]
 }

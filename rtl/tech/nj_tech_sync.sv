@@ -1,8 +1,11 @@
 // nj_tech_sync: synchronizer flop chain for one level signal.
 //
 // Stages flops in series on clk_i, reset to ResetValue. In a technology mapping this is
-// where a dedicated synchronizer cell goes; ASAP7 has none, so its flops are used and the
-// chain is kept together by the synthesis script (no retiming, dont_touch on the cells).
+// where a dedicated synchronizer cell goes; ASAP7 has none, so its flops are used. The
+// synthesis hook keeps each instance as a module of its own with its flops marked keep (no
+// retiming, merging or logic between the stages), the layout hook marks the nets between
+// its cells dont_touch, and the SDCs bound every stage-to-stage path to 200 ps; the
+// scripts find the flops by their name, sync_q (integration guide, synchronizers).
 // Latency Stages cycles.
 module nj_tech_sync #(
     parameter int unsigned Stages = 2,

@@ -22,6 +22,12 @@ export SDC_FILE = $(NJ_SDC)
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export SYNTH_HIERARCHICAL = 1
+# Synchronizer chains (integration guide, synchronizers): kept whole in synthesis
+# (syn/part/sync_keep.tcl; a layout with block macros sources it from its own hook,
+# syn/pnr/block_macros.tcl) and dont_touch in the layout from its first database on
+# (syn/part/sync_dont_touch.tcl, run by OpenROAD on the netlist before 1_synth.odb).
+export SYNTH_CANONICALIZE_TCL = $(NJ_ROOT)/syn/part/sync_keep.tcl
+export POST_SYNTH_TCL = $(NJ_ROOT)/syn/part/sync_dont_touch.tcl
 export CORNER = WC
 export CORNERS = WC BC
 

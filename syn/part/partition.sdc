@@ -10,7 +10,7 @@ set io_delay_frac  0.3
 
 create_clock -name clk -period $clk_period [get_ports clk_i]
 set clocked_inputs [all_inputs -no_clocks]
-set resets [get_ports -quiet {rst_ni init_rst_ni}]
+set resets [get_ports -quiet {rst_ni init_rst_ni sys_rst_ni}]
 
 # The resets are asynchronous at every flop and leave reset synchronizers; their trees are
 # built after placement, so synthesis does not time them.
@@ -20,7 +20,7 @@ if {[llength $resets]} {
 
 if {[llength [get_ports -quiet soc_clk_i]]} {
   create_clock -name soc_clk -period $soc_clk_period [get_ports soc_clk_i]
-  set soc_resets [get_ports -quiet soc_rst_ni]
+  set soc_resets [get_ports -quiet {soc_rst_ni soc_sys_rst_ni}]
   if {[llength $soc_resets]} {
     set_false_path -from $soc_resets
   }
@@ -50,3 +50,28 @@ if {[llength [get_ports -quiet soc_clk_i]] && [llength $soc_out]} {
   set clk_outputs [delete_from_list $clk_outputs $soc_out]
 }
 set_output_delay [expr $clk_period * $io_delay_frac] -clock clk $clk_outputs
+# Synchronizer chains (integration guide, synchronizers): every stage of an nj_tech_sync
+# chain (its flops are named <chain>/sync_q[<stage>]; synthesis keeps the chain as a module
+# of its own, the layout marks its inner nets dont_touch) reaches the next stage within sync_stage_max,
+# so that at least 1800 of the 2000 cluster period (2300 of the 2500 SoC period) are left for
+# a metastable stage to resolve before the next one samples it, and the flops of a chain
+# stay next to each other (a long wire or a buffer shows as delay).
+set sync_stage_max 200
+set sync_stages [dict create]
+foreach cell [get_cells -quiet -hierarchical *sync_q*] {
+  if {[regexp {^(.*)sync_q\\?\[([0-9]+)\\?\]} [get_full_name $cell] -> chain stage]} {
+    dict lappend sync_stages $chain [list $stage $cell]
+  }
+}
+set sync_from {}
+set sync_to {}
+dict for {chain stages} $sync_stages {
+  set stages [lsort -integer -index 0 $stages]
+  foreach from [lrange $stages 0 end-1] to [lrange $stages 1 end] {
+    lappend sync_from [lindex $from 1]
+    lappend sync_to [lindex $to 1]
+  }
+}
+if {[llength $sync_from]} {
+  set_max_delay $sync_stage_max -from $sync_from -to $sync_to
+}

@@ -124,3 +124,20 @@ foreach group {clk soc_clk} {
       -fields {fanout} -digits 1
   }
 }
+# The synchronizer chains' stage-to-stage paths (the SDC's sync_from and sync_to, bounded by
+# its set_max_delay), reported apart so that their slack is seen whatever the window above.
+if {[info exists sync_from] && [llength $sync_from]} {
+  set sync_paths [find_timing_paths -path_delay $delay -from $sync_from -to $sync_to \
+                    -group_path_count [llength $sync_to] -endpoint_path_count 1]
+  set sync_worst ""
+  foreach path_end $sync_paths {
+    set slack [get_property $path_end slack]
+    if {$sync_worst eq "" || $slack < $sync_worst} {
+      set sync_worst $slack
+      set sync_path $path_end
+    }
+  }
+  puts [format "SYNC STAGES %d paths (set_max_delay %s), worst slack %.1f ps" \
+          [llength $sync_paths] $sync_stage_max $sync_worst]
+  sta::report_path_ends [list $sync_path]
+}

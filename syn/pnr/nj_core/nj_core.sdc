@@ -16,14 +16,32 @@
 #   through the cluster's peripheral demultiplexer, in at 600.
 set clk_period 2000
 create_clock -name clk -period $clk_period [get_ports clk_i]
-set_input_delay 500 -clock clk [delete_from_list [all_inputs] [get_ports clk_i]]
-set_output_delay 1500 -clock clk [all_outputs]
-set_input_delay 1200 -clock clk [get_ports {fetch_rsp_i*}]
-set_output_delay 1600 -clock clk [get_ports {tcdm_req_valid_o tcdm_req_o*}]
-set_input_delay 1600 -clock clk [get_ports {tcdm_gnt_i}]
-set_input_delay 1800 -clock clk [get_ports {tcdm_rsp_i*}]
-set_input_delay 600 -clock clk [get_ports {irq_i* periph_req_ready_i periph_rsp_i*}]
-set_input_delay 700 -clock clk [get_ports {caq_retire_cnt_i*}]
+set_input_delay -max 500 -clock clk [delete_from_list [all_inputs] [get_ports clk_i]]
+set_output_delay -max 1500 -clock clk [all_outputs]
+set_input_delay -max 1200 -clock clk [get_ports {fetch_rsp_i*}]
+set_output_delay -max 1600 -clock clk [get_ports {tcdm_req_valid_o tcdm_req_o*}]
+set_input_delay -max 1600 -clock clk [get_ports {tcdm_gnt_i}]
+set_input_delay -max 1800 -clock clk [get_ports {tcdm_rsp_i*}]
+set_input_delay -max 600 -clock clk [get_ports {irq_i* periph_req_ready_i periph_rsp_i*}]
+set_input_delay -max 700 -clock clk [get_ports {caq_retire_cnt_i*}]
 # hart_id_i is the hart-ID strap plus the hart's index (the cluster's hart_id_base_i, a
 # strap constant while the cluster runs: the cluster SDC's false path from it).
 set_false_path -from [get_ports {hart_id_i*}]
+# Hold (integration guide, partition budgets, hold budgets): a register output changes no
+# earlier than hold_early after its partition's clock pin at the fast corner, so every input
+# has that minimum input delay and every output the minimum output delay -hold_early (it
+# may change no earlier than that); the maximum delays above are the setup budgets.
+set hold_early 100
+set_input_delay -min $hold_early -clock clk \
+  [delete_from_list [all_inputs] [get_ports clk_i]]
+set_output_delay -min [expr {-$hold_early}] -clock clk [all_outputs]
+#   tcdm_gnt_i: the crossbar's arbitration, combinational from every master's request,
+#   nj_dma's lanes among them; periph_req_ready_i, periph_rsp_i: nj_dma's peripheral port
+#   among the targets of the peripheral demultiplexer; irq_i: nj_dma's completion lines
+#   among the interrupt lines: in from dma_early.
+# dma_early: a signal launched by nj_dma, whose registers the cluster's clock reaches ahead of
+# this partition's (the clock advance of 400 less nj_dma's least tree delay to its blocks, 163
+# at the fast corner): hold_early - 400 + 163.
+set dma_early [expr {$hold_early - 400 + 163}]
+set_input_delay -min $dma_early -clock clk \
+  [get_ports {tcdm_gnt_i periph_req_ready_i periph_rsp_i* irq_i*}]

@@ -31,13 +31,36 @@ create_clock -name soc_clk -period $soc_clk_period [get_ports soc_clk_i]
 set soc_in [delete_from_list [get_ports -quiet {soc_*_i soc_rst_ni dmi_*_i}] \
               [get_ports soc_clk_i]]
 set soc_out [get_ports -quiet {soc_*_o dmi_*_o qactive_o}]
-set_input_delay 750 -clock soc_clk $soc_in
-set_output_delay 750 -clock soc_clk $soc_out
+set_input_delay -max 750 -clock soc_clk $soc_in
+set_output_delay -max 750 -clock soc_clk $soc_out
 set_max_delay $clk_period -from [get_clocks soc_clk] -to [get_clocks clk]
 set_max_delay $clk_period -from [get_clocks clk] -to [get_clocks soc_clk]
 set clk_in [delete_from_list [all_inputs] [concat [get_ports {clk_i soc_clk_i}] $soc_in]]
-set_input_delay [expr {500 + $clk_advance}] -clock clk $clk_in
-set_output_delay [expr {1500 - $clk_advance}] -clock clk \
+set_input_delay -max [expr {500 + $clk_advance}] -clock clk $clk_in
+set_output_delay -max [expr {1500 - $clk_advance}] -clock clk \
   [delete_from_list [all_outputs] $soc_out]
-set_input_delay [expr {1500 + $clk_advance}] -clock clk [get_ports {tcdm_gnt_i*}]
-set_input_delay [expr {1700 + $clk_advance}] -clock clk [get_ports {tcdm_rsp_i*}]
+set_input_delay -max [expr {1500 + $clk_advance}] -clock clk [get_ports {tcdm_gnt_i*}]
+set_input_delay -max [expr {1700 + $clk_advance}] -clock clk [get_ports {tcdm_rsp_i*}]
+# Hold (integration guide, partition budgets, hold budgets): a register output changes no
+# earlier than hold_early after its partition's clock pin at the fast corner (here: after
+# its block's clock pin, which this layout's tree reaches at least clk_tree_min after clk_i
+# at the fast corner, the TCDM lanes' pins in the fourth layout). In this partition's own
+# clock time the other partitions' outputs change from hold_early + clk_advance, so every
+# cluster-clock input has that minimum input delay but tcdm_gnt_i, the crossbar's
+# arbitration of this partition's own lane requests among the others (from hold_early +
+# clk_tree_min); every cluster-clock output may change from hold_early + clk_tree_min,
+# where its receivers take it (their dma_early, hold_early - clk_advance + clk_tree_min in
+# the cluster's time). The maximum delays above are the setup budgets.
+#   SoC-side ports (cluster pins, the cluster's SDC): the SoC's registers change no earlier
+#   than soc_clk_i's edge at the pin and need no hold after it, minimum delays 0.
+set hold_early 100
+set clk_tree_min 163
+set_input_delay -min 0 -clock soc_clk $soc_in
+#   The SoC-side reset (soc_rst_ni) leaves the cluster's SoC-domain reset synchronizer, a
+#   register: hold_early, as a register output.
+set_input_delay -min $hold_early -clock soc_clk [get_ports {soc_rst_ni}]
+set_output_delay -min 0 -clock soc_clk $soc_out
+set_input_delay -min [expr {$hold_early + $clk_advance}] -clock clk $clk_in
+set_input_delay -min [expr {$hold_early + $clk_tree_min}] -clock clk [get_ports {tcdm_gnt_i*}]
+set_output_delay -min [expr {-($hold_early + $clk_tree_min)}] -clock clk \
+  [delete_from_list [all_outputs] $soc_out]

@@ -20,12 +20,27 @@
 #   its FIFO at 600.
 set clk_period 2000
 create_clock -name clk -period $clk_period [get_ports {clk_i clk_fpu_i}]
-set_input_delay 500 -clock clk [delete_from_list [all_inputs] [get_ports {clk_i clk_fpu_i}]]
-set_output_delay 1500 -clock clk [all_outputs]
-set_input_delay 600 -clock clk [get_ports {offload_valid_i sync_ready_i}]
-set_output_delay 1600 -clock clk [get_ports {tcdm_req_valid_o tcdm_req_o*}]
-set_input_delay 1600 -clock clk [get_ports {tcdm_gnt_i}]
-set_input_delay 1800 -clock clk [get_ports {tcdm_rsp_i*}]
-set_output_delay 1300 -clock clk [get_ports {strm_rd_pop_o*}]
-set_output_delay 1100 -clock clk [get_ports {strm_wr_reserve_o*}]
-set_output_delay 1400 -clock clk [get_ports {strm_wr_push_o* strm_wr_data_o*}]
+set_input_delay -max 500 -clock clk [delete_from_list [all_inputs] [get_ports {clk_i clk_fpu_i}]]
+set_output_delay -max 1500 -clock clk [all_outputs]
+set_input_delay -max 600 -clock clk [get_ports {offload_valid_i sync_ready_i}]
+set_output_delay -max 1600 -clock clk [get_ports {tcdm_req_valid_o tcdm_req_o*}]
+set_input_delay -max 1600 -clock clk [get_ports {tcdm_gnt_i}]
+set_input_delay -max 1800 -clock clk [get_ports {tcdm_rsp_i*}]
+set_output_delay -max 1300 -clock clk [get_ports {strm_rd_pop_o*}]
+set_output_delay -max 1100 -clock clk [get_ports {strm_wr_reserve_o*}]
+set_output_delay -max 1400 -clock clk [get_ports {strm_wr_push_o* strm_wr_data_o*}]
+# Hold (integration guide, partition budgets, hold budgets): a register output changes no
+# earlier than hold_early after its partition's clock pin at the fast corner, so every input
+# has that minimum input delay and every output the minimum output delay -hold_early (it
+# may change no earlier than that); the maximum delays above are the setup budgets.
+set hold_early 100
+set_input_delay -min $hold_early -clock clk \
+  [delete_from_list [all_inputs] [get_ports {clk_i clk_fpu_i}]]
+set_output_delay -min [expr {-$hold_early}] -clock clk [all_outputs]
+#   tcdm_gnt_i: the crossbar's arbitration, combinational from every master's request,
+#   nj_dma's lanes among them: in from dma_early.
+# dma_early: a signal launched by nj_dma, whose registers the cluster's clock reaches ahead of
+# this partition's (the clock advance of 400 less nj_dma's least tree delay to its blocks, 163
+# at the fast corner): hold_early - 400 + 163.
+set dma_early [expr {$hold_early - 400 + 163}]
+set_input_delay -min $dma_early -clock clk [get_ports {tcdm_gnt_i}]

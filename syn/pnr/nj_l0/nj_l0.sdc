@@ -10,7 +10,14 @@
 #   l1_req_ready_i: the L1 lookup arbiter's grant, in at 1400 (its output delay 600).
 set clk_period 2000
 create_clock -name clk -period $clk_period [get_ports clk_i]
-set_input_delay 500 -clock clk [delete_from_list [all_inputs] [get_ports clk_i]]
-set_output_delay 1500 -clock clk [all_outputs]
-set_output_delay 800 -clock clk [get_ports {fetch_rsp_o*}]
-set_input_delay 1400 -clock clk [get_ports {l1_req_ready_i}]
+set_input_delay -max 500 -clock clk [delete_from_list [all_inputs] [get_ports clk_i]]
+set_output_delay -max 1500 -clock clk [all_outputs]
+set_output_delay -max 800 -clock clk [get_ports {fetch_rsp_o*}]
+set_input_delay -max 1400 -clock clk [get_ports {l1_req_ready_i}]
+# Hold (integration guide, partition budgets, hold budgets): a register output changes no
+# earlier than hold_early after its partition's clock pin at the fast corner, so every input
+# has that minimum input delay and every output the minimum output delay -hold_early (it
+# may change no earlier than that); the maximum delays above are the setup budgets.
+set hold_early 100
+set_input_delay -min $hold_early -clock clk [delete_from_list [all_inputs] [get_ports clk_i]]
+set_output_delay -min [expr {-$hold_early}] -clock clk [all_outputs]

@@ -13,15 +13,62 @@ create_clock -name clk -period $clk_period [get_ports clk_i]
 set soc_clk_period 2500
 create_clock -name soc_clk -period $soc_clk_period [get_ports soc_clk_i]
 # dmi_pending_i comes from a cluster-clock register of the debug module: not SoC side.
-set soc_in [delete_from_list [get_ports -quiet {soc_*_i soc_rst_ni dmi_*_i}] \
+set soc_in [delete_from_list [get_ports -quiet {soc_*_i soc_rst_ni soc_sys_rst_ni dmi_*_i}] \
               [get_ports {soc_clk_i dmi_pending_i}]]
 set soc_out [get_ports -quiet {soc_*_o dmi_*_o qactive_o}]
-set_input_delay 750 -clock soc_clk $soc_in
-set_output_delay 750 -clock soc_clk $soc_out
+set_input_delay -max 750 -clock soc_clk $soc_in
+set_output_delay -max 750 -clock soc_clk $soc_out
 set_max_delay $clk_period -from [get_clocks soc_clk] -to [get_clocks clk]
 set_max_delay $clk_period -from [get_clocks clk] -to [get_clocks soc_clk]
 set clk_in [delete_from_list [all_inputs] [concat [get_ports {clk_i soc_clk_i}] $soc_in]]
-set_input_delay 500 -clock clk $clk_in
-set_output_delay 1500 -clock clk [delete_from_list [all_outputs] $soc_out]
+set_input_delay -max 500 -clock clk $clk_in
+set_output_delay -max 1500 -clock clk [delete_from_list [all_outputs] $soc_out]
 # soc_dmi_pending_i: the debug module's SoC-clock register output (a partition), in at 600.
-set_input_delay 600 -clock soc_clk [get_ports {soc_dmi_pending_i}]
+set_input_delay -max 600 -clock soc_clk [get_ports {soc_dmi_pending_i}]
+# Hold (integration guide, partition budgets, hold budgets): a register output changes no
+# earlier than hold_early after its partition's clock pin at the fast corner, so every input
+# has that minimum input delay and every output the minimum output delay -hold_early (it
+# may change no earlier than that); the maximum delays above are the setup budgets.
+set hold_early 100
+#   SoC-side ports (cluster pins, the cluster's SDC): the SoC's registers change no earlier
+#   than soc_clk_i's edge at the pin and need no hold after it, minimum delays 0.
+set_input_delay -min 0 -clock soc_clk $soc_in
+#   The SoC-side reset (soc_rst_ni, soc_sys_rst_ni) leaves the cluster's SoC-domain reset synchronizer, a
+#   register: hold_early, as a register output.
+set_input_delay -min $hold_early -clock soc_clk [get_ports {soc_rst_ni soc_sys_rst_ni}]
+set_output_delay -min 0 -clock soc_clk $soc_out
+set_input_delay -min $hold_early -clock clk $clk_in
+set_output_delay -min [expr {-$hold_early}] -clock clk [delete_from_list [all_outputs] $soc_out]
+#   soc_dmi_pending_i: the debug module's SoC-clock register output.
+set_input_delay -min $hold_early -clock soc_clk [get_ports {soc_dmi_pending_i}]
+#   dma_idle_i: nj_dma's idle flag, in from dma_early.
+# dma_early: a signal launched by nj_dma, whose registers the cluster's clock reaches ahead of
+# this partition's (the clock advance of 400 less nj_dma's least tree delay to its blocks, 163
+# at the fast corner): hold_early - 400 + 163.
+set dma_early [expr {$hold_early - 400 + 163}]
+set_input_delay -min $dma_early -clock clk [get_ports {dma_idle_i}]
+# Synchronizer chains (integration guide, synchronizers): every stage of an nj_tech_sync
+# chain (its flops are named <chain>/sync_q[<stage>]; synthesis keeps the chain as a module
+# of its own, the layout marks its inner nets dont_touch) reaches the next stage within sync_stage_max,
+# so that at least 1800 of the 2000 cluster period (2300 of the 2500 SoC period) are left for
+# a metastable stage to resolve before the next one samples it, and the flops of a chain
+# stay next to each other (a long wire or a buffer shows as delay).
+set sync_stage_max 200
+set sync_stages [dict create]
+foreach cell [get_cells -quiet -hierarchical *sync_q*] {
+  if {[regexp {^(.*)sync_q\\?\[([0-9]+)\\?\]} [get_full_name $cell] -> chain stage]} {
+    dict lappend sync_stages $chain [list $stage $cell]
+  }
+}
+set sync_from {}
+set sync_to {}
+dict for {chain stages} $sync_stages {
+  set stages [lsort -integer -index 0 $stages]
+  foreach from [lrange $stages 0 end-1] to [lrange $stages 1 end] {
+    lappend sync_from [lindex $from 1]
+    lappend sync_to [lindex $to 1]
+  }
+}
+if {[llength $sync_from]} {
+  set_max_delay $sync_stage_max -from $sync_from -to $sync_to
+}
