@@ -1373,9 +1373,13 @@ def cmd_coverage(args):
         raise Failure(f"lcov --extract failed: {o[-500:]}")
     units = sorted(d for d in os.listdir(os.path.join(ROOT, "rtl"))
                    if os.path.isdir(os.path.join(ROOT, "rtl", d)))
+    # Each unit folder (its generated register block included), and below it the generated
+    # block (rtl/<unit>/gen) on its own row, under the same target.
+    folders = sorted(units + [f"{u}/gen" for u in units
+                              if os.path.isdir(os.path.join(ROOT, "rtl", u, "gen"))])
     rows = [("rtl (all)", lcov_summary(info))]
-    for u in units:
-        ui = os.path.join(out, f"{u}.info")
+    for u in folders:
+        ui = os.path.join(out, f"{u.replace('/', '_')}.info")
         rc, o = run(["lcov", "--extract", info, f"rtl/{u}/*", "-o", ui] + LCOV_RC)
         if rc:
             raise Failure(f"lcov --extract rtl/{u} failed: {o[-300:]}")
