@@ -20,8 +20,9 @@ Block diagram
                            |           refill, core external)   +--> DMA front end       |
    AXI4 DMA 512 b   <-[CDC bridge]--- DMA engine (queue, 3-D rows, bursts, realignment)  |
    DMI              --[handshake]--> debug module (halt, resume, step, abstract access)  |
-   Q-channel        <-[sync]--> power controller (host gate, drain monitors, QACTIVE)    |
-   irq_ext_i, rtc_i --[sync]--> control block: wake, EOC, MSIP, mtime/mtimecmp,          |
+   Q-channel, rtc_i <-[sync]--> power controller (host gate, drain monitors, QACTIVE,    |
+                           |    mtime on soc_clk_i, Gray-coded to the control block)     |
+   irq_ext_i        --[sync]--> control block: wake, EOC, MSIP, mtime/mtimecmp,          |
                            |    barrier, counters                                        v
                            |  core complex x NumHarts                    TCDM crossbar,
                            |   nj_core --offload--> nj_fpss (nj_fpu)      RR with aging,
@@ -75,6 +76,9 @@ offset          size            target
 0x8_2000        rest            reserved: DECERR
 outside                         narrow AXI master to the SoC
 ==============  ==============  ===================================================
+
+Code is not executed from the control block or the DMA window: a refill there reads the
+registers, with their read side effects.
 
 Error routing
 -------------

@@ -200,7 +200,9 @@ module                            function
 ``nj_lzc``                        leading-zero counter
 ``nj_ecc_secded_enc``/``_dec``    (72,64) Hsiao SECDED (TCDM chapter)
 ``nj_tech_sram_sp``               single-port synchronous SRAM, one-cycle read
-``nj_tech_sram_tp``               one-read one-write synchronous SRAM
+``nj_tech_sram_tp``               one-read one-write synchronous SRAM, one-cycle read, read
+                                  data held until the next read; a read and a write of one
+                                  address in one cycle read the old word
 ``nj_tech_clk_gate``              integrated clock gate with test enable
 ``nj_tech_sync``                  synchronizer flop chain
 ================================  =========================================================

@@ -65,10 +65,6 @@ Departures and limitations of built units
 * FP subsystem: ``vfcpka.s.s`` and ``vfsum.s`` do not take the late-forwarding path, so a
   source produced by the instruction just before waits one cycle longer than for the other
   operations.
-* FREP: staggering ``rs3`` (``smsk`` bit 3) in a body instruction that is not a fused
-  multiply-add changes its ``funct5`` field (bits [31:27]), as the ISA chapter's rule
-  applies to the bits; the model does the same. Software sets that bit only for bodies of
-  fused multiply-adds.
 * sensor_node: the 2-deep stream FIFOs and the response input register give three read
   credits over the four-cycle TCDM round trip, so one read stream sustains 0.75 elements per
   cycle (``dot_fp64`` at sensor_node: 0.746 FPU operations per cycle; 0.663 with ``y`` in
@@ -80,7 +76,9 @@ Departures and limitations of built units
   with a discard and its register is not written), and with fewer offloads it stays in
   discard mode, so the FP subsystem never reports idle. It needs two faults in one body: an
   FP-side abort (load error, stream error, debug halt or software abort) and an illegal body
-  instruction. Found by ``fpss_seq_sn`` (witness at step 3; the proof checks the chapter's
+  instruction. A halt request raises the debug abort while the core may still be offloading
+  the body, so a halt requested there, with an illegal instruction later in that body, does
+  not complete (``ndmreset`` recovers the hart). Found by ``fpss_seq_sn`` (witness at step 3; the proof checks the chapter's
   discard count); the RTL is unchanged, as ``nj_fpss``'s layout is closed on it.
 * FP subsystem: after an abort, the consistency address queue entries of discarded FP loads
   and stores are retired only once the FP LSU is idle, so a core access to one of those
@@ -136,10 +134,10 @@ Missed targets
   56; 26 before the fetch forwards a response in its arrival cycle), whose fetch misses the
   L0 and the L1 (6 cycles with the handler in the L0, target 10).
 
-(``.ci/run`` from a clean clone of ``b0e2fea`` passed in 31 min 13 s on the 8-core
-development machine, against the aim of 30 minutes: the formal suite (67 runs, 31 min 14 s
-wall at four jobs beside the regression) is its critical path; the CI machine ran the
-previous commit's suite of 47 in 29 min 18 s.)
+(``.ci/run`` from a clean clone of ``b4c6d85`` passed in 73 min 27 s on the 8-core
+development machine with up to four layouts beside it, which says nothing of the aim of 30
+minutes; the previous release's run, alone on that machine, took 31 min 13 s with the
+formal suite as its critical path.)
 
 (The one-core FP64 dot product with FREP measures 0.996 FPU operations per cycle against
 0.9, the eight-core GEMM 95.7 % against 85 %, the DMA 0.999 read beats per SoC cycle against
@@ -336,33 +334,40 @@ Verification not yet complete
 Verification and sign-off not yet run
 -------------------------------------
 
-* ``.ci/run`` on a clean clone of ``b0e2fea`` (the release's RTL and verification code)
-  passed every target: ``make test`` 1,116 passed, 0 failed, 20 expected failures; coverage,
+* ``.ci/run`` on a clean clone of ``b4c6d85`` (main's RTL and verification code) passed
+  every target: ``make test`` 1,161 passed, 0 failed, 20 expected failures; coverage,
   formal (67 of 67) and mutants (37 of 39 killed, 2 waived) as in the README.
 
 * Coverage (``make coverage``, in CI): over the whole regression every unit folder meets
-  90 % of lines and branches (README; all of ``rtl/`` 99.1 % lines and 95.8 % branches,
-  lowest ``rtl/fpss`` branches 93.1 %). Of the test plan's 108 cover points 104 are hit
+  90 % of lines and branches (README; all of ``rtl/`` 99.3 % lines and 96.2 % branches with
+  the generated register blocks, ``rtl/ctrl/gen`` 100.0 / 99.8 %, ``rtl/dma/gen`` 100.0 /
+  100.0 %, lowest ``rtl/fpss`` branches 93.1 %). Of the test plan's 108 cover points 104 are hit
   and 4 are not collected, each with its reason in
   ``cover_points.txt``. At the top level the host slave withholds its W ready only, from
   an image load's first burst while the banks initialize after a reset: its readies are the
   flags of 8-entry CDC FIFOs and the host agent has one access in flight, so AW and AR
   never wait (the bridges' full FIFOs are covered by the AXI benches, ``axi.cdc_full``).
 * ``make pnr`` of sensor_node: all 18 partitions (at most 34,743 cells each at synthesis,
-  integration guide) close at both corners and both clocks (README), the parent ``nj_dma``
-  on its fifth attempt (below). The RTL of each partition is
-  unchanged since its layout apart from comments, an unused parameterization of the CDC
-  FIFO and the macros' shared simulation models. Laid out again on this release's last
-  RTL: the power controller (the Q-channel's reset state), the stream unit (the index path
-  and request valids), and, for the abstracts ``nj_dma`` places, the DMA's TCDM lanes and
-  realignment block. The crossbar's third run (pins on M4 to M7) had failed WC setup by 4.6
-  ps on ``port_req_i`` through the request mux to ``bank_req_o``; its arbiters grant from an
-  order matrix of their registered state (TCDM chapter) and its fourth attempt closes.
-  ``nj_dma_front``'s run was killed in detail routing by the kernel's out-of-memory killer
-  (a simulation build beside it) and resumed from its global-routing database; its time is
-  from the first start to the end. The core complex's own glue, the TCDM control and ECC
-  report, the AXI CDC bridges, the host gate, the peripheral demultiplexers, the
-  narrow-master converter and the synchronizers are in no layout partition.
+  integration guide) closed at both corners and both clocks with the SDCs of 1.0 (README),
+  the parent ``nj_dma`` on its fifth attempt (below); those SDCs set no minimum port delays,
+  so hold at the partitions' ports was not timed. With the minimum port delays and the
+  synchronizer constraints now in every SDC, ``nj_fpu``, ``nj_l0`` and ``nj_power`` close, and
+  ``nj_debug`` misses BC hold by 0.3 ps on its second attempt (``soc_dmi_pending_o``, a
+  register output inside its 100 ps budget; the first missed by 0.5 ps on the removal check
+  of ``soc_rst_ni``, whose budget was then set to the register class). Not laid out with the
+  new SDCs: ``nj_ctrl`` (its run was stopped in detailed routing for lack of time),
+  ``nj_l1_icache`` and the DMA's four blocks, and every partition that ``nj_dma``'s clock
+  advance fails (``nj_dma`` below): ``nj_axi_interconnect``'s run stopped in clock tree synthesis at
+  -229.3 ps BC on the DMA subordinate's response inputs after 5,311 hold buffers (the flow's
+  buffer limit). The RTL of ``nj_core`` (``mepc``, the debug abort and its time-out, the frep
+  window), ``nj_fpss`` (FREP staggering) and ``nj_ctrl`` (the least ``MTIMECMP``, ``mtime``
+  from the power controller) has changed since their layouts; the others' RTL is unchanged
+  since their layouts apart from comments, an unused parameterization of the CDC FIFO and
+  the macros' shared simulation models. ``nj_dma_front``'s run of 1.0 was killed in detail
+  routing by the kernel's out-of-memory killer and resumed from its global-routing database.
+  The core complex's own glue, the TCDM control and ECC report, the AXI CDC bridges, the
+  host gate, the peripheral demultiplexers, the narrow-master converter and the
+  synchronizers are in no layout partition.
 * ``nj_dma`` (the parent of the DMA's four blocks), five attempts:
 
   1. the same budget classes as every other partition: WC setup -531.8 ps after clock
@@ -398,9 +403,16 @@ Verification and sign-off not yet run
      (1:18:59, 23.1 GB).
 
   The advance is a requirement on the assembled cluster's clock tree (every other
-  partition's clock pin 400 ps later than ``nj_dma``'s) that the cluster's SDC and ``make
-  sta-cluster`` do not carry; the SDC applies the same advance at both corners, where a
-  tree's delay at BC is about three quarters of WC (lanes 163 against 227 ps).
+  partition's clock pin 400 ps later than ``nj_dma``'s); the SDC applies the same advance at
+  both corners, where a tree's delay at BC is about three quarters of WC (lanes 163 against
+  227 ps). ``make sta-cluster`` carries it (``nj_dma``'s registers 237 ps ahead at BC, 173
+  at WC): hold fails on every boundary ``nj_dma`` drives, -206.2 ps at BC and -105.8 ps at
+  WC before placement (integration guide, timing results), and the layout SDCs' hold
+  budgets carry it. The crossbar's grants and bank requests, combinational from the DMA
+  lanes' requests, cannot be delayed within the masters' and banks' setup budgets, so the
+  TCDM loop needs a change (the DMA lanes' requests taken by registers at the crossbar, or
+  no advance); the other inputs ``nj_dma`` drives are register-class and are mended by the
+  receivers' hold repair.
 * ``nj_fpss`` layout: WC setup +0.8 ps, the thinnest margin of any closed partition, on the
   FP LSU's ``tcdm_req_o`` (register outputs due by 400 ps, whose registers the parent's
   clock tree reaches about 300 ps after the root, against the 250 ps the insertion-delay

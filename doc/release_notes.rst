@@ -8,8 +8,8 @@ scripts and this documentation. The control block's ``VERSION`` register reads
 major version is 1 (:doc:`driver`).
 
 This chapter lists what 1.0 contains, the figures it was signed off with and its known
-issues. All eighteen layout partitions of sensor_node close (the DMA's parent ``nj_dma`` on
-its fifth attempt). Every figure below was measured; each names the test or command that printed it. A
+issues. All eighteen layout partitions of sensor_node closed with the SDCs of 1.0, which
+set no minimum port delays, so hold at the partitions' ports was not timed (known issues). Every figure below was measured; each names the test or command that printed it. A
 figure not listed was not measured. The complete list of known issues is
 :doc:`known_issues`.
 
@@ -309,8 +309,9 @@ made from.
    ``nj_core``, 05269fd, "35,533", 0, "4,484", 46.1, +42, +65, +208, +26, 0, 0, 1:52:02, 11.9
    ``nj_dma``, 06d5b5a, "42,726", 4, "33,920", 34.5, +86, +81, +93, +31, 0, 0, 1:18:59, 23.1
 
-* All eighteen partitions close at both corners and both clocks: every net routed, no router
-  DRC violation, no negative setup or hold slack. The RTL of each is unchanged since its
+* All eighteen partitions close at both corners and both clocks with the SDCs of 1.0: every
+  net routed, no router DRC violation, no negative setup or hold slack inside them (the
+  SDCs set no minimum port delays, so hold at the ports was not timed). The RTL of each is unchanged since its
   layout apart from comments, an unused parameterization of the CDC FIFO and the macros'
   shared simulation models.
 * ``nj_dma``, the parent that places the DMA's four blocks, closes on its fifth attempt
@@ -342,7 +343,8 @@ target              result
 ``make test``       1,116 passed, 0 failed, 20 expected failures
                     (``dv/tests/known_failures.txt``), 27 min 46 s wall, 130 CPU-minutes
 ``make coverage``   passes: lines / branches of ``rtl/`` over the whole regression, both
-                    configurations, all 99.1 / 95.8 %; lowest unit folder ``rtl/fpss``
+                    configurations, all 99.1 / 95.8 % (the generated register blocks
+                    excluded); lowest unit folder ``rtl/fpss``
                     97.7 / 93.1 %; every unit folder at 90 % or more; plan cover points 104
                     hit, 0 not hit and 4 not collected (each with its reason) of 108
 ``make formal``     67 of 67 SymbiYosys runs pass (65 unbounded proofs, 2 cover runs),
@@ -388,9 +390,10 @@ Known issues
 A summary; :doc:`known_issues` gives each issue with its reason, and
 ``dv/tests/known_failures.txt`` lists the 20 expected failures of the regression.
 
-* ``make pnr``: all 18 of sensor_node's partitions close at both corners; the parent
-  ``nj_dma`` needs the cluster's clock tree to deliver its clock 400 ps ahead of the other
-  partitions' (integration guide), which the cluster's SDC does not carry. The core complex's own logic, the TCDM control and ECC report, the AXI CDC
+* ``make pnr``: all 18 of sensor_node's partitions close at both corners with the SDCs of
+  1.0; the parent ``nj_dma`` needs the cluster's clock tree to deliver its clock 400 ps
+  ahead of the other partitions' (integration guide), and with that advance hold fails on
+  every boundary ``nj_dma`` drives (known issues). The core complex's own logic, the TCDM control and ECC report, the AXI CDC
   bridges, the host gate, the peripheral demultiplexers, the narrow-master converter and
   the synchronizers are in no layout partition, and no simulation of the assembled-cluster
   netlist is built.

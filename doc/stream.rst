@@ -84,7 +84,7 @@ index      name            function
                            ``DONE`` (the last launched job completed; cleared by a
                            launch), bit 3 ``ERROR`` (sticky); ``IDLE`` is ``BUSY`` = 0
                            and ``SHADOW`` = 0. Write: bit 3 set clears ``ERROR``; other
-                           bits ignored.
+                           bits ignored. Reset 0.
 1          ``repeat``      bits [7:0]: element repeat count minus 1 (read jobs, affine
                            and gather: each element is delivered ``repeat + 1`` times;
                            ignored by write jobs); bits [31:8] read 0
@@ -99,9 +99,10 @@ index      name            function
 12 .. 23   reserved
 24 + d     ``rptr[d]``     write: launch a read job with ``d + 1`` dimensions at byte
                            address ``base`` = value (an indirect job: the base of the
-                           index array); read: base of the last launch
+                           index array); read: base of the unit's last launch (any
+                           direction and dimension count)
 28 + d     ``wptr[d]``     write: launch a write job with ``d + 1`` dimensions; read: base
-                           of the last launch
+                           of the unit's last launch (any direction and dimension count)
 =========  ==============  =============================================================
 
 Affine job: element ``(i[0], .., i[D-1])`` of a job with ``D`` dimensions is at byte

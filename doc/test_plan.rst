@@ -42,6 +42,17 @@ test                   configurations      checks
                                            register (``x0``, 0, up to 64), bodies that
                                            fill the buffer; register files against the
                                            generator's exact reference and the model
+frep_stagger_fields    both                staggering changes operand fields only:
+                                           ``rs3`` staggered in the R4 formats (``fmadd``,
+                                           ``vfmadd.s``) and never in ``fadd`` or
+                                           ``vfadd.s`` (funct5 and funct7 unchanged, no
+                                           ``fsub``), ``rs2`` staggered where it names a
+                                           register (``fmul``) and never in ``fsqrt``,
+                                           ``fcvt.s.d``, ``fcvt.d.s`` (source format),
+                                           ``vfsqrt.s`` and ``vfsum.s``; FP32 forms at
+                                           sensor_node, FP64 and SIMD at edge_main;
+                                           register files checked by the kernel and the
+                                           host against the generator's exact reference
 ``frep_b2b``           both                two loops back to back: bubble against one
                                            loop of the same length (``PERF
                                            frep_b2b_bubble_cycles``, required 0)
@@ -268,6 +279,27 @@ test                   configurations      checks
                                            while QACCEPTn is low; then load, hart 0 to its
                                            EOC (result against the model), an accept with
                                            the hart in WFI, denial counter 0
+qch_ndmreset_drain     both                a host write's AW accepted with its W beats
+                                           held (the bench's held write), then an
+                                           ``ndmreset`` pulse drops it; 200 SoC cycles
+                                           after ``ndmresetpending`` clears QACTIVE is 0
+                                           and a quiesce is accepted in 6 to 7 cycles
+                                           (``PERF qch_ndmreset_accept_cycles``), as
+                                           after an idle start and a completed 4-beat
+                                           write; the held buffer unchanged, the host
+                                           port and hart 0 work after it
+``qch_mtime_stopped``  both                ``rtc_i`` of 8 to 20 cluster periods
+                                           (``+rtc_half_ps``, ``+rtc_half_ps_max``):
+                                           across an accepted quiesce with the clock
+                                           stopped for 4,000 SoC cycles ``MTIME``
+                                           advances by the rising edges the bench counted
+                                           (within 3); hart 0 in WFI waiting for its
+                                           ``mtimecmp`` with the clock stopped: QACTIVE
+                                           rises when ``mtime`` reaches ``mtimecmp`` (at
+                                           the time the remaining edges take, within 8
+                                           edges), the agent restarts the clock and exits,
+                                           the hart takes the timer interrupt once
+                                           (``mcause``, ``mtime`` at the handler)
 ``irq_gate_close``     both                an interrupt at each offset -4 to +4 cycles
                                            from the cycle hart 0's core clock-gate enable
                                            falls (bench source ``nj_tb_irq_gate_src``):
@@ -310,6 +342,37 @@ test                   configurations      checks
                                            cause 3 and ``dpc`` the ``ebreak`` (the
                                            specification's priority, halt request first),
                                            then the ``ebreak`` halts with cause 1
+``csr_mepc_reset``     both                ``mepc`` before its first write, from random
+                                           power-up state, on every hart: bits 1:0 read
+                                           0 by an abstract read of the parked hart and
+                                           by each hart's first instruction (``csrr``,
+                                           boot address moved); ``mret`` before any
+                                           write lands on that aligned value (the trap
+                                           there: illegal instruction or instruction
+                                           access fault, ``mepc`` = the landing PC)
+dbg_halt_fp_wait_*     both                halt request while execute waits behind the
+                                           FP subsystem: ``_frep`` a ``fence`` behind
+                                           ``frep.o`` of 200001 ``fadd``, ``_credit`` an
+                                           offload without a credit behind that loop
+                                           (40 more FP instructions), both: FP abort
+                                           (``nj_fpstat`` 0x12) and halted within 64
+                                           cycles; ``_stream`` a ``fence`` behind
+                                           ``fadd`` waiting for stream elements: abort
+                                           by the time-out, halted 1024 to 1088 cycles
+                                           after the request. ``dcsr`` cause 3, ``dpc``
+                                           by the entry rule, issued additions against
+                                           the model's dropped count, resume and the
+                                           stored results; ``PERF
+                                           dbg_halt_fp_wait_<case>_cycles`` (hart
+                                           latency, the debugger's view less a
+                                           baseline halt's DMI share)
+``dbg_step_frep``      both                single step of ``frep.o`` (body of two
+                                           ``fadd``): halt with cause 4 at the
+                                           instruction after the body, the loop done,
+                                           the following ``addi`` not executed; with an
+                                           ``ecall`` after the body the step halts at
+                                           the ``ecall`` (no trap), the next step at the
+                                           handler's first instruction (``mcause`` 11)
 ecc_inject_selftest    both                software self-test through the injection
                                            registers from hart 0: single-bit error on a
                                            merge (data corrected, ``ECC_CORR_COUNT`` 1,
@@ -675,7 +738,9 @@ stores, sync results.
 
 Tests: ``fpu_random_<op>_<fmt>`` (softfloatpy vectors in every rounding mode, special values,
 subnormals), ``fpu_backpressure``; ``fpss_frep_inner``, ``fpss_frep_outer``,
-``fpss_stagger``, ``fpss_abort``, ``fpss_raw_waw``; ``fpss_load_use`` (FP load-to-use
+``fpss_stagger``, ``fpss_stagger_fields`` and ``fpss_sn_stagger_fields`` (staggering of
+every body format: only the selected fields that name a register change), ``fpss_abort``,
+``fpss_raw_waw``; ``fpss_load_use`` (FP load-to-use
 latency from the response input register, 4 cycles, ``PERF fpss_load_to_use``, fails above
 ``+max_load_use``); ``fpss_frep_cut`` and ``fpss_sn_frep_cut`` (debug aborts while an FREP
 body is captured, in the first or the second loop record, every captured count from 0 to
@@ -973,6 +1038,8 @@ FREP.
 Tests (top level, written from the power and debug chapters by someone other than the
 designers): ``dbg_halt_resume``, ``dbg_ebreak_step``, ``dbg_halt_frep``,
 ``dbg_step_spike``, ``dbg_ndmreset``, ``dbg_abstract_fp``, ``dbg_ebreak_halt``,
+``dbg_halt_fp_wait_frep``, ``dbg_halt_fp_wait_credit``, ``dbg_halt_fp_wait_stream``,
+``dbg_step_frep``,
 ``wake_latency``, ``irq_gate_close``, ``qch_host_stopped``, ``qch_dma_drain``,
 ``qch_irq_stopped`` (table above), ``qch_ext_store_wfi`` (an external store held behind an
 outstanding external load, then WFI: the accept waits for the store's response; it failed

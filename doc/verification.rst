@@ -83,7 +83,9 @@ Clocks and resets
 varying phase. ``rst_ni`` and ``soc_rst_ni`` start high and fall at 1 ps (every
 asynchronously reset flop sees a falling edge, which clears its random initial state before
 the first clock edge) and are released in their own domain after 20 cycles of each clock.
-``rtc_i`` toggles at 1 MHz.
+``rtc_i`` toggles at 1 MHz; ``+rtc_half_ps=<lo>`` and ``+rtc_half_ps_max=<hi>`` give each
+half period in ps (drawn from ``[lo, hi]`` when ``hi`` > ``lo``), and the bench counts its
+rising edges (``nj_tb_ctl_if.rtc_edges``, mailbox kind ``NJ_HOST_RTC_EDGES``).
 
 The simulator applies an asynchronous reset only on an edge of the reset or of the clock. The
 cluster's reset synchronizers start from random state, so their outputs may be low at time 0
@@ -233,7 +235,10 @@ The host agent itself applies random delays before valid (``+host_delay=<cycles>
 each cycle with that probability, drawn from the run's seeded random numbers. At 0 the readies
 stay high and no random number is drawn, so the tests without the setting (every performance
 test among them) keep their cycle counts. ``ext_traffic``, ``dma_copy``, ``dma_errors``,
-``rnd_multi.*`` and ``reset_rerun.*`` run with 30 %, ``host_backpressure`` with 50 %. Every
+``rnd_multi.*`` and ``reset_rerun.*`` run with 30 %, ``host_backpressure`` with 50 %. Mailbox
+kind ``NJ_HOST_WRITE_AW_ONLY`` sends only the AW of a burst write and holds its W beats (a
+held write is dropped at the cluster's system reset; a write issued while one is held, or one
+still held at the end, fails the test). Every
 handshake of the host port that waited for its ready is counted as
 ``axi_s.backpressure.<aw|w|ar|r|b>``: on AW, W and AR the cluster's host slave withheld the
 ready, on R and B the agent. The slave's readies are the flags of its CDC FIFOs (8 entries):
@@ -317,8 +322,9 @@ With ``+qch_reset_stopped`` QREQn is low through reset and the device leaves it 
 clock (``qch_reset_stopped`` keeps it stopped at least 200 cycles with
 ``+qch_min_stop=200``), and ends the stop on QACTIVE as for op 2
 (``PERF qch_reset_stopped_exit_cycles``,
-QREQn rising to QACCEPTn rising); op 3 then reports that stop. Everything is timed on the
-source clock, so the agent works while the cluster clock is stopped.
+QREQn rising to QACCEPTn rising); op 3 then reports that stop. Op 4 returns QACTIVE's
+level. Everything is timed on the source clock, so the agent works while the cluster clock
+is stopped.
 
 The monitor samples QREQn, QACCEPTn, QDENY and QACTIVE at every falling edge of the source
 clock and checks the specification's rules, each violation an error that fails the test:
@@ -1299,20 +1305,26 @@ coverage.dat``. ``make coverage`` (``run.py coverage``, after ``make test``):
 1. merges every coverage file of the last regression with ``verilator_coverage --write``
    (``build/coverage/merged.dat``) and writes it in lcov format (``--write-info``);
 2. keeps the files of ``rtl/`` (``lcov --extract``; a unit bench names ``rtl/x.sv`` through
-   its file list as ``dv/unit/<bench>/../../../rtl/x.sv``, which ``lcov --substitute`` maps
-   to ``rtl/x.sv``, so the unit benches' and the cluster's counts of one file add up):
-   ``build/coverage/rtl.info``;
-3. reports lines and branches overall and for each unit folder of ``rtl/`` with ``lcov
-   --summary`` against the target of 90 % each (``build/coverage/summary.txt``; per file:
-   ``lcov --list build/coverage/rtl.info --rc branch_coverage=1``); a figure below the
-   target fails the target;
+   its file list as ``dv/unit/<bench>/../../../rtl/x.sv``, which the runner rewrites to
+   ``rtl/x.sv`` in the merged file, so the unit benches' and the cluster's counts of one file
+   add up): ``build/coverage/rtl.info``;
+3. reports lines and branches overall, for each unit folder of ``rtl/`` (its generated
+   register block included) and for each generated register block on its own row
+   (``rtl/ctrl/gen``, ``rtl/dma/gen``) with ``lcov --summary`` against the target of 90 % each
+   (``build/coverage/summary.txt``; per file: ``lcov --list build/coverage/rtl.info --rc
+   branch_coverage=1``); a figure below the target fails the target;
 4. reports the test plan's cover points (below).
 
 Scope and exclusions are in one file, ``dv/coverage/coverage.vlt``, each with its reason:
 the environment, agents, bound checkers and formal wrappers are not instrumented (speed);
-unit bench sources are instrumented but not reported. The only exclusions of RTL are the
-PeakRDL-generated register blocks (``rtl/ctrl/gen``, ``rtl/dma/gen``). A unit below the
-target gets tests, not exclusions.
+unit bench sources are instrumented but not reported. The PeakRDL-generated register blocks
+(``rtl/ctrl/gen``, ``rtl/dma/gen``: field storage, software write enables and clears, the
+read-back multiplexers) are measured like the hand-written RTL. The exclusions of RTL are
+the load enables of the control block's nine single-pulse fields in ``nj_ctrl_regs`` (the
+generator loads them in every cycle, so the ``if`` has no reachable else; the line below
+each, the load itself, goes with it: nine ``if`` lines and nine loads) and the SRAM model's
+fault-injection hook in ``nj_tech_sram_sp`` (a test-bench function, not synthesized). A
+unit below the target gets tests, not exclusions.
 
 Cover points of the test plan are collected under their plan names: a plan point
 ``<group>.<point>`` is a top-level count of the environment (``cover_counts.txt``), or a
@@ -2377,7 +2389,7 @@ and a discard extended by an ``frep`` (step 2), an abort with more body to come 
 queued entries and the core's abort request discarded with later offloads (step 3, see
 findings), a cut that keeps the captured entries (step 4), a cut that removes the second
 loop record, both records with the ring full and the tracked entry replayed in inner mode
-with offset 2 and all four fields staggered (step 5), and the head loop's last output with
+with offset 2 and all four fields selected (step 5), and the head loop's last output with
 the next loop captured (step 6); the tracked entry replayed in outer mode after the
 stagger counter wrapped, from a ring slot past the index wrap, at step 14 at sensor_node,
 and not within 23 steps at edge_main (run stopped after 8 minutes; the index wraps after
@@ -2956,11 +2968,12 @@ read credits and cannot fill in read mode. Further observations:
   (not by ``ndmreset``; debug chapter), which the integration chapter asserts together
   with both clocks running, and once both domain resets are asserted at the same time
   every flop of the cell holds its reset value, the proof's starting state.
-* Level synchronizers of more than one bit: the two instances (``{rtc_i, irq_ext_i}`` in
-  ``nj_cluster_body``, ``{cluster_busy_i, irq_ext_i}`` in ``nj_power_qactive``; Width 9 at
-  edge_main, 3 at sensor_node) carry independent one-bit levels, each used on its own
-  (``mip.MEIP`` per hart, the rising edges of ``rtc_i`` for ``mtime``, the OR into
-  QACTIVE): no bus crosses, so no Gray code or coherence is needed. ``nj_cdc_sync``'s
+* Level synchronizers of more than one bit: ``irq_ext_i`` in ``nj_cluster_body`` and
+  ``{cluster_busy_i, irq_ext_i}`` in ``nj_power_qactive`` (Width 8 and 9 at edge_main, 2 and
+  3 at sensor_node) carry independent one-bit levels, each used on its own (``mip.MEIP`` per
+  hart, the OR into QACTIVE): no bus crosses, so no Gray code or coherence is needed. The
+  one bus is ``mtime``'s Gray code in ``nj_power_mtime`` (one bit changes per count, counts
+  at least four SoC cycles apart, the crossing's paths bounded by the cluster period). ``nj_cdc_sync``'s
   header says its bits are not coherent; the instances' comments name the signals as
   levels but do not say that each bit is used alone.
 * FP sequencer, discard count against a body the core cuts short (the proofs pass: they

@@ -108,14 +108,17 @@ target.
 | interrupt raised -4 to +4 cycles from the fall of a core's clock-gate enable (`irq_gate_close`) | both | never lost; 3 cycles to the trap at every offset | -- |
 | three interrupt sources raised together, three rounds (`irq_priority`) | both | all 9 taken in the core chapter's priority order, checked by the lock-step model | -- |
 | Q-channel idle accept, QREQn falling to QACCEPTn falling (`power_quiesce`, `qch_*`), with the cluster clock stopped by the Q-channel agent | both | 6 to 7 cycles (7 with a hart in WFI: a hart reads asleep once its accesses have completed) | 20 (met) |
+| Q-channel idle accept after an `ndmreset` that dropped a host write with only its AW done (`qch_ndmreset_drain`) | edge_main / sensor_node | 6 / 6 cycles (QACTIVE 0 200 SoC cycles after the reset) | -- |
+| `mtime` across 4,000 SoC cycles with `clk_i` stopped by the Q-channel agent, `rtc_i` at 8 to 20 cluster periods (`qch_mtime_stopped`) | edge_main / sensor_node | advanced 357 for 355 to 358 `rtc_i` edges / 364 for 363 to 367; a timer due while stopped raises QACTIVE at its edge and the hart takes the interrupt | -- |
 | Q-channel out of reset: QACCEPTn rising after the reset release with QREQn high, or after QREQn rises from a reset held in Q_STOPPED (`qch_reset_stopped`, power benches) | both | 4 cycles either way | -- |
-| debug halt request to halted: parked hart, hart in WFI, running hart, running FREP loop (abort) | both | 2, 4, 4 to 5, 14 to 15 cycles | -- |
+| debug halt request to halted: parked hart, hart in WFI, running hart, running FREP loop (abort) (`dbg_halt_*`) | both | 2, 4, 4 to 5, 13 cycles | -- |
+| same, execute waiting behind the FP subsystem: a `fence` behind an FREP loop, an offload waiting for a credit behind one, an FP instruction waiting for stream elements (the 1024-cycle time-out) (`dbg_halt_fp_wait_*`) | edge_main / sensor_node | 13 / 15, 22 / 22, 1034 / 1034 cycles | -- |
 | L0 miss with L1 hit; L1 miss (memory's first beat after d = 6 cycles) | both | 3 stall cycles; 14 | -- |
 | FP load-to-use latency (`fpss_load_use`, FP subsystem bench) | both | 4 cycles (the TCDM response enters the FP LSU's input register) | -- |
-| synthesis, ASAP7 slow corner, 2.0 ns, before placement, one partition at a time (`make synth CFG=edge_main`, WC setup / BC hold in ps) | edge_main | `nj_core_complex` +108.5 / +30.8 (219,989 cells, 28,808 um2); `nj_l1_icache` +467.6 / +43.7; `nj_tcdm_xbar` +490.4 / +34.2; `nj_tcdm_bank` +407.8 / +42.2; `nj_axi_interconnect` +1100.9 / +37.0; `nj_axi_to_tcdm` +1021.5 / +39.7; `nj_ctrl` +750.7 / +32.9; `nj_dma` +257.1 / +30.8 (223,302 cells, 30,974 um2); `nj_power` +1066.7 / +30.8; `nj_debug` +1011.8 / +30.8 (commit a9494e5, 38 min 39 s for all ten) | 0 or more (met) |
-| assembled edge_main timing (`make sta-cluster`: 2,507,201 instances, the partition netlists of commit a9494e5; 8.9 / 9.0 GB, 4 min 55 s / 4 min 42 s per corner) | edge_main | WC worst data path +257.1 ps (inside `nj_dma`, as in the partition alone); between partitions, at the ports and on the clock crossings above +300 ps (the report's window; a wider run was stopped by the out-of-memory killer); BC hold +28.8 ps; the reset synchronizers' unbuffered trees (before placement) reported apart at -121.5 ns | 0 or more (met on data paths) |
-| whole sensor_node cluster (`make synth CFG=sensor_node`, `syn/nj_cluster.sdc`, one flat run, 26 min 24 s, 1.6 GB; commit fcfc2cf) | sensor_node | WC setup +279.8 ps (the integer core's execute-stage register through the CSR file into the fetch PC), BC hold +15.3 ps (the MBIST write data into the banks' SRAMs); 474,822 cells, 79,203 um2 | 0 or more (met) |
-| assembled sensor_node timing (`make sta-cluster CFG=sensor_node`: the whole cluster synthesized with every module kept, 500,461 instances, 1.9 GB, 51 s / 43 s per corner; commit fcfc2cf) | sensor_node | WC worst data path +215.9 ps (inside the DMA launch unit), +387.1 ps between layout partitions; the reset trees (before placement) apart at -31.0 ns; BC hold +19.2 ps. Every layout partition's port budget holds on the assembled paths but the stream unit's 200 ps after `tcdm_rsp_i` (21.6 ps over in each of the four instances; those paths meet with +701.3 ps; integration guide) | 0 or more (met on data paths) |
+| synthesis, ASAP7 slow corner, 2.0 ns, before placement, one partition at a time (`make synth CFG=edge_main`, WC setup / BC hold in ps) | edge_main | commit 9597071 (the partitions whose RTL changed since a9494e5): `nj_core_complex` +108.5 / +30.8 (219,904 cells, 28,795 um2); `nj_ctrl` +718.5 / +32.9 (71,810 cells); `nj_power` +972.8 data paths, +61.3 on the synchronizer stages' 200 ps bound / +30.8 (2,941 cells, 461 um2). Commit a9494e5 (38 min 39 s for all ten; RTL unchanged since): `nj_l1_icache` +467.6 / +43.7; `nj_tcdm_xbar` +490.4 / +34.2; `nj_tcdm_bank` +407.8 / +42.2; `nj_axi_interconnect` +1100.9 / +37.0; `nj_axi_to_tcdm` +1021.5 / +39.7; `nj_dma` +257.1 / +30.8 (223,302 cells, 30,974 um2); `nj_debug` +1011.8 / +30.8 | 0 or more (met) |
+| assembled edge_main timing (`make sta-cluster`: 2,507,201 instances, the partition netlists of commit a9494e5, with `syn/nj_cluster.sdc` before it carried the clock advance and the minimum port delays; not run since; 8.9 / 9.0 GB, 4 min 55 s / 4 min 42 s per corner) | edge_main | WC worst data path +257.1 ps (inside `nj_dma`, as in the partition alone); between partitions, at the ports and on the clock crossings above +300 ps (the report's window; a wider run was stopped by the out-of-memory killer); BC hold +28.8 ps; the reset synchronizers' unbuffered trees (before placement) reported apart at -121.5 ns | 0 or more (met on data paths) |
+| whole sensor_node cluster (`make synth CFG=sensor_node`, `syn/nj_cluster.sdc` with the port minimum delays, `nj_dma`'s clock advance as a latency of its registers and the synchronizer stages' 200 ps bound; one flat run, 1 h 28 min at a load of about 27; RTL of commit 548b103) | sensor_node | WC setup +325.8 ps on data paths, +61.3 ps on the synchronizer stages; BC hold -206.2 ps (the advance, below); 478,847 cells, 79,618 um2 | 0 or more (missed: hold) |
+| assembled sensor_node timing (`make sta-cluster CFG=sensor_node` on that netlist, 500,765 instances, with the advance: `nj_dma`'s registers 237 ps ahead at BC, 173 at WC) | sensor_node | BC hold inside every partition at least +30.8 ps, between partitions not driven by `nj_dma` at least +19.2 ps; hold fails on every boundary `nj_dma` drives: -206.2 ps BC / -105.8 ps WC (`nj_ctrl`), `nj_core` -193.8, `nj_tcdm_xbar` -184.4, the top level's glue -179.5, `nj_axi_interconnect` -174.2, `nj_power` -165.3, `nj_tcdm_bank` -143.8, `nj_fpss` -105.2, `nj_stream` -64.7, `nj_axi_to_tcdm` -49.0 ps at BC (known issues); WC setup on data paths +325.8 ps | 0 or more (missed: hold) |
 
 Core-complex cells (edge_main, hierarchical synthesis report of an earlier run of the same
 core complex): integer core 34,834 (register file 8,921, multiplier 8,074); FP subsystem
@@ -144,16 +147,16 @@ layout was made from; time and peak memory of the flow):
 | partition | commit | cells | macros | area um2 | util % | WC setup | WC hold | BC setup | BC hold | DRC | unrouted | time | peak GB |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|
 | `nj_tcdm_bank` | 32ca7b2 | 4,369 | 3 | 2,062 | 41.1 | +49 | +99 | +208 | +42 | 0 | 0 | 1:22:15 | 2.7 |
-| `nj_power` | f818640 | 1,108 | 0 | 110 | 8.8 | +260 | +68 | +389 | +31 | 0 | 0 | 6:29 | 2.1 |
-| `nj_debug` | b8bb9b8 | 1,783 | 0 | 201 | 52.3 | +167 | +40 | +349 | +18 | 0 | 0 | 8:27 | 2.2 |
+| `nj_power` | f34d29a | 4,084 | 0 | 522 | 23.3 | +33 | +22 | +124 | +15 | 0 | 0 | 47:11 | 2.5 |
+| `nj_debug` (second attempt with the hold budgets; missed) | 8e4e13b | 1,887 | 0 | 207 | 54.0 | +59 | +11 | +136 | -0.3 | 0 | 0 | 34:22 | 1.6 |
 | `nj_axi_to_tcdm` | b841a03 | 7,153 | 0 | 999 | 47.8 | +79 | +88 | +272 | +40 | 0 | 0 | 36:25 | 2.9 |
 | `nj_dma_realign` (block of `nj_dma`) | 978a5e7 | 7,159 | 0 | 996 | 37.7 | +50 | +85 | +237 | +38 | 0 | 0 | 17:35 | 3.8 |
-| `nj_l0` | 221521a | 10,448 | 0 | 1,345 | 47.2 | +22 | +84 | +346 | +38 | 0 | 0 | 49:51 | 4.0 |
+| `nj_l0` | 9597071 | 10,796 | 0 | 1,370 | 48.1 | +33 | +22 | +345 | +27 | 0 | 0 | 1:17:23 | 4.0 |
 | `nj_stream` | f818640 | 10,452 | 0 | 1,438 | 47.8 | +77 | +60 | +158 | +26 | 0 | 0 | 27:08 | 6.0 |
 | `nj_dma_tcdm` (block of `nj_dma`) | c109be4 | 10,421 | 0 | 1,460 | 37.1 | +99 | +91 | +190 | +41 | 0 | 0 | 31:09 | 4.4 |
 | `nj_tcdm_xbar` | 765329a | 13,731 | 0 | 1,518 | 28.4 | +40 | +74 | +184 | +31 | 0 | 0 | 25:33 | 7.4 |
 | `nj_l1_icache` | 358cbff | 20,447 | 2 | 5,938 | 41.2 | +40 | +101 | +243 | +24 | 0 | 0 | 1:17:56 | 9.7 |
-| `nj_fpu` (block of `nj_fpss`) | 697bfc3 | 22,439 | 0 | 2,795 | 36.2 | +104 | +68 | +298 | +32 | 0 | 0 | 1:09:31 | 7.8 |
+| `nj_fpu` (block of `nj_fpss`) | 9cfdfa6 | 22,531 | 0 | 2,802 | 36.3 | +103 | +42 | +298 | +33 | 0 | 0 | 3:05:30 | 7.3 |
 | `nj_dma_cdc_bridge` (block of `nj_dma`) | fcfc2cf | 24,678 | 0 | 3,563 | 36.6 | +33 | +60 | +260 | +23 | 0 | 0 | 53:37 | 9.5 |
 | `nj_fpss` (the FPU a macro) | 606333f | 25,778 | 1 | 11,846 | 66.0 | +0.8 | +61 | +140 | +29 | 0 | 0 | 51:04 | 9.7 |
 | `nj_axi_interconnect` | d2efc70 | 26,557 | 0 | 3,692 | 48.4 | +72 | +84 | +282 | +37 | 0 | 0 | 34:29 | 8.9 |
@@ -162,10 +165,29 @@ layout was made from; time and peak memory of the flow):
 | `nj_core` | 05269fd | 35,533 | 0 | 4,484 | 46.1 | +42 | +65 | +208 | +26 | 0 | 0 | 1:52:02 | 11.9 |
 | `nj_dma` (the four DMA blocks as macros; fifth attempt) | 06d5b5a | 42,726 | 4 | 33,920 | 34.5 | +86 | +81 | +93 | +31 | 0 | 0 | 1:18:59 | 23.1 |
 
-All eighteen partitions close at both corners and both clocks. The RTL of each is
-unchanged since its layout apart from comments, an unused parameterization of the CDC FIFO
-and the macros' shared simulation models. The parent `nj_dma` closes on its fifth attempt
-(known issues give each attempt and its failing paths):
+The layout SDCs now give every port a minimum delay (integration guide, partition budgets,
+hold budgets) and bound and keep the synchronizer chains (integration guide,
+synchronizers). The rows of commit 9cfdfa6 or later were laid out with them; the other rows
+were laid out with the SDCs of 1.0, which set no minimum port delays, so hold at their ports
+was not timed. Laid out with the new SDCs: `nj_fpu`, `nj_l0`, `nj_power` (its new RTL: the counts
+on the ports' system resets, `mtime` on the SoC clock) and `nj_debug`. `nj_debug` misses on its
+second attempt: BC hold -0.3 ps on `soc_dmi_pending_o` (a register output 0.3 ps inside the
+100 ps its budget allows; the first attempt missed by -0.5 ps on the removal check of
+`soc_rst_ni`, whose budget was then corrected). The RTL of `nj_core` (mepc, the debug
+abort, the frep window), `nj_fpss` (FREP staggering) and `nj_ctrl` (the least `MTIMECMP`,
+`mtime` from the power controller) has changed since their rows; the others' RTL is
+unchanged since their layouts apart from comments, an unused parameterization of the CDC
+FIFO and the macros' shared simulation models.
+
+With `nj_dma`'s clock advance, hold fails on every boundary `nj_dma` drives (assembled
+sensor_node timing above; known issues): `nj_axi_interconnect` with the new SDC stopped in
+clock tree synthesis at -229.3 ps BC on the DMA subordinate's response inputs after 5,311
+hold buffers (the flow's buffer limit), and the crossbar's grants and bank requests,
+combinational from the DMA lanes' requests, cannot be delayed within the setup budgets of
+the masters and banks. The partitions of that loop (`nj_tcdm_xbar`, `nj_tcdm_bank`,
+`nj_core`, `nj_fpss`, `nj_stream`, `nj_axi_to_tcdm`) and `nj_dma` are not laid out again
+until the RTL or the clock plan removes it. The parent `nj_dma` closed with the SDCs of 1.0
+on its fifth attempt (known issues give each attempt and its failing paths):
 1. the budget classes of every other partition: -531.8 ps WC after clock tree synthesis on
    the 346 ports a block drives, as its tree reached the blocks' clock pins 474 to 523 ps
    after `clk_i` and the blocks' budgets are from those pins;
@@ -184,22 +206,21 @@ and the macros' shared simulation models. The parent `nj_dma` closes on its fift
    at least about 310, the lanes' inputs allow at most about 470): +86 ps WC and +93 ps
    BC setup, +81 / +31 ps hold.
 
-The advance is a requirement on the assembled cluster's clock tree (every other
-partition's clock pin 400 ps after `nj_dma`'s), which the cluster's SDC and `make
-sta-cluster` do not carry yet (known issues). `nj_dma_front`'s run was killed in detail routing by the kernel's out-of-memory killer and
+`nj_dma_front`'s run was killed in detail routing by the kernel's out-of-memory killer and
 resumed from its global-routing database (time from the first start). The layouts ran one
-to three at a time beside builds and a CI run (load 10 to 25).
+to four at a time beside builds, simulations and a CI run (load 10 to 38).
 
 Netlist smoke test (`make pnr-smoke PART=<p>`: the partition's routed netlist, the
 platform's standard-cell models and this repository's flip-flop and SRAM models in place of
 its RTL in its ports-only unit bench): every closed partition with a bench passes with the
 RTL run's counts, PERF lines and end times: the bank (`tcdm_ports_sensor_node`), the
 AXI-to-TCDM adapter and the AXI interconnect (`axi_path_sensor_node`), the L0
-(`fetch_sensor_node`), the stream unit (`stream_ports_sensor_node`, 4 of 4 on its new
-layout), the power controller (`power_ports`, 4 of 4 on its new layout, among them
-`power_ports_reset_stopped`), the integer core (`core_ports_sensor_node`), the L1
-(`l1_ports_sensor_node`), the FPU (`fpu_sensor_node`), the debug module (`debug_ports`),
-the control block (`ctrl_sensor_node`), the crossbar (`tcdm_sensor_node`), the FP subsystem
+(`fetch_sensor_node`, 1 of 1 on the layout in the table), the stream unit (`stream_ports_sensor_node`, 4 of 4 on its new
+layout), the power controller (`power_ports`, 6 of 6 on the layout in the table, among them
+`power_ports_reset_stopped`, `power_ports_ndmreset` and `power_ports_timer`), the integer core (`core_ports_sensor_node`), the L1
+(`l1_ports_sensor_node`), the FPU (`fpu_sensor_node`, 5 of 5 on the layout in the table),
+the debug module (`debug_ports`, 4 of 4 on the layout in the table),
+the control block (`ctrl_sensor_node`, on its layout of 1.0), the crossbar (`tcdm_sensor_node`), the FP subsystem
 with the FPU's routed netlist beside its own (`fpss_sensor_node`), and the DMA's four blocks
 (`dma_sensor_node`, 14 of 14 each on the front end, the CDC bridge, the TCDM lanes and the
 realignment block), and the routed `nj_dma` with its four blocks' routed netlists (14 of
@@ -209,14 +230,16 @@ netlist runs in its unit bench instead.
 
 ## Verification
 
-`.ci/run` on a clean clone of b0e2fea (this release's RTL and verification code; later
-commits change documentation and layout comments only), on the 8-core development
-machine: exit 0 in 31 min 13 s. `make lint elab` pass (18 min 30 s); `make test` 1,116
-passed, 0 failed, 20 expected failures (27 min 46 s, 130 CPU-minutes); `make coverage` all
-of `rtl/` 99.1 % lines / 95.8 % branches, lowest `rtl/fpss` 97.7 / 93.1 %, plan cover
-points 104 hit and 4 not collected (with reasons) of 108; `make formal` 67 of 67 (31 min
-14 s wall, 48 CPU-minutes: the critical path); `make mutants` 37 of 39 rows killed, 2
-waived (`m12`, `m04`; 30 min 14 s).
+`.ci/run` on a clean clone of b4c6d85 (the RTL and verification code of main; later commits
+change documentation, layout constraints and a test comment only), on the 8-core
+development machine while up to four layouts ran beside it (load 11 to 38): exit 0 in 73
+min 27 s. `make lint elab` pass (54 min 41 s); `make test` 1,161 passed, 0 failed, 20
+expected failures (58 min 43 s, 200 CPU-minutes); `make coverage` all of `rtl/` 99.3 %
+lines / 96.2 % branches with the generated register blocks (`rtl/ctrl/gen` 100.0 / 99.8 %,
+`rtl/dma/gen` 100.0 / 100.0 %), lowest `rtl/fpss` 97.7 / 93.1 %, plan cover points 104 hit
+and 4 not collected (with reasons) of 108; `make formal` 67 of 67 (69 min 12 s wall, 66
+CPU-minutes); `make mutants` 37 of 39 rows killed, 2 waived (`m12`, `m04`; 73 min 28 s, the
+critical path). On the idle machine the run of the previous release took 31 min 13 s.
 
 - Regression (`make test`): the driver's host test, the unit benches of every unit, the
   top-level tests of both configurations against the C++ cluster model in lock step, the
