@@ -15,26 +15,5 @@ set_input_delay -max 800 -clock clk [get_ports {sub_rsp_i*}]
 # has that minimum input delay and every output the minimum output delay -hold_early (it
 # may change no earlier than that); the maximum delays above are the setup budgets.
 set hold_early 100
-# dma_early: a signal launched by nj_dma, whose registers the cluster's clock reaches ahead of
-# this partition's (the clock advance of 400 less nj_dma's least tree delay to its blocks, 163
-# at the fast corner): hold_early - 400 + 163.
-set dma_early [expr {$hold_early - 400 + 163}]
 set_input_delay -min $hold_early -clock clk [delete_from_list [all_inputs] [get_ports clk_i]]
 set_output_delay -min [expr {-$hold_early}] -clock clk [all_outputs]
-#   sub_rsp_i of subordinate 2 (of 4: TCDM, control block, DMA, external): nj_dma's register
-#   window response, in from dma_early.
-# The bits of a port bus from bit lo to bit hi.
-proc nj_bus_bits {bus lo hi} {
-  set bits {}
-  foreach port [get_ports ${bus}*] {
-    if {[regexp {\[([0-9]+)\]$} [get_name $port] -> bit] && $bit >= $lo && $bit <= $hi} {
-      lappend bits $port
-    }
-  }
-  return $bits
-}
-set axi_subs 4
-set axi_sub_dma 2
-set sub_rsp_bits [expr {[llength [get_ports sub_rsp_i*]] / $axi_subs}]
-set_input_delay -min $dma_early -clock clk [nj_bus_bits sub_rsp_i \
-  [expr {$axi_sub_dma * $sub_rsp_bits}] [expr {($axi_sub_dma + 1) * $sub_rsp_bits - 1}]]

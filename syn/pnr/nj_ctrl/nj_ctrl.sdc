@@ -13,9 +13,3 @@ set_output_delay -max 1500 -clock clk [all_outputs]
 set hold_early 100
 set_input_delay -min $hold_early -clock clk [delete_from_list [all_inputs] [get_ports clk_i]]
 set_output_delay -min [expr {-$hold_early}] -clock clk [all_outputs]
-#   evt_i: the cluster events, nj_dma's among them: in from dma_early.
-# dma_early: a signal launched by nj_dma, whose registers the cluster's clock reaches ahead of
-# this partition's (the clock advance of 400 less nj_dma's least tree delay to its blocks, 163
-# at the fast corner): hold_early - 400 + 163.
-set dma_early [expr {$hold_early - 400 + 163}]
-set_input_delay -min $dma_early -clock clk [get_ports {evt_i*}]

@@ -41,12 +41,6 @@ set_input_delay -min $hold_early -clock clk $clk_in
 set_output_delay -min [expr {-$hold_early}] -clock clk [delete_from_list [all_outputs] $soc_out]
 #   soc_dmi_pending_i: the debug module's SoC-clock register output.
 set_input_delay -min $hold_early -clock soc_clk [get_ports {soc_dmi_pending_i}]
-#   dma_idle_i: nj_dma's idle flag, in from dma_early.
-# dma_early: a signal launched by nj_dma, whose registers the cluster's clock reaches ahead of
-# this partition's (the clock advance of 400 less nj_dma's least tree delay to its blocks, 163
-# at the fast corner): hold_early - 400 + 163.
-set dma_early [expr {$hold_early - 400 + 163}]
-set_input_delay -min $dma_early -clock clk [get_ports {dma_idle_i}]
 # Synchronizer chains (integration guide, synchronizers): every stage of an nj_tech_sync
 # chain (its flops are named <chain>/sync_q[<stage>]; synthesis keeps the chain as a module
 # of its own, the layout marks its inner nets dont_touch) reaches the next stage within sync_stage_max,

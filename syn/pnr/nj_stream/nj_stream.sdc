@@ -35,10 +35,3 @@ set_false_path -from [get_ports {hart_idx_i*}]
 set hold_early 100
 set_input_delay -min $hold_early -clock clk [delete_from_list [all_inputs] [get_ports clk_i]]
 set_output_delay -min [expr {-$hold_early}] -clock clk [all_outputs]
-#   tcdm_gnt_i, lend_gnt_i: the crossbar's arbitration, combinational from every master's
-#   request, nj_dma's lanes among them: in from dma_early.
-# dma_early: a signal launched by nj_dma, whose registers the cluster's clock reaches ahead of
-# this partition's (the clock advance of 400 less nj_dma's least tree delay to its blocks, 163
-# at the fast corner): hold_early - 400 + 163.
-set dma_early [expr {$hold_early - 400 + 163}]
-set_input_delay -min $dma_early -clock clk [get_ports {tcdm_gnt_i lend_gnt_i}]

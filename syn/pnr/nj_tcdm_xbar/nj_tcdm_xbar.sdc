@@ -21,33 +21,5 @@ set_output_delay -max 300 -clock clk [get_ports {port_rsp_o*}]
 # has that minimum input delay and every output the minimum output delay -hold_early (it
 # may change no earlier than that); the maximum delays above are the setup budgets.
 set hold_early 100
-# dma_early: a signal launched by nj_dma, whose registers the cluster's clock reaches ahead of
-# this partition's (the clock advance of 400 less nj_dma's least tree delay to its blocks, 163
-# at the fast corner): hold_early - 400 + 163.
-set dma_early [expr {$hold_early - 400 + 163}]
 set_input_delay -min $hold_early -clock clk [delete_from_list [all_inputs] [get_ports clk_i]]
 set_output_delay -min [expr {-$hold_early}] -clock clk [all_outputs]
-#   port_req_valid_i, port_req_i of ports 6 and 7 (of 9): nj_dma's two TCDM lanes (the ports
-#   after the two core complexes' three each), in from dma_early; port_gnt_o and the bank
-#   requests are combinational from them, so they may change from dma_early too (minimum
-#   output delay -dma_early), and every master and bank takes them from dma_early.
-# The bits of a port bus from bit lo to bit hi.
-proc nj_bus_bits {bus lo hi} {
-  set bits {}
-  foreach port [get_ports ${bus}*] {
-    if {[regexp {\[([0-9]+)\]$} [get_name $port] -> bit] && $bit >= $lo && $bit <= $hi} {
-      lappend bits $port
-    }
-  }
-  return $bits
-}
-set xbar_ports 9
-set xbar_dma_lo 6
-set xbar_dma_hi 7
-set req_bits [expr {[llength [get_ports port_req_i*]] / $xbar_ports}]
-set_input_delay -min $dma_early -clock clk [concat \
-  [nj_bus_bits port_req_valid_i $xbar_dma_lo $xbar_dma_hi] \
-  [nj_bus_bits port_req_i [expr {$xbar_dma_lo * $req_bits}] \
-     [expr {($xbar_dma_hi + 1) * $req_bits - 1}]]]
-set_output_delay -min [expr {-$dma_early}] -clock clk \
-  [get_ports {port_gnt_o* bank_req_valid_o* bank_req_o* bank_port_o*}]
