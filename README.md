@@ -17,8 +17,8 @@ driver over DPI. What 1.0 contains, the figures it was signed off with and its k
                          |                                             +-> DMA front end  |
  AXI4 DMA 512 b   <-[CDC]- DMA: queue, 3-D rows, bursts, realignment, TCDM lanes -------->|
  DMI              -[handshake]-> debug module: halt, resume, step, abstract access        |
- Q-channel        <-[sync]-> power controller: drain monitors, QACCEPTn/QDENY, QACTIVE    |
- irq_ext_i, rtc_i -[sync]-> control block: wake, EOC, MSIP, timer, barrier, ECC log      |
+ Q-channel, rtc_i <-[sync]-> power controller: drain monitors, QACCEPTn/QDENY, mtime     |
+ irq_ext_i        -[sync]-> control block: wake, EOC, MSIP, timer, barrier, ECC log      |
                          |  core complex x N: nj_core -offload-> nj_fpss (FREP, nj_fpu)   v
                          |   nj_l0 -> shared nj_l1_icache        TCDM crossbar (RR + aging,
                          |   data port, stream units ---------->  2-cycle latency) -> banks
@@ -112,7 +112,7 @@ target.
 | `mtime` across 4,000 SoC cycles with `clk_i` stopped by the Q-channel agent, `rtc_i` at 8 to 20 cluster periods (`qch_mtime_stopped`) | edge_main / sensor_node | advanced 357 for 355 to 358 `rtc_i` edges / 364 for 363 to 367; a timer due while stopped raises QACTIVE at its edge and the hart takes the interrupt | -- |
 | Q-channel out of reset: QACCEPTn rising after the reset release with QREQn high, or after QREQn rises from a reset held in Q_STOPPED (`qch_reset_stopped`, power benches) | both | 4 cycles either way | -- |
 | debug halt request to halted: parked hart, hart in WFI, running hart, running FREP loop (abort) (`dbg_halt_*`) | both | 2, 4, 4 to 5, 13 cycles | -- |
-| same, execute waiting behind the FP subsystem: a `fence` behind an FREP loop, an offload waiting for a credit behind one, an FP instruction waiting for stream elements (the 1024-cycle time-out) (`dbg_halt_fp_wait_*`) | edge_main / sensor_node | 13 / 15, 22 / 22, 1034 / 1034 cycles | -- |
+| same, execute waiting behind the FP subsystem: a `fence` behind an FREP loop, an offload waiting for a credit behind one, an FP instruction waiting for stream elements (the 1024-cycle time-out) (`dbg_halt_fp_wait_*`, PERF `dbg_halt_latency_hart0_cycles`) | edge_main / sensor_node | 13 / 15, 22 / 22, 1034 / 1034 cycles | -- |
 | L0 miss with L1 hit; L1 miss (memory's first beat after d = 6 cycles) | both | 3 stall cycles; 14 | -- |
 | FP load-to-use latency (`fpss_load_use`, FP subsystem bench) | both | 4 cycles (the TCDM response enters the FP LSU's input register) | -- |
 | synthesis, ASAP7 slow corner, 2.0 ns, before placement, one partition at a time (`make synth CFG=edge_main`, WC setup / BC hold in ps) | edge_main | commit 9597071 (the partitions whose RTL changed since a9494e5): `nj_core_complex` +108.5 / +30.8 (219,904 cells, 28,795 um2); `nj_ctrl` +718.5 / +32.9 (71,810 cells); `nj_power` +972.8 data paths, +61.3 on the synchronizer stages' 200 ps bound / +30.8 (2,941 cells, 461 um2). Commit a9494e5 (38 min 39 s for all ten; RTL unchanged since): `nj_l1_icache` +467.6 / +43.7; `nj_tcdm_xbar` +490.4 / +34.2; `nj_tcdm_bank` +407.8 / +42.2; `nj_axi_interconnect` +1100.9 / +37.0; `nj_axi_to_tcdm` +1021.5 / +39.7; `nj_dma` +257.1 / +30.8 (223,302 cells, 30,974 um2); `nj_debug` +1011.8 / +30.8 | 0 or more (met) |
