@@ -9,6 +9,11 @@
 // its direction, so the sides of consecutive transfers overlap. See the DMA chapter.
 // Latency: launch read about 14 cycles; first AR about 6 cycles after the launch returns.
 // Handshakes: nj_mem32 and AXI4 ports, TCDM req/gnt per lane; events are registers.
+// Clocks: clk_i clocks this module's own registers; clk_front_i, clk_cdc_i, clk_tcdm_i and
+// clk_realign_i are the same cluster clock, one port per layout block (front end, CDC
+// bridge, TCDM lanes, realignment), each wired only to that block's clock pin, so that in
+// the layout each block's pin sits at the clock root (integration guide, block macros and
+// the parent's clock tree). The integrator ties all five to the one cluster clock.
 module nj_dma #(
     parameter nj_cfg_pkg::nj_cfg_t Cfg = nj_cfg_pkg::NjCfgEdgeMain,
     localparam int unsigned NumHarts = Cfg.NumHarts,
@@ -16,7 +21,13 @@ module nj_dma #(
     localparam int unsigned DataWidth = Cfg.DmaDataWidth,
     localparam int unsigned StrbWidth = Cfg.DmaDataWidth / 8
 ) (
+    // cluster clock of this module's own registers
     input  logic                                      clk_i,
+    // the same cluster clock as clk_i, one port per block (only that block's clock pin)
+    input  logic                                      clk_front_i,
+    input  logic                                      clk_cdc_i,
+    input  logic                                      clk_tcdm_i,
+    input  logic                                      clk_realign_i,
     input  logic                                      rst_ni,
     input  logic                                      soc_clk_i,
     input  logic                                      soc_rst_ni,
@@ -100,7 +111,7 @@ module nj_dma #(
   nj_dma_front #(
       .Cfg(Cfg)
   ) u_front (
-      .clk_i             (clk_i),
+      .clk_i             (clk_front_i),
       .rst_ni            (rst_ni),
       .axi_req_i         (axi_req_i),
       .axi_rsp_o         (axi_rsp_o),
@@ -407,7 +418,7 @@ module nj_dma #(
       .Depth    (8),
       .RDepth   (16)
   ) u_cdc_bridge (
-      .clk_i         (clk_i),
+      .clk_i         (clk_cdc_i),
       .rst_ni        (rst_ni),
       .aw_valid_i    (aw_valid),
       .aw_ready_o    (aw_ready),
@@ -464,7 +475,7 @@ module nj_dma #(
   nj_dma_realign #(
       .DataWidth(DataWidth)
   ) u_realign (
-      .clk_i        (clk_i),
+      .clk_i        (clk_realign_i),
       .rst_ni       (rst_ni),
       .row_valid_i  (ra_valid),
       .row_ready_o  (ra_ready),
@@ -490,7 +501,7 @@ module nj_dma #(
   nj_dma_tcdm #(
       .Lanes(Lanes)
   ) u_tcdm (
-      .clk_i           (clk_i),
+      .clk_i           (clk_tcdm_i),
       .rst_ni          (rst_ni),
       .row_valid_i     (trd_valid),
       .row_ready_o     (trd_ready),

@@ -392,6 +392,10 @@ module nj_cluster_body
       .Cfg(Cfg)
   ) u_dma (
       .clk_i             (clk_i),
+      .clk_front_i       (clk_i),
+      .clk_cdc_i         (clk_i),
+      .clk_tcdm_i        (clk_i),
+      .clk_realign_i     (clk_i),
       .rst_ni            (sys_rst_n),
       .soc_clk_i         (soc_clk_i),
       .soc_rst_ni        (soc_sys_rst_n),

@@ -115,6 +115,10 @@ module tb_dma;
       .Cfg(Cfg)
   ) u_dut (
       .clk_i(clk),
+      .clk_front_i(clk),
+      .clk_cdc_i(clk),
+      .clk_tcdm_i(clk),
+      .clk_realign_i(clk),
       .rst_ni(rst_n),
       .soc_clk_i(soc_clk),
       .soc_rst_ni(soc_rst_n),
