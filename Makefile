@@ -141,8 +141,8 @@ synth:
 # partitions of make synth as black boxes, linked with their netlists from
 # $(BUILD)/syn/<cfg>/<partition>/ (make synth first; each partition once, with its default
 # parameters, so the eight core complexes share hart 0's netlist) and timed by OpenSTA with
-# syn/nj_cluster.sdc (with nj_dma's clock advance), setup at the slow corner and hold at the
-# fast and the slow one. Reports in $(BUILD)/syn/<cfg>/cluster_<corner>.rpt (WC setup, BC
+# syn/nj_cluster.sdc, setup at the slow corner and hold at the fast and the slow one.
+# Reports in $(BUILD)/syn/<cfg>/cluster_<corner>.rpt (WC setup, BC
 # hold) and cluster_WC_hold.rpt, run time and peak memory in the .time files of the same
 # names. Paths are classified by the partitions of STA_GROUPS_<cfg> (sensor_node: its
 # layout partitions), each boundary between two of them with its worst slack.

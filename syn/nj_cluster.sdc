@@ -52,32 +52,6 @@ set_output_delay -min 0 -clock soc_clk $soc_outputs
 set_input_delay  -min 0 -clock clk $clk_inputs
 set_output_delay -min 0 -clock clk $clk_outputs
 
-# Clock advance of nj_dma (integration guide, clock advance of a parent with block macros):
-# the cluster's clock tree reaches nj_dma's clock pin clk_advance before every other
-# partition's, and nj_dma's own tree reaches its blocks' clock pins (and its own registers,
-# balanced with the blocks') dma_tree later, so before placement (ideal clocks, every other
-# register at the root) the registers of nj_dma's cluster clock are clocked dma_tree -
-# clk_advance after the root: the least tree delay of its layout at each corner (the TCDM
-# lanes' pins, 227 at WC and 163 at BC), so that both the setup of paths into nj_dma and the
-# hold of paths out of it take the larger skew. The corner is the timing script's (its
-# corner variable; WC where it has none). The soc_clk registers of nj_dma keep the root.
-set clk_advance 400
-set dma_tree [dict get {WC 227 BC 163} \
-                [expr {[info exists corner] && $corner eq "BC" ? "BC" : "WC"}]]
-set dma_regs {}
-foreach cell [get_cells -quiet -hierarchical -filter "ref_name =~ nj_dma*" *] {
-  if {[regexp {^nj_dma($|\$)} [get_property $cell ref_name]]} {
-    set prefix "[get_full_name $cell]/"
-    foreach pin [all_registers -clock clk -clock_pins] {
-      if {[string first $prefix [get_full_name $pin]] == 0} {
-        lappend dma_regs $pin
-      }
-    }
-  }
-}
-if {[llength $dma_regs]} {
-  set_clock_latency [expr {$dma_tree - $clk_advance}] $dma_regs
-}
 # Synchronizer chains (integration guide, synchronizers): every stage of an nj_tech_sync
 # chain (its flops are named <chain>/sync_q[<stage>]; synthesis keeps the chain as a module
 # of its own, the layout marks its inner nets dont_touch) reaches the next stage within sync_stage_max,

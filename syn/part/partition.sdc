@@ -8,7 +8,10 @@ set clk_period     2000
 set soc_clk_period 2500
 set io_delay_frac  0.3
 
-create_clock -name clk -period $clk_period [get_ports clk_i]
+# The cluster clock: clk_i, and in nj_dma also its block clock ports (the same clock, one
+# port per layout block, each wired only to that block's clock pin).
+create_clock -name clk -period $clk_period \
+  [get_ports -quiet {clk_i clk_front_i clk_cdc_i clk_tcdm_i clk_realign_i}]
 set clocked_inputs [all_inputs -no_clocks]
 set resets [get_ports -quiet {rst_ni init_rst_ni sys_rst_ni}]
 

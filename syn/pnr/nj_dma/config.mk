@@ -24,14 +24,16 @@ export WC_LIB_FILES += $(foreach b,$(NJ_BLOCKS),$(call NJ_BLOCK_VIEWS,$(b))_WC.l
 export BC_LIB_FILES += $(foreach b,$(NJ_BLOCKS),$(call NJ_BLOCK_VIEWS,$(b))_BC.lib)
 export NJ_BLOCK_LIBS = $(foreach b,$(NJ_BLOCKS),$(call NJ_BLOCK_VIEWS,$(b))_WC.lib)
 export SYNTH_CANONICALIZE_TCL = $(NJ_ROOT)/syn/pnr/block_macros.tcl
-# The blocks' clock pins share clk_i (and the bridge's soc_clk_i) with this layout's own
-# registers. The flow's clock tree synthesis keeps its default insertion-delay handling
-# (no -no_insertion_delay, CTS_ARGS unset): on a net with register and block sinks it
-# builds the blocks' branch first and the registers' branch behind it, delayed to the
-# arrival at the block pins plus the blocks' own insertion delay (max_clock_tree_path of
-# their models), so that the blocks' registers are clocked with this layout's. The screen
-# (make pnr-screen, syn/part/sta.tcl) places the block pins the same way.
-export NJ_BLOCK_CLOCK = balanced
+# Each block's clock pin is driven from a port of its own (clk_front_i, clk_cdc_i,
+# clk_tcdm_i, clk_realign_i; the CDC bridge's SoC clock pin from soc_clk_i), a net with one
+# sink that the clock tree synthesis leaves without buffers: the pins are at the clock root,
+# like every partition's clock pin, and the blocks' registers lag it by the blocks' own
+# insertion delay, which their SDCs' budgets already contain (they are from their pins).
+# clk_i clocks only this layout's own registers. The hook io_pins.tcl (after the macro
+# placement) puts each block clock port on the die edge nearest its block's clock pin; the
+# screen (make pnr-screen, syn/part/sta.tcl) places the block pins at the root.
+export NJ_BLOCK_CLOCK = root
+export POST_MACRO_PLACE_TCL = $(NJ_ROOT)/syn/pnr/nj_dma/io_pins.tcl
 
 # Floorplan from the area: about 34,000 cells (4,800 um2) and the four block macros
 # (28,700 um2). The blocks have pins on all four sides (each block's pin placer spread

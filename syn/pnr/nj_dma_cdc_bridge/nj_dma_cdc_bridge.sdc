@@ -6,18 +6,23 @@
 # again, through this block's abstract, in the nj_dma layout.
 set clk_period 2000
 create_clock -name clk -period $clk_period [get_ports clk_i]
-# SoC-side ports (soc_*, dmi_*, qactive_o) are the cluster's own AXI, DMI and Q-channel
-# pins: 30 % of the 2500 SoC period on each side (750), as in the cluster's SDC. Crossings:
-# the gray pointers and the CDC FIFO storage read by the other domain (also on the way to a
-# SoC-side output) are bounded by one period of the faster clock in both directions
-# (integration guide, timing exceptions); no false path.
+# SoC-side ports (soc_*) are the cluster's own AXI manager pins, nj_dma's ports through
+# nothing but its wire (inputs; it buffers its outputs only) or its wire and output port
+# buffer: 30 % of the 2500 SoC period on each side (750) at nj_dma's ports, as in the
+# cluster's SDC. This block's SoC clock pin is at the clock root (nj_dma's soc_clk_i has
+# this pin as its only sink), so this block's budget plus nj_dma's part is nj_dma's
+# (integration guide, budgets through a block macro), 50 ps of it for nj_dma: input and
+# output delays 750 + 50 = 800 here. Crossings: the gray pointers and the CDC FIFO storage
+# read by the other domain (also on the way to a SoC-side output) are bounded by one period
+# of the faster clock in both directions (integration guide, timing exceptions); no false
+# path.
 set soc_clk_period 2500
 create_clock -name soc_clk -period $soc_clk_period [get_ports soc_clk_i]
 set soc_in [delete_from_list [get_ports -quiet {soc_*_i soc_rst_ni dmi_*_i}] \
               [get_ports soc_clk_i]]
 set soc_out [get_ports -quiet {soc_*_o dmi_*_o qactive_o}]
-set_input_delay -max 750 -clock soc_clk $soc_in
-set_output_delay -max 750 -clock soc_clk $soc_out
+set_input_delay -max 800 -clock soc_clk $soc_in
+set_output_delay -max 800 -clock soc_clk $soc_out
 set_max_delay $clk_period -from [get_clocks soc_clk] -to [get_clocks clk]
 set_max_delay $clk_period -from [get_clocks clk] -to [get_clocks soc_clk]
 set clk_in [delete_from_list [all_inputs] [concat [get_ports {clk_i soc_clk_i}] $soc_in]]
