@@ -24,7 +24,15 @@ Parameters and ports
 =============================  =====  ===========  ===========================================
 port                           dir    clock        function
 =============================  =====  ===========  ===========================================
-``clk_i``, ``rst_ni``          in     --           cluster clock and reset (synchronized)
+``clk_i``, ``rst_ni``          in     --           cluster clock and reset (synchronized);
+                                                   ``clk_i`` clocks the engine's own registers
+``clk_front_i``                in     --           the cluster clock of ``clk_i``, wired only
+                                                   to the front end's clock pin (one port per
+                                                   block: layout partition, below; the
+                                                   integrator ties all four to that clock)
+``clk_cdc_i``                  in     --           the same, for the CDC bridge's clock pin
+``clk_tcdm_i``                 in     --           the same, for the TCDM lanes' clock pin
+``clk_realign_i``              in     --           the same, for the realignment's clock pin
 ``soc_clk_i``, ``soc_rst_ni``  in     --           SoC clock and reset of the AXI face
 ``axi_req_i``/``axi_rsp_o``    --     clk_i        host access to the DMA window (narrow AXI4
                                                    subordinate, interconnect port SubDma)
@@ -485,7 +493,14 @@ the TCDM lanes and the realignment as macros (integration guide, layout partitio
 logic is the descriptor queue, the address generator, the four row FIFOs, the burst
 splitters, the AXI read and write engines, completion and the event registers; its own
 outputs are the event registers (every other port is a block's: ``idle_o``, ``evt_busy_o``
-and ``hart_irq_o`` are the front end's).
+and ``hart_irq_o`` are the front end's). Each block's clock pin is on a port of its own
+(``clk_front_i``, ``clk_cdc_i``, ``clk_tcdm_i``, ``clk_realign_i``; the bridge's SoC clock
+pin on ``soc_clk_i``, which has no other sink), so in the layout the pins are at the
+cluster's clock root like every partition's clock pin, and ``clk_i`` clocks the parent's
+own registers only (integration guide, block macros and the parent's clock tree). The
+blocks' ports that are the parent's own ports through nothing but its wire and port buffer
+have the parent's budget less 50 ps in the blocks' SDCs (integration guide, budgets through
+a block macro).
 
 Its insertion-delay screen needs the blocks' abstracts, which come from their layouts, so
 the partition was screened synthesized flat, the blocks inside: the flow's synthesis
@@ -508,9 +523,10 @@ lanes' ``err_o`` into the kill table (+864.5 ps); the other crossings are branch
 two chains (+894.9 ps and more) or keep +1,135 ps or more. With 200 ps more latency on the
 blocks' flops than on the parent's no path between them comes within 300 ps, but the ports
 driven from block flops fail (``tcdm_req_o`` -75.6 ps, ``periph_rsp_o``, ``axi_rsp_o`` and
-the front end's other outputs: 342 endpoints), so the parent's clock tree has to reach the
-macros' clock pins earlier than its own flops by the blocks' internal insertion delay;
-with 200 ps less, no path between them comes within 300 ps either.
+the front end's other outputs: 342 endpoints), so the blocks' flops may lag the clock root
+by no more than a partition's registers do: their clock pins are at the root, where the
+flops lag by the block's own insertion delay; with 200 ps less, no path between them comes
+within 300 ps either.
 
 Block pin budgets. By the integration guide's rule the sender's output delay plus the
 receiver's input delay of a signal between partitions is at least the period; against the
@@ -550,19 +566,24 @@ lanes ``dst_valid_i``, realignment  in at 600                   parent 31 and 73
 ``axi_valid_i``
 ==================================  ==========================  ==========================
 
-Each block screens clean at 250 ps with these SDCs (``make pnr-screen``): the lanes worst
-+99.1 ps (inside a lane; ``src_ready_i`` to ``err_o`` +158.4 ps), the realignment +100.0 ps
+With these SDCs, and the parent's budget less 50 ps at the ports that are the parent's own
+(layout partition, above), the blocks screen at 250 ps (``make pnr-screen``): the lanes
+clean, worst +74.4 ps (``tcdm_req_o``, out by 450; ``src_ready_i`` to ``err_o`` +158.4 ps,
+``tcdm_gnt_i`` +365.2 ps, ``tcdm_rsp_i`` +434.7 ps); the realignment clean, +100.0 ps
 (``out_ready_i`` to ``row_ready_o``; ``axi_ready_o`` and ``tcdm_ready_o`` +225.8 ps,
-``axi_valid_i`` +362.3 ps), the bridge +30.1 ps (its cluster-side flags, as before;
-``r_ready_i`` +375.3 ps), the front end +50.9 ps (its SDC unchanged). Before placement
-(no latency) the realignment keeps +100.0 ps (+300.0 with its former budgets), the bridge
-+125.3 ps (+280.1), the lanes +158.4 ps (+165.2) and the front end +287.5 ps: the chain's
-total is fixed, and the former budgets counted its margin once per block.
+``axi_valid_i`` +362.3 ps); the front end clean, +50.9 ps (``desc_o``; its outputs at 450
++74.6 ps, its inputs at 550 +1,353 ps or more); the bridge 6 endpoints short, worst -9.5 ps
+(its cluster-side flags ``r_valid_o``, ``w_ready_o`` and ``b_valid_o``, out by 500; its
+SoC-side outputs at 800 +686.3 ps or more). Before placement (no latency) the realignment
+keeps +100.0 ps (+300.0 with its former budgets), the bridge +171.2 ps, the lanes +115.2 ps
+(the grant into the request skid register, in at 1550) and the front end +287.5 ps: the
+chain's total is fixed, and the former budgets counted its margin once per block.
 
 The lanes' layout (commit 28be3f1, laid out with the former budgets; their RTL unchanged
-since), timed routed with the new SDC (OpenROAD, its database and extracted parasitics,
-propagated clocks): WC setup +77.3 ps (``src_ready_i`` to ``err_o``, 172.7 ps of the
-lanes' logic: input buffer, AND of fanout 12, OA21, output buffer), then ``xfer_done_o``
+since), timed routed with the ready chain's SDC (before its TCDM ports left ``nj_dma`` 50
+ps; OpenROAD, its database and extracted parasitics, propagated clocks): WC setup +77.3 ps
+(``src_ready_i`` to ``err_o``, 172.7 ps of the lanes' logic: input buffer, AND of fanout
+12, OA21, output buffer), then ``xfer_done_o``
 +94.2 ps, WC hold +85.6 ps, BC setup +171.6 ps, BC hold +37.3 ps, no negative slack at
 either corner: the layout still closes (with the former SDC +94.2, +85.6, +298.8 and
 +37.3 ps, as the layout table gives).

@@ -146,9 +146,8 @@ cluster period on ``clk``; the remaining inputs are timing exceptions. These are
 delays; the minimum delays are 0 (the SoC's registers change no earlier than the clock's
 edge at the cluster's pin and need no hold time after it). The clocks are not declared
 asynchronous: a clock-group declaration would cut the crossings, whose bound is then never
-checked. Before placement the SDC also gives the registers of ``nj_dma``'s cluster clock the
-clock latency of its clock advance (layout partitions, below): its least tree delay to its
-blocks less the advance, -173 at WC and -237 at BC, every other register at the root.
+checked. Before placement every register is at the clock root (ideal clocks), as every
+partition's clock pin is in the layouts (layout partitions, below).
 
 Timing exceptions
 ~~~~~~~~~~~~~~~~~
@@ -335,22 +334,13 @@ outputs; a receiver whose capture registers are clocked later, by hold repair at
 allows). SoC-side ports are cluster pins: minimum delays 0 (timing constraints, above), but
 for the SoC-side resets, which leave the cluster's SoC-domain reset synchronizer (100).
 
-``nj_dma``'s registers are clocked ahead of every other partition's by its clock advance
-less its tree delay to its blocks (layout partitions, below; 400 - 163 = 237 at BC, the
-least tree, the TCDM lanes' pins), so what it launches changes from ``dma_early`` = 100 -
-237 = -137 in the other partitions' time. The inputs it drives take -137: the crossbar's
-DMA-lane requests (``port_req_valid_i`` and ``port_req_i`` of ports 6 and 7),
-``nj_axi_interconnect``'s ``sub_rsp_i`` of subordinate 2, ``nj_ctrl``'s ``evt_i``,
-``nj_power``'s ``dma_idle_i``, and ``nj_core``'s ``periph_req_ready_i``, ``periph_rsp_i``
-and ``irq_i`` (through the peripheral demultiplexer and the core complex). So do the
-crossbar's grants and bank requests, combinational from every request (its minimum output
-delay +137 on ``port_gnt_o``, ``bank_req_valid_o``, ``bank_req_o`` and ``bank_port_o``), at
-every master's ``tcdm_gnt_i`` (``nj_core``, ``nj_fpss``, ``nj_stream``, also ``lend_gnt_i``,
-``nj_axi_to_tcdm``) and the banks' ``req_valid_i``, ``req_i`` and ``req_src_i``. ``nj_dma``'s
-own SDC, in its clock's time: inputs in from 500 (100 and the advance), ``tcdm_gnt_i`` (the
-crossbar's arbitration of its own lanes' requests) from 263 (100 + 163), outputs changing
-from 263 (minimum output delay -263). Its blocks' SDCs are from their own clock pins, which
-its tree reaches together with its registers: 100 both ways. One figure serves both corners;
+Every partition's clock pin is at the cluster's clock root, ``nj_dma``'s five cluster-clock
+pins included (``clk_i`` for its own registers and one clock port per block macro: layout
+partitions, below), so ``nj_dma``'s SDC has the plain classes like every other: its
+cluster-clock inputs in from 100, ``tcdm_gnt_i`` included (the crossbar's grants are
+combinational from the registered requests of partitions all clocked at the root), its
+outputs changing from 100 (minimum output delay -100). Its blocks' SDCs are from their own
+clock pins, also at the root: 100 both ways. One figure serves both corners;
 at WC the trees and the flops are slower, so the budgets hold there with margin.
 
 A partition whose own path is longer than its side of a class fails its layout's timing
@@ -463,9 +453,13 @@ run time, peak memory (OpenSTA)           4 min 55 s,     4 min 42 s,
   the banks' responses at 900, and its outputs due by 1900, the grant by 1500). The assembled
   run is edge_main's check of the sum on the real paths.
 
-The whole sensor_node cluster, RTL of ``548b103`` with the hold budgets, ``nj_dma``'s clock
-advance and the synchronizer constraints and hooks above (load average about 27 during
-these runs):
+The whole sensor_node cluster, RTL of ``548b103`` with the hold budgets and the
+synchronizer constraints and hooks above (load average about 27 during these runs). The
+cluster SDC of these runs clocked ``nj_dma``'s cluster-clock registers 173 ps (WC) and 237
+ps (BC) before the root, and its neighbours' SDCs took ``nj_dma``'s outputs from that
+time, for the clock plan ``nj_dma``'s layout then had; with every register at the root (the
+present SDCs) the runs are to be repeated, and the figures below at ``nj_dma``'s
+boundaries are of that skew:
 
 * ``make synth CFG=sensor_node``: one flat run with ``syn/nj_cluster.sdc`` (1 h 28 min at
   that load; the flow keeps every module above 1,000 gate equivalents, and every
@@ -473,64 +467,31 @@ these runs):
   ps), the worst data path +325.8 ps (the integer core's fetch PC, ``u_fetch.pc_q``, inside
   ``nj_core``; the DMA launch unit's extent product +368.1 ps), ``soc_clk`` +1,018.7 ps;
   478,847 cells, 79,618 um2. BC hold -206.2 ps: ``nj_dma``'s event registers into
-  ``nj_ctrl``'s event register with the advance (below); the synchronizers' stages +34.3 ps.
+  ``nj_ctrl``'s event register, with that skew; the synchronizers' stages +34.3 ps.
 * ``make sta-cluster CFG=sensor_node``: ``STA_PARTS_sensor_node`` is empty, so the top level
   is the whole cluster synthesized once more with every module kept (1 h 19 min at that
   load), 500,765 instances; ``syn/sta_cluster.tcl`` classifies paths by the layout
   partitions (``STA_GROUPS_sensor_node``; ``nj_fpss`` with ``nj_fpu``, ``nj_dma`` with its
-  four blocks), ``nj_dma``'s cluster-clock registers at -173 ps (WC) and -237 ps (BC). WC
-  setup (2 min 36 s, 1.9 GB): no data path within 300 ps of failing, between partitions or
-  inside; the synchronizers' stages +61.3 ps; the reset group -31.0 ns before placement, as
-  before. BC hold (2 min 0 s, 2.0 GB) and WC hold (1 min 42 s, 1.9 GB), worst per boundary
-  in ps:
-
-  ========================================  ========  =======  ========  ====================================
-  boundary (sender -> receiver)             BC hold   WC hold  BC fails  worst endpoint
-  ========================================  ========  =======  ========  ====================================
-  ``nj_dma`` -> ``nj_ctrl``                 -206.2    -105.8   5         event register (``evt_q``)
-  ``nj_dma`` -> ``nj_core``                 -193.8    -79.0    490       CSR ``irq_q`` (the DMA's interrupt);
-                                                                         LSU (grant, peripheral response)
-  ``nj_dma`` -> ``nj_tcdm_xbar``            -184.4    -63.1    225       arbiters' aging state
-                                                                         (``port_age_q``) from the lanes'
-                                                                         requests
-  ``nj_dma`` -> top level                   -179.5    -50.8    30        peripheral demultiplexers
-                                                                         (``target_dma_q``)
-  ``nj_dma`` -> ``nj_axi_interconnect``     -174.2    -44.0    586       subordinate 2's response skid
-                                                                         buffers
-  ``nj_dma`` -> ``nj_power``                -165.3    -20.8    2         ``quiet_q`` (``dma_idle_i``)
-  ``nj_dma`` -> ``nj_tcdm_bank``            -143.8    +25.7    1,008     bank input stage, through the
-                                                                         crossbar's request mux
-  ``nj_dma`` -> ``nj_fpss``                 -105.2    > +50    1,624     FP LSU, through the grant
-  ``nj_dma`` -> ``nj_stream``               -64.7     > +50    1,176     lend port stage, through the grant
-  ``nj_dma`` -> ``nj_axi_to_tcdm``          -49.0     > +50    121       request slice, through the grant
-  every other boundary                      >= +19.2  > +50    0         MBIST write data into the banks'
-                                                                         SRAMs, as before
-  ========================================  ========  =======  ========  ====================================
-
-  At BC 5,557 endpoints fail in all. Inside every partition at least +30.8 ps; cluster
-  ports -1.2 ps (the DMI request into ``nj_debug``'s SoC-side register, minimum delay 0);
-  crossings -198.4 ps (``nj_dma``'s cluster-clock registers into its CDC bridge's SoC-side
-  synchronizers and, through the FIFO storage, the ``d_axi`` outputs: the clocks have no
-  phase relation, and the figure shows only because they are not declared asynchronous).
-  Every endpoint that fails at BC has, on the assembled paths, a WC setup slack of at least
-  2.4 times its hold deficit plus 478 ps (2.4: a gate's delay at SS over FF on this
-  platform, 13.9 over 5.7 ps for an INVx3), so delay at those endpoints would mend the
-  assembled design. In the layouts each receiver mends its inputs within its own budgets:
-  a register-class input (in at 500 to 800: ``nj_ctrl``'s ``evt_i``, ``nj_power``'s
-  ``dma_idle_i``, ``nj_core``'s ``periph_*`` and ``irq_i``, ``nj_axi_interconnect``'s
-  ``sub_rsp_i``) has most of the cycle for the delay; the crossbar's grant (masters in at
-  1500 to 1600, 400 to 500 ps before their registers) and bank requests (in at 1400) do
-  not, as the grant and the request mux also carry every other master's requests
-  (known issues).
+  four blocks). WC setup (2 min 36 s, 1.9 GB): no data path within 300 ps of failing,
+  between partitions or inside; the synchronizers' stages +61.3 ps; the reset group -31.0
+  ns before placement, as before. BC hold (2 min 0 s, 2.0 GB) and WC hold (1 min 42 s, 1.9
+  GB): every boundary that ``nj_dma`` does not drive at least +19.2 ps at BC and over +50 at
+  WC (the MBIST write data into the banks' SRAMs, as before); inside every partition at
+  least +30.8 ps; cluster ports -1.2 ps (the DMI request into ``nj_debug``'s SoC-side
+  register, minimum delay 0). The boundaries that ``nj_dma`` drives, directly or through
+  the crossbar's grants and request mux, failed by up to the skew less the paths' own
+  delay (-206.2 ps BC, -105.8 ps WC, ``nj_dma`` into ``nj_ctrl``; 5,557 endpoints at BC),
+  and so did its cluster-clock registers into its CDC bridge's SoC-side synchronizers
+  (-198.4 ps; the clocks have no phase relation, and the figure shows only because they
+  are not declared asynchronous).
 * Each layout partition cut from that netlist and timed with its layout SDC at BC
   (``syn/part/sta.tcl``, before placement): with ideal clocks every register output
   misses its minimum output delay by 61.5 ps, the 65 ps of clock tree the rule counts; with
   65 ps of latency on the registers every output meets (at least +1.8 ps), and the inputs
   in from 100 meet. With 110 ps (``nj_fpu``'s tree at BC) the inputs in from 100 need up to
   15.9 ps of delay (``nj_l0`` -15.9, ``nj_l1_icache`` -10.1, ``nj_fpu`` -6.5, the DMA
-  blocks -14.3 to -15.6 ps), the SoC-side inputs (0) about the tree (``nj_debug`` -111.2,
-  ``nj_dma_cdc_bridge`` -106.9 ps), and the inputs ``nj_dma`` drives about the tree and
-  the advance's 237 ps (-216.9 ``nj_power`` to -257.0 ps ``nj_core`` and ``nj_ctrl``).
+  blocks -14.3 to -15.6 ps), and the SoC-side inputs (0) about the tree (``nj_debug``
+  -111.2, ``nj_dma_cdc_bridge`` -106.9 ps).
 * The earlier run, RTL of ``fcfc2cf`` without these constraints, gave for ``make synth`` WC
   +279.8 ps and BC +15.3 ps (474,822 cells) and for ``make sta-cluster`` WC +215.9 ps and
   BC +19.2 ps (500,461 instances).
@@ -643,7 +604,7 @@ partition                cells   area um2   macros               ports  util  di
 ``nj_axi_to_tcdm``       6650    947        --                   468    45    49.9       122
 ``nj_stream``            8860    1265       --                   550    45    57.0       -555
 ``nj_l0``                9929    1292       --                   388    45    57.6       164
-``nj_dma_tcdm``          9788    1408       --                   799    35    66.9       158
+``nj_dma_tcdm``          9788    1408       --                   799    35    66.9       115
 ``nj_tcdm_xbar``         10868   1343       --                   2840   25    76.1       180
 ``nj_l1_icache``         18728   5686       2 fakeram7_64x256    933    40    124.0      361
 ``nj_fpu``               20845   2717       --                   297    35    89.3       365
@@ -663,8 +624,9 @@ TCDM chapter) are from this release's RTL (the layout fixes); their ports and di
 the other rows, are from the earlier check (``nj_fpu`` has more
 ports: the forwarding selects and the stream push strobes). The slack of ``nj_dma_realign``,
 ``nj_dma_tcdm`` and ``nj_dma_cdc_bridge`` is with the DMA blocks' budgets of the ready chain
-(below; with their former budgets +300, +165 and +280). ``nj_dma``'s row predates the head
-registers of its FIFOs.
+(below; with their former budgets +300, +165 and +280), that of ``nj_dma_tcdm`` also with
+its TCDM ports' budgets through ``nj_dma`` (budgets through a block macro, below: the grant
+in at 1550). ``nj_dma``'s row predates the head registers of its FIFOs.
 
 ``nj_fpss`` and ``nj_dma`` are synthesized with their blocks' abstracts in place of the
 blocks (``syn/pnr/block_macros.tcl``, the synthesis hook: the slang front end cannot import
@@ -741,63 +703,51 @@ The two parents:
   beside the registers; ``macro_place.tcl`` puts the FPU at the left edge of the core with
   its pinless edge against it (the macro placer had put it in a corner with 101 pins facing
   the die edge). ``NJ_BLOCK_CLOCK = root``.
-* ``nj_dma``'s four blocks are on ``clk_i`` (the CDC bridge also on ``soc_clk_i``) with the
-  parent's registers, so the clock tree synthesis balances them as above; its
-  ``config.mk`` keeps the flow's default (no ``CTS_ARGS``, no ``-no_insertion_delay``).
-  ``NJ_BLOCK_CLOCK = balanced``. Its first layout (the budgets as for any partition) failed
-  after clock tree synthesis: its tree reaches the blocks' clock pins 474 to 523 ps after
-  ``clk_i`` (the pin on the die edge, a 204 um core at 40 %), its own registers at 581 ps,
-  and the blocks' clock-to-output arcs take about 400 ps more (their own insertion delay,
-  clock-to-Q and output buffering), so the 346 ports driven by a block (``tcdm_req_o`` from
-  the lanes, ``axi_rsp_o`` and ``periph_rsp_o`` from the front end, the events and
-  ``hart_irq_o``) arrived at up to 1031.8 ps against their 500: WC setup -531.8 ps (the run
-  was stopped in global routing). The blocks' budgets are those their own layouts closed
-  with, from their clock pins; the parent's tree in front of those pins is what the
-  partition budgets do not contain.
+* ``nj_dma`` clocks each of its four blocks from a port of its own: ``clk_front_i`` (the
+  front end, ``u_front``), ``clk_cdc_i`` (the CDC bridge, ``u_cdc_bridge``),
+  ``clk_tcdm_i`` (the TCDM lanes, ``u_tcdm``) and ``clk_realign_i`` (the realignment,
+  ``u_realign``), each a net whose only sink is that block's clock pin; the CDC bridge's
+  SoC clock pin is the only sink of ``soc_clk_i``. The pins are at the clock root and the
+  blocks' registers lag it by their own insertion delay, which their SDCs' budgets
+  contain; ``clk_i`` clocks only the parent's own registers, whose tree the flow builds as
+  in any partition. ``syn/pnr/nj_dma/io_pins.tcl`` puts each block clock port, and
+  ``soc_clk_i``, on the die edge nearest its block's clock pin, at the pin's coordinate
+  along that edge; it is the flow's ``POST_MACRO_PLACE_TCL``, as the macro placer chooses
+  the blocks' places and ``IO_CONSTRAINTS`` runs before it. ``clk_i`` is left to the pin
+  placer. ``NJ_BLOCK_CLOCK = root``. On a clock net shared with the parent's registers
+  (the blocks balanced as above) ``nj_dma``'s layouts' trees reached the block pins 474 to
+  523 ps after ``clk_i`` (a 204 um core at 40 %) and 227 to 290 ps at WC, 163 to 224 ps at
+  BC (18 um halos on a 318 um die at 34 %), which every block's budgets from its pin then
+  lacked against the classes from the root.
 
-Clock advance of a parent with block macros. The cluster's clock tree delivers ``nj_dma``'s
-``clk_i`` ahead of the other partitions' clock pins (550 ps for its first layouts, 400 ps for
-the one that closes, below), so that its blocks' clock pins
-see the clock at about the cluster's root time, as in their own layouts. Its SDC states the
-budget classes from the cluster's root, moved by that advance into its own clock's time:
-every cluster-clock output delay less by the advance (at 550 ps an output due by 500 has
-950), every input delay more by it (in at 500: 1050); the bounds of the crossings to ``soc_clk`` are kept. (A
-source latency of -550 ps on ``clk`` with port delays ``-source_latency_included`` says the
-same, but the flow's SDC writer drops that option: a run with it was stopped after clock
-tree synthesis at -533.0 ps.) Timed on that run's post-CTS database with the moved port
-delays, WC setup is +17.0 ps and WC hold +70.9 ps; the first layout's post-CTS database with
-the advance gave +18.2 ps (at 500 ps -31.8, at 450 -81.8). For the assembled cluster this is a requirement on its clock tree: every other
-partition's clock pin is 400 ps later than ``nj_dma``'s. The cluster's SDC carries it
-into the assembled timing (``make sta-cluster``, ideal clocks) as a clock latency on
-``nj_dma``'s cluster-clock registers (timing constraints, above), and the layout SDCs'
-hold budgets carry it at ``nj_dma``'s boundaries (partition budgets, above). ``nj_fpss`` needs no advance: its FPU is on a clock port of its own at the root.
-
-The advance has to match the parent's own tree, and that tree depends on the floorplan.
-``nj_dma``'s third and fourth layouts (known issues, five attempts) kept the 550 ps of the
-first: with
-18 um macro halos (the blocks have pins on all four sides, so each side needs a routing
-channel, also towards the die edge) on a 318 um die at 34 %, its tree reaches the blocks'
-clock pins at 227 (TCDM lanes) to 290 ps WC after extraction, 163 to 224 ps BC, and 317 ps
-for the lanes in the global-routing estimate. An input into a block is then late by the
-advance less that latency: the lanes' grant inputs, due 1500 ps after the cluster's root,
-arrive 2059.9 ps after ``clk_i`` against 1979.7 required (-80.2 ps WC; -64 ps BC on the
-response inputs), while the blocks' outputs have that much spare. An output driven by a
-block arrives about its pin's latency plus 530 ps after ``clk_i`` (first layout), so it
-needs an advance of at least the front end's pin plus about 30 ps; the lanes' grant inputs
-allow at most their pin plus 242 ps (their setup arc 247.7 ps, the wire 10 ps): for the
-fourth layout's tree between about 310 and 470 ps. The fifth layout, with 400 ps, closes
-(known issues). The flow's input port buffers
-(``buffer_ports``) add 33 to 56 ps in front of a block pin that has its own input buffer;
-``nj_dma`` buffers its outputs only (``BUFFER_PORTS_ARGS = -outputs``). The advance is one
-figure in the SDC for both corners, where a tree at BC takes about three quarters of its
-WC delay.
+The cluster's clock plan. Every partition's clock pin is balanced at the cluster's clock
+root, ``nj_dma``'s five cluster-clock pins (``clk_i`` and the four block clock ports)
+included: the integrator ties all five to the one cluster clock (``nj_cluster_body``
+connects them to ``clk_i``), as the core complex does ``nj_fpss``'s ``clk_fpu_i`` (behind
+the FPU's clock gate). The partition budgets and the hold budgets (above) are from that
+root at both corners, and ``syn/nj_cluster.sdc`` times the assembled cluster with every
+register at the root (ideal clocks).
 
 Budgets through a block macro. A block's SDC budgets its ports from its own clock pin, the
 parent's SDC from the parent's clock root. For a signal from a block's port through the
 parent's wires, buffers or logic to a port of the parent, the parent's port budget has to
-cover the arrival of the clock at the block's pin (0 for a pin at the root, about the
-parent's register latency less the block's insertion delay for a balanced one), the block's
-own budget at its pin and the parent's part; into a block likewise. ``nj_fpss``:
+cover the arrival of the clock at the block's pin (0 for a pin at the root, as both parents
+have them), the block's own budget at its pin and the parent's part; into a block likewise.
+A block port that is a port of the parent through nothing but the parent's wire (an input:
+``nj_dma`` buffers its outputs only, ``BUFFER_PORTS_ARGS = -outputs``, as the flow's input
+port buffers add 33 to 56 ps in front of a block pin that has its own input buffer) or its
+wire and output port buffer therefore has the parent's class less 50 ps in the block's SDC:
+a block's output reached ``nj_dma``'s port about 30 ps after the block's own budget in its
+layouts (530 ps after the block pin against the 500 of the class), the lanes' grant input
+10 ps of wire after it. ``nj_dma``'s ports of that kind: the front end's host and
+peripheral requests and ``launch_stop_i`` in at 550, its host and peripheral responses,
+peripheral readies, ``idle_o``, ``busy_o`` (``nj_dma``'s ``evt_busy_o``) and
+``hart_irq_o`` out by 450; the lanes' ``tcdm_gnt_i`` in at 1550, ``tcdm_rsp_i`` in at
+1750, ``tcdm_req_valid_o`` and ``tcdm_req_o`` out by 450; the CDC bridge's SoC-side ports
+with delays of 800 each way against the parent's 750. Between a block and the parent's own
+registers the parent's side is its own part, as in any partition: its registers lag the
+root by its tree, so its signals into a block (in at 500 for a head register) lose that
+tree and its paths from a block's output gain it. ``nj_fpss``:
 ``strm_wr_push_o`` and ``strm_wr_data_o`` are the FPU's result registers through wires and
 buffers, which reach the FPU's pins at up to about 450 ps of its 500 (its model at the
 least load, post-CTS; 366 to 384 ps routed), so they have a class of their own, out by 600
@@ -868,7 +818,7 @@ violating endpoint there. It reproduces the failures of the layouts that failed 
 outputs (``nj_dma_tcdm`` at 9010e86: 139 endpoints, ``src_data_o`` and ``xfer_done_o``).
 With this release's RTL every partition without a closed layout screens clean (worst
 endpoint): ``nj_core`` +17.3 ps (``tcdm_req_valid_o``), ``nj_ctrl`` +77.0, ``nj_fpu``
-+116.1, ``nj_dma_tcdm`` +99.1, ``nj_dma_front`` +50.9, ``nj_dma_cdc_bridge`` +30.1,
++116.1, ``nj_dma_tcdm`` +74.4, ``nj_dma_front`` +50.9, ``nj_dma_cdc_bridge`` +30.1,
 ``nj_l1_icache`` +111.3, ``nj_axi_interconnect`` +82.5 ps, and ``nj_fpss`` +20.5 ps with
 the FPU's model (above; flat with the FPU inside, before the FPU's layout, +6.7 ps). The
 fixes that got them there keep every cycle (the units' chapters): registers loaded with the
