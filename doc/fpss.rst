@@ -507,7 +507,8 @@ Core complex integration
   ``offload_stall`` from the core, ``fpu_busy`` and ``stream_stall`` from the FP subsystem,
   ``bank_conflict`` = any of the core complex's TCDM ports requesting without a grant,
   ``l0_miss`` from the L0. ``hart_status_o`` (registered): parked and sleeping from the core,
-  ``fp_busy`` = not ``fpss_idle``.
+  ``fp_busy`` = not ``fpss_idle``. ``mtie_o`` (registered): the core's ``mie.MTIE``, for the
+  control block's least ``MTIMECMP`` (registers chapter).
 * Debug: ``dbg_abort_i`` comes from the core's ``fpss_dbg_abort_o``, ``frep_active_o`` goes
   to the core, and the core's ``fp_dbg_req_o`` drives ``dbg_fp_req_i``. The core clock
   enable also includes the debug module's halt request and the core's halted state.

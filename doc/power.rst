@@ -42,8 +42,10 @@ port                           dir    clock       function
 ``rtc_i``                      in     async       real-time clock (``mtime`` counts its
                                                   rising edges)
 ``mtimecmp_min_i[63:0]``       in     clk_i       least ``MTIMECMP`` of the present harts
+                                                  whose ``mie.MTIE`` is set
 ``mtimecmp_settling_i``        in     clk_i       ``mtimecmp_min_i`` does not yet show a
-                                                  ``MTIMECMP`` write
+                                                  ``MTIMECMP`` write or a change of a
+                                                  hart's ``mie.MTIE``
 ``mtime_o[63:0]``              out    clk_i       ``mtime``, from a register (reset 0)
 ``soc_dmi_pending_i``          in     soc_clk_i   DMI request pending (QACTIVE only)
 ``dmi_pending_i``              in     clk_i       the debug module has a DMI request waiting
@@ -145,8 +147,10 @@ In REQUEST the controller evaluates, every cycle, the quiet condition (registere
 * the SoC side's copy of the least ``MTIMECMP`` is current (``nj_power_mtime``): neither
   is ``mtimecmp_settling_i`` high nor does ``mtimecmp_min_i`` differ from the value the
   crossing last took. Once the crossing has taken a value the SoC side loads it without the
-  cluster clock, so a compare value written before the accept is the one the SoC side
-  compares while the clock is stopped;
+  cluster clock, so the compare value after every ``MTIMECMP`` write and ``mie.MTIE``
+  change before the accept is the one the SoC side compares while the clock is stopped (a
+  hart's ``mie`` write reaches the settling flag at least one cycle before its WFI reaches
+  the hart status);
 * the host gate is closed (``host_closed_i``).
 
 All terms describe the same cycle: the hart status and ``dma_idle_i`` are that cycle's
@@ -276,11 +280,15 @@ stopped), set while any of these holds:
   the SoC domain);
 * the debug module has a DMI request pending at its SoC face (``soc_dmi_pending_i``, a
   register of the SoC domain, so it works while the cluster clock is stopped);
-* a timer interrupt is pending: the SoC domain's ``mtime`` is at or above the least
-  ``MTIMECMP`` of the present harts (``nj_power_mtime``, a register of the SoC domain, so a
-  timer that expires while the cluster clock is stopped raises QACTIVE and the SoC restarts
-  the clock). Like an external interrupt line, the term does not look at ``mie``: software
-  that leaves a hart's timer unused keeps its ``MTIMECMP`` at all ones (its reset value);
+* an enabled timer interrupt is due: the SoC domain's ``mtime`` is at or above the least
+  ``MTIMECMP`` of the present harts whose ``mie.MTIE`` is set (``nj_power_mtime``, a register
+  of the SoC domain, so a timer that expires while the cluster clock is stopped raises
+  QACTIVE and the SoC restarts the clock). A hart's WFI wakes only on ``mip & mie``, so a
+  hart with ``mie.MTIE`` clear takes no part in the least value (the control block counts
+  its ``MTIMECMP`` as all ones; a hart that has not run since reset has ``mie`` zero): a timer that
+  software has taken and then disabled, leaving ``MTIMECMP`` in the past, does not hold
+  QACTIVE high. Setting ``mie.MTIE`` while ``MTIMECMP`` is in the past makes the term true
+  as soon as the new least value has crossed;
 * the cluster is busy: the quiet condition without the host gate and timer terms is false
   (a register in the cluster domain, reset 0, through ``nj_cdc_sync``). While the cluster
   clock is stopped this level keeps its last value, which was 0 at the accept.
@@ -384,7 +392,8 @@ clock runs while the cluster clock is stopped:
   count goes on; the first cluster cycles after the restart sample its current value.
 * Compare: ``mtimecmp_min_i`` crosses to the SoC domain through ``nj_cdc_handshake``
   whenever it differs from the value the crossing last took (reset all ones on both sides,
-  the reset value of every ``MTIMECMP``); the SoC side compares the count with its copy in
+  the reset value of every ``MTIMECMP``, and the least value while no hart has
+  ``mie.MTIE`` set); the SoC side compares the count with its copy in
   two registered stages (the 32-bit halves, then their combination) into the QACTIVE term.
 
 Latency of an ``rtc_i`` edge: the SoC count 3 SoC edges later (the first samples the level),

@@ -106,7 +106,8 @@ write                              first cycle of the effect
 ``IRQ_ENABLE``                     ``irq_*_o``: ``W+2``
 ``MTIMECMP[h]``                    ``hart_ctrl_o.mtip``: ``W+3``; ``mtimecmp_settling_o``:
                                    ``W+1`` to ``W+L``; ``mtimecmp_min_o``: ``W+L+1``
-                                   (``L`` below)
+                                   (``L`` below); the same for a change of ``mtie_i``
+                                   in cycle ``W`` (no register write)
 ``PERF_CTRL.clear``                live counters zero in ``W+2``
 ``PERF_CTRL.snapshot``             shadows readable from ``W+2`` with the live values of
                                    cycle ``W+1``
@@ -210,12 +211,17 @@ Identification: ``VERSION``, ``NUM_HARTS`` .. ``CLUSTER_BASE``
     Writing the halves one at a time may raise ``mtip`` in between; write ``HI`` to all ones
     first, then ``LO``, then ``HI``.
 
-    ``mtimecmp_min_o`` is the least ``mtimecmp`` of the ``Cfg.NumHarts`` present harts, for
-    the power controller's compare in the SoC clock domain (which raises QACTIVE when a
-    timer interrupt becomes pending while ``clk_i`` is stopped): a tree of registered
-    pairwise minima, ``L`` = ``max(1, ceil(log2(Cfg.NumHarts)))`` levels (3 at edge_main, 1
-    at sensor_node). ``mtimecmp_settling_o``, a register, is high from the cycle after a
-    ``MTIMECMP`` write (of any entry) until ``mtimecmp_min_o`` shows it; the power
+    ``mtimecmp_min_o`` is the least ``mtimecmp`` of those of the ``Cfg.NumHarts`` present
+    harts whose ``mie.MTIE`` is 1, all ones when there is none, for the power controller's
+    compare in the SoC clock domain (which raises QACTIVE when an enabled timer interrupt
+    becomes due while ``clk_i`` is stopped). ``mtie_i[h]`` is hart ``h``'s ``mie.MTIE``, a
+    register of its core complex (zero from reset), registered once more here; while it is 0
+    the hart's leaf of the minimum is all ones, so a timer that is pending with ``MTIE``
+    clear, which wakes no WFI, does not restart the cluster clock. ``hart_ctrl_o[h].mtip``
+    does not depend on ``mtie_i``. The minimum is a tree of registered pairwise minima,
+    ``L`` = ``max(1, ceil(log2(Cfg.NumHarts)))`` levels (3 at edge_main, 1 at sensor_node).
+    ``mtimecmp_settling_o``, a register, is high from the cycle after a ``MTIMECMP`` write
+    (of any entry) or a change of ``mtie_i`` until ``mtimecmp_min_o`` shows it; the power
     controller does not accept a quiesce while it is high.
 
 ``hart_ctrl_o[h].meip``
@@ -414,7 +420,8 @@ module                     function
 ``nj_ctrl_wake``           run levels, wake interrupts, EOC done bits, host interrupt events
 ``nj_ctrl_barrier``        barrier arrivals, release, episode count
 ``nj_ctrl_timer``          ``mtime`` register, two-stage ``mtime >= mtimecmp`` compare,
-                           least ``mtimecmp`` and its settling flag, ``meip``
+                           least ``mtimecmp`` of the harts with ``mie.MTIE`` set and its
+                           settling flag, ``meip``
 ``nj_ctrl_perf``           live 64-bit counters (the register block holds only the cluster
                            shadows)
 ``nj_ctrl_hart_regs``      storage of the per-hart arrays ``EOC``, ``MSIP``, ``MTIMECMP``

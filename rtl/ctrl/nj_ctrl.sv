@@ -3,10 +3,10 @@
 // The PeakRDL-generated register block nj_ctrl_regs (map in nj_ctrl_regs.rdl) behind a
 // round-robin arbiter fed by the host's AXI4 port and one peripheral port per hart, plus the
 // hand-written state a register block cannot hold: wake and EOC (nj_ctrl_wake), the barrier
-// (nj_ctrl_barrier), the timer interrupts and the least mtimecmp (nj_ctrl_timer; mtime comes
-// from the power controller), the live performance counters (nj_ctrl_perf), the per-hart
-// register arrays sized by Cfg.NumHarts (nj_ctrl_hart_regs) and the TCDM ECC log and
-// scrubber counters (nj_ctrl_ecc). Every output is a register.
+// (nj_ctrl_barrier), the timer interrupts and the least mtimecmp of the harts with mie.MTIE
+// set (nj_ctrl_timer; mtime comes from the power controller), the live performance counters
+// (nj_ctrl_perf), the per-hart register arrays sized by Cfg.NumHarts (nj_ctrl_hart_regs) and
+// the TCDM ECC log and scrubber counters (nj_ctrl_ecc). Every output is a register.
 // Latency and handshakes: see nj_ctrl_axi_port, nj_ctrl_hart_port and the registers chapter
 // of the documentation (a hart's register write answers 3 cycles after its handshake, a read
 // 4 cycles; a barrier read waits for the release without blocking other ports).
@@ -30,6 +30,7 @@ module nj_ctrl #(
     output nj_pkg::nj_hart_ctrl_t   [Cfg.NumHarts-1:0] hart_ctrl_o,
     input  nj_pkg::nj_hart_status_t [Cfg.NumHarts-1:0] hart_status_i,
     input  nj_pkg::nj_perf_event_t  [Cfg.NumHarts-1:0] perf_i,
+    input  logic                    [Cfg.NumHarts-1:0] mtie_i,  // mie.MTIE (a register)
 
     // Straps, interrupt sources (already synchronized), mtime and cluster events
     input logic [31:0]               hart_id_base_i,
@@ -45,8 +46,9 @@ module nj_ctrl #(
     // Power controller and cores
     output logic [15:0] qch_timeout_o,        // QCH_TIMEOUT
     output logic [63:0] mtime_o,              // mtime, for the time CSRs
-    output logic [63:0] mtimecmp_min_o,       // least MTIMECMP of the present harts
-    output logic        mtimecmp_settling_o,  // mtimecmp_min_o does not show a write yet
+    output logic [63:0] mtimecmp_min_o,       // least MTIMECMP of the harts with MTIE set
+    output logic        mtimecmp_settling_o,  // mtimecmp_min_o does not show a write or
+                                              // a change of mtie_i yet
 
     // Host interrupts
     output logic irq_eoc_o,
@@ -279,6 +281,7 @@ module nj_ctrl #(
       .mtime_i            (mtime_i),
       .mtimecmp_i         (mtimecmp),
       .mtimecmp_write_i   (mtimecmp_write),
+      .mtie_i             (mtie_i),
       .mtime_o            (mtime),
       .mtip_o             (mtip),
       .meip_o             (meip),

@@ -5,9 +5,11 @@
 // once into mtime_o. mtip of a hart is mtime >= mtimecmp (unsigned, 64 bits) in two
 // registered stages: the 32-bit comparisons of the halves, then their combination, so mtip
 // follows a change of mtime_o or mtimecmp three cycles later. mtimecmp_min_o is the least
-// mtimecmp of the present harts, a tree of registered pairwise minima (CmpLevels levels;
-// absent leaves are all ones). mtimecmp_settling_o (a register) is high from the cycle after
-// a MTIMECMP write (mtimecmp_write_i) until mtimecmp_min_o shows it: CmpLevels cycles.
+// mtimecmp of the present harts whose timer interrupt is enabled, a tree of registered
+// pairwise minima (CmpLevels levels) over leaves that are mtimecmp while the hart's mie.MTIE
+// (mtie_i, registered once here) is 1 and all ones while it is 0 or the hart is absent.
+// mtimecmp_settling_o (a register) is high from the cycle after a MTIMECMP write
+// (mtimecmp_write_i) or a change of mtie_i until mtimecmp_min_o shows it: CmpLevels cycles.
 // meip is irq_ext_i registered once.
 module nj_ctrl_timer #(
     parameter int unsigned NumHarts = 2
@@ -19,6 +21,7 @@ module nj_ctrl_timer #(
     input  logic [63:0]                mtime_i,           // mtime (power controller)
     input  logic [NumHarts-1:0][63:0]  mtimecmp_i,        // MTIMECMP registers
     input  logic                       mtimecmp_write_i,  // a MTIMECMP register written
+    input  logic [NumHarts-1:0]        mtie_i,            // mie.MTIE of each hart
     output logic [63:0]                mtime_o,
     output logic [NumHarts-1:0]        mtip_o,
     output logic [NumHarts-1:0]        meip_o,
@@ -45,6 +48,9 @@ module nj_ctrl_timer #(
   logic [NumHarts-1:0] mtip_q;
   logic [NumHarts-1:0] meip_q;
 
+  logic [NumHarts-1:0] mtie_q;
+  logic mtie_change;
+  logic leaf_change;
   logic [63:0] cmp_leaf[CmpLeaves];
   logic [63:0] cmp_node_q[1:CmpLeaves-1];
   logic [SettleWidth-1:0] settle_cnt_q;
@@ -77,10 +83,21 @@ module nj_ctrl_timer #(
     end
   end
 
-  // Least mtimecmp.
+  // Least mtimecmp. mtie_q: mie.MTIE as the leaves use it; a change of mtie_i reaches the
+  // leaves at the end of its cycle, as a MTIMECMP write does.
+  always_ff @(posedge clk_i or negedge rst_ni) begin : proc_mtie
+    if (!rst_ni) begin
+      mtie_q <= '0;
+    end else begin
+      mtie_q <= mtie_i;
+    end
+  end
+
+  assign mtie_change = (mtie_i != mtie_q);
+
   for (genvar l = 0; l < CmpLeaves; l++) begin : gen_cmp_leaf
     if (l < NumHarts) begin : gen_present
-      assign cmp_leaf[l] = mtimecmp_i[l];
+      assign cmp_leaf[l] = mtimecmp_i[l] | {64{!mtie_q[l]}};
     end else begin : gen_absent
       assign cmp_leaf[l] = '1;
     end
@@ -105,20 +122,22 @@ module nj_ctrl_timer #(
     end
   end
 
-  // A write changes the leaves at the end of its cycle; the root shows it CmpLevels cycles
-  // later. settling_q is high in those CmpLevels cycles: set by the write, then held while
-  // settle_cnt_q (loaded with CmpLevels - 1) counts down.
+  // A write or a change of mtie_i changes the leaves at the end of its cycle; the root shows
+  // it CmpLevels cycles later. settling_q is high in those CmpLevels cycles: set by the
+  // event, then held while settle_cnt_q (loaded with CmpLevels - 1) counts down.
+  assign leaf_change = mtimecmp_write_i || mtie_change;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin : proc_settle
     if (!rst_ni) begin
       settle_cnt_q <= '0;
       settling_q   <= 1'b0;
     end else begin
-      if (mtimecmp_write_i) begin
+      if (leaf_change) begin
         settle_cnt_q <= SettleWidth'(CmpLevels - 1);
       end else if (settle_cnt_q != '0) begin
         settle_cnt_q <= settle_cnt_q - SettleWidth'(1);
       end
-      settling_q <= mtimecmp_write_i || (settle_cnt_q != '0);
+      settling_q <= leaf_change || (settle_cnt_q != '0);
     end
   end
 

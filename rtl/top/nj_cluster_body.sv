@@ -234,6 +234,7 @@ module nj_cluster_body
   nj_hart_ctrl_t   [NumHarts-1:0] hart_ctrl_ctrl;
   nj_hart_status_t [NumHarts-1:0] hart_status;
   nj_perf_event_t  [NumHarts-1:0] hart_perf;
+  logic            [NumHarts-1:0] hart_mtie;
   logic            [NumHarts-1:0] l1_req_valid;
   nj_l1_req_t      [NumHarts-1:0] l1_req;
   logic            [NumHarts-1:0] l1_req_ready;
@@ -314,6 +315,7 @@ module nj_cluster_body
         .hart_status_o   (hart_status[h]),
         .perf_o          (hart_perf[h]),
         .mtime_i         (mtime),
+        .mtie_o          (hart_mtie[h]),
         .dbg_req_i       (dbg_req[h]),
         .dbg_rsp_o       (dbg_rsp[h]),
         .l1_req_valid_o  (l1_req_valid[h]),
@@ -547,6 +549,7 @@ module nj_cluster_body
       .hart_ctrl_o       (hart_ctrl_ctrl),
       .hart_status_i     (hart_status),
       .perf_i            (hart_perf),
+      .mtie_i            (hart_mtie),
       .hart_id_base_i    (hart_id_base_i),
       .irq_ext_i         (irq_ext_sync),
       .mtime_i           (pwr_mtime),

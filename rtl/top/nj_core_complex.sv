@@ -4,10 +4,11 @@
 // Cfg.NumStreams x nj_stream (gated stream clock), the data-port mux (core LSU and FP LSU onto
 // TCDM port 0, responses routed by a record of grants), the stream configuration demux,
 // interrupt-line formation, clock-gate enables (levels from ungated logic), the wrapping
-// credit and CAQ-retirement counts read by the gated core, performance events and hart status,
-// and the hart's debug port (levels from the debug module; a halt request opens the core clock).
-// TCDM ports: 0 data port, 1 + s stream s. Latency: pass-through except the registered
-// performance events and hart status (one cycle).
+// credit and CAQ-retirement counts read by the gated core, performance events, hart status and
+// mie.MTIE for the control block's least mtimecmp, and the hart's debug port (levels from the
+// debug module; a halt request opens the core clock). TCDM ports: 0 data port, 1 + s stream s.
+// Latency: pass-through except the registered performance events, hart status and mie.MTIE
+// (one cycle).
 module nj_core_complex #(
     parameter nj_cfg_pkg::nj_cfg_t Cfg = nj_cfg_pkg::NjCfgEdgeMain,
     parameter int unsigned HartIdx = 0,
@@ -22,6 +23,7 @@ module nj_core_complex #(
     output nj_pkg::nj_hart_status_t         hart_status_o,
     output nj_pkg::nj_perf_event_t          perf_o,
     input  logic [63:0]                     mtime_i,
+    output logic                            mtie_o,        // mie.MTIE (registered)
     // debug module
     input  nj_pkg::nj_dbg_req_t             dbg_req_i,
     output nj_pkg::nj_dbg_rsp_t             dbg_rsp_o,
@@ -159,6 +161,7 @@ module nj_core_complex #(
   // Status.
   nj_perf_event_t        perf_q;
   nj_hart_status_t       status_q;
+  logic                  mtie_q;
 
   // -------------------------------------------------------------------------------------
   // Interrupt lines (levels from the control block and the FP subsystem registers).
@@ -487,12 +490,13 @@ module nj_core_complex #(
   end
 
   // -------------------------------------------------------------------------------------
-  // Performance events and hart status (registered).
+  // Performance events, hart status and mie.MTIE (registered).
   // -------------------------------------------------------------------------------------
   always_ff @(posedge clk_i or negedge rst_ni) begin : proc_status_regs
     if (!rst_ni) begin
       perf_q <= '0;
       status_q <= '0;
+      mtie_q <= 1'b0;
     end else begin
       perf_q.cycle_active <= core_clk_en;
       perf_q.cycle_gated <= !core_clk_en;
@@ -505,6 +509,7 @@ module nj_core_complex #(
       status_q.parked <= core_status.parked;
       status_q.sleeping <= core_status.sleeping;
       status_q.fp_busy <= !fpss_idle;
+      mtie_q <= irq_enable[IrqMti];
     end
   end
 
@@ -516,5 +521,6 @@ module nj_core_complex #(
   assign perf_o = perf_q;
   assign dbg_rsp_o = core_dbg_rsp;
   assign hart_status_o = status_q;
+  assign mtie_o = mtie_q;
 
 endmodule

@@ -39,6 +39,7 @@ module nj_ctrl_bind;
       .rst_ni             (rst_ni),
       .mtimecmp_i         (mtimecmp_i),
       .mtimecmp_write_i   (mtimecmp_write_i),
+      .mtie_i             (mtie_i),
       .mtimecmp_min_o     (mtimecmp_min_o),
       .mtimecmp_settling_o(mtimecmp_settling_o)
   );

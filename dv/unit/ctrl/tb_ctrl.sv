@@ -6,14 +6,14 @@
 // registers, BOOT_ADDR, reserved offsets answering SLVERR/err, WAKE of parked and running
 // harts and the wake interrupt, EOC codes and the EOC host interrupt when every woken hart
 // is done, interrupt enable and clear, MSIP, mtime (mtime_i, driven by the bench) and
-// mtimecmp/mtip, the least mtimecmp with its settling flag (mtimecmp_min_o),
-// meip, the barrier with three participants in several orders while other ports keep
-// working, performance counters (enable, clear, snapshot) against event counts of the
-// bench, concurrent random traffic from every port, and (tb_ctrl_tcdm_tests.svh) the
-// registers of the TCDM, the power controller and the ECC log. CfgSel selects the
-// configuration (dv/unit/ctrl_sensor_node sets it): with fewer than MaxHarts harts the bench
-// runs the identification, concurrent-access and absent-hart tests
-// (tb_ctrl_absent_tests.svh). Plusargs: +seed=N.
+// mtimecmp/mtip, the least mtimecmp with its settling flag (mtimecmp_min_o) and under the
+// mie.MTIE mask (mtie_i, driven by the bench; tb_ctrl_mtie_tests.svh), meip, the barrier
+// with three participants in several orders while other ports keep working, performance
+// counters (enable, clear, snapshot) against event counts of the bench, concurrent random
+// traffic from every port, and (tb_ctrl_tcdm_tests.svh) the registers of the TCDM, the power
+// controller and the ECC log. CfgSel selects the configuration (dv/unit/ctrl_sensor_node
+// sets it): with fewer than MaxHarts harts the bench runs the identification, least-mtimecmp,
+// concurrent-access and absent-hart tests (tb_ctrl_absent_tests.svh). Plusargs: +seed=N.
 `timescale 1ns / 1ps
 
 module tb_ctrl #(
@@ -76,6 +76,7 @@ module tb_ctrl #(
   nj_perf_event_t  [N-1:0] perf;
   logic            [N-1:0] irq_ext;
   logic            [63:0]  mtime_in;
+  logic            [N-1:0] mtie;
   nj_ctrl_pkg::nj_ctrl_evt_t evt;
   nj_tcdm_cfg_t tcdm_cfg;
   nj_tcdm_ecc_evt_t tcdm_ecc;
@@ -102,6 +103,7 @@ module tb_ctrl #(
       .hart_ctrl_o       (hart_ctrl),
       .hart_status_i     (hart_status),
       .perf_i            (perf),
+      .mtie_i            (mtie),
       .hart_id_base_i    (HartIdBase),
       .irq_ext_i         (irq_ext),
       .mtime_i           (mtime_in),
@@ -596,6 +598,7 @@ module tb_ctrl #(
 
   `include "tb_ctrl_tcdm_tests.svh"
   `include "tb_ctrl_absent_tests.svh"
+  `include "tb_ctrl_mtie_tests.svh"
 
   initial begin : proc_main
     int unsigned seed;
@@ -611,6 +614,7 @@ module tb_ctrl #(
     perf = '0;
     irq_ext = '0;
     mtime_in = '0;
+    mtie = '1;
     evt = '0;
     tcdm_ecc = '0;
     tcdm_status = '0;
@@ -624,6 +628,7 @@ module tb_ctrl #(
       test_errors();
       test_wake_eoc();
       test_mtimecmp_min();
+      test_mtie_mask();
       test_msip_timer();
       test_barrier();
       test_counters();
@@ -634,6 +639,7 @@ module tb_ctrl #(
     end else begin
       test_ident();
       test_mtimecmp_min();
+      test_mtie_mask();
       test_concurrent();
       test_absent_harts();
     end

@@ -47,6 +47,7 @@ module nj_power_tb_cc #(
   nj_hart_ctrl_t                hart_ctrl;
   nj_hart_status_t              hart_status;
   nj_perf_event_t               perf;
+  logic                         mtie;
   nj_dbg_rsp_t                  dbg_rsp;
   logic                         l1_req_valid;
   nj_l1_req_t                   l1_req;
@@ -99,6 +100,7 @@ module nj_power_tb_cc #(
       .hart_status_o     (hart_status),
       .perf_o            (perf),
       .mtime_i           (64'(mtime)),
+      .mtie_o            (mtie),
       .dbg_req_i         ('0),
       .dbg_rsp_o         (dbg_rsp),
       .l1_req_valid_o    (l1_req_valid),
