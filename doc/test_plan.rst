@@ -300,6 +300,15 @@ qch_ndmreset_drain     both                a host write's AW accepted with its W
                                            edges), the agent restarts the clock and exits,
                                            the hart takes the timer interrupt once
                                            (``mcause``, ``mtime`` at the handler)
+``qch_timer_mtie_off``  both                hart 0 takes a timer interrupt, clears
+                                           ``mie.MTIE`` and sleeps in WFI with
+                                           ``MTIMECMP`` in the past (``mip.MTIP`` 1): a
+                                           quiesce is accepted and with the clock stopped
+                                           for 4,000 SoC cycles QACTIVE stays 0 (``PERF
+                                           qch_timer_mtie_off_qactive_high_samples``);
+                                           then ``MTIE`` set with ``MTIMECMP`` ahead: as
+                                           ``qch_mtime_stopped``, QACTIVE rises when
+                                           ``mtime`` reaches it and the hart wakes
 ``irq_gate_close``     both                an interrupt at each offset -4 to +4 cycles
                                            from the cycle hart 0's core clock-gate enable
                                            falls (bench source ``nj_tb_irq_gate_src``):
