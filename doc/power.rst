@@ -121,8 +121,21 @@ opens one cycle later in RUN), the drain monitors (``nj_power_axi_mon``), QACTIV
 at the SoC face of the host bridge and ``mtime``. A transaction outstanding at ``ndmreset``
 is dropped with its port (debug chapter), and its count goes with it: afterwards an idle
 cluster's QACTIVE is low and a quiesce is accepted as if the transaction had never been
-(``power_ndmreset``: with the counts on the power-on resets QACTIVE stayed high and every
-quiesce was denied by the timeout).
+(``power_ndmreset``).
+
+The SoC is not reset by ``ndmreset`` and may still answer a transaction that the refill or
+the cores' external-access manager issued to it through the narrow master before the
+reset: the narrow master's bridge passes the B or R to its cluster side and the
+interconnect routes it by its ID to that manager's port, so it appears on the narrow
+master's watched port and on the manager's with nothing counted. A B or last R that finds
+its count at 0 leaves it at 0 (a count never goes below 0), so an idle cluster's QACTIVE
+stays low and a quiesce is accepted after such responses as without them
+(``power_ndmreset_stray``). The host slave's watched port never sees one: the host bridge
+and every subordinate behind the gate take the system reset. A response of this kind that
+arrives while a transaction issued after the reset is outstanding on the same port takes
+that transaction's count, and the port then reads idle one response early; after
+``ndmreset`` every hart is parked, so this needs a hart woken and accessing the SoC before
+the SoC has answered what the reset dropped.
 
 QACCEPTn = 0 together with QDENY = 1 never occurs. The
 controller expects the SoC to follow the protocol: QREQn falls only in RUN and rises only in
@@ -427,14 +440,17 @@ passes; the gate never withdraws a presented valid; in the first cycle of STOPPE
 watched port is idle (nothing presented, nothing outstanding), and later in STOPPED a
 watched port is busy only while some hart is not quiet (a hart woken by an interrupt may
 start transactions, see "What stops and what waits"; nothing else may); the transaction
-counters stay within the bounds of "Counter widths" and never underflow; the SoC changes
-QREQn only in RUN, STOPPED and DENIED; the SoC count of ``mtime`` steps by at most one per
-SoC cycle and its Gray register encodes it, ``mtime_o`` never decreases, and the SoC copy of
-the least ``MTIMECMP`` changes only on a transfer of the crossing. The unit benches
-(``dv/unit/power``, ``power_ports``, ``power_sensor_node``) toggle ``rtc_i`` in every test
-and check ``mtime_o`` at every cluster edge against their count of its edges;
+counters stay within the bounds of "Counter widths", and a B or last R at a count of 0
+answers a transaction that a system reset dropped (each reset adds the counts it drops to
+the responses allowed at 0, each such response uses one; the SoC face's counts allow none);
+the SoC changes QREQn only in RUN, STOPPED and DENIED; the SoC count of ``mtime`` steps by
+at most one per SoC cycle and its Gray register encodes it, ``mtime_o`` never decreases, and
+the SoC copy of the least ``MTIMECMP`` changes only on a transfer of the crossing. The unit
+benches (``dv/unit/power``, ``power_ports``, ``power_sensor_node``) toggle ``rtc_i`` in
+every test and check ``mtime_o`` at every cluster edge against their count of its edges;
 ``power_timer`` stops the cluster clock for 4,000 SoC cycles after an accept (QACTIVE rises
-when the count reaches the compare value, ``mtime`` advances by the edges of the stop) and
-``power_ndmreset`` drops an outstanding transaction on every watched port. The top-level
-Q-channel agent and its tests are written from this chapter by the verification team (test
-plan, "Power").
+when the count reaches the compare value, ``mtime`` advances by the edges of the stop),
+``power_ndmreset`` drops an outstanding transaction on every watched port and
+``power_ndmreset_stray`` answers the dropped transactions of the three managers' ports after
+the reset. The top-level Q-channel agent and its tests are written from this chapter by the
+verification team (test plan, "Power").

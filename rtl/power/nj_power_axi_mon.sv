@@ -2,17 +2,17 @@
 //
 // Observes the port's valid/ready pairs without driving anything. Counts accepted AW (until
 // the B handshake) and accepted AR (until the R handshake with last). idle_o is high in a
-// cycle in which no AW, W or AR is presented and both counts are zero (every accepted AW
-// has had its B and every accepted AR its last R in an earlier cycle). idle_o is
+// cycle in which no AW, W or AR is presented and both counts are zero. idle_o is
 // combinational from the port's valids and the count registers, so it describes the same
-// cycle as the hart status the power controller combines it with: a transaction that first
-// appears in the cycle in which a hart's status turns quiet makes that cycle's condition
-// false. MaxTxn: the most transactions per direction the port can have outstanding (the
-// counters hold it; the bound checker asserts it and that they never underflow). rst_ni is
-// the reset of the observed port (the system reset), so a transaction the port drops on
-// ndmreset is not left counted.
-// Latency: a presented request clears idle_o in its cycle; idle_o rises in the cycle after
-// the last B or last-R handshake.
+// cycle as the hart status the power controller combines it with. rst_ni is the reset of
+// the observed port (the system reset), so a transaction the port drops on ndmreset is not
+// left counted. A B or last R that finds its count at zero answers a transaction issued
+// before that reset (the SoC is not reset by ndmreset and may still answer the narrow
+// master): it leaves the count at zero, so a count never goes below zero. MaxTxn: the most
+// transactions per direction the port can have outstanding (the counters hold it; the bound
+// checker asserts it and allows a response at zero only for a transaction dropped at a
+// reset). Latency: a presented request clears idle_o in its cycle; idle_o rises in the cycle
+// after the last B or last-R handshake.
 module nj_power_axi_mon #(
     parameter  int unsigned MaxTxn   = nj_pkg::AxiIcSubPortMaxTxn,
     localparam int unsigned CntWidth = $clog2(MaxTxn + 1)
@@ -36,11 +36,18 @@ module nj_power_axi_mon #(
   logic                b_fire;
   logic                ar_fire;
   logic                rlast_fire;
+  logic                b_counted;
+  logic                rlast_counted;
 
   assign aw_fire = axi_req_i.aw_valid && axi_rsp_i.aw_ready;
   assign b_fire = axi_rsp_i.b_valid && axi_req_i.b_ready;
   assign ar_fire = axi_req_i.ar_valid && axi_rsp_i.ar_ready;
   assign rlast_fire = axi_rsp_i.r_valid && axi_req_i.r_ready && axi_rsp_i.r.last;
+
+  // A response decrements only a counted transaction: one accepted in an earlier cycle (an
+  // AW or AR of the same cycle cannot have its response yet).
+  assign b_counted = b_fire && (wr_cnt_q != '0);
+  assign rlast_counted = rlast_fire && (rd_cnt_q != '0);
 
   // The port is idle in a cycle without presented requests and without outstanding ones.
   assign idle_o = !axi_req_i.aw_valid && !axi_req_i.w_valid && !axi_req_i.ar_valid &&
@@ -51,8 +58,8 @@ module nj_power_axi_mon #(
       wr_cnt_q <= '0;
       rd_cnt_q <= '0;
     end else begin
-      wr_cnt_q <= wr_cnt_q + CntWidth'(aw_fire) - CntWidth'(b_fire);
-      rd_cnt_q <= rd_cnt_q + CntWidth'(ar_fire) - CntWidth'(rlast_fire);
+      wr_cnt_q <= wr_cnt_q + CntWidth'(aw_fire) - CntWidth'(b_counted);
+      rd_cnt_q <= rd_cnt_q + CntWidth'(ar_fire) - CntWidth'(rlast_counted);
     end
   end
 

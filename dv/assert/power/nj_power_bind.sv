@@ -35,9 +35,11 @@ module nj_power_bind;
       .dn_rsp_i  (dn_rsp_i)
   );
 
+  // The watched ports: a response may answer a transaction dropped at the system reset.
   bind nj_power_axi_mon nj_power_axi_mon_checker #(
       .MaxTxn  (MaxTxn),
-      .CntWidth(CntWidth)
+      .CntWidth(CntWidth),
+      .StrayRsp(1'b1)
   ) u_checker (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
@@ -64,7 +66,8 @@ module nj_power_bind;
   // The SoC face's counters of QACTIVE, in the SoC clock domain (SoC system reset).
   bind nj_power_qactive nj_power_axi_mon_checker #(
       .MaxTxn  (MaxTxn),
-      .CntWidth(CntWidth)
+      .CntWidth(CntWidth),
+      .StrayRsp(1'b0)
   ) u_checker (
       .clk_i       (soc_clk_i),
       .rst_ni      (soc_sys_rst_ni),

@@ -18,8 +18,10 @@
 // accepts, then the timeout denies: the timeout allows timeout_i + 1 evaluations of the
 // quiet condition, counted from the first cycle after the host gate was seen closed. The
 // host gate and the port counts take the system reset (sys_rst_ni, applied at a clock edge:
-// the bench compares nothing around it), the channel state the power-on reset; timer_busy_i
-// (the timer's quiet term, driven by the bench) keeps the quiet condition false.
+// the bench compares nothing around it), the channel state the power-on reset; a B or last
+// R that finds its count at 0 leaves it at 0 and is legal only for a transaction a system
+// reset dropped; timer_busy_i (the timer's quiet term, driven by the bench) keeps the quiet
+// condition false.
 // Outputs are the expected values of the design's.
 `timescale 1ns / 1ps
 module nj_power_tb_ref #(
@@ -75,6 +77,8 @@ module nj_power_tb_ref #(
   logic [NumPorts-1:0] idle_q;
   int unsigned wr_cnt[NumPorts];
   int unsigned rd_cnt[NumPorts];
+  int unsigned wr_dropped[NumPorts];
+  int unsigned rd_dropped[NumPorts];
   nj_axi_req_t [NumPorts-1:0] req;
 
   // Port 0 as the gate presents it downstream.
@@ -133,6 +137,8 @@ module nj_power_tb_ref #(
       for (int m = 0; m < NumPorts; m++) begin
         wr_cnt[m] = 0;
         rd_cnt[m] = 0;
+        wr_dropped[m] = 0;
+        rd_dropped[m] = 0;
       end
     end else begin
       automatic logic [NumPorts-1:0] idle_now;
@@ -152,9 +158,13 @@ module nj_power_tb_ref #(
           (ar_blk && host_up_req_i.ar_valid) ||
           (stop_o && req[0].aw_valid && !host_dn_rsp_i.aw_ready) ||
           (stop_o && req[0].ar_valid && !host_dn_rsp_i.ar_ready));
-      // Port counts (system reset: nothing outstanding).
+      // Port counts (system reset: nothing outstanding). The transactions a reset drops
+      // may still be answered after it (a stray response): one that finds its count at 0
+      // leaves it at 0, and is an error unless a reset dropped a transaction to answer.
       if (!sys_rst_ni) begin
         for (int m = 0; m < NumPorts; m++) begin
+          wr_dropped[m] += wr_cnt[m];
+          rd_dropped[m] += rd_cnt[m];
           wr_cnt[m] = 0;
           rd_cnt[m] = 0;
         end
@@ -163,16 +173,19 @@ module nj_power_tb_ref #(
       for (int m = 0; m < NumPorts; m++) begin
         idle_now[m] = !req[m].aw_valid && !req[m].w_valid && !req[m].ar_valid &&
             (wr_cnt[m] == 0) && (rd_cnt[m] == 0);
-        if (req[m].aw_valid && port_rsp_i[m].aw_ready) wr_cnt[m]++;
+        // A response answers a transaction accepted in an earlier cycle.
         if (port_rsp_i[m].b_valid && req[m].b_ready) begin
-          if (wr_cnt[m] == 0) $display("ERROR t=%0t: model: B on port %0d without AW", $time, m);
-          else wr_cnt[m]--;
+          if (wr_cnt[m] != 0) wr_cnt[m]--;
+          else if (wr_dropped[m] != 0) wr_dropped[m]--;
+          else $display("ERROR t=%0t: model: B on port %0d without AW", $time, m);
+        end
+        if (req[m].aw_valid && port_rsp_i[m].aw_ready) wr_cnt[m]++;
+        if (port_rsp_i[m].r_valid && req[m].r_ready && port_rsp_i[m].r.last) begin
+          if (rd_cnt[m] != 0) rd_cnt[m]--;
+          else if (rd_dropped[m] != 0) rd_dropped[m]--;
+          else $display("ERROR t=%0t: model: R on port %0d without AR", $time, m);
         end
         if (req[m].ar_valid && port_rsp_i[m].ar_ready) rd_cnt[m]++;
-        if (port_rsp_i[m].r_valid && req[m].r_ready && port_rsp_i[m].r.last) begin
-          if (rd_cnt[m] == 0) $display("ERROR t=%0t: model: R on port %0d without AR", $time, m);
-          else rd_cnt[m]--;
-        end
       end
       idle_q <= idle_now;
       all_idle = harts_quiet() && dma_idle_i && (&idle_now);
