@@ -204,5 +204,7 @@ module                            function
                                   data held until the next read; a read and a write of one
                                   address in one cycle read the old word
 ``nj_tech_clk_gate``              integrated clock gate with test enable
-``nj_tech_sync``                  synchronizer flop chain
+``nj_tech_sync``                  synchronizer flop chain of one level; also one per bit of
+                                  a Gray code (``nj_cdc_fifo``'s pointers, ``mtime``'s
+                                  count), whose consecutive values differ in one bit
 ================================  =========================================================

@@ -88,16 +88,22 @@ module nj_power_mtime (
 
   // ---------------------------------------------------------------------------------------
   // Cluster domain: the synchronized Gray code, decoded (bit i is the XOR of bits 63 to i,
-  // a prefix in DecodeSteps levels) into mtime_q.
+  // a prefix in DecodeSteps levels) into mtime_q. Each bit has a two-flop synchronizer of
+  // its own, as the gray pointers of nj_cdc_fifo: the bits are coherent because only one
+  // changes per count and the crossing's maximum delay (one cluster period) bounds their
+  // skew, well below the four SoC cycles between counts.
   // ---------------------------------------------------------------------------------------
-  nj_cdc_sync #(
-      .Width(TimeWidth)
-  ) u_gray_sync (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .d_i   (soc_gray_q),
-      .q_o   (gray_sync)
-  );
+  for (genvar b = 0; b < TimeWidth; b++) begin : gen_gray_sync
+    nj_tech_sync #(
+        .Stages    (2),
+        .ResetValue(1'b0)
+    ) u_sync (
+        .clk_i (clk_i),
+        .rst_ni(rst_ni),
+        .d_i   (soc_gray_q[b]),
+        .q_o   (gray_sync[b])
+    );
+  end
 
   always_comb begin : proc_gray_decode
     mtime_d = gray_sync;
