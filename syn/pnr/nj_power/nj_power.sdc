@@ -25,6 +25,11 @@ set_input_delay -max 500 -clock clk $clk_in
 set_output_delay -max 1500 -clock clk [delete_from_list [all_outputs] $soc_out]
 # soc_dmi_pending_i: the debug module's SoC-clock register output (a partition), in at 600.
 set_input_delay -max 600 -clock soc_clk [get_ports {soc_dmi_pending_i}]
+# rtc_i and irq_ext_i are asynchronous levels (the cluster's pins, false paths in the
+# cluster's SDC), each straight into the first flop of a two-flop synchronizer in the SoC
+# domain (nj_cdc_sync): no path from them is timed, so no timing repair is done on them.
+# They keep the cluster-clock input delay of clk_in above, so every port has a delay.
+set_false_path -from [get_ports {rtc_i irq_ext_i*}]
 # Hold (integration guide, partition budgets, hold budgets): a register output changes no
 # earlier than hold_early after its partition's clock pin at the fast corner, so every input
 # has that minimum input delay and every output the minimum output delay -hold_early (it
