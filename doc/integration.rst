@@ -192,6 +192,10 @@ Every exception in ``syn/`` has its reason beside it in its SDC; this is the com
 ``syn/pnr/nj_debug/nj_debug.sdc`` and
 ``syn/pnr/nj_power/nj_power.sdc``.
 
+``set_false_path -from rtc_i irq_ext_i`` in the ``nj_power`` layout
+(``syn/pnr/nj_power``): the cluster's asynchronous levels, as above, each straight into a
+two-flop synchronizer of the SoC domain.
+
 ``set_false_path -from hart_id_i`` in the ``nj_core`` layout (``syn/pnr/nj_core``): the
 hart-ID strap plus the hart's index, constant while the cluster runs (the cluster's false
 path from ``hart_id_base_i``).
