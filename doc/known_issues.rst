@@ -112,6 +112,15 @@ Departures and limitations of built units
   slave. No triggers, hart array mask, halt groups, halt on reset or hart reset.
 * Debug: transactions outstanding on the cluster's AXI ports when ``ndmreset`` rises are
   dropped (both sides of the AXI CDC bridges are reset).
+* Debug: a read or write that a cluster manager (the cores' external port, the L1 refill)
+  issued to the SoC before ``ndmreset`` may be answered by the SoC after the reset; the
+  narrow master's bridge passes that answer up. The power controller's monitors ignore it
+  (a count never goes below 0), but the interconnect's per-manager counts, the cores' AXI
+  converter (``nj_axi_from_mem32``) and the L1 take it as an answer to a transaction of
+  their own (a wrapped count, a response no hart asked for, or refill data). Mending it
+  needs the bridge to absorb the answers to transactions issued before the reset, or the
+  reset's release to wait for them; the top-level bench resets its SoC memory models with
+  the system reset, so no top-level test produces such an answer.
 * DMA: the CDC bridge's cluster-side valid and ready outputs (``r_valid_o``, ``b_valid_o``,
   ``aw_ready_o``, ``w_ready_o``, ``ar_ready_o``) are a comparison of two flops (one XOR and
   one OR level; proved equal to their FIFOs' push and pop flags and a function of the local

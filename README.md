@@ -108,8 +108,9 @@ target.
 | interrupt raised -4 to +4 cycles from the fall of a core's clock-gate enable (`irq_gate_close`) | both | never lost; 3 cycles to the trap at every offset | -- |
 | three interrupt sources raised together, three rounds (`irq_priority`) | both | all 9 taken in the core chapter's priority order, checked by the lock-step model | -- |
 | Q-channel idle accept, QREQn falling to QACCEPTn falling (`power_quiesce`, `qch_*`), with the cluster clock stopped by the Q-channel agent | both | 6 to 7 cycles (7 with a hart in WFI: a hart reads asleep once its accesses have completed) | 20 (met) |
-| Q-channel idle accept after an `ndmreset` that dropped a host write with only its AW done (`qch_ndmreset_drain`) | edge_main / sensor_node | 6 / 6 cycles (QACTIVE 0 200 SoC cycles after the reset) | -- |
-| `mtime` across 4,000 SoC cycles with `clk_i` stopped by the Q-channel agent, `rtc_i` at 8 to 20 cluster periods (`qch_mtime_stopped`) | edge_main / sensor_node | advanced 357 for 355 to 358 `rtc_i` edges / 364 for 363 to 367; a timer due while stopped raises QACTIVE at its edge and the hart takes the interrupt | -- |
+| Q-channel idle accept after an `ndmreset` that dropped a host write with only its AW done (`qch_ndmreset_drain`) | edge_main / sensor_node | 7 / 6 cycles (QACTIVE 0 200 SoC cycles after the reset) | -- |
+| `mtime` across 4,000 SoC cycles with `clk_i` stopped by the Q-channel agent, `rtc_i` at 8 to 20 cluster periods (`qch_mtime_stopped`) | edge_main / sensor_node | advanced 358 for 356 to 359 `rtc_i` edges / 362 for 360 to 363; a timer due while stopped raises QACTIVE at its edge and the hart takes the interrupt | -- |
+| a timer left pending with `mie.MTIE` 0, hart in WFI, 4,000 SoC cycles with `clk_i` stopped (`qch_timer_mtie_off`) | edge_main / sensor_node | QACTIVE high in 0 of 500 samples, the clock stopped 6,252 cycles; with MTIE 1 QACTIVE rises at the `rtc_i` edge where `mtime` reaches `MTIMECMP` (1006 for 1005 to 1007 / 1017 for 1016 to 1018) and the hart takes the interrupt | -- |
 | Q-channel out of reset: QACCEPTn rising after the reset release with QREQn high, or after QREQn rises from a reset held in Q_STOPPED (`qch_reset_stopped`, power benches) | both | 4 cycles either way | -- |
 | debug halt request to halted: parked hart, hart in WFI, running hart, running FREP loop (abort) (`dbg_halt_*`) | both | 2, 4, 4 to 5, 13 cycles | -- |
 | same, execute waiting behind the FP subsystem: a `fence` behind an FREP loop, an offload waiting for a credit behind one, an FP instruction waiting for stream elements (the 1024-cycle time-out) (`dbg_halt_fp_wait_*`, PERF `dbg_halt_latency_hart0_cycles`) | edge_main / sensor_node | 13 / 15, 22 / 22, 1034 / 1034 cycles | -- |
