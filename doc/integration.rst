@@ -162,6 +162,11 @@ Every exception in ``syn/`` has its reason beside it in its SDC; this is the com
   period of the faster clock, so the bits of one pointer value arrive within one period of
   either clock; the synchronizer resolves the rest. Not a false path, so the bound is
   checked (the paths are timed in the capture clock's group).
+* ``set_false_path -hold -from soc_clk -to clk`` and ``-from clk -to soc_clk``: the two
+  clocks have no phase relation, so a hold check between them ties no real capture edge to
+  its launch edge (every crossing ends in a synchronizer, or in FIFO storage read only after
+  its gray pointer has crossed); without it ``qreqn_i``, timed on ``soc_clk``, shows a
+  same-edge hold check into its synchronizer's first flop.
 * ``set_false_path -from irq_ext_i rtc_i``: asynchronous levels, each straight into a
   two-flop synchronizer (``nj_cdc_sync``).
 * ``set_false_path -from rst_ni soc_rst_ni``: asynchronous resets into the reset

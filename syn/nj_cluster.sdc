@@ -20,6 +20,12 @@ set_max_delay $clk_period \
   -from [get_clocks soc_clk] -to [get_clocks clk]
 set_max_delay $clk_period \
   -from [get_clocks clk] -to [get_clocks soc_clk]
+# Hold is not checked across the two clocks: they have no phase relation, and every
+# crossing ends in a synchronizer or in FIFO storage read after its gray pointer has crossed,
+# so no capture edge is tied to a launch edge (an asynchronous input such as qreqn_i, timed
+# on soc_clk, would otherwise show a same-edge hold check into its synchronizer's first flop).
+set_false_path -hold -from [get_clocks soc_clk] -to [get_clocks clk]
+set_false_path -hold -from [get_clocks clk] -to [get_clocks soc_clk]
 
 # Asynchronous level inputs go straight into two-flop synchronizers.
 # The resets are asynchronous at the reset synchronizers; test_mode_i is static in function.
