@@ -462,38 +462,31 @@ run time, peak memory (OpenSTA)           4 min 55 s,     4 min 42 s,
   the banks' responses at 900, and its outputs due by 1900, the grant by 1500). The assembled
   run is edge_main's check of the sum on the real paths.
 
-The whole sensor_node cluster, RTL of ``548b103`` with the hold budgets and the
-synchronizer constraints and hooks above (load average about 27 during these runs). The
-cluster SDC of these runs clocked ``nj_dma``'s cluster-clock registers 173 ps (WC) and 237
-ps (BC) before the root, and its neighbours' SDCs took ``nj_dma``'s outputs from that
-time, for the clock plan ``nj_dma``'s layout then had; with every register at the root (the
-present SDCs) the runs are to be repeated, and the figures below at ``nj_dma``'s
-boundaries are of that skew:
+The whole sensor_node cluster, RTL of ``0913c68`` (every register at the clock root,
+``nj_dma``'s blocks on their own clock ports), with the hold budgets and the synchronizer
+constraints and hooks above (load average about 35 during these runs):
 
-* ``make synth CFG=sensor_node``: one flat run with ``syn/nj_cluster.sdc`` (1 h 28 min at
-  that load; the flow keeps every module above 1,000 gate equivalents, and every
-  synchronizer chain): WC setup +61.3 ps, the synchronizers' stage bound (137 chains, 200
-  ps), the worst data path +325.8 ps (the integer core's fetch PC, ``u_fetch.pc_q``, inside
-  ``nj_core``; the DMA launch unit's extent product +368.1 ps), ``soc_clk`` +1,018.7 ps;
-  478,847 cells, 79,618 um2. BC hold -206.2 ps: ``nj_dma``'s event registers into
-  ``nj_ctrl``'s event register, with that skew; the synchronizers' stages +34.3 ps.
+* ``make synth CFG=sensor_node``: one flat run with ``syn/nj_cluster.sdc`` (38 min at that
+  load; the flow keeps every module above 1,000 gate equivalents, and every synchronizer
+  chain): WC setup +61.3 ps, the synchronizers' stage bound (200 ps), the worst data path
+  +359.9 ps (the DMA launch unit's extent product, ``u_launch.prod_lo_q``), ``soc_clk``
+  ports +986.1 ps; 481,993 cells, 80,101 um2. BC hold +3.1 ps (the DMA bridge's B FIFO
+  storage and the TCDM control's MBIST enable, with ideal clocks).
 * ``make sta-cluster CFG=sensor_node``: ``STA_PARTS_sensor_node`` is empty, so the top level
-  is the whole cluster synthesized once more with every module kept (1 h 19 min at that
-  load), 500,765 instances; ``syn/sta_cluster.tcl`` classifies paths by the layout
-  partitions (``STA_GROUPS_sensor_node``; ``nj_fpss`` with ``nj_fpu``, ``nj_dma`` with its
-  four blocks). WC setup (2 min 36 s, 1.9 GB): no data path within 300 ps of failing,
-  between partitions or inside; the synchronizers' stages +61.3 ps; the reset group -31.0
-  ns before placement, as before. BC hold (2 min 0 s, 2.0 GB) and WC hold (1 min 42 s, 1.9
-  GB): every boundary that ``nj_dma`` does not drive at least +19.2 ps at BC and over +50 at
-  WC (the MBIST write data into the banks' SRAMs, as before); inside every partition at
-  least +30.8 ps; cluster ports -1.2 ps (the DMI request into ``nj_debug``'s SoC-side
-  register, minimum delay 0). The boundaries that ``nj_dma`` drives, directly or through
-  the crossbar's grants and request mux, failed by up to the skew less the paths' own
-  delay (-206.2 ps BC, -105.8 ps WC, ``nj_dma`` into ``nj_ctrl``; 5,557 endpoints at BC),
-  and so did its cluster-clock registers into its CDC bridge's SoC-side synchronizers
-  (-198.4 ps; the clocks have no phase relation, and the figure shows only because they
-  are not declared asynchronous).
-* Each layout partition cut from that netlist and timed with its layout SDC at BC
+  is the whole cluster synthesized once more with every module kept (40 min at that load),
+  503,936 instances; ``syn/sta_cluster.tcl`` classifies paths by the layout partitions
+  (``STA_GROUPS_sensor_node``; ``nj_fpss`` with ``nj_fpu``, ``nj_dma`` with its four
+  blocks). WC setup (2 min 5 s, 1.9 GB): no data path within 300 ps of failing, between
+  partitions or inside; the synchronizers' stages +61.3 ps; the reset group -32.3 ns before
+  placement, as before. BC hold (1 min 20 s, 1.9 GB): every boundary at least +19.2 ps
+  (the MBIST write data into the banks' SRAMs), ``nj_dma`` into ``nj_ctrl`` +30.8 ps and
+  into ``nj_core`` +43.2 ps; inside every partition at least +30.8 ps; the crossings and the
+  reset group over +50 and +34.3 ps; cluster ports -1.2 ps (``dmi_req_valid_i`` through two
+  gates into ``nj_debug``'s SoC-side pending register, minimum input delay 0, before the
+  hold repair of that partition's layout). WC hold: every group over +50 ps but the same
+  port path (-0.01 ps).
+* Each layout partition cut from the same run's netlist on the RTL of ``548b103`` (before
+  ``nj_dma``'s block clock ports) and timed with its layout SDC at BC
   (``syn/part/sta.tcl``, before placement): with ideal clocks every register output
   misses its minimum output delay by 61.5 ps, the 65 ps of clock tree the rule counts; with
   65 ps of latency on the registers every output meets (at least +1.8 ps), and the inputs
@@ -501,9 +494,6 @@ boundaries are of that skew:
   15.9 ps of delay (``nj_l0`` -15.9, ``nj_l1_icache`` -10.1, ``nj_fpu`` -6.5, the DMA
   blocks -14.3 to -15.6 ps), and the SoC-side inputs (0) about the tree (``nj_debug``
   -111.2, ``nj_dma_cdc_bridge`` -106.9 ps).
-* The earlier run, RTL of ``fcfc2cf`` without these constraints, gave for ``make synth`` WC
-  +279.8 ps and BC +15.3 ps (474,822 cells) and for ``make sta-cluster`` WC +215.9 ps and
-  BC +19.2 ps (500,461 instances).
 * The layout partitions' budgets on the assembled paths (a check outside the flow, OpenSTA on the
   ``make sta-cluster`` netlist of ``fcfc2cf``, whose modules are the layout partitions of ``syn/pnr``): each
   partition instance's module, cut from that netlist, timed with its layout SDC by
