@@ -31,7 +31,7 @@
 #include <stdint.h>
 #include <stdio.h>
 
-#include "../../common/nj_test_host.h"
+#include "../../common/nj_mtime_host.h"
 #include "kernel_syms.h"
 
 #define QCH_WAIT 100000u
@@ -42,48 +42,7 @@
 #define TIMER_DELTA_2 400u
 #define TIMER_DELTA_1_MODEL 10u
 #define TIMER_DELTA_2_MODEL 20u
-#define QCH_OP_RELEASE 1u
-#define QCH_OP_QACTIVE 4u
-#define OFF_MTIME_LO 0x80140u
-#define OFF_MTIME_HI 0x80144u
 #define OFF_MSIP 0x80100u
-#define MCAUSE_MTI 0x80000007u
-
-static uint64_t rtc_edges(void)
-{
-    unsigned resp = 0;
-    return g_env->access(NJ_HOST_RTC_EDGES, 0, 0, 0, &resp);
-}
-
-static uint64_t now(void)
-{
-    unsigned resp = 0;
-    return g_env->access(NJ_HOST_NOW, 0, 0, 0, &resp);
-}
-
-/* MTIME through the host port: HI, LO, HI, retried while the HI halves differ. The bench's
- * rtc_i edge count just before and just after the LO read in *ea and *eb. */
-static uint64_t read_mtime(nj_t *c, uint64_t *ea, uint64_t *eb)
-{
-    uint32_t hi = 0;
-    uint32_t lo = 0;
-    uint32_t hi2 = 1;
-    for (unsigned n = 0; n < 4 && hi != hi2; n++) {
-        check(nj_read32(c, OFF_MTIME_HI, &hi) == NJ_OK, "MTIME_HI read");
-        *ea = rtc_edges();
-        check(nj_read32(c, OFF_MTIME_LO, &lo) == NJ_OK, "MTIME_LO read");
-        *eb = rtc_edges();
-        check(nj_read32(c, OFF_MTIME_HI, &hi2) == NJ_OK, "MTIME_HI read");
-    }
-    return ((uint64_t)hi << 32) | lo;
-}
-
-static uint64_t read64(nj_t *c, uint32_t sym)
-{
-    uint64_t v = 0;
-    check(nj_read_block(c, sym - g_env->cluster_base, &v, 8) == NJ_OK, "kernel word read");
-    return v;
-}
 
 /* Polls the kernel's phase word (20 SoC cycles apart) until it reads `want`. */
 static void wait_phase(nj_t *c, uint32_t want)
