@@ -125,8 +125,9 @@ Departures and limitations of built units
   ``aw_ready_o``, ``w_ready_o``, ``ar_ready_o``) are a comparison of two flops (one XOR and
   one OR level; proved equal to their FIFOs' push and pop flags and a function of the local
   pointer and the last synchronizer stages alone, ``dma_cdc_bridge_flags_*``), not a flop: a registered flag costs a cycle per crossing, as the
-  synchronized pointer is known only after its last stage; at the 250 ps insertion-delay
-  screen they keep +30.1 to +57.3 ps, the partition's thinnest margins.
+  synchronized pointer is known only after its last stage; due by 500 ps, they miss by up
+  to 9.5 ps at the 250 ps insertion-delay screen and by 32.4 ps (``aw_ready_o``) after the
+  layout's global routing with the present SDCs.
 * Synthesis front end: slang types a bit- or part-select of a value declared with a signed
   typedef as signed (IEEE 1800-2023 11.8.1: unsigned), so synthesis sign-extends it where
   Verilator zero-extends, and slang's lint does not report it. It made the synthesized FPU's
@@ -356,97 +357,48 @@ Verification and sign-off not yet run
   an image load's first burst while the banks initialize after a reset: its readies are the
   flags of 8-entry CDC FIFOs and the host agent has one access in flight, so AW and AR
   never wait (the bridges' full FIFOs are covered by the AXI benches, ``axi.cdc_full``).
-* ``make pnr`` of sensor_node: all 18 partitions (at most 34,743 cells each at synthesis,
-  integration guide) closed at both corners and both clocks with the SDCs of 1.0 (README),
-  the parent ``nj_dma`` on its fifth attempt (below); those SDCs set no minimum port delays,
-  so hold at the partitions' ports was not timed. With the minimum port delays and the
-  synchronizer constraints now in every SDC, ``nj_fpu``, ``nj_l0`` and ``nj_power`` close, and
-  ``nj_debug`` misses BC hold by 0.3 ps on its second attempt (``soc_dmi_pending_o``, a
-  register output inside its 100 ps budget; the first missed by 0.5 ps on the removal check
-  of ``soc_rst_ni``, whose budget was then set to the register class). Not laid out with the
-  new SDCs: ``nj_ctrl`` (its run was stopped in detailed routing for lack of time),
-  ``nj_l1_icache`` and the DMA's four blocks, and every partition that ``nj_dma``'s clock
-  advance fails (``nj_dma`` below): ``nj_axi_interconnect``'s run stopped in clock tree synthesis at
-  -229.3 ps BC on the DMA subordinate's response inputs after 5,311 hold buffers (the flow's
-  buffer limit). The RTL of ``nj_core`` (``mepc``, the debug abort and its time-out, the frep
-  window), ``nj_fpss`` (FREP staggering) and ``nj_ctrl`` (the least ``MTIMECMP``, ``mtime``
-  from the power controller) has changed since their layouts; the others' RTL is unchanged
-  since their layouts apart from comments, an unused parameterization of the CDC FIFO and
-  the macros' shared simulation models. ``nj_dma_front``'s run of 1.0 was killed in detail
-  routing by the kernel's out-of-memory killer and resumed from its global-routing database.
-  The core complex's own glue, the TCDM control and ECC report, the AXI CDC bridges, the
-  host gate, the peripheral demultiplexers, the narrow-master converter and the
-  synchronizers are in no layout partition.
-* ``nj_dma`` (the parent of the DMA's four blocks), five attempts:
+* ``make pnr`` of sensor_node with the present SDCs (minimum delays on every port, every
+  partition's clock pin at the cluster's clock root, the synchronizer constraints): closed
+  at both corners and both clocks are ``nj_tcdm_bank``, ``nj_power``, ``nj_axi_to_tcdm``,
+  ``nj_dma_realign``, ``nj_dma_tcdm``, ``nj_l0``, ``nj_stream``, ``nj_l1_icache`` and
+  ``nj_fpu`` @@XBAR@@(README). Not closed with them:
 
-  1. the same budget classes as every other partition: WC setup -531.8 ps after clock
-     tree synthesis on the 346 ports a block drives through the parent's output buffers
-     (``tcdm_req_o`` 178, ``axi_rsp_o`` 88, ``periph_rsp_o`` 68, the events, ``hart_irq_o``,
-     ``idle_o``): its tree reached the blocks' clock pins 474 to 523 ps after ``clk_i`` (a
-     204 um core at 40 %, the clock pin on the die edge), the blocks' clock-to-output arcs
-     took about 400 ps and the parent's buffer and wire 110 ps more, against an output due
-     by 500 (worst ``u_front`` to ``axi_rsp_o[89]``, 1031.8 ps; stopped in global routing);
-  2. the cluster's clock tree delivering ``nj_dma``'s clock 550 ps early (integration guide,
-     clock advance of a parent with block macros; the port delays moved by 550 ps, as the
-     flow's SDC writer drops ``-source_latency_included``): -13.8 ps WC after clock tree
-     synthesis (``axi_rsp_o[55]``), then global routing failed with 14,748 overflows (M6
-     9,539) at 13.1 % average use: the macro placer had put the blocks 2 um from the die
-     edge, and the blocks' pins are on all four sides, so the 504 pins of the register and
-     peripheral ports were routed over the front end on M6 and M7;
-  3. 18 um macro halos and 34 % utilization (``a9494e5``, a 318 um die): global routing
-     with no overflow, then -14.5 ps WC and -14.6 ps BC after it on the lanes' inputs
-     behind the flow's input port buffers (33 to 56 ps); stopped in detailed routing;
-  4. outputs only buffered at the ports, a 20 ps setup repair margin (``53ac732``): +24.2 ps
-     WC and +25.2 ps BC setup, +81.2 / +37.3 ps hold after global routing; after detailed
-     routing (0 violations after 6 iterations; 23.2 GB peak, the machine's swap in use) and
-     extraction, WC setup -80.2 ps on ``tcdm_gnt_i[1]`` and ``[0]`` into the lanes
-     (``u_tcdm``) and BC setup -64 ps on 131 of their grant and response inputs, TNS
-     -7,044 ps; WC hold +79 ps, BC hold +36 ps; 7 slew violations on buffers of the AXI
-     write engine (at most 57 ps over the 320 ps limit).
+  * ``nj_debug``: BC hold -0.3 ps on ``soc_dmi_pending_o`` on its second attempt (a
+    register output 0.3 ps inside the 100 ps its budget allows).
+  * ``nj_core``, ``nj_ctrl``, ``nj_axi_interconnect``, ``nj_dma_front`` and
+    ``nj_dma_cdc_bridge``: stopped in detailed routing for time. After global routing ``nj_core`` WC setup +7.2 ps and BC hold
+    +23.3 ps, ``nj_ctrl`` +31.6 / +26.9 ps, ``nj_axi_interconnect`` +40.3 / +27.6 ps (4,984 hold
+    buffers from clock tree synthesis), ``nj_dma_front`` +21.9 / +21.2 ps;
+    ``nj_dma_cdc_bridge`` WC setup -32.4 ps on its cluster-side ``aw_ready_o`` (the
+    comparison outputs of its CDC FIFOs, above, due by 500 ps) and BC hold +19.6 ps.
+  * ``nj_dma``: its layout is of the clock plan of 1.0 (its ``clk_i`` delivered 400 ps
+    ahead of the other partitions' clock pins, as its tree reached its blocks' pins 227 to
+    290 ps after ``clk_i``), with which hold failed on every boundary it drives. Its blocks
+    now have clock ports of their own at the root (integration guide, block macros); the
+    parent is laid out after its four blocks, from their abstracts of the same build.
+  * ``nj_fpss``: laid out after ``nj_fpu``, from that build's abstract, which this
+    machine's build folder no longer holds.
 
-  5. the advance set to 400 ps (``06d5b5a``; the fourth layout's tree reaches the blocks'
-     clock pins at 227 (lanes) to 290 ps WC after extraction, not the first layout's 474 to
-     523, and a block's output needs an advance of at least about its pin plus 30 ps, an
-     input of the lanes at most their pin plus 242 ps): it closes, WC setup +86 ps and hold
-     +81 ps, BC setup +93 ps and hold +31 ps, no DRC violation, no unrouted net
-     (1:18:59, 23.1 GB).
-
-  The advance is a requirement on the assembled cluster's clock tree (every other
-  partition's clock pin 400 ps later than ``nj_dma``'s); the SDC applies the same advance at
-  both corners, where a tree's delay at BC is about three quarters of WC (lanes 163 against
-  227 ps). ``make sta-cluster`` carries it (``nj_dma``'s registers 237 ps ahead at BC, 173
-  at WC): hold fails on every boundary ``nj_dma`` drives, -206.2 ps at BC and -105.8 ps at
-  WC before placement (integration guide, timing results), and the layout SDCs' hold
-  budgets carry it. The crossbar's grants and bank requests, combinational from the DMA
-  lanes' requests, cannot be delayed within the masters' and banks' setup budgets, so the
-  TCDM loop needs a change (the DMA lanes' requests taken by registers at the crossbar, or
-  no advance); the other inputs ``nj_dma`` drives are register-class and are mended by the
-  receivers' hold repair.
-* ``nj_fpss`` layout: WC setup +0.8 ps, the thinnest margin of any closed partition, on the
-  FP LSU's ``tcdm_req_o`` (register outputs due by 400 ps, whose registers the parent's
-  clock tree reaches about 300 ps after the root, against the 250 ps the insertion-delay
-  screen assumes); the partial run to clock tree synthesis gave -39.9 ps and global routing
-  -20.6 ps before the flow's later repair. Its first run stopped in the last step, the
-  merged GDS, as the configuration did not name the FPU's GDS; the configuration now does
-  (``ADDITIONAL_GDS``, also for ``nj_dma``'s blocks), and that step alone was run again on
-  the same routed design.
+  The rows laid out with the SDCs of 1.0 closed with them; those SDCs set no minimum port
+  delays, so hold at their ports was not timed. The core complex's own glue, the TCDM
+  control and ECC report, the AXI CDC bridges, the host gate, the peripheral
+  demultiplexers, the narrow-master converter and the synchronizers are in no layout
+  partition.
+* ``nj_fpss`` layout (SDCs of 1.0): WC setup +0.8 ps, the thinnest margin of any closed
+  partition, on the FP LSU's ``tcdm_req_o`` (register outputs due by 400 ps, whose
+  registers the parent's clock tree reaches about 300 ps after the root, against the 250 ps
+  the insertion-delay screen assumes).
 * DMA: the ready chain from the CDC bridge's W FIFO flag through the write engine, the
   realignment and the read engine into the bridge's R head register crosses three blocks in
   one cycle; the block SDCs split it (the realignment's ``out_ready_i`` in at 800, its
   readies out by 1200, the bridge's ``r_ready_i`` in at 1350, the lanes' ``src_ready_i`` in
   at 1250) with 50 to 100 ps of layout margin per side, checked again through the blocks'
   models in the ``nj_dma`` layout. The flat screen meets it with +772.4 ps.
-* ``make pnr-smoke`` passes on the routed netlists of every closed partition with a bench
-  (README), with the RTL runs' counts, PERF lines and end times: the TCDM bank, the AXI-to-TCDM adapter, the L0, the stream unit and the
-  power controller (on their layouts of this release's RTL), the integer core, the DMA's
-  four blocks (front end, CDC bridge, TCDM lanes, realignment block: 14 of 14 each in
-  ``dma_sensor_node``), the routed ``nj_dma`` with those four blocks' routed netlists
-  (14 of 14 on its fourth and on its fifth layout), the L1, the FPU, the debug module, the control block, the AXI
-  interconnect, the crossbar, and the FP subsystem with the FPU's routed netlist beside
-  its own. The L1's bench
-  injects no parity error (``fetch_sensor_node`` does, through the SRAM models'
-  ``inject_flip``, which a netlist does not have). The assembled-cluster netlist simulation
-  is not built: each partition's routed netlist replaces its RTL in its unit bench instead.
+* ``make pnr-smoke`` passes on the routed netlist of every closed partition with a bench
+  (README), with the RTL runs' counts, PERF lines and end times. The L1's bench injects no
+  parity error (``fetch_sensor_node`` does, through the SRAM models' ``inject_flip``, which
+  a netlist does not have). The assembled-cluster netlist simulation is not built: each
+  partition's routed netlist replaces its RTL in its unit bench instead.
 * ``make sta-cluster`` (assembled edge_main timing) on this release's RTL (``a9494e5``, the
   ten partitions synthesized again in one ``make synth CFG=edge_main``, all met, integration
   guide; 2,507,201 instances, 8.9 and 9.0 GB, 4 min 55 s and 4 min 42 s per corner): every
@@ -460,17 +412,16 @@ Verification and sign-off not yet run
   complexes of the assembled run share one partition netlist (hart 0's), the 32 banks one
   bank's. The layout partitions' budget check does not apply to edge_main, which is not laid
   out and whose partition SDCs do not split the cycle (integration guide).
-  ``make sta-cluster CFG=sensor_node`` and ``make synth CFG=sensor_node`` ran on the RTL of
-  ``fcfc2cf`` (after the host gate's W ordering, the crossbar's order-matrix arbiters and
-  the FP issue stage's change) and were not repeated after the stream unit's and the power
-  controller's last changes: the Makefile gives sensor_node no partitions,
-  so ``sta-cluster`` times the whole cluster synthesized once more with every module kept
-  (500,461 instances, 1.9 GB, 51 s at WC and 43 s at BC): every data path meets at WC, the
-  worst +215.9 ps inside the DMA launch unit (its descriptor register into the extent
-  product; +390.0 ps in the run on ``358cbff``), the reset trees -31.0 ns before placement;
-  BC hold +19.2 ps. ``make synth``: +279.8 ps, hold +15.3 ps, 474,822 cells (+339.7 ps and
-  473,510 cells on ``358cbff``). The layout partitions' budgets were checked on the
-  ``sta-cluster`` paths outside the flow (integration guide): all hold but the stream
-  unit's 200 ps after ``tcdm_rsp_i`` (216.5 ps into its read-data FIFO head in all four
-  instances with its SDC, 21.6 ps over on the assembled paths, before placement); the
-  assembled paths through it meet with +701.3 ps.
+  Its partition SDCs have no minimum port delays; it is not timed again with them.
+* ``make synth CFG=sensor_node`` and ``make sta-cluster CFG=sensor_node`` on the RTL of
+  ``0913c68`` (every register at the clock root; integration guide): every data path meets
+  at WC (the worst +359.9 ps in synthesis, none within 300 ps in the assembled run), the
+  synchronizer stages +61.3 ps; BC hold +3.1 ps in synthesis; assembled, at least +19.2 ps
+  between partitions and +30.8 ps inside them, but one port path: ``dmi_req_valid_i``
+  through two gates into ``nj_debug``'s SoC-side pending register, -1.2 ps at BC and
+  -0.01 ps at WC with the pin's minimum input delay of 0 and ideal clocks, which the
+  partition's hold repair buffers. The reset synchronizers' unbuffered trees are reported
+  apart (-32.3 ns before placement). The layout partitions' budgets were last checked on
+  the assembled paths of ``fcfc2cf`` (integration guide): all hold but the stream unit's
+  200 ps after ``tcdm_rsp_i`` (216.5 ps into its read-data FIFO head, 21.6 ps over on the
+  assembled paths, before placement); the assembled paths through it meet with +701.3 ps.

@@ -390,10 +390,11 @@ Known issues
 A summary; :doc:`known_issues` gives each issue with its reason, and
 ``dv/tests/known_failures.txt`` lists the 20 expected failures of the regression.
 
-* ``make pnr``: all 18 of sensor_node's partitions close at both corners with the SDCs of
-  1.0; the parent ``nj_dma`` needs the cluster's clock tree to deliver its clock 400 ps
-  ahead of the other partitions' (integration guide), and with that advance hold fails on
-  every boundary ``nj_dma`` drives (known issues). The core complex's own logic, the TCDM control and ECC report, the AXI CDC
+* ``make pnr``: all 18 of sensor_node's partitions closed at both corners with the SDCs of
+  1.0, which set no minimum port delays. With the present SDCs (minimum delays on every
+  port, every partition's clock pin at the clock root, ``nj_dma``'s blocks on clock ports
+  of their own) not every partition is laid out again yet, and ``nj_debug`` misses BC hold
+  by 0.3 ps (known issues). The core complex's own logic, the TCDM control and ECC report, the AXI CDC
   bridges, the host gate, the peripheral demultiplexers, the narrow-master converter and
   the synchronizers are in no layout partition, and no simulation of the assembled-cluster
   netlist is built.

@@ -147,87 +147,73 @@ layout was made from; time and peak memory of the flow):
 
 | partition | commit | cells | macros | area um2 | util % | WC setup | WC hold | BC setup | BC hold | DRC | unrouted | time | peak GB |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|
-| `nj_tcdm_bank` | 32ca7b2 | 4,369 | 3 | 2,062 | 41.1 | +49 | +99 | +208 | +42 | 0 | 0 | 1:22:15 | 2.7 |
-| `nj_power` | f34d29a | 4,084 | 0 | 522 | 23.3 | +33 | +22 | +124 | +15 | 0 | 0 | 47:11 | 2.5 |
-| `nj_debug` (second attempt with the hold budgets; missed) | 8e4e13b | 1,887 | 0 | 207 | 54.0 | +59 | +11 | +136 | -0.3 | 0 | 0 | 34:22 | 1.6 |
-| `nj_axi_to_tcdm` | b841a03 | 7,153 | 0 | 999 | 47.8 | +79 | +88 | +272 | +40 | 0 | 0 | 36:25 | 2.9 |
-| `nj_dma_realign` (block of `nj_dma`) | 978a5e7 | 7,159 | 0 | 996 | 37.7 | +50 | +85 | +237 | +38 | 0 | 0 | 17:35 | 3.8 |
-| `nj_l0` | 9597071 | 10,796 | 0 | 1,370 | 48.1 | +33 | +22 | +345 | +27 | 0 | 0 | 1:17:23 | 4.0 |
-| `nj_stream` | f818640 | 10,452 | 0 | 1,438 | 47.8 | +77 | +60 | +158 | +26 | 0 | 0 | 27:08 | 6.0 |
-| `nj_dma_tcdm` (block of `nj_dma`) | c109be4 | 10,421 | 0 | 1,460 | 37.1 | +99 | +91 | +190 | +41 | 0 | 0 | 31:09 | 4.4 |
-| `nj_tcdm_xbar` | 765329a | 13,731 | 0 | 1,518 | 28.4 | +40 | +74 | +184 | +31 | 0 | 0 | 25:33 | 7.4 |
-| `nj_l1_icache` | 358cbff | 20,447 | 2 | 5,938 | 41.2 | +40 | +101 | +243 | +24 | 0 | 0 | 1:17:56 | 9.7 |
-| `nj_fpu` (block of `nj_fpss`) | 9cfdfa6 | 22,531 | 0 | 2,802 | 36.3 | +103 | +42 | +298 | +33 | 0 | 0 | 3:05:30 | 7.3 |
-| `nj_dma_cdc_bridge` (block of `nj_dma`) | fcfc2cf | 24,678 | 0 | 3,563 | 36.6 | +33 | +60 | +260 | +23 | 0 | 0 | 53:37 | 9.5 |
-| `nj_fpss` (the FPU a macro) | 606333f | 25,778 | 1 | 11,846 | 66.0 | +0.8 | +61 | +140 | +29 | 0 | 0 | 51:04 | 9.7 |
-| `nj_axi_interconnect` | d2efc70 | 26,557 | 0 | 3,692 | 48.4 | +72 | +84 | +282 | +37 | 0 | 0 | 34:29 | 8.9 |
-| `nj_dma_front` (block of `nj_dma`) | 4e78ba3 | 29,561 | 0 | 3,472 | 35.7 | +69 | +84 | +280 | +36 | 0 | 0 | 1:43:00 | 10.9 |
-| `nj_ctrl` | 91537bf | 32,359 | 0 | 4,082 | 48.6 | +57 | +82 | +273 | +37 | 0 | 0 | 1:04:40 | 9.9 |
-| `nj_core` | 05269fd | 35,533 | 0 | 4,484 | 46.1 | +42 | +65 | +208 | +26 | 0 | 0 | 1:52:02 | 11.9 |
-| `nj_dma` (the four DMA blocks as macros; fifth attempt) | 06d5b5a | 42,726 | 4 | 33,920 | 34.5 | +86 | +81 | +93 | +31 | 0 | 0 | 1:18:59 | 23.1 |
+| `nj_tcdm_bank` | 0913c68 | 4,403 | 3 | 2,065 | 41.2 | +54 | +5 | +208 | +16 | 0 | 0 | 1:22:46 | 2.6 |
+| `nj_power` | 8861ff8 | 3,997 | 0 | 515 | 23.3 | +44 | +8 | +127 | +15 | 0 | 0 | 1:02:16 | 3.1 |
+| `nj_debug` (second attempt; missed) | 1f45b60 | 1,887 | 0 | 207 | 54.0 | +59 | +11 | +136 | -0.3 | 0 | 0 | 34:22 | 1.6 |
+| `nj_axi_to_tcdm` | 0913c68 | 7,290 | 0 | 1,009 | 48.3 | +79 | +25 | +272 | +25 | 0 | 0 | 1:34:11 | 2.8 |
+| `nj_dma_realign` (block of `nj_dma`) | 0913c68 | 7,189 | 0 | 999 | 37.8 | +50 | +24 | +237 | +22 | 0 | 0 | 1:43:52 | 3.1 |
+| `nj_l0` | 1f45b60 | 10,796 | 0 | 1,370 | 48.1 | +33 | +22 | +345 | +27 | 0 | 0 | 1:17:23 | 4.0 |
+| `nj_stream` | d04e68d | 10,825 | 0 | 1,466 | 48.7 | +52 | +24 | +149 | +26 | 0 | 0 | 1:51:56 | 3.6 |
+| `nj_dma_tcdm` (block of `nj_dma`) | 0913c68 | 11,171 | 0 | 1,512 | 38.4 | +94 | +26 | +189 | +39 | 0 | 0 | 1:59:41 | 5.2 |
+| `nj_tcdm_xbar` (SDCs of 1.0) | 765329a | 13,731 | 0 | 1,518 | 28.4 | +40 | +74 | +184 | +31 | 0 | 0 | 25:33 | 7.4 |
+| `nj_l1_icache` | d04e68d | 21,381 | 2 | 6,007 | 41.7 | +34 | +66 | +250 | +24 | 0 | 0 | 1:37:03 | 9.2 |
+| `nj_fpu` (block of `nj_fpss`) | 1f45b60 | 22,531 | 0 | 2,802 | 36.3 | +103 | +42 | +298 | +33 | 0 | 0 | 3:05:30 | 7.3 |
+| `nj_dma_cdc_bridge` (block of `nj_dma`; SDCs of 1.0) | fcfc2cf | 24,678 | 0 | 3,563 | 36.6 | +33 | +60 | +260 | +23 | 0 | 0 | 53:37 | 9.5 |
+| `nj_fpss` (the FPU a macro; SDCs of 1.0) | 606333f | 25,778 | 1 | 11,846 | 66.0 | +0.8 | +61 | +140 | +29 | 0 | 0 | 51:04 | 9.7 |
+| `nj_axi_interconnect` (SDCs of 1.0) | d2efc70 | 26,557 | 0 | 3,692 | 48.4 | +72 | +84 | +282 | +37 | 0 | 0 | 34:29 | 8.9 |
+| `nj_dma_front` (block of `nj_dma`; SDCs of 1.0) | 4e78ba3 | 29,561 | 0 | 3,472 | 35.7 | +69 | +84 | +280 | +36 | 0 | 0 | 1:43:00 | 10.9 |
+| `nj_ctrl` (SDCs of 1.0) | 91537bf | 32,359 | 0 | 4,082 | 48.6 | +57 | +82 | +273 | +37 | 0 | 0 | 1:04:40 | 9.9 |
+| `nj_core` (SDCs of 1.0) | 05269fd | 35,533 | 0 | 4,484 | 46.1 | +42 | +65 | +208 | +26 | 0 | 0 | 1:52:02 | 11.9 |
+| `nj_dma` (the four DMA blocks as macros; clock plan and SDCs of 1.0) | 06d5b5a | 42,726 | 4 | 33,920 | 34.5 | +86 | +81 | +93 | +31 | 0 | 0 | 1:18:59 | 23.1 |
 
-The layout SDCs now give every port a minimum delay (integration guide, partition budgets,
-hold budgets) and bound and keep the synchronizer chains (integration guide,
-synchronizers). The rows of commit 9cfdfa6 or later were laid out with them; the other rows
-were laid out with the SDCs of 1.0, which set no minimum port delays, so hold at their ports
-was not timed. Laid out with the new SDCs: `nj_fpu`, `nj_l0`, `nj_power` (its new RTL: the counts
-on the ports' system resets, `mtime` on the SoC clock) and `nj_debug`. `nj_debug` misses on its
-second attempt: BC hold -0.3 ps on `soc_dmi_pending_o` (a register output 0.3 ps inside the
-100 ps its budget allows; the first attempt missed by -0.5 ps on the removal check of
-`soc_rst_ni`, whose budget was then corrected). The RTL of `nj_core` (mepc, the debug
-abort, the frep window), `nj_fpss` (FREP staggering) and `nj_ctrl` (the least `MTIMECMP`,
-`mtime` from the power controller) has changed since their rows; the others' RTL is
-unchanged since their layouts apart from comments, an unused parameterization of the CDC
+Rows of commit 1f45b60 and later are laid out with the present SDCs: every port has a minimum
+delay (integration guide, partition budgets, hold budgets), every partition's clock pin is at
+the cluster's clock root (no clock advance), and the synchronizer chains are kept and bounded
+(integration guide, synchronizers). The three rows of 1f45b60 (`nj_l0`, `nj_fpu`, `nj_debug`)
+were made from a commit with that commit's RTL, SDCs and flow files. The rows marked "SDCs of
+1.0" were laid out with SDCs that set no minimum port delays, so hold at their ports was not
+timed; of those, the RTL of `nj_core` (`mepc`, the debug abort and its time-out, the frep
+window), `nj_ctrl` (the least `MTIMECMP` with its `MTIE` mask, `mtime` from the power
+controller), `nj_fpss` (FREP staggering) and `nj_dma` (a clock port per block) has changed
+since; the others' RTL is unchanged apart from comments, an unused parameterization of the CDC
 FIFO and the macros' shared simulation models.
 
-With `nj_dma`'s clock advance, hold fails on every boundary `nj_dma` drives (assembled
-sensor_node timing above; known issues): `nj_axi_interconnect` with the new SDC stopped in
-clock tree synthesis at -229.3 ps BC on the DMA subordinate's response inputs after 5,311
-hold buffers (the flow's buffer limit), and the crossbar's grants and bank requests,
-combinational from the DMA lanes' requests, cannot be delayed within the setup budgets of
-the masters and banks. The partitions of that loop (`nj_tcdm_xbar`, `nj_tcdm_bank`,
-`nj_core`, `nj_fpss`, `nj_stream`, `nj_axi_to_tcdm`) and `nj_dma` are not laid out again
-until the RTL or the clock plan removes it. The parent `nj_dma` closed with the SDCs of 1.0
-on its fifth attempt (known issues give each attempt and its failing paths):
-1. the budget classes of every other partition: -531.8 ps WC after clock tree synthesis on
-   the 346 ports a block drives, as its tree reached the blocks' clock pins 474 to 523 ps
-   after `clk_i` and the blocks' budgets are from those pins;
-2. the cluster's tree delivering `nj_dma`'s clock 550 ps early (integration guide, clock
-   advance of a parent with block macros): -13.8 ps after clock tree synthesis, then
-   global routing failed with 14,748 overflows: the macro placer had put each block 2 um
-   from the die edge, and the blocks have pins on all four sides;
-3. 18 um halos and 34 % utilization (channels on every side): global routing with no
-   overflow, -14.5 ps WC / -14.6 ps BC on the TCDM lanes' inputs behind the flow's input
-   port buffers (stopped in detailed routing);
-4. only the outputs buffered at the ports and a 20 ps repair margin: routed with no DRC
-   violation, but its tree reaches the blocks' clock pins at 227 to 290 ps (WC, after
-   extraction), so the 550 ps advance left the lanes' grant and response inputs 80.2 ps
-   short (WC; -64 ps BC on 131 of them);
-5. the advance set to 400 ps, inside the window that tree leaves (the blocks' outputs need
-   at least about 310, the lanes' inputs allow at most about 470): +86 ps WC and +93 ps
-   BC setup, +81 / +31 ps hold.
+Not yet laid out with the present SDCs (known issues):
+- `nj_debug` misses BC hold by 0.3 ps on `soc_dmi_pending_o` (a register output 0.3 ps inside
+  the 100 ps its budget allows) on its second attempt.
+- `nj_core`, `nj_ctrl`, `nj_axi_interconnect`, `nj_dma_front` and `nj_dma_cdc_bridge` were
+  stopped in detailed routing for time. After global routing: `nj_core` WC setup +7.2 ps, BC hold +23.3 ps;
+  `nj_ctrl` +31.6 / +26.9 ps; `nj_axi_interconnect` +40.3 / +27.6 ps (4,984 hold buffers
+  from clock tree synthesis); `nj_dma_front` +21.9 / +21.2 ps; `nj_dma_cdc_bridge` WC setup
+  -32.4 ps on its cluster-side `aw_ready_o` (the comparison outputs of its CDC FIFOs, due by
+  500 ps; known issues), BC hold +19.6 ps.
+- `nj_dma`: its row is of the clock plan of 1.0, in which the cluster's tree delivered its
+  `clk_i` 400 ps ahead of the other partitions' pins; it now clocks each block from a port of
+  its own at the root (integration guide, block macros). The parent is laid out from its
+  blocks' abstracts of the same build, so it follows its four blocks.
+- `nj_fpss` places `nj_fpu`'s abstract, which this machine's build folder no longer holds
+  (`nj_fpu`'s row is of an earlier build); they are laid out together.
 
-`nj_dma_front`'s run was killed in detail routing by the kernel's out-of-memory killer and
-resumed from its global-routing database (time from the first start). The layouts ran one
-to four at a time beside builds, simulations and a CI run (load 10 to 38).
+The layouts ran up to thirteen at a time beside syntheses, simulations and a CI run (load 25
+to 45, the swap in use), so their times are two to three times those of a run alone.
 
-Netlist smoke test (`make pnr-smoke PART=<p>`: the partition's routed netlist, the
-platform's standard-cell models and this repository's flip-flop and SRAM models in place of
-its RTL in its ports-only unit bench): every closed partition with a bench passes with the
-RTL run's counts, PERF lines and end times: the bank (`tcdm_ports_sensor_node`), the
-AXI-to-TCDM adapter and the AXI interconnect (`axi_path_sensor_node`), the L0
-(`fetch_sensor_node`, 1 of 1 on the layout in the table), the stream unit (`stream_ports_sensor_node`, 4 of 4 on its new
-layout), the power controller (`power_ports`, 6 of 6 on the layout in the table, among them
-`power_ports_reset_stopped`, `power_ports_ndmreset` and `power_ports_timer`), the integer core (`core_ports_sensor_node`), the L1
-(`l1_ports_sensor_node`), the FPU (`fpu_sensor_node`, 5 of 5 on the layout in the table),
-the debug module (`debug_ports`, 4 of 4 on the layout in the table),
-the control block (`ctrl_sensor_node`, on its layout of 1.0), the crossbar (`tcdm_sensor_node`), the FP subsystem
-with the FPU's routed netlist beside its own (`fpss_sensor_node`), and the DMA's four blocks
-(`dma_sensor_node`, 14 of 14 each on the front end, the CDC bridge, the TCDM lanes and the
-realignment block), and the routed `nj_dma` with its four blocks' routed netlists (14 of
-14 on its fourth layout and on its fifth, the one in the table, with the same counts and
-PERF lines). The assembled-cluster netlist simulation is not built; each partition's
-netlist runs in its unit bench instead.
+Netlist smoke test (`make pnr-smoke PART=<p>`: the partition's routed netlist, the platform's
+standard-cell models and this repository's flip-flop and SRAM models in place of its RTL in
+its ports-only unit bench): every closed partition with a bench passes with the RTL run's
+counts, PERF lines and end times. On the layouts of the present SDCs: the bank
+(`tcdm_ports_sensor_node`, 1 of 1), the AXI-to-TCDM adapter (`axi_path_sensor_node`, 1 of
+1), the L0 (`fetch_sensor_node`, 1 of 1), the stream unit (`stream_ports_sensor_node`, 4 of
+4), the power controller (`power_ports`, 7 of 7, among them `power_ports_ndmreset`,
+`power_ports_ndmreset_stray` and `power_ports_timer`), the L1 (`l1_ports_sensor_node`, 2 of
+2), the FPU (`fpu_sensor_node`, 5 of 5), the debug module (`debug_ports`, 4 of 4) and the
+DMA's realignment block and TCDM lanes (`dma_sensor_node`, 14 of 14 each). On the layouts
+of 1.0: the integer
+core (`core_ports_sensor_node`), the control block (`ctrl_sensor_node`), the AXI
+interconnect, the crossbar (`tcdm_sensor_node`), the FP subsystem with the FPU's routed
+netlist beside its own (`fpss_sensor_node`), the DMA's front end and CDC bridge
+(14 of 14 each) and the routed `nj_dma` with its four blocks' routed netlists (14 of 14). The
+assembled-cluster netlist simulation is not built; each partition's netlist runs in its unit
+bench instead.
 
 ## Verification
 
