@@ -181,9 +181,9 @@ FIFO and the macros' shared simulation models.
 Not yet laid out with the present SDCs (known issues):
 - `nj_debug` misses BC hold by 0.3 ps on `soc_dmi_pending_o` (a register output 0.3 ps inside
   the 100 ps its budget allows) on its second attempt.
-- `nj_core`, `nj_ctrl`, `nj_axi_interconnect`, `nj_dma_front` and `nj_dma_cdc_bridge` were
-  stopped in detailed routing for time. After global routing: `nj_core` WC setup +7.2 ps, BC hold +23.3 ps;
-  `nj_ctrl` +31.6 / +26.9 ps; `nj_axi_interconnect` +40.3 / +27.6 ps (4,984 hold buffers
+- `nj_core`, `nj_ctrl`, `nj_tcdm_xbar`, `nj_axi_interconnect`, `nj_dma_front` and
+  `nj_dma_cdc_bridge` were stopped in detailed routing for time. After global routing: `nj_core` WC setup +7.2 ps, BC hold +23.3 ps;
+  `nj_ctrl` +31.6 / +26.9 ps; `nj_tcdm_xbar` +36.8 / +15.7 ps; `nj_axi_interconnect` +40.3 / +27.6 ps (4,984 hold buffers
   from clock tree synthesis); `nj_dma_front` +21.9 / +21.2 ps; `nj_dma_cdc_bridge` WC setup
   -32.4 ps on its cluster-side `aw_ready_o` (the comparison outputs of its CDC FIFOs, due by
   500 ps; known issues), BC hold +19.6 ps.
