@@ -144,9 +144,9 @@ Missed targets
   56; 26 before the fetch forwards a response in its arrival cycle), whose fetch misses the
   L0 and the L1 (6 cycles with the handler in the L0, target 10).
 
-(``.ci/run`` from a clean clone of ``b4c6d85`` passed in 73 min 27 s on the 8-core
-development machine with up to four layouts beside it, which says nothing of the aim of 30
-minutes; the previous release's run, alone on that machine, took 31 min 13 s with the
+(``.ci/run`` from a clean clone of ``19b98e8`` passed in 52 min 58 s on the 8-core
+development machine with layouts and syntheses beside it, which says nothing of the aim of
+30 minutes; the previous release's run, alone on that machine, took 31 min 13 s with the
 formal suite as its critical path.)
 
 (The one-core FP64 dot product with FREP measures 0.996 FPU operations per cycle against
@@ -344,12 +344,13 @@ Verification not yet complete
 Verification and sign-off not yet run
 -------------------------------------
 
-* ``.ci/run`` on a clean clone of ``b4c6d85`` (main's RTL and verification code) passed
-  every target: ``make test`` 1,161 passed, 0 failed, 20 expected failures; coverage,
-  formal (67 of 67) and mutants (37 of 39 killed, 2 waived) as in the README.
+* ``.ci/run`` on a clean clone of ``19b98e8`` (main's RTL and verification code but for
+  two tests' host helpers, since moved into one header) passed every target: ``make test``
+  1,168 passed, 0 failed, 20 expected failures; coverage, formal (67 of 67) and mutants (37
+  of 39 killed, 2 waived) as in the README.
 
 * Coverage (``make coverage``, in CI): over the whole regression every unit folder meets
-  90 % of lines and branches (README; all of ``rtl/`` 99.3 % lines and 96.2 % branches with
+  90 % of lines and branches (README; all of ``rtl/`` 99.3 % lines and 96.3 % branches with
   the generated register blocks, ``rtl/ctrl/gen`` 100.0 / 99.8 %, ``rtl/dma/gen`` 100.0 /
   100.0 %, lowest ``rtl/fpss`` branches 93.1 %). Of the test plan's 108 cover points 104 are hit
   and 4 are not collected, each with its reason in

@@ -217,16 +217,17 @@ bench instead.
 
 ## Verification
 
-`.ci/run` on a clean clone of b4c6d85 (the RTL and verification code of main; later commits
-change documentation, layout constraints and a test comment only), on the 8-core
-development machine while up to four layouts ran beside it (load 11 to 38): exit 0 in 73
-min 27 s. `make lint elab` pass (54 min 41 s); `make test` 1,161 passed, 0 failed, 20
-expected failures (58 min 43 s, 200 CPU-minutes); `make coverage` all of `rtl/` 99.3 %
-lines / 96.2 % branches with the generated register blocks (`rtl/ctrl/gen` 100.0 / 99.8 %,
-`rtl/dma/gen` 100.0 / 100.0 %), lowest `rtl/fpss` 97.7 / 93.1 %, plan cover points 104 hit
-and 4 not collected (with reasons) of 108; `make formal` 67 of 67 (69 min 12 s wall, 66
-CPU-minutes); `make mutants` 37 of 39 rows killed, 2 waived (`m12`, `m04`; 73 min 28 s, the
-critical path). On the idle machine the run of the previous release took 31 min 13 s.
+`.ci/run` on a clean clone of 19b98e8 (the RTL of main; later commits change documentation
+and move two tests' shared host helpers into one header, whose two tests pass at both
+configurations), on the 8-core development machine while layouts and syntheses ran beside it
+(load 14 to 45): exit 0 in 52 min 58 s. `make lint elab` pass (25 min 32 s); `make test`
+1,168 passed, 0 failed, 20 expected failures (52 min 14 s, 279 CPU-minutes); `make
+coverage` all of `rtl/` 99.3 % lines / 96.3 % branches with the generated register blocks
+(`rtl/ctrl/gen` 100.0 / 99.8 %, `rtl/dma/gen` 100.0 / 100.0 %), lowest `rtl/fpss` 97.7 /
+93.1 %, plan cover points 104 hit and 4 not collected (with reasons) of 108; `make formal`
+67 of 67 (51 min 41 s wall, 58 CPU-minutes); `make mutants` 37 of 39 rows killed, 2 waived
+(`m12`, `m04`; 52 min 10 s). On the idle machine the run of the previous release took 31
+min 13 s.
 
 - Regression (`make test`): the driver's host test, the unit benches of every unit, the
   top-level tests of both configurations against the C++ cluster model in lock step, the
