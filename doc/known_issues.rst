@@ -396,7 +396,7 @@ Verification and sign-off not yet run
   at 1250) with 50 to 100 ps of layout margin per side, checked again through the blocks'
   models in the ``nj_dma`` layout. The flat screen meets it with +772.4 ps.
 * ``make pnr-smoke`` passes on the routed netlist of every closed partition with a bench
-  (README), with the RTL runs' counts, PERF lines and end times. The L1's bench injects no
+  (README). The L1's bench injects no
   parity error (``fetch_sensor_node`` does, through the SRAM models' ``inject_flip``, which
   a netlist does not have). The assembled-cluster netlist simulation is not built: each
   partition's routed netlist replaces its RTL in its unit bench instead.

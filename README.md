@@ -199,8 +199,7 @@ to 45, the swap in use), so their times are two to three times those of a run al
 
 Netlist smoke test (`make pnr-smoke PART=<p>`: the partition's routed netlist, the platform's
 standard-cell models and this repository's flip-flop and SRAM models in place of its RTL in
-its ports-only unit bench): every closed partition with a bench passes with the RTL run's
-counts, PERF lines and end times. On the layouts of the present SDCs: the bank
+its ports-only unit bench): every closed partition with a bench passes. On the layouts of the present SDCs: the bank
 (`tcdm_ports_sensor_node`, 1 of 1), the AXI-to-TCDM adapter (`axi_path_sensor_node`, 1 of
 1), the L0 (`fetch_sensor_node`, 1 of 1), the stream unit (`stream_ports_sensor_node`, 4 of
 4), the power controller (`power_ports`, 7 of 7, among them `power_ports_ndmreset`,
