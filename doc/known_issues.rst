@@ -361,14 +361,14 @@ Verification and sign-off not yet run
 * ``make pnr`` of sensor_node with the present SDCs (minimum delays on every port, every
   partition's clock pin at the cluster's clock root, the synchronizer constraints): closed
   at both corners and both clocks are ``nj_tcdm_bank``, ``nj_power``, ``nj_axi_to_tcdm``,
-  ``nj_dma_realign``, ``nj_dma_tcdm``, ``nj_l0``, ``nj_stream``, ``nj_l1_icache`` and
-  ``nj_fpu`` (README). Not closed with them:
+  ``nj_dma_realign``, ``nj_dma_tcdm``, ``nj_l0``, ``nj_stream``, ``nj_tcdm_xbar``,
+  ``nj_l1_icache`` and ``nj_fpu`` (README). Not closed with them:
 
   * ``nj_debug``: BC hold -0.3 ps on ``soc_dmi_pending_o`` on its second attempt (a
     register output 0.3 ps inside the 100 ps its budget allows).
-  * ``nj_core``, ``nj_ctrl``, ``nj_tcdm_xbar``, ``nj_axi_interconnect``, ``nj_dma_front``
-    and ``nj_dma_cdc_bridge``: stopped in detailed routing for time. After global routing ``nj_core`` WC setup +7.2 ps and BC hold
-    +23.3 ps, ``nj_ctrl`` +31.6 / +26.9 ps, ``nj_tcdm_xbar`` +36.8 / +15.7 ps, ``nj_axi_interconnect`` +40.3 / +27.6 ps (4,984 hold
+  * ``nj_core``, ``nj_ctrl``, ``nj_axi_interconnect``, ``nj_dma_front`` and
+    ``nj_dma_cdc_bridge``: stopped in detailed routing for time. After global routing ``nj_core`` WC setup +7.2 ps and BC hold
+    +23.3 ps, ``nj_ctrl`` +31.6 / +26.9 ps, ``nj_axi_interconnect`` +40.3 / +27.6 ps (4,984 hold
     buffers from clock tree synthesis), ``nj_dma_front`` +21.9 / +21.2 ps;
     ``nj_dma_cdc_bridge`` WC setup -32.4 ps on its cluster-side ``aw_ready_o`` (the
     comparison outputs of its CDC FIFOs, above, due by 500 ps) and BC hold +19.6 ps.

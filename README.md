@@ -155,7 +155,7 @@ layout was made from; time and peak memory of the flow):
 | `nj_l0` | 1f45b60 | 10,796 | 0 | 1,370 | 48.1 | +33 | +22 | +345 | +27 | 0 | 0 | 1:17:23 | 4.0 |
 | `nj_stream` | d04e68d | 10,825 | 0 | 1,466 | 48.7 | +52 | +24 | +149 | +26 | 0 | 0 | 1:51:56 | 3.6 |
 | `nj_dma_tcdm` (block of `nj_dma`) | 0913c68 | 11,171 | 0 | 1,512 | 38.4 | +94 | +26 | +189 | +39 | 0 | 0 | 1:59:41 | 5.2 |
-| `nj_tcdm_xbar` (SDCs of 1.0) | 765329a | 13,731 | 0 | 1,518 | 28.4 | +40 | +74 | +184 | +31 | 0 | 0 | 25:33 | 7.4 |
+| `nj_tcdm_xbar` | d04e68d | 13,730 | 0 | 1,516 | 28.4 | +37 | +13 | +181 | +33 | 0 | 0 | 3:12:40 | 5.7 |
 | `nj_l1_icache` | d04e68d | 21,381 | 2 | 6,007 | 41.7 | +34 | +66 | +250 | +24 | 0 | 0 | 1:37:03 | 9.2 |
 | `nj_fpu` (block of `nj_fpss`) | 1f45b60 | 22,531 | 0 | 2,802 | 36.3 | +103 | +42 | +298 | +33 | 0 | 0 | 3:05:30 | 7.3 |
 | `nj_dma_cdc_bridge` (block of `nj_dma`; SDCs of 1.0) | fcfc2cf | 24,678 | 0 | 3,563 | 36.6 | +33 | +60 | +260 | +23 | 0 | 0 | 53:37 | 9.5 |
@@ -181,9 +181,9 @@ FIFO and the macros' shared simulation models.
 Not yet laid out with the present SDCs (known issues):
 - `nj_debug` misses BC hold by 0.3 ps on `soc_dmi_pending_o` (a register output 0.3 ps inside
   the 100 ps its budget allows) on its second attempt.
-- `nj_core`, `nj_ctrl`, `nj_tcdm_xbar`, `nj_axi_interconnect`, `nj_dma_front` and
-  `nj_dma_cdc_bridge` were stopped in detailed routing for time. After global routing: `nj_core` WC setup +7.2 ps, BC hold +23.3 ps;
-  `nj_ctrl` +31.6 / +26.9 ps; `nj_tcdm_xbar` +36.8 / +15.7 ps; `nj_axi_interconnect` +40.3 / +27.6 ps (4,984 hold buffers
+- `nj_core`, `nj_ctrl`, `nj_axi_interconnect`, `nj_dma_front` and `nj_dma_cdc_bridge` were
+  stopped in detailed routing for time. After global routing: `nj_core` WC setup +7.2 ps, BC hold +23.3 ps;
+  `nj_ctrl` +31.6 / +26.9 ps; `nj_axi_interconnect` +40.3 / +27.6 ps (4,984 hold buffers
   from clock tree synthesis); `nj_dma_front` +21.9 / +21.2 ps; `nj_dma_cdc_bridge` WC setup
   -32.4 ps on its cluster-side `aw_ready_o` (the comparison outputs of its CDC FIFOs, due by
   500 ps; known issues), BC hold +19.6 ps.
@@ -199,7 +199,8 @@ to 45, the swap in use), so their times are two to three times those of a run al
 
 Netlist smoke test (`make pnr-smoke PART=<p>`: the partition's routed netlist, the platform's
 standard-cell models and this repository's flip-flop and SRAM models in place of its RTL in
-its ports-only unit bench): every closed partition with a bench passes. On the layouts of the present SDCs: the bank
+its ports-only unit bench): every closed partition with a bench passes with the RTL run's
+counts, PERF lines and end times. On the layouts of the present SDCs: the bank
 (`tcdm_ports_sensor_node`, 1 of 1), the AXI-to-TCDM adapter (`axi_path_sensor_node`, 1 of
 1), the L0 (`fetch_sensor_node`, 1 of 1), the stream unit (`stream_ports_sensor_node`, 4 of
 4), the power controller (`power_ports`, 7 of 7, among them `power_ports_ndmreset`,
