@@ -199,17 +199,16 @@ to 45, the swap in use), so their times are two to three times those of a run al
 
 Netlist smoke test (`make pnr-smoke PART=<p>`: the partition's routed netlist, the platform's
 standard-cell models and this repository's flip-flop and SRAM models in place of its RTL in
-its ports-only unit bench): every closed partition with a bench passes with the RTL run's
-counts, PERF lines and end times. On the layouts of the present SDCs: the bank
+its ports-only unit bench): every closed partition with a bench passes. On the layouts of the present SDCs: the bank
 (`tcdm_ports_sensor_node`, 1 of 1), the AXI-to-TCDM adapter (`axi_path_sensor_node`, 1 of
 1), the L0 (`fetch_sensor_node`, 1 of 1), the stream unit (`stream_ports_sensor_node`, 4 of
 4), the power controller (`power_ports`, 7 of 7, among them `power_ports_ndmreset`,
 `power_ports_ndmreset_stray` and `power_ports_timer`), the L1 (`l1_ports_sensor_node`, 2 of
-2), the FPU (`fpu_sensor_node`, 5 of 5), the debug module (`debug_ports`, 4 of 4) and the
-DMA's realignment block and TCDM lanes (`dma_sensor_node`, 14 of 14 each). On the layouts
-of 1.0: the integer
-core (`core_ports_sensor_node`), the control block (`ctrl_sensor_node`), the AXI
-interconnect, the crossbar (`tcdm_sensor_node`), the FP subsystem with the FPU's routed
+2), the FPU (`fpu_sensor_node`, 5 of 5), the debug module (`debug_ports`, 4 of 4), the
+crossbar (`tcdm_sensor_node`, 1 of 1) and the DMA's realignment block and TCDM lanes
+(`dma_sensor_node`, 14 of 14 each). On the layouts of 1.0: the integer core
+(`core_ports_sensor_node`), the control block (`ctrl_sensor_node`), the AXI interconnect,
+the FP subsystem with the FPU's routed
 netlist beside its own (`fpss_sensor_node`), the DMA's front end and CDC bridge
 (14 of 14 each) and the routed `nj_dma` with its four blocks' routed netlists (14 of 14). The
 assembled-cluster netlist simulation is not built; each partition's netlist runs in its unit
