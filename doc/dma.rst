@@ -365,18 +365,19 @@ CDC bridge (``nj_dma_cdc_bridge``)
 
    The bridge is a layout block at sensor_node, so its cluster-side outputs are built for
    the clock tree's insertion delay. Every FIFO has ``PortFlags``: ``src_ready_o`` and
-   ``dst_valid_o`` are the gray-pointer comparisons (one XOR level and an OR) with no load
-   but the port, while push and pop take the same flags from a separate comparison against
-   the gray form of the binary pointer, so a synchronized bit drives two XORs; the pointer's
-   MSB, one flop for the gray and the binary pointer after synthesis, enters the port's
-   comparison from an inverted copy of its own. B and R have ``DstHeadReg``: ``b_o`` and the
-   R payload come from a head register loaded, when the FIFO is empty or on a pop, with the
-   entry at the next read position. An entry becomes visible one synchronizer stage after
-   its write, so the register holds it from the cycle ``dst_valid_o`` rises: the same values
-   in the same cycles as the storage read it replaces (checker ``a_dst_head``; proof
-   ``cdc_fifo_d4_port``). The flags cannot be registers without a cycle more per crossing
-   (the synchronized pointer is known only after its last stage), so they remain a
-   comparison of two flops. AW, W and AR payloads leave on the SoC face through the read
+   ``dst_valid_o`` are flops, and the FIFO pushes and pops with them. The ready flop takes
+   the full compare of the write pointer after this cycle's push against this cycle's
+   synchronized read pointer, the valid flop the empty compare of the read pointer after
+   this cycle's pop against this cycle's synchronized write pointer. A synchronized pointer
+   one cycle old only hides a freed entry or a new one for that cycle, so each crossing
+   takes one cycle more than the bare comparison (a push shows at ``dst_valid_o`` three to
+   four destination cycles later) and the round trip of a W slot is about 7 SoC cycles,
+   within the depth of 8. B and R have ``DstHeadReg``: ``b_o`` and the R payload come from
+   a head register loaded, while ``dst_valid_o`` is low or on a pop, with the entry at the
+   next read position. An entry becomes visible one synchronizer stage after its write, so
+   the register holds it from the cycle ``dst_valid_o`` rises: the same values in the same
+   cycles as the storage read it replaces (checker ``a_dst_head``; proof
+   ``cdc_fifo_d4_port``). AW, W and AR payloads leave on the SoC face through the read
    mux, within the SoC-side budget. The synchronizers are the ``nj_tech_sync`` cells of
    ``nj_cdc_fifo``, unchanged. Insertion-delay screen of the sensor_node bridge (250 ps): no
    violation; worst ``r_valid_o`` +30.1 ps, ``w_ready_o`` +35.2 ps, payloads +150.8 ps

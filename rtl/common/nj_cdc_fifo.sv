@@ -9,11 +9,14 @@
 // stable from its write until the write pointer that exposes it has been synchronized.
 // Constraint (SDC): the gray pointer paths are set_max_delay -datapath_only of one
 // destination clock period with a bus skew below one period; the storage-to-dst_data_o
-// path (or to the head register) likewise. For ports of a layout block: PortFlags gives
-// src_ready_o and dst_valid_o gray comparators of their own (no other load; push and pop
-// compare the binary pointers' gray form); DstHeadReg gives dst_data_o a head register
-// loaded with the entry at the next read position, the same values in the same cycles as
-// the storage read while dst_valid_o is high.
+// path (or to the head register) likewise. For ports of a layout block: PortFlags makes
+// src_ready_o and dst_valid_o flops (the FIFO pushes and pops with them), each loaded with
+// the compare of the next cycle's own pointer against the synchronized pointer of this
+// cycle, so a freed entry shows at src_ready_o, and a pushed one at dst_valid_o, one cycle
+// later than without (dst_valid_o three to four destination cycles after a push); a stale
+// synchronized pointer only hides entries or space, never shows them early. DstHeadReg
+// gives dst_data_o a head register loaded with the entry at the next read position, the
+// same values in the same cycles as the storage read while dst_valid_o is high.
 module nj_cdc_fifo #(
     parameter type data_t = logic,
     parameter int unsigned Depth = 8,
@@ -51,9 +54,7 @@ module nj_cdc_fifo #(
   ptr_t  dst_rd_bin_d;
   ptr_t  dst_rd_gray_q;
   ptr_t  dst_wr_gray_sync;
-  logic  src_full;
   logic  src_push;
-  logic  dst_empty;
   logic  dst_pop;
 
   function automatic ptr_t bin_to_gray(ptr_t bin);
@@ -65,38 +66,34 @@ module nj_cdc_fifo #(
   // ---------------------------------------------------------------------------------------
   // Full when the write pointer is one lap ahead: the two top gray bits differ, the rest
   // are equal.
-  ptr_t src_wr_gray_port;
+  function automatic logic is_full(ptr_t wr_gray, ptr_t rd_gray);
+    return wr_gray == {~rd_gray[AddrWidth:AddrWidth-1], rd_gray[AddrWidth-2:0]};
+  endfunction
 
-  assign src_full = (src_wr_gray_port == {~src_rd_gray_sync[AddrWidth:AddrWidth-1],
-                                          src_rd_gray_sync[AddrWidth-2:0]});
-  assign src_ready_o = !src_full;
   assign src_wr_bin_d = src_wr_bin_q + 1'b1;
 
-  // With PortFlags the push takes the same flag from a separate compare against the gray
-  // form of the binary write pointer, so that src_ready_o drives only the port and each
-  // synchronized bit two XORs. The gray MSB equals the binary MSB (synthesis shares one flop
-  // for both), so the port's compare takes it from an inverted copy of its own.
-  if (PortFlags) begin : gen_src_full_bin
-    logic src_full_bin;
-    logic src_wr_msb_n_q;
+  // With PortFlags the ready is a flop of its own: the compare of the write pointer after
+  // this cycle's push against this cycle's synchronized read pointer.
+  if (PortFlags) begin : gen_src_ready_reg
+    logic src_ready_q;
+    ptr_t src_wr_bin_next;
 
-    always_ff @(posedge src_clk_i or negedge src_rst_ni) begin : proc_src_msb_reg
+    assign src_wr_bin_next = src_push ? src_wr_bin_d : src_wr_bin_q;
+
+    always_ff @(posedge src_clk_i or negedge src_rst_ni) begin : proc_src_ready_reg
       if (!src_rst_ni) begin
-        src_wr_msb_n_q <= 1'b1;
-      end else if (src_push) begin
-        src_wr_msb_n_q <= !src_wr_bin_d[AddrWidth];
+        src_ready_q <= 1'b1;
+      end else begin
+        src_ready_q <= !is_full(bin_to_gray(src_wr_bin_next), src_rd_gray_sync);
       end
     end
 
-    assign src_wr_gray_port = {!src_wr_msb_n_q, src_wr_gray_q[AddrWidth-1:0]};
-    assign src_full_bin = (bin_to_gray(src_wr_bin_q) ==
-                           {~src_rd_gray_sync[AddrWidth:AddrWidth-1],
-                            src_rd_gray_sync[AddrWidth-2:0]});
-    assign src_push = src_valid_i && !src_full_bin;
-  end else begin : gen_src_full_gray
-    assign src_wr_gray_port = src_wr_gray_q;
-    assign src_push = src_valid_i && !src_full;
+    assign src_ready_o = src_ready_q;
+  end else begin : gen_src_ready_comb
+    assign src_ready_o = !is_full(src_wr_gray_q, src_rd_gray_sync);
   end
+
+  assign src_push = src_valid_i && src_ready_o;
 
   always_ff @(posedge src_clk_i or negedge src_rst_ni) begin : proc_src_ptr
     if (!src_rst_ni) begin
@@ -129,36 +126,30 @@ module nj_cdc_fifo #(
   // ---------------------------------------------------------------------------------------
   // Destination domain: read pointer, empty flag
   // ---------------------------------------------------------------------------------------
-  ptr_t dst_rd_gray_port;
-
-  assign dst_empty = (dst_rd_gray_port == dst_wr_gray_sync);
-  assign dst_valid_o = !dst_empty;
   assign dst_rd_bin_d = dst_rd_bin_q + 1'b1;
 
-  // With PortFlags the pop takes the same flag from a separate compare against the gray
-  // form of the binary read pointer, so that dst_valid_o drives only the port; the gray MSB
-  // as on the source side.
-  logic dst_empty_local;
+  // With PortFlags the valid is a flop of its own: the compare of the read pointer after
+  // this cycle's pop against this cycle's synchronized write pointer.
+  if (PortFlags) begin : gen_dst_valid_reg
+    logic dst_valid_q;
+    ptr_t dst_rd_bin_next;
 
-  if (PortFlags) begin : gen_dst_empty_bin
-    logic dst_rd_msb_n_q;
+    assign dst_rd_bin_next = dst_pop ? dst_rd_bin_d : dst_rd_bin_q;
 
-    always_ff @(posedge dst_clk_i or negedge dst_rst_ni) begin : proc_dst_msb_reg
+    always_ff @(posedge dst_clk_i or negedge dst_rst_ni) begin : proc_dst_valid_reg
       if (!dst_rst_ni) begin
-        dst_rd_msb_n_q <= 1'b1;
-      end else if (dst_pop) begin
-        dst_rd_msb_n_q <= !dst_rd_bin_d[AddrWidth];
+        dst_valid_q <= 1'b0;
+      end else begin
+        dst_valid_q <= (bin_to_gray(dst_rd_bin_next) != dst_wr_gray_sync);
       end
     end
 
-    assign dst_rd_gray_port = {!dst_rd_msb_n_q, dst_rd_gray_q[AddrWidth-1:0]};
-    assign dst_empty_local = (bin_to_gray(dst_rd_bin_q) == dst_wr_gray_sync);
-  end else begin : gen_dst_empty_gray
-    assign dst_rd_gray_port = dst_rd_gray_q;
-    assign dst_empty_local = dst_empty;
+    assign dst_valid_o = dst_valid_q;
+  end else begin : gen_dst_valid_comb
+    assign dst_valid_o = (dst_rd_gray_q != dst_wr_gray_sync);
   end
 
-  assign dst_pop = !dst_empty_local && dst_ready_i;
+  assign dst_pop = dst_valid_o && dst_ready_i;
 
   // Head register: loaded when empty or on a pop with the entry at the next read position.
   // An entry becomes visible (the synchronized write pointer passes it) at least one
@@ -170,7 +161,7 @@ module nj_cdc_fifo #(
     logic  dst_head_load;
 
     assign dst_rd_idx_next = dst_pop ? dst_rd_bin_d[AddrWidth-1:0] : dst_rd_bin_q[AddrWidth-1:0];
-    assign dst_head_load = dst_empty_local || dst_pop;
+    assign dst_head_load = !dst_valid_o || dst_pop;
 
     always_ff @(posedge dst_clk_i) begin : proc_head_reg
       if (dst_head_load) begin
