@@ -1,13 +1,19 @@
 // nj_cdc_fifo_checker: concurrent assertions for nj_cdc_fifo, attached by bind.
 //
 // Each pointer moves by at most one gray step per cycle of its own clock (one bit
-// changes), no push while full and no pop while empty, and the destination keeps its head
-// element stable while it waits. The push and pop equal the handshakes at the ports, and the
-// data at the port equals the storage entry at the read pointer while valid (the separate
-// flag compares, their pointer copies and the head register of PortFlags and DstHeadReg).
+// changes), no push while full, and the destination keeps its head element stable while
+// it waits. The push and pop equal the handshakes at the ports. The flags, from the
+// header: without PortFlags src_ready_o is the not-full compare of the write pointer
+// against the synchronized read pointer and dst_valid_o the not-empty compare of the read
+// pointer against the synchronized write pointer, both of this cycle; with PortFlags each
+// is the same compare of this cycle's own pointer against the synchronized pointer of the
+// previous cycle (a flop loaded with the next pointer's compare), so a stale synchronized
+// pointer only delays a flag. The data at the port equals the storage entry at the read
+// pointer while valid (the head register of DstHeadReg).
 module nj_cdc_fifo_checker #(
     parameter type data_t = logic,
-    parameter int unsigned AddrWidth = 3
+    parameter int unsigned AddrWidth = 3,
+    parameter bit PortFlags = 1'b0
 ) (
     input logic                 src_clk_i,
     input logic                 src_rst_ni,
@@ -15,7 +21,7 @@ module nj_cdc_fifo_checker #(
     input logic                 src_ready_o,
     input logic [AddrWidth:0]   src_wr_gray_q,
     input logic                 src_push,
-    input logic [AddrWidth:0]   src_wr_gray_port,
+    input logic [AddrWidth:0]   src_rd_gray_sync,
     input logic                 dst_clk_i,
     input logic                 dst_rst_ni,
     input logic                 dst_valid_o,
@@ -23,7 +29,7 @@ module nj_cdc_fifo_checker #(
     input data_t                dst_data_o,
     input logic [AddrWidth:0]   dst_rd_gray_q,
     input logic                 dst_pop,
-    input logic [AddrWidth:0]   dst_rd_gray_port,
+    input logic [AddrWidth:0]   dst_wr_gray_sync,
     input data_t                dst_mem_head
 );
 
@@ -62,15 +68,45 @@ module nj_cdc_fifo_checker #(
     dst_pop == (dst_valid_o && dst_ready_i))
   else $error("nj_cdc_fifo: pop differs from the destination handshake");
 
-  a_src_gray_port :
-  assert property (@(posedge src_clk_i) disable iff (!src_rst_ni || !src_rst_seen_q)
-      src_wr_gray_port == src_wr_gray_q)
-  else $error("nj_cdc_fifo: the full flag's write pointer differs from the gray pointer");
+  // The synchronized pointers of the previous cycle, reset as the synchronizers are.
+  logic [AddrWidth:0] src_rd_sync_prev_q;
+  logic [AddrWidth:0] dst_wr_sync_prev_q;
 
-  a_dst_gray_port :
+  always @(posedge src_clk_i or negedge src_rst_ni) begin : proc_src_sync_prev
+    if (!src_rst_ni) src_rd_sync_prev_q <= '0;
+    else src_rd_sync_prev_q <= src_rd_gray_sync;
+  end
+
+  always @(posedge dst_clk_i or negedge dst_rst_ni) begin : proc_dst_sync_prev
+    if (!dst_rst_ni) dst_wr_sync_prev_q <= '0;
+    else dst_wr_sync_prev_q <= dst_wr_gray_sync;
+  end
+
+  // Full: the write pointer one lap ahead of the read pointer (gray: the two top bits
+  // inverted, the rest equal).
+  function automatic logic gray_full(logic [AddrWidth:0] wr_gray, logic [AddrWidth:0] rd_gray);
+    return wr_gray == (rd_gray ^ {2'b11, {(AddrWidth - 1) {1'b0}}});
+  endfunction
+
+  logic [AddrWidth:0] src_rd_flag_ptr;
+  logic [AddrWidth:0] dst_wr_flag_ptr;
+  logic               src_ready_exp;
+  logic               dst_valid_exp;
+
+  assign src_rd_flag_ptr = PortFlags ? src_rd_sync_prev_q : src_rd_gray_sync;
+  assign dst_wr_flag_ptr = PortFlags ? dst_wr_sync_prev_q : dst_wr_gray_sync;
+  assign src_ready_exp = !gray_full(src_wr_gray_q, src_rd_flag_ptr);
+  assign dst_valid_exp = (dst_rd_gray_q != dst_wr_flag_ptr);
+
+  a_src_ready :
+  assert property (@(posedge src_clk_i) disable iff (!src_rst_ni || !src_rst_seen_q)
+      src_ready_o == src_ready_exp)
+  else $error("nj_cdc_fifo: src_ready_o differs from the not-full compare");
+
+  a_dst_valid :
   assert property (@(posedge dst_clk_i) disable iff (!dst_rst_ni || !dst_rst_seen_q)
-      dst_rd_gray_port == dst_rd_gray_q)
-  else $error("nj_cdc_fifo: the empty flag's read pointer differs from the gray pointer");
+      dst_valid_o == dst_valid_exp)
+  else $error("nj_cdc_fifo: dst_valid_o differs from the not-empty compare");
 
   a_dst_head :
   assert property (@(posedge dst_clk_i) disable iff (!dst_rst_ni || !dst_rst_seen_q)

@@ -40,24 +40,25 @@ module nj_common_bind;
 
   bind nj_cdc_fifo nj_cdc_fifo_checker #(
       .data_t   (data_t),
-      .AddrWidth(AddrWidth)
+      .AddrWidth(AddrWidth),
+      .PortFlags(PortFlags)
   ) u_nj_cdc_fifo_checker (
-      .src_clk_i    (src_clk_i),
-      .src_rst_ni   (src_rst_ni),
-      .src_valid_i  (src_valid_i),
-      .src_ready_o  (src_ready_o),
-      .src_wr_gray_q(src_wr_gray_q),
-      .src_push     (src_push),
-      .src_wr_gray_port(src_wr_gray_port),
-      .dst_clk_i    (dst_clk_i),
-      .dst_rst_ni   (dst_rst_ni),
-      .dst_valid_o  (dst_valid_o),
-      .dst_ready_i  (dst_ready_i),
-      .dst_data_o   (dst_data_o),
-      .dst_rd_gray_q(dst_rd_gray_q),
-      .dst_pop      (dst_pop),
-      .dst_rd_gray_port(dst_rd_gray_port),
-      .dst_mem_head (mem_q[dst_rd_bin_q[AddrWidth-1:0]])
+      .src_clk_i       (src_clk_i),
+      .src_rst_ni      (src_rst_ni),
+      .src_valid_i     (src_valid_i),
+      .src_ready_o     (src_ready_o),
+      .src_wr_gray_q   (src_wr_gray_q),
+      .src_push        (src_push),
+      .src_rd_gray_sync(src_rd_gray_sync),
+      .dst_clk_i       (dst_clk_i),
+      .dst_rst_ni      (dst_rst_ni),
+      .dst_valid_o     (dst_valid_o),
+      .dst_ready_i     (dst_ready_i),
+      .dst_data_o      (dst_data_o),
+      .dst_rd_gray_q   (dst_rd_gray_q),
+      .dst_pop         (dst_pop),
+      .dst_wr_gray_sync(dst_wr_gray_sync),
+      .dst_mem_head    (mem_q[dst_rd_bin_q[AddrWidth-1:0]])
   );
 
   bind nj_cdc_handshake nj_cdc_handshake_checker #(
