@@ -12,7 +12,7 @@
 module tb_common;
   import tb_common_pkg::*;
 
-  localparam int unsigned NumTests = 30;
+  localparam int unsigned NumTests = 39;
 
   logic [NumTests-1:0] done;
 
@@ -108,7 +108,8 @@ module tb_common;
       .done_o(done[13])
   );
 
-  // Asynchronous FIFO: cluster 500 MHz to SoC 400 MHz and back, slow to fast, fast to slow.
+  // Asynchronous FIFO without PortFlags (the AXI bridges' FIFOs): cluster 500 MHz to SoC
+  // 400 MHz and back, slow to fast, fast to slow.
   tb_common_cdc_fifo #(
       .Id(20),
       .SrcHalfPeriod(1.0ns),
@@ -140,6 +141,102 @@ module tb_common;
       .DstOffset(0.13ns)
   ) u_cdc_fifo_fast_slow (
       .done_o(done[17])
+  );
+
+  // With PortFlags (the DMA bridge's FIFOs): AW, W and AR at Depth 8 from the cluster to
+  // the SoC, B (Depth 8) and R (Depth 16) with the head register back; both ratios
+  // without the head register, and far-apart clocks at Depth 8 and the minimum Depth 4
+  // (rate not checked at Depth 4: the pointer round trip exceeds four entries).
+  tb_common_cdc_fifo #(
+      .PortFlags(1'b1),
+      .Id(50),
+      .SrcHalfPeriod(1.0ns),
+      .DstHalfPeriod(1.25ns),
+      .DstOffset(0.37ns)
+  ) u_cdc_fifo_port_500_400 (
+      .done_o(done[30])
+  );
+  tb_common_cdc_fifo #(
+      .PortFlags(1'b1),
+      .Id(52),
+      .SrcHalfPeriod(1.25ns),
+      .DstHalfPeriod(1.0ns),
+      .DstOffset(0.61ns)
+  ) u_cdc_fifo_port_400_500 (
+      .done_o(done[31])
+  );
+  tb_common_cdc_fifo #(
+      .PortFlags(1'b1),
+      .DstHeadReg(1'b1),
+      .Id(54),
+      .SrcHalfPeriod(1.25ns),
+      .DstHalfPeriod(1.0ns),
+      .DstOffset(0.29ns)
+  ) u_cdc_fifo_port_head_400_500 (
+      .done_o(done[32])
+  );
+  tb_common_cdc_fifo #(
+      .Depth(16),
+      .PortFlags(1'b1),
+      .DstHeadReg(1'b1),
+      .Id(56),
+      .SrcHalfPeriod(1.25ns),
+      .DstHalfPeriod(1.0ns),
+      .DstOffset(0.83ns)
+  ) u_cdc_fifo_port_head_d16_400_500 (
+      .done_o(done[33])
+  );
+  tb_common_cdc_fifo #(
+      .PortFlags(1'b1),
+      .Id(58),
+      .SrcHalfPeriod(5.0ns),
+      .DstHalfPeriod(0.95ns),
+      .DstOffset(0.37ns)
+  ) u_cdc_fifo_port_slow_fast (
+      .done_o(done[34])
+  );
+  tb_common_cdc_fifo #(
+      .PortFlags(1'b1),
+      .DstHeadReg(1'b1),
+      .Id(60),
+      .SrcHalfPeriod(0.95ns),
+      .DstHalfPeriod(6.85ns),
+      .DstOffset(0.13ns)
+  ) u_cdc_fifo_port_head_fast_slow (
+      .done_o(done[35])
+  );
+  tb_common_cdc_fifo #(
+      .Depth(4),
+      .PortFlags(1'b1),
+      .DstHeadReg(1'b1),
+      .CheckRate(1'b0),
+      .Id(62),
+      .SrcHalfPeriod(4.1ns),
+      .DstHalfPeriod(1.05ns),
+      .DstOffset(0.21ns)
+  ) u_cdc_fifo_port_head_d4_slow_fast (
+      .done_o(done[36])
+  );
+  tb_common_cdc_fifo #(
+      .Depth(4),
+      .PortFlags(1'b1),
+      .CheckRate(1'b0),
+      .Id(64),
+      .SrcHalfPeriod(1.0ns),
+      .DstHalfPeriod(1.25ns),
+      .DstOffset(0.37ns)
+  ) u_cdc_fifo_port_d4_500_400 (
+      .done_o(done[37])
+  );
+  // The head register alone.
+  tb_common_cdc_fifo #(
+      .DstHeadReg(1'b1),
+      .Id(66),
+      .SrcHalfPeriod(1.0ns),
+      .DstHalfPeriod(1.25ns),
+      .DstOffset(0.53ns)
+  ) u_cdc_fifo_head_500_400 (
+      .done_o(done[38])
   );
 
   tb_common_cdc_sync #(.Id(30)) u_cdc_sync (.done_o(done[18]));
