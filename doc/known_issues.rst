@@ -121,13 +121,6 @@ Departures and limitations of built units
   needs the bridge to absorb the answers to transactions issued before the reset, or the
   reset's release to wait for them; the top-level bench resets its SoC memory models with
   the system reset, so no top-level test produces such an answer.
-* DMA: the CDC bridge's cluster-side valid and ready outputs (``r_valid_o``, ``b_valid_o``,
-  ``aw_ready_o``, ``w_ready_o``, ``ar_ready_o``) are a comparison of two flops (one XOR and
-  one OR level; proved equal to their FIFOs' push and pop flags and a function of the local
-  pointer and the last synchronizer stages alone, ``dma_cdc_bridge_flags_*``), not a flop: a registered flag costs a cycle per crossing, as the
-  synchronized pointer is known only after its last stage; due by 500 ps, they miss by up
-  to 9.5 ps at the 250 ps insertion-delay screen and by 32.4 ps (``aw_ready_o``) after the
-  layout's global routing with the present SDCs.
 * Synthesis front end: slang types a bit- or part-select of a value declared with a signed
   typedef as signed (IEEE 1800-2023 11.8.1: unsigned), so synthesis sign-extends it where
   Verilator zero-extends, and slang's lint does not report it. It made the synthesized FPU's
