@@ -151,7 +151,8 @@ module nj_cdc_fifo #(
 
   assign dst_pop = dst_valid_o && dst_ready_i;
 
-  // Head register: loaded when empty or on a pop with the entry at the next read position.
+  // Head register: loaded while dst_valid_o is low or on a pop, with the entry at the next
+  // read position.
   // An entry becomes visible (the synchronized write pointer passes it) at least one
   // destination cycle after its write, so the register holds the entry from the cycle
   // dst_valid_o shows it; the storage-to-register path has the crossing bound above.

@@ -6,10 +6,10 @@
 // the pointer synchronization round trip never throttles 400 MHz R beats into the 500 MHz
 // side). Data fields are DataWidth bits. Channels stay independent; nothing is reordered.
 // Latency: three to four cycles of the receiving clock per crossing. Throughput: one beat
-// per cycle of the slower clock on every channel. Handshakes: AXI4 valid/ready on both faces,
-// every valid and ready a flop of its FIFO (PortFlags); B and R leave the cluster face from head registers
-// (DstHeadReg), every other payload output from the FIFO storage flops through the read mux
-// on the SoC face. Both resets must be asserted together.
+// per cycle of the slower clock on every channel. Handshakes: AXI4 valid/ready on both
+// faces, every valid and ready a flop of its FIFO (PortFlags); B and R leave the cluster
+// face from head registers (DstHeadReg), every other payload output from the FIFO storage
+// flops through the read mux on the SoC face. Both resets must be asserted together.
 module nj_dma_cdc_bridge #(
     parameter int unsigned DataWidth = 512,
     parameter int unsigned Depth     = 8,
