@@ -1,6 +1,6 @@
-# nj_cdc_fifo, Depth 4, with the port comparators and the head register (PortFlags,
-# DstHeadReg), two free clocks (multiclock on): no overflow or underflow, order
-# and data by a tracked element, with both domain resets from one pin through reset
+# nj_cdc_fifo, Depth 4, with the flag flops and the head register (PortFlags, DstHeadReg),
+# two free clocks (multiclock on): no overflow or underflow, order and data by a tracked
+# element, flags within four edges, with both domain resets from one pin through reset
 # synchronizers. Unbounded (abc pdr). Run from the repository root:
 #   sby -f dv/formal/cdc_fifo_d4_port.sby -d build/formal/cdc_fifo_d4_port
 [options]

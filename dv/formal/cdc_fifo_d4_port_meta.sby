@@ -1,10 +1,10 @@
-# nj_cdc_fifo, Depth 4, with the port comparators and the head register (PortFlags,
-# DstHeadReg), two free clocks (multiclock on), synchronizers with metastability
-# (the formal model dv/formal/nj_tech_sync.sv in place of the tech wrapper's: a pointer
-# bit that changed just before a sampling edge may enter a destination cycle late): no
-# overflow or underflow, order and data by a tracked element, with both domain resets from
-# one pin through reset synchronizers (their release may be a cycle late too). Unbounded
-# (abc pdr). Run from the repository root:
+# nj_cdc_fifo, Depth 4, with the flag flops and the head register (PortFlags, DstHeadReg),
+# two free clocks (multiclock on), synchronizers with metastability (the formal model
+# dv/formal/nj_tech_sync.sv in place of the tech wrapper's: a pointer bit that changed just
+# before a sampling edge may enter a destination cycle late): no overflow or underflow,
+# order and data by a tracked element, flags within four edges, with both domain resets
+# from one pin through reset synchronizers (their release may be a cycle late too).
+# Unbounded (abc pdr). Run from the repository root:
 #   sby -f dv/formal/cdc_fifo_d4_port_meta.sby -d build/formal/cdc_fifo_d4_port_meta
 [options]
 mode prove

@@ -9,7 +9,8 @@
 // dv/formal/nj_tech_sync.sv (the _meta proofs: a bit that changed just before a sampling
 // edge may enter a cycle late; the per-bit checker of nj_cdc_fifo_checker asserts the
 // one-bit gray steps in simulation). The properties are those of nj_cdc_fifo_formal_props
-// (dv/assert/common). PortFlags and DstHeadReg select the FIFO's layout-port variant.
+// (dv/assert/common), given the FIFO's PortFlags. PortFlags and DstHeadReg select the
+// FIFO's layout-port variant (flag flops and head register; edge bounds one edge longer).
 module nj_cdc_fifo_formal #(
     parameter int unsigned Depth = 4,
     parameter int unsigned DataWidth = 8,
@@ -70,7 +71,8 @@ module nj_cdc_fifo_formal #(
 
   nj_cdc_fifo_formal_props #(
       .data_t   (data_t),
-      .AddrWidth(AddrWidth)
+      .AddrWidth(AddrWidth),
+      .PortFlags(PortFlags)
   ) u_formal_props (
       .src_clk_i  (src_clk_i),
       .src_rst_ni (src_rst_n),

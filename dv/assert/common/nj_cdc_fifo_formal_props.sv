@@ -13,12 +13,14 @@
 // pushed SyncEdges destination edges ago, is presented (dst_valid_o high), and once the
 // pop count has been the same at SyncEdges source edges, src_ready_o is high unless that
 // pop count leaves the FIFO full. SyncEdges is 3: two synchronizer stages plus one edge
-// at which a first stage may resolve late. Under FORMAL the properties are immediate
-// assertions (checked in every step of the two-clock model); otherwise concurrent
-// assertions on the clock of the side they concern.
+// at which a first stage may resolve late; 4 with PortFlags (the FIFO's parameter), whose
+// flag flops load the compare one edge after the last stage. Under FORMAL the properties
+// are immediate assertions (checked in every step of the two-clock model); otherwise
+// concurrent assertions on the clock of the side they concern.
 module nj_cdc_fifo_formal_props #(
     parameter type data_t = logic,
     parameter int unsigned AddrWidth = 3,
+    parameter bit PortFlags = 1'b0,
     localparam int unsigned Depth = 1 << AddrWidth
 ) (
     input logic  src_clk_i,
@@ -71,8 +73,9 @@ module nj_cdc_fifo_formal_props #(
 
   typedef logic [AddrWidth:0] cnt_t;
 
-  // Receiving-clock edges after which a pointer change is certainly synchronized.
-  localparam int unsigned SyncEdges = 3;
+  // Receiving-clock edges after which a pointer change is certainly synchronized and, with
+  // PortFlags, loaded into the flag flop.
+  localparam int unsigned SyncEdges = PortFlags ? 4 : 3;
 
   typedef logic [$clog2(SyncEdges+1)-1:0] age_t;
 
