@@ -4,10 +4,11 @@
 # clocks (multiclock on), both domain resets from one pin through reset synchronizers
 # (synchronizer model with a late first stage): per channel on the bridge's two faces no
 # beat created or lost (no overflow or underflow), order and payload of a tracked beat (the
-# fields' first and last bits), the head presented and ready back within three edges; what
-# is proved is the bridge's own logic: channel packing, and the clocks and resets of each
-# FIFO. No interface rule assumed. Unbounded (k-induction; the harness's lemmas equate the
-# faces' auxiliary state with the models'). Run from the repository root:
+# fields' first and last bits), the head presented and ready back within four edges (the
+# bound of PortFlags); what is proved is the bridge's own logic: channel packing, and the
+# clocks and resets of each FIFO. No interface rule assumed. Unbounded (k-induction; the
+# harness's lemmas equate the faces' auxiliary state with the models'). Run from the
+# repository root:
 #   sby -f dv/formal/dma_cdc_bridge_sn.sby -d build/formal/dma_cdc_bridge_sn
 [options]
 mode prove

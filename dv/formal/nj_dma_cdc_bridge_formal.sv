@@ -5,16 +5,16 @@
 // chapters require; released on each clock); every bridge input is free (no interface rule
 // assumed). Depth 8 and RDepth 16 as in nj_dma, DataWidth 512 or 128. GroupCrossing reads
 // each nj_cdc_fifo as its contract model (dv/formal/models: what the cdc_fifo_* proofs prove)
-// and proves nj_cdc_fifo_formal_props per channel on the bridge's faces (no beat created or
-// lost, order and payload of a tracked beat, flags back within three edges), so that the
-// packing and every FIFO's clocks and resets are what is proved; lemmas equate the faces'
-// auxiliary state with each model's. Data abstraction: first and last bit of every field the
-// bridge packs (W, R), of AW and AR, all of B. GroupFlags, on the RTL FIFOs (synchronizers
-// may resolve late) with no overflow or underflow assumed on each FIFO's ports (what the
-// cdc_fifo_* proofs prove): face valids and readies equal to the flags each FIFO pushes and
-// pops with, unchanged in steps with their clock low, valids low in reset and held until
-// ready with a stable payload; lemmas on the pointers and the write-pointer synchronizer.
-// The flags' fan-in cones are checked structurally in the .sby script.
+// and proves nj_cdc_fifo_formal_props (PortFlags) per channel on the bridge's faces (no beat
+// created or lost, order and payload of a tracked beat, flags back within four edges), so
+// that the packing and every FIFO's clocks and resets are what is proved; lemmas equate the
+// faces' auxiliary state with each model's. Data abstraction: first and last bit of every
+// field the bridge packs (W, R), of AW and AR, all of B. GroupFlags, on the RTL FIFOs
+// (synchronizers may resolve late) with no overflow or underflow assumed on each FIFO's ports
+// (what the cdc_fifo_* proofs prove): face valids and readies equal to the flag flops each
+// FIFO pushes and pops with, unchanged in steps with their clock low, valids low in reset and
+// held until ready with a stable payload; lemmas on the pointers, the synchronizers and the
+// flag flops. The flags' fan-in cones are checked structurally in the .sby script.
 module nj_dma_cdc_bridge_formal #(
     parameter int unsigned DataWidth = 512,
     parameter int unsigned Group = 0
@@ -246,16 +246,17 @@ module nj_dma_cdc_bridge_formal #(
   // ---------------------------------------------------------------------------------------
   if (Group == GroupCrossing) begin : gen_crossing
     // Auxiliary state of each contract model (hierarchical references) and the payload bits
-    // of its tracked element that the properties see, taken by field name.
+    // of its tracked element that the properties see, taken by field name (edge ages up to
+    // SyncEdges 4 of PortFlags in 3 bits).
     typedef struct packed {
       logic [4:0] push_cnt;
       logic [4:0] pop_cnt;
       logic       track_set;
       logic       track_clr;
       logic [4:0] track_num;
-      logic [1:0] track_age;
+      logic [2:0] track_age;
       logic [4:0] pop_seen;
-      logic [1:0] pop_age;
+      logic [2:0] pop_age;
     } aux_t;
 
     aux_t  [NumCh-1:0] fifo_aux;
@@ -269,9 +270,9 @@ module nj_dma_cdc_bridge_formal #(
           track_set: u_dut.fifo.track_set_q, \
           track_clr: u_dut.fifo.track_clr_q, \
           track_num: 5'(u_dut.fifo.track_num_q), \
-          track_age: u_dut.fifo.track_age_q, \
+          track_age: 3'(u_dut.fifo.track_age_q), \
           pop_seen:  5'(u_dut.fifo.pop_seen_q), \
-          pop_age:   u_dut.fifo.pop_age_q}; \
+          pop_age:   3'(u_dut.fifo.pop_age_q)}; \
       assign fifo_tracking[ch] = u_dut.fifo.tracking;
 
     `NJ_DMA_CDC_FIFO_AUX(ChAw, u_aw_fifo)
@@ -312,9 +313,9 @@ module nj_dma_cdc_bridge_formal #(
               track_set: u_props.track_set_q,
               track_clr: u_props.track_clr_q,
               track_num: 5'(u_props.track_num_q),
-              track_age: u_props.track_age_q,
+              track_age: 3'(u_props.track_age_q),
               pop_seen: 5'(u_props.pop_seen_q),
-              pop_age: u_props.pop_age_q
+              pop_age: 3'(u_props.pop_age_q)
           };
 
       always_comb begin : proc_lemma
@@ -324,7 +325,8 @@ module nj_dma_cdc_bridge_formal #(
 
       nj_cdc_fifo_formal_props #(
           .data_t   (seen_t),
-          .AddrWidth(ChAddrWidth)
+          .AddrWidth(ChAddrWidth),
+          .PortFlags(1'b1)
       ) u_props (
           .src_clk_i  (ch_src_clk[c]),
           .src_rst_ni (ch_src_rst_n[c]),
@@ -345,8 +347,9 @@ module nj_dma_cdc_bridge_formal #(
   // GroupFlags: face flags of the RTL FIFOs
   // ---------------------------------------------------------------------------------------
   if (Group == GroupFlags) begin : gen_flags
-    // Clocks, resets, pointers, synchronized write pointer, flags and port handshakes of
-    // each RTL FIFO (hierarchical references; 5 bits hold the widest pointer, RDepth 16).
+    // Clocks, resets, pointers, synchronized pointers, flag flops, internal push and pop and
+    // port handshakes of each RTL FIFO (hierarchical references; 5 bits hold the widest
+    // pointer, RDepth 16).
     typedef logic [4:0] ptr_t;
 
     logic [NumCh-1:0] fifo_src_clk;
@@ -356,14 +359,15 @@ module nj_dma_cdc_bridge_formal #(
 
     ptr_t [NumCh-1:0] fifo_wr_bin;
     ptr_t [NumCh-1:0] fifo_wr_gray;
-    logic [NumCh-1:0] fifo_wr_msb_n;
     ptr_t [NumCh-1:0] fifo_rd_bin;
     ptr_t [NumCh-1:0] fifo_rd_gray;
-    logic [NumCh-1:0] fifo_rd_msb_n;
     ptr_t [NumCh-1:0] fifo_wr_sync1;
     ptr_t [NumCh-1:0] fifo_wr_sync2;
-    logic [NumCh-1:0] fifo_push_ok;
-    logic [NumCh-1:0] fifo_pop_ok;
+    ptr_t [NumCh-1:0] fifo_rd_sync2;
+    logic [NumCh-1:0] fifo_ready_q;
+    logic [NumCh-1:0] fifo_valid_q;
+    logic [NumCh-1:0] fifo_push_int;
+    logic [NumCh-1:0] fifo_pop_int;
     logic [NumCh-1:0] fifo_push;
     logic [NumCh-1:0] fifo_pop;
     logic [NumCh-1:0] fifo_dst_valid;
@@ -375,21 +379,23 @@ module nj_dma_cdc_bridge_formal #(
       assign fifo_dst_rst_n[ch] = u_dut.fifo.dst_rst_ni; \
       assign fifo_wr_bin[ch] = ptr_t'(u_dut.fifo.src_wr_bin_q); \
       assign fifo_wr_gray[ch] = ptr_t'(u_dut.fifo.src_wr_gray_q); \
-      assign fifo_wr_msb_n[ch] = u_dut.fifo.gen_src_full_bin.src_wr_msb_n_q; \
       assign fifo_rd_bin[ch] = ptr_t'(u_dut.fifo.dst_rd_bin_q); \
       assign fifo_rd_gray[ch] = ptr_t'(u_dut.fifo.dst_rd_gray_q); \
-      assign fifo_rd_msb_n[ch] = u_dut.fifo.gen_dst_empty_bin.dst_rd_msb_n_q; \
       for (genvar b = 0; b < 5; b++) begin : gen_``fifo``_sync \
         if (b <= addr_width) begin : gen_bit \
           assign fifo_wr_sync1[ch][b] = u_dut.fifo.gen_wr_ptr_sync[b].u_sync.sync_q[0]; \
           assign fifo_wr_sync2[ch][b] = u_dut.fifo.gen_wr_ptr_sync[b].u_sync.sync_q[1]; \
+          assign fifo_rd_sync2[ch][b] = u_dut.fifo.gen_rd_ptr_sync[b].u_sync.sync_q[1]; \
         end else begin : gen_pad \
           assign fifo_wr_sync1[ch][b] = 1'b0; \
           assign fifo_wr_sync2[ch][b] = 1'b0; \
+          assign fifo_rd_sync2[ch][b] = 1'b0; \
         end \
       end \
-      assign fifo_push_ok[ch] = !u_dut.fifo.gen_src_full_bin.src_full_bin; \
-      assign fifo_pop_ok[ch] = !u_dut.fifo.dst_empty_local; \
+      assign fifo_ready_q[ch] = u_dut.fifo.gen_src_ready_reg.src_ready_q; \
+      assign fifo_valid_q[ch] = u_dut.fifo.gen_dst_valid_reg.dst_valid_q; \
+      assign fifo_push_int[ch] = u_dut.fifo.src_push; \
+      assign fifo_pop_int[ch] = u_dut.fifo.dst_pop; \
       assign fifo_push[ch] = u_dut.fifo.src_valid_i && u_dut.fifo.src_ready_o; \
       assign fifo_pop[ch] = u_dut.fifo.dst_valid_o && u_dut.fifo.dst_ready_i; \
       assign fifo_dst_valid[ch] = u_dut.fifo.dst_valid_o;
@@ -421,11 +427,19 @@ module nj_dma_cdc_bridge_formal #(
       cnt_t rd_bin;
       cnt_t wr_sync1_bin;
       cnt_t wr_sync2_bin;
+      cnt_t wr_sync_last_q;
+      cnt_t wr_sync_last_bin;
+      cnt_t rd_sync_last_q;
       logic dst_wait_q;
       seen_t dst_seen_q;
 
       function automatic cnt_t gray_of(cnt_t bin);
         return bin ^ (bin >> 1);
+      endfunction
+
+      // The FIFO's full compare: one lap ahead, the two top gray bits differ, the rest equal.
+      function automatic logic is_full(cnt_t wr_gray, cnt_t rd_gray);
+        return wr_gray == {~rd_gray[A:A-1], rd_gray[A-2:0]};
       endfunction
 
       function automatic cnt_t bin_of(cnt_t gray);
@@ -452,6 +466,25 @@ module nj_dma_cdc_bridge_formal #(
         end
       end
 
+      // The synchronized pointer each flag flop compared at its last edge (gray code): the
+      // read pointer's last stage on the source clock, the write pointer's on the
+      // destination clock.
+      always_ff @(posedge fifo_src_clk[c] or negedge fifo_src_rst_n[c]) begin : proc_rd_sync_last
+        if (!fifo_src_rst_n[c]) begin
+          rd_sync_last_q <= '0;
+        end else begin
+          rd_sync_last_q <= cnt_t'(fifo_rd_sync2[c]);
+        end
+      end
+
+      always_ff @(posedge fifo_dst_clk[c] or negedge fifo_dst_rst_n[c]) begin : proc_wr_sync_last
+        if (!fifo_dst_rst_n[c]) begin
+          wr_sync_last_q <= '0;
+        end else begin
+          wr_sync_last_q <= cnt_t'(fifo_wr_sync2[c]);
+        end
+      end
+
       // Presented and not taken at the last edge of the destination face.
       always_ff @(posedge ch_dst_clk[c] or negedge ch_dst_rst_n[c]) begin : proc_dst_wait
         if (!ch_dst_rst_n[c]) begin
@@ -472,6 +505,7 @@ module nj_dma_cdc_bridge_formal #(
       assign rd_bin = cnt_t'(fifo_rd_bin[c]);
       assign wr_sync1_bin = bin_of(cnt_t'(fifo_wr_sync1[c]));
       assign wr_sync2_bin = bin_of(cnt_t'(fifo_wr_sync2[c]));
+      assign wr_sync_last_bin = bin_of(wr_sync_last_q);
 
       nj_formal_meta_sample u_src_ready_step (
           .d_i(ch_src_ready[c]),
@@ -493,9 +527,12 @@ module nj_dma_cdc_bridge_formal #(
       end
 
       always_comb begin : proc_assert
-        // The face flags are the flags the FIFO pushes and pops with.
-        assert (ch_src_ready[c] == fifo_push_ok[c]);
-        assert (ch_dst_valid[c] == fifo_pop_ok[c]);
+        // The face flags are the flag flops the FIFO pushes and pops with, and its push and
+        // pop are the face handshakes.
+        assert (ch_src_ready[c] == fifo_ready_q[c]);
+        assert (ch_dst_valid[c] == fifo_valid_q[c]);
+        assert (fifo_push_int[c] == (ch_src_valid[c] && ch_src_ready[c]));
+        assert (fifo_pop_int[c] == (ch_dst_valid[c] && ch_dst_ready[c]));
         // Each face flag changes only in a step in which its own clock is high (or its
         // domain's reset falls): other-domain edges and input changes come in every step.
         if (ch_src_rst_n[c] && !ch_src_clk[c]) assert (src_ready_step[c] == ch_src_ready[c]);
@@ -510,17 +547,19 @@ module nj_dma_cdc_bridge_formal #(
         end
       end
 
-      // Lemmas: each domain's gray pointer and MSB copy follow its binary pointer, which
-      // counts the port handshakes; the synchronized write pointer's two stages lie, in
-      // that order, between the read pointer and the write pointer (distances from the
-      // read pointer modulo the pointer range).
+      // Lemmas: each domain's gray pointer follows its binary pointer, which counts the port
+      // handshakes; each flag flop holds its compare of the own pointer against the
+      // synchronized one of its last edge; that write pointer and the synchronized write
+      // pointer's two stages lie, in that order, between the read pointer and the write
+      // pointer (distances from the read pointer modulo the pointer range).
       always_comb begin : proc_lemma
         assert (cnt_t'(fifo_wr_gray[c]) == gray_of(wr_bin));
-        assert (fifo_wr_msb_n[c] == !wr_bin[A]);
         assert (cnt_t'(fifo_rd_gray[c]) == gray_of(rd_bin));
-        assert (fifo_rd_msb_n[c] == !rd_bin[A]);
         assert (wr_bin == push_cnt_q);
         assert (rd_bin == pop_cnt_q);
+        assert (fifo_ready_q[c] == !is_full(gray_of(wr_bin), rd_sync_last_q));
+        assert (fifo_valid_q[c] == (gray_of(rd_bin) != wr_sync_last_q));
+        assert (cnt_t'(wr_sync_last_bin - rd_bin) <= cnt_t'(wr_sync2_bin - rd_bin));
         assert (cnt_t'(wr_sync2_bin - rd_bin) <= cnt_t'(wr_sync1_bin - rd_bin));
         assert (cnt_t'(wr_sync1_bin - rd_bin) <= cnt_t'(wr_bin - rd_bin));
         // While the source is in reset (after a reset of both, the destination released

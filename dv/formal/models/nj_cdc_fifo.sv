@@ -9,11 +9,12 @@
 // exceeds Depth, dst_valid_o only with a level above zero, the tracked element stays
 // until popped, the tracked element at the head is presented within SyncEdges destination
 // edges of its push and src_ready_o is high once the pop count has been the same at
-// SyncEdges source edges unless it leaves the FIFO full. dst_data_o is the tracked
-// element while it is at the head and dst_valid_o is high (the tracked-data property),
-// anything otherwise. In reset nothing is constrained. The tracked element is picked by
-// the harness's free track_i (upward reference), so that the harness's own properties of
-// the block follow the same element through every instance.
+// SyncEdges source edges unless it leaves the FIFO full (SyncEdges 3, with PortFlags 4, as
+// the properties have it for the same parameter). dst_data_o is the tracked element while
+// it is at the head and dst_valid_o is high (the tracked-data property), anything
+// otherwise. In reset nothing is constrained. The tracked element is picked by the
+// harness's free track_i (upward reference), so that the harness's own properties of the
+// block follow the same element through every instance.
 module nj_cdc_fifo #(
     parameter type data_t = logic,
     parameter int unsigned Depth = 8,
@@ -41,9 +42,9 @@ module nj_cdc_fifo #(
 
   typedef logic [AddrWidth:0] cnt_t;
 
-  // Receiving-clock edges after which a pointer change is certainly synchronized, as in
-  // nj_cdc_fifo_formal_props.
-  localparam int unsigned SyncEdges = 3;
+  // Receiving-clock edges after which a pointer change is certainly synchronized and, with
+  // PortFlags, loaded into the flag flop, as in nj_cdc_fifo_formal_props.
+  localparam int unsigned SyncEdges = PortFlags ? 4 : 3;
 
   typedef logic [$clog2(SyncEdges+1)-1:0] age_t;
 
