@@ -23,7 +23,8 @@ module nj_common_formal_bind;
 
   bind nj_cdc_fifo nj_cdc_fifo_formal_props #(
       .data_t   (data_t),
-      .AddrWidth(AddrWidth)
+      .AddrWidth(AddrWidth),
+      .PortFlags(PortFlags)
   ) u_formal_props (
       .src_clk_i  (src_clk_i),
       .src_rst_ni (src_rst_ni),
