@@ -1596,15 +1596,16 @@ guarantees what the ``cdc_fifo_*`` proofs prove and nothing more (not, for examp
 valid is held until ready: the flags proofs show that of the RTL FIFOs, assuming only no
 overflow and no underflow of each). Those proofs run at depth 4 and 8 (the ``PortFlags`` and
 ``DstHeadReg`` variant at 4); the bridge's FIFOs have 8 entries (AW, W, AR, B) and 16 (R),
-all with ``PortFlags``. The FIFO's logic is the same at every depth (pointers of
-``$clog2(Depth) + 1`` bits, the full flag from the two top gray bits), and the contract
-relies on that for depth 16 and for the port variant at 8. Payload stability on the SoC face
-is not a property of the crossing proofs (the model's data is free except for the tracked
-beat; the tracked-payload property, which holds for every beat, implies it); the flags proofs
-prove it of the RTL FIFOs. The lemmas make both groups k-inductive at depth 3 and 4. Without
-them abc pdr had proved none of the crossing group's 30 properties after 45 s at sensor_node,
-and on the RTL FIFOs the AW channel alone (no overflow, no underflow and valid held, proved
-instead of assumed) took 92 s of CPU.
+all with ``PortFlags``, so the model's edge bounds, like the properties', are four edges
+(its ``SyncEdges`` follows its ``PortFlags``). The FIFO's logic is the same at every depth
+(pointers of ``$clog2(Depth) + 1`` bits, the full flag from the two top gray bits), and the
+contract relies on that for depth 16 and for the port variant at 8. Payload stability on the
+SoC face is not a property of the crossing proofs (the model's data is free except for the
+tracked beat; the tracked-payload property, which holds for every beat, implies it); the
+flags proofs prove it of the RTL FIFOs. The lemmas make both groups k-inductive at depth 3
+and 4. Without them abc pdr had proved none of the crossing group's 30 properties after 45 s
+at sensor_node, and on the RTL FIFOs the AW channel alone (no overflow, no underflow and
+valid held, proved instead of assumed) took 92 s of CPU.
 
 .. list-table::
    :header-rows: 1
@@ -1648,7 +1649,8 @@ instead of assumed) took 92 s of CPU.
        for long: the tracked element, at the head and pushed three destination edges
        ago (counted from the first edge that sees it), is presented, and ``src_ready_o``
        is high once the pop count has been the same at three source edges, unless that
-       count leaves the FIFO full
+       count leaves the FIFO full; with ``PortFlags`` four edges each (the flag flop loads
+       the compare at the edge after the last synchronizer stage)
      - abc pdr, ``multiclock on``, unbounded
      - two free clocks (any order and ratio of edges). Both domain resets from one free pin
        through an ``nj_rst_sync`` each, as in the cluster (asserted at once, released on
@@ -1656,7 +1658,11 @@ instead of assumed) took 92 s of CPU.
    * - ``cdc_fifo_d4_meta``, ``cdc_fifo_d8_meta``, ``cdc_fifo_d4_port_meta``
      - the same three FIFOs and properties with synchronizers that may resolve late (above):
        the gray pointers keep the flags safe (no loss, duplication or reordering, full and
-       empty never wrong) and the three-edge bounds hold with the late cycle
+       empty never wrong) and the three-edge bounds (four with ``PortFlags``) hold with the
+       late cycle. The ``PortFlags`` bounds are tight: with three edges for the valid bound
+       ``cdc_fifo_d4_port_meta`` fails at step 12, for the ready bound at step 21 (a first
+       stage resolving late, then two stages and the flag flop); with plain synchronizer
+       flops (``cdc_fifo_d4_port``) three edges hold
      - abc pdr, ``multiclock on``, unbounded
      - as above; the synchronizers (pointers and reset release) are the formal model
        ``dv/formal/nj_tech_sync.sv``
@@ -1718,12 +1724,12 @@ instead of assumed) took 92 s of CPU.
    * - ``dma_cdc_bridge_em``, ``dma_cdc_bridge_sn``
      - ``nj_dma_cdc_bridge`` as ``nj_dma`` builds it (``Depth`` 8, ``RDepth`` 16) at
        ``DataWidth`` 512 and 128, every ``nj_cdc_fifo`` read as its contract model (below):
-       per channel on the bridge's two faces the ``nj_cdc_fifo`` properties above (no beat
-       created or lost, order and payload of a tracked beat, head presented and ready back
-       within three edges of the receiving face's clock), so the channel packing and the
-       clock and reset of every FIFO are what is proved; lemmas: the faces' auxiliary
-       state (counts, tracked beat, edge ages) equals each model's, the reset synchronizers
-       release by shifting ones in
+       per channel on the bridge's two faces the ``nj_cdc_fifo`` properties above with
+       ``PortFlags`` (no beat created or lost, order and payload of a tracked beat, head
+       presented and ready back within four edges of the receiving face's clock), so the
+       channel packing and the clock and reset of every FIFO are what is proved; lemmas:
+       the faces' auxiliary state (counts, tracked beat, edge ages) equals each model's,
+       the reset synchronizers release by shifting ones in
      - k-induction (smtbmc yices, depth 3), ``multiclock on``, unbounded
      - two free clocks, both domain resets from one pin through an ``nj_rst_sync`` each
        (asserted together, as the AXI chapter and the integration guide require), every
@@ -1733,23 +1739,26 @@ instead of assumed) took 92 s of CPU.
    * - ``dma_cdc_bridge_flags_em``, ``dma_cdc_bridge_flags_sn``
      - the same bridge with its RTL FIFOs: every face valid and ready (``aw_ready_o``,
        ``w_ready_o``, ``ar_ready_o``, ``b_valid_o``, ``r_valid_o`` and the five on the SoC
-       face) equals the flag its FIFO pushes or pops with (so the handshake a neighbour sees
-       is the FIFO's push or pop), and never changes in a solver step in which its own
+       face) equals the flag flop its FIFO pushes or pops with (``PortFlags``), and the
+       FIFO's push and pop are the face handshakes (so the handshake a neighbour sees is
+       the FIFO's push or pop); no flag changes in a solver step in which its own
        clock is low (other-domain edges and input changes come in such steps, so it is a
        function of its own domain's flops alone); B and R valid low while the cluster reset
        is asserted, AW, W and AR valid while the SoC reset is; every destination valid held
        until ready with a stable payload, in every step (AXI4 handshake process).
        Structural check in the ``.sby`` script before the proof, on the flattened bridge:
-       the fan-in cone of each of the ten flags, through logic up to flops, holds no port
-       and no flop but its FIFO's local pointer (gray bits and MSB copy) and the last stage
-       of each synchronizer bit of the other side's pointer, all clocked by the face's clock
+       the fan-in cone of each of the ten flags, through logic up to flops, is its FIFO's
+       flag flop alone (no logic cell, no port, no other flop), clocked by the face's clock,
+       so the flag cannot glitch and has one clock
      - k-induction (smtbmc yices, depth 4), ``multiclock on``, unbounded
      - as above, synchronizers with metastability (``dv/formal/nj_tech_sync.sv``); no
        overflow or underflow assumed on each FIFO's ports (``nj_cdc_fifo_formal_props``'
        first two properties, proved by the ``cdc_fifo_*`` proofs). Lemmas: gray pointers
-       and MSB copies follow the binary pointers, which count the port handshakes; the two
-       stages of the synchronized write pointer lie, in that order, between the read and
-       the write pointer; the read pointer is 0 while the source is in reset
+       follow the binary pointers, which count the port handshakes; each flag flop holds
+       its compare of the own pointer against the synchronized pointer of its last edge
+       (kept by the harness); that write pointer and the two stages of the synchronized
+       write pointer lie, in that order, between the read and the write pointer; the read
+       pointer is 0 while the source is in reset
    * - ``stream_credit_em``, ``stream_credit_sn``
      - ``nj_stream`` (FIFO depth 4 and 2): reads in flight (request register and grant
        record, not dropped) plus FIFO entries never above the depth, i.e. the credits in use
@@ -2419,6 +2428,19 @@ the integration guide require of the reset pins), and the bridge's properties ha
 simulation form (the FIFO's own properties, ``nj_cdc_fifo_formal_props``, are bound to the
 bridge's five FIFOs in every simulation).
 
+With the flag flops of ``PortFlags`` (four-edge bounds, the flags proofs' new cone check
+and lemmas) every proof that reads ``nj_cdc_fifo`` was run by sby one at a time (``nice``,
+beside layouts, the machine's load 20 to 30): all PASS. Wall and CPU (s): ``cdc_fifo_d4`` 46
+and 30, ``cdc_fifo_d4_meta`` 41 and 28, ``cdc_fifo_d8`` 193 and 142, ``cdc_fifo_d8_meta`` 151
+and 142, ``cdc_fifo_d4_port`` 53 and 51, ``cdc_fifo_d4_port_meta`` 76 and 70;
+``dma_cdc_bridge_em`` 6 and 5, ``_sn`` 3 and 2, ``_flags_em`` 8 and 5, ``_flags_sn`` 6 and 4;
+``axi_cdc_bridge_b`` 431 and 396, ``_ar`` 456 and 430, ``_r`` 614 and 590, ``_w`` 564 and
+546, ``_aw`` 543 and 518 (``PortFlags`` 0, the same properties). A cover run (smtbmc yices,
+50 steps) of ``dma_cdc_bridge_flags_sn`` reaches every source face's ready low (steps 20 and
+21, R at 36) and every destination valid held while not ready (steps 13 and 14), and of
+``dma_cdc_bridge_sn`` every channel's FIFO full and its tracked beat popped from it (steps 20
+and 21, R at 36).
+
 Simulation. With the properties modules bound, these unit benches passed: ``common`` (2 of
 2 tests, with ``tb_common`` also running the FIFO harness), ``tcdm`` (2 of 2), ``core``
 (26 of 26: the scoreboard's allocation and release rules hold in the core), ``dma`` and
@@ -2530,7 +2552,7 @@ Planted faults. Each proof was run once on a scratch copy of its block with one 
      - level within ``Depth`` (step 23)
    * - ``cdc_fifo_d4_port``
      - the head register loads the entry at the current read pointer on a pop
-     - tracked element at the head (step 12)
+     - tracked element at the head (step 14)
    * - ``cdc_fifo_d4_meta``
      - binary pointers cross instead of gray ones (``bin_to_gray`` returns the binary
        pointer, the full flag compares in binary form); the same FIFO passes
@@ -2901,8 +2923,8 @@ Planted faults. Each proof was run once on a scratch copy of its block with one 
        ``_flags_sn``
      - the B FIFO's destination clock is ``soc_clk_i``
      - lemma: faces' auxiliary state equals the model's (step 6); flags proofs: the
-       structural check (a flop in ``b_valid_o``'s cone not clocked by ``clk_i``), and
-       with the check removed ``b_valid_o`` changes in a step with ``clk_i`` low (step 10)
+       structural check (``b_valid_o``'s flag flop not clocked by ``clk_i``), and with the
+       check removed (depth 24) ``b_valid_o`` changes in a step with ``clk_i`` low (step 12)
    * - ``dma_cdc_bridge_em``, ``dma_cdc_bridge_sn``
      - the AR FIFO pushes on ``aw_valid_i``
      - lemma: faces' auxiliary state equals the model's (step 7)
@@ -2915,18 +2937,35 @@ Planted faults. Each proof was run once on a scratch copy of its block with one 
      - the CDC FIFO's ``dst_valid_o`` ANDed with ``dst_ready_i`` (scratch copy of
        ``nj_cdc_fifo``)
      - structural check (an input port in the cone of ``b_valid_o``, the first destination
-       valid checked); with the check removed: face valid equals the pop flag (step 9)
+       valid checked); with the check removed (depth 24): face valid equals the FIFO's
+       valid flop (step 11)
    * - ``dma_cdc_bridge_flags_em``, ``_flags_sn``
-     - the write pointer's MSB copy (``PortFlags``) resets to 0
-     - lemma: MSB copy follows the binary pointer (step 0); with that lemma removed the
-       ready equal to the push flag fails in the induction step only (``UNKNOWN``, 24
-       steps)
+     - the ready flop (``PortFlags``) resets to 0
+     - lemma: ready flop holds its compare of the last source edge (step 0).
+       ``cdc_fifo_d4_port`` passes with it: a ready one cycle late out of reset breaks no
+       property of the FIFO
+   * - ``cdc_fifo_d4_port``; ``dma_cdc_bridge_flags_em``, ``_flags_sn``
+     - the ready flop compares the current write pointer instead of the one after this
+       cycle's push
+     - level within ``Depth`` (step 15: a push into the last free entry leaves ready high
+       for one more push); flags proofs (depth 24; at depth 4 ``UNKNOWN``): lemma: ready
+       flop holds its compare of the last source edge (step 20)
+   * - ``cdc_fifo_d4_port``; ``dma_cdc_bridge_flags_em``, ``_flags_sn``
+     - the valid flop is loaded from the current read pointer instead of the one after
+       this cycle's pop
+     - ``dst_valid_o`` only while the level is above zero (step 14: valid stays high for a
+       cycle after the last entry's pop); flags proofs (depth 24; at depth 4 ``UNKNOWN``):
+       lemma: valid flop holds its compare of the last destination edge (step 13)
+   * - ``dma_cdc_bridge_flags_em``, ``_flags_sn``; ``cdc_fifo_d4_port``
+     - the valid flop resets to 1
+     - destination valid low in its face's reset (step 0); ``cdc_fifo_d4_port``: level
+       within ``Depth`` (step 11: a pop from the empty FIFO as the resets release)
    * - ``dma_cdc_bridge_flags_em``, ``_flags_sn``
      - the CDC FIFO pops on ``dst_ready_i`` without ``dst_valid_o`` (a beat lost)
-     - lemma: read pointer counts the destination face's handshakes (step 6)
+     - the FIFO's pop is the destination face's handshake (step 0)
    * - ``dma_cdc_bridge_flags_em``, ``_flags_sn``
      - the CDC FIFO's storage read takes the entry after the head (AW, W, AR)
-     - destination payload stable while valid and not ready (step 12)
+     - destination payload stable while valid and not ready (depth 24, step 14)
 
 The sequencer's plants were run bounded (smtbmc bitwuzla, 14 steps) with the harness's
 ``Lemmas`` at 0, so the failing assertion is a property, not a lemma; the ``m13`` row's
