@@ -687,7 +687,8 @@ Proved for the CDC FIFO with two free clocks, with the synchronizers as plain fl
 with metastability (``cdc_fifo_d4``, ``_d8``, ``_d4_port`` and their ``_meta`` variants,
 verification chapter) and bound in every bench and cluster build: no overflow or
 underflow, order and data of a tracked element, the head element presented and
-``src_ready_o`` back within three edges of the receiving clock.
+``src_ready_o`` back within three edges of the receiving clock (four with ``PortFlags``,
+whose flags are flops).
 
 Proved for the handshake synchronizer (``cdc_handshake``: the DMI crossings' cell, 41-bit
 payload) and the level synchronizer (``cdc_sync_w1_hold``, ``_w9``, ``_w3_rv5``) with free
@@ -973,11 +974,11 @@ waits on ``irq_dma_o`` through the driver, checks the copied data and that the c
 the line); planned ``qchannel_dma_busy``. Proved (verification chapter, formal proofs): the
 CDC bridge (``dma_cdc_bridge_em``, ``_sn``: at both data widths, with each CDC FIFO read as
 its proved contract, every channel's beats neither created nor lost, in order with their
-payload, flags back within three edges; ``dma_cdc_bridge_flags_em``, ``_flags_sn``: on the
-RTL FIFOs with synchronizers that may resolve late, every face valid and ready equal to its
-FIFO's push or pop flag and a function of its own domain's pointer flops and last
-synchronizer stages alone, checked structurally on the fan-in cones and by no change in a
-step with its clock low, valids low in reset and held until ready with a stable payload).
+payload, flags back within four edges; ``dma_cdc_bridge_flags_em``, ``_flags_sn``: on the
+RTL FIFOs with synchronizers that may resolve late, every face valid and ready its FIFO's
+flag flop alone on its own domain's clock, checked structurally on the fan-in cones and by
+no change in a step with its clock low, the FIFO's push and pop equal to the face
+handshakes, valids low in reset and held until ready with a stable payload).
 
 Cover points (memory agent ``axi_d.*`` counts of ``cover_counts.txt``): bursts ending at a
 4 KiB boundary, R and B responses per kind, outstanding-burst classes per direction,
