@@ -359,9 +359,10 @@ Completion (``nj_dma_cpl``)
 
 CDC bridge (``nj_dma_cdc_bridge``)
    Five ``nj_cdc_fifo`` instances, AW, W, AR, B of depth 8 and R of depth 16, carrying the
-   channel payloads unchanged. The R FIFO covers the pointer round trip (two synchronizer
-   cycles each way plus the registers, about 6 SoC cycles), so 400 MHz R beats are never
-   throttled by the crossing.
+   channel payloads unchanged. The R FIFO covers the pointer round trip (each way up to one
+   cycle to the first synchronizer edge, the two synchronizer stages and the flag flop: at
+   most 4 SoC plus 4 cluster cycles, 18 ns, about 7 SoC cycles), so 400 MHz R beats are
+   never throttled by the crossing.
 
    The bridge is a layout block at sensor_node, so its cluster-side outputs are built for
    the clock tree's insertion delay. Every FIFO has ``PortFlags``: ``src_ready_o`` and
@@ -379,13 +380,15 @@ CDC bridge (``nj_dma_cdc_bridge``)
    cycles as the storage read it replaces (checker ``a_dst_head``; proof
    ``cdc_fifo_d4_port``). AW, W and AR payloads leave on the SoC face through the read
    mux, within the SoC-side budget. The synchronizers are the ``nj_tech_sync`` cells of
-   ``nj_cdc_fifo``, unchanged. Insertion-delay screen of the sensor_node bridge (250 ps): no
-   violation; worst ``r_valid_o`` +30.1 ps, ``w_ready_o`` +35.2 ps, payloads +150.8 ps
-   (before: +3.2 ps, -98.1 ps and -175.3 ps, 154 violating endpoints); without insertion the
-   worst path is +280.1 ps at a port and +975.3 ps inside (storage to the R head register
-   under the crossing bound). 23,720 cells, 3,416 um2 (before 24,257 and 3,433). At
-   edge_main the head registers add 525 flops (R 519, B 6); the edge_main synthesis below
-   includes them.
+   ``nj_cdc_fifo``, unchanged. Every cluster-side output of the bridge is a flop (the
+   flags) or a head register (``b_o``, the R payload). Insertion-delay screen of the
+   sensor_node bridge (250 ps, ``make pnr-screen``): one violating endpoint, ``b_valid_o``
+   -3.5 ps (its flag flop through an inverter and three buffers); ``r_valid_o`` +108.7 ps,
+   ``w_ready_o`` +109.0 ps, ``ar_ready_o`` +124.1 ps, ``aw_ready_o`` +126.1 ps, payloads
+   +150.6 ps; 22,729 cells, 3,466 um2. The screen stands in an ideal 250 ps for the clock
+   tree and has no placement; the check of these outputs is the bridge's layout (the layout
+   table). At edge_main the head registers add 525 flops (R 519, B 6); the edge_main
+   synthesis below includes them.
 
 AXI manager properties
 ----------------------
