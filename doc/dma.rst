@@ -404,21 +404,23 @@ Latencies and throughput (cluster cycles)
 -----------------------------------------
 
 Measured at edge_main on an idle engine, one aligned beat, TCDM always granting, an AXI
-memory answering without wait states (designer's bring-up bench; the unit bench prints its
-own ``PERF`` lines):
+memory answering without wait states (the DMA unit bench with its perf test's settings and
+probes at the hart port, the bridge's cluster face, the SoC port and the TCDM lanes, run
+outside the suite; the perf test prints its own ``PERF`` lines):
 
-* Launch read on a hart port: 15 cycles from the request to the response (the launch unit
-  takes 12 of them).
-* AXI-to-TCDM: the AR leaves the read engine 5 cycles after the launch response; the
-  transfer reads as done (``done`` in the completion unit) 21 cycles after it, including
-  both crossings of the CDC bridge.
-* TCDM-to-AXI: the first TCDM read 5 cycles after the launch response, the W beat 12, done
-  22 (after the B has crossed back).
+* Launch read on a hart port: 14 cycles from the request's handshake to the response (12
+  of them the launch unit's, grant to response).
+* AXI-to-TCDM: the AR enters the CDC bridge 5 cycles after the launch response; the R beat
+  leaves the bridge 14 cycles after it, the TCDM write follows at 19, and the transfer reads
+  as done (``evt_done_o``, from the completion unit) at 25, including both crossings of the
+  CDC bridge (three to four cycles of the receiving clock each).
+* TCDM-to-AXI: the first TCDM read 5 cycles after the launch response, the W beat into the
+  bridge at 12, the B out of the bridge at 21, done at 25 (after the B has crossed back).
 * Throughput, 64 KiB in one descriptor from a zero-wait memory at 400 MHz against a
-  500 MHz cluster clock: 0.981 R beats per SoC cycle AXI-to-TCDM and 0.944 W beats per SoC
-  cycle TCDM-to-AXI (launch to done, including the first-beat latency). In steady state the
-  realignment and the lanes move one beat of B bytes per cluster cycle, 1.25 times the SoC
-  side.
+  500 MHz cluster clock: 1,024 beats in 1,043 SoC cycles from the launch response to done
+  in either direction, 0.982 R beats per SoC cycle AXI-to-TCDM and 0.982 W beats per SoC
+  cycle TCDM-to-AXI (including the first-beat latency). In steady state the realignment
+  and the lanes move one beat of B bytes per cluster cycle, 1.25 times the SoC side.
 
 Synthesis and area (edge_main)
 ------------------------------
