@@ -608,7 +608,7 @@ partition                cells   area um2   macros               ports  util  di
 ``nj_l1_icache``         18728   5686       2 fakeram7_64x256    933    40    124.0      361
 ``nj_fpu``               20845   2717       --                   297    35    89.3       365
 ``nj_axi_interconnect``  24151   3449       --                   2088   45    91.5       333
-``nj_dma_cdc_bridge``    23720   3416       --                   840    35    103.0      125
+``nj_dma_cdc_bridge``    22729   3466       --                   840    35    103.0      --
 ``nj_fpss``              26522   3426       1 ``nj_fpu``         843    40    171.4      --
 ``nj_dma_front``         28178   3444       --                   854    35    103.7      288
 ``nj_ctrl``              29266   3944       --                   912    45    95.9       327
@@ -618,12 +618,14 @@ partition                cells   area um2   macros               ports  util  di
 =======================  ======  =========  ===================  =====  ====  =========  ======
 
 The cells, area and slack of ``nj_core``, ``nj_ctrl``, ``nj_fpu``, ``nj_dma_tcdm``,
-``nj_dma_front``, ``nj_dma_cdc_bridge`` and ``nj_tcdm_xbar`` (its arbiters' order matrix,
-TCDM chapter) are from this release's RTL (the layout fixes); their ports and dies, and
+``nj_dma_front`` and ``nj_tcdm_xbar`` (its arbiters' order matrix, TCDM chapter) are from
+this release's RTL (the layout fixes), and so are the cells and area of
+``nj_dma_cdc_bridge`` (its CDC FIFOs' flag flops; its slack before placement has not been
+taken on that RTL, its insertion-delay screen is below); their ports and dies, and
 the other rows, are from the earlier check (``nj_fpu`` has more
-ports: the forwarding selects and the stream push strobes). The slack of ``nj_dma_realign``,
-``nj_dma_tcdm`` and ``nj_dma_cdc_bridge`` is with the DMA blocks' budgets of the ready chain
-(below; with their former budgets +300, +165 and +280), that of ``nj_dma_tcdm`` also with
+ports: the forwarding selects and the stream push strobes). The slack of ``nj_dma_realign``
+and ``nj_dma_tcdm`` is with the DMA blocks' budgets of the ready chain
+(below; with their former budgets +300 and +165), that of ``nj_dma_tcdm`` also with
 its TCDM ports' budgets through ``nj_dma`` (budgets through a block macro, below: the grant
 in at 1550). ``nj_dma``'s row predates the head registers of its FIFOs.
 
@@ -657,9 +659,10 @@ insertion-delay screen of ``nj_dma`` (DMA chapter, layout partition): a receiver
 its sender's budget plus the parent's part there and at least 50 ps for the parent's wires
 between the macros, a block's side is its own part there and at least 100 ps for its layout,
 rounded up; the margin left over went to the bridge, whose part is the longest (475 ps).
-With these budgets the four blocks screen clean at 250 ps; the pre-placement slack of the
-realignment (+100.0 ps, was +300.0), the bridge (+125.3, was +280.1) and the lanes (+158.4,
-was +165.2) is what the chain leaves each of them, and the routed ``nj_dma_tcdm`` (laid out
+With these budgets the realignment, the lanes and the front end screen clean at 250 ps and
+the bridge is short at one endpoint, ``b_valid_o`` (insertion-delay screen, below); the
+pre-placement slack of the realignment (+100.0 ps) and the lanes (+158.4) is what the
+chain leaves each of them, and the routed ``nj_dma_tcdm`` (laid out
 with its former budgets) still closes with them (DMA chapter).
 
 Block macros and the parent's clock tree. A block's abstract is written by the flow's
@@ -813,16 +816,20 @@ registers) loses that much of its 500 ps and fails, while inputs gain it. The sc
 flow's synthesis of the partition's layout configuration and times it with
 ``syn/part/sta.tcl`` at the slow corner with ``PNR_INS`` (250 ps) of clock latency on every
 register's clock pin and ideal ports; a partition goes to layout only once it shows no
-violating endpoint there. It reproduces the failures of the layouts that failed on their
-outputs (``nj_dma_tcdm`` at 9010e86: 139 endpoints, ``src_data_o`` and ``xfer_done_o``).
-With this release's RTL every partition without a closed layout screens clean (worst
-endpoint): ``nj_core`` +17.3 ps (``tcdm_req_valid_o``), ``nj_ctrl`` +77.0, ``nj_fpu``
-+116.1, ``nj_dma_tcdm`` +74.4, ``nj_dma_front`` +50.9, ``nj_dma_cdc_bridge`` +30.1,
-``nj_l1_icache`` +111.3, ``nj_axi_interconnect`` +82.5 ps, and ``nj_fpss`` +20.5 ps with
-the FPU's model (above; flat with the FPU inside, before the FPU's layout, +6.7 ps). The
-fixes that got them there keep every cycle (the units' chapters): registers loaded with the
-next value of an output, FIFO heads held in registers, ready flops that drive only their
-port.
+violating endpoint there (``nj_dma_cdc_bridge`` excepted, below). It reproduces the
+failures of the layouts that failed on their outputs (``nj_dma_tcdm`` at 9010e86: 139
+endpoints, ``src_data_o`` and ``xfer_done_o``).
+With this release's RTL every partition without a closed layout but ``nj_dma_cdc_bridge``
+screens clean (worst endpoint): ``nj_core`` +17.3 ps (``tcdm_req_valid_o``), ``nj_ctrl``
++77.0, ``nj_fpu`` +116.1, ``nj_dma_tcdm`` +74.4, ``nj_dma_front`` +50.9, ``nj_l1_icache``
++111.3, ``nj_axi_interconnect`` +82.5 ps, and ``nj_fpss`` +20.5 ps with the FPU's model
+(above; flat with the FPU inside, before the FPU's layout, +6.7 ps). ``nj_dma_cdc_bridge``
+has one violating endpoint, ``b_valid_o`` -3.5 ps (its flag flop through an inverter and
+three buffers; DMA chapter, CDC bridge), and is laid out with it: its layout is the check
+of its outputs. The fixes that got them there keep every cycle (the units' chapters):
+registers loaded with the next value of an output, FIFO heads held in registers, ready
+flops that drive only their port; the flag flops of the DMA bridge's CDC FIFOs add one
+cycle to each crossing (DMA chapter, CDC bridge).
 
 Found by these checks (slack before placement, so a layout that starts from it fails):
 
