@@ -426,8 +426,9 @@ Synthesis and area (edge_main)
 ------------------------------
 
 ``nj_dma`` synthesized alone as a partition by ``make synth CFG=edge_main`` at commit
-fcfc2cf (the DMA's RTL is unchanged since; OpenROAD flow synthesis with the slang front end,
-``syn/part/config.mk``, hierarchical, constraints ``syn/part/partition.sdc``) and timed with
+fcfc2cf (without the flag flops of the CDC bridge's FIFOs, 716b79d, and the blocks' clock
+ports, 6deebac; OpenROAD flow synthesis with the slang front end, ``syn/part/config.mk``,
+hierarchical, constraints ``syn/part/partition.sdc``) and timed with
 OpenSTA (``syn/part/sta.tcl``: ASAP7 slow corner for setup and fast corner for hold, ideal
 clocks, no wires, data pins only): worst setup slack +257.1 ps on the cluster clock (the
 launch unit's descriptor register ``desc_o`` into its extent products
@@ -547,15 +548,13 @@ tracker's head); and two block register outputs passed a gate of the parent into
 block (the realignment's ``out_valid_o`` into the lanes' ``dst_valid_i``, 31 ps; the
 bridge's ``r_valid_o`` into the realignment's ``axi_valid_i``, 73 ps).
 
-The four FIFO heads now leave registers: the realignment and TCDM source row FIFOs, the
-read engine's command FIFO and the write engine's B FIFO are ``nj_dma_head_fifo`` (address
-generator above), with every cycle unchanged (the DMA benches: launch 17 cycles, read
-0.9981, write 0.9903 and 0.9884 beats per SoC cycle; the sensor_node tests: ``dma_bw`` read
-1,024 beats in 1,025 SoC cycles, write 1,024 in 1,030, ``dma_double_buffer`` 4,451 cycles,
-as before). The ready chain, combinational across three blocks by the interfaces, has its
-figures on both sides, split by that screen (a receiver in at its sender's budget plus the
-parent's part and at least 50 ps for the parent's wires, a block's side its own part and
-at least 100 ps for its layout, rounded up; integration guide, partition budgets):
+The four FIFO heads leave registers: the realignment and TCDM source row FIFOs, the read
+engine's command FIFO and the write engine's B FIFO are ``nj_dma_head_fifo`` (address
+generator above), which presents the same values in the same cycles as a plain FIFO, so
+they cost no cycle. The ready chain, combinational across three blocks by the interfaces,
+has its figures on both sides, split by that screen (a receiver in at its sender's budget
+plus the parent's part and at least 50 ps for the parent's wires, a block's side its own
+part and at least 100 ps for its layout, rounded up; integration guide, partition budgets):
 
 ==================================  ==========================  ==========================
 pin                                 figure                      from the flat screen
@@ -578,12 +577,12 @@ clean, worst +74.4 ps (``tcdm_req_o``, out by 450; ``src_ready_i`` to ``err_o`` 
 ``tcdm_gnt_i`` +365.2 ps, ``tcdm_rsp_i`` +434.7 ps); the realignment clean, +100.0 ps
 (``out_ready_i`` to ``row_ready_o``; ``axi_ready_o`` and ``tcdm_ready_o`` +225.8 ps,
 ``axi_valid_i`` +362.3 ps); the front end clean, +50.9 ps (``desc_o``; its outputs at 450
-+74.6 ps, its inputs at 550 +1,353 ps or more); the bridge 6 endpoints short, worst -9.5 ps
-(its cluster-side flags ``r_valid_o``, ``w_ready_o`` and ``b_valid_o``, out by 500; its
-SoC-side outputs at 800 +686.3 ps or more). Before placement (no latency) the realignment
-keeps +100.0 ps (+300.0 with its former budgets), the bridge +171.2 ps, the lanes +115.2 ps
-(the grant into the request skid register, in at 1550) and the front end +287.5 ps: the
-chain's total is fixed, and the former budgets counted its margin once per block.
++74.6 ps, its inputs at 550 +1,353 ps or more); the bridge short at one endpoint, its
+cluster-side flag ``b_valid_o`` (out by 500; CDC bridge, above). Before placement (no
+latency) the realignment keeps +100.0 ps (+300.0 with its former budgets), the lanes
++115.2 ps (the grant into the request skid register, in at 1550) and the front end
++287.5 ps (the bridge's has not been taken with its flag flops): the chain's total is
+fixed, and the former budgets counted its margin once per block.
 
 The lanes' layout (commit 28be3f1, laid out with the former budgets; their RTL unchanged
 since), timed routed with the ready chain's SDC (before its TCDM ports left ``nj_dma`` 50
@@ -608,7 +607,8 @@ bridge's ``b_ready_i`` at 377 ps. The realignment's readies are needed by 1,722 
 latest (``axi_ready_o``, into the bridge's R head register) and due by 1,200, the lanes'
 ``err_o`` needed by 1,829 ps and due by 1,500. The ready chain meets by +772.4 ps (now from
 the W command head through the W path into the bridge's R head register) and its branch
-into the kill table by +803.0 ps.
+into the kill table by +803.0 ps. Both flat screens are of the bridge's RTL before 716b79d
+(its flags compared from two flops); the flat screen has not been run with the flag flops.
 
 Errors
 ------
