@@ -1192,10 +1192,12 @@ simulation wall time summed over the tests. In each run every test's printed cou
 (``dv/run.py test``, same seeds):
 
 * ``nj_dma_tcdm`` (9,788 cells), ``nj_dma_front`` (28,178) and ``nj_dma_cdc_bridge``
-  (23,720), each in ``dma_sensor_node``: 14 of 14 tests pass on each netlist; per netlist
-  66,859 transfers (65,636 of them in ``dma_sn_idwrap``; 46 ending in an error), 18,966 R
-  and 86,098 W beats, 937,262 busy cycles; builds 79 s, 147 s and 115 s, simulation 26 s,
-  35 s and 41 s.
+  (23,720, its CDC FIFOs' flags compared from two flops at that commit), each in
+  ``dma_sensor_node``: 14 of 14 tests pass on each netlist; per netlist 66,859 transfers
+  (65,636 of them in ``dma_sn_idwrap``; 46 ending in an error), 18,966 R and 86,098 W
+  beats, 937,262 busy cycles; builds 79 s, 147 s and 115 s, simulation 26 s, 35 s and
+  41 s. The bridge with its flag flops (716b79d; 22,729 cells) has not been run on its
+  netlist, alone or in ``nj_dma``.
 * ``nj_ctrl`` (29,266 cells) in ``ctrl_sensor_node``: 2 of 2 tests pass (4 us each); build
   141 s, simulation 0.1 s.
 * ``nj_fpu`` (20,845 cells) in ``fpu_sensor_node``: 5 of 5 tests pass; 99,950 results
@@ -1226,11 +1228,12 @@ finished).
 Runs of the block-macro parents and of ``nj_dma_realign`` on synthesized netlists, RTL at
 358cbff (no layout of these exists). The five blocks were synthesized by the layout screen
 (``make pnr-screen``: ``nj_fpu`` 20,946 cells, ``nj_dma_front`` 28,178,
-``nj_dma_cdc_bridge`` 23,720, ``nj_dma_tcdm`` 9,788, ``nj_dma_realign`` 6,333; each screen 0
-violating endpoints at 250 ps). The parents' synthesis reads their blocks' abstracts, which
-only a layout writes; in their place stood OpenSTA's timing model (``write_timing_model``,
-WC and BC) of each block's synthesized netlist with the block's SDC, in the block's screen
-folder where the parent's ``config.mk`` looks for it. The parents went through the flow's
+``nj_dma_cdc_bridge`` 23,720 with its flags compared from two flops, ``nj_dma_tcdm`` 9,788,
+``nj_dma_realign`` 6,333; each screen 0 violating endpoints at 250 ps). The parents'
+synthesis reads their blocks' abstracts, which only a layout writes; in their place stood
+OpenSTA's timing model (``write_timing_model``, WC and BC) of each block's synthesized
+netlist with the block's SDC, in the block's screen folder where the parent's ``config.mk``
+looks for it. The parents went through the flow's
 synthesis step of their ``config.mk`` (its ``1_2_yosys.v`` target: the screen's ``synth``
 target also needs the blocks' LEFs, so the screen itself was not run on them): ``nj_fpss``
 26,058 cells and the ``nj_fpu`` cell (yosys 6 min 8 s, 185 MB), ``nj_dma`` 33,843 cells
