@@ -103,7 +103,9 @@ target.
 | kernels (FPU utilization): `relu`, `conv2d`, `fft`, `knn`, `monte_carlo_pi`, `dot_fp64_unrolled` | edge_main | 0.959, 0.893, 0.444, 0.195, 0.393, 0.840 | -- |
 | same kernels | sensor_node | 0.282, 0.615, 0.281, 0.192, 0.342, 0.667 | -- |
 | FP32 SIMD dot product (`dot_fp32_simd`) | edge_main | 2064 cycles, 3.97 flops per cycle | -- |
-| DMA, 64 KiB from a zero-wait AXI memory (`dma_bw`) | edge_main / sensor_node | 0.999 read beats per SoC cycle, write 0.995 / 0.999, 0.994 | 0.9 (met) |
+| DMA, 1,024 beats from a zero-wait AXI memory and back, 64 KiB (16 KiB at sensor_node) (`dma_bw`) | edge_main / sensor_node | 0.999 read beats per SoC cycle (1,025 SoC cycles), write 0.994 (1,030) / the same | 0.9 (met) |
+| DMA double buffering, all harts computing on one TCDM buffer while hart 0's DMA fills the other, eight chunks (`dma_double_buffer`) | edge_main / sensor_node | 3,928 / 4,456 cycles | -- |
+| DMA, one aligned beat from a zero-wait AXI memory, TCDM always granting, launch response to done, AXI-to-TCDM / TCDM-to-AXI (DMA unit bench, `dma_perf`; both cross the CDC bridge twice) | edge_main | 25 / 25 cycles | -- |
 | interrupt to the first handler instruction after a clock-gated WFI (`wake_latency`) | both | trap 3 cycles after the interrupt; first instruction 6 cycles with the handler in the L0, 24 on a cold first wake | 10 (met with a warm L0; the cold wake is a known issue) |
 | interrupt raised -4 to +4 cycles from the fall of a core's clock-gate enable (`irq_gate_close`) | both | never lost; 3 cycles to the trap at every offset | -- |
 | three interrupt sources raised together, three rounds (`irq_priority`) | both | all 9 taken in the core chapter's priority order, checked by the lock-step model | -- |
