@@ -468,11 +468,11 @@ ecc_dma_tcdm_abort     both                DMA TCDM-to-AXI over a bad word (made
                                            between 4,096 and 12,288); four injected
                                            single-bit errors repaired (``SCRUB_REPAIRS``
                                            4), loads correct throughout. Measured (seeds
-                                           87, 88): 8,203 and 11,789 cycles at edge_main,
-                                           8,177 and 11,780 at sensor_node; outside the
-                                           rule 12,284 at edge_main (every step issued by
+                                           87, 88): 8,216 and 11,776 cycles at edge_main,
+                                           8,217 and 11,785 at sensor_node; outside the
+                                           rule 12,267 at edge_main (every step issued by
                                            its claim, two of three dropped: the bank had
-                                           no idle cycle) and 7,616 at sensor_node
+                                           no idle cycle) and 7,396 at sensor_node
 ``ext_load_error``     both                error responses to the core's own accesses:
                                            SLVERR and DECERR loads and a store on the
                                            narrow master, a reserved control-block offset
