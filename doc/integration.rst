@@ -118,7 +118,7 @@ Clocks, resets and crossings
 
 * ``clk_i`` and ``soc_clk_i`` are asynchronous to each other. Crossings: one gray-pointer
   asynchronous FIFO per AXI channel (``nj_axi_cdc_bridge``, depth 8) for the host slave and
-  for the narrow master, and the DMA manager's own bridge (``nj_dma_cdc_bridge``: AW, W, 280
+  for the narrow master, and the DMA manager's own bridge (``nj_dma_cdc_bridge``: AW, W, AR
   and B depth 8, R depth 16, data ``Cfg.DmaDataWidth``); two-flop synchronizers for
   ``irq_ext_i`` (into ``clk_i``) and ``rtc_i`` (into ``soc_clk_i``); ``mtime``'s Gray-coded
   count into ``clk_i``, one synchronizer per bit, and the least ``MTIMECMP`` into
