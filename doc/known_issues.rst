@@ -221,7 +221,12 @@ Verification not yet complete
 * Lock-step scoreboard: a load of a TCDM word that another hart stored to within the last
   64 commits of the cluster model takes the design's value without a comparison (the
   model performs stores at commit, before the design's bank is written; polling loops need
-  this). Data exchanged after the hardware barrier or a fence is compared.
+  this). A load that commits before another hart's store to its word commits but reaches
+  the bank after that store's write (it waited for its bank) returns the new value, while
+  the model computed the old one at the load's commit: at the load's write-back, when the
+  last store to the word is another hart's store committed after the load, the design's
+  value is accepted only if it equals the word the model holds after that store, and is
+  an error otherwise. Data exchanged after the hardware barrier or a fence is compared.
 * The model follows a debugger's abstract GPR, FPR and CSR writes (``dcsr`` and
   ``dscratch0`` included), ``dpc`` writes and the FP abort of a halt only when the host
   program tells it (``nj_tb_model_*`` after the command succeeded). Debugger reads of

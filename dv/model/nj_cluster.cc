@@ -161,6 +161,16 @@ void Cluster::note_store(unsigned hart, uint32_t addr, unsigned size) {
   }
 }
 
+bool Cluster::stored_since(unsigned hart, uint32_t addr, unsigned size, uint64_t seq) const {
+  for (uint32_t w = addr >> 2; w <= (addr + size - 1) >> 2; w++) {
+    const auto it = store_notes_.find(w);
+    if (it != store_notes_.end() && it->second.hart != hart && it->second.seq > seq) {
+      return true;
+    }
+  }
+  return false;
+}
+
 bool Cluster::racy_load(unsigned hart, uint32_t addr, unsigned size) const {
   for (uint32_t w = addr >> 2; w <= (addr + size - 1) >> 2; w++) {
     const auto it = store_notes_.find(w);

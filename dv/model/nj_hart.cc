@@ -615,7 +615,24 @@ void Hart::exec_mem(uint32_t insn, Step &st) {
     default: break;
   }
   write_rd(rd, v, st, vol);
+  if (lockstep && !vol && a == Access::Ok && cl_.mem().in_tcdm(addr, size)) {
+    st.tcdm_load = true;
+    st.load_f3 = f3;
+    st.load_seq = cl_.commit_seq;
+  }
   pc_ += 4;
+}
+
+uint32_t Hart::tcdm_load_value(uint32_t addr, unsigned size, uint32_t f3) const {
+  uint32_t v = static_cast<uint32_t>(cl_.mem().read_tcdm(addr, size));
+  switch (f3) {
+    case 0: v = sext(v, 8); break;
+    case 1: v = sext(v, 16); break;
+    case 4: v &= 0xff; break;
+    case 5: v &= 0xffff; break;
+    default: break;
+  }
+  return v;
 }
 
 void Hart::exec_amo(uint32_t insn, Step &st) {

@@ -65,6 +65,11 @@ struct Step {
   // first, the model's own last (empty otherwise).
   uint32_t memerr_csr = 0;
   std::vector<uint32_t> memerr_ok;
+  // Lock step: an integer load of a TCDM word whose value the model compares (not
+  // volatile), with its funct3 and the cluster's commit sequence number at its commit.
+  bool tcdm_load = false;
+  uint32_t load_f3 = 0;
+  uint64_t load_seq = 0;
 };
 
 class Cluster;
@@ -313,6 +318,9 @@ class Hart {
   uint64_t instret() const { return minstret_; }
   uint64_t fp_ops() const { return fp_ops_; }
   uint32_t x(unsigned r) const { return x_[r]; }
+  // The value an integer load (funct3 f3) of TCDM bytes [addr, addr + size) returns from
+  // the model's memory now.
+  uint32_t tcdm_load_value(uint32_t addr, unsigned size, uint32_t f3) const;
   // Lock step: adopt a value the model cannot know (counter, timer, status reads).
   void set_x(unsigned r, uint32_t v) {
     if (r != 0) x_[r] = v;
@@ -538,10 +546,20 @@ class Cluster {
   // design: such a load (within kRacyCommits commits after the store) takes the design's
   // value instead of the model's. Spin loops on shared memory need this; data exchanged
   // after a barrier or a fence is compared as usual.
+  // The other order: a load commits (is pushed into its hart's data-port queue) before
+  // another hart's store to the word commits, but reaches the bank after the store's write
+  // (the load waited for its bank). The model computed the old value at the load's commit;
+  // at the load's write-back the store has committed in the model too (a store commits
+  // before it can reach the bank), so the design's value is accepted only when the last
+  // store to the word is another hart's, committed after the load, and the value equals
+  // what the model's memory holds after it (stored_since, Hart::tcdm_load_value).
   static constexpr uint64_t kRacyCommits = 64;
   uint64_t commit_seq = 0;
   void note_store(unsigned hart, uint32_t addr, unsigned size);
   bool racy_load(unsigned hart, uint32_t addr, unsigned size) const;
+  // The last store to a word of [addr, addr + size) is another hart's, committed after
+  // commit sequence number seq.
+  bool stored_since(unsigned hart, uint32_t addr, unsigned size, uint64_t seq) const;
   std::string log_path;  // commit log in Spike's format (stand-alone runs)
   void log_step(const Step &st, unsigned h);
   FILE *log_file = nullptr;

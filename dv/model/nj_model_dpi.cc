@@ -4,9 +4,11 @@
 // The SystemVerilog trace monitors forward every record of a hart's four trace ports. An
 // integer commit record steps the model's hart once and compares PC, instruction, trap and
 // the early result; a late result (rd_late) is queued per register and compared with the
-// design's write-back record. FP issue records are compared in FP issue order with the
-// issue records the model produced; FP write-back records are matched with the oldest
-// expected write of the same register (different FPU units complete out of order).
+// design's write-back record (a TCDM load that read another hart's store which the model
+// committed after the load is compared with the value that store left:
+// Cluster::stored_since). FP issue records are compared in FP issue order with the issue
+// records the model produced; FP write-back records are matched with the oldest expected
+// write of the same register (different FPU units complete out of order).
 // Values the model cannot know (counters, timer, stream status, peripheral errors) are
 // taken from the design and written into the model's register.
 //
@@ -58,6 +60,13 @@ struct LateWrite {
   uint32_t memerr_csr = 0;  // an nj_memerr read while an error is in flight (Step)
   std::vector<uint32_t> memerr_ok;
   bool mip_read = false;  // a read of mip: its value shows the core's levels
+  // A compared TCDM load (Step::tcdm_load): address, size, funct3 and commit sequence number,
+  // for a store of another hart that the model committed after it (Cluster::stored_since).
+  bool tcdm_load = false;
+  uint32_t load_addr = 0;
+  uint32_t load_size = 0;
+  uint32_t load_f3 = 0;
+  uint64_t load_seq = 0;
 };
 
 struct HartSb {
@@ -70,6 +79,7 @@ struct HartSb {
   uint64_t fp_issues = 0;
   uint64_t fp_writes = 0;
   uint64_t late_writes = 0;
+  uint64_t later_store_loads = 0;  // loads that read a store the model committed after them
   uint64_t irqs = 0;
   uint64_t stream_pops = 0;
   uint64_t fp_ooo = 0;
@@ -333,7 +343,8 @@ int nj_sb_int(int hart, int pc, int insn, int trap, int cause, int rd_we, int rd
     } else if (rd_late) {
       s.late.push_back(LateWrite{st.rd, st.rd_val, st.rd_volatile, st.pc, st.amo_deferred,
                                  st.amo_addr, st.amo_f5, st.amo_src, launch, st.memerr_csr,
-                                 st.memerr_ok, st.mip_read});
+                                 st.memerr_ok, st.mip_read, st.tcdm_load, st.mem_addr,
+                                 st.mem_size, st.load_f3, st.load_seq});
     } else if (rd_we) {
       if (launch) bind(h, static_cast<uint32_t>(data));
       if (st.amo_deferred) {
@@ -376,8 +387,19 @@ int nj_sb_int_wb(int hart, int rd, int data) {
       memerr_check(h, it->pc, it->memerr_csr, it->memerr_ok, static_cast<uint32_t>(data));
       if (it->mip_read) irq_mip_observed(h, static_cast<uint32_t>(data));
     } else if (it->data != static_cast<uint32_t>(data)) {
-      error(h, "late write x%d (pc 0x%08" PRIx32 "): design 0x%08x, model 0x%08" PRIx32, rd,
-            it->pc, data, it->data);
+      // A load that reached its bank after another hart's store that the model committed
+      // after the load's commit: the design's value must be the one that store left.
+      nj::Hart &ht = g_cl->hart(h);
+      if (it->tcdm_load &&
+          g_cl->stored_since(h, it->load_addr, it->load_size, it->load_seq) &&
+          ht.tcdm_load_value(it->load_addr, it->load_size, it->load_f3) ==
+              static_cast<uint32_t>(data)) {
+        ht.set_x(it->rd, static_cast<uint32_t>(data));
+        s.later_store_loads++;
+      } else {
+        error(h, "late write x%d (pc 0x%08" PRIx32 "): design 0x%08x, model 0x%08" PRIx32, rd,
+              it->pc, data, it->data);
+      }
     }
     s.late.erase(it);
     return g_errors - before;
@@ -436,11 +458,12 @@ int nj_sb_final() {
             s.got_fpwb.front().rd);
     }
     if (s.commits) {
-      std::printf("SB: hart %u: %" PRIu64 " commits, %" PRIu64 " late write-backs, %" PRIu64
-                  " FP issues, %" PRIu64 " FP writes, %" PRIu64 " interrupts (%" PRIu64
+      std::printf("SB: hart %u: %" PRIu64 " commits, %" PRIu64 " late write-backs (%" PRIu64
+                  " loads of a store committed after them), %" PRIu64 " FP issues, %" PRIu64
+                  " FP writes, %" PRIu64 " interrupts (%" PRIu64
                   " with a lower-priority source seen pending)\n",
-                  h, s.commits, s.late_writes, s.fp_issues, s.fp_writes, s.irqs,
-                  s.irq_prio_checks);
+                  h, s.commits, s.late_writes, s.later_store_loads, s.fp_issues, s.fp_writes,
+                  s.irqs, s.irq_prio_checks);
     }
   }
   return g_errors;
