@@ -420,8 +420,8 @@ Verification and sign-off not yet run
   out and whose partition SDCs do not split the cycle (integration guide).
   Its partition SDCs have no minimum port delays; it is not timed again with them.
 * ``make synth CFG=sensor_node`` and ``make sta-cluster CFG=sensor_node`` on the RTL of
-  ``0913c68`` (every register at the clock root; integration guide): every data path meets
-  at WC (the worst +359.9 ps in synthesis, none within 300 ps in the assembled run), the
+  ``716b79d`` (every register at the clock root; integration guide): every data path meets
+  at WC (the worst +310.0 ps in synthesis, none within 300 ps in the assembled run), the
   synchronizer stages +61.3 ps; BC hold +3.1 ps in synthesis; assembled, at least +19.2 ps
   between partitions and +30.8 ps inside them, but one port path: ``dmi_req_valid_i``
   through two gates into ``nj_debug``'s SoC-side pending register, -1.2 ps at BC and
