@@ -372,11 +372,13 @@ Verification and sign-off not yet run
   * ``nj_debug``: BC hold -0.3 ps on ``soc_dmi_pending_o`` on its second attempt (a
     register output 0.3 ps inside the 100 ps its budget allows).
   * ``nj_core``, ``nj_ctrl``, ``nj_axi_interconnect``, ``nj_dma_front`` and
-    ``nj_dma_cdc_bridge``: stopped in detailed routing for time. After global routing ``nj_core`` WC setup +7.2 ps and BC hold
-    +23.3 ps, ``nj_ctrl`` +31.6 / +26.9 ps, ``nj_axi_interconnect`` +40.3 / +27.6 ps (4,984 hold
-    buffers from clock tree synthesis), ``nj_dma_front`` +21.9 / +21.2 ps;
-    ``nj_dma_cdc_bridge`` WC setup -32.4 ps on its cluster-side ``aw_ready_o`` (the
-    comparison outputs of its CDC FIFOs, above, due by 500 ps) and BC hold +19.6 ps.
+    ``nj_dma_cdc_bridge`` (its CDC FIFOs' flags are flops since that partition's row): their
+    detailed routing has not finished (the runs shared the machine's memory with a new
+    ``nj_fpu`` run for ``nj_fpss``, and ``nj_axi_interconnect``, ``nj_dma_front`` and
+    ``nj_fpu`` were stopped to let the others proceed). After
+    global routing (WC setup / BC hold) ``nj_core`` +7.2 / +23.3 ps, ``nj_ctrl`` +31.6 /
+    +26.9 ps, ``nj_axi_interconnect`` +40.3 / +27.6 ps (4,984 hold buffers from clock tree
+    synthesis), ``nj_dma_front`` +21.9 / +21.2 ps, ``nj_dma_cdc_bridge`` +41.2 / +11.3 ps.
   * ``nj_dma``: its layout is of the clock plan of 1.0 (its ``clk_i`` delivered 400 ps
     ahead of the other partitions' clock pins, as its tree reached its blocks' pins 227 to
     290 ps after ``clk_i``), with which hold failed on every boundary it drives. Its blocks
@@ -399,7 +401,7 @@ Verification and sign-off not yet run
   one cycle; the block SDCs split it (the realignment's ``out_ready_i`` in at 800, its
   readies out by 1200, the bridge's ``r_ready_i`` in at 1350, the lanes' ``src_ready_i`` in
   at 1250) with 50 to 100 ps of layout margin per side, checked again through the blocks'
-  models in the ``nj_dma`` layout. The flat screen meets it with +772.4 ps.
+  models in the ``nj_dma`` layout.
 * ``make pnr-smoke`` passes on the routed netlist of every closed partition with a bench
   (README). The L1's bench injects no
   parity error (``fetch_sensor_node`` does, through the SRAM models' ``inject_flip``, which

@@ -176,19 +176,24 @@ were made from a commit with that commit's RTL, SDCs and flow files. The rows ma
 1.0" were laid out with SDCs that set no minimum port delays, so hold at their ports was not
 timed; of those, the RTL of `nj_core` (`mepc`, the debug abort and its time-out, the frep
 window), `nj_ctrl` (the least `MTIMECMP` with its `MTIE` mask, `mtime` from the power
-controller), `nj_fpss` (FREP staggering) and `nj_dma` (a clock port per block) has changed
-since; the others' RTL is unchanged apart from comments, an unused parameterization of the CDC
-FIFO and the macros' shared simulation models.
+controller), `nj_fpss` (FREP staggering), `nj_dma` (a clock port per block) and
+`nj_dma_cdc_bridge` (its CDC FIFOs' valid and ready flags are flops) has changed since; the
+others' RTL is unchanged apart from comments and the macros' shared simulation models.
 
 Not yet laid out with the present SDCs (known issues):
 - `nj_debug` misses BC hold by 0.3 ps on `soc_dmi_pending_o` (a register output 0.3 ps inside
   the 100 ps its budget allows) on its second attempt.
-- `nj_core`, `nj_ctrl`, `nj_axi_interconnect`, `nj_dma_front` and `nj_dma_cdc_bridge` were
-  stopped in detailed routing for time. After global routing: `nj_core` WC setup +7.2 ps, BC hold +23.3 ps;
-  `nj_ctrl` +31.6 / +26.9 ps; `nj_axi_interconnect` +40.3 / +27.6 ps (4,984 hold buffers
-  from clock tree synthesis); `nj_dma_front` +21.9 / +21.2 ps; `nj_dma_cdc_bridge` WC setup
-  -32.4 ps on its cluster-side `aw_ready_o` (the comparison outputs of its CDC FIFOs, due by
-  500 ps; known issues), BC hold +19.6 ps.
+- In detailed routing, not finished: `nj_core`, `nj_ctrl`, `nj_axi_interconnect` and
+  `nj_dma_front`, continued from their global routing (their RTL and SDCs are main's), and
+  `nj_dma_cdc_bridge` from the RTL with the flag flops (716b79d), beside a new `nj_fpu` run
+  for `nj_fpss`'s abstract. After global routing (WC setup / BC hold): `nj_core` +7.2 / +23.3 ps,
+  `nj_ctrl` +31.6 / +26.9 ps, `nj_axi_interconnect` +40.3 / +27.6 ps (4,984 hold buffers
+  from clock tree synthesis), `nj_dma_front` +21.9 / +21.2 ps, `nj_dma_cdc_bridge` +41.2 /
+  +11.3 ps (WC hold +29.3 ps). The runs were continued or started together (five detailed
+  routings and two more flows beside syntheses, simulations and a CI run, the 24 GB of
+  memory full and up to 31 GB in swap), detailed routing took more than two hours for its
+  first pass over each design, and `nj_axi_interconnect`, `nj_dma_front` and `nj_fpu` were
+  stopped to let the others proceed.
 - `nj_dma`: its row is of the clock plan of 1.0, in which the cluster's tree delivered its
   `clk_i` 400 ps ahead of the other partitions' pins; it now clocks each block from a port of
   its own at the root (integration guide, block macros). The parent is laid out from its
@@ -196,8 +201,9 @@ Not yet laid out with the present SDCs (known issues):
 - `nj_fpss` places `nj_fpu`'s abstract, which this machine's build folder no longer holds
   (`nj_fpu`'s row is of an earlier build); they are laid out together.
 
-The layouts ran up to thirteen at a time beside syntheses, simulations and a CI run (load 25
-to 45, the swap in use), so their times are two to three times those of a run alone.
+The layouts of the rows above ran up to thirteen at a time beside syntheses, simulations and
+a CI run (load 25 to 45, the swap in use), so their times are two to three times those of a
+run alone.
 
 Netlist smoke test (`make pnr-smoke PART=<p>`: the partition's routed netlist, the platform's
 standard-cell models and this repository's flip-flop and SRAM models in place of its RTL in
