@@ -144,9 +144,9 @@ Missed targets
   56; 26 before the fetch forwards a response in its arrival cycle), whose fetch misses the
   L0 and the L1 (6 cycles with the handler in the L0, target 10).
 
-(``.ci/run`` from a clean clone of ``19b98e8`` passed in 52 min 58 s on the 8-core
-development machine with layouts and syntheses beside it, which says nothing of the aim of
-30 minutes; the previous release's run, alone on that machine, took 31 min 13 s with the
+(``.ci/run`` from a clean clone of ``4caa23c`` passed in 43 min 36 s on the 8-core
+development machine with layouts and an assembled timing run beside it, which says nothing
+of the aim of 30 minutes; the previous release's run, alone on that machine, took 31 min 13 s with the
 formal suite as its critical path.)
 
 (The one-core FP64 dot product with FREP measures 0.996 FPU operations per cycle against
@@ -349,8 +349,8 @@ Verification not yet complete
 Verification and sign-off not yet run
 -------------------------------------
 
-* ``.ci/run`` on a clean clone of ``19b98e8`` (main's RTL and verification code but for
-  two tests' host helpers, since moved into one header) passed every target: ``make test``
+* ``.ci/run`` on a clean clone of ``4caa23c`` (main's RTL and verification code) passed
+  every target: ``make test``
   1,168 passed, 0 failed, 20 expected failures; coverage, formal (67 of 67) and mutants (37
   of 39 killed, 2 waived) as in the README.
 
@@ -366,19 +366,18 @@ Verification and sign-off not yet run
 * ``make pnr`` of sensor_node with the present SDCs (minimum delays on every port, every
   partition's clock pin at the cluster's clock root, the synchronizer constraints): closed
   at both corners and both clocks are ``nj_tcdm_bank``, ``nj_power``, ``nj_axi_to_tcdm``,
-  ``nj_dma_realign``, ``nj_dma_tcdm``, ``nj_l0``, ``nj_stream``, ``nj_tcdm_xbar``,
-  ``nj_l1_icache`` and ``nj_fpu`` (README). Not closed with them:
+  ``nj_dma_realign``, ``nj_dma_tcdm``, ``nj_dma_cdc_bridge``, ``nj_l0``, ``nj_stream``,
+  ``nj_tcdm_xbar``, ``nj_l1_icache`` and ``nj_fpu`` (README). Not closed with them:
 
   * ``nj_debug``: BC hold -0.3 ps on ``soc_dmi_pending_o`` on its second attempt (a
     register output 0.3 ps inside the 100 ps its budget allows).
-  * ``nj_core``, ``nj_ctrl``, ``nj_axi_interconnect``, ``nj_dma_front`` and
-    ``nj_dma_cdc_bridge`` (its CDC FIFOs' flags are flops since that partition's row): their
-    detailed routing has not finished (the runs shared the machine's memory with a new
-    ``nj_fpu`` run for ``nj_fpss``, and ``nj_axi_interconnect``, ``nj_dma_front`` and
-    ``nj_fpu`` were stopped to let the others proceed). After
-    global routing (WC setup / BC hold) ``nj_core`` +7.2 / +23.3 ps, ``nj_ctrl`` +31.6 /
-    +26.9 ps, ``nj_axi_interconnect`` +40.3 / +27.6 ps (4,984 hold buffers from clock tree
-    synthesis), ``nj_dma_front`` +21.9 / +21.2 ps, ``nj_dma_cdc_bridge`` +41.2 / +11.3 ps.
+  * ``nj_core``, ``nj_ctrl``, ``nj_axi_interconnect`` and ``nj_dma_front``: their detailed
+    routing has not finished (the runs shared the machine's memory with the CDC bridge's
+    layout and a new ``nj_fpu`` run for ``nj_fpss``, and ``nj_axi_interconnect``,
+    ``nj_dma_front`` and ``nj_fpu`` were stopped to let the others proceed). After global
+    routing (WC setup / BC hold) ``nj_core`` +7.2 / +23.3 ps, ``nj_ctrl`` +31.6 / +26.9 ps,
+    ``nj_axi_interconnect`` +40.3 / +27.6 ps (4,984 hold buffers from clock tree
+    synthesis), ``nj_dma_front`` +21.9 / +21.2 ps.
   * ``nj_dma``: its layout is of the clock plan of 1.0 (its ``clk_i`` delivered 400 ps
     ahead of the other partitions' clock pins, as its tree reached its blocks' pins 227 to
     290 ps after ``clk_i``), with which hold failed on every boundary it drives. Its blocks

@@ -160,9 +160,9 @@ layout was made from; time and peak memory of the flow):
 | `nj_tcdm_xbar` | d04e68d | 13,730 | 0 | 1,516 | 28.4 | +37 | +13 | +181 | +33 | 0 | 0 | 3:12:40 | 5.7 |
 | `nj_l1_icache` | d04e68d | 21,381 | 2 | 6,007 | 41.7 | +34 | +66 | +250 | +24 | 0 | 0 | 1:37:03 | 9.2 |
 | `nj_fpu` (block of `nj_fpss`) | 1f45b60 | 22,531 | 0 | 2,802 | 36.3 | +103 | +42 | +298 | +33 | 0 | 0 | 3:05:30 | 7.3 |
-| `nj_dma_cdc_bridge` (block of `nj_dma`; SDCs of 1.0) | fcfc2cf | 24,678 | 0 | 3,563 | 36.6 | +33 | +60 | +260 | +23 | 0 | 0 | 53:37 | 9.5 |
 | `nj_fpss` (the FPU a macro; SDCs of 1.0) | 606333f | 25,778 | 1 | 11,846 | 66.0 | +0.8 | +61 | +140 | +29 | 0 | 0 | 51:04 | 9.7 |
 | `nj_axi_interconnect` (SDCs of 1.0) | d2efc70 | 26,557 | 0 | 3,692 | 48.4 | +72 | +84 | +282 | +37 | 0 | 0 | 34:29 | 8.9 |
+| `nj_dma_cdc_bridge` (block of `nj_dma`) | 716b79d | 27,304 | 0 | 3,885 | 39.4 | +43 | +46 | +124 | +19 | 0 | 0 | 2:41:31 | 8.5 |
 | `nj_dma_front` (block of `nj_dma`; SDCs of 1.0) | 4e78ba3 | 29,561 | 0 | 3,472 | 35.7 | +69 | +84 | +280 | +36 | 0 | 0 | 1:43:00 | 10.9 |
 | `nj_ctrl` (SDCs of 1.0) | 91537bf | 32,359 | 0 | 4,082 | 48.6 | +57 | +82 | +273 | +37 | 0 | 0 | 1:04:40 | 9.9 |
 | `nj_core` (SDCs of 1.0) | 05269fd | 35,533 | 0 | 4,484 | 46.1 | +42 | +65 | +208 | +26 | 0 | 0 | 1:52:02 | 11.9 |
@@ -176,24 +176,23 @@ were made from a commit with that commit's RTL, SDCs and flow files. The rows ma
 1.0" were laid out with SDCs that set no minimum port delays, so hold at their ports was not
 timed; of those, the RTL of `nj_core` (`mepc`, the debug abort and its time-out, the frep
 window), `nj_ctrl` (the least `MTIMECMP` with its `MTIE` mask, `mtime` from the power
-controller), `nj_fpss` (FREP staggering), `nj_dma` (a clock port per block) and
-`nj_dma_cdc_bridge` (its CDC FIFOs' valid and ready flags are flops) has changed since; the
-others' RTL is unchanged apart from comments and the macros' shared simulation models.
+controller), `nj_fpss` (FREP staggering) and `nj_dma` (a clock port per block; its CDC
+bridge's valid and ready flags are flops) has changed since; the others' RTL is unchanged
+apart from comments and the macros' shared simulation models.
 
 Not yet laid out with the present SDCs (known issues):
 - `nj_debug` misses BC hold by 0.3 ps on `soc_dmi_pending_o` (a register output 0.3 ps inside
   the 100 ps its budget allows) on its second attempt.
 - In detailed routing, not finished: `nj_core`, `nj_ctrl`, `nj_axi_interconnect` and
-  `nj_dma_front`, continued from their global routing (their RTL and SDCs are main's), and
-  `nj_dma_cdc_bridge` from the RTL with the flag flops (716b79d), beside a new `nj_fpu` run
-  for `nj_fpss`'s abstract. After global routing (WC setup / BC hold): `nj_core` +7.2 / +23.3 ps,
-  `nj_ctrl` +31.6 / +26.9 ps, `nj_axi_interconnect` +40.3 / +27.6 ps (4,984 hold buffers
-  from clock tree synthesis), `nj_dma_front` +21.9 / +21.2 ps, `nj_dma_cdc_bridge` +41.2 /
-  +11.3 ps (WC hold +29.3 ps). The runs were continued or started together (five detailed
-  routings and two more flows beside syntheses, simulations and a CI run, the 24 GB of
-  memory full and up to 31 GB in swap), detailed routing took more than two hours for its
-  first pass over each design, and `nj_axi_interconnect`, `nj_dma_front` and `nj_fpu` were
-  stopped to let the others proceed.
+  `nj_dma_front`, continued from their global routing (their RTL and SDCs are main's). After
+  global routing (WC setup / BC hold): `nj_core` +7.2 / +23.3 ps, `nj_ctrl` +31.6 / +26.9 ps,
+  `nj_axi_interconnect` +40.3 / +27.6 ps (4,984 hold buffers from clock tree synthesis),
+  `nj_dma_front` +21.9 / +21.2 ps. The runs were continued together with the CDC bridge's
+  layout and a new `nj_fpu` run for `nj_fpss`'s abstract (six detailed routings beside
+  syntheses, simulations and a CI run, the 24 GB of memory full and up to 31 GB in swap);
+  detailed routing took more than two hours for its first pass over each design, and
+  `nj_axi_interconnect`, `nj_dma_front` and `nj_fpu` were stopped to let the others
+  proceed.
 - `nj_dma`: its row is of the clock plan of 1.0, in which the cluster's tree delivered its
   `clk_i` 400 ps ahead of the other partitions' pins; it now clocks each block from a port of
   its own at the root (integration guide, block macros). The parent is laid out from its
@@ -224,17 +223,16 @@ bench instead.
 
 ## Verification
 
-`.ci/run` on a clean clone of 19b98e8 (the RTL of main; later commits change documentation
-and move two tests' shared host helpers into one header, whose two tests pass at both
-configurations), on the 8-core development machine while layouts and syntheses ran beside it
-(load 14 to 45): exit 0 in 52 min 58 s. `make lint elab` pass (25 min 32 s); `make test`
-1,168 passed, 0 failed, 20 expected failures (52 min 14 s, 279 CPU-minutes); `make
-coverage` all of `rtl/` 99.3 % lines / 96.3 % branches with the generated register blocks
-(`rtl/ctrl/gen` 100.0 / 99.8 %, `rtl/dma/gen` 100.0 / 100.0 %), lowest `rtl/fpss` 97.7 /
-93.1 %, plan cover points 104 hit and 4 not collected (with reasons) of 108; `make formal`
-67 of 67 (51 min 41 s wall, 58 CPU-minutes); `make mutants` 37 of 39 rows killed, 2 waived
-(`m12`, `m04`; 52 min 10 s). On the idle machine the run of the previous release took 31
-min 13 s.
+`.ci/run` on a clean clone of 4caa23c (the RTL and verification code of main; later commits
+change documentation only), on the 8-core development machine with three layouts and the
+sensor_node assembled timing beside it (load 14 to 28, the swap in use): exit 0 in 43 min 36
+s. `make lint elab` pass (25 min 48 s); `make test` 1,168 passed, 0 failed, 20 expected
+failures (32 min 24 s, 113 CPU-minutes); `make coverage` all of `rtl/` 99.3 % lines / 96.3 %
+branches with the generated register blocks (`rtl/ctrl/gen` 100.0 / 99.8 %, `rtl/dma/gen`
+100.0 / 100.0 %), lowest `rtl/fpss` 97.7 / 93.1 %, plan cover points 104 hit and 4 not
+collected (with reasons) of 108; `make formal` 67 of 67 (43 min 35 s wall); `make mutants` 37
+of 39 rows killed, 2 waived (`m12`, `m04`; 38 min 42 s). On the idle machine the run of the
+previous release took 31 min 13 s.
 
 - Regression (`make test`): the driver's host test, the unit benches of every unit, the
   top-level tests of both configurations against the C++ cluster model in lock step, the
