@@ -31,6 +31,17 @@ inline uint32_t bits(uint32_t v, unsigned hi, unsigned lo) {
   return (v >> lo) & ((hi - lo == 31) ? 0xffffffffu : ((1u << (hi - lo + 1)) - 1u));
 }
 
+// A loaded value extended to 32 bits by the load's funct3 (LB, LH, LBU, LHU; LW unchanged).
+inline uint32_t load_extend(uint32_t v, uint32_t f3) {
+  switch (f3) {
+    case 0: return sext(v, 8);
+    case 1: return sext(v, 16);
+    case 4: return v & 0xffu;
+    case 5: return v & 0xffffu;
+    default: return v;
+  }
+}
+
 }  // namespace
 
 Hart::Hart(Cluster &cl, unsigned index) : cl_(cl), index_(index) {
@@ -606,14 +617,7 @@ void Hart::exec_mem(uint32_t insn, Step &st) {
     log_memerr(err_src_, false, addr);
     vol = true;
   }
-  uint32_t v = static_cast<uint32_t>(d);
-  switch (f3) {
-    case 0: v = sext(v, 8); break;
-    case 1: v = sext(v, 16); break;
-    case 4: v &= 0xff; break;
-    case 5: v &= 0xffff; break;
-    default: break;
-  }
+  const uint32_t v = load_extend(static_cast<uint32_t>(d), f3);
   write_rd(rd, v, st, vol);
   if (lockstep && !vol && a == Access::Ok && cl_.mem().in_tcdm(addr, size)) {
     st.tcdm_load = true;
@@ -624,15 +628,7 @@ void Hart::exec_mem(uint32_t insn, Step &st) {
 }
 
 uint32_t Hart::tcdm_load_value(uint32_t addr, unsigned size, uint32_t f3) const {
-  uint32_t v = static_cast<uint32_t>(cl_.mem().read_tcdm(addr, size));
-  switch (f3) {
-    case 0: v = sext(v, 8); break;
-    case 1: v = sext(v, 16); break;
-    case 4: v &= 0xff; break;
-    case 5: v &= 0xffff; break;
-    default: break;
-  }
-  return v;
+  return load_extend(static_cast<uint32_t>(cl_.mem().read_tcdm(addr, size)), f3);
 }
 
 void Hart::exec_amo(uint32_t insn, Step &st) {
