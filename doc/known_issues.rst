@@ -367,17 +367,16 @@ Verification and sign-off not yet run
   partition's clock pin at the cluster's clock root, the synchronizer constraints): closed
   at both corners and both clocks are ``nj_tcdm_bank``, ``nj_power``, ``nj_axi_to_tcdm``,
   ``nj_dma_realign``, ``nj_dma_tcdm``, ``nj_dma_cdc_bridge``, ``nj_l0``, ``nj_stream``,
-  ``nj_tcdm_xbar``, ``nj_l1_icache``, ``nj_ctrl`` and ``nj_fpu`` (README). Not closed with them:
+  ``nj_tcdm_xbar``, ``nj_l1_icache``, ``nj_ctrl``, ``nj_core`` and ``nj_fpu`` (README). Not closed with them:
 
   * ``nj_debug``: BC hold -0.3 ps on ``soc_dmi_pending_o`` on its second attempt (a
     register output 0.3 ps inside the 100 ps its budget allows).
-  * ``nj_core``, ``nj_axi_interconnect`` and ``nj_dma_front``: their detailed routing has
-    not finished (the runs shared the machine's memory with the CDC bridge's and the
-    control block's layouts and a new ``nj_fpu`` run for ``nj_fpss``, and
-    ``nj_axi_interconnect``, ``nj_dma_front`` and ``nj_fpu`` were stopped to let the others
-    proceed). After global routing (WC setup / BC hold) ``nj_core`` +7.2 / +23.3 ps,
-    ``nj_axi_interconnect`` +40.3 / +27.6 ps (4,984 hold buffers from clock tree
-    synthesis), ``nj_dma_front`` +21.9 / +21.2 ps.
+  * ``nj_axi_interconnect`` and ``nj_dma_front``: their detailed routing has not finished
+    (the runs shared the machine's memory with the core's, the control block's and the CDC
+    bridge's layouts and a new ``nj_fpu`` run for ``nj_fpss``, and ``nj_axi_interconnect``,
+    ``nj_dma_front`` and ``nj_fpu`` were stopped to let the others proceed). After global
+    routing (WC setup / BC hold) ``nj_axi_interconnect`` +40.3 / +27.6 ps (4,984 hold
+    buffers from clock tree synthesis), ``nj_dma_front`` +21.9 / +21.2 ps.
   * ``nj_dma``: its layout is of the clock plan of 1.0 (its ``clk_i`` delivered 400 ps
     ahead of the other partitions' clock pins, as its tree reached its blocks' pins 227 to
     290 ps after ``clk_i``), with which hold failed on every boundary it drives. Its blocks

@@ -165,7 +165,7 @@ layout was made from; time and peak memory of the flow):
 | `nj_dma_cdc_bridge` (block of `nj_dma`) | 716b79d | 27,304 | 0 | 3,885 | 39.4 | +43 | +46 | +124 | +19 | 0 | 0 | 2:41:31 | 8.5 |
 | `nj_dma_front` (block of `nj_dma`; SDCs of 1.0) | 4e78ba3 | 29,561 | 0 | 3,472 | 35.7 | +69 | +84 | +280 | +36 | 0 | 0 | 1:43:00 | 10.9 |
 | `nj_ctrl` | 77a5982 | 35,171 | 0 | 4,316 | 50.5 | +71 | +48 | +279 | +30 | 0 | 0 | 4:30:15 | 9.9 |
-| `nj_core` (SDCs of 1.0) | 05269fd | 35,533 | 0 | 4,484 | 46.1 | +42 | +65 | +208 | +26 | 0 | 0 | 1:52:02 | 11.9 |
+| `nj_core` | d04e68d | 37,701 | 0 | 4,631 | 47.6 | +40 | +60 | +161 | +27 | 0 | 0 | 5:07:46 | 12.2 |
 | `nj_dma` (the four DMA blocks as macros; clock plan and SDCs of 1.0) | 06d5b5a | 42,726 | 4 | 33,920 | 34.5 | +86 | +81 | +93 | +31 | 0 | 0 | 1:18:59 | 23.1 |
 
 Rows of commit 1f45b60 and later are laid out with the present SDCs: every port has a minimum
@@ -174,20 +174,19 @@ the cluster's clock root (no clock advance), and the synchronizer chains are kep
 (integration guide, synchronizers). The three rows of 1f45b60 (`nj_l0`, `nj_fpu`, `nj_debug`)
 were made from a commit with that commit's RTL, SDCs and flow files. The rows marked "SDCs of
 1.0" were laid out with SDCs that set no minimum port delays, so hold at their ports was not
-timed; of those, the RTL of `nj_core` (`mepc`, the debug abort and its time-out, the frep
-window), `nj_fpss` (FREP staggering) and `nj_dma` (a clock port per block; its CDC
+timed; of those, the RTL of `nj_fpss` (FREP staggering) and `nj_dma` (a clock port per block; its CDC
 bridge's valid and ready flags are flops) has changed since; the others' RTL is unchanged
 apart from comments and the macros' shared simulation models.
 
 Not yet laid out with the present SDCs (known issues):
 - `nj_debug` misses BC hold by 0.3 ps on `soc_dmi_pending_o` (a register output 0.3 ps inside
   the 100 ps its budget allows) on its second attempt.
-- In detailed routing, not finished: `nj_core`, `nj_axi_interconnect` and `nj_dma_front`,
-  continued from their global routing (their RTL and SDCs are main's). After global routing
-  (WC setup / BC hold): `nj_core` +7.2 / +23.3 ps, `nj_axi_interconnect` +40.3 / +27.6 ps
-  (4,984 hold buffers from clock tree synthesis), `nj_dma_front` +21.9 / +21.2 ps. `nj_ctrl`
-  was continued the same way and closed (its time is the sum of its stages' times, the
-  detailed routing of the continued run among them). The runs were continued together with the CDC bridge's
+- In detailed routing, not finished: `nj_axi_interconnect` and `nj_dma_front`, continued
+  from their global routing (their RTL and SDCs are main's). After global routing (WC setup /
+  BC hold): `nj_axi_interconnect` +40.3 / +27.6 ps (4,984 hold buffers from clock tree
+  synthesis), `nj_dma_front` +21.9 / +21.2 ps. `nj_core` and `nj_ctrl` were continued the
+  same way and closed (their times are the sums of their stages' times, the detailed routing
+  of the continued run among them). The runs were continued together with the CDC bridge's
   layout and a new `nj_fpu` run for `nj_fpss`'s abstract (six detailed routings beside
   syntheses, simulations and a CI run, the 24 GB of memory full and up to 31 GB in swap);
   detailed routing took more than two hours for its first pass over each design, and
