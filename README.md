@@ -211,9 +211,10 @@ its ports-only unit bench): every closed partition with a bench passes. On the l
 4), the power controller (`power_ports`, 7 of 7, among them `power_ports_ndmreset`,
 `power_ports_ndmreset_stray` and `power_ports_timer`), the L1 (`l1_ports_sensor_node`, 2 of
 2), the FPU (`fpu_sensor_node`, 5 of 5), the debug module (`debug_ports`, 4 of 4), the
-crossbar (`tcdm_sensor_node`, 1 of 1), the control block (`ctrl_sensor_node`, 2 of 2) and
-the DMA's realignment block, TCDM lanes and CDC bridge (`dma_sensor_node`, 14 of 14 each).
-On the layouts of 1.0: the integer core (`core_ports_sensor_node`), the AXI interconnect,
+crossbar (`tcdm_sensor_node`, 1 of 1), the control block (`ctrl_sensor_node`, 2 of 2), the
+integer core (`core_ports_sensor_node`, 96 of 96, the riscv-tests among them) and the DMA's
+realignment block, TCDM lanes and CDC bridge (`dma_sensor_node`, 14 of 14 each). On the
+layouts of 1.0: the AXI interconnect,
 the FP subsystem with the FPU's routed
 netlist beside its own (`fpss_sensor_node`), the DMA's front end (14 of 14) and the routed `nj_dma` with its four blocks' routed netlists (14 of 14). The
 assembled-cluster netlist simulation is not built; each partition's netlist runs in its unit
