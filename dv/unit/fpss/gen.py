@@ -12,14 +12,17 @@ write of nj_fpstat, a stream element with err, an FP load error, the debug abort
 The expected values come from an instruction-level model written here from the RISC-V F and
 D extensions, the FP subsystem chapter and the custom instruction chapter; every arithmetic
 result and flag is computed by softfloatpy (Berkeley SoftFloat), all five rounding modes.
-Five directed programs: prog_dot.txt (the dot product of the performance target),
+Six directed programs: prog_dot.txt (the dot product of the performance target),
 prog_ldu.txt (FP loads, each followed at once by an addition of its destination, for the
 load-to-use latency), prog_frep_cut.txt (debug aborts while an FREP body is being
 captured, in the first or the second loop record, with every captured count: the rest of
 the body is offloaded after the abort and discarded, what follows executes),
-prog_s1_busy.txt (write-stream destinations ready in S0 behind an operation that waits in
-S1 for the divider) and prog_stagger.txt (FREP staggering of every body format, with the
-issue trace's words).
+prog_frep_req.txt (the same aborts, and aborts that find an frep waiting in the queue,
+followed by the core's abort request cutting that body short: the request and the body
+words before it are discarded, the rest of the body offloaded after the request executes
+as ordinary instructions), prog_s1_busy.txt (write-stream destinations ready in S0 behind
+an operation that waits in S1 for the divider) and prog_stagger.txt (FREP staggering of
+every body format, with the issue trace's words).
 
 Lines (hexadecimal numbers):
   I instr op_a int_result   offload        G maxgap   random gap before offloads
@@ -1122,6 +1125,109 @@ class Gen:
         self.after_abort(4)
         self.csr(CSR_SSR, 5, rd=0, rs1=0)
 
+    def frep_req_abort(self, blen_b, cap_b, m, k, scnt, inner, n_extra, handler, c_queued=None):
+        """An abort while a loop body is being offloaded, then the core's abort request
+        (custom instruction chapter, frep: an illegal body instruction traps and the core
+        offloads csrrw x0, nj_fpstat with op_a 0x15 before any later offload). Loop A and
+        loop B as in frep_cut_abort: the debug abort comes while B (or A, cap_b = 0) is being
+        captured. With c_queued set, B is captured whole and a third frep C (blen_b + 1
+        entries) waits in the queue with c_queued of its body words behind it (the loop
+        table is full), so the abort finds C in the queue and C is met in discard mode. Of
+        the rest of the body, m words are offloaded after the abort, then the request in
+        place of word m (the illegal instruction); the request and the words before it are
+        discarded with the loop. With handler set, the words after the illegal one follow as
+        ordinary instructions (the handler returned past it) and execute; without, nothing
+        follows and the FP subsystem must still become idle. The request is discarded, so
+        CAUSE stays 4."""
+        f = FD if self.flen == 64 else FS
+        self.emit("Q")
+        self.emit("G 0")
+        self.csr(CSR_SSR, 5, rd=0, rs1=1)
+        for _ in range(k):
+            v = self.box(self.rand_normal(FS)) if f is FS else self.rand_normal(FD)
+            self.rs_q[0].append(v)
+            self.emit(f"R 0 {self.phase:x} {v:016x} 0 0")
+        held = self.box(self.rand_normal(FS)) if f is FS else self.rand_normal(FD)
+        self.emit(f"R 0 {self.phase:x} {held:016x} 0 1")
+        fb = 0 if f is FS else 1
+        rs2 = self.pick_src(f, False)
+        add = self.op_fp((0 << 2) | fb, rs2, 0, 0, 8)
+        mul = [self.op_fp((2 << 2) | fb, rs2, rs2, 0, 16 + (4 + i) % 12) for i in range(blen_b)]
+        if c_queued is not None:
+            cap_b = blen_b + 1
+        a_body = [add] if cap_b else [add] + mul
+        self.offload((scnt << 29) | (0b0001 << 25) | ((len(a_body) - 1) << 20) | (7 << 15) |
+                     ((2 | inner) << 12) | 0x2B, k + n_extra, 0)
+        self.offload(a_body[0])
+        rest = a_body[1:]
+        if cap_b:
+            b_body = [self.op_fp((2 << 2) | fb, rs2, rs2, 0, 16 + i % 12)
+                      for i in range(blen_b + 1)]
+            self.offload((blen_b << 20) | (7 << 15) | (2 << 12) | 0x2B, self.r.randint(0, 3), 0)
+            for b in b_body[:cap_b]:
+                self.offload(b)
+            rest = b_body[cap_b:]
+        if c_queued is not None:
+            c_body = [self.op_fp((1 << 2) | fb, rs2, rs2, 0, 16 + (7 + i) % 12)
+                      for i in range(blen_b + 1)]
+            self.discarding = True
+            self.offload((blen_b << 20) | (7 << 15) | (3 << 12) | 0x2B, self.r.randint(0, 3), 0)
+            for c in c_body[:c_queued]:
+                self.offload(c)
+            self.discarding = False
+            rest = c_body[c_queued:]
+        saved = self.out
+        for i in range(k):
+            st = i % (scnt + 1)
+            w = (add & ~(31 << 7)) | (((8 + st) & 31) << 7)
+            self.out = []
+            self.execute_word(w)
+            saved += [x for x in self.out if not x.startswith("I ")]
+        self.out = saved
+        self.emit("D 40")
+        self.discarding = True
+        for b in rest[:m]:
+            self.offload(b)
+        self.offload((CSR_FPSTAT << 20) | (1 << 12) | 0x73, 0x15, 0)
+        self.discarding = False
+        if handler:
+            for b in rest[m + 1:]:
+                self.execute_word(b)
+        self.after_abort(4)
+        self.csr(CSR_SSR, 5, rd=0, rs1=0)
+
+    def frep_req_program(self):
+        for reg in range(32):
+            if self.r.random() < 0.5:
+                self.load(rd=reg)
+            else:
+                self.fmv_w_x_to(reg)
+        blens = [1, 2, 3, 5, 9, 14] if self.repbuf > 4 else [1, 2, 3]
+        i = 0
+        for blen in blens:
+            # the illegal instruction at every place of the rest of the body
+            for cap in range(0, blen + 1):
+                # ring room: A alone (cap 0), or A's one entry and B's blen + 1
+                if (blen + 1 if cap == 0 else blen + 2) > self.repbuf:
+                    continue
+                rest = blen if cap == 0 else blen + 1 - cap
+                for m in range(rest):
+                    self.frep_req_abort(blen, cap, m, k=(cap + i) % 6 if cap else 0,
+                                        scnt=i % 4, inner=i % 2, n_extra=self.r.randint(2, 9),
+                                        handler=(i // 2 % 2 == 0))
+                    i += 1
+            # the frep met in discard mode, with 0 to blen of its body words queued (the
+            # 8-entry input queue holds the frep and at most 7 of them)
+            if blen + 2 > self.repbuf:
+                continue
+            for cq in range(0, min(blen, 7) + 1):
+                for m in range(blen + 1 - cq):
+                    self.frep_req_abort(blen, 0, m, k=i % 6, scnt=i % 4, inner=i % 2,
+                                        n_extra=self.r.randint(2, 9), handler=(i // 2 % 2 == 0),
+                                        c_queued=cq)
+                    i += 1
+        self.finish()
+
     def frep_cut_program(self):
         for reg in range(32):
             if self.r.random() < 0.5:
@@ -1235,6 +1341,10 @@ def main():
     g.frep_cut_program()
     with open(os.path.join(a.out, "prog_frep_cut.txt"), "w") as f:
         f.write("\n".join(g.out) + "\n")
+    g = Gen(94, a.flen)
+    g.frep_req_program()
+    with open(os.path.join(a.out, "prog_frep_req.txt"), "w") as f:
+        f.write("\n".join(g.out) + "\n")
     g = Gen(98, a.flen)
     g.load_use_program(16)
     with open(os.path.join(a.out, "prog_ldu.txt"), "w") as f:
@@ -1247,7 +1357,7 @@ def main():
     g.stagger_program()
     with open(os.path.join(a.out, "prog_stagger.txt"), "w") as f:
         f.write("\n".join(g.out) + "\n")
-    print(f"wrote {len(SEEDS) + 5} programs to {a.out}")
+    print(f"wrote {len(SEEDS) + 6} programs to {a.out}")
 
 
 if __name__ == "__main__":
