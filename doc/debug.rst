@@ -361,11 +361,13 @@ or replayed, or discard mode), the core raises the FP subsystem's debug abort
 wherever the halt point is (two cycles after the request for a running loop), and again for
 each ``frep`` the core still sends after that abort (one that waited in execute or was in
 the offload register); body instructions the core offloads after an abort are discarded
-with their loop. The abort acts as the FP subsystem chapter describes (CAUSE 4): the loop
-and every offloaded FP instruction queued behind it that has not issued are discarded (a
-discarded instruction with an integer result releases its destination without writing it),
-instructions already issued complete, the stream units are flushed (their jobs are
-cancelled), and ``nj_fpstat`` records ``ABORTED`` = 1, ``CAUSE`` = 4. The loop is not
+with their loop, and so is the core's abort request when an instruction of that body traps
+(custom instruction chapter, ``frep``): the FP subsystem becomes idle and the instructions
+after the request execute. The abort acts as the FP subsystem chapter describes (CAUSE 4):
+the loop and every offloaded FP instruction queued behind it that has not issued are
+discarded (a discarded instruction with an integer result releases its destination without
+writing it), instructions already issued complete, the stream units are flushed (their jobs
+are cancelled), and ``nj_fpstat`` records ``ABORTED`` = 1, ``CAUSE`` = 4. The loop is not
 resumed: after the resume the hart continues at ``dpc`` (after the loop body); FP registers
 hold the results of the repetitions that issued before the abort.
 

@@ -74,7 +74,8 @@ A CSR access at the queue head while a body is being captured (the core's abort 
 the capture: the loop is cut to the entries captured so far and runs only its current pass
 (an ``frep.o`` loop is not repeated), or is removed if all of its captured entries have
 issued; the freed ring entries are returned. The CSR then waits at the queue head until the
-loops have finished and executes in order, which aborts (CAUSE 5).
+loops have finished and executes in order, which aborts (CAUSE 5). In discard mode the
+request is discarded with the body instead (Abort, below).
 
 Repetition and staggering, with ``n`` = iteration count minus one and ``k`` = ``scnt``:
 
@@ -367,9 +368,10 @@ is seen; in it:
 
 * the loop table, ring pointers and stagger state are reset (the loop and every captured
   body are discarded);
-* a discard count is loaded with the number of input-queue entries after this cycle's push,
-  or with the number of body entries still to be captured if that is larger (the rest of a
-  body being offloaded is discarded too);
+* the two discard counts (below) are loaded: the queue part with the number of input-queue
+  entries after this cycle's push, the body part with the number of body entries still to
+  be captured (the rest of a body being offloaded is discarded too; a discard in progress
+  keeps its body part if that is larger);
 * S0 issues nothing, except the ``nj_fpstat`` write that is the abort itself. The
   instruction S0 holds (the one that would have issued in that cycle, including one that
   took a stream element with ``err`` or one waiting for the erroneous load's destination)
@@ -384,16 +386,25 @@ is seen; in it:
   later instruction waits for it;
 * ``ABORTED`` and ``CAUSE`` are written and a stream flush is requested.
 
-While the discard count is not zero the sequencer removes queue entries (credit returned
-for each) and hands those with ``int_result`` to S0 as discarded; ``frep`` among them raises
-the count to its ``blen + 1`` if that is larger. A discarded S0 instruction executes nothing:
+While either discard count is not zero (discard mode) the sequencer removes queue entries
+(credit returned for each), each removal decrementing both counts (neither below zero), and
+hands those with ``int_result`` to S0 as discarded; an ``frep`` among them raises the body
+part to its ``blen + 1`` if that is larger (its body follows it). A CSR access at the queue
+head while the body part exceeds the queue part is the core's abort request cutting that
+body (custom instruction chapter, ``frep``: until the body ends the core sends only its
+instructions, and after a trap inside it the request in place of the next one): it is
+removed with the body and the body part becomes zero. Any other CSR access in discard mode
+is a queued entry and is discarded as one. A discarded S0 instruction executes nothing:
 with ``int_result`` it sends a sync response with ``discard`` = 1 once no integer result is
 in flight and a slot is free. Operations already in the FPU or FP LSU drain normally. The
 stream flush is sent when no FPU operation is in flight; until then S0 issues nothing but
-discards. Instructions offloaded after the abort cycle execute normally. An abort written
-by software takes effect when the CSR write reaches S0, so instructions offloaded behind it
-that are still queued at that moment are discarded ("everything queued behind it"):
-software reads ``nj_fpstat`` after a ``fence`` (or once ``fpss_idle`` is seen).
+discards. Instructions offloaded after the abort cycle execute normally, except the body
+instructions the body part counts and the request that cuts their body; so after a cut, the
+rest of the body, which a handler returning past the trapping instruction runs as ordinary
+instructions, executes. An abort written by software takes effect when the CSR write
+reaches S0, so instructions offloaded behind it that are still queued at that moment are
+discarded ("everything queued behind it"): software reads ``nj_fpstat`` after a ``fence``
+(or once ``fpss_idle`` is seen).
 
 Debug port
 ----------

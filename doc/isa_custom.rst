@@ -91,8 +91,11 @@ field     bits         meaning
   CAUSE 5, see ``nj_fpstat``) before any later offload, so the FP subsystem discards the
   partial body: the body instructions offloaded before the trap complete their current pass
   (repetition 0 in outer mode, all their repetitions in inner mode) and nothing is repeated
-  after that; ``nj_fpstat`` then reads ``ABORTED`` with ``CAUSE`` 5. A handler that returns
-  past the trapping instruction runs the rest of the body as ordinary instructions.
+  after that; ``nj_fpstat`` then reads ``ABORTED`` with ``CAUSE`` 5. If an abort has
+  already discarded the rest of the body (an FP-side abort or a halt's debug abort while the
+  body was being offloaded, FP subsystem chapter, Abort), the request is discarded with it
+  and ``CAUSE`` keeps that abort's value. A handler that returns past the trapping
+  instruction runs the rest of the body as ordinary instructions.
 * From ``frep`` until its last body instruction has been offloaded the core takes no
   interrupt; the window is bounded by fetch alone.
 * Example: ``.insn r 0x2b, 2, 0x31, x0, a0, x3`` is ``frep.o a0`` with ``blen`` = 3 (four

@@ -69,17 +69,6 @@ Departures and limitations of built units
   credits over the four-cycle TCDM round trip, so one read stream sustains 0.75 elements per
   cycle (``dot_fp64`` at sensor_node: 0.746 FPU operations per cycle; 0.663 with ``y`` in
   the same bank order as ``x``, where three credits leave no slack to absorb conflicts).
-* FP sequencer: an abort while an FREP body is being captured (or an ``frep`` met in discard
-  mode) sets the discard count to the rest of that body; if the core then cuts the same body
-  short with its abort request (an illegal body instruction), the sequencer discards that
-  request and as many later offloads as the count still holds (an integer-result one answers
-  with a discard and its register is not written), and with fewer offloads it stays in
-  discard mode, so the FP subsystem never reports idle. It needs two faults in one body: an
-  FP-side abort (load error, stream error, debug halt or software abort) and an illegal body
-  instruction. A halt request raises the debug abort while the core may still be offloading
-  the body, so a halt requested there, with an illegal instruction later in that body, does
-  not complete (``ndmreset`` recovers the hart). Found by ``fpss_seq_sn`` (witness at step 3; the proof checks the chapter's
-  discard count); the RTL is unchanged, as ``nj_fpss``'s layout is closed on it.
 * FP subsystem: after an abort, the consistency address queue entries of discarded FP loads
   and stores are retired only once the FP LSU is idle, so a core access to one of those
   words can wait a few cycles longer than needed (ordering is never violated).

@@ -755,7 +755,12 @@ latency from the response input register, 4 cycles, ``PERF fpss_load_to_use``, f
 ``+max_load_use``); ``fpss_frep_cut`` and ``fpss_sn_frep_cut`` (debug aborts while an FREP
 body is captured, in the first or the second loop record, every captured count from 0 to
 ``blen``: the rest of the body offloaded after the abort is discarded, what follows
-executes); ``fpss_s1_busy_wr`` and ``fpss_sn_s1_busy_wr`` (write-stream destinations ready
+executes); ``fpss_frep_req`` and ``fpss_sn_frep_req`` (the same aborts, and aborts that
+find an ``frep`` waiting in the queue, each followed by the core's abort request in place
+of every later body instruction in turn: the request and the body instructions before it
+are discarded, the FP subsystem becomes idle, ``CAUSE`` stays 4, and the rest of the body
+offloaded after the request executes as ordinary instructions); ``fpss_s1_busy_wr`` and
+``fpss_sn_s1_busy_wr`` (write-stream destinations ready
 in S0 while S1 waits for the divider's input: one to four divisions of normal numbers, then
 one or three additions, multiplications or fused multiply-adds into the write stream, FP64
 and FP32; no slot is reserved before the operation issues, every push matches a
@@ -791,13 +796,15 @@ Formal: the sequencer (``nj_fpss_seq``) is proved unbounded at both ring sizes
 of the FREP semantics written from the custom instruction and FP subsystem chapters: the S0
 outputs are the expansion of the popped offload stream (plain entries once and in order,
 ``frep.o`` and ``frep.i`` bodies with every repetition count and register staggering,
-captures cut by the core's abort request), the abort and the chapter's discard count with
-discard responses for entries with an integer result, no pop of an empty queue,
+captures cut by the core's abort request), the abort and the chapter's two discard counts
+with discard responses for entries with an integer result (the core's abort request ending
+a discarded body; the counts against the offload stream), no pop of an empty queue,
 ``idle_o``, and progress without bubbles. Its covers reach both loop records with the ring
 full, the hand-over from one loop to the next, staggered replays from the ring in both
 modes after the stagger counter wrapped, cuts that keep and that remove a loop, an abort
-with more body to come than queued entries, discard responses and a discard extended by an
-``frep``. Not covered by the proof: the input queue itself (``fifo_*`` proofs) and the
+with more body to come than queued entries, discard responses, a discard extended by an
+``frep`` and the core's abort request ending a discarded body. Not covered by the proof:
+the input queue itself (``fifo_*`` proofs) and the
 issue stage. The same properties and the reference (``nj_fpss_seq_formal_props``, the core's
 offload rules as assertions) are bound to every sequencer in the FP subsystem benches and
 the cluster builds.

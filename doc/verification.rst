@@ -1545,7 +1545,7 @@ of the FREP semantics (``dv/formal/models/nj_fpss_seq_ref.sv``) that follows the
 offload stream and names the next S0 output; it keeps the data of one body entry, picked
 at its pop (the proof's free choice, in simulation a pseudo-random pick whenever none is
 kept), so the data of every output is checked in the proof. The lemmas that make the
-proof 2-inductive (the reference's loop records, replay position, discard count and
+proof 2-inductive (the reference's loop records, replay position, discard counts and
 stream position against the sequencer's registers, the tracked entry in its ring slot)
 are in the harness only; with its parameter ``Lemmas`` at 0 the harness asserts the
 properties alone, as in the planted-fault runs.
@@ -1925,11 +1925,16 @@ valid held, proved instead of assumed) took 92 s of CPU.
        and later ones from the ring); a capture cut by a CSR access keeps its captured
        entries (outer mode: the current pass only) or leaves if all have issued; at most
        two loops; no pop of an empty queue; nothing popped or issued in an abort cycle, the
-       loop table empty after it; then exactly the chapter's discard count of entries
-       discarded (queue after the cycle's push, or the rest of the body being captured, or
-       what an earlier discard still owes; an ``frep`` among them raises it to its
-       ``blen + 1``), those with an integer result to S0 with ``s0_discard_o`` in their pop
-       cycle, the others silently, and the entries after them executed normally;
+       loop table empty after it; then exactly the entries of the chapter's two discard
+       counts discarded (queue part: the queue after the cycle's push; body part: the rest
+       of the body being captured, or what an earlier discard still owes; each removal
+       counts against both; an ``frep`` among them raises the body part to its
+       ``blen + 1``; the core's abort request at the head while the body part exceeds the
+       queue part ends the body part), those with an integer result to S0 with
+       ``s0_discard_o`` in their pop cycle, the others silently, and the entries after them
+       executed normally; the counts against the offload stream (``p_disc_body``): outside
+       a capture, with the queue part done, the body part is exactly the body entries still
+       to come, or zero with a cut capture's abort request at the head;
        ``s0_valid_o`` only with ``s0_ready_i`` (it is a load strobe, so a valid is always
        taken); ``idle_o`` exactly while no loop is registered and no discard is pending.
        Progress (as a zero-latency safety property): in a cycle without abort, with
@@ -1938,9 +1943,9 @@ valid held, proved instead of assumed) took 92 s of CPU.
        cuts a capture, and the head loop's captured next entry issues (no bubble, also from
        one loop to the next); body entries, discarded entries without integer result and an
        ``frep`` with a free record and ring room are popped whatever ``s0_ready_i``
-     - k-induction (smtbmc bitwuzla, depth 2), unbounded; 39 lemma assertions tie the reference's
-       loop records, replay position, discard count and tracked entry to the sequencer's
-       registers and ring
+     - k-induction (smtbmc bitwuzla, depth 2), unbounded; 42 lemma assertions tie the
+       reference's loop records, replay position, discard counts and tracked entry to the
+       sequencer's registers and ring
      - the input queue as ``nj_fifo`` presents it (head stable until popped, no push while
        full), not the FIFO itself (``fifo_*`` proofs); the core's offload rules: the
        ``blen + 1`` entries after ``frep`` are body instructions (no ``frep``, no CSR
@@ -2392,20 +2397,21 @@ chapter's rule and the forward flag's condition is the issue stage's code, not a
 trace queue's bound of eight writers owed is not a rule of the issue stage (known issues):
 ``nj_fpss_checker``'s ``a_trace_room`` checks the overflow in every FP subsystem
 simulation. The proofs found no fault in the three blocks.
-``fpss_seq_em`` and ``fpss_seq_sn`` were added later: run by ``make formal`` with
-``FORMAL_SBY`` set to the two files (two jobs, through the machine's shared slots beside
-other builds and a layout): both PASS, wall 4 and 3 s, CPU 4 and 2 s (k-induction closes
-at depth 2; with yices instead of bitwuzla the edge_main induction step took 3 min 17 s).
-A cover run of each (smtbmc bitwuzla) reaches, at both configurations, a discard response
-and a discard extended by an ``frep`` (step 2), an abort with more body to come than
-queued entries and the core's abort request discarded with later offloads (step 3, see
-findings), a cut that keeps the captured entries (step 4), a cut that removes the second
-loop record, both records with the ring full and the tracked entry replayed in inner mode
-with offset 2 and all four fields selected (step 5), and the head loop's last output with
-the next loop captured (step 6); the tracked entry replayed in outer mode after the
-stagger counter wrapped, from a ring slot past the index wrap, at step 14 at sensor_node,
-and not within 23 steps at edge_main (run stopped after 8 minutes; the index wraps after
-16 captures there). The other proofs were not run again with them.
+``fpss_seq_em`` and ``fpss_seq_sn`` were added later and run by ``sby`` alone, one at a
+time, beside other builds and a layout: both PASS, wall 16 and 10 s, CPU 8 and 5 s
+(k-induction closes at depth 2; with yices instead of bitwuzla the edge_main induction step
+took 3 min 17 s). A cover run of each (smtbmc bitwuzla, 10 steps) reaches, at both
+configurations, a discard response and a discard extended by an ``frep`` (step 2), an abort
+with more body to come than queued entries and the core's abort request ending a discarded
+body after the entries queued at the abort (step 3), that request among the queued entries,
+a CSR access discarded as a queued entry while a body part is counted, an entry executed in
+the cycle after such a cut and a cut that keeps the captured entries (step 4), a cut that
+removes the second loop record, both records with the ring full and the tracked entry
+replayed in inner mode with offset 2 and all four fields selected (step 5), and the head
+loop's last output with the next loop captured (step 6); the tracked entry replayed in
+outer mode after the stagger counter wrapped, from a ring slot past the index wrap, at step
+14 at sensor_node, and not within 23 steps at edge_main (run stopped after 8 minutes; the
+index wraps after 16 captures there). The other proofs were not run again with them.
 The DMA CDC bridge's proofs (``dma_cdc_bridge_em``, ``_sn``, ``dma_cdc_bridge_flags_em``,
 ``_flags_sn``) were added later: run by ``make formal`` with ``FORMAL_SBY`` set to the four
 files (``FORMAL_JOBS`` 2, beside other builds and a layout; the machine's load about 8): all
@@ -2457,8 +2463,8 @@ edge_main cluster build was stopped by the kernel's out-of-memory killer (concur
 had exhausted the shared machine's memory) and passed when rebuilt.
 
 With the sequencer's properties and reference bound (``nj_fpss_formal_bind``, the core's
-offload rules as assertions, ``NJ_COV=0``), ``fpss`` (12 of 12) and ``fpss_sensor_node``
-(10 of 10) passed, as did ``power`` and ``power_sensor_node`` (7 of 7 each; they read the
+offload rules as assertions, ``NJ_COV=0``), ``fpss`` (14 of 14) and ``fpss_sensor_node``
+(12 of 12) passed, as did ``power`` and ``power_sensor_node`` (7 of 7 each; they read the
 same assertion list), and the cluster runs ``frep_modes``, ``frep_b2b``, ``frep_ldst``,
 ``frep_abort_stream`` and ``dbg_halt_frep`` at sensor_node passed. With the module as it
 was before its no-bubble property also covered the first pass from the queue,
@@ -2887,7 +2893,7 @@ Planted faults. Each proof was run once on a scratch copy of its block with one 
      - discard mode hands every entry but ``frep`` to S0, integer result or not
      - a discarded entry without integer result popped without waiting for S0 (step 2)
    * - ``fpss_seq_sn``, ``fpss_seq_em``
-     - the abort's discard count leaves out the entry pushed in the abort cycle
+     - the abort's queue part leaves out the entry pushed in the abort cycle
      - ``idle_o`` exactly without loop or discard (step 2)
    * - ``fpss_seq_sn``, ``fpss_seq_em``
      - ``idle_o`` ignores discard mode
@@ -2896,9 +2902,12 @@ Planted faults. Each proof was run once on a scratch copy of its block with one 
      - a cut keeps the head loop when all its captured entries have issued
      - ``idle_o`` (step 5)
    * - ``fpss_seq_sn``, ``fpss_seq_em``
-     - an ``frep`` met in discard mode extends the count only when its length exceeds the
-       count by two
+     - an ``frep`` met in discard mode extends the body part only when its length exceeds
+       the body part by two
      - ``idle_o`` (step 3)
+   * - ``fpss_seq_sn``, ``fpss_seq_em``
+     - the core's abort request at the head in discard mode leaves the body part as it is
+     - ``idle_o`` (step 4); with the reference ruled the same, ``p_disc_body`` (step 4)
    * - ``fpss_seq_sn``, ``fpss_seq_em``
      - pass-through ignores ``s0_ready_i``
      - ``s0_valid_o`` only with ``s0_ready_i`` (step 2)
@@ -3018,21 +3027,18 @@ read credits and cannot fill in read mode. Further observations:
   at least four SoC cycles apart, the crossing's paths bounded by the cluster period). ``nj_cdc_sync``'s
   header says its bits are not coherent; the instances' comments name the signals as
   levels but do not say that each bit is used alone.
-* FP sequencer, discard count against a body the core cuts short (the proofs pass: they
-  check the FP subsystem chapter's count). An abort while a body is being captured, or an
-  ``frep`` met in discard mode, sets the discard count to the whole rest of that body. If
-  the core then traps inside the body (an illegal body instruction), it offloads its abort
-  request (``csrrw x0, nj_fpstat``) instead of the rest: the sequencer discards the request
-  as a body entry and as many later offloads as the count still holds, although they were
-  offloaded after the abort cycle (the chapter: they execute normally); one with an integer
-  result gets a discard response and its register is not written. If fewer follow, the
-  sequencer stays in discard mode (``idle_o`` low, so no ``fpss_idle``) until enough
-  offloads arrive. The same holds when the abort finds the request at the queue head (a
-  capture is not cut in an abort cycle). Outside discard mode a CSR access ends the body;
-  the discard count does not look at it. A cover of ``fpss_seq_sn`` reaches it at step 3:
-  an abort in the cycle an ``frep`` of three body entries is offloaded, the ``frep``
-  discarded (count raised to 3), the core's request next, discarded, and the two offloads
-  after it discarded too.
+* FP sequencer, discard counts against a body the core cuts short. An abort while a body
+  is being captured, or an ``frep`` met in discard mode, counts the rest of that body, and
+  the core sends its abort request (``csrrw x0, nj_fpstat``) in place of the rest when it
+  traps inside the body, also when the abort finds the request at the queue head (a capture
+  is not cut in an abort cycle). The chapter's counts keep the entries queued at the abort
+  apart from the body's words, so the request ends the counted body and what the core
+  offloads after it executes: ``p_disc_body`` holds at both configurations, and the covers
+  reach the request after, among and behind the queued entries (step 3 and 4). A single
+  count of the larger part, with the request discarded as a body word, fails
+  ``p_disc_body`` at step 4 (the reference ruled so, bounded with ``Lemmas`` 0): the
+  request and as many later offloads as the count still holds are discarded, and with
+  fewer the sequencer stays in discard mode.
 * FP sequencer: in the cycle the capture of the second loop record is cut (the core's
   abort request at the queue head while the first loop replays), the first loop issues
   nothing (its replay waits for the cut): one bubble per cut, the only cycle the no-bubble

@@ -2,7 +2,8 @@
 # nj_fpss_seq_formal_props (dv/assert/fpss) against the FREP reference nj_fpss_seq_ref
 # (dv/formal/models): every S0 output as the reference expands the popped stream (plain
 # entries once and in order, frep.o and frep.i bodies with staggering, cut captures, abort
-# and discard count), no pop of an empty queue, idle_o, progress without bubbles.
+# and the two discard counts, against the offload stream too), no pop of an empty queue,
+# idle_o, progress without bubbles.
 # Unbounded: k-induction (smtbmc bitwuzla, depth 2) with the harness's lemmas. Run from the
 # repository root:
 #   sby -f dv/formal/fpss_seq_sn.sby -d build/formal/fpss_seq_sn

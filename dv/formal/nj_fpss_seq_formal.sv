@@ -100,6 +100,15 @@ module nj_fpss_seq_formal #(
   end
 
   logic init_q = 1'b1;
+  logic cut_prev_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : proc_cut_prev
+    if (!rst_ni) begin
+      cut_prev_q <= 1'b0;
+    end else begin
+      cut_prev_q <= u_formal_props.r_disc_cut;
+    end
+  end
 
   always_ff @(posedge clk_i) begin : proc_init
     init_q <= 1'b0;
@@ -120,7 +129,10 @@ module nj_fpss_seq_formal #(
   idx_t                 r_j;
   logic [         31:0] r_i;
   logic [          2:0] r_off;
-  logic [          5:0] r_disc;
+  logic [          5:0] r_dq;
+  logic [          5:0] r_db;
+  logic                 r_disc;
+  logic                 r_disc_cut;
   logic                 r_cap;
   logic                 r_cap_sel;
   logic                 r_cut;
@@ -149,7 +161,10 @@ module nj_fpss_seq_formal #(
   assign r_j = u_formal_props.r_j;
   assign r_i = u_formal_props.r_i;
   assign r_off = u_formal_props.r_off;
+  assign r_dq = u_formal_props.r_dq;
+  assign r_db = u_formal_props.r_db;
   assign r_disc = u_formal_props.r_disc;
+  assign r_disc_cut = u_formal_props.r_disc_cut;
   assign r_cap = u_formal_props.r_cap;
   assign r_cap_sel = u_formal_props.r_cap_sel;
   assign r_cut = u_formal_props.r_cut;
@@ -174,8 +189,9 @@ module nj_fpss_seq_formal #(
       assert (cnt_q <= QCntWidth'(Depth));
       assert (!r_valid[1] || r_valid[0]);
       assert (!(r_valid[1] && (r_ncap[0] != r_len[0])));
-      assert ((r_disc == '0) || (r_valid == 2'b00));
-      assert (r_disc <= 6'(Entries + Depth));
+      assert (!r_disc || (r_valid == 2'b00));
+      assert (r_dq <= 6'(cnt_q));
+      assert (r_db <= 6'(Entries));
       for (int k = 0; k < 2; k++) begin
         assert (u_dut.loop_q[k].valid == r_valid[k]);
         if (r_valid[k]) begin
@@ -216,14 +232,18 @@ module nj_fpss_seq_formal #(
       end else begin
         assert ((r_j == '0) && (r_i == '0) && (r_off == '0));
       end
-      assert (u_dut.disc_cnt_q == r_disc);
-      // Offload stream position against the capture.
-      if ((r_disc == '0) && r_cap) begin
+      assert (u_dut.disc_queue_q == r_dq);
+      assert (u_dut.disc_body_q == r_db);
+      // Offload stream position against the capture and the discard counts: in discard
+      // mode the body part covers the body words to come (but with the core's abort
+      // request at the head, after a cut), and it is exact while it exceeds the queue part.
+      if (!r_disc && r_cap) begin
         assert (body_rem_q == r_len[r_cap_sel] - r_ncap[r_cap_sel]);
-      end else if (r_disc == '0) begin
+      end else if (!r_disc) begin
         assert ((body_rem_q == '0) || (q_valid && head_sys));
       end else begin
-        assert ((6'(body_rem_q) <= r_disc) || (q_valid && head_sys));
+        assert ((6'(body_rem_q) <= r_db) || (q_valid && head_sys));
+        assert ((r_db <= r_dq) || (6'(body_rem_q) == r_db));
       end
       // The tracked entry sits in its ring slot.
       if (r_trk_valid) begin
@@ -257,10 +277,14 @@ module nj_fpss_seq_formal #(
       // entry with an integer result; a discard extended by an frep.
       cover (abort_i && r_cap && (r_len[r_cap_sel] - r_ncap[r_cap_sel] > len_t'(q_count)));
       cover (s0_valid && s0_discard);
-      cover (pop && (r_disc != '0) && head_frep && (r_disc < 6'd3));
-      // The core's abort request that ends a body, discarded with the offloads behind it
-      // because an abort during the capture counted the body's full length.
-      cover (pop && (r_disc > 6'd1) && head_sys && (body_rem_q != '0));
+      cover (pop && r_disc && head_frep && (r_dq < 6'd3));
+      // The core's abort request cutting a discarded body: after the entries queued at the
+      // abort, and among them; a CSR access discarded as a queued entry while a body part
+      // is counted; an entry executed right after a cut.
+      cover (r_disc_cut && (r_dq == '0) && (r_db > 6'd1));
+      cover (r_disc_cut && (r_dq != '0));
+      cover (pop && r_disc && head_sys && !r_disc_cut && (r_db != '0));
+      cover (s0_valid && u_formal_props.exp_pop && !s0_discard && cut_prev_q);
     end
   end
 

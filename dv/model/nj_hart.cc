@@ -107,6 +107,14 @@ void Hart::write_rd(unsigned rd, uint32_t val, Step &st, bool vol) {
 }
 
 void Hart::trap(uint32_t cause, uint32_t tval, Step &st) {
+  // A trap inside an frep window (an illegal body instruction, an instruction access
+  // fault): the core offloads its abort request, which cuts the body (nothing more is
+  // repeated) and aborts with CAUSE 5; after an abort that discards the rest of this body,
+  // the sequencer discards the request with it and nj_fpstat keeps that abort's CAUSE.
+  if (frep_.active) {
+    if (!frep_.discard) fpstat_ = (fpstat_ & ~0x1cu) | 0x2u | (5u << 2);
+    frep_ = Frep();
+  }
   st.trap = true;
   st.cause = cause;
   mepc_ = pc_;
@@ -374,8 +382,6 @@ void Hart::exec(uint32_t insn, Step &st) {
 
   // Inside an frep body window only FP computational instructions are legal.
   if (frep_.active && !is_frep_body_legal(insn)) {
-    frep_ = Frep();
-    fpstat_ = (fpstat_ & ~0x1cu) | 0x2u | (5u << 2);
     trap(kIllegal, insn, st);
     return;
   }

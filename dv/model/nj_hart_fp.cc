@@ -11,7 +11,9 @@
 // frep in the model: the body is executed as it arrives in program order (repetition 0);
 // in outer mode the remaining repetitions replay the captured body after its last
 // instruction, in inner mode each instruction is repeated before the next arrives. Each
-// executed repetition produces one FP issue record with the staggered register fields.
+// executed repetition produces one FP issue record with the staggered register fields. An
+// FP abort while the body is being offloaded discards the rest of it: the remaining body
+// instructions stay in the core's window (an illegal one traps) and execute nothing.
 #include <softfloat.h>
 
 #include "nj_model.h"
@@ -174,8 +176,16 @@ void Hart::fp_abort_apply() {
   fpstat_ = 0x2u | (3u << 2);
   fp_aborted_ = true;  // a repetition being executed stops
   fp_load_err_regs_ = 0;
-  frep_ = Frep();
+  frep_abort();
   discard_streams();
+}
+
+void Hart::frep_abort() {
+  if (frep_.active && frep_.body.size() < frep_.blen) {
+    frep_.discard = true;
+  } else {
+    frep_ = Frep();
+  }
 }
 
 void Hart::fp_abort_settle() {
@@ -425,20 +435,22 @@ void Hart::exec_fp(uint32_t insn, Step &st) {
     return;
   }
   if (frep_.active) {
-    // Body instruction: repetition 0 now, the others as frep specifies.
+    // Body instruction: repetition 0 now, the others as frep specifies; after an abort in
+    // this body, nothing (the sequencer discards the rest of the body).
     frep_.body.push_back(insn);
-    const Frep f = frep_;
-    const uint64_t reps_now = f.inner ? f.count : 1;
-    fp_aborted_ = false;
-    for (uint64_t i = 0; i < reps_now && !fp_aborted_; i++) {
-      exec_fp_body(stagger(insn, f.smsk, static_cast<unsigned>(i % f.scnt)), st);
+    if (!frep_.discard) {
+      const Frep f = frep_;
+      const uint64_t reps_now = f.inner ? f.count : 1;
+      fp_aborted_ = false;
+      for (uint64_t i = 0; i < reps_now && !fp_aborted_; i++) {
+        exec_fp_body(stagger(insn, f.smsk, static_cast<unsigned>(i % f.scnt)), st);
+      }
+      if (fp_aborted_) frep_abort();
+      if (frep_.active && frep_.body.size() == frep_.blen && !frep_.discard && !frep_.inner) {
+        frep_replay(st);
+      }
     }
-    if (fp_aborted_) {
-      frep_ = Frep();
-    } else if (frep_.body.size() == frep_.blen) {
-      if (!frep_.inner) frep_replay(st);
-      frep_ = Frep();
-    }
+    if (frep_.active && frep_.body.size() == frep_.blen) frep_ = Frep();
     pc_ += 4;
     return;
   }

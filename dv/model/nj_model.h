@@ -429,6 +429,8 @@ class Hart {
   // pending abort takes effect now, a running discard stops.
   void fp_abort_settle();
   void fp_abort_apply();
+  // An FP abort ends the frep loop: the rest of a body still being offloaded is discarded.
+  void frep_abort();
 
   bool dbg_reg_write(uint32_t csr, uint32_t v);
 
@@ -477,9 +479,12 @@ class Hart {
   bool fetch_line_err_ = false;
   bool resv_valid_ = false;
   uint32_t resv_addr_ = 0;
-  // frep capture.
+  // frep capture. active: the core's window, from frep to the body's last instruction or a
+  // trap inside the body. discard: an abort while the body was being offloaded discards the
+  // rest of it (FP subsystem chapter, Abort); the window stays open.
   struct Frep {
     bool active = false;
+    bool discard = false;
     bool inner = false;
     uint64_t count = 0;  // repetitions: rs1 + 1 (33 bits)
     unsigned blen = 0;  // body instructions

@@ -8,8 +8,9 @@
 // body goes to S0 straight from the queue while it is captured. Latency: queue head to S0
 // register one cycle. Handshakes: q_pop_o removes the queue head (the top returns a credit);
 // s0_valid_o is taken when s0_ready_i is high. abort_i (pulse) clears the loop table and
-// starts discard mode: the next disc_cnt queue entries are removed, and those with an
-// integer result go to S0 flagged discarded so S0 can release the core's scoreboard entry.
+// starts discard mode: the entries queued at the abort and the rest of the body being
+// offloaded are removed (two counts, below), and those with an integer result go to S0
+// flagged discarded so S0 can release the core's scoreboard entry.
 module nj_fpss_seq #(
     parameter nj_cfg_pkg::nj_cfg_t Cfg = nj_cfg_pkg::NjCfgEdgeMain,
     localparam int unsigned QCntWidth = $clog2(Cfg.OffloadDepth + 1)
@@ -40,7 +41,7 @@ module nj_fpss_seq #(
   localparam int unsigned Entries = Cfg.RepBufEntries;
   localparam int unsigned IdxWidth = nj_cfg_pkg::clog2_min1(Entries);
   localparam int unsigned UsedWidth = IdxWidth + 1;
-  localparam int unsigned DiscWidth = 6;  // up to 32 body entries or OffloadDepth entries
+  localparam int unsigned DiscWidth = 6;  // up to 32 body entries, OffloadDepth queue entries
 
   if (!nj_cfg_pkg::is_pow2(
           Cfg.RepBufEntries
@@ -84,8 +85,10 @@ module nj_fpss_seq #(
   logic [31:0]            iter_d;
   logic [2:0]             stg_q;
   logic [2:0]             stg_d;
-  logic [DiscWidth-1:0]   disc_cnt_q;
-  logic [DiscWidth-1:0]   disc_cnt_d;
+  logic [DiscWidth-1:0]   disc_queue_q;  // queue part: entries queued at the abort
+  logic [DiscWidth-1:0]   disc_queue_d;
+  logic [DiscWidth-1:0]   disc_body_q;   // body part: body words still to be removed
+  logic [DiscWidth-1:0]   disc_body_d;
 
   // Queue head classification.
   logic                   head_is_frep;
@@ -119,13 +122,14 @@ module nj_fpss_seq #(
   logic                   disc_mode;
   logic                   disc_pop;
   logic                   disc_to_s0;
+  logic                   disc_req_cut;
   logic [QCntWidth:0]     q_count_next;
-  logic [DiscWidth-1:0]   abort_count;
+  logic [DiscWidth-1:0]   abort_body;
 
   assign head_is_frep = (q_data_i.instr[6:0] == OpcCustom1) && (q_data_i.instr[14:13] == 2'b01);
   assign head_blen = idx_t'(q_data_i.instr[24:20]);
   assign head_len = used_t'(head_blen) + used_t'(1);
-  assign disc_mode = (disc_cnt_q != '0);
+  assign disc_mode = (disc_queue_q != '0) || (disc_body_q != '0);
 
   // The record being captured is the newest one whose body is incomplete.
   always_comb begin : proc_capture_select
@@ -285,26 +289,35 @@ module nj_fpss_seq #(
     end
   end
 
-  // Discard count: the queue after this cycle's push, or the rest of the body being
-  // captured; an frep met in discard mode extends the count to cover its whole body.
+  // Discard counts. Queue part: the entries queued at the abort (after this cycle's push)
+  // not yet removed. Body part: body words counted and not yet removed, the rest of the
+  // body being captured at the abort (a discard in progress keeps a larger one) or the
+  // whole body of an frep removed in discard mode. Each removal decrements both (floor 0).
+  // While the body part exceeds the queue part, the entries from the head to the body
+  // part's end are words of that body: the core sends nothing else until the body ends or
+  // it traps inside it, and then its abort request comes in place of the next word. So a
+  // CSR access at the head is that request: it is removed with the body it cuts and ends
+  // the body part, and no word the core will not send is awaited. Both counts are
+  // registers: disc_mode adds only their OR to the paths into s0_valid_o.
   assign q_count_next = (QCntWidth + 1)'(q_count_i) + (QCntWidth + 1)'(q_push_i);
-
-  always_comb begin : proc_abort_count
-    abort_count = DiscWidth'(q_count_next);
-    if (DiscWidth'(cap_remaining) > abort_count) abort_count = DiscWidth'(cap_remaining);
-    if (disc_cnt_q > abort_count) abort_count = disc_cnt_q;
-  end
+  assign abort_body = (disc_body_q > DiscWidth'(cap_remaining)) ? disc_body_q
+                                                                 : DiscWidth'(cap_remaining);
+  assign disc_req_cut = head_is_csr && (disc_body_q > disc_queue_q);
 
   always_comb begin : proc_disc_next
-    disc_cnt_d = disc_cnt_q;
+    disc_queue_d = disc_queue_q;
+    disc_body_d = disc_body_q;
     if (disc_pop) begin
-      disc_cnt_d = disc_cnt_q - DiscWidth'(1);
-      if (head_is_frep && (DiscWidth'(head_len) > disc_cnt_d)) begin
-        disc_cnt_d = DiscWidth'(head_len);
+      if (disc_queue_q != '0) disc_queue_d = disc_queue_q - DiscWidth'(1);
+      if (disc_body_q != '0) disc_body_d = disc_body_q - DiscWidth'(1);
+      if (head_is_frep && (DiscWidth'(head_len) > disc_body_d)) begin
+        disc_body_d = DiscWidth'(head_len);
       end
+      if (disc_req_cut) disc_body_d = '0;
     end
     if (abort_i) begin
-      disc_cnt_d = abort_count;
+      disc_queue_d = DiscWidth'(q_count_next);
+      disc_body_d = abort_body;
     end
   end
 
@@ -342,7 +355,8 @@ module nj_fpss_seq #(
       body_idx_q <= '0;
       iter_q <= '0;
       stg_q <= '0;
-      disc_cnt_q <= '0;
+      disc_queue_q <= '0;
+      disc_body_q <= '0;
     end else begin
       loop_q[0] <= loop_d[0];
       loop_q[1] <= loop_d[1];
@@ -351,7 +365,8 @@ module nj_fpss_seq #(
       body_idx_q <= body_idx_d;
       iter_q <= iter_d;
       stg_q <= stg_d;
-      disc_cnt_q <= disc_cnt_d;
+      disc_queue_q <= disc_queue_d;
+      disc_body_q <= disc_body_d;
     end
   end
 

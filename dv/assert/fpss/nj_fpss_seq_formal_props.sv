@@ -11,9 +11,10 @@
 // entry, picked by trk_arm_i in the proof and by a free-running LFSR in simulation), popped
 // plain entries leave in their pop cycle, no pop of an empty queue, no pop or output in an
 // abort cycle, s0_valid_o only with s0_ready_i, idle_o exactly without loop or discard,
-// the loop table empty after an abort, progress and no bubble (verification chapter,
-// formal proofs). Under FORMAL the rules are assumptions and the properties immediate
-// assertions; otherwise all are concurrent assertions.
+// the loop table empty after an abort, the discard counts against the offload stream (with
+// the queue part done, the body part is the body words the core still sends), progress and
+// no bubble (verification chapter, formal proofs). Under FORMAL the rules are assumptions
+// and the properties immediate assertions; otherwise all are concurrent assertions.
 module nj_fpss_seq_formal_props #(
     parameter nj_cfg_pkg::nj_cfg_t Cfg = nj_cfg_pkg::NjCfgEdgeMain,
     localparam int unsigned Entries = Cfg.RepBufEntries,
@@ -109,7 +110,10 @@ module nj_fpss_seq_formal_props #(
   idx_t                 r_j;
   logic [         31:0] r_i;
   logic [          2:0] r_off;
-  logic [          5:0] r_disc;
+  logic [          5:0] r_dq;
+  logic [          5:0] r_db;
+  logic                 r_disc;
+  logic                 r_disc_cut;
   logic                 r_cap;
   logic                 r_cap_sel;
   logic                 r_cut;
@@ -155,7 +159,9 @@ module nj_fpss_seq_formal_props #(
       .rep_j_o          (r_j),
       .rep_i_o          (r_i),
       .rep_off_o        (r_off),
-      .disc_o           (r_disc),
+      .disc_queue_o     (r_dq),
+      .disc_body_o      (r_db),
+      .disc_cut_o       (r_disc_cut),
       .cap_o            (r_cap),
       .cap_sel_o        (r_cap_sel),
       .cut_o            (r_cut),
@@ -165,6 +171,9 @@ module nj_fpss_seq_formal_props #(
       .trk_instr_o      (r_trk_instr),
       .trk_op_a_o       (r_trk_op_a)
   );
+
+  // Discard mode: either count above zero.
+  assign r_disc = (r_dq != '0) || (r_db != '0);
 
   // ---------------------------------------------------------------------------------------
   // Offload stream position (body entries still to come) and the previous cycle.
@@ -215,6 +224,7 @@ module nj_fpss_seq_formal_props #(
   logic              p_pop_body;
   logic              p_pop_frep;
   logic              p_pop_disc;
+  logic              p_disc_body;
 
   // Ring entries the registered loops hold.
   assign used_sum = (r_valid[0] ? {1'b0, r_len[0]} : '0) + (r_valid[1] ? {1'b0, r_len[1]} : '0);
@@ -225,7 +235,7 @@ module nj_fpss_seq_formal_props #(
   assign head_entry_ready = r_valid[0] && ((len_t'(r_j) < r_ncap[0]) ||
                                            (r_cap && !r_cap_sel && q_valid_i && !head_sys));
   assign work = !abort_i && s0_ready_i &&
-                (((r_disc != '0) && q_valid_i) || head_entry_ready ||
+                ((r_disc && q_valid_i) || head_entry_ready ||
                  (r_valid[0] && q_valid_i) || (!r_valid[0] && q_valid_i));
 
   assign rule_queue = (q_valid_i == (q_count_i != '0)) &&
@@ -244,12 +254,18 @@ module nj_fpss_seq_formal_props #(
                       ((s0_instr_o == exp_instr) && (s0_op_a_o == exp_op_a));
   // Pops that wait for nothing: a body entry (S0 back-pressure does not stop capture), an
   // frep with a free record and ring room, a discarded entry without integer result.
-  assign p_pop_body = !(!abort_i && (r_disc == '0) && r_cap && q_valid_i && !head_sys) || pop;
-  assign p_pop_frep = !(!abort_i && (r_disc == '0) && !r_cap && !r_valid[1] && q_valid_i &&
+  assign p_pop_body = !(!abort_i && !r_disc && r_cap && q_valid_i && !head_sys) || pop;
+  assign p_pop_frep = !(!abort_i && !r_disc && !r_cap && !r_valid[1] && q_valid_i &&
                         head_frep && (used_sum + (LenWidth + 1)'(q_data_i.instr[24:20]) +
                                       1'b1 <= (LenWidth + 1)'(Entries))) || pop;
-  assign p_pop_disc = !(!abort_i && (r_disc != '0) && q_valid_i &&
+  assign p_pop_disc = !(!abort_i && r_disc && q_valid_i &&
                         (!q_data_i.int_result || head_frep || s0_ready_i)) || pop;
+  // The discard counts against the offload stream: outside a capture, once the entries
+  // queued at the abort are removed, the body part is exactly the body words still to come
+  // (none are awaited that the core will not send, none are let through), or zero with the
+  // core's abort request at the head, which a cut capture leaves there.
+  assign p_disc_body = !((r_dq == '0) && !r_cap) || (6'(body_rem_q) == r_db) ||
+                       ((r_db == '0) && q_valid_i && head_sys);
 
 `ifdef FORMAL
   always_comb begin : proc_assume
@@ -266,7 +282,7 @@ module nj_fpss_seq_formal_props #(
       // Handshakes and status.
       assert (!q_pop_o || q_valid_i);
       assert (!s0_valid_o || s0_ready_i);
-      assert (idle_o == (!r_valid[0] && (r_disc == '0)));
+      assert (idle_o == (!r_valid[0] && !r_disc));
       assert (!abort_prev_q || (loop_valid_i == 2'b00));
       // The chapter's pop rules.
       assert (!err_pop_abort);
@@ -286,6 +302,7 @@ module nj_fpss_seq_formal_props #(
       assert (p_pop_body);
       assert (p_pop_frep);
       assert (p_pop_disc);
+      assert (p_disc_body);
     end
   end
 `else
@@ -315,8 +332,25 @@ module nj_fpss_seq_formal_props #(
 
   a_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
-      idle_o == (!r_valid[0] && (r_disc == '0)))
-  else $error("fpss_seq: idle_o %0d, loops %b, discard count %0d", idle_o, r_valid, r_disc);
+      idle_o == (!r_valid[0] && !r_disc))
+  else
+    $error(
+        "fpss_seq: idle_o %0d, loops %b, discard counts %0d (queue) %0d (body)",
+        idle_o,
+        r_valid,
+        r_dq,
+        r_db
+    );
+
+  a_disc_body :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q) p_disc_body)
+  else
+    $error(
+        "fpss_seq: discard body part %0d, %0d body words to come (queue part %0d)",
+        r_db,
+        body_rem_q,
+        r_dq
+    );
 
   a_abort_clears :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)

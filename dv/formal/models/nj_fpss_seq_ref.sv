@@ -1,7 +1,7 @@
 // nj_fpss_seq_ref: formal reference of FREP expansion, for the sequencer's proof.
 //
 // Follows the custom instruction chapter (frep fields, repetition, staggering) and the FP
-// subsystem chapter (capture cut by a CSR access, abort and discard count) over the stream
+// subsystem chapter (capture cut by a CSR access, abort and discard counts) over the stream
 // of entries the sequencer pops, and names the output S0 must receive next: a popped plain
 // entry (once, unstaggered, in the cycle of its pop), an entry discarded with an integer
 // result (flagged), or the next repetition of the head loop's next body entry. Loop bodies
@@ -54,7 +54,9 @@ module nj_fpss_seq_ref #(
     output logic [ IdxWidth-1:0] rep_j_o,
     output logic [         31:0] rep_i_o,
     output logic [          2:0] rep_off_o,
-    output logic [DiscWidth-1:0] disc_o,
+    output logic [DiscWidth-1:0] disc_queue_o,      // discard count, queue part
+    output logic [DiscWidth-1:0] disc_body_o,       // discard count, body part
+    output logic                 disc_cut_o,        // the pop is the abort request cutting it
     output logic                 cap_o,             // a loop body is being captured
     output logic                 cap_sel_o,         // ... by record 1
     output logic                 cut_o,             // this cycle cuts the capture
@@ -124,8 +126,10 @@ module nj_fpss_seq_ref #(
   logic [31:0] i_d;
   logic [ 2:0] off_q;
   logic [ 2:0] off_d;
-  disc_t       disc_q;
-  disc_t       disc_d;
+  disc_t       dq_q;
+  disc_t       dq_d;
+  disc_t       db_q;
+  disc_t       db_d;
   logic        trk_valid_q;
   logic        trk_valid_d;
   logic        trk_loop_q;
@@ -143,8 +147,10 @@ module nj_fpss_seq_ref #(
   logic        cap_act;
   logic        cap_sel;
   logic        cut;
+  logic        disc;
+  logic        disc_cut;
   disc_t       q_next;
-  disc_t       abort_cnt;
+  disc_t       abort_db;
 
   assign head_frep = (q_instr_i[6:0] == OpcCustom1) && (q_instr_i[14:13] == 2'b01);
   assign head_sys = (q_instr_i[6:0] == OpcSystem);
@@ -162,20 +168,27 @@ module nj_fpss_seq_ref #(
     end
   end
 
-  // A CSR access in place of a body entry ends the capture (the core's abort request).
-  assign cut = !abort_i && (disc_q == '0) && cap_act && q_valid_i && head_sys;
+  // Discard mode: either discard count above zero.
+  assign disc = (dq_q != '0) || (db_q != '0);
 
-  // Discard count at an abort: the queue after this cycle's push, or the rest of the body
-  // being captured, or what a discard in progress still owes, whichever is largest.
+  // A CSR access in place of a body entry ends the capture (the core's abort request).
+  assign cut = !abort_i && !disc && cap_act && q_valid_i && head_sys;
+
+  // Discard counts at an abort: the queue part is the queue after this cycle's push, the
+  // body part the rest of the body being captured, or what a discard in progress still
+  // owes of a body if that is larger.
   assign q_next = disc_t'(q_count_i) + disc_t'(q_push_i);
 
   always_comb begin : proc_abort_cnt
-    abort_cnt = q_next;
-    if (cap_act && (disc_t'(loop_q[cap_sel].len - loop_q[cap_sel].ncap) > abort_cnt)) begin
-      abort_cnt = disc_t'(loop_q[cap_sel].len - loop_q[cap_sel].ncap);
+    abort_db = db_q;
+    if (cap_act && (disc_t'(loop_q[cap_sel].len - loop_q[cap_sel].ncap) > abort_db)) begin
+      abort_db = disc_t'(loop_q[cap_sel].len - loop_q[cap_sel].ncap);
     end
-    if (disc_q > abort_cnt) abort_cnt = disc_q;
   end
+
+  // In discard mode, a CSR access popped while the body part exceeds the queue part is the
+  // core's abort request cutting the discarded body: it ends the body part.
+  assign disc_cut = pop_i && !abort_i && disc && head_sys && (db_q > dq_q);
 
   always_comb begin : proc_next
     ref_loop_t new_loop;
@@ -186,7 +199,8 @@ module nj_fpss_seq_ref #(
     j_d = j_q;
     i_d = i_q;
     off_d = off_q;
-    disc_d = disc_q;
+    dq_d = dq_q;
+    db_d = db_q;
     trk_valid_d = trk_valid_q;
     trk_loop_d = trk_loop_q;
     trk_j_d = trk_j_q;
@@ -221,9 +235,13 @@ module nj_fpss_seq_ref #(
 
     // Classification of the popped entry.
     if (pop_i && !abort_i) begin
-      if (disc_q != '0) begin
-        disc_d = disc_q - disc_t'(1);
-        if (head_frep && (disc_t'(head_len) > disc_d)) disc_d = disc_t'(head_len);
+      if (disc) begin
+        // Every removal counts against both parts; an frep's body follows it; the abort
+        // request ends the body it cuts.
+        if (dq_q != '0) dq_d = dq_q - disc_t'(1);
+        if (db_q != '0) db_d = db_q - disc_t'(1);
+        if (head_frep && (disc_t'(head_len) > db_d)) db_d = disc_t'(head_len);
+        if (disc_cut) db_d = '0;
         exp_pop_o = q_int_result_i && !head_frep;
         exp_discard_o = 1'b1;
       end else if (cap_act && !cut) begin
@@ -300,7 +318,8 @@ module nj_fpss_seq_ref #(
       j_d = '0;
       i_d = '0;
       off_d = '0;
-      disc_d = abort_cnt;
+      dq_d = q_next;
+      db_d = abort_db;
       trk_valid_d = 1'b0;
     end
   end
@@ -314,7 +333,8 @@ module nj_fpss_seq_ref #(
       j_q <= '0;
       i_q <= '0;
       off_q <= '0;
-      disc_q <= '0;
+      dq_q <= '0;
+      db_q <= '0;
       trk_valid_q <= 1'b0;
       trk_loop_q <= 1'b0;
       trk_j_q <= '0;
@@ -326,7 +346,8 @@ module nj_fpss_seq_ref #(
       j_q <= j_d;
       i_q <= i_d;
       off_q <= off_d;
-      disc_q <= disc_d;
+      dq_q <= dq_d;
+      db_q <= db_d;
       trk_valid_q <= trk_valid_d;
       trk_loop_q <= trk_loop_d;
       trk_j_q <= trk_j_d;
@@ -347,7 +368,9 @@ module nj_fpss_seq_ref #(
   assign rep_j_o = j_q;
   assign rep_i_o = i_q;
   assign rep_off_o = off_q;
-  assign disc_o = disc_q;
+  assign disc_queue_o = dq_q;
+  assign disc_body_o = db_q;
+  assign disc_cut_o = disc_cut;
   assign cap_o = cap_act;
   assign cap_sel_o = cap_sel;
   assign cut_o = cut;
