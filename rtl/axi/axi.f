@@ -5,3 +5,4 @@ nj_axi_rsp_mux.sv
 nj_axi_interconnect.sv
 nj_axi_to_tcdm.sv
 nj_axi_from_mem32.sv
+nj_axi_face_drain.sv

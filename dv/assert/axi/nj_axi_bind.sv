@@ -86,4 +86,47 @@ module nj_axi_bind;
       .rd_gnt_i       (rd_gnt)
   );
 
+  bind nj_axi_face_drain nj_axi_face_drain_checker #(
+      .AxWidth     (AxWidth),
+      .DataWidth   (DataWidth),
+      .MaxOpen     (MaxOpen),
+      .MaxWrOpen   (MaxWrOpen),
+      .OpenCntWidth(OpenCntWidth),
+      .WrCntWidth  (WrCntWidth)
+  ) u_checker (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .sys_rst_ni  (sys_rst_ni),
+      .m_aw_ready_i(m_aw_ready_o),
+      .m_w_valid_i (m_w_valid_i),
+      .m_w_ready_i (m_w_ready_o),
+      .m_w_last_i  (m_w_last_i),
+      .m_b_valid_i (m_b_valid_o),
+      .m_ar_ready_i(m_ar_ready_o),
+      .m_r_valid_i (m_r_valid_o),
+      .s_aw_valid_i(s_aw_valid_o),
+      .s_aw_ready_i(s_aw_ready_i),
+      .s_aw_i      (s_aw_o),
+      .s_aw_len_i  (s_aw_len_o),
+      .s_w_valid_i (s_w_valid_o),
+      .s_w_ready_i (s_w_ready_i),
+      .s_w_data_i  (s_w_data_o),
+      .s_w_strb_i  (s_w_strb_o),
+      .s_w_last_i  (s_w_last_o),
+      .s_b_valid_i (s_b_valid_i),
+      .s_b_ready_i (s_b_ready_o),
+      .s_ar_valid_i(s_ar_valid_o),
+      .s_ar_ready_i(s_ar_ready_i),
+      .s_ar_i      (s_ar_o),
+      .s_r_valid_i (s_r_valid_i),
+      .s_r_ready_i (s_r_ready_o),
+      .s_r_last_i  (s_r_last_i),
+      .ar_open_i   (ar_open_q),
+      .b_open_i    (b_open_q),
+      .wr_cnt_i    (wr_cnt),
+      .wr_push_i   (wr_push),
+      .cur_last_i  (cur_last),
+      .busy_i      (busy_o)
+  );
+
 endmodule
