@@ -3,9 +3,9 @@ Narrow AXI4 infrastructure
 
 This chapter specifies the cluster's 64-bit AXI4 infrastructure in ``rtl/axi``: the clock
 domain crossing bridge, the narrow interconnect with its internal error subordinate, the
-AXI-to-TCDM adapter and the converter from the harts' 32-bit external ports to an AXI4
-manager. Types are ``nj_axi_req_t`` and ``nj_axi_rsp_t`` from ``nj_pkg`` (interfaces
-chapter): 32-bit address, 64-bit data, 8-bit IDs, ``len``/``size``/``burst``, ``lock``,
+AXI-to-TCDM adapter, the converter from the harts' 32-bit external ports to an AXI4
+manager, and the SoC-face drain of the narrow master and the DMA manager. Types are
+``nj_axi_req_t`` and ``nj_axi_rsp_t`` from ``nj_pkg`` (interfaces chapter): 32-bit address, 64-bit data, 8-bit IDs, ``len``/``size``/``burst``, ``lock``,
 ``cache``, ``prot``, ``qos``. It is the reference for the unit test benches.
 
 .. code-block:: text
@@ -13,7 +13,8 @@ chapter): 32-bit address, 64-bit data, 8-bit IDs, ``len``/``size``/``burst``, ``
    s_axi --> cdc_bridge --> mgr 0 +------------------+ sub 0 --> axi_to_tcdm --> TCDM port
    L1 refill -------------> mgr 1 | axi_interconnect | sub 1 --> control block
    axi_from_mem32 --------> mgr 2 |   (+ err_sub)    | sub 2 --> DMA front end
-                                  +------------------+ sub 3 --> cdc_bridge --> m_axi
+                                  +------------------+ sub 3 --> cdc_bridge --> face_drain
+                                                                                   --> m_axi
 
 Common rules
 ------------
@@ -88,7 +89,9 @@ carries the long read bursts of the host and the refill; it is never below 8.
 
 Reset: both resets must be asserted together (each is the output of its domain's reset
 synchronizer from the same cluster reset). Resetting one side alone while the other holds
-pointers is not supported.
+pointers is not supported. The narrow master's bridge leaves reset with no traffic open:
+its SoC face passes an ``nj_axi_face_drain`` (below), and the system reset is held until the
+SoC has answered every transaction accepted there.
 
 Constraints (``syn/nj_cluster.sdc``; integration guide, timing constraints) on every
 ``nj_cdc_fifo`` instance in both bridges (``u_aw_fifo``, ``u_w_fifo``, ``u_ar_fifo``,
@@ -327,6 +330,59 @@ Latency: request at the hart port in cycle t (accepted) is at the AXI port in cy
 a response at the AXI port in cycle t is at the hart port in cycle t+1. Throughput: one
 read and one write per cycle across the harts; per hart up to four in flight.
 
+nj_axi_face_drain
+-----------------
+
+The SoC face of a manager's CDC bridge toward the SoC: one instance at the narrow master
+(``u_ext_drain``, between ``u_ext_bridge`` and the ``m_axi`` port) and one at the DMA manager
+(``u_dma_drain``, between ``u_dma``'s SoC face and the ``d_axi`` port), in the SoC clock
+domain. The payloads are opaque: AW and AR records of ``AxWidth`` bits (the whole
+``nj_axi_ax_t`` or ``nj_dma_ax_t``; the AW length also on ``m_aw_len_i``), W data and
+strobes, B records of ``BWidth`` bits, R records without ``last`` of ``RWidth`` bits.
+
+==================  ==========================================================================
+parameter           meaning
+==================  ==========================================================================
+``MaxOpen``         most transactions per direction open at the face (sizes the counts):
+                    ``AxiIcSubPortMaxTxn`` (48) at the narrow master, every interconnect
+                    manager's counted transactions (counted until the answer has crossed
+                    back); the larger of ``Cfg.DmaMaxReads`` and ``Cfg.DmaMaxWrites`` at
+                    the DMA (the engines count a burst until its answer is taken)
+``MaxWrOpen``       most accepted AWs whose W burst is incomplete: 4 at the narrow master,
+                    ``Cfg.DmaMaxWrites`` at the DMA
+==================  ==========================================================================
+
+Normal mode (``sys_rst_ni``, the SoC system reset, high): every channel passes
+combinationally, one mux level after the bridge's flops, except
+
+* AW is held off (valid and ready) while ``MaxWrOpen`` accepted AWs have an incomplete W
+  burst; the gate closes only on an AW handshake, so a presented AW keeps its valid;
+* a W beat passes only while its burst's AW has been accepted or is presented at the face
+  (``s_aw_valid_o`` high): W may go ahead of the AW handshake but never ahead of AWVALID,
+  so every W beat at the face belongs to an AW the drain knows.
+
+The drain counts at the face, on its power-on reset ``rst_ni``: ARs accepted without their
+last R, AWs accepted without their B, the lengths of accepted AWs whose W burst is
+incomplete (a ``MaxWrOpen``-entry FIFO, oldest first), the beats of the W burst in progress
+and whether the presented AW's burst is already complete; it copies the AW and AR presented
+and not accepted in each normal cycle.
+
+Drain mode (``sys_rst_ni`` low, the bridge's SoC side in reset): the manager side sees no
+valid and no ready; an AW or AR that was presented and not accepted when the reset asserted
+stays presented from its copy until accepted; the W beats owed to every accepted or
+presented AW are sent with WDATA and WSTRB 0 and WLAST on the burst's last beat (a beat
+presented and not taken when the reset asserts is presented on with data and strobes 0);
+``s_b_ready_o`` and ``s_r_ready_o`` are 1, and every B and last R is counted off. ``busy_o``
+is high in drain mode while a count is non-zero, an AW or AR is held or W beats are owed;
+once low in drain mode it stays low (nothing new is accepted). The cluster's reset tree
+holds both system resets while either drain's ``busy_o`` is high (debug chapter, "Reset and
+ndmreset"); the power controller takes it as a QACTIVE source and keeps the quiet condition
+false (power chapter).
+
+Timing: the mode select is the SoC system reset (a synchronizer flop of the SoC domain);
+every output is one mux after the bridge's flop outputs or the SoC's inputs, the W gate one
+AND of ``s_aw_valid_o`` with flop terms.
+
 Checkers (``dv/assert/axi``)
 ----------------------------
 
@@ -364,6 +420,12 @@ lists the files. The common cells carry their own checkers (``dv/assert/common``
   count, B or R error on one of the faces. The FIFOs' own full/empty checks are in the
   common cell checker.
 * ``nj_axi_err_sub_checker``: protocol on the port; every B and R beat is DECERR.
+* ``nj_axi_face_drain_checker``: at the SoC side AW and AR keep valid and payload until
+  their handshake in either mode and across the change into drain mode, W keeps its valid
+  (its payload within one mode); no B or last R at an open count of 0; open counts within
+  ``MaxOpen``, the W length FIFO within ``MaxWrOpen``; the manager's WLAST on its AW's last
+  beat; in drain mode no manager-side valid or ready, B and R accepted, WSTRB 0, and
+  ``busy_o`` once low stays low.
 
 What was run
 ------------

@@ -130,8 +130,17 @@ Clocks, resets and crossings
   synchronizer flop.
 * Reset: assert ``rst_ni`` and ``soc_rst_ni`` together for at least four cycles of the slower
   clock with both clocks running; release in any order. Each is deasserted synchronously
-  inside. AXI transactions in flight across a reset are lost; the host must not reset one
-  side alone while traffic is open.
+  inside. AXI transactions in flight across a power-on reset are lost; the host must not
+  reset one side alone while traffic is open.
+* ``ndmreset`` (debug chapter, "Reset and ndmreset") does not reset the SoC, and the cluster
+  keeps the AXI rules at ``m_axi`` and ``d_axi`` across it: each face passes an
+  ``nj_axi_face_drain`` (AXI chapter) that keeps a presented AW or AR presented until
+  accepted, completes the W bursts owed with WSTRB 0, and accepts every B and R; the system
+  reset is held until the SoC has answered every transaction accepted at the faces
+  (``dmstatus.ndmresetpending`` stays 1 meanwhile). A SoC memory that never answers an
+  accepted transaction therefore keeps the cluster in reset after ``ndmreset``. At both
+  faces a W beat is presented only with or after its AW's AWVALID, and ``m_axi`` presents
+  no AW while four accepted AWs still owe W beats.
 
 Timing constraints
 ------------------

@@ -111,23 +111,8 @@ Departures and limitations of built units
   minimum of one memory access mechanism; a debugger reaches memory through the host AXI
   slave. No triggers, hart array mask, halt groups, halt on reset or hart reset.
 * Debug: transactions outstanding on the cluster's AXI ports when ``ndmreset`` rises are
-  dropped (both sides of the AXI CDC bridges are reset).
-* Debug: a read or write that a cluster manager (the cores' external port, the L1 refill)
-  issued to the SoC before ``ndmreset`` may be answered by the SoC after the reset; the
-  narrow master's bridge passes that answer up, and the DMA's bridge (its B and R FIFOs
-  ready from reset) passes it to the freshly reset read and write engines. The power controller's monitors ignore it
-  (a count never goes below 0), but the interconnect's per-manager counts, the cores' AXI
-  converter (``nj_axi_from_mem32``) and the L1 take it as an answer to a transaction of
-  their own (a wrapped count, a response no hart asked for, or refill data). Mending it
-  needs the bridge to absorb the answers to transactions issued before the reset, or the
-  reset's release to wait for them; the top-level bench resets its SoC memory models with
-  the system reset, so no top-level test produces such an answer.
-* Debug: ``ndmreset`` reaches the two sides of a CDC bridge through their own reset
-  synchronizers, so one side's pointers may return to 0 a cycle or two before the other
-  side's. In that window the side still running samples a pointer that changed in more
-  than one gray bit, and may present beats that were never pushed (then drop its valid
-  without a handshake) or drop W beats it owed; a SoC interconnect that holds an AW whose
-  W beats never come may hang. Mending it needs the same drain or absorb as above.
+  dropped (their managers and both sides of the AXI CDC bridges are reset; the SoC-face
+  drains take the SoC's answers).
 * Synthesis front end: slang types a bit- or part-select of a value declared with a signed
   typedef as signed (IEEE 1800-2023 11.8.1: unsigned), so synthesis sign-extends it where
   Verilator zero-extends, and slang's lint does not report it. It made the synthesized FPU's

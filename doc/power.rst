@@ -48,6 +48,9 @@ port                           dir    clock       function
                                                   hart's ``mie.MTIE``
 ``mtime_o[63:0]``              out    clk_i       ``mtime``, from a register (reset 0)
 ``soc_dmi_pending_i``          in     soc_clk_i   DMI request pending (QACTIVE only)
+``soc_drain_busy_i``           in     soc_clk_i   a SoC-face drain has a transaction open
+                                                  at the SoC while the system reset is
+                                                  held (QACTIVE, not quiet)
 ``dmi_pending_i``              in     clk_i       the debug module has a DMI request waiting
 ``timeout_i[15:0]``            in     clk_i       drain timeout in cycles (``QCH_TIMEOUT``)
 ``host_stop_o``                out    clk_i       hold new host AW and AR (register)
@@ -125,19 +128,13 @@ is dropped with its port (debug chapter), and its count goes with it: afterwards
 cluster's QACTIVE is low and a quiesce is accepted as if the transaction had never been
 (``power_ndmreset``).
 
-The SoC is not reset by ``ndmreset`` and may still answer a transaction that the refill or
-the cores' external-access manager issued to it through the narrow master before the
-reset: the narrow master's bridge passes the B or R to its cluster side and the
-interconnect routes it by its ID to that manager's port, so it appears on the narrow
-master's watched port and on the manager's with nothing counted. A B or last R that finds
-its count at 0 leaves it at 0 (a count never goes below 0), so an idle cluster's QACTIVE
-stays low and a quiesce is accepted after such responses as without them
-(``power_ndmreset_stray``). The host slave's watched port never sees one: the host bridge
-and every subordinate behind the gate take the system reset. A response of this kind that
-arrives while a transaction issued after the reset is outstanding on the same port takes
-that transaction's count, and the port then reads idle one response early; after
-``ndmreset`` every hart is parked, so this needs a hart woken and accessing the SoC before
-the SoC has answered what the reset dropped.
+The SoC is not reset by ``ndmreset`` and answers what it accepted before the reset: the
+SoC-face drains of the narrow master and the DMA absorb those answers while the system
+reset is held (debug chapter, "Reset and ndmreset"), so none reaches a watched port, and
+every B and last R on a watched port decrements its count (the bound checker asserts that
+none arrives at 0). While the reset is held, ``soc_drain_busy_i`` raises QACTIVE and,
+through ``nj_cdc_sync``, keeps the quiet condition false: no quiesce is accepted while a
+transaction is open at the SoC.
 
 QACCEPTn = 0 together with QDENY = 1 never occurs. The
 controller expects the SoC to follow the protocol: QREQn falls only in RUN and rises only in
@@ -302,6 +299,8 @@ stopped), set while any of these holds:
   software has taken and then disabled, leaving ``MTIMECMP`` in the past, does not hold
   QACTIVE high. Setting ``mie.MTIE`` while ``MTIMECMP`` is in the past makes the term true
   as soon as the new least value has crossed;
+* a SoC-face drain has a transaction open at the SoC while the system reset is held after
+  ``ndmreset`` (``soc_drain_busy_i``, SoC domain; debug chapter, "Reset and ndmreset");
 * the cluster is busy: the quiet condition without the host gate and timer terms is false
   (a register in the cluster domain, reset 0, through ``nj_cdc_sync``). While the cluster
   clock is stopped this level keeps its last value, which was 0 at the accept.
@@ -449,9 +448,8 @@ passes; the gate never withdraws a presented valid; in the first cycle of STOPPE
 watched port is idle (nothing presented, nothing outstanding), and later in STOPPED a
 watched port is busy only while some hart is not quiet (a hart woken by an interrupt may
 start transactions, see "What stops and what waits"; nothing else may); the transaction
-counters stay within the bounds of "Counter widths", and a B or last R at a count of 0
-answers a transaction that a system reset dropped (each reset adds the counts it drops to
-the responses allowed at 0, each such response uses one; the SoC face's counts allow none);
+counters stay within the bounds of "Counter widths", and no B or last R arrives at a count
+of 0; while the drains' synchronized busy level is high the next quiet condition is false;
 the SoC changes QREQn only in RUN, STOPPED and DENIED; the SoC count of ``mtime`` steps by
 at most one per SoC cycle and its Gray register encodes it, ``mtime_o`` never decreases, and
 the SoC copy of the least ``MTIMECMP`` changes only on a transfer of the crossing. The unit
@@ -459,7 +457,7 @@ benches (``dv/unit/power``, ``power_ports``, ``power_sensor_node``) toggle ``rtc
 every test and check ``mtime_o`` at every cluster edge against their count of its edges;
 ``power_timer`` stops the cluster clock for 4,000 SoC cycles after an accept (QACTIVE rises
 when the count reaches the compare value, ``mtime`` advances by the edges of the stop),
-``power_ndmreset`` drops an outstanding transaction on every watched port and
-``power_ndmreset_stray`` answers the dropped transactions of the three managers' ports after
-the reset. The top-level Q-channel agent and its tests are written from this chapter by the
+and ``power_ndmreset`` drops an outstanding transaction on every watched port. The unit
+benches hold ``soc_drain_busy_i`` low; the top-level tests drive it through the drains.
+The top-level Q-channel agent and its tests are written from this chapter by the
 verification team (test plan, "Power").

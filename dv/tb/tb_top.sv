@@ -137,15 +137,17 @@ module tb_top;
   assign dut_rst_n = rst_n && !rst_hold;
   assign dut_soc_rst_n = soc_rst_n && !soc_rst_hold;
 
-  // The cluster's system resets (power-on reset or the debug module's ndmreset): the
-  // managers of the narrow and DMA ports and the harts' traces restart with them.
+  // The cluster's system resets (power-on reset or the debug module's ndmreset): the harts'
+  // traces restart with them. The SoC memory models behind the narrow and DMA ports are the
+  // SoC, which ndmreset does not reset: they take the SoC power-on reset and answer every
+  // transaction they accepted.
   logic sys_rst_n;
   logic soc_sys_rst_n;
   logic mgr_rst_n;
   logic hart_rst_n;
   assign sys_rst_n = u_cluster.u_body.sys_rst_n;
   assign soc_sys_rst_n = u_cluster.u_body.soc_sys_rst_n;
-  assign mgr_rst_n = dut_soc_rst_n && (soc_sys_rst_n !== 1'b0);
+  assign mgr_rst_n = dut_soc_rst_n;
   assign hart_rst_n = dut_rst_n && (sys_rst_n !== 1'b0);
   assign u_ctl_if.sys_rst_n = sys_rst_n;
   assign u_ctl_if.soc_sys_rst_n = soc_sys_rst_n;

@@ -5,7 +5,9 @@
 // The module and its DMI crossing are reset by the power-on resets only; ndmreset_o (a
 // register) resets the rest of the cluster. A DMI request is answered in the cycle it is
 // presented on the cluster side (register reads are combinational from registers; writes
-// take effect at the end of that cycle). Every per-hart output is a register (levels into
+// take effect at the end of that cycle). sys_rst_held_i: the cluster's reset tree holds
+// the system reset after ndmreset for the SoC-face drains (a synchronized level), part of
+// ndmresetpending. Every per-hart output is a register (levels into
 // the gated cores). dmi_pending_o (cluster domain) and soc_dmi_pending_o (SoC domain) are
 // registers for the power controller.
 module nj_debug #(
@@ -28,7 +30,8 @@ module nj_debug #(
     // harts
     output nj_pkg::nj_dbg_req_t   [NumHarts-1:0] dbg_req_o,
     input  nj_pkg::nj_dbg_rsp_t   [NumHarts-1:0] dbg_rsp_i,
-    // cluster reset request and power controller
+    // cluster reset request, its held release, and power controller
+    input  logic                                 sys_rst_held_i,
     output logic                                 ndmreset_o,
     output logic                                 dmi_pending_o
 );
@@ -111,6 +114,7 @@ module nj_debug #(
       .wdata_i     (dm_req.data),
       .busy_i      (busy),
       .halted_i    (halted),
+      .rst_held_i  (sys_rst_held_i),
       .dmactive_o  (dmactive),
       .ndmreset_o  (ndmreset_o),
       .hartsel_o   (hartsel),

@@ -6,8 +6,9 @@
 // change only ndmreset and dmactive. A resume request is a level per hart, set by a
 // resumereq write for a halted hart and cleared when the hart is seen running, which sets
 // its resume ack bit. Reads are combinational from registers (the hart status inputs
-// are registers of the cores). ndmresetpending covers the two-cycle release of the reset
-// synchronizers.
+// are registers of the cores). ndmresetpending is 1 while ndmreset is 1, while the
+// system reset's release is held (rst_held_i, a synchronized level of the reset tree) and
+// for the two-cycle release of the reset synchronizers after both.
 module nj_debug_ctrl #(
     parameter int unsigned NumHarts = 8
 ) (
@@ -19,6 +20,8 @@ module nj_debug_ctrl #(
     input  logic                      busy_i,       // abstract command busy
     // hart status
     input  logic [NumHarts-1:0]       halted_i,
+    // system reset held after ndmreset (cluster domain)
+    input  logic                      rst_held_i,
     // state
     output logic                      dmactive_o,
     output logic                      ndmreset_o,
@@ -81,7 +84,7 @@ module nj_debug_ctrl #(
       resumereq_q    <= '0;
       resumeack_q    <= '0;
     end else begin
-      ndmreset_dly_q <= {ndmreset_dly_q[1:0], ndmreset_q};
+      ndmreset_dly_q <= {ndmreset_dly_q[1:0], ndmreset_q || rst_held_i};
       // A resume request ends when its hart is seen running.
       for (int unsigned h = 0; h < NumHarts; h++) begin
         if (resumereq_q[h] && !halted_i[h]) begin
@@ -146,7 +149,7 @@ module nj_debug_ctrl #(
     dmcontrol_o[DmcDmactive] = dmactive_q;
 
     dmstatus_o = '0;
-    dmstatus_o[24] = ndmreset_q || (|ndmreset_dly_q);  // ndmresetpending
+    dmstatus_o[24] = ndmreset_q || rst_held_i || (|ndmreset_dly_q);  // ndmresetpending
     dmstatus_o[19] = sel_havereset;  // allhavereset
     dmstatus_o[18] = sel_havereset;  // anyhavereset
     dmstatus_o[17] = sel_resumeack;  // allresumeack

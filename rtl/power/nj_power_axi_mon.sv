@@ -6,13 +6,12 @@
 // combinational from the port's valids and the count registers, so it describes the same
 // cycle as the hart status the power controller combines it with. rst_ni is the reset of
 // the observed port (the system reset), so a transaction the port drops on ndmreset is not
-// left counted. A B or last R that finds its count at zero answers a transaction issued
-// before that reset (the SoC is not reset by ndmreset and may still answer the narrow
-// master): it leaves the count at zero, so a count never goes below zero. MaxTxn: the most
-// transactions per direction the port can have outstanding (the counters hold it; the bound
-// checker asserts it and allows a response at zero only for a transaction dropped at a
-// reset). Latency: a presented request clears idle_o in its cycle; idle_o rises in the cycle
-// after the last B or last-R handshake.
+// left counted; no answer to a dropped transaction reaches a watched port afterwards (the
+// SoC-face drains absorb those while the system reset is held), so every B and last R
+// decrements its count. MaxTxn: the most transactions per direction the port can have
+// outstanding (the counters hold it; the bound checker asserts it and that no B or last R
+// arrives at a count of zero). Latency: a presented request clears idle_o in its cycle;
+// idle_o rises in the cycle after the last B or last-R handshake.
 module nj_power_axi_mon #(
     parameter  int unsigned MaxTxn   = nj_pkg::AxiIcSubPortMaxTxn,
     localparam int unsigned CntWidth = $clog2(MaxTxn + 1)
@@ -36,18 +35,11 @@ module nj_power_axi_mon #(
   logic                b_fire;
   logic                ar_fire;
   logic                rlast_fire;
-  logic                b_counted;
-  logic                rlast_counted;
 
   assign aw_fire = axi_req_i.aw_valid && axi_rsp_i.aw_ready;
   assign b_fire = axi_rsp_i.b_valid && axi_req_i.b_ready;
   assign ar_fire = axi_req_i.ar_valid && axi_rsp_i.ar_ready;
   assign rlast_fire = axi_rsp_i.r_valid && axi_req_i.r_ready && axi_rsp_i.r.last;
-
-  // A response decrements only a counted transaction: one accepted in an earlier cycle (an
-  // AW or AR of the same cycle cannot have its response yet).
-  assign b_counted = b_fire && (wr_cnt_q != '0);
-  assign rlast_counted = rlast_fire && (rd_cnt_q != '0);
 
   // The port is idle in a cycle without presented requests and without outstanding ones.
   assign idle_o = !axi_req_i.aw_valid && !axi_req_i.w_valid && !axi_req_i.ar_valid &&
@@ -58,8 +50,8 @@ module nj_power_axi_mon #(
       wr_cnt_q <= '0;
       rd_cnt_q <= '0;
     end else begin
-      wr_cnt_q <= wr_cnt_q + CntWidth'(aw_fire) - CntWidth'(b_counted);
-      rd_cnt_q <= rd_cnt_q + CntWidth'(ar_fire) - CntWidth'(rlast_counted);
+      wr_cnt_q <= wr_cnt_q + CntWidth'(aw_fire) - CntWidth'(b_fire);
+      rd_cnt_q <= rd_cnt_q + CntWidth'(ar_fire) - CntWidth'(rlast_fire);
     end
   end
 

@@ -11,7 +11,9 @@
 // clk_i is stopped. nj_cluster maps the flat SoC ports onto these.
 // Debug: the debug module (with its DMI crossing) is reset by the power-on resets only;
 // its ndmreset resets everything else through a second reset synchronizer per domain,
-// except the TCDM's memory initialization and contents (power-on reset only).
+// except the TCDM's memory initialization and contents and the SoC-face drains
+// (nj_axi_face_drain, one each at the narrow master's and the DMA's SoC face), for which
+// the system resets stay asserted until the SoC has answered what the faces accepted.
 // Latency: host access to TCDM about 12 cluster cycles plus the two crossings.
 module nj_cluster_body
   import nj_pkg::*;
@@ -99,8 +101,21 @@ module nj_cluster_body
   localparam int unsigned SubExt = 3;
   localparam int unsigned NumSubs = 4;
 
+  // SoC-face drains: accepted AWs whose W burst may be incomplete at a face (the AW gate's
+  // bound; the DMA engine has no more writes outstanding), and the most transactions per
+  // direction open at the DMA's face (the engine's outstanding-burst limits).
+  localparam int unsigned ExtFaceMaxWrOpen = 4;
+  localparam int unsigned DmaFaceMaxWrOpen = Cfg.DmaMaxWrites;
+  localparam int unsigned DmaFaceMaxOpen =
+      (Cfg.DmaMaxReads > Cfg.DmaMaxWrites) ? Cfg.DmaMaxReads : Cfg.DmaMaxWrites;
+  localparam int unsigned DmaRWidth = nj_dma_pkg::DmaIdWidth + DmaWidth + 2;
+
   if (!nj_cfg_pkg::cfg_check(Cfg)) begin : gen_cfg_check
     $error("nj_cluster_body: the configuration record fails nj_cfg_pkg::cfg_check");
+  end
+  if ((DmaFaceMaxOpen < Cfg.DmaMaxReads) || (DmaFaceMaxOpen < Cfg.DmaMaxWrites) ||
+      (DmaFaceMaxWrOpen < Cfg.DmaMaxWrites)) begin : gen_face_check
+    $error("nj_cluster_body: the DMA face's drain counts fewer than the engine may open");
   end
 
   // ---------------------------------------------------------------------------------------
@@ -113,10 +128,17 @@ module nj_cluster_body
   logic                sys_rst_n;
   logic                soc_sys_rst_n;
   logic                ndmreset;
+  logic                sys_rst_held;
+  logic                ext_drain_busy;
+  logic                dma_drain_busy;
+  logic                soc_drain_busy;
   logic [NumHarts-1:0] irq_ext_sync;
 
+  assign soc_drain_busy = ext_drain_busy || dma_drain_busy;
+
   // ndmreset is a register of the debug module (cluster domain): a synchronous reset request
-  // of both system resets, so every reset net is driven by a synchronizer flop.
+  // of both system resets, so every reset net is driven by a synchronizer flop. Their
+  // release waits for the drains (soc_drain_busy, SoC domain).
   nj_cluster_resets u_resets (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
@@ -124,10 +146,12 @@ module nj_cluster_body
       .soc_rst_ni    (soc_rst_ni),
       .test_mode_i   (test_mode_i),
       .ndmreset_i    (ndmreset),
+      .drain_busy_i  (soc_drain_busy),
       .rst_no        (rst_n),
       .soc_rst_no    (soc_rst_n),
       .sys_rst_no    (sys_rst_n),
-      .soc_sys_rst_no(soc_sys_rst_n)
+      .soc_sys_rst_no(soc_sys_rst_n),
+      .sys_rst_held_o(sys_rst_held)
   );
 
   nj_cdc_sync #(
@@ -180,6 +204,9 @@ module nj_cluster_body
       .dn_rsp_i (mgr_rsp[MgrHost])
   );
 
+  nj_axi_req_t ext_bridge_req;
+  nj_axi_rsp_t ext_bridge_rsp;
+
   nj_axi_cdc_bridge u_ext_bridge (
       .src_clk_i (clk_i),
       .src_rst_ni(sys_rst_n),
@@ -187,8 +214,71 @@ module nj_cluster_body
       .src_rsp_o (sub_rsp[SubExt]),
       .dst_clk_i (soc_clk_i),
       .dst_rst_ni(soc_sys_rst_n),
-      .dst_req_o (soc_ext_req_o),
-      .dst_rsp_i (soc_ext_rsp_i)
+      .dst_req_o (ext_bridge_req),
+      .dst_rsp_i (ext_bridge_rsp)
+  );
+
+  // SoC face of the narrow master. AW and AR pass as whole records (the drain takes the AW
+  // length from its len field), B whole, R without last. At most every interconnect
+  // manager's counted transactions are open there: a transaction stays counted until its
+  // answer has crossed back.
+  localparam int unsigned ExtRWidth = $bits(nj_axi_r_t) - 1;
+
+  logic [ExtRWidth-1:0] ext_bridge_r;
+  logic                 ext_bridge_r_last;
+
+  assign ext_bridge_rsp.r = {ext_bridge_r, ext_bridge_r_last};
+
+  nj_axi_face_drain #(
+      .AxWidth  ($bits(nj_axi_ax_t)),
+      .DataWidth(AxiDataWidth),
+      .BWidth   ($bits(nj_axi_b_t)),
+      .RWidth   (ExtRWidth),
+      .MaxOpen  (AxiIcSubPortMaxTxn),
+      .MaxWrOpen(ExtFaceMaxWrOpen)
+  ) u_ext_drain (
+      .clk_i       (soc_clk_i),
+      .rst_ni      (soc_rst_n),
+      .sys_rst_ni  (soc_sys_rst_n),
+      .m_aw_valid_i(ext_bridge_req.aw_valid),
+      .m_aw_ready_o(ext_bridge_rsp.aw_ready),
+      .m_aw_i      (ext_bridge_req.aw),
+      .m_aw_len_i  (ext_bridge_req.aw.len),
+      .m_w_valid_i (ext_bridge_req.w_valid),
+      .m_w_ready_o (ext_bridge_rsp.w_ready),
+      .m_w_data_i  (ext_bridge_req.w.data),
+      .m_w_strb_i  (ext_bridge_req.w.strb),
+      .m_w_last_i  (ext_bridge_req.w.last),
+      .m_b_valid_o (ext_bridge_rsp.b_valid),
+      .m_b_ready_i (ext_bridge_req.b_ready),
+      .m_b_o       (ext_bridge_rsp.b),
+      .m_ar_valid_i(ext_bridge_req.ar_valid),
+      .m_ar_ready_o(ext_bridge_rsp.ar_ready),
+      .m_ar_i      (ext_bridge_req.ar),
+      .m_r_valid_o (ext_bridge_rsp.r_valid),
+      .m_r_ready_i (ext_bridge_req.r_ready),
+      .m_r_o       (ext_bridge_r),
+      .m_r_last_o  (ext_bridge_r_last),
+      .s_aw_valid_o(soc_ext_req_o.aw_valid),
+      .s_aw_ready_i(soc_ext_rsp_i.aw_ready),
+      .s_aw_o      (soc_ext_req_o.aw),
+      .s_aw_len_o  (),
+      .s_w_valid_o (soc_ext_req_o.w_valid),
+      .s_w_ready_i (soc_ext_rsp_i.w_ready),
+      .s_w_data_o  (soc_ext_req_o.w.data),
+      .s_w_strb_o  (soc_ext_req_o.w.strb),
+      .s_w_last_o  (soc_ext_req_o.w.last),
+      .s_b_valid_i (soc_ext_rsp_i.b_valid),
+      .s_b_ready_o (soc_ext_req_o.b_ready),
+      .s_b_i       (soc_ext_rsp_i.b),
+      .s_ar_valid_o(soc_ext_req_o.ar_valid),
+      .s_ar_ready_i(soc_ext_rsp_i.ar_ready),
+      .s_ar_o      (soc_ext_req_o.ar),
+      .s_r_valid_i (soc_ext_rsp_i.r_valid),
+      .s_r_ready_o (soc_ext_req_o.r_ready),
+      .s_r_i       (soc_ext_rsp_i.r[ExtRWidth:1]),
+      .s_r_last_i  (soc_ext_rsp_i.r.last),
+      .busy_o      (ext_drain_busy)
   );
 
   // ---------------------------------------------------------------------------------------
@@ -282,6 +372,7 @@ module nj_cluster_body
       .soc_dmi_pending_o(soc_dmi_pending),
       .dbg_req_o        (dbg_req),
       .dbg_rsp_i        (dbg_rsp),
+      .sys_rst_held_i   (sys_rst_held),
       .ndmreset_o       (ndmreset),
       .dmi_pending_o    (dmi_pending)
   );
@@ -361,6 +452,27 @@ module nj_cluster_body
   logic                         dma_evt_busy;
   logic                         dma_evt_done;
   logic                         dma_evt_err;
+  // The DMA's SoC face (its bridge side), in front of the drain.
+  logic                              dma_face_aw_valid;
+  logic                              dma_face_aw_ready;
+  nj_dma_pkg::nj_dma_ax_t            dma_face_aw;
+  logic                              dma_face_w_valid;
+  logic                              dma_face_w_ready;
+  logic [DmaWidth-1:0]               dma_face_w_data;
+  logic [DmaWidth/8-1:0]             dma_face_w_strb;
+  logic                              dma_face_w_last;
+  logic                              dma_face_b_valid;
+  logic                              dma_face_b_ready;
+  nj_dma_pkg::nj_dma_b_t             dma_face_b;
+  logic                              dma_face_ar_valid;
+  logic                              dma_face_ar_ready;
+  nj_dma_pkg::nj_dma_ax_t            dma_face_ar;
+  logic                              dma_face_r_valid;
+  logic                              dma_face_r_ready;
+  logic [nj_dma_pkg::DmaIdWidth-1:0] dma_face_r_id;
+  logic [DmaWidth-1:0]               dma_face_r_data;
+  nj_axi_resp_e                      dma_face_r_resp;
+  logic                              dma_face_r_last;
   // Between the DMA and the power controller: held launches and the idle level.
   logic                         dma_launch_stop;
   logic                         dma_idle;
@@ -419,26 +531,86 @@ module nj_cluster_body
       .evt_done_o        (dma_evt_done),
       .evt_err_o         (dma_evt_err),
       .hart_irq_o        (dma_hart_irq),
-      .soc_aw_valid_o    (soc_dma_aw_valid_o),
-      .soc_aw_ready_i    (soc_dma_aw_ready_i),
-      .soc_aw_o          (soc_dma_aw_o),
-      .soc_w_valid_o     (soc_dma_w_valid_o),
-      .soc_w_ready_i     (soc_dma_w_ready_i),
-      .soc_w_data_o      (soc_dma_w_data_o),
-      .soc_w_strb_o      (soc_dma_w_strb_o),
-      .soc_w_last_o      (soc_dma_w_last_o),
-      .soc_b_valid_i     (soc_dma_b_valid_i),
-      .soc_b_ready_o     (soc_dma_b_ready_o),
-      .soc_b_i           (soc_dma_b_i),
-      .soc_ar_valid_o    (soc_dma_ar_valid_o),
-      .soc_ar_ready_i    (soc_dma_ar_ready_i),
-      .soc_ar_o          (soc_dma_ar_o),
-      .soc_r_valid_i     (soc_dma_r_valid_i),
-      .soc_r_ready_o     (soc_dma_r_ready_o),
-      .soc_r_id_i        (soc_dma_r_id_i),
-      .soc_r_data_i      (soc_dma_r_data_i),
-      .soc_r_resp_i      (soc_dma_r_resp_i),
-      .soc_r_last_i      (soc_dma_r_last_i)
+      .soc_aw_valid_o    (dma_face_aw_valid),
+      .soc_aw_ready_i    (dma_face_aw_ready),
+      .soc_aw_o          (dma_face_aw),
+      .soc_w_valid_o     (dma_face_w_valid),
+      .soc_w_ready_i     (dma_face_w_ready),
+      .soc_w_data_o      (dma_face_w_data),
+      .soc_w_strb_o      (dma_face_w_strb),
+      .soc_w_last_o      (dma_face_w_last),
+      .soc_b_valid_i     (dma_face_b_valid),
+      .soc_b_ready_o     (dma_face_b_ready),
+      .soc_b_i           (dma_face_b),
+      .soc_ar_valid_o    (dma_face_ar_valid),
+      .soc_ar_ready_i    (dma_face_ar_ready),
+      .soc_ar_o          (dma_face_ar),
+      .soc_r_valid_i     (dma_face_r_valid),
+      .soc_r_ready_o     (dma_face_r_ready),
+      .soc_r_id_i        (dma_face_r_id),
+      .soc_r_data_i      (dma_face_r_data),
+      .soc_r_resp_i      (dma_face_r_resp),
+      .soc_r_last_i      (dma_face_r_last)
+  );
+
+  // SoC face of the DMA manager. R passes as ID, data and response; the drain takes the
+  // AW length from the record's len field.
+  logic [DmaRWidth-1:0] dma_face_r;
+  logic [DmaRWidth-1:0] soc_dma_r;
+
+  assign {dma_face_r_id, dma_face_r_data, dma_face_r_resp} = dma_face_r;
+  assign soc_dma_r = {soc_dma_r_id_i, soc_dma_r_data_i, soc_dma_r_resp_i};
+
+  nj_axi_face_drain #(
+      .AxWidth  ($bits(nj_dma_pkg::nj_dma_ax_t)),
+      .DataWidth(DmaWidth),
+      .BWidth   ($bits(nj_dma_pkg::nj_dma_b_t)),
+      .RWidth   (DmaRWidth),
+      .MaxOpen  (DmaFaceMaxOpen),
+      .MaxWrOpen(DmaFaceMaxWrOpen)
+  ) u_dma_drain (
+      .clk_i       (soc_clk_i),
+      .rst_ni      (soc_rst_n),
+      .sys_rst_ni  (soc_sys_rst_n),
+      .m_aw_valid_i(dma_face_aw_valid),
+      .m_aw_ready_o(dma_face_aw_ready),
+      .m_aw_i      (dma_face_aw),
+      .m_aw_len_i  (dma_face_aw.len),
+      .m_w_valid_i (dma_face_w_valid),
+      .m_w_ready_o (dma_face_w_ready),
+      .m_w_data_i  (dma_face_w_data),
+      .m_w_strb_i  (dma_face_w_strb),
+      .m_w_last_i  (dma_face_w_last),
+      .m_b_valid_o (dma_face_b_valid),
+      .m_b_ready_i (dma_face_b_ready),
+      .m_b_o       (dma_face_b),
+      .m_ar_valid_i(dma_face_ar_valid),
+      .m_ar_ready_o(dma_face_ar_ready),
+      .m_ar_i      (dma_face_ar),
+      .m_r_valid_o (dma_face_r_valid),
+      .m_r_ready_i (dma_face_r_ready),
+      .m_r_o       (dma_face_r),
+      .m_r_last_o  (dma_face_r_last),
+      .s_aw_valid_o(soc_dma_aw_valid_o),
+      .s_aw_ready_i(soc_dma_aw_ready_i),
+      .s_aw_o      (soc_dma_aw_o),
+      .s_aw_len_o  (),
+      .s_w_valid_o (soc_dma_w_valid_o),
+      .s_w_ready_i (soc_dma_w_ready_i),
+      .s_w_data_o  (soc_dma_w_data_o),
+      .s_w_strb_o  (soc_dma_w_strb_o),
+      .s_w_last_o  (soc_dma_w_last_o),
+      .s_b_valid_i (soc_dma_b_valid_i),
+      .s_b_ready_o (soc_dma_b_ready_o),
+      .s_b_i       (soc_dma_b_i),
+      .s_ar_valid_o(soc_dma_ar_valid_o),
+      .s_ar_ready_i(soc_dma_ar_ready_i),
+      .s_ar_o      (soc_dma_ar_o),
+      .s_r_valid_i (soc_dma_r_valid_i),
+      .s_r_ready_o (soc_dma_r_ready_o),
+      .s_r_i       (soc_dma_r),
+      .s_r_last_i  (soc_dma_r_last_i),
+      .busy_o      (dma_drain_busy)
   );
 
   for (genvar l = 0; l < Cfg.DmaLanes; l++) begin : gen_dma_lane_src
@@ -614,6 +786,7 @@ module nj_cluster_body
       .qactive_o        (qactive_o),
       .hart_status_i    (pwr_hart_status),
       .dma_idle_i       (dma_idle),
+      .soc_drain_busy_i (soc_drain_busy),
       .axi_req_i        (pwr_axi_req),
       .axi_rsp_i        (pwr_axi_rsp),
       .host_closed_i    (host_closed),

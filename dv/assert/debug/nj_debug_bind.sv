@@ -20,7 +20,10 @@ bind nj_debug nj_debug_checker #(
     .busy_i         (busy),
     .cmd_regno_i    (cmd_regno),
     .cmd_wdata_i    (cmd_wdata),
-    .cmd_write_i    (cmd_write)
+    .cmd_write_i    (cmd_write),
+    .ndmreset_i     (ndmreset_o),
+    .sys_rst_held_i (sys_rst_held_i),
+    .dmstatus_i     (dmstatus)
 );
 
 bind nj_core_debug nj_core_debug_checker u_core_debug_checker (

@@ -1,7 +1,9 @@
 // nj_debug_checker: concurrent assertions on the debug module: the DMI response handshake
 // on the SoC side, the abstract command handshake with the harts (one-hot select, held
 // until acknowledged, stable payload, busy while outstanding, only to a halted hart), and
-// the resume request. Attached by bind (nj_debug_bind.sv); no effect on the design.
+// the resume request, and dmstatus.ndmresetpending: 1 while ndmreset or the held release
+// of the system reset (sys_rst_held_i) is 1. Attached by bind (nj_debug_bind.sv); no
+// effect on the design.
 module nj_debug_checker #(
     parameter int unsigned NumHarts = 8
 ) (
@@ -25,7 +27,11 @@ module nj_debug_checker #(
     input logic                       busy_i,
     input logic [11:0]                cmd_regno_i,
     input logic [63:0]                cmd_wdata_i,
-    input logic                       cmd_write_i
+    input logic                       cmd_write_i,
+    // reset request, held release, dmstatus
+    input logic                       ndmreset_i,
+    input logic                       sys_rst_held_i,
+    input logic [31:0]                dmstatus_i
 );
 
   // Reset seen: the properties hold once the checker has seen its reset asserted. A reset
@@ -103,6 +109,11 @@ module nj_debug_checker #(
       cmd_write_i
   ))
   else $error("nj_debug: command payload changed while valid");
+
+  a_ndmresetpending :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
+      (ndmreset_i || sys_rst_held_i) |-> dmstatus_i[24])
+  else $error("nj_debug: ndmresetpending low while ndmreset or the held release is 1");
 
   for (genvar h = 0; h < NumHarts; h++) begin : gen_hart
     a_cmd_halted :

@@ -17,7 +17,8 @@ module nj_power_bind;
       .evt_deny_i   (evt_deny_o),
       .axi_idle_i   (axi_idle),
       .hart_quiet_i (hart_quiet),
-      .axi_req_i    (axi_req_i)
+      .axi_req_i    (axi_req_i),
+      .drain_busy_i (drain_busy_sync)
   );
 
   bind nj_power_host_gate nj_power_host_gate_checker #(
@@ -35,11 +36,9 @@ module nj_power_bind;
       .dn_rsp_i  (dn_rsp_i)
   );
 
-  // The watched ports: a response may answer a transaction dropped at the system reset.
   bind nj_power_axi_mon nj_power_axi_mon_checker #(
       .MaxTxn  (MaxTxn),
-      .CntWidth(CntWidth),
-      .StrayRsp(1'b1)
+      .CntWidth(CntWidth)
   ) u_checker (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
@@ -66,8 +65,7 @@ module nj_power_bind;
   // The SoC face's counters of QACTIVE, in the SoC clock domain (SoC system reset).
   bind nj_power_qactive nj_power_axi_mon_checker #(
       .MaxTxn  (MaxTxn),
-      .CntWidth(CntWidth),
-      .StrayRsp(1'b0)
+      .CntWidth(CntWidth)
   ) u_checker (
       .clk_i       (soc_clk_i),
       .rst_ni      (soc_sys_rst_ni),

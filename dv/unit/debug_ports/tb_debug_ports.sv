@@ -76,6 +76,7 @@ module tb_debug_ports;
       .soc_dmi_pending_o(soc_dmi_pending),
       .dbg_req_o        (dbg_req),
       .dbg_rsp_i        (dbg_rsp),
+      .sys_rst_held_i   (1'b0),
       .ndmreset_o       (ndmreset),
       .dmi_pending_o    (dmi_pending)
   );

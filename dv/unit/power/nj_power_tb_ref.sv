@@ -77,8 +77,6 @@ module nj_power_tb_ref #(
   logic [NumPorts-1:0] idle_q;
   int unsigned wr_cnt[NumPorts];
   int unsigned rd_cnt[NumPorts];
-  int unsigned wr_dropped[NumPorts];
-  int unsigned rd_dropped[NumPorts];
   nj_axi_req_t [NumPorts-1:0] req;
 
   // Port 0 as the gate presents it downstream.
@@ -137,8 +135,6 @@ module nj_power_tb_ref #(
       for (int m = 0; m < NumPorts; m++) begin
         wr_cnt[m] = 0;
         rd_cnt[m] = 0;
-        wr_dropped[m] = 0;
-        rd_dropped[m] = 0;
       end
     end else begin
       automatic logic [NumPorts-1:0] idle_now;
@@ -158,13 +154,10 @@ module nj_power_tb_ref #(
           (ar_blk && host_up_req_i.ar_valid) ||
           (stop_o && req[0].aw_valid && !host_dn_rsp_i.aw_ready) ||
           (stop_o && req[0].ar_valid && !host_dn_rsp_i.ar_ready));
-      // Port counts (system reset: nothing outstanding). The transactions a reset drops
-      // may still be answered after it (a stray response): one that finds its count at 0
-      // leaves it at 0, and is an error unless a reset dropped a transaction to answer.
+      // Port counts (system reset: nothing outstanding). No answer to a transaction the
+      // reset dropped reaches a port afterwards: a response at a count of 0 is an error.
       if (!sys_rst_ni) begin
         for (int m = 0; m < NumPorts; m++) begin
-          wr_dropped[m] += wr_cnt[m];
-          rd_dropped[m] += rd_cnt[m];
           wr_cnt[m] = 0;
           rd_cnt[m] = 0;
         end
@@ -176,13 +169,11 @@ module nj_power_tb_ref #(
         // A response answers a transaction accepted in an earlier cycle.
         if (port_rsp_i[m].b_valid && req[m].b_ready) begin
           if (wr_cnt[m] != 0) wr_cnt[m]--;
-          else if (wr_dropped[m] != 0) wr_dropped[m]--;
           else $display("ERROR t=%0t: model: B on port %0d without AW", $time, m);
         end
         if (req[m].aw_valid && port_rsp_i[m].aw_ready) wr_cnt[m]++;
         if (port_rsp_i[m].r_valid && req[m].r_ready && port_rsp_i[m].r.last) begin
           if (rd_cnt[m] != 0) rd_cnt[m]--;
-          else if (rd_dropped[m] != 0) rd_dropped[m]--;
           else $display("ERROR t=%0t: model: R on port %0d without AR", $time, m);
         end
         if (req[m].ar_valid && port_rsp_i[m].ar_ready) rd_cnt[m]++;

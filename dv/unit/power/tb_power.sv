@@ -21,7 +21,8 @@
 // resets (sys_rst_n, soc_sys_rst_n: the bench's ndmreset request through two flops per
 // domain) reset the host bridge, the gate and the ports' bench models, as in the cluster.
 // Tests (+test=): accept_deny, gate_enables, quiet_window, reset_idle, reset_stopped,
-// ndmreset, ndmreset_stray, timer (one file each).
+// ndmreset, timer (one file each). The SoC-face drains' busy input is held low (the
+// cluster's benches drive it).
 // Plusargs: +seed=, +bp= (ready percent of the subordinates), +lat= (maximum response
 // latency), +iters= (random rounds). Every random source (each bench model, the test
 // sequence) draws from a generator of its own, seeded from +seed= and its name
@@ -172,6 +173,7 @@ module tb_power;
       .soc_host_req_i   (soc_host_req),
       .soc_host_rsp_i   (soc_host_rsp),
       .soc_dmi_pending_i(soc_dmi_pending),
+      .soc_drain_busy_i (1'b0),
       .irq_ext_i        (irq_ext),
       .rtc_i            (rtc),
       .mtimecmp_min_i   (mtimecmp_min),
@@ -269,18 +271,11 @@ module tb_power;
   // The other watched ports (refill, cores' external accesses, narrow master), each with
   // random traffic and one directed access at a time (port_cmd_*, held until done).
   // port_rsp_hold withholds a port's B and R (its transactions stay outstanding).
-  // port_stray_b and port_stray_r present a B, or a single-beat R with last, on the watched
-  // port and take it there (ready high): a response of the SoC to a transaction that the
-  // system reset dropped from the port (power chapter, "Q-channel states"). The bench's
-  // manager and subordinate do not see it, and neither does the port's protocol checker,
-  // which takes the manager's view: after the reset the response belongs to no transaction.
   int unsigned port_outstanding[NumMon];
   logic [NumMon-1:1] port_cmd_valid;
   logic [NumMon-1:1] port_cmd_write;
   logic [NumMon-1:1] port_cmd_done;
   logic [NumMon-1:1] port_rsp_hold;
-  logic [NumMon-1:1] port_stray_b;
-  logic [NumMon-1:1] port_stray_r;
   for (genvar m = 1; m < NumMon; m++) begin : gen_port
     logic [63:0] unused_rdata;
     nj_axi_resp_e unused_resp;
@@ -290,24 +285,13 @@ module tb_power;
     nj_axi_rsp_t sub_rsp;
     always_comb begin
       sub_req         = mgr_req;
-      sub_req.b_ready = mgr_req.b_ready && !port_rsp_hold[m] && !port_stray_b[m];
-      sub_req.r_ready = mgr_req.r_ready && !port_rsp_hold[m] && !port_stray_r[m];
+      sub_req.b_ready = mgr_req.b_ready && !port_rsp_hold[m];
+      sub_req.r_ready = mgr_req.r_ready && !port_rsp_hold[m];
       mgr_rsp         = sub_rsp;
-      mgr_rsp.b_valid = sub_rsp.b_valid && !port_rsp_hold[m] && !port_stray_b[m];
-      mgr_rsp.r_valid = sub_rsp.r_valid && !port_rsp_hold[m] && !port_stray_r[m];
+      mgr_rsp.b_valid = sub_rsp.b_valid && !port_rsp_hold[m];
+      mgr_rsp.r_valid = sub_rsp.r_valid && !port_rsp_hold[m];
       mon_req[m]      = mgr_req;
       mon_rsp[m]      = mgr_rsp;
-      if (port_stray_b[m]) begin
-        mon_req[m].b_ready = 1'b1;
-        mon_rsp[m].b_valid = 1'b1;
-        mon_rsp[m].b       = '{id: 8'h1, resp: AxiRespOkay};
-      end
-      if (port_stray_r[m]) begin
-        mon_req[m].r_ready = 1'b1;
-        mon_rsp[m].r_valid = 1'b1;
-        mon_rsp[m].r       = '{id: 8'h1, data: 64'h5757_0000_0000_0000, resp: AxiRespOkay,
-                               last: 1'b1};
-      end
     end
     nj_power_tb_axi_mgr u_mgr (
         .clk_i        (clk),
@@ -929,7 +913,6 @@ module tb_power;
   `include "nj_power_tb_test_reset_idle.svh"
   `include "nj_power_tb_test_reset_stopped.svh"
   `include "nj_power_tb_test_ndmreset.svh"
-  `include "nj_power_tb_test_ndmreset_stray.svh"
   `include "nj_power_tb_test_timer.svh"
 
   initial begin : proc_main
@@ -961,8 +944,6 @@ module tb_power;
     host_ar_hold = 1'b0;
     host_b_hold = 1'b0;
     port_rsp_hold = '0;
-    port_stray_b = '0;
-    port_stray_r = '0;
     mtimecmp_min = '1;
     mtimecmp_settling = 1'b0;
     cc_run = 1'b0;
@@ -980,7 +961,6 @@ module tb_power;
     else if (test == "reset_idle") test_reset_idle();
     else if (test == "reset_stopped") test_reset_stopped();
     else if (test == "ndmreset") test_ndmreset();
-    else if (test == "ndmreset_stray") test_ndmreset_stray();
     else if (test == "timer") test_timer();
     else fail({"unknown test ", test});
     wait_clk(10);
