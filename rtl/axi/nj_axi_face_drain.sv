@@ -6,8 +6,9 @@
 // while its burst's AW is accepted or presented at the face (W never ahead of AWVALID).
 // sys_rst_ni low (drain, the bridge side in reset): m_* valids and readies are 0; an AW or
 // AR presented and not accepted at the assertion stays presented from its held copy until
-// accepted; the W beats still owed to every accepted or presented AW are sent with WSTRB
-// and WDATA 0 and WLAST on the burst's last beat; B and R are accepted and counted down.
+// accepted, and so does a W beat (data, strobes); the other W beats still owed to every
+// accepted or presented AW are sent with WSTRB and WDATA 0 and WLAST on the burst's last
+// beat; B and R are accepted and counted down.
 // busy_o: drain mode with a transaction open at the SoC (AR to last R, AW to B), an AW or
 // AR held or W beats owed. The bookkeeping takes the power-on reset rst_ni, so it survives
 // the system reset. Latency: none in normal mode; the held copy and the counters are
@@ -99,6 +100,10 @@ module nj_axi_face_drain #(
   len_t                  aw_len_held_q;
   logic                  ar_held_valid_q;
   logic [   AxWidth-1:0] ar_held_q;
+  // Held copy of the W beat presented and not accepted in the last normal cycle.
+  logic                  w_held_valid_q;
+  logic [ DataWidth-1:0] w_held_data_q;
+  logic [ StrbWidth-1:0] w_held_strb_q;
   // Open transactions at the face.
   open_cnt_t             ar_open_q;
   open_cnt_t             b_open_q;
@@ -149,8 +154,10 @@ module nj_axi_face_drain #(
   assign cur_last = (w_beat_q == cur_len);
 
   assign s_w_valid_o = normal ? (m_w_valid_i && w_allowed) : w_allowed;
-  assign s_w_data_o = normal ? m_w_data_i : '0;
-  assign s_w_strb_o = normal ? m_w_strb_i : '0;
+  // AXI holds a beat's payload until its handshake: a beat pending at the change into drain
+  // mode keeps its data and strobes; the owed beats after it write nothing.
+  assign s_w_data_o = normal ? m_w_data_i : (w_held_valid_q ? w_held_data_q : '0);
+  assign s_w_strb_o = normal ? m_w_strb_i : (w_held_valid_q ? w_held_strb_q : '0);
   assign s_w_last_o = normal ? m_w_last_i : cur_last;
   assign m_w_ready_o = normal && s_w_ready_i && w_allowed;
 
@@ -204,9 +211,15 @@ module nj_axi_face_drain #(
     if (!rst_ni) begin
       aw_held_valid_q <= 1'b0;
       ar_held_valid_q <= 1'b0;
+      w_held_valid_q  <= 1'b0;
     end else begin
       aw_held_valid_q <= s_aw_valid_o && !s_aw_ready_i;
       ar_held_valid_q <= s_ar_valid_o && !s_ar_ready_i;
+      if (normal) begin
+        w_held_valid_q <= s_w_valid_o && !s_w_ready_i;
+      end else if (w_fire) begin
+        w_held_valid_q <= 1'b0;
+      end
     end
   end
 
@@ -217,6 +230,10 @@ module nj_axi_face_drain #(
     end
     if (normal && m_ar_valid_i) begin
       ar_held_q <= m_ar_i;
+    end
+    if (normal && m_w_valid_i) begin
+      w_held_data_q <= m_w_data_i;
+      w_held_strb_q <= m_w_strb_i;
     end
   end
 

@@ -1,8 +1,8 @@
 // nj_axi_face_drain_checker: concurrent assertions for nj_axi_face_drain, attached by bind.
 //
 // At the SoC side: AW and AR keep valid and payload until their handshake, in either mode
-// and across the change into drain mode; W keeps valid until its handshake (its payload
-// within one mode: drain mode replaces a pending beat's data and strobes by 0). The face
+// and across the change into drain mode; so does W (a beat pending at that change keeps
+// its data and strobes, the owed beats after it have WSTRB 0). The face
 // answers only what it accepted (no B or last R at an open count of 0), the open counts
 // stay within MaxOpen and the W length FIFO within MaxWrOpen (no push while full). The
 // manager's WLAST matches its AW length. In drain mode the manager side sees no valid or
@@ -75,6 +75,18 @@ module nj_axi_face_drain_checker #(
   assign r_last_fire = s_r_valid_i && s_r_ready_i && s_r_last_i;
   assign b_fire = s_b_valid_i && s_b_ready_i;
 
+  // Drain mode still presents the W beat that was pending at its entry (until accepted).
+  logic w_kept_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin : proc_w_kept
+    if (!rst_ni) begin
+      w_kept_q <= 1'b0;
+    end else if (normal) begin
+      w_kept_q <= s_w_valid_i && !s_w_ready_i;
+    end else if (s_w_valid_i && s_w_ready_i) begin
+      w_kept_q <= 1'b0;
+    end
+  end
+
   a_aw_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
       s_aw_valid_i && !s_aw_ready_i |=> s_aw_valid_i && $stable(
@@ -98,16 +110,14 @@ module nj_axi_face_drain_checker #(
 
   a_w_payload_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
-      s_w_valid_i && !s_w_ready_i ##1 (normal == $past(
-      normal
-  )) |-> $stable(
+      s_w_valid_i && !s_w_ready_i |=> $stable(
       s_w_data_i
   ) && $stable(
       s_w_strb_i
   ) && $stable(
       s_w_last_i
   ))
-  else $error("nj_axi_face_drain: W payload changed before its handshake within one mode");
+  else $error("nj_axi_face_drain: W payload changed before its handshake");
 
   a_no_stray_r :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
@@ -142,7 +152,8 @@ module nj_axi_face_drain_checker #(
 
   a_drain_accepts :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
-      !normal |-> s_b_ready_i && s_r_ready_i && (!s_w_valid_i || (s_w_strb_i == '0)))
+      !normal |-> s_b_ready_i && s_r_ready_i && (!s_w_valid_i || w_kept_q ||
+      (s_w_strb_i == '0)))
   else $error("nj_axi_face_drain: drain mode refuses an answer or writes data");
 
   a_busy_stays_low :
