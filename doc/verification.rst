@@ -1505,7 +1505,10 @@ or cluster build instantiates them (the environment rules they assume are partly
 by ``nj_fpss_checker``, below). The write-back, FPU request register and FP CSR harnesses
 (``nj_fpss_wb_formal``, ``nj_fpss_fpu_req_formal``, ``nj_fpss_csr_formal``) are written the
 same way; the CSR harness compares the block with a reference model of its registers
-written from the chapters. The power host gate's
+written from the chapters. The SoC-face drain's harness (``nj_axi_face_drain_formal``) keeps
+its properties inline too, concurrent forms beside the immediate ones; no unit bench or
+cluster build instantiates it (the drain's bound checker ``nj_axi_face_drain_checker``
+asserts a part of them in every simulation). The power host gate's
 properties are its bound checker's (``nj_power_host_gate_checker``, bound by
 ``nj_power_bind``), which holds both forms; its harness instantiates the checker on the
 gate's ports and its two channel block registers (by hierarchical reference). The bank's
@@ -2148,6 +2151,29 @@ valid held, proved instead of assumed) took 92 s of CPU.
      - k-induction (smtbmc yices, depth 2), unbounded
      - AW, W, AR held until ready with a stable payload; each AW's W burst ends with last
        on beat ``len + 1``
+   * - ``axi_face_drain``
+     - ``nj_axi_face_drain`` at ``AxWidth`` 8, ``DataWidth`` 8, ``BWidth`` 2, ``RWidth`` 4,
+       ``MaxOpen`` 3, ``MaxWrOpen`` 2: on the SoC face AW, W and AR valid held until ready
+       with a stable payload in both modes and across the entry into drain mode; a W beat
+       only for a presented AW, ``len + 1`` beats per burst with WLAST on the last (counted
+       against a harness queue of the presented AWs' lengths, depth ``MaxWrOpen + 1``), at
+       most ``MaxWrOpen`` accepted AWs owing W. Normal mode: every channel passes unchanged,
+       AW held off only while ``MaxWrOpen`` accepted AWs owe W, a W beat only once its AW is
+       presented. Drain mode: the manager face's valids and readies 0, no AW or AR but the
+       one waiting at the entry, owed W beats presented, each beat the unit makes with WSTRB
+       and WDATA 0, B and R ready. No B or R reaches the manager while a transaction
+       accepted before the current drain is open; ``busy_o`` exactly drain mode with a
+       transaction open, an AW or AR held or W beats owed; the unit's open counts, W length
+       count and beat count equal the harness's (no underflow)
+     - abc pdr, unbounded; covers ``axi_face_drain_cover`` (smtbmc yices, 20 steps)
+     - ``rst_ni`` low in the first cycle, free later; ``sys_rst_ni`` low while ``rst_ni``
+       is, otherwise free, released only after a cycle with ``busy_o`` low (the cluster's
+       held release). Manager in normal mode: AW, W and AR held until ready with a stable
+       payload, WLAST on beat ``len + 1`` of its burst once the burst's AW is presented, an
+       AW or AR only while fewer than ``MaxOpen`` are open in its direction; free in drain
+       mode (in reset). Subordinate: readies free, B and R held until ready with a stable
+       payload, a B only for an accepted AW whose last W beat has passed, an R only while an
+       accepted AR awaits its last R. Opaque payloads of 2 to 8 bits, the full 8-bit length
 
 Run times: one ``make formal`` (four jobs) on the shared 8-core machine while other builds
 kept its load at 40 to 50: 16 min 35 s wall for the target, 4 min 29 s CPU in all. Wall
@@ -2449,6 +2475,28 @@ and 142, ``cdc_fifo_d4_port`` 53 and 51, ``cdc_fifo_d4_port_meta`` 76 and 70;
 21, R at 36) and every destination valid held while not ready (steps 13 and 14), and of
 ``dma_cdc_bridge_sn`` every channel's FIFO full and its tracked beat popped from it (steps 20
 and 21, R at 36).
+
+``axi_face_drain`` and ``axi_face_drain_cover`` were added later and run by sby one at a
+time on the drain unit of ``d3f8421`` (``nice``, beside other builds). The cover run passes
+(3 s wall): a drain that absorbs a last R and a B and completes an owed W burst, then
+``busy_o`` falls (step 4), an R at the manager after such a drain (step 6), the drain ending
+a burst begun in normal mode, a W beat waiting across the entry into drain mode, a held AW
+and a held AR taken in drain mode (step 2 each) and the AW gate closed with an AW waiting
+(step 3). The proof fails at step 2 (3 s wall): at step 1 an AW (``len`` 0x51) and its first W
+beat (WDATA 0x08, WSTRB 1, WLAST 0) are presented and not accepted; at step 2 the system
+reset is asserted and the beat stays valid with WDATA and WSTRB 0 (the W payload-stability
+assertion). The unit presents the drain's zero beat in place of the waiting one: it keeps
+the W payload stable only within one mode (its checker's ``a_w_payload_hold``), while AXI4
+holds it until the handshake, as the unit does for AW and AR. On a scratch copy that keeps
+the waiting beat's data and strobes (a valid flop and ``DataWidth + DataWidth / 8`` flops
+loaded with the manager's W in normal mode, selected in drain mode while that beat waits)
+every property holds: PASS, 103 s wall, 100 s CPU. The concurrent forms ran in Verilator
+5.052 in a throwaway random bench outside the repository (the environment rules kept by the
+bench, random drains released once ``busy_o`` is low, rare power-on resets): on that copy
+200,000 cycles at each of four seeds with no assertion failing (about 900 drains a run,
+1,800 to 2,000 R and as many B absorbed, 630 to 660 W bursts ended by the drain); on the
+committed unit ``a_s_w_hold`` fails at cycle 446, on the early-WLAST fault below
+``a_w_last``.
 
 Simulation. With the properties modules bound, these unit benches passed: ``common`` (2 of
 2 tests, with ``tb_common`` also running the FIFO harness), ``tcdm`` (2 of 2), ``core``
@@ -2978,6 +3026,15 @@ Planted faults. Each proof was run once on a scratch copy of its block with one 
    * - ``dma_cdc_bridge_flags_em``, ``_flags_sn``
      - the CDC FIFO's storage read takes the entry after the head (AW, W, AR)
      - destination payload stable while valid and not ready (depth 24, step 14)
+   * - ``axi_face_drain``
+     - on the scratch copy that keeps the waiting W beat (above): WLAST one beat early in
+       drain mode (``w_beat_q + 1 == cur_len``, or length 0)
+     - W held with a stable payload (the beat waiting at the entry turns last) and WLAST
+       on beat ``len + 1`` (step 2)
+   * - ``axi_face_drain``
+     - the same copy: ``busy_o`` leaves out the open B count
+     - ``busy_o`` exactly drain mode with something open; nothing open once ``busy_o`` is
+       low (step 3)
 
 The sequencer's plants were run bounded (smtbmc bitwuzla, 14 steps) with the harness's
 ``Lemmas`` at 0, so the failing assertion is a property, not a lemma; the ``m13`` row's
