@@ -38,6 +38,7 @@ class nj_env #(
     host = new(s_vif, irq, ctl_vif);
     narrow = new("axi_m", m_vif);
     dma = new("axi_d", d_vif);
+    host.narrow = narrow;
     for (int h = 0; h < NumHarts; h++) tmon[h] = new(trace_vifs[h], h);
     msb = new(host);
   endfunction

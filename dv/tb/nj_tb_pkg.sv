@@ -24,7 +24,9 @@ package nj_tb_pkg;
     HostModelCsr = 17,
     HostModelHalt = 18,
     HostWriteAwOnly = 19,
-    HostRtcEdges = 20
+    HostRtcEdges = 20,
+    HostDmiPostAr = 21,
+    HostArWatch = 22
   } nj_host_kind_e;
 
   // Counts of the TCDM bank shadow-memory scoreboard (nj_tcdm_bank_sb, bound in every bank).

@@ -47,6 +47,11 @@
 // of each named channel as a PERF line when the host program returns and fails the test if
 // one is 0.
 //
+// A read-timed DMI write (NJ_HOST_DMI_POST_AR) arms the narrow master's memory agent for the
+// next AR at an address and issues the write that many SoC cycles after that AR handshake, in
+// the background; NJ_HOST_AR_WATCH then reads the cluster cycles of the AR handshake, of the
+// write's completion and of the burst's last R beat (0 while not yet seen).
+//
 // Timing convention as the memory agent: handshakes are evaluated at the falling edge and
 // take effect at the next rising edge.
 class nj_axi_host_agent;
@@ -59,6 +64,8 @@ class nj_axi_host_agent;
   nj_axi_cov cov;
   nj_qch_agent qch;  // Q-channel requests of the host program (set by the test bench)
   nj_dmi_agent dmi;  // DMI accesses of the host program (set by the test bench)
+  nj_axi_mem_agent #(.DW(64), .IW(8)) narrow;  // narrow master's memory (set by nj_env)
+  longint unsigned watch_cycles[3] = '{0, 0, 0};  // AR, posted write done, last R beat
   int unsigned max_delay = 3;
   int unsigned valid_gap_pct = 0;
   int unsigned gap_turn[3] = '{0, 0, 0};
@@ -575,6 +582,27 @@ class nj_axi_host_agent;
     if (got < beats) error($sformatf("burst read 0x%08h: %0d of %0d beats", addr, got, beats));
   endtask
 
+  // The DMI write of data to reg_addr, delay SoC cycles after the narrow master's next AR
+  // handshake at ar_addr; records the cluster cycles in watch_cycles.
+  task automatic post_on_ar(bit [31:0] ar_addr, bit [6:0] reg_addr, bit [31:0] data,
+                            int unsigned delay);
+    watch_cycles = '{0, 0, 0};
+    narrow.watch(ar_addr);
+    fork
+      begin
+        while (!narrow.watch_ar_seen) @(posedge vif.clk);
+        watch_cycles[0] = ctl.cycles;
+        dmi.post_write(reg_addr, data, delay);
+        while (dmi.posted_busy) @(posedge vif.clk);
+        watch_cycles[1] = ctl.cycles;
+      end
+      begin
+        while (!narrow.watch_r_seen) @(posedge vif.clk);
+        watch_cycles[2] = ctl.cycles;
+      end
+    join_none
+  endtask
+
   // Serves the host mailbox until the host program returns.
   task automatic run();
     int kind;
@@ -705,6 +733,12 @@ class nj_axi_host_agent;
           if (dmi == null) error("DMI access without a DMI agent");
           else dmi.post_write(7'(addr), 32'(wdata), size);
         end
+        nj_tb_pkg::HostDmiPostAr: begin
+          // addr: the AR address; size: the delay; wdata[31:0] the data, [38:32] the register.
+          if (dmi == null || narrow == null) error("read-timed DMI write without its agents");
+          else post_on_ar(addr, 7'(wdata >> 32), 32'(wdata), size);
+        end
+        nj_tb_pkg::HostArWatch: rdata = (addr < 3) ? 64'(watch_cycles[addr]) : 64'h0;
         nj_tb_pkg::HostDone: begin
           if (held_w) error("a write's W beats are still held at the end of the host program");
           valid_gap_report();

@@ -11,6 +11,8 @@
 // per channel (ready low on AW, W, AR; valid gaps on R, B). Error injection by address range
 // per beat: an R beat touching a range gets its response; a B response gets it when any beat
 // of the burst touches one, and such beats are not written.
+// Watched read (watch()): the first AR handshake at the watched address after the call sets
+// watch_ar_seen, the last R beat of that burst sets watch_r_seen (tests time events from them).
 // Protocol checks (counted in `errors`, which fail the test): payload stable and valid held
 // until ready on AW, W and AR; no 4 KiB crossing of INCR bursts; burst length legal for the
 // type and within cfg.max_beats; size within the bus (equal with cfg.full_size); WLAST on
@@ -78,6 +80,12 @@ class nj_axi_mem_agent #(
   longint unsigned ar_count = 0;
   longint unsigned aw_count = 0;
   longint unsigned err_beats = 0;
+  // Watched read: address, armed until its AR handshake, then open until its last R beat.
+  bit [31:0] watch_addr = '0;
+  bit watch_armed = 0;
+  bit watch_r_open = 0;
+  bit watch_ar_seen = 0;
+  bit watch_r_seen = 0;
   // Previous payloads for the stability checks.
   bit aw_pending = 0;
   addr_pl_t aw_prev;
@@ -318,6 +326,11 @@ class nj_axi_mem_agent #(
     if (vif.arvalid && ar_pending && p != ar_prev) error("AR payload changed while valid waited");
     if (vif.arvalid && vif.arready) begin
       r_q.push_back(new_burst(p, 0));
+      if (watch_armed && p.addr == watch_addr) begin
+        watch_armed = 0;
+        watch_ar_seen = 1;
+        watch_r_open = 1;
+      end
       if (ar_count == 0) ar_first = cycle;
       ar_count++;
       cov.burst(0, p.len, p.size, p.burst);
@@ -342,6 +355,10 @@ class nj_axi_mem_agent #(
         burst_t b;
         b = r_q.pop_front();
         cov.resp(0, b.resp);
+        if (watch_r_open && b.addr == watch_addr) begin
+          watch_r_open = 0;
+          watch_r_seen = 1;
+        end
       end else begin
         r_q[0].beat++;
       end
@@ -428,6 +445,15 @@ class nj_axi_mem_agent #(
   // Outstanding work at the end of the test.
   function int unsigned busy();
     return aw_q.size() + w_q.size() + b_q.size() + r_q.size();
+  endfunction
+
+  // Watches the next read burst at addr (its AR handshake and its last R beat).
+  function void watch(bit [31:0] addr);
+    watch_addr = addr;
+    watch_armed = 1;
+    watch_r_open = 0;
+    watch_ar_seen = 0;
+    watch_r_seen = 0;
   endfunction
 
   // Clears the statistics (performance tests measure from here).

@@ -49,7 +49,12 @@ enum nj_host_kind {
   NJ_HOST_WRITE_AW_ONLY = 19, /* the AW of an INCR write of size 64-bit beats at addr, its W
                                  beats held: completes once AW is accepted; the write stays
                                  outstanding until the cluster's system reset drops it */
-  NJ_HOST_RTC_EDGES = 20 /* read data: rising edges of rtc_i since the start of simulation */
+  NJ_HOST_RTC_EDGES = 20, /* read data: rising edges of rtc_i since the start of simulation */
+  NJ_HOST_DMI_POST_AR = 21, /* DMI write of wdata[31:0] to register wdata[38:32], size SoC
+                               cycles after the narrow master's next AR handshake at addr, in
+                               the background (completes at once) */
+  NJ_HOST_AR_WATCH = 22 /* read data: cluster cycle of that AR handshake (addr 0), of the
+                           write's completion (1), of the burst's last R beat (2); 0: not yet */
 };
 
 /* AXI responses. */

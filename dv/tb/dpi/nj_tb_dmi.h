@@ -16,6 +16,10 @@
  *                              returns the FP instructions the halt discarded
  *   nj_tb_dmi_seq(n, a, w, d)  n (2, 3) DMI accesses back to back (NJ_HOST_DMI_SEQ)
  *   nj_tb_dmi_post(a, v, d)    DMI write issued in the background after d SoC cycles
+ *   nj_tb_dmi_post_on_ar(r, a, v, d)  DMI write of v to a, issued in the background d SoC
+ *                              cycles after the narrow master's next AR handshake at r
+ *   nj_tb_ar_watch(i)          cluster cycle of that AR (0), of the write's completion (1),
+ *                              of the burst's last R beat (2); 0 while not yet seen
  *   nj_tb_dmi_available()      0 when no design runs (stand-alone model run)
  */
 #ifndef NJ_TB_DMI_H
@@ -140,6 +144,20 @@ static inline void nj_tb_dmi_post(uint32_t addr, uint32_t value, unsigned delay)
 {
     unsigned resp = 0;
     nj_host_env->access(NJ_HOST_DMI_POST, addr, delay, value, &resp);
+}
+
+static inline void nj_tb_dmi_post_on_ar(uint32_t ar_addr, uint32_t addr, uint32_t value,
+                                        unsigned delay)
+{
+    unsigned resp = 0;
+    nj_host_env->access(NJ_HOST_DMI_POST_AR, ar_addr, delay,
+                        ((uint64_t)(addr & 0x7fu) << 32) | value, &resp);
+}
+
+static inline uint64_t nj_tb_ar_watch(unsigned which)
+{
+    unsigned resp = 0;
+    return nj_host_env->access(NJ_HOST_AR_WATCH, which, 4, 0, &resp);
 }
 
 #endif
