@@ -212,6 +212,15 @@ on the byte lanes the beat addresses (for an unaligned first beat, not below the
 address); no outstanding burst at the end. The agent counts R and W beats and the cycles of
 the first AR and AW handshakes and the last R and W beats for throughput figures.
 
+Each memory agent is also a probe for the rest of the bench (``nj_axi_mem_probe``): per
+burst address the SoC cycles of its last AR or AW handshake and of its answer (last R beat,
+B), its open requests (ARs without their last R, AWs without their B), its words, and, from
+the last ``ndmreset`` (the mark), the W beats with and without a strobe bit set and the
+requests open at the mark. A host program queries it with mailbox kind
+``NJ_HOST_MEM_QUERY`` and waits for an AR or AW handshake at an address with
+``NJ_HOST_MEM_WAIT`` (items and memories in ``nj_host_env.h``). The two agents count the
+same SoC clock, so their cycles compare directly.
+
 DMA port at the top level
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -325,6 +334,10 @@ clock (``qch_reset_stopped`` keeps it stopped at least 200 cycles with
 QREQn rising to QACCEPTn rising); op 3 then reports that stop. Op 4 returns QACTIVE's
 level. Everything is timed on the source clock, so the agent works while the cluster clock
 is stopped.
+
+At every accept the agent asks both SoC memory agents (``nj_axi_mem_probe``) for their open
+requests: QACCEPTn falling while one of them holds an accepted AR without its last R or an
+AW without its B is an agent error (power chapter, quiet condition).
 
 The monitor samples QREQn, QACCEPTn, QDENY and QACTIVE at every falling edge of the source
 clock and checks the specification's rules, each violation an error that fails the test:
@@ -616,11 +629,13 @@ then reopens the driver, reloads the image and reruns the kernel, which must pas
 The debug module's ``ndmreset`` resets the cluster but not its reset pins: the bench
 watches the cluster's system resets (``sys_rst_n``, ``soc_sys_rst_n``). When the system
 reset asserts with the pins released, the model resets its harts, control block and DMA
-engine (memory kept, ``nj_sb_reset``), the narrow and DMA memory agents and the trace and
-interrupt monitors drop their state (their interfaces take the system reset), and a host
-access in flight is withdrawn and completed with the timeout code 4 (counted as
-``env.ndmreset_dropped_host``): the debug chapter lets outstanding transactions be
-dropped.
+engine (memory kept, ``nj_sb_reset``), the trace and interrupt monitors drop their state
+(their interfaces take the system reset), and a host access in flight is withdrawn and
+completed with the timeout code 4 (counted as ``env.ndmreset_dropped_host``): the debug
+chapter lets outstanding transactions be dropped. The narrow and DMA memory agents are the
+SoC's and take only the SoC power-on reset: they keep every request they accepted before the
+``ndmreset`` and answer it after their latency, as an SoC does; the environment marks their
+records at the assertion.
 
 Covergroups
 ~~~~~~~~~~~

@@ -39,6 +39,8 @@ class nj_env #(
     narrow = new("axi_m", m_vif);
     dma = new("axi_d", d_vif);
     host.narrow = narrow;
+    host.soc_mem[0] = narrow;
+    host.soc_mem[1] = dma;
     for (int h = 0; h < NumHarts; h++) tmon[h] = new(trace_vifs[h], h);
     msb = new(host);
   endfunction
@@ -144,6 +146,18 @@ class nj_env #(
     $display("ENV: %0d bytes of external image loaded", n);
   endfunction
 
+  // Each ndmreset (the SoC-side system reset asserted without a reset request of the host
+  // program) marks the SoC memory models' records.
+  task automatic mark_ndmresets();
+    forever begin
+      @(negedge host.ctl.soc_sys_rst_n);
+      if (host.ctl.rst_req !== 1'b1) begin
+        narrow.mark();
+        dma.mark();
+      end
+    end
+  endtask
+
   task automatic run();
     string so_path;
     string image;
@@ -168,10 +182,15 @@ class nj_env #(
       watchdog(timeout_us);
     join_none
     if (host.qch != null) begin
+      host.qch.soc_mems.push_back(narrow);
+      host.qch.soc_mems.push_back(dma);
       fork
         host.qch.run();
       join_none
     end
+    fork
+      mark_ndmresets();
+    join_none
     for (int h = 0; h < NumHarts; h++) begin
       automatic int hh = h;
       fork

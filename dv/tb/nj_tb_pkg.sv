@@ -26,7 +26,9 @@ package nj_tb_pkg;
     HostWriteAwOnly = 19,
     HostRtcEdges = 20,
     HostDmiPostAr = 21,
-    HostArWatch = 22
+    HostArWatch = 22,
+    HostMemQuery = 23,
+    HostMemWait = 24
   } nj_host_kind_e;
 
   // Counts of the TCDM bank shadow-memory scoreboard (nj_tcdm_bank_sb, bound in every bank).
@@ -156,6 +158,7 @@ package nj_tb_pkg;
   );
 
   `include "nj_axi_mem_cfg.sv"
+  `include "nj_axi_mem_probe.sv"
   `include "nj_axi_cov.sv"
   `include "nj_irq_monitor.sv"
   `include "nj_axi_mem_agent.sv"

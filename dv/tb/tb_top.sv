@@ -11,7 +11,7 @@
 // The test-bench control interface lets the host program assert the cluster's resets in the
 // middle of a run and drive the external interrupt lines; a shadow-memory checker is bound
 // into every TCDM bank (nj_tcdm_bank_sb). An ndmreset of the debug module resets the model
-// and the memory agents with the cluster's system reset.
+// with the cluster's system reset; the SoC memory models are the SoC's (SoC reset only).
 // The configuration comes from the macro NJ_CFG_SEL (0 edge_main, 1 sensor_node).
 `ifndef NJ_CFG_SEL
 `define NJ_CFG_SEL 0
@@ -138,16 +138,14 @@ module tb_top;
   assign dut_soc_rst_n = soc_rst_n && !soc_rst_hold;
 
   // The cluster's system resets (power-on reset or the debug module's ndmreset): the harts'
-  // traces restart with them. The SoC memory models behind the narrow and DMA ports are the
-  // SoC, which ndmreset does not reset: they take the SoC power-on reset and answer every
-  // transaction they accepted.
+  // traces restart with them. The SoC memory models behind the narrow and DMA masters are
+  // part of the SoC, which ndmreset does not reset: they take the SoC power-on reset and
+  // answer every request they accepted before it.
   logic sys_rst_n;
   logic soc_sys_rst_n;
-  logic mgr_rst_n;
   logic hart_rst_n;
   assign sys_rst_n = u_cluster.u_body.sys_rst_n;
   assign soc_sys_rst_n = u_cluster.u_body.soc_sys_rst_n;
-  assign mgr_rst_n = dut_soc_rst_n;
   assign hart_rst_n = dut_rst_n && (sys_rst_n !== 1'b0);
   assign u_ctl_if.sys_rst_n = sys_rst_n;
   assign u_ctl_if.soc_sys_rst_n = soc_sys_rst_n;
@@ -187,14 +185,14 @@ module tb_top;
       .IW(8)
   ) u_m_axi_if (
       .clk  (soc_clk),
-      .rst_n(mgr_rst_n)
+      .rst_n(dut_soc_rst_n)
   );
   nj_axi_if #(
       .DW(DmaDW),
       .IW(4)
   ) u_d_axi_if (
       .clk  (soc_clk),
-      .rst_n(mgr_rst_n)
+      .rst_n(dut_soc_rst_n)
   );
   nj_irq_if u_irq_if (
       .clk  (clk),

@@ -51,6 +51,8 @@
 // next AR at an address and issues the write that many SoC cycles after that AR handshake, in
 // the background; NJ_HOST_AR_WATCH then reads the cluster cycles of the AR handshake, of the
 // write's completion and of the burst's last R beat (0 while not yet seen).
+// Memory queries (NJ_HOST_MEM_QUERY, NJ_HOST_MEM_WAIT) are answered from the SoC memory
+// models' probes (soc_mem: 0 the narrow master's, 1 the DMA port's; set by the environment).
 //
 // Timing convention as the memory agent: handshakes are evaluated at the falling edge and
 // take effect at the next rising edge.
@@ -66,6 +68,7 @@ class nj_axi_host_agent;
   nj_dmi_agent dmi;  // DMI accesses of the host program (set by the test bench)
   nj_axi_mem_agent #(.DW(64), .IW(8)) narrow;  // narrow master's memory (set by nj_env)
   longint unsigned watch_cycles[3] = '{0, 0, 0};  // AR, posted write done, last R beat
+  nj_axi_mem_probe soc_mem[2];  // the SoC memory models (set by the environment)
   int unsigned max_delay = 3;
   int unsigned valid_gap_pct = 0;
   int unsigned gap_turn[3] = '{0, 0, 0};
@@ -677,6 +680,39 @@ class nj_axi_host_agent;
           nj_tb_pkg::nj_sb_ext_irq(int'(addr));
         end
         nj_tb_pkg::HostNow: rdata = 64'(ctl.cycles);
+        nj_tb_pkg::HostMemQuery: begin
+          // addr: byte address; size: memory (bit 0) and item (bits 7:1, nj_axi_mem_probe).
+          if (soc_mem[size & 1] == null) begin
+            error("memory query without a memory model");
+            resp = 2'b11;
+          end else begin
+            rdata = soc_mem[size & 1].query(int'(unsigned'(size) >> 1), addr);
+          end
+        end
+        nj_tb_pkg::HostMemWait: begin
+          // Waits for an AR (size bit 1 clear) or AW (set) handshake at byte address addr in
+          // memory size[0], at most wdata SoC cycles; read data: the handshake's cycle.
+          int unsigned item;
+          longint unsigned t0;
+          longint unsigned waited = 0;
+          item = (size & 2) ? nj_axi_mem_probe::QAwCycle : nj_axi_mem_probe::QArCycle;
+          if (soc_mem[size & 1] == null) begin
+            error("memory wait without a memory model");
+            nj_tb_pkg::nj_host_complete(64'h0, 3);
+            continue;
+          end
+          t0 = soc_mem[size & 1].query(nj_axi_mem_probe::QNow, 0);
+          rdata = soc_mem[size & 1].query(item, addr);
+          while ((rdata == nj_axi_mem_probe::NoCycle || rdata < t0) && waited < wdata) begin
+            @(posedge vif.clk);
+            waited++;
+            rdata = soc_mem[size & 1].query(item, addr);
+          end
+          if (rdata == nj_axi_mem_probe::NoCycle || rdata < t0) begin
+            nj_tb_pkg::nj_host_complete(64'h0, 4);
+            continue;
+          end
+        end
         nj_tb_pkg::HostDmiRead, nj_tb_pkg::HostDmiWrite: begin
           // addr: DMI register address; wdata: write data. Read data: the DMI response.
           bit [31:0] drd;

@@ -23,7 +23,7 @@
 class nj_axi_mem_agent #(
     int unsigned DW = 64,
     int unsigned IW = 8
-);
+) extends nj_axi_mem_probe;
   localparam int unsigned Bytes = DW / 8;
   localparam int unsigned WBufBeats = 64;
 
@@ -93,6 +93,19 @@ class nj_axi_mem_agent #(
   addr_pl_t ar_prev;
   bit w_pending = 0;
   wbeat_t w_prev;
+  // Records of the probe (nj_axi_mem_probe, for the rest of the bench): per burst address
+  // the cycles of its last address handshake and of its answer (R last beat, B; no entry
+  // while unanswered), the W beats since the mark and the requests open at the mark.
+  longint unsigned ar_at[bit [31:0]];
+  longint unsigned r_at[bit [31:0]];
+  longint unsigned aw_at[bit [31:0]];
+  longint unsigned b_at[bit [31:0]];
+  longint unsigned mark_at = NoCycle;
+  longint unsigned w_strb_since_mark = 0;
+  longint unsigned w_zero_since_mark = 0;
+  longint unsigned mark_rd_open = 0;
+  longint unsigned mark_wr_open = 0;
+  longint unsigned mark_w_owed = 0;
 
   function new(
   string name,
@@ -263,6 +276,49 @@ class nj_axi_mem_agent #(
     aw_pending = 0;
     ar_pending = 0;
     w_pending = 0;
+    ar_at.delete();
+    r_at.delete();
+    aw_at.delete();
+    b_at.delete();
+    mark_at = NoCycle;
+  endfunction
+
+  function string probe_name();
+    return name;
+  endfunction
+
+  // The cluster's SoC-side system reset has asserted (ndmreset): W beats are counted from
+  // here, and the requests open now are kept.
+  function void mark();
+    mark_at = cycle;
+    w_strb_since_mark = 0;
+    w_zero_since_mark = 0;
+    mark_rd_open = r_q.size();
+    mark_wr_open = aw_q.size() + b_q.size();
+    mark_w_owed = aw_q.size();
+  endfunction
+
+  function longint unsigned query(int unsigned item, bit [31:0] addr);
+    case (item)
+      QArCycle: return ar_at.exists(addr) ? ar_at[addr] : NoCycle;
+      QRCycle: return r_at.exists(addr) ? r_at[addr] : NoCycle;
+      QAwCycle: return aw_at.exists(addr) ? aw_at[addr] : NoCycle;
+      QBCycle: return b_at.exists(addr) ? b_at[addr] : NoCycle;
+      QNow: return cycle;
+      QOpen: return r_q.size() + aw_q.size() + b_q.size();
+      QWStrbSinceMark: return w_strb_since_mark;
+      QWZeroSinceMark: return w_zero_since_mark;
+      QWord: begin
+        bit [31:0] w;
+        for (int unsigned i = 0; i < 4; i++) w[8*i+:8] = read_byte(addr + i);
+        return 64'(w);
+      end
+      QMarkCycle: return mark_at;
+      QMarkRdOpen: return mark_rd_open;
+      QMarkWrOpen: return mark_wr_open;
+      QMarkWOwed: return mark_w_owed;
+      default: return NoCycle;
+    endcase
   endfunction
 
   // Falling edge: evaluate the handshakes of this cycle.
@@ -279,6 +335,8 @@ class nj_axi_mem_agent #(
     if (vif.awvalid && aw_pending && p != aw_prev) error("AW payload changed while valid waited");
     if (vif.awvalid && vif.awready) begin
       aw_q.push_back(new_burst(p, 1));
+      aw_at[p.addr] = cycle;
+      b_at.delete(p.addr);
       if (aw_count == 0) aw_first = cycle;
       aw_count++;
       cov.burst(1, p.len, p.size, p.burst);
@@ -299,6 +357,8 @@ class nj_axi_mem_agent #(
     if (vif.wvalid && w_pending && w != w_prev) error("W payload changed while valid waited");
     if (vif.wvalid && vif.wready) begin
       w_q.push_back(w);
+      if (mark_at != NoCycle && w.strb != '0) w_strb_since_mark++;
+      if (mark_at != NoCycle && w.strb == '0) w_zero_since_mark++;
       if (w_beats == 0) w_first = cycle;
       w_last = cycle;
       w_beats++;
@@ -317,6 +377,7 @@ class nj_axi_mem_agent #(
     if (vif.bvalid && vif.bready) begin
       burst_t b;
       b = b_q.pop_front();
+      b_at[b.addr] = cycle;
       cov.resp(1, b.resp);
       b_active = 0;
     end
@@ -331,6 +392,8 @@ class nj_axi_mem_agent #(
         watch_ar_seen = 1;
         watch_r_open = 1;
       end
+      ar_at[p.addr] = cycle;
+      r_at.delete(p.addr);
       if (ar_count == 0) ar_first = cycle;
       ar_count++;
       cov.burst(0, p.len, p.size, p.burst);
@@ -354,6 +417,7 @@ class nj_axi_mem_agent #(
       if (r_q[0].beat == r_q[0].len) begin
         burst_t b;
         b = r_q.pop_front();
+        r_at[b.addr] = cycle;
         cov.resp(0, b.resp);
         if (watch_r_open && b.addr == watch_addr) begin
           watch_r_open = 0;

@@ -36,6 +36,10 @@
 // (the host program's first access waits at the closed host gate): the clock restarts, QREQn
 // rises, QACCEPTn rises ("PERF qch_reset_stopped_exit_cycles", QREQn rising to QACCEPTn
 // rising). Op 3 then reports that stop.
+//
+// Every accept is checked against the SoC's memory models (soc_mems, set by the environment):
+// QACCEPTn must not fall while one of them holds an accepted request it has not answered
+// (power chapter, quiet condition: every accepted AR has had its last R, every AW its B).
 class nj_qch_agent;
   virtual nj_qch_if vif;
   nj_qch_cov cov;
@@ -55,6 +59,7 @@ class nj_qch_agent;
   longint unsigned stopped_cycles = 0;
   longint unsigned min_stop = 0;
   longint unsigned last_stop = 0;
+  nj_axi_mem_probe soc_mems[$];
 
   function new(virtual nj_qch_if vif);
     this.vif = vif;
@@ -177,6 +182,16 @@ class nj_qch_agent;
     accepts++;
     stopped = 1;
     clock_stopped = 0;
+    foreach (soc_mems[i]) begin
+      longint unsigned open = soc_mems[i].query(nj_axi_mem_probe::QOpen, 0);
+      if (open != 0) begin
+        error($sformatf(
+              "QACCEPTn fell while the SoC memory %s holds %0d unanswered requests",
+              soc_mems[i].probe_name(),
+              open
+              ));
+      end
+    end
     $display("PERF qch_accept_cycles = %0d cycles", cycles);
     cov.accept(longint'(cycles), clock_stop);
     stop_clock();

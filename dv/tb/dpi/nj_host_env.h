@@ -53,9 +53,34 @@ enum nj_host_kind {
   NJ_HOST_DMI_POST_AR = 21, /* DMI write of wdata[31:0] to register wdata[38:32], size SoC
                                cycles after the narrow master's next AR handshake at addr, in
                                the background (completes at once) */
-  NJ_HOST_AR_WATCH = 22 /* read data: cluster cycle of that AR handshake (addr 0), of the
+  NJ_HOST_AR_WATCH = 22, /* read data: cluster cycle of that AR handshake (addr 0), of the
                            write's completion (1), of the burst's last R beat (2); 0: not yet */
+  NJ_HOST_MEM_QUERY = 23, /* SoC memory model size & 1 (NJ_MEM_NARROW, NJ_MEM_DMA): item
+                             size >> 1 (NJ_MEM_Q_*) at byte address addr; read data */
+  NJ_HOST_MEM_WAIT = 24   /* waits for an AR (size bit 1 clear) or AW (set) handshake at byte
+                             address addr in memory size & 1, at most wdata SoC cycles;
+                             read data: its cycle (response 4 on the limit) */
 };
+
+/* SoC memory models (the test bench's) and the items of NJ_HOST_MEM_QUERY. Cycles are the
+ * memory's SoC cycles; NJ_MEM_NO_CYCLE: none yet, or still unanswered. The mark is the last
+ * ndmreset (the cluster's SoC-side system reset asserting without a bench reset request). */
+#define NJ_MEM_NARROW 0u
+#define NJ_MEM_DMA 1u
+#define NJ_MEM_NO_CYCLE UINT64_MAX
+#define NJ_MEM_Q_AR_CYCLE 0u        /* last AR handshake at addr */
+#define NJ_MEM_Q_R_CYCLE 1u         /* last R beat of that AR's burst */
+#define NJ_MEM_Q_AW_CYCLE 2u        /* last AW handshake at addr */
+#define NJ_MEM_Q_B_CYCLE 3u         /* B of that AW's burst */
+#define NJ_MEM_Q_NOW 4u             /* the memory's present cycle */
+#define NJ_MEM_Q_OPEN 5u            /* ARs without their last R plus AWs without their B */
+#define NJ_MEM_Q_W_STRB_SINCE_MARK 6u /* W beats with a WSTRB bit set since the mark */
+#define NJ_MEM_Q_W_ZERO_SINCE_MARK 7u /* W beats with WSTRB 0 since the mark */
+#define NJ_MEM_Q_WORD 8u            /* the memory's 32-bit word at addr */
+#define NJ_MEM_Q_MARK_CYCLE 9u      /* cycle of the mark */
+#define NJ_MEM_Q_MARK_RD_OPEN 10u   /* ARs without their last R at the mark */
+#define NJ_MEM_Q_MARK_WR_OPEN 11u   /* AWs without their B at the mark */
+#define NJ_MEM_Q_MARK_W_OWED 12u    /* AWs whose W burst was incomplete at the mark */
 
 /* AXI responses. */
 enum nj_host_resp {
