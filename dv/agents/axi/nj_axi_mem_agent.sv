@@ -106,6 +106,7 @@ class nj_axi_mem_agent #(
   longint unsigned mark_rd_open = 0;
   longint unsigned mark_wr_open = 0;
   longint unsigned mark_w_owed = 0;
+  longint unsigned mark_w_waiting = 0;
 
   function new(
   string name,
@@ -296,6 +297,7 @@ class nj_axi_mem_agent #(
     mark_rd_open = r_q.size();
     mark_wr_open = aw_q.size() + b_q.size();
     mark_w_owed = aw_q.size();
+    mark_w_waiting = longint'(w_pending);
   endfunction
 
   function longint unsigned query(int unsigned item, bit [31:0] addr);
@@ -317,6 +319,7 @@ class nj_axi_mem_agent #(
       QMarkRdOpen: return mark_rd_open;
       QMarkWrOpen: return mark_wr_open;
       QMarkWOwed: return mark_w_owed;
+      QMarkWWaiting: return mark_w_waiting;
       default: return NoCycle;
     endcase
   endfunction

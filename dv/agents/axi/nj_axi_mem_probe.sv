@@ -21,6 +21,7 @@ virtual class nj_axi_mem_probe;
   localparam int unsigned QMarkRdOpen = 10;  // ARs without their last R at the mark
   localparam int unsigned QMarkWrOpen = 11;  // AWs without their B at the mark
   localparam int unsigned QMarkWOwed = 12;  // AWs whose W burst was incomplete at the mark
+  localparam int unsigned QMarkWWaiting = 13;  // 1: a W beat waited, not accepted, at the mark
 
   pure virtual function longint unsigned query(int unsigned item, bit [31:0] addr);
   pure virtual function void mark();

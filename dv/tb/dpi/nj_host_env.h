@@ -81,6 +81,7 @@ enum nj_host_kind {
 #define NJ_MEM_Q_MARK_RD_OPEN 10u   /* ARs without their last R at the mark */
 #define NJ_MEM_Q_MARK_WR_OPEN 11u   /* AWs without their B at the mark */
 #define NJ_MEM_Q_MARK_W_OWED 12u    /* AWs whose W burst was incomplete at the mark */
+#define NJ_MEM_Q_MARK_W_WAITING 13u /* 1: a W beat was presented and not accepted at the mark */
 
 /* AXI responses. */
 enum nj_host_resp {

@@ -16,8 +16,10 @@
  *     QACCEPTn falls while the memory holds an unanswered request.
  *  3. The image is loaded again and C copies the SoC at EXT_C to TCDM dst_c: C completes
  *     with status OK and dst_c holds fill_byte of its source addresses.
- *  4. The dropped B wrote nothing after the reset but WSTRB-0 beats: no W beat with a strobe
- *     bit set after the reset, and every byte of B's SoC region holds its fill value, or in
+ *  4. The dropped B wrote nothing after the reset but WSTRB-0 beats and the beat that was
+ *     waiting at the face as the reset asserted (AXI holds its payload until accepted): at
+ *     most that one W beat with a strobe bit set after the reset, and every byte of B's SoC
+ *     region holds its fill value, or in
  *     B's rows the byte B carries (written by a beat accepted before the reset).
  *  5. Once the memory has answered everything, a quiesce must be accepted; B is then run
  *     again (status OK), so the model's view of the DMA port's memory holds again.
@@ -150,7 +152,7 @@ int nj_host_main(const nj_host_env_t *env)
     nj_t *c = host_open(env);
     nj_dma_desc_t da, db, dc;
     uint32_t id_a = 0, id_b = 0;
-    uint64_t ar_a, aw_b, released, strb, zero, rd_open, wr_open, w_owed;
+    uint64_t ar_a, aw_b, released, strb, waiting, zero, rd_open, wr_open, w_owed;
     unsigned written;
     char msg[200];
     if (c == NULL) {
@@ -204,6 +206,7 @@ int nj_host_main(const nj_host_env_t *env)
 
     /* 4. what the dropped B wrote */
     strb = mem_query(NJ_MEM_DMA, NJ_MEM_Q_W_STRB_SINCE_MARK, 0);
+    waiting = mem_query(NJ_MEM_DMA, NJ_MEM_Q_MARK_W_WAITING, 0);
     zero = mem_query(NJ_MEM_DMA, NJ_MEM_Q_W_ZERO_SINCE_MARK, 0);
     written = check_region_b();
     printf("HOST: after the reset the DMA port's memory took %llu W beats with strobes and "
@@ -211,9 +214,10 @@ int nj_host_main(const nj_host_env_t *env)
            (unsigned long long)strb, (unsigned long long)zero, written);
     printf("PERF ndm_stray_dma_release_soc_cycles %llu\n",
            (unsigned long long)(released - mem_query(NJ_MEM_DMA, NJ_MEM_Q_MARK_CYCLE, 0)));
-    snprintf(msg, sizeof(msg), "%llu W beats with strobes reached the SoC after the ndmreset",
-             (unsigned long long)strb);
-    check(strb == 0, msg);
+    snprintf(msg, sizeof(msg),
+             "%llu W beats with strobes reached the SoC after the ndmreset (%llu waiting at it)",
+             (unsigned long long)strb, (unsigned long long)waiting);
+    check(strb <= waiting, msg);
 
     /* 5. quiesce with everything answered, then B again */
     if (wait_mem_idle(NJ_MEM_DMA, IDLE_LIMIT) != NJ_MEM_NO_CYCLE) {
