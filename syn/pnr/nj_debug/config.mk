@@ -11,3 +11,7 @@ export CORE_UTILIZATION = 45
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.6
+# Hold repair with a 15 ps margin: the DMI pending flag leaves through one register straight
+# to its port, whose 100 ps minimum output delay it met by less than 2 ps at the fast corner
+# with the default margin of 0 (after detailed routing the margin was gone).
+export HOLD_SLACK_MARGIN = 15
