@@ -282,10 +282,12 @@ Verification not yet complete
   reservation's S1 term, by ``fpss_sn_s1_busy_wr``) are killed, as are the power
   controller's ``m31`` to ``m33`` and the debug module's ``m34`` to ``m36``.
 * Mutants are drawn only from the units that had a unit bench when the table was drawn; the
-  power controller's three rows (``m31`` to ``m33``) and the debug module's three
-  (``m34`` to ``m36``, against ``dv/unit/debug_ports``) were written by hand and the table
-  was not redrawn; ``rtl/top`` is tested at the top level only, where a mutant would need a
-  cluster build per mutant.
+  power controller's three rows (``m31`` to ``m33``), the debug module's three
+  (``m34`` to ``m36``, against ``dv/unit/debug_ports``), the SoC-face drain's ``m37``
+  (against ``dv/unit/axi_face_drain``) and the FP sequencer's ``m38`` (discard counts) were
+  written by hand and the table was not redrawn; ``rtl/top`` is tested at the top level
+  only, where a mutant would need a cluster build per mutant, and for the same reason no
+  row runs a top-level test.
 * Lock step: the ECC counts and log, ``SCRUB_SWEEPS``, ``SCRUB_REPAIRS`` and ``INJ_STATUS``
   read by harts are taken from the design (they change about six cycles after the access
   and the lock step has no cycle time; the scrubber is cycle-timed); the stand-alone model

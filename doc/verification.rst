@@ -1376,11 +1376,17 @@ logical, bitwise, constant or arithmetic inversion, dropped negation). ``rtl/tec
 tested by the common bench; ``rtl/power``, ``rtl/debug`` and ``rtl/top`` had no unit bench
 when the table was drawn and are not drawn (known issues). The rows ``p1`` to ``p3`` are
 planted bugs (the table below and the test plan). Rows written by hand after the draw:
-``m31`` to ``m33`` (the power controller, against ``dv/unit/power``) and ``m34`` to ``m36``
-(the debug module, against the four tests of ``dv/unit/debug_ports``; a comment line of the
-table says so). Columns: id, unit, class, file, line, original statement, mutant, the unit
-tests run (``bench/test``, in order), result, the test that kills it; lines starting with
-``#`` are comments.
+``m31`` to ``m33`` (the power controller, against ``dv/unit/power``), ``m34`` to ``m36``
+(the debug module, against the four tests of ``dv/unit/debug_ports``), ``m37`` (the SoC-face
+drain in ``rtl/axi``, against ``dv/unit/axi_face_drain``) and ``m38`` (the FP sequencer's
+discard counts, against ``fpss_frep_req`` first); a comment line of the table says so for
+each group. The table has 41 rows: 36 mutants (30 drawn, 6 by hand) and the 3 plants.
+Columns: id, unit, class, file, line, original statement, mutant, the unit tests run
+(``bench/test``, in order), result, the test that kills it; lines starting with ``#`` are
+comments. A row runs unit-bench tests only: the runner builds one unit bench per mutant, so a
+top-level test that would also kill a row (``ndm_stray_ext`` and ``ndm_stray_dma`` for
+``m37``, ``dbg_halt_frep_body_trap`` for ``m38``) is not one of its tests, since it would
+need a cluster build per mutant.
 
 The debug module's rows, run with ``python3 dv/run.py mutants --filter '^m3[456]$'`` (3
 jobs, 240 s wall), are all killed by ``debug_ports_directed``:
@@ -1408,6 +1414,30 @@ jobs, 240 s wall), are all killed by ``debug_ports_directed``:
        ``!=`` in the CSR select of ``regno_q``)
      - the first abstract FPR write reached hart 1 with regno ``0x023`` where the model
        sends ``0x003`` (FPR 3)
+
+The SoC-face drain's and the FP sequencer's rows, run with ``python3 dv/run.py mutants
+--filter '^m3[78]$'`` (2 jobs, niced, 51 s wall beside other builds), are killed by the first
+test of each row:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 46 46
+
+   * - row
+     - mutant
+     - killed by
+   * - ``m37``
+     - ``nj_axi_face_drain`` (control): R not absorbed in drain mode, ``s_r_ready_o``
+       the manager's ready in both modes (``assign s_r_ready_o = m_r_ready_i;``)
+     - ``axi_face_drain/narrow_s1`` (50 s with the build): the bound checker's
+       ``a_drain_accepts`` (drain mode refuses an answer), 19,000 ns into the run
+   * - ``m38``
+     - ``nj_fpss_seq`` (control): the core's abort request at the head in discard mode
+       does not end the body part (``if (disc_req_cut)`` made ``if (1'b0)``)
+     - ``fpss/fpss_frep_req`` (49 s with the build): the sequencer's ``a_idle`` against
+       the FREP reference, 2,485,000 ns into the run: ``idle_o`` 0 where the reference has
+       no loop and both discard counts 0 (the mutant's body part waits for body words the
+       core never sends)
 
 ``make mutants`` (``run.py mutants``) copies ``rtl/``, ``dv/`` and ``lint/`` once into
 ``build/mutants/src`` and runs the rows there, ``--jobs`` rows at a time (``make mutants``:

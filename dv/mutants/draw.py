@@ -21,7 +21,9 @@ COUNT = 30
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 # Unit folders of rtl/ (those with a unit bench; rtl/tech is tested by the common bench,
 # rtl/power, rtl/debug and rtl/top only at the top level) and the unit tests each mutant
-# runs, as bench/test, in order (the first failure kills).
+# runs, as bench/test, in order (the first failure kills). rtl/axi holds the SoC-face drain
+# too, which only its own bench instantiates. The committed table's rows carry their tests
+# themselves (run.py mutants reads them there); this list is the draw's.
 UNITS = {
     "common": "common/common_s1,common/common_s2",
     "core": "core/isa_rv32i,core/isa_rv32m,core/isa_zicsr,core/exc_sync,core/irq_prio,"
@@ -35,7 +37,8 @@ UNITS = {
             "tcdm/tcdm_edge_main_s2",
     "dma": "dma/dma_baddesc,dma/dma_cross4k,dma/dma_errors,dma/dma_abort,dma/dma_shapes,"
            "dma/dma_queue,dma/dma_align",
-    "axi": "axi_path/axi_path_s1,axi_path/axi_path_s2",
+    "axi": "axi_path/axi_path_s1,axi_path/axi_path_s2,axi_face_drain/narrow_s1,"
+           "axi_face_drain/wide2_s1",
     "ctrl": "ctrl/ctrl_s1,ctrl/ctrl_s5",
 }
 # The test plan's planted bugs, run like the mutants (rows after the drawn ones).
