@@ -14,473 +14,530 @@ has backpressure, error responses or reset, its tests apply them under traffic.
 Top-level tests
 ---------------
 
-=====================  ==================  ================================================
-test                   configurations      checks
-=====================  ==================  ================================================
-``dot_fp64``           edge_main (FP64),   two read streams, stream semantics, one
-                       sensor_node (FP32)  ``frep.o`` of ``fmadd`` with ``rd``/``rs3``
-                                           staggered over four accumulators, ``wfi`` until
-                                           FP idle; result against softfloatpy (bits),
-                                           NumPy (bound) and the model; ``PERF
-                                           dot_fp64_loop_cycles``, ``PERF
-                                           dot_fp64_fpu_ops_per_cycle`` (FPU-busy counter
-                                           over mcycle, target 0.9 at edge_main)
-``dot_fp64_unrolled``  both                the same dot product as an unrolled loop
-                                           without FREP (comparison figure)
-``dot_fp32_simd``      edge_main           FP32 dot product with ``vfmadd.s`` on 64-bit
-                                           stream words, ``frep``, ``vfadd.s``,
-                                           ``vfsum.s``; softfloatpy and NumPy; ``PERF
-                                           dot_fp32_simd_flops_per_cycle``
-``simd_fp32_ops``      edge_main           every 2xFP32 instruction on ordinary and
-                                           special operands, results and fflags against
-                                           softfloatpy per lane
-``simd_illegal``       both                SIMD encodings legal at FLEN 64, illegal at
-                                           FLEN 32; reserved encodings and ``fmt`` 11
-                                           illegal at both
-``frep_modes``         both                outer and inner mode, masks of one to four
-                                           fields, stagger counts 1 to 8, counts from a
-                                           register (``x0``, 0, up to 64), bodies that
-                                           fill the buffer; register files against the
-                                           generator's exact reference and the model
-frep_stagger_fields    both                staggering changes operand fields only:
-                                           ``rs3`` staggered in the R4 formats (``fmadd``,
-                                           ``vfmadd.s``) and never in ``fadd`` or
-                                           ``vfadd.s`` (funct5 and funct7 unchanged, no
-                                           ``fsub``), ``rs2`` staggered where it names a
-                                           register (``fmul``) and never in ``fsqrt``,
-                                           ``fcvt.s.d``, ``fcvt.d.s`` (source format),
-                                           ``vfsqrt.s`` and ``vfsum.s``; FP32 forms at
-                                           sensor_node, FP64 and SIMD at edge_main;
-                                           register files checked by the kernel and the
-                                           host against the generator's exact reference
-``frep_b2b``           both                two loops back to back: bubble against one
-                                           loop of the same length (``PERF
-                                           frep_b2b_bubble_cycles``, required 0)
-``frep_sync_stall``    both                compare, convert and move behind a replaying
-                                           loop: values and order; ``PERF
-                                           frep_sync_stall_cycles``
-``frep_ldst``          both                FP loads and stores around loops (NumPy), and
-                                           in a body (illegal, partial body, CAUSE 5)
-``frep_abort_stream``  both                uncorrectable word consumed by a stream in a
-                                           loop: abort, CAUSE 2, partial result, clean
-                                           restart; the word is made by the kernel through
-                                           the TCDM's injection registers (no test-bench
-                                           injection)
-``stream_fence``       both                loads after ``fence`` see queued write-stream
-                                           data; ``PERF stream_fence_wait_cycles``
-``stream_nofence``     both                the same loads without the fence: old or new
-                                           value only, new after a later fence
-                                           dot_fp64_fpu_ops_per_cycle`` (target 0.9 at
-                                           edge_main)
-``axpy``               edge_main (FP64),   y = alpha x + y in place: read streams of x and y,
-                       sensor_node (FP32)  the write stream on ``ft2`` (sensor_node: one 2-D
-                                           read stream alternating x and y, the write stream
-                                           on ``ft1``), one ``frep.o`` of one ``fmadd``;
-                                           result bit for bit against softfloatpy and the
-                                           model, against NumPy within the generator's bound
-``gemm``               both                T = A B then C = A2 T, 32x32, every hart; one
-                                           operand with element repeat 7, eight staggered
-                                           accumulators, hardware barrier between the
-                                           phases; FPU utilization from the FPU-busy
-                                           counters (``nj_perf_read``), target 85 % at
-                                           edge_main
-``relu``               both                max(x, 0) under FREP from a read stream and two
-                                           write streams (even and odd elements;
-                                           sensor_node: one); specials (signed zeros,
-                                           infinities, NaNs,
-                                           subnormals, largest finite); bit for bit against
-                                           NumPy (bound zero) and the model
-``conv2d``             both                3x3 filter over 34x34, every hart; filter taps
-                                           with element repeat, the image as a 4-D job per
-                                           output row (sensor_node: 2-D jobs per block and
-                                           filter row), staggered accumulators
-``fft``                both                256-point radix-2 complex FFT in constant
-                                           geometry, host-computed twiddles, barrier per
-                                           stage; edge_main from three streams (4-D, 3-D,
-                                           2-D) under FREP, sensor_node with FP loads and
-                                           stores; bound propagated through the stages
-``knn``                both                4 nearest of 256 points for 8 queries, every
-                                           hart; distances under FREP into a write stream,
-                                           selection with ``flt`` on the integer core (sync
-                                           path); indices exact, distances within the bound
-``monte_carlo_pi``     both                LCG on the integer core, ``fcvt`` from integer
-                                           registers, ``fmul``/``fmadd``, ``flt`` to the
-                                           integer core, ``amoadd.w`` reduction across harts,
-                                           barrier; counts against the exact integer test
-``isa_rv32i_arith``    both                ALU immediates and registers, LUI/AUIPC, shifts,
-                                           SLT(U); against Spike and the model
-``isa_branch``         both                every branch condition taken and not taken,
-                                           forward and backward, JAL/JALR and link values
-``isa_ldst``           both                LB/LH/LW/LBU/LHU, SB/SH/SW at every byte offset,
-                                           load-use, store-to-load
-``isa_muldiv``         both                MUL/MULH/MULHSU/MULHU, DIV/DIVU/REM/REMU with
-                                           division by zero and overflow
-``isa_csr``            both                CSRRW/S/C and immediates on ``mscratch``,
-                                           ``mtvec``, ``mie``, ``mstatus``; ``misa``,
-                                           ``mhartid``; counters read (values from the
-                                           design)
-``isa_exceptions``     both                ecall, ebreak, illegal instruction, misaligned
-                                           load and store, access fault; ``mcause``,
-                                           ``mepc``, ``mtval``; ``mret``
-``dma_copy``           both                host staging set: 1-D round trips TCDM to AXI
-                                           and back at ten source, destination and length
-                                           alignments (1 byte to 4 KiB, across 4 KiB
-                                           boundaries), a 2-D copy out and a 3-D copy in
-                                           with negative strides, a 3-D copy of
-                                           never-written memory; every hart: 1-D out
-                                           (polling ``XFER_STATUS``), 2-D in (``wfi`` on
-                                           its DMA interrupt), 3-D in with a negative plane
-                                           stride, while the host launches eight more
-                                           copies (queue filled from every port); host-side
-                                           reference of every destination, TCDM and
-                                           DMA-port memory against the model; host B and
-                                           R readies withheld (30 %)
-``dma_errors``         both                SLVERR and DECERR on R (first, middle, last beat
-                                           of a burst) and on B (first and last beat):
-                                           cause, host error interrupt, the transfer queued
-                                           behind completes with correct data; every
-                                           refusal cause 1 to 4 (error code, ``NEXT_ID``
-                                           unchanged); abort of a running and of a queued
-                                           transfer (cause 10), the next one completes,
-                                           abort of a completed ID ignored; a hart's
-                                           refused launch and failed transfer with its
-                                           error interrupt in ``wfi``; host B and R
-                                           readies withheld (30 %)
-``dma_bw``             both                zero-wait memory: 64 KiB AXI to TCDM (16 KiB at
-                                           sensor_node) and back; ``PERF
-                                           dma_bw_read_beats_per_soc_cycle`` (target 0.9 at
-                                           edge_main, the test fails below it) and ``PERF
-                                           dma_bw_write_beats_per_soc_cycle``; data against
-                                           the fill pattern and the model
-``dma_double_buffer``  both                all harts compute ``x * 0.5 + 0.25`` on one
-                                           TCDM buffer while hart 0's DMA fills the other
-                                           (hardware barrier between chunks, ``wfi`` on the
-                                           DMA interrupt), eight chunks; result against
-                                           NumPy bit for bit and the model; results copied
-                                           out and compared with the model; ``PERF
-                                           dma_double_buffer_cycles``
-``riscv-tests:*``      edge_main (rv32ui,  the official ISA suite in the project's
-                       um, ua, uf, ud,     environment, one entry per test: model
-                       mi),
-                       sensor_node (all    (TESTNUM 1), Spike (exit 0, commit logs equal
-                       but rv32ud)         to the model's), design (EOC code 1, trace and
-                                           memory scoreboards)
-``rnd_multi.<n>``      both, n = 1 to 3    random multi-hart program (gen.py, seed n):
-                                           private integer and FP phase per hart against
-                                           Spike (all harts) and the model in lock step;
-                                           shared phase with commutative AMOs, an LR/SC
-                                           loop and the barrier; final memory and bank
-                                           scoreboards; host B and R readies withheld
-                                           (30 %)
-``irq_lockstep``       both (edge_main at  timer, software (MSIP from the next hart) and
-                       three seeds)        external interrupts on every hart, one nested
-                                           in the timer handler, taken from WFI, under the
-                                           lock-step scoreboard; the host polls TCDM
-                                           flags while the harts run
-``irq_priority``       both                three rounds on hart 0 with ``mstatus.MIE``
-                                           clear: MTI, MSI, MEI (the host's line); wake,
-                                           MTI, MSI; FP idle, wake, MTI, raised in the
-                                           reverse of their priority and polled in
-                                           ``mip`` until all show; then MIE set: the nine
-                                           takes must follow the core chapter's order
-                                           (kernel log against the host's table and the
-                                           model), and the lock-step scoreboard checks
-                                           each take against the enabled sources the
-                                           model knows pending and seen in ``mip``
-``ext_traffic``        both                code and data in external memory over the
-                                           narrow master with 40% backpressure and
-                                           latency 8; a function in an SLVERR range:
-                                           precise instruction access fault on the refill
-                                           error; host B and R readies withheld (30 %)
-``reset_rerun.<n>``    both                both resets asserted while the random program
-                                           runs on every hart, reload, rerun to a pass
-                                           (host B and R readies withheld, 30 %)
-``host_load_64k``      both (16 KiB at     image load cycles: single accesses
-                       sensor_node)        (``write_block``) against bursts (``nj_load``);
-                                           every word against the model
-``host_backpressure``  both                host agent withholding ``bready`` and
-                                           ``rready`` (``+host_bp=50``): DECERR on R and B
-                                           at a reserved window offset and outside the
-                                           window, SLVERR beyond the TCDM (AXI chapter's
-                                           decode); 64 words written with 4- and 8-byte
-                                           writes and read back; both resets, then the
-                                           image load at once, whose burst the host slave
-                                           holds (W ready low) while the banks
-                                           initialize; the words rewritten, read back,
-                                           hashed by hart 0 against the host's hash; fails
-                                           unless W, R and B each waited for a ready
-                                           (``+host_bp_require=w,r,b``)
-``dbg_halt_resume``    both                DMI agent: halt of a running hart (``dmstatus``
-                                           allhalted, ``haltsum0``, ``dcsr`` cause 3,
-                                           debugver, prv, ``dpc`` inside the loop);
-                                           abstract reads of GPRs, ``mscratch`` and an FPR
-                                           (64-bit through ``data0``/``data1`` at
-                                           edge_main) holding kernel constants; writes of
-                                           two GPRs and an FPR that the kernel uses after
-                                           the resume (model follows; lock-step and
-                                           final-memory checks), ``x0``, ``dscratch0``;
-                                           ``dcsr`` written all ones (but ``step``), 0,
-                                           ``step`` and ``stopcount``, and its reset
-                                           value, each read back against the field
-                                           table; the model follows ``dscratch0`` and
-                                           ``dcsr`` and compares every read of them and
-                                           of ``dpc`` (both harts) with its own;
-                                           after the resume the kernel's ``csrr`` of
-                                           ``dscratch0`` and ``dcsr`` trap as illegal;
-                                           ``cmderr`` 2, 3 and 4 cases with W1C, a command
-                                           ignored while ``cmderr`` is set, ``transfer`` =
-                                           0; resume ack; halt and resume of a hart in WFI
-                                           (``dpc`` after the ``wfi``); nonexistent hart
-``dbg_ebreak_step``    both                halt of a parked hart (``dcsr`` reset value,
-                                           ``dpc`` = boot address), ``ebreak`` with
-                                           ``dcsr.ebreakm`` (cause 1, ``dpc`` = the
-                                           ``ebreak``), ``dpc`` write (model follows), five
-                                           single steps (cause 4, ``dpc`` + 4, a GPR counts,
-                                           ``minstret`` + 5), run to the end
-``wake_latency``       both                four wakes of hart 0 from a clock-gated WFI by
-                                           ``MSIP``; ``PERF wake_latency_cycles``
-                                           (interrupt at the sleeping core complex to the
-                                           trap-vector commit, target 10, the test fails
-                                           above it); interrupt entries against the model
-``qch_host_stopped``   both                Q-channel agent with the cluster clock stopped
-                                           after each accept: idle accept (``PERF
-                                           qch_idle_accept_cycles``, target 20); a host
-                                           read and a host write issued while stopped wait
-                                           in the host bridge's CDC FIFO (no response while
-                                           QACCEPTn is low), raise QACTIVE, the agent
-                                           restarts the clock and ends the stop, they
-                                           complete with correct data; a DMI read while
-                                           stopped likewise; three denials with a running
-                                           hart and the control block's denial counter;
-                                           accept after the hart's WFI
-``qch_dma_drain``      both                quiesce with DMA bursts outstanding behind a
-                                           slave of 100 to 600 SoC cycles latency: accept
-                                           after the drain (clock then stopped) or denial
-                                           at the timeout, never with a burst outstanding;
-                                           a STATUS read while stopped raises QACTIVE;
-                                           every transfer completes, the denial counter,
-                                           TCDM and DMA-port memory against the model
-``qch_irq_stopped``    both                an external interrupt raised while stopped
-                                           (clock stopped, hart 0 asleep in WFI): QACTIVE
-                                           rises, the agent restarts the clock and exits,
-                                           the hart takes the interrupt once (lock step,
-                                           ``irq_seen`` against the model)
-``qch_reset_stopped``  both                ``+qch_reset_stopped``: the agent holds QREQn
-                                           low before and through reset, as a controller
-                                           that resets into ``Q_STOPPED``; QACCEPTn and
-                                           QDENY low during reset and ``Q_STOPPED`` after
-                                           it, the agent stops the clock (at least 200
-                                           cycles, ``+qch_min_stop=200``; the TCDM
-                                           initialization waits for it); the driver's
-                                           first access waits at the closed host gate,
-                                           raises QACTIVE, the agent restarts the clock
-                                           and raises QREQn (``PERF
-                                           qch_reset_stopped_exit_cycles``), no response
-                                           while QACCEPTn is low; then load, hart 0 to its
-                                           EOC (result against the model), an accept with
-                                           the hart in WFI, denial counter 0
-qch_ndmreset_drain     both                a host write's AW accepted with its W beats
-                                           held (the bench's held write), then an
-                                           ``ndmreset`` pulse drops it; 200 SoC cycles
-                                           after ``ndmresetpending`` clears QACTIVE is 0
-                                           and a quiesce is accepted in 6 to 7 cycles
-                                           (``PERF qch_ndmreset_accept_cycles``), as
-                                           after an idle start and a completed 4-beat
-                                           write; the held buffer unchanged, the host
-                                           port and hart 0 work after it
-``qch_mtime_stopped``  both                ``rtc_i`` of 8 to 20 cluster periods
-                                           (``+rtc_half_ps``, ``+rtc_half_ps_max``):
-                                           across an accepted quiesce with the clock
-                                           stopped for 4,000 SoC cycles ``MTIME``
-                                           advances by the rising edges the bench counted
-                                           (within 3); hart 0 in WFI waiting for its
-                                           ``mtimecmp`` with the clock stopped: QACTIVE
-                                           rises when ``mtime`` reaches ``mtimecmp`` (at
-                                           the time the remaining edges take, within 8
-                                           edges), the agent restarts the clock and exits,
-                                           the hart takes the timer interrupt once
-                                           (``mcause``, ``mtime`` at the handler)
-``qch_timer_mtie_off``  both                hart 0 takes a timer interrupt, clears
-                                           ``mie.MTIE`` and sleeps in WFI with
-                                           ``MTIMECMP`` in the past (``mip.MTIP`` 1): a
-                                           quiesce is accepted and with the clock stopped
-                                           for 4,000 SoC cycles QACTIVE stays 0 (``PERF
-                                           qch_timer_mtie_off_qactive_high_samples``);
-                                           then ``MTIE`` set with ``MTIMECMP`` ahead: as
-                                           ``qch_mtime_stopped``, QACTIVE rises when
-                                           ``mtime`` reaches it and the hart wakes
-``irq_gate_close``     both                an interrupt at each offset -4 to +4 cycles
-                                           from the cycle hart 0's core clock-gate enable
-                                           falls (bench source ``nj_tb_irq_gate_src``):
-                                           never lost, taken where the model takes it,
-                                           wake latency per offset (``PERF
-                                           irq_gate_wake_cycles_offset_<k>``), cover
-                                           points ``power.gate_close_irq.offset_<k>``
-``dbg_halt_frep``      both                halt inside a running FREP loop: cause 3,
-                                           ``dpc`` in the core's spin loop, ``nj_fpstat``
-                                           ABORTED with CAUSE 4, partial sums in the four
-                                           staggered accumulators (abstract FPR reads)
-                                           against the staggering rule, the model drops
-                                           exactly the repetitions not issued; the loop is
-                                           not resumed; stored results against the model
-``dbg_step_spike``     both                single step over a program (ALU, multiply and
-                                           divide, loop, loads and stores, jumps, CSR, FP)
-                                           from a parked hart: after every step ``dpc`` and
-                                           the register written against Spike's commit
-                                           log (``--log-commits``); then the whole kernel
-                                           from ``_start`` in lock step
-``dbg_ndmreset``       both                ``ndmreset`` while every hart runs stream and
-                                           FREP dot products, a DMA transfer from a slow
-                                           memory is outstanding and the host keeps
-                                           accessing the TCDM (accesses in flight
-                                           dropped); ``ndmresetpending``, have-reset and
-                                           its acknowledge, EOC cleared; reload and rerun:
-                                           exact results against the host and the model, a
-                                           new DMA transfer
-``dbg_abstract_fp``    both                Access Register on ``fflags``, ``frm`` and
-                                           ``fcsr`` (reads after an inexact division,
-                                           writes read back through the other two, the
-                                           model follows); back-to-back DMI accesses
-                                           during a command (``abstractcs`` read,
-                                           ``data0`` write and read, second command):
-                                           ``cmderr`` 1 with the write ignored, or the
-                                           access after the command; the debugger's
-                                           ``frm`` rounds the kernel's addition up
-``dbg_ebreak_halt``    both                ``ebreak`` with ``dcsr.ebreakm`` waiting in
-                                           execute while a halt request arrives: ``dcsr``
-                                           cause 3 and ``dpc`` the ``ebreak`` (the
-                                           specification's priority, halt request first),
-                                           then the ``ebreak`` halts with cause 1
-``csr_mepc_reset``     both                ``mepc`` before its first write, from random
-                                           power-up state, on every hart: bits 1:0 read
-                                           0 by an abstract read of the parked hart and
-                                           by each hart's first instruction (``csrr``,
-                                           boot address moved); ``mret`` before any
-                                           write lands on that aligned value (the trap
-                                           there: illegal instruction or instruction
-                                           access fault, ``mepc`` = the landing PC)
-dbg_halt_fp_wait_*     both                halt request while execute waits behind the
-                                           FP subsystem: ``_frep`` a ``fence`` behind
-                                           ``frep.o`` of 200001 ``fadd``, ``_credit`` an
-                                           offload without a credit behind that loop
-                                           (40 more FP instructions), both: FP abort
-                                           (``nj_fpstat`` 0x12) and halted within 64
-                                           cycles; ``_stream`` a ``fence`` behind
-                                           ``fadd`` waiting for stream elements: abort
-                                           by the time-out, halted 1024 to 1088 cycles
-                                           after the request. ``dcsr`` cause 3, ``dpc``
-                                           by the entry rule, issued additions against
-                                           the model's dropped count, resume and the
-                                           stored results; ``PERF
-                                           dbg_halt_fp_wait_<case>_cycles`` (hart
-                                           latency, the debugger's view less a
-                                           baseline halt's DMI share)
-``dbg_step_frep``      both                single step of ``frep.o`` (body of two
-                                           ``fadd``): halt with cause 4 at the
-                                           instruction after the body, the loop done,
-                                           the following ``addi`` not executed; with an
-                                           ``ecall`` after the body the step halts at
-                                           the ``ecall`` (no trap), the next step at the
-                                           handler's first instruction (``mcause`` 11)
-ecc_inject_selftest    both                software self-test through the injection
-                                           registers from hart 0: single-bit error on a
-                                           merge (data corrected, ``ECC_CORR_COUNT`` 1,
-                                           repair written, no log); double-bit error
-                                           (check bits 0, 1: syndrome 3) on a core load:
-                                           ``ECC_UNCORR_COUNT``, ``ECC_STATUS``,
-                                           ``ECC_FIRST/LAST_ADDR/INFO`` (syndrome, class 0,
-                                           bank), ``IRQ_STATUS.err``, ``nj_memerr`` and its
-                                           address, ``mip`` bit 17; clear semantics
-                                           (``nj_memerr`` write, ``ECC_CLEAR.log`` and
-                                           ``.counts`` independent, ``IRQ_CLEAR``);
-                                           ``multiple`` without ``overflow`` on repeated
-                                           errors of one word; partial store and AMO on a
-                                           bad word (error response, ``STORE``, no write);
-                                           64-bit store heals (edge_main). Host side: the
-                                           ``irq_err_o`` line, SLVERR on a host read of a
-                                           bad word (logged with class 3), OKAY on the
-                                           repaired word. The model follows the injections
-                                           through its ``INJ_*`` register model
-ecc_stream_prefetch    both                uncorrectable word prefetched by a read stream
-                                           and never consumed: no FREP abort, consumed sum
-                                           correct, the TCDM logs the read (class 1), no
-                                           ``nj_memerr``; the flushed stream runs a clean
-                                           second loop
-``ecc_inject_ctrl``    both                injection controls: ``INJ_CTRL.disarm``
-                                           (nothing injected), ``INJ_BANK`` out of range
-                                           (stays armed, never matches), arm wins over
-                                           disarm, the mask is read at the write (syndrome
-                                           0x24 from check bits 2 and 5), a single
-                                           check-bit error leaves the data and counts 1
-``mbist_march``        both                test-bench MBIST driver (``+nj_mbist``, before
-                                           the host starts): ``mbist_en_i`` ignored without
-                                           test mode (``mbist_active`` 0); in test mode a
-                                           March C- over every row of every bank, one access
-                                           per cycle, reads compared in order (40,970
-                                           cycles at sensor_node, 163,850 at edge_main);
-                                           raw words at row 300:
-                                           one data bit (host read OKAY, corrected to 0,
-                                           ``ECC_CORR_COUNT`` 1) and two (SLVERR, logged
-                                           with class 3, bank 2); the model is told of the
-                                           double
-``ecc_scrub_repair``   both                injected single-bit error found by the
-                                           background sweep at the default interval
-                                           (``ECC_CORR_COUNT`` 1, ``SCRUB_REPAIRS`` 1, no
-                                           log), nothing more found in a second sweep;
-                                           register reset values; ``PERF
-                                           scrub_sweep_cycles`` (specified 131,072;
-                                           measured 131,069 at edge_main and sensor_node,
-                                           within the polling loop); every run prints
-                                           ``PERF tcdm_init_cycles`` (test bench, from
-                                           ``init_rst_ni``, specified 512, checked: 512 at
-                                           both) and ``tcdm_init_cycles_from_pin`` (514)
-ecc_fetch_bad_line     both                code line with an uncorrectable word (injection
-                                           registers, fence.i): a forward branch over the
-                                           line (its first word fetched and decoded) takes
-                                           no trap, the refill is logged (class 4, address,
-                                           syndrome from the chapter's matrix, bank) with
-                                           ``IRQ_STATUS.err`` and no ``nj_memerr``; a call
-                                           into a good word of the bad line and a call of
-                                           the bad word fault (mcause 1, mtval = mepc =
-                                           PC); edge_main: FP stores heal both words
-``ecc_fp_load_bad``    both                FP load of a bad word: ABORTED with CAUSE 3,
-                                           nothing written (the load and its discarded
-                                           consumer), ``mip`` bit 17 from the sticky bus
-                                           error, cleared with ``ABORTED``; log class 0;
-                                           the other half aborts too; a partial FP store
-                                           sets the bus error only; edge_main: ``fsd``
-                                           heals
-ecc_dma_tcdm_abort     both                DMA TCDM-to-AXI over a bad word (made by a host
-                                           write under an armed injection): cause 9,
-                                           ``IRQ_STATUS.err``, log class 2; the transfer
-                                           queued behind runs with correct data; a partial
-                                           AXI-to-TCDM write into the word completes as
-                                           done (logged, word still bad: host SLVERR); a
-                                           whole-word DMA write heals it; a hart's own
-                                           transfer fails with cause 9 the same way
-``ecc_scrub_load``     both                every hart loads one bank without pause and the
-                                           host runs DMA transfers out of the TCDM; sweep
-                                           times against ``512 * SCRUB_INTERVAL``: ``PERF
-                                           scrub_load_sweep_i16_w8_cycles`` (8,192
-                                           required within 64) and ``_i23_w20_`` (11,776,
-                                           the smallest interval the rule allows), and
-                                           ``_i8_w16_`` outside the rule (dropped steps,
-                                           between 4,096 and 12,288); four injected
-                                           single-bit errors repaired (``SCRUB_REPAIRS``
-                                           4), loads correct throughout. Measured (seeds
-                                           87, 88): 8,216 and 11,776 cycles at edge_main,
-                                           8,217 and 11,785 at sensor_node; outside the
-                                           rule 12,267 at edge_main (every step issued by
-                                           its claim, two of three dropped: the bank had
-                                           no idle cycle) and 7,396 at sensor_node
-``ext_load_error``     both                error responses to the core's own accesses:
-                                           SLVERR and DECERR loads and a store on the
-                                           narrow master, a reserved control-block offset
-                                           (``nj_memerr`` VALID, SOURCE 2 or 1, STORE,
-                                           OVERFLOW, the address, the clearing
-                                           ``csrrw``), the bus-error interrupt (mcause
-                                           0x8000_0011, once), no ``IRQ_STATUS.err``
-=====================  ==================  ================================================
+===========================  ==================  ================================================
+test                         configurations      checks
+===========================  ==================  ================================================
+``dot_fp64``                 edge_main (FP64),   two read streams, stream semantics, one
+                             sensor_node (FP32)  ``frep.o`` of ``fmadd`` with ``rd``/``rs3``
+                                                 staggered over four accumulators, ``wfi`` until
+                                                 FP idle; result against softfloatpy (bits),
+                                                 NumPy (bound) and the model; ``PERF
+                                                 dot_fp64_loop_cycles``, ``PERF
+                                                 dot_fp64_fpu_ops_per_cycle`` (FPU-busy counter
+                                                 over mcycle, target 0.9 at edge_main)
+``dot_fp64_unrolled``        both                the same dot product as an unrolled loop
+                                                 without FREP (comparison figure)
+``dot_fp32_simd``            edge_main           FP32 dot product with ``vfmadd.s`` on 64-bit
+                                                 stream words, ``frep``, ``vfadd.s``,
+                                                 ``vfsum.s``; softfloatpy and NumPy; ``PERF
+                                                 dot_fp32_simd_flops_per_cycle``
+``simd_fp32_ops``            edge_main           every 2xFP32 instruction on ordinary and
+                                                 special operands, results and fflags against
+                                                 softfloatpy per lane
+``simd_illegal``             both                SIMD encodings legal at FLEN 64, illegal at
+                                                 FLEN 32; reserved encodings and ``fmt`` 11
+                                                 illegal at both
+``frep_modes``               both                outer and inner mode, masks of one to four
+                                                 fields, stagger counts 1 to 8, counts from a
+                                                 register (``x0``, 0, up to 64), bodies that
+                                                 fill the buffer; register files against the
+                                                 generator's exact reference and the model
+frep_stagger_fields          both                staggering changes operand fields only:
+                                                 ``rs3`` staggered in the R4 formats (``fmadd``,
+                                                 ``vfmadd.s``) and never in ``fadd`` or
+                                                 ``vfadd.s`` (funct5 and funct7 unchanged, no
+                                                 ``fsub``), ``rs2`` staggered where it names a
+                                                 register (``fmul``) and never in ``fsqrt``,
+                                                 ``fcvt.s.d``, ``fcvt.d.s`` (source format),
+                                                 ``vfsqrt.s`` and ``vfsum.s``; FP32 forms at
+                                                 sensor_node, FP64 and SIMD at edge_main;
+                                                 register files checked by the kernel and the
+                                                 host against the generator's exact reference
+``frep_b2b``                 both                two loops back to back: bubble against one
+                                                 loop of the same length (``PERF
+                                                 frep_b2b_bubble_cycles``, required 0)
+``frep_sync_stall``          both                compare, convert and move behind a replaying
+                                                 loop: values and order; ``PERF
+                                                 frep_sync_stall_cycles``
+``frep_ldst``                both                FP loads and stores around loops (NumPy), and
+                                                 in a body (illegal, partial body, CAUSE 5)
+``frep_abort_stream``        both                uncorrectable word consumed by a stream in a
+                                                 loop: abort, CAUSE 2, partial result, clean
+                                                 restart; the word is made by the kernel through
+                                                 the TCDM's injection registers (no test-bench
+                                                 injection)
+``stream_fence``             both                loads after ``fence`` see queued write-stream
+                                                 data; ``PERF stream_fence_wait_cycles``
+``stream_nofence``           both                the same loads without the fence: old or new
+                                                 value only, new after a later fence
+                                                 dot_fp64_fpu_ops_per_cycle`` (target 0.9 at
+                                                 edge_main)
+``axpy``                     edge_main (FP64),   y = alpha x + y in place: read streams of x and y,
+                             sensor_node (FP32)  the write stream on ``ft2`` (sensor_node: one 2-D
+                                                 read stream alternating x and y, the write stream
+                                                 on ``ft1``), one ``frep.o`` of one ``fmadd``;
+                                                 result bit for bit against softfloatpy and the
+                                                 model, against NumPy within the generator's bound
+``gemm``                     both                T = A B then C = A2 T, 32x32, every hart; one
+                                                 operand with element repeat 7, eight staggered
+                                                 accumulators, hardware barrier between the
+                                                 phases; FPU utilization from the FPU-busy
+                                                 counters (``nj_perf_read``), target 85 % at
+                                                 edge_main
+``relu``                     both                max(x, 0) under FREP from a read stream and two
+                                                 write streams (even and odd elements;
+                                                 sensor_node: one); specials (signed zeros,
+                                                 infinities, NaNs,
+                                                 subnormals, largest finite); bit for bit against
+                                                 NumPy (bound zero) and the model
+``conv2d``                   both                3x3 filter over 34x34, every hart; filter taps
+                                                 with element repeat, the image as a 4-D job per
+                                                 output row (sensor_node: 2-D jobs per block and
+                                                 filter row), staggered accumulators
+``fft``                      both                256-point radix-2 complex FFT in constant
+                                                 geometry, host-computed twiddles, barrier per
+                                                 stage; edge_main from three streams (4-D, 3-D,
+                                                 2-D) under FREP, sensor_node with FP loads and
+                                                 stores; bound propagated through the stages
+``knn``                      both                4 nearest of 256 points for 8 queries, every
+                                                 hart; distances under FREP into a write stream,
+                                                 selection with ``flt`` on the integer core (sync
+                                                 path); indices exact, distances within the bound
+``monte_carlo_pi``           both                LCG on the integer core, ``fcvt`` from integer
+                                                 registers, ``fmul``/``fmadd``, ``flt`` to the
+                                                 integer core, ``amoadd.w`` reduction across harts,
+                                                 barrier; counts against the exact integer test
+``isa_rv32i_arith``          both                ALU immediates and registers, LUI/AUIPC, shifts,
+                                                 SLT(U); against Spike and the model
+``isa_branch``               both                every branch condition taken and not taken,
+                                                 forward and backward, JAL/JALR and link values
+``isa_ldst``                 both                LB/LH/LW/LBU/LHU, SB/SH/SW at every byte offset,
+                                                 load-use, store-to-load
+``isa_muldiv``               both                MUL/MULH/MULHSU/MULHU, DIV/DIVU/REM/REMU with
+                                                 division by zero and overflow
+``isa_csr``                  both                CSRRW/S/C and immediates on ``mscratch``,
+                                                 ``mtvec``, ``mie``, ``mstatus``; ``misa``,
+                                                 ``mhartid``; counters read (values from the
+                                                 design)
+``isa_exceptions``           both                ecall, ebreak, illegal instruction, misaligned
+                                                 load and store, access fault; ``mcause``,
+                                                 ``mepc``, ``mtval``; ``mret``
+``dma_copy``                 both                host staging set: 1-D round trips TCDM to AXI
+                                                 and back at ten source, destination and length
+                                                 alignments (1 byte to 4 KiB, across 4 KiB
+                                                 boundaries), a 2-D copy out and a 3-D copy in
+                                                 with negative strides, a 3-D copy of
+                                                 never-written memory; every hart: 1-D out
+                                                 (polling ``XFER_STATUS``), 2-D in (``wfi`` on
+                                                 its DMA interrupt), 3-D in with a negative plane
+                                                 stride, while the host launches eight more
+                                                 copies (queue filled from every port); host-side
+                                                 reference of every destination, TCDM and
+                                                 DMA-port memory against the model; host B and
+                                                 R readies withheld (30 %)
+``dma_errors``               both                SLVERR and DECERR on R (first, middle, last beat
+                                                 of a burst) and on B (first and last beat):
+                                                 cause, host error interrupt, the transfer queued
+                                                 behind completes with correct data; every
+                                                 refusal cause 1 to 4 (error code, ``NEXT_ID``
+                                                 unchanged); abort of a running and of a queued
+                                                 transfer (cause 10), the next one completes,
+                                                 abort of a completed ID ignored; a hart's
+                                                 refused launch and failed transfer with its
+                                                 error interrupt in ``wfi``; host B and R
+                                                 readies withheld (30 %)
+``dma_bw``                   both                zero-wait memory: 64 KiB AXI to TCDM (16 KiB at
+                                                 sensor_node) and back; ``PERF
+                                                 dma_bw_read_beats_per_soc_cycle`` (target 0.9 at
+                                                 edge_main, the test fails below it) and ``PERF
+                                                 dma_bw_write_beats_per_soc_cycle``; data against
+                                                 the fill pattern and the model
+``dma_double_buffer``        both                all harts compute ``x * 0.5 + 0.25`` on one
+                                                 TCDM buffer while hart 0's DMA fills the other
+                                                 (hardware barrier between chunks, ``wfi`` on the
+                                                 DMA interrupt), eight chunks; result against
+                                                 NumPy bit for bit and the model; results copied
+                                                 out and compared with the model; ``PERF
+                                                 dma_double_buffer_cycles``
+``riscv-tests:*``            edge_main (rv32ui,  the official ISA suite in the project's
+                             um, ua, uf, ud,     environment, one entry per test: model
+                             mi),
+                             sensor_node (all    (TESTNUM 1), Spike (exit 0, commit logs equal
+                             but rv32ud)         to the model's), design (EOC code 1, trace and
+                                                 memory scoreboards)
+``rnd_multi.<n>``            both, n = 1 to 3    random multi-hart program (gen.py, seed n):
+                                                 private integer and FP phase per hart against
+                                                 Spike (all harts) and the model in lock step;
+                                                 shared phase with commutative AMOs, an LR/SC
+                                                 loop and the barrier; final memory and bank
+                                                 scoreboards; host B and R readies withheld
+                                                 (30 %)
+``irq_lockstep``             both (edge_main at  timer, software (MSIP from the next hart) and
+                             three seeds)        external interrupts on every hart, one nested
+                                                 in the timer handler, taken from WFI, under the
+                                                 lock-step scoreboard; the host polls TCDM
+                                                 flags while the harts run
+``irq_priority``             both                three rounds on hart 0 with ``mstatus.MIE``
+                                                 clear: MTI, MSI, MEI (the host's line); wake,
+                                                 MTI, MSI; FP idle, wake, MTI, raised in the
+                                                 reverse of their priority and polled in
+                                                 ``mip`` until all show; then MIE set: the nine
+                                                 takes must follow the core chapter's order
+                                                 (kernel log against the host's table and the
+                                                 model), and the lock-step scoreboard checks
+                                                 each take against the enabled sources the
+                                                 model knows pending and seen in ``mip``
+``ext_traffic``              both                code and data in external memory over the
+                                                 narrow master with 40% backpressure and
+                                                 latency 8; a function in an SLVERR range:
+                                                 precise instruction access fault on the refill
+                                                 error; host B and R readies withheld (30 %)
+``reset_rerun.<n>``          both                both resets asserted while the random program
+                                                 runs on every hart, reload, rerun to a pass
+                                                 (host B and R readies withheld, 30 %)
+``host_load_64k``            both (16 KiB at     image load cycles: single accesses
+                             sensor_node)        (``write_block``) against bursts (``nj_load``);
+                                                 every word against the model
+``host_backpressure``        both                host agent withholding ``bready`` and
+                                                 ``rready`` (``+host_bp=50``): DECERR on R and B
+                                                 at a reserved window offset and outside the
+                                                 window, SLVERR beyond the TCDM (AXI chapter's
+                                                 decode); 64 words written with 4- and 8-byte
+                                                 writes and read back; both resets, then the
+                                                 image load at once, whose burst the host slave
+                                                 holds (W ready low) while the banks
+                                                 initialize; the words rewritten, read back,
+                                                 hashed by hart 0 against the host's hash; fails
+                                                 unless W, R and B each waited for a ready
+                                                 (``+host_bp_require=w,r,b``)
+``dbg_halt_resume``          both                DMI agent: halt of a running hart (``dmstatus``
+                                                 allhalted, ``haltsum0``, ``dcsr`` cause 3,
+                                                 debugver, prv, ``dpc`` inside the loop);
+                                                 abstract reads of GPRs, ``mscratch`` and an FPR
+                                                 (64-bit through ``data0``/``data1`` at
+                                                 edge_main) holding kernel constants; writes of
+                                                 two GPRs and an FPR that the kernel uses after
+                                                 the resume (model follows; lock-step and
+                                                 final-memory checks), ``x0``, ``dscratch0``;
+                                                 ``dcsr`` written all ones (but ``step``), 0,
+                                                 ``step`` and ``stopcount``, and its reset
+                                                 value, each read back against the field
+                                                 table; the model follows ``dscratch0`` and
+                                                 ``dcsr`` and compares every read of them and
+                                                 of ``dpc`` (both harts) with its own;
+                                                 after the resume the kernel's ``csrr`` of
+                                                 ``dscratch0`` and ``dcsr`` trap as illegal;
+                                                 ``cmderr`` 2, 3 and 4 cases with W1C, a command
+                                                 ignored while ``cmderr`` is set, ``transfer`` =
+                                                 0; resume ack; halt and resume of a hart in WFI
+                                                 (``dpc`` after the ``wfi``); nonexistent hart
+``dbg_ebreak_step``          both                halt of a parked hart (``dcsr`` reset value,
+                                                 ``dpc`` = boot address), ``ebreak`` with
+                                                 ``dcsr.ebreakm`` (cause 1, ``dpc`` = the
+                                                 ``ebreak``), ``dpc`` write (model follows), five
+                                                 single steps (cause 4, ``dpc`` + 4, a GPR counts,
+                                                 ``minstret`` + 5), run to the end
+``wake_latency``             both                four wakes of hart 0 from a clock-gated WFI by
+                                                 ``MSIP``; ``PERF wake_latency_cycles``
+                                                 (interrupt at the sleeping core complex to the
+                                                 trap-vector commit, target 10, the test fails
+                                                 above it); interrupt entries against the model
+``qch_host_stopped``         both                Q-channel agent with the cluster clock stopped
+                                                 after each accept: idle accept (``PERF
+                                                 qch_idle_accept_cycles``, target 20); a host
+                                                 read and a host write issued while stopped wait
+                                                 in the host bridge's CDC FIFO (no response while
+                                                 QACCEPTn is low), raise QACTIVE, the agent
+                                                 restarts the clock and ends the stop, they
+                                                 complete with correct data; a DMI read while
+                                                 stopped likewise; three denials with a running
+                                                 hart and the control block's denial counter;
+                                                 accept after the hart's WFI
+``qch_dma_drain``            both                quiesce with DMA bursts outstanding behind a
+                                                 slave of 100 to 600 SoC cycles latency: accept
+                                                 after the drain (clock then stopped) or denial
+                                                 at the timeout, never with a burst outstanding;
+                                                 a STATUS read while stopped raises QACTIVE;
+                                                 every transfer completes, the denial counter,
+                                                 TCDM and DMA-port memory against the model
+``qch_irq_stopped``          both                an external interrupt raised while stopped
+                                                 (clock stopped, hart 0 asleep in WFI): QACTIVE
+                                                 rises, the agent restarts the clock and exits,
+                                                 the hart takes the interrupt once (lock step,
+                                                 ``irq_seen`` against the model)
+``qch_reset_stopped``        both                ``+qch_reset_stopped``: the agent holds QREQn
+                                                 low before and through reset, as a controller
+                                                 that resets into ``Q_STOPPED``; QACCEPTn and
+                                                 QDENY low during reset and ``Q_STOPPED`` after
+                                                 it, the agent stops the clock (at least 200
+                                                 cycles, ``+qch_min_stop=200``; the TCDM
+                                                 initialization waits for it); the driver's
+                                                 first access waits at the closed host gate,
+                                                 raises QACTIVE, the agent restarts the clock
+                                                 and raises QREQn (``PERF
+                                                 qch_reset_stopped_exit_cycles``), no response
+                                                 while QACCEPTn is low; then load, hart 0 to its
+                                                 EOC (result against the model), an accept with
+                                                 the hart in WFI, denial counter 0
+qch_ndmreset_drain           both                a host write's AW accepted with its W beats
+                                                 held (the bench's held write), then an
+                                                 ``ndmreset`` pulse drops it; 200 SoC cycles
+                                                 after ``ndmresetpending`` clears QACTIVE is 0
+                                                 and a quiesce is accepted in 6 to 7 cycles
+                                                 (``PERF qch_ndmreset_accept_cycles``), as
+                                                 after an idle start and a completed 4-beat
+                                                 write; the held buffer unchanged, the host
+                                                 port and hart 0 work after it
+``qch_mtime_stopped``        both                ``rtc_i`` of 8 to 20 cluster periods
+                                                 (``+rtc_half_ps``, ``+rtc_half_ps_max``):
+                                                 across an accepted quiesce with the clock
+                                                 stopped for 4,000 SoC cycles ``MTIME``
+                                                 advances by the rising edges the bench counted
+                                                 (within 3); hart 0 in WFI waiting for its
+                                                 ``mtimecmp`` with the clock stopped: QACTIVE
+                                                 rises when ``mtime`` reaches ``mtimecmp`` (at
+                                                 the time the remaining edges take, within 8
+                                                 edges), the agent restarts the clock and exits,
+                                                 the hart takes the timer interrupt once
+                                                 (``mcause``, ``mtime`` at the handler)
+``qch_timer_mtie_off``       both                hart 0 takes a timer interrupt, clears
+                                                 ``mie.MTIE`` and sleeps in WFI with
+                                                 ``MTIMECMP`` in the past (``mip.MTIP`` 1): a
+                                                 quiesce is accepted and with the clock stopped
+                                                 for 4,000 SoC cycles QACTIVE stays 0 (``PERF
+                                                 qch_timer_mtie_off_qactive_high_samples``);
+                                                 then ``MTIE`` set with ``MTIMECMP`` ahead: as
+                                                 ``qch_mtime_stopped``, QACTIVE rises when
+                                                 ``mtime`` reaches it and the hart wakes
+``irq_gate_close``           both                an interrupt at each offset -4 to +4 cycles
+                                                 from the cycle hart 0's core clock-gate enable
+                                                 falls (bench source ``nj_tb_irq_gate_src``):
+                                                 never lost, taken where the model takes it,
+                                                 wake latency per offset (``PERF
+                                                 irq_gate_wake_cycles_offset_<k>``), cover
+                                                 points ``power.gate_close_irq.offset_<k>``
+``dbg_halt_frep``            both                halt inside a running FREP loop: cause 3,
+                                                 ``dpc`` in the core's spin loop, ``nj_fpstat``
+                                                 ABORTED with CAUSE 4, partial sums in the four
+                                                 staggered accumulators (abstract FPR reads)
+                                                 against the staggering rule, the model drops
+                                                 exactly the repetitions not issued; the loop is
+                                                 not resumed; stored results against the model
+``dbg_step_spike``           both                single step over a program (ALU, multiply and
+                                                 divide, loop, loads and stores, jumps, CSR, FP)
+                                                 from a parked hart: after every step ``dpc`` and
+                                                 the register written against Spike's commit
+                                                 log (``--log-commits``); then the whole kernel
+                                                 from ``_start`` in lock step
+``dbg_ndmreset``             both                ``ndmreset`` while every hart runs stream and
+                                                 FREP dot products, a DMA transfer from a slow
+                                                 memory is outstanding and the host keeps
+                                                 accessing the TCDM (accesses in flight
+                                                 dropped); ``ndmresetpending``, have-reset and
+                                                 its acknowledge, EOC cleared; reload and rerun:
+                                                 exact results against the host and the model, a
+                                                 new DMA transfer
+``ndm_stray_ext``            both                hart 0's load from ``0x3000_0000`` on the narrow
+                                                 master (SoC memory answering 2,500 to 4,000 SoC
+                                                 cycles after the AR) cut by an ``ndmreset``
+                                                 pulse 20 SoC cycles after its AR (0 twenty
+                                                 cycles later), ``ndmresetpending`` cleared,
+                                                 have-reset acknowledged; after reload and wake a
+                                                 second program loads ``0x3000_0040`` and stores
+                                                 the word: ``0xa3a2a1a0``, the memory's last R
+                                                 for that AR before the host sees the store
+                                                 (``PERF ndm_stray_ext_*``); QREQn lowered then:
+                                                 the Q-channel agent fails an accept while a SoC
+                                                 memory holds an unanswered request; EOC 0 and an
+                                                 accept once all is answered. Debug chapter
+                                                 (Reset and ``ndmreset``), power chapter (quiet
+                                                 condition); seeds 181 (edge_main) and 182
+``ndm_stray_dma``            both                a TCDM-to-SoC transfer (AWs accepted with W
+                                                 beats owed: the memory takes W in 5 % of cycles)
+                                                 and a SoC-to-TCDM transfer open at the SoC
+                                                 (answers 2,500 to 4,000 SoC cycles after AR and
+                                                 AW) when an ``ndmreset`` pulse comes 20 SoC
+                                                 cycles after the read's first AR;
+                                                 ``ndmresetpending`` cleared (``PERF
+                                                 ndm_stray_dma_release_soc_cycles``); QREQn
+                                                 lowered at the release: no accept with a request
+                                                 open at the SoC; after reload a SoC-to-TCDM copy
+                                                 completes OK with the memory's data; after the
+                                                 reset at most the W beat waiting at the face
+                                                 carries a strobe, the dropped write's region
+                                                 holds only fill bytes or bytes of beats taken
+                                                 before the reset; an accept once all is
+                                                 answered, then the write rerun (OK). Debug and
+                                                 power chapters, as ``ndm_stray_ext``; seeds 183
+                                                 (edge_main) and 184
+``dbg_abstract_fp``          both                Access Register on ``fflags``, ``frm`` and
+                                                 ``fcsr`` (reads after an inexact division,
+                                                 writes read back through the other two, the
+                                                 model follows); back-to-back DMI accesses
+                                                 during a command (``abstractcs`` read,
+                                                 ``data0`` write and read, second command):
+                                                 ``cmderr`` 1 with the write ignored, or the
+                                                 access after the command; the debugger's
+                                                 ``frm`` rounds the kernel's addition up
+``dbg_ebreak_halt``          both                ``ebreak`` with ``dcsr.ebreakm`` waiting in
+                                                 execute while a halt request arrives: ``dcsr``
+                                                 cause 3 and ``dpc`` the ``ebreak`` (the
+                                                 specification's priority, halt request first),
+                                                 then the ``ebreak`` halts with cause 1
+``csr_mepc_reset``           both                ``mepc`` before its first write, from random
+                                                 power-up state, on every hart: bits 1:0 read
+                                                 0 by an abstract read of the parked hart and
+                                                 by each hart's first instruction (``csrr``,
+                                                 boot address moved); ``mret`` before any
+                                                 write lands on that aligned value (the trap
+                                                 there: illegal instruction or instruction
+                                                 access fault, ``mepc`` = the landing PC)
+dbg_halt_fp_wait_*           both                halt request while execute waits behind the
+                                                 FP subsystem: ``_frep`` a ``fence`` behind
+                                                 ``frep.o`` of 200001 ``fadd``, ``_credit`` an
+                                                 offload without a credit behind that loop
+                                                 (40 more FP instructions), both: FP abort
+                                                 (``nj_fpstat`` 0x12) and halted within 64
+                                                 cycles; ``_stream`` a ``fence`` behind
+                                                 ``fadd`` waiting for stream elements: abort
+                                                 by the time-out, halted 1024 to 1088 cycles
+                                                 after the request. ``dcsr`` cause 3, ``dpc``
+                                                 by the entry rule, issued additions against
+                                                 the model's dropped count, resume and the
+                                                 stored results; ``PERF
+                                                 dbg_halt_fp_wait_<case>_cycles`` (hart
+                                                 latency, the debugger's view less a
+                                                 baseline halt's DMI share)
+``dbg_halt_frep_body_trap``  both                halt request 40 SoC cycles after the AR of an
+                                                 FREP body's line (code in external memory
+                                                 answered 300 to 700 SoC cycles after each AR;
+                                                 ``frep.o`` the last word of a 4 KiB page, so its
+                                                 body of four is a demand miss); three rounds,
+                                                 ``rs1`` 11, 3 and 20: round 0 the control (body
+                                                 ``fadd`` f1, f3, f4, f5), rounds 1 and 2 with
+                                                 ``fld f4, 64(s0)`` (illegal in a body) as the
+                                                 third. Halted within 1500 cycles of the request
+                                                 and 150 of the line's last R beat (a halt served
+                                                 only by the 1024-cycle time-out fails), ``dcsr``
+                                                 cause 3, ``dpc`` after the body (control) or at
+                                                 the handler's first instruction (trap rounds);
+                                                 f1 to f5 unchanged, the model drops the loop's
+                                                 FP instructions; after the resume the handler
+                                                 (``mcause`` 2, ``mepc`` the ``fld``) returns
+                                                 past the load and the last ``fadd`` runs once as
+                                                 an ordinary instruction; ``PERF
+                                                 dbg_halt_frep_body_*`` per round. Debug chapter
+                                                 (FP subsystem and FREP on halt), custom
+                                                 instruction chapter (``frep``). It fails on the
+                                                 sequencer with one discard count (trap round not
+                                                 halted within 20,000 cycles); seeds 181
+                                                 (edge_main) and 182
+``dbg_step_frep``            both                single step of ``frep.o`` (body of two
+                                                 ``fadd``): halt with cause 4 at the
+                                                 instruction after the body, the loop done,
+                                                 the following ``addi`` not executed; with an
+                                                 ``ecall`` after the body the step halts at
+                                                 the ``ecall`` (no trap), the next step at the
+                                                 handler's first instruction (``mcause`` 11)
+ecc_inject_selftest          both                software self-test through the injection
+                                                 registers from hart 0: single-bit error on a
+                                                 merge (data corrected, ``ECC_CORR_COUNT`` 1,
+                                                 repair written, no log); double-bit error
+                                                 (check bits 0, 1: syndrome 3) on a core load:
+                                                 ``ECC_UNCORR_COUNT``, ``ECC_STATUS``,
+                                                 ``ECC_FIRST/LAST_ADDR/INFO`` (syndrome, class 0,
+                                                 bank), ``IRQ_STATUS.err``, ``nj_memerr`` and its
+                                                 address, ``mip`` bit 17; clear semantics
+                                                 (``nj_memerr`` write, ``ECC_CLEAR.log`` and
+                                                 ``.counts`` independent, ``IRQ_CLEAR``);
+                                                 ``multiple`` without ``overflow`` on repeated
+                                                 errors of one word; partial store and AMO on a
+                                                 bad word (error response, ``STORE``, no write);
+                                                 64-bit store heals (edge_main). Host side: the
+                                                 ``irq_err_o`` line, SLVERR on a host read of a
+                                                 bad word (logged with class 3), OKAY on the
+                                                 repaired word. The model follows the injections
+                                                 through its ``INJ_*`` register model
+ecc_stream_prefetch          both                uncorrectable word prefetched by a read stream
+                                                 and never consumed: no FREP abort, consumed sum
+                                                 correct, the TCDM logs the read (class 1), no
+                                                 ``nj_memerr``; the flushed stream runs a clean
+                                                 second loop
+``ecc_inject_ctrl``          both                injection controls: ``INJ_CTRL.disarm``
+                                                 (nothing injected), ``INJ_BANK`` out of range
+                                                 (stays armed, never matches), arm wins over
+                                                 disarm, the mask is read at the write (syndrome
+                                                 0x24 from check bits 2 and 5), a single
+                                                 check-bit error leaves the data and counts 1
+``mbist_march``              both                test-bench MBIST driver (``+nj_mbist``, before
+                                                 the host starts): ``mbist_en_i`` ignored without
+                                                 test mode (``mbist_active`` 0); in test mode a
+                                                 March C- over every row of every bank, one access
+                                                 per cycle, reads compared in order (40,970
+                                                 cycles at sensor_node, 163,850 at edge_main);
+                                                 raw words at row 300:
+                                                 one data bit (host read OKAY, corrected to 0,
+                                                 ``ECC_CORR_COUNT`` 1) and two (SLVERR, logged
+                                                 with class 3, bank 2); the model is told of the
+                                                 double
+``ecc_scrub_repair``         both                injected single-bit error found by the
+                                                 background sweep at the default interval
+                                                 (``ECC_CORR_COUNT`` 1, ``SCRUB_REPAIRS`` 1, no
+                                                 log), nothing more found in a second sweep;
+                                                 register reset values; ``PERF
+                                                 scrub_sweep_cycles`` (specified 131,072;
+                                                 measured 131,069 at edge_main and sensor_node,
+                                                 within the polling loop); every run prints
+                                                 ``PERF tcdm_init_cycles`` (test bench, from
+                                                 ``init_rst_ni``, specified 512, checked: 512 at
+                                                 both) and ``tcdm_init_cycles_from_pin`` (514)
+ecc_fetch_bad_line           both                code line with an uncorrectable word (injection
+                                                 registers, fence.i): a forward branch over the
+                                                 line (its first word fetched and decoded) takes
+                                                 no trap, the refill is logged (class 4, address,
+                                                 syndrome from the chapter's matrix, bank) with
+                                                 ``IRQ_STATUS.err`` and no ``nj_memerr``; a call
+                                                 into a good word of the bad line and a call of
+                                                 the bad word fault (mcause 1, mtval = mepc =
+                                                 PC); edge_main: FP stores heal both words
+``ecc_fp_load_bad``          both                FP load of a bad word: ABORTED with CAUSE 3,
+                                                 nothing written (the load and its discarded
+                                                 consumer), ``mip`` bit 17 from the sticky bus
+                                                 error, cleared with ``ABORTED``; log class 0;
+                                                 the other half aborts too; a partial FP store
+                                                 sets the bus error only; edge_main: ``fsd``
+                                                 heals
+ecc_dma_tcdm_abort           both                DMA TCDM-to-AXI over a bad word (made by a host
+                                                 write under an armed injection): cause 9,
+                                                 ``IRQ_STATUS.err``, log class 2; the transfer
+                                                 queued behind runs with correct data; a partial
+                                                 AXI-to-TCDM write into the word completes as
+                                                 done (logged, word still bad: host SLVERR); a
+                                                 whole-word DMA write heals it; a hart's own
+                                                 transfer fails with cause 9 the same way
+``ecc_scrub_load``           both                every hart loads one bank without pause and the
+                                                 host runs DMA transfers out of the TCDM; sweep
+                                                 times against ``512 * SCRUB_INTERVAL``: ``PERF
+                                                 scrub_load_sweep_i16_w8_cycles`` (8,192
+                                                 required within 64) and ``_i23_w20_`` (11,776,
+                                                 the smallest interval the rule allows), and
+                                                 ``_i8_w16_`` outside the rule (dropped steps,
+                                                 between 4,096 and 12,288); four injected
+                                                 single-bit errors repaired (``SCRUB_REPAIRS``
+                                                 4), loads correct throughout. Measured (seeds
+                                                 87, 88): 8,216 and 11,776 cycles at edge_main,
+                                                 8,217 and 11,785 at sensor_node; outside the
+                                                 rule 12,267 at edge_main (every step issued by
+                                                 its claim, two of three dropped: the bank had
+                                                 no idle cycle) and 7,396 at sensor_node
+``ext_load_error``           both                error responses to the core's own accesses:
+                                                 SLVERR and DECERR loads and a store on the
+                                                 narrow master, a reserved control-block offset
+                                                 (``nj_memerr`` VALID, SOURCE 2 or 1, STORE,
+                                                 OVERFLOW, the address, the clearing
+                                                 ``csrrw``), the bus-error interrupt (mcause
+                                                 0x8000_0011, once), no ``IRQ_STATUS.err``
+===========================  ==================  ================================================
 
 Of these five, the design passes every check at both configurations (EOC code 0, seeds of
 ``dv/tests/top.list``). ``ecc_dma_tcdm_abort`` and ``ecc_scrub_load`` also pass in lock
@@ -999,7 +1056,9 @@ AXI (``rtl/axi``)
 Features: CDC bridges (both directions, full FIFOs), interconnect (three managers, four
 subordinates, ID prefixing, DECERR region), AXI-to-TCDM (INCR, FIXED, WRAP, narrow sizes,
 strobes, SLVERR on uncorrectable data), AXI from 32-bit memory ports (ID per hart, in order),
-error subordinate.
+error subordinate, SoC-face drain (pass-through, the AW gate at ``MaxWrOpen``, W never ahead
+of AWVALID; while the system reset is held: the waiting AW or AR kept presented, owed W
+beats with WSTRB 0, B and R absorbed, ``busy_o``).
 
 Tests: ``axi_cdc_random``, ``axi_xbar_random``, ``axi_to_tcdm_bursts``,
 ``axi_err_sub``; top level every test (host loads), ``host_backpressure`` (host DECERR and
@@ -1026,6 +1085,33 @@ metastability, no interface rule assumed) and bound in every build that has the 
 (run: the AXI path and power benches, verification chapter): valid held until ready with
 a stable payload and low in reset on both faces, every channel's beats neither created
 nor lost, in order with their payload, flags back within three edges.
+
+Unit bench ``dv/unit/axi_face_drain`` (``nj_axi_face_drain``, written from the AXI
+chapter's SoC-face drain and the debug chapter's held system reset by someone other than the
+designer): a manager model on the ``m_`` side (AW, AR and W bursts of ``len`` 0 to 15, W
+bursts presented before their AW or AWs far ahead of W, random backpressure), a subordinate
+model on the ``s_`` side (random readies, AWREADY waiting for WVALID or WREADY for the AW,
+every accepted AW and AR answered after up to 700 cycles, error responses), the cluster's
+held release as a model (two edges after neither the request nor ``busy_o`` is set), system
+reset requests at random times, back to back, a power-on reset under traffic and one during
+a busy drain. Checked: every channel passed unchanged in normal mode (handshakes coincide,
+scoreboards), the AW gate closed exactly at ``MaxWrOpen``, W only for a presented AW, valid
+held and payload stable at the SoC side across the change into drain mode, no valid or
+ready on the manager side in drain mode, the waiting AW or AR presented until accepted, owed
+W beats with WSTRB and WDATA 0 and WLAST on beat ``len + 1``, every R and B absorbed,
+``busy_o`` against its definition every cycle, nothing open at the release, no answer to a
+dropped transaction at the manager, a hang time-out, and every run draining something of
+each kind; the bound checker ``nj_axi_face_drain_checker`` throughout. Tests (24 drains
+each): ``narrow_s1``, ``narrow_s2`` (``DataWidth`` 64, ``MaxOpen`` 8, ``MaxWrOpen`` 4),
+``wide4_s1``, ``wide4_s2`` (512, 16, 4) and ``wide2_s1``, ``wide2_s2`` (512, 8, 2), seeds
+1 and 2. Copies of the unit with R not absorbed in drain mode, WLAST one beat early,
+``busy_o`` ignoring open reads, or W passed without AWVALID fail every test. Top level:
+``ndm_stray_ext`` (narrow master's face) and ``ndm_stray_dma`` (DMA face). Proved
+(``axi_face_drain``, abc pdr, unbounded; covers ``axi_face_drain_cover``; verification
+chapter, formal proofs): at ``AxWidth`` 8, ``DataWidth`` 8, ``MaxOpen`` 3, ``MaxWrOpen`` 2,
+the SoC-side AXI4 rules in both modes and across the entry into drain mode, normal-mode
+pass-through, drain-mode behaviour, no answer to a transaction accepted before the drain at
+the manager, ``busy_o`` exactly its definition, the unit's counts equal to the harness's.
 
 Cover points: ``axi.burst_each_type``, ``axi.narrow_size``, ``axi.wrap``,
 ``axi.decerr_region``, ``axi.cdc_full``.
@@ -1056,7 +1142,10 @@ Tests (top level, written from the power and debug chapters by someone other tha
 designers): ``dbg_halt_resume``, ``dbg_ebreak_step``, ``dbg_halt_frep``,
 ``dbg_step_spike``, ``dbg_ndmreset``, ``dbg_abstract_fp``, ``dbg_ebreak_halt``,
 ``dbg_halt_fp_wait_frep``, ``dbg_halt_fp_wait_credit``, ``dbg_halt_fp_wait_stream``,
-``dbg_step_frep``,
+``dbg_step_frep``, ``dbg_halt_frep_body_trap``, ``ndm_stray_ext``, ``ndm_stray_dma``
+(table above; the SoC memory agents keep their requests across the ``ndmreset`` and answer
+them, as the SoC does, and the Q-channel agent fails any accept while one holds an
+unanswered request),
 ``wake_latency``, ``irq_gate_close``, ``qch_host_stopped``, ``qch_dma_drain``,
 ``qch_irq_stopped`` (table above), ``qch_ext_store_wfi`` (an external store held behind an
 outstanding external load, then WFI: the accept waits for the store's response; it failed
@@ -1359,7 +1448,10 @@ assertions on).
   the plants ``p1`` and ``p2`` are killed by ``tcdm_aging`` and ``dma_shapes``. The debug
   module's rows ``m34`` to ``m36``, written by hand (a command started while ``cmderr`` is
   set, ``dmcontrol``'s hart fields written while busy, the abstract command's register
-  number select inverted), are each killed by ``debug_ports_directed``.
+  number select inverted), are each killed by ``debug_ports_directed``. Rows ``m37`` (the
+  SoC-face drain's R ready passed from the manager in drain mode) and ``m38`` (the FP
+  sequencer's body part not ended by the core's abort request), written by hand, are
+  killed by ``axi_face_drain`` ``narrow_s1`` and ``fpss_frep_req``.
 * Write-stream reservation while S1 is not free: row ``p3`` of the mutation table removes
   the "S1 free" term of the reservation strobe. It passes ``fpss_sn_prog1`` to ``4``,
   ``fpss_sn_dot_perf`` and ``fpss_sn_frep_cut`` and is killed by ``fpss_sn_s1_busy_wr``
