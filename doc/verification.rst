@@ -1383,10 +1383,8 @@ discard counts, against ``fpss_frep_req`` first); a comment line of the table sa
 each group. The table has 41 rows: 36 mutants (30 drawn, 6 by hand) and the 3 plants.
 Columns: id, unit, class, file, line, original statement, mutant, the unit tests run
 (``bench/test``, in order), result, the test that kills it; lines starting with ``#`` are
-comments. A row runs unit-bench tests only: the runner builds one unit bench per mutant, so a
-top-level test that would also kill a row (``ndm_stray_ext`` and ``ndm_stray_dma`` for
-``m37``, ``dbg_halt_frep_body_trap`` for ``m38``) is not one of its tests, since it would
-need a cluster build per mutant.
+comments. A row runs unit-bench tests only: a top-level test would need a cluster build per
+mutant (below, for ``m37`` and ``m38``, run once by hand).
 
 The debug module's rows, run with ``python3 dv/run.py mutants --filter '^m3[456]$'`` (3
 jobs, 240 s wall), are all killed by ``debug_ports_directed``:
@@ -1416,8 +1414,8 @@ jobs, 240 s wall), are all killed by ``debug_ports_directed``:
        sends ``0x003`` (FPR 3)
 
 The SoC-face drain's and the FP sequencer's rows, run with ``python3 dv/run.py mutants
---filter '^m3[78]$'`` (2 jobs, niced, 51 s wall beside other builds), are killed by the first
-test of each row:
+--filter '^m3[78]$'`` (2 jobs, niced, beside other builds: 51 s wall with a cold compiler
+cache, 14 s with a warm one), are killed by the first test of each row:
 
 .. list-table::
    :header-rows: 1
@@ -1427,8 +1425,9 @@ test of each row:
      - mutant
      - killed by
    * - ``m37``
-     - ``nj_axi_face_drain`` (control): R not absorbed in drain mode, ``s_r_ready_o``
-       the manager's ready in both modes (``assign s_r_ready_o = m_r_ready_i;``)
+     - ``nj_axi_face_drain`` (control): in drain mode R taken only while the manager
+       side's ready is high, ``s_r_ready_o`` the manager's ready in both modes
+       (``assign s_r_ready_o = m_r_ready_i;``)
      - ``axi_face_drain/narrow_s1`` (50 s with the build): the bound checker's
        ``a_drain_accepts`` (drain mode refuses an answer), 19,000 ns into the run
    * - ``m38``
@@ -1438,6 +1437,17 @@ test of each row:
        the FREP reference, 2,485,000 ns into the run: ``idle_o`` 0 where the reference has
        no loop and both discard counts 0 (the mutant's body part waits for body words the
        core never sends)
+
+The same two mutants were run once against the top-level tests of their defects, each on a
+scratch copy of the sources with one edge_main cluster build (12 and 13 min wall, niced, beside
+other builds). ``m38`` fails ``dbg_halt_frep_body_trap`` (seed 181) in its first trap round
+(the control round halted after 718 cycles): the same ``a_idle`` of the sequencer bound in
+the cluster. ``m37`` passes both ``ndm_stray_ext`` (seed 181) and ``ndm_stray_dma``
+(seed 183): in the cluster the manager side of each drain is a CDC bridge's SoC side, whose
+R FIFO's ready flop resets to 1, so during the held system reset the mutant's pass-through
+ready is high and R is absorbed as the unit's constant does. The mutant shows only where the
+manager side's ready is low in drain mode, as with the unit bench's manager model in reset
+(the drain's own ready is the AXI chapter's rule, not the bridge's reset value).
 
 ``make mutants`` (``run.py mutants``) copies ``rtl/``, ``dv/`` and ``lint/`` once into
 ``build/mutants/src`` and runs the rows there, ``--jobs`` rows at a time (``make mutants``:
