@@ -334,11 +334,13 @@ nj_axi_face_drain
 -----------------
 
 The SoC face of a manager's CDC bridge toward the SoC: one instance at the narrow master
-(``u_ext_drain``, between ``u_ext_bridge`` and the ``m_axi`` port) and one at the DMA manager
-(``u_dma_drain``, between ``u_dma``'s SoC face and the ``d_axi`` port), in the SoC clock
-domain. The payloads are opaque: AW and AR records of ``AxWidth`` bits (the whole
-``nj_axi_ax_t`` or ``nj_dma_ax_t``; the AW length also on ``m_aw_len_i``), W data and
-strobes, B records of ``BWidth`` bits, R records without ``last`` of ``RWidth`` bits.
+(``u_ext_drain``, between ``u_ext_bridge`` and the ``m_axi`` port) and one at the DMA
+manager (``u_dma_drain``, between ``u_dma``'s SoC face and the ``d_axi`` port), in the SoC
+clock domain; both sit in ``nj_cluster_soc_face`` (instance ``u_soc_face`` of
+``nj_cluster_body``) with the CDC bridges of the host slave and the narrow master. The
+payloads are opaque: AW and AR records of ``AxWidth`` bits (the whole ``nj_axi_ax_t`` or
+``nj_dma_ax_t``; the AW length also on ``m_aw_len_i``), W data and strobes, B records of
+``BWidth`` bits, R records without ``last`` of ``RWidth`` bits.
 
 ==================  ==========================================================================
 parameter           meaning

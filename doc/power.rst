@@ -263,19 +263,19 @@ clock, so two rules keep a sleeping hart from starting a refill after the accept
   flush in progress. A refill AR comes only from a miss entry, which comes only from a
   lookup, so once the L1 is idle and every L0 is held, no refill can start.
 
-The cluster (``nj_cluster_body``) gives the power controller each hart's ``parked`` and
-``sleeping`` ANDed with the L1's ``idle_o``; the control block reads the hart status
-unchanged. The L1's register describes the cycle before the one evaluated, like the hart
-status itself (``sleeping`` is the core's sleep level registered once more), and an L0
-request started in that cycle by a hart whose core clock still ran shows in it. A
+The cluster's system control (``nj_cluster_sys_ctrl``) gives the power controller each
+hart's ``parked`` and ``sleeping`` ANDed with the L1's ``idle_o``; the control block reads
+the hart status unchanged. The L1's register describes the cycle before the one evaluated,
+like the hart status itself (``sleeping`` is the core's sleep level registered once more),
+and an L0 request started in that cycle by a hart whose core clock still ran shows in it. A
 prefetch chain behind the WFI (the L0's next-line prefetch and, behind it, the L1's)
-therefore keeps the quiet condition false until its last refill has completed and the L1
-has answered. ``qch_fetch_wfi`` (top level) checks this: a WFI placed where the fetch
-stage's lookups run into an L0-prefetched line, whose L1 lookup hits an L1-prefetched
-line: the L1's prefetch register is loaded as the hart's status turns quiet, and the next
-refill's AR follows two cycles later. With the status taken from the core alone, the
-controller accepted in the cycle the prefetch lookup was in s1, and the AR was presented
-in the first cycle of STOPPED.
+therefore keeps the quiet condition false until its last refill has completed and the L1 has
+answered. ``qch_fetch_wfi`` (top level) checks this: a WFI placed where the fetch stage's
+lookups run into an L0-prefetched line, whose L1 lookup hits an L1-prefetched line: the L1's
+prefetch register is loaded as the hart's status turns quiet, and the next refill's AR
+follows two cycles later. With the status taken from the core alone, the controller accepted
+in the cycle the prefetch lookup was in s1, and the AR was presented in the first cycle of
+STOPPED.
 
 QACTIVE
 -------

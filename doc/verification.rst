@@ -3091,7 +3091,7 @@ read credits and cannot fill in read mode. Further observations:
   (not by ``ndmreset``; debug chapter), which the integration chapter asserts together
   with both clocks running, and once both domain resets are asserted at the same time
   every flop of the cell holds its reset value, the proof's starting state.
-* Level synchronizers of more than one bit: ``irq_ext_i`` in ``nj_cluster_body`` and
+* Level synchronizers of more than one bit: ``irq_ext_i`` in ``nj_cluster_sys_ctrl`` and
   ``{cluster_busy_i, irq_ext_i}`` in ``nj_power_qactive`` (Width 8 and 9 at edge_main, 2 and
   3 at sensor_node) carry independent one-bit levels, each used on its own (``mip.MEIP`` per
   hart, the OR into QACTIVE): no bus crosses, so no Gray code or coherence is needed. The

@@ -1,5 +1,5 @@
 # nj_cdc_sync, Width 9, reset value 0 (edge_main's level synchronizer {cluster_busy_i,
-# irq_ext_i} in nj_power_qactive; irq_ext_i in nj_cluster_body has 8 of its bits and
+# irq_ext_i} in nj_power_qactive; irq_ext_i in nj_cluster_sys_ctrl has 8 of its bits and
 # sensor_node's have 2 and 3 bits of the same logic), each input bit driven from its own free
 # clock with no rule (a pulse may be missed), synchronizers with metastability (the formal
 # model dv/formal/nj_tech_sync.sv), the reset from a pin through a reset synchronizer:

@@ -96,7 +96,7 @@ module tb_top;
   end
   assign u_qch_if.host_rsp_valid = u_s_axi_if.rvalid | u_s_axi_if.bvalid;
   assign u_qch_if.dmi_rsp_valid = u_dmi_if.rsp_valid;
-  assign u_qch_if.drain_timeout = u_cluster.u_body.qch_timeout;
+  assign u_qch_if.drain_timeout = u_cluster.u_body.u_sys_ctrl.qch_timeout;
 
   initial begin
     rst_n = 1'b1;

@@ -2,18 +2,18 @@
 //
 // Cluster domain (clk_i): NumHarts core complexes, the shared L1 instruction cache, the
 // TCDM (crossbar and SECDED banks), the narrow AXI interconnect with the AXI-to-TCDM
-// adapter, the control block and the DMA engine. SoC domain (soc_clk_i): the SoC faces of
-// the AXI CDC bridges of the 64-bit host slave and the 64-bit narrow master, as
-// nj_axi_req_t and nj_axi_rsp_t, and of the DMA manager (Cfg.DmaDataWidth data). Each
-// domain has its own reset synchronizer; irq_ext_i crosses through two-flop synchronizers.
-// The power controller (nj_power) answers the Q-channel, holds new host requests in
-// nj_power_host_gate and counts mtime (rtc_i edges) in the SoC domain, so that it runs while
-// clk_i is stopped. nj_cluster maps the flat SoC ports onto these.
-// Debug: the debug module (with its DMI crossing) is reset by the power-on resets only;
-// its ndmreset resets everything else through a second reset synchronizer per domain,
-// except the TCDM's memory initialization and contents and the SoC-face drains
-// (nj_axi_face_drain, one each at the narrow master's and the DMA's SoC face), for which
-// the system resets stay asserted until the SoC has answered what the faces accepted.
+// adapter and the DMA engine. The SoC faces (nj_cluster_soc_face): the AXI CDC bridges of
+// the 64-bit host slave and the 64-bit narrow master, as nj_axi_req_t and nj_axi_rsp_t, and
+// the SoC-face drains of the narrow master and the DMA manager (Cfg.DmaDataWidth data).
+// System control (nj_cluster_sys_ctrl): the reset tree (a reset synchronizer per domain,
+// a second one per domain for the system resets), the debug module with its DMI crossing,
+// the control block, the power controller with the host gate (Q-channel, mtime counted in
+// the SoC domain so that it runs while clk_i is stopped) and the two-flop synchronizers of
+// irq_ext_i. nj_cluster maps the flat SoC ports onto these.
+// Debug: the debug module is reset by the power-on resets only; its ndmreset resets
+// everything else, except the TCDM's memory initialization and contents and the SoC-face
+// drains, for which the system resets stay asserted until the SoC has answered what the
+// faces accepted.
 // Latency: host access to TCDM about 12 cluster cycles plus the two crossings.
 module nj_cluster_body
   import nj_pkg::*;
@@ -101,184 +101,109 @@ module nj_cluster_body
   localparam int unsigned SubExt = 3;
   localparam int unsigned NumSubs = 4;
 
-  // SoC-face drains: accepted AWs whose W burst may be incomplete at a face (the AW gate's
-  // bound; the DMA engine has no more writes outstanding), and the most transactions per
-  // direction open at the DMA's face (the engine's outstanding-burst limits).
-  localparam int unsigned ExtFaceMaxWrOpen = 4;
-  localparam int unsigned DmaFaceMaxWrOpen = Cfg.DmaMaxWrites;
-  localparam int unsigned DmaFaceMaxOpen =
-      (Cfg.DmaMaxReads > Cfg.DmaMaxWrites) ? Cfg.DmaMaxReads : Cfg.DmaMaxWrites;
-  localparam int unsigned DmaRWidth = nj_dma_pkg::DmaIdWidth + DmaWidth + 2;
-
   if (!nj_cfg_pkg::cfg_check(Cfg)) begin : gen_cfg_check
     $error("nj_cluster_body: the configuration record fails nj_cfg_pkg::cfg_check");
   end
-  if ((DmaFaceMaxOpen < Cfg.DmaMaxReads) || (DmaFaceMaxOpen < Cfg.DmaMaxWrites) ||
-      (DmaFaceMaxWrOpen < Cfg.DmaMaxWrites)) begin : gen_face_check
-    $error("nj_cluster_body: the DMA face's drain counts fewer than the engine may open");
-  end
 
   // ---------------------------------------------------------------------------------------
-  // Resets and synchronized levels
+  // Resets (nj_cluster_sys_ctrl) and the SoC faces
   // ---------------------------------------------------------------------------------------
   // rst_n, soc_rst_n: power-on resets (debug module, DMI crossing, TCDM). sys_rst_n,
   // soc_sys_rst_n: power-on reset or ndmreset (everything else).
-  logic                rst_n;
-  logic                soc_rst_n;
-  logic                sys_rst_n;
-  logic                soc_sys_rst_n;
-  logic                ndmreset;
-  logic                sys_rst_held;
-  logic                ext_drain_busy;
-  logic                dma_drain_busy;
-  logic                soc_drain_busy;
-  logic [NumHarts-1:0] irq_ext_sync;
+  logic rst_n;
+  logic soc_rst_n;
+  logic sys_rst_n;
+  logic soc_sys_rst_n;
+  logic soc_drain_busy;
 
-  assign soc_drain_busy = ext_drain_busy || dma_drain_busy;
-
-  // ndmreset is a register of the debug module (cluster domain): a synchronous reset request
-  // of both system resets, so every reset net is driven by a synchronizer flop. Their
-  // release waits for the drains (soc_drain_busy, SoC domain).
-  nj_cluster_resets u_resets (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .soc_clk_i     (soc_clk_i),
-      .soc_rst_ni    (soc_rst_ni),
-      .test_mode_i   (test_mode_i),
-      .ndmreset_i    (ndmreset),
-      .drain_busy_i  (soc_drain_busy),
-      .rst_no        (rst_n),
-      .soc_rst_no    (soc_rst_n),
-      .sys_rst_no    (sys_rst_n),
-      .soc_sys_rst_no(soc_sys_rst_n),
-      .sys_rst_held_o(sys_rst_held)
-  );
-
-  nj_cdc_sync #(
-      .Width(NumHarts)
-  ) u_level_sync (
-      .clk_i (clk_i),
-      .rst_ni(sys_rst_n),
-      .d_i   (irq_ext_i),
-      .q_o   (irq_ext_sync)
-  );
-
-  // ---------------------------------------------------------------------------------------
-  // CDC bridges of the host slave and the narrow master
-  // ---------------------------------------------------------------------------------------
   nj_axi_req_t [NumMgrs-1:0] mgr_req;
   nj_axi_rsp_t [NumMgrs-1:0] mgr_rsp;
   nj_axi_req_t [NumSubs-1:0] sub_req;
   nj_axi_rsp_t [NumSubs-1:0] sub_rsp;
 
+  // The host slave between its bridge and the power controller's host gate.
   nj_axi_req_t host_bridge_req;
   nj_axi_rsp_t host_bridge_rsp;
-  logic        host_stop;
-  logic        host_closed;
-  logic        host_waiting;
 
-  nj_axi_cdc_bridge #(
-      .Depth (HostCdcDepth),
-      .RDepth(HostCdcRDepth)
-  ) u_host_bridge (
-      .src_clk_i (soc_clk_i),
-      .src_rst_ni(soc_sys_rst_n),
-      .src_req_i (soc_host_req_i),
-      .src_rsp_o (soc_host_rsp_o),
-      .dst_clk_i (clk_i),
-      .dst_rst_ni(sys_rst_n),
-      .dst_req_o (host_bridge_req),
-      .dst_rsp_i (host_bridge_rsp)
-  );
+  // The DMA's SoC face (its bridge side), in front of the drain.
+  logic                              dma_face_aw_valid;
+  logic                              dma_face_aw_ready;
+  nj_dma_pkg::nj_dma_ax_t            dma_face_aw;
+  logic                              dma_face_w_valid;
+  logic                              dma_face_w_ready;
+  logic [DmaWidth-1:0]               dma_face_w_data;
+  logic [DmaWidth/8-1:0]             dma_face_w_strb;
+  logic                              dma_face_w_last;
+  logic                              dma_face_b_valid;
+  logic                              dma_face_b_ready;
+  nj_dma_pkg::nj_dma_b_t             dma_face_b;
+  logic                              dma_face_ar_valid;
+  logic                              dma_face_ar_ready;
+  nj_dma_pkg::nj_dma_ax_t            dma_face_ar;
+  logic                              dma_face_r_valid;
+  logic                              dma_face_r_ready;
+  logic [nj_dma_pkg::DmaIdWidth-1:0] dma_face_r_id;
+  logic [DmaWidth-1:0]               dma_face_r_data;
+  nj_axi_resp_e                      dma_face_r_resp;
+  logic                              dma_face_r_last;
 
-  // New host AW and AR wait in the bridge's CDC FIFOs while the power controller stops them.
-  nj_power_host_gate u_host_gate (
-      .clk_i    (clk_i),
-      .rst_ni   (sys_rst_n),
-      .stop_i   (host_stop),
-      .closed_o (host_closed),
-      .waiting_o(host_waiting),
-      .up_req_i (host_bridge_req),
-      .up_rsp_o (host_bridge_rsp),
-      .dn_req_o (mgr_req[MgrHost]),
-      .dn_rsp_i (mgr_rsp[MgrHost])
-  );
-
-  nj_axi_req_t ext_bridge_req;
-  nj_axi_rsp_t ext_bridge_rsp;
-
-  nj_axi_cdc_bridge u_ext_bridge (
-      .src_clk_i (clk_i),
-      .src_rst_ni(sys_rst_n),
-      .src_req_i (sub_req[SubExt]),
-      .src_rsp_o (sub_rsp[SubExt]),
-      .dst_clk_i (soc_clk_i),
-      .dst_rst_ni(soc_sys_rst_n),
-      .dst_req_o (ext_bridge_req),
-      .dst_rsp_i (ext_bridge_rsp)
-  );
-
-  // SoC face of the narrow master. AW and AR pass as whole records (the drain takes the AW
-  // length from its len field), B whole, R without last. At most every interconnect
-  // manager's counted transactions are open there: a transaction stays counted until its
-  // answer has crossed back.
-  localparam int unsigned ExtRWidth = $bits(nj_axi_r_t) - 1;
-
-  logic [ExtRWidth-1:0] ext_bridge_r;
-  logic                 ext_bridge_r_last;
-
-  assign ext_bridge_rsp.r = {ext_bridge_r, ext_bridge_r_last};
-
-  nj_axi_face_drain #(
-      .AxWidth  ($bits(nj_axi_ax_t)),
-      .DataWidth(AxiDataWidth),
-      .BWidth   ($bits(nj_axi_b_t)),
-      .RWidth   (ExtRWidth),
-      .MaxOpen  (AxiIcSubPortMaxTxn),
-      .MaxWrOpen(ExtFaceMaxWrOpen)
-  ) u_ext_drain (
-      .clk_i       (soc_clk_i),
-      .rst_ni      (soc_rst_n),
-      .sys_rst_ni  (soc_sys_rst_n),
-      .m_aw_valid_i(ext_bridge_req.aw_valid),
-      .m_aw_ready_o(ext_bridge_rsp.aw_ready),
-      .m_aw_i      (ext_bridge_req.aw),
-      .m_aw_len_i  (ext_bridge_req.aw.len),
-      .m_w_valid_i (ext_bridge_req.w_valid),
-      .m_w_ready_o (ext_bridge_rsp.w_ready),
-      .m_w_data_i  (ext_bridge_req.w.data),
-      .m_w_strb_i  (ext_bridge_req.w.strb),
-      .m_w_last_i  (ext_bridge_req.w.last),
-      .m_b_valid_o (ext_bridge_rsp.b_valid),
-      .m_b_ready_i (ext_bridge_req.b_ready),
-      .m_b_o       (ext_bridge_rsp.b),
-      .m_ar_valid_i(ext_bridge_req.ar_valid),
-      .m_ar_ready_o(ext_bridge_rsp.ar_ready),
-      .m_ar_i      (ext_bridge_req.ar),
-      .m_r_valid_o (ext_bridge_rsp.r_valid),
-      .m_r_ready_i (ext_bridge_req.r_ready),
-      .m_r_o       (ext_bridge_r),
-      .m_r_last_o  (ext_bridge_r_last),
-      .s_aw_valid_o(soc_ext_req_o.aw_valid),
-      .s_aw_ready_i(soc_ext_rsp_i.aw_ready),
-      .s_aw_o      (soc_ext_req_o.aw),
-      .s_aw_len_o  (),
-      .s_w_valid_o (soc_ext_req_o.w_valid),
-      .s_w_ready_i (soc_ext_rsp_i.w_ready),
-      .s_w_data_o  (soc_ext_req_o.w.data),
-      .s_w_strb_o  (soc_ext_req_o.w.strb),
-      .s_w_last_o  (soc_ext_req_o.w.last),
-      .s_b_valid_i (soc_ext_rsp_i.b_valid),
-      .s_b_ready_o (soc_ext_req_o.b_ready),
-      .s_b_i       (soc_ext_rsp_i.b),
-      .s_ar_valid_o(soc_ext_req_o.ar_valid),
-      .s_ar_ready_i(soc_ext_rsp_i.ar_ready),
-      .s_ar_o      (soc_ext_req_o.ar),
-      .s_r_valid_i (soc_ext_rsp_i.r_valid),
-      .s_r_ready_o (soc_ext_req_o.r_ready),
-      .s_r_i       (soc_ext_rsp_i.r[ExtRWidth:1]),
-      .s_r_last_i  (soc_ext_rsp_i.r.last),
-      .busy_o      (ext_drain_busy)
+  nj_cluster_soc_face #(
+      .Cfg(Cfg)
+  ) u_soc_face (
+      .clk_i             (clk_i),
+      .sys_rst_ni        (sys_rst_n),
+      .soc_clk_i         (soc_clk_i),
+      .soc_rst_ni        (soc_rst_n),
+      .soc_sys_rst_ni    (soc_sys_rst_n),
+      .soc_host_req_i    (soc_host_req_i),
+      .soc_host_rsp_o    (soc_host_rsp_o),
+      .host_req_o        (host_bridge_req),
+      .host_rsp_i        (host_bridge_rsp),
+      .ext_req_i         (sub_req[SubExt]),
+      .ext_rsp_o         (sub_rsp[SubExt]),
+      .soc_ext_req_o     (soc_ext_req_o),
+      .soc_ext_rsp_i     (soc_ext_rsp_i),
+      .dma_aw_valid_i    (dma_face_aw_valid),
+      .dma_aw_ready_o    (dma_face_aw_ready),
+      .dma_aw_i          (dma_face_aw),
+      .dma_w_valid_i     (dma_face_w_valid),
+      .dma_w_ready_o     (dma_face_w_ready),
+      .dma_w_data_i      (dma_face_w_data),
+      .dma_w_strb_i      (dma_face_w_strb),
+      .dma_w_last_i      (dma_face_w_last),
+      .dma_b_valid_o     (dma_face_b_valid),
+      .dma_b_ready_i     (dma_face_b_ready),
+      .dma_b_o           (dma_face_b),
+      .dma_ar_valid_i    (dma_face_ar_valid),
+      .dma_ar_ready_o    (dma_face_ar_ready),
+      .dma_ar_i          (dma_face_ar),
+      .dma_r_valid_o     (dma_face_r_valid),
+      .dma_r_ready_i     (dma_face_r_ready),
+      .dma_r_id_o        (dma_face_r_id),
+      .dma_r_data_o      (dma_face_r_data),
+      .dma_r_resp_o      (dma_face_r_resp),
+      .dma_r_last_o      (dma_face_r_last),
+      .soc_dma_aw_valid_o(soc_dma_aw_valid_o),
+      .soc_dma_aw_ready_i(soc_dma_aw_ready_i),
+      .soc_dma_aw_o      (soc_dma_aw_o),
+      .soc_dma_w_valid_o (soc_dma_w_valid_o),
+      .soc_dma_w_ready_i (soc_dma_w_ready_i),
+      .soc_dma_w_data_o  (soc_dma_w_data_o),
+      .soc_dma_w_strb_o  (soc_dma_w_strb_o),
+      .soc_dma_w_last_o  (soc_dma_w_last_o),
+      .soc_dma_b_valid_i (soc_dma_b_valid_i),
+      .soc_dma_b_ready_o (soc_dma_b_ready_o),
+      .soc_dma_b_i       (soc_dma_b_i),
+      .soc_dma_ar_valid_o(soc_dma_ar_valid_o),
+      .soc_dma_ar_ready_i(soc_dma_ar_ready_i),
+      .soc_dma_ar_o      (soc_dma_ar_o),
+      .soc_dma_r_valid_i (soc_dma_r_valid_i),
+      .soc_dma_r_ready_o (soc_dma_r_ready_o),
+      .soc_dma_r_id_i    (soc_dma_r_id_i),
+      .soc_dma_r_data_i  (soc_dma_r_data_i),
+      .soc_dma_r_resp_i  (soc_dma_r_resp_i),
+      .soc_dma_r_last_i  (soc_dma_r_last_i),
+      .drain_busy_o      (soc_drain_busy)
   );
 
   // ---------------------------------------------------------------------------------------
@@ -321,7 +246,6 @@ module nj_cluster_body
   // Core complexes
   // ---------------------------------------------------------------------------------------
   nj_hart_ctrl_t   [NumHarts-1:0] hart_ctrl;
-  nj_hart_ctrl_t   [NumHarts-1:0] hart_ctrl_ctrl;
   nj_hart_status_t [NumHarts-1:0] hart_status;
   nj_perf_event_t  [NumHarts-1:0] hart_perf;
   logic            [NumHarts-1:0] hart_mtie;
@@ -340,42 +264,12 @@ module nj_cluster_body
   logic            [NumHarts-1:0] ext_req_ready;
   nj_mem32_rsp_t   [NumHarts-1:0] ext_rsp;
 
-  // ---------------------------------------------------------------------------------------
-  // Debug module (power-on reset only)
-  // ---------------------------------------------------------------------------------------
+
+  // Debug requests and responses of the harts (debug module in nj_cluster_sys_ctrl).
   nj_dbg_req_t [NumHarts-1:0] dbg_req;
   nj_dbg_rsp_t [NumHarts-1:0] dbg_rsp;
-  // Debug activity for the power controller (cluster and SoC domain levels).
-  logic dmi_pending;
-  logic soc_dmi_pending;
   // The control block's mtime, read by the cores' time and timeh CSRs.
   logic [63:0] mtime;
-  // mtime from the power controller (SoC-domain count, cluster-domain copy), and the least
-  // MTIMECMP from the control block to the power controller's SoC-side compare.
-  logic [63:0] pwr_mtime;
-  logic [63:0] mtimecmp_min;
-  logic        mtimecmp_settling;
-
-  nj_debug #(
-      .Cfg(Cfg)
-  ) u_debug (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_n),
-      .soc_clk_i        (soc_clk_i),
-      .soc_rst_ni       (soc_rst_n),
-      .dmi_req_valid_i  (dmi_req_valid_i),
-      .dmi_req_ready_o  (dmi_req_ready_o),
-      .dmi_req_i        (dmi_req_i),
-      .dmi_rsp_valid_o  (dmi_rsp_valid_o),
-      .dmi_rsp_ready_i  (dmi_rsp_ready_i),
-      .dmi_rsp_o        (dmi_rsp_o),
-      .soc_dmi_pending_o(soc_dmi_pending),
-      .dbg_req_o        (dbg_req),
-      .dbg_rsp_i        (dbg_rsp),
-      .sys_rst_held_i   (sys_rst_held),
-      .ndmreset_o       (ndmreset),
-      .dmi_pending_o    (dmi_pending)
-  );
 
   for (genvar h = 0; h < NumHarts; h++) begin : gen_hart
     localparam int unsigned PortBase = h * PortsPerHart;
@@ -435,13 +329,9 @@ module nj_cluster_body
   end
 
   // ---------------------------------------------------------------------------------------
-  // DMA engine: host window on the interconnect, the harts' peripheral ports through a
-  // demux per hart, lanes on the crossbar ports reserved at DmaPortBase
+  // DMA engine: host window on the interconnect, the harts' peripheral ports from the demux
+  // per hart (nj_cluster_sys_ctrl), lanes on the crossbar ports reserved at DmaPortBase
   // ---------------------------------------------------------------------------------------
-  logic          [NumHarts-1:0] ctrl_periph_req_valid;
-  nj_mem32_req_t [NumHarts-1:0] ctrl_periph_req;
-  logic          [NumHarts-1:0] ctrl_periph_req_ready;
-  nj_mem32_rsp_t [NumHarts-1:0] ctrl_periph_rsp;
   logic          [NumHarts-1:0] dma_periph_req_valid;
   nj_mem32_req_t [NumHarts-1:0] dma_periph_req;
   logic          [NumHarts-1:0] dma_periph_req_ready;
@@ -452,55 +342,9 @@ module nj_cluster_body
   logic                         dma_evt_busy;
   logic                         dma_evt_done;
   logic                         dma_evt_err;
-  // The DMA's SoC face (its bridge side), in front of the drain.
-  logic                              dma_face_aw_valid;
-  logic                              dma_face_aw_ready;
-  nj_dma_pkg::nj_dma_ax_t            dma_face_aw;
-  logic                              dma_face_w_valid;
-  logic                              dma_face_w_ready;
-  logic [DmaWidth-1:0]               dma_face_w_data;
-  logic [DmaWidth/8-1:0]             dma_face_w_strb;
-  logic                              dma_face_w_last;
-  logic                              dma_face_b_valid;
-  logic                              dma_face_b_ready;
-  nj_dma_pkg::nj_dma_b_t             dma_face_b;
-  logic                              dma_face_ar_valid;
-  logic                              dma_face_ar_ready;
-  nj_dma_pkg::nj_dma_ax_t            dma_face_ar;
-  logic                              dma_face_r_valid;
-  logic                              dma_face_r_ready;
-  logic [nj_dma_pkg::DmaIdWidth-1:0] dma_face_r_id;
-  logic [DmaWidth-1:0]               dma_face_r_data;
-  nj_axi_resp_e                      dma_face_r_resp;
-  logic                              dma_face_r_last;
   // Between the DMA and the power controller: held launches and the idle level.
   logic                         dma_launch_stop;
   logic                         dma_idle;
-
-  for (genvar h = 0; h < NumHarts; h++) begin : gen_periph_demux
-    nj_cluster_periph_demux u_periph_demux (
-        .clk_i           (clk_i),
-        .rst_ni          (sys_rst_n),
-        .hart_req_valid_i(periph_req_valid[h]),
-        .hart_req_i      (periph_req[h]),
-        .hart_req_ready_o(periph_req_ready[h]),
-        .hart_rsp_o      (periph_rsp[h]),
-        .ctrl_req_valid_o(ctrl_periph_req_valid[h]),
-        .ctrl_req_o      (ctrl_periph_req[h]),
-        .ctrl_req_ready_i(ctrl_periph_req_ready[h]),
-        .ctrl_rsp_i      (ctrl_periph_rsp[h]),
-        .dma_req_valid_o (dma_periph_req_valid[h]),
-        .dma_req_o       (dma_periph_req[h]),
-        .dma_req_ready_i (dma_periph_req_ready[h]),
-        .dma_rsp_i       (dma_periph_rsp[h])
-    );
-
-    // The control block leaves dma_irq low; the DMA engine drives it.
-    always_comb begin : proc_hart_ctrl
-      hart_ctrl[h]         = hart_ctrl_ctrl[h];
-      hart_ctrl[h].dma_irq = dma_hart_irq[h];
-    end
-  end
 
   nj_dma #(
       .Cfg(Cfg)
@@ -551,66 +395,6 @@ module nj_cluster_body
       .soc_r_data_i      (dma_face_r_data),
       .soc_r_resp_i      (dma_face_r_resp),
       .soc_r_last_i      (dma_face_r_last)
-  );
-
-  // SoC face of the DMA manager. R passes as ID, data and response; the drain takes the
-  // AW length from the record's len field.
-  logic [DmaRWidth-1:0] dma_face_r;
-  logic [DmaRWidth-1:0] soc_dma_r;
-
-  assign {dma_face_r_id, dma_face_r_data, dma_face_r_resp} = dma_face_r;
-  assign soc_dma_r = {soc_dma_r_id_i, soc_dma_r_data_i, soc_dma_r_resp_i};
-
-  nj_axi_face_drain #(
-      .AxWidth  ($bits(nj_dma_pkg::nj_dma_ax_t)),
-      .DataWidth(DmaWidth),
-      .BWidth   ($bits(nj_dma_pkg::nj_dma_b_t)),
-      .RWidth   (DmaRWidth),
-      .MaxOpen  (DmaFaceMaxOpen),
-      .MaxWrOpen(DmaFaceMaxWrOpen)
-  ) u_dma_drain (
-      .clk_i       (soc_clk_i),
-      .rst_ni      (soc_rst_n),
-      .sys_rst_ni  (soc_sys_rst_n),
-      .m_aw_valid_i(dma_face_aw_valid),
-      .m_aw_ready_o(dma_face_aw_ready),
-      .m_aw_i      (dma_face_aw),
-      .m_aw_len_i  (dma_face_aw.len),
-      .m_w_valid_i (dma_face_w_valid),
-      .m_w_ready_o (dma_face_w_ready),
-      .m_w_data_i  (dma_face_w_data),
-      .m_w_strb_i  (dma_face_w_strb),
-      .m_w_last_i  (dma_face_w_last),
-      .m_b_valid_o (dma_face_b_valid),
-      .m_b_ready_i (dma_face_b_ready),
-      .m_b_o       (dma_face_b),
-      .m_ar_valid_i(dma_face_ar_valid),
-      .m_ar_ready_o(dma_face_ar_ready),
-      .m_ar_i      (dma_face_ar),
-      .m_r_valid_o (dma_face_r_valid),
-      .m_r_ready_i (dma_face_r_ready),
-      .m_r_o       (dma_face_r),
-      .m_r_last_o  (dma_face_r_last),
-      .s_aw_valid_o(soc_dma_aw_valid_o),
-      .s_aw_ready_i(soc_dma_aw_ready_i),
-      .s_aw_o      (soc_dma_aw_o),
-      .s_aw_len_o  (),
-      .s_w_valid_o (soc_dma_w_valid_o),
-      .s_w_ready_i (soc_dma_w_ready_i),
-      .s_w_data_o  (soc_dma_w_data_o),
-      .s_w_strb_o  (soc_dma_w_strb_o),
-      .s_w_last_o  (soc_dma_w_last_o),
-      .s_b_valid_i (soc_dma_b_valid_i),
-      .s_b_ready_o (soc_dma_b_ready_o),
-      .s_b_i       (soc_dma_b_i),
-      .s_ar_valid_o(soc_dma_ar_valid_o),
-      .s_ar_ready_i(soc_dma_ar_ready_i),
-      .s_ar_o      (soc_dma_ar_o),
-      .s_r_valid_i (soc_dma_r_valid_i),
-      .s_r_ready_o (soc_dma_r_ready_o),
-      .s_r_i       (soc_dma_r),
-      .s_r_last_i  (soc_dma_r_last_i),
-      .busy_o      (dma_drain_busy)
   );
 
   for (genvar l = 0; l < Cfg.DmaLanes; l++) begin : gen_dma_lane_src
@@ -693,117 +477,79 @@ module nj_cluster_body
   );
 
   // ---------------------------------------------------------------------------------------
-  // Control block
+  // System control: reset tree, debug module, control block, power controller
   // ---------------------------------------------------------------------------------------
-  nj_ctrl_pkg::nj_ctrl_evt_t cluster_event;
-
-  logic [15:0] qch_timeout;
-  logic        evt_qch_deny;
-
-  always_comb begin : proc_cluster_event
-    cluster_event              = '0;
-    cluster_event.qch_deny     = evt_qch_deny;
-    cluster_event.l1_miss      = l1_miss;
-    cluster_event.dma_rd_beats = dma_evt_rd_beats;
-    cluster_event.dma_wr_beats = dma_evt_wr_beats;
-    cluster_event.dma_busy     = dma_evt_busy;
-    cluster_event.dma_done     = dma_evt_done;
-    cluster_event.dma_err      = dma_evt_err;
-  end
-
-  nj_ctrl #(
+  nj_cluster_sys_ctrl #(
       .Cfg(Cfg)
-  ) u_ctrl (
+  ) u_sys_ctrl (
       .clk_i             (clk_i),
-      .rst_ni            (sys_rst_n),
-      .axi_req_i         (sub_req[SubCtrl]),
-      .axi_rsp_o         (sub_rsp[SubCtrl]),
-      .periph_req_valid_i(ctrl_periph_req_valid),
-      .periph_req_i      (ctrl_periph_req),
-      .periph_req_ready_o(ctrl_periph_req_ready),
-      .periph_rsp_o      (ctrl_periph_rsp),
-      .hart_ctrl_o       (hart_ctrl_ctrl),
-      .hart_status_i     (hart_status),
-      .perf_i            (hart_perf),
-      .mtie_i            (hart_mtie),
+      .rst_ni            (rst_ni),
+      .soc_clk_i         (soc_clk_i),
+      .soc_rst_ni        (soc_rst_ni),
+      .test_mode_i       (test_mode_i),
       .hart_id_base_i    (hart_id_base_i),
-      .irq_ext_i         (irq_ext_sync),
-      .mtime_i           (pwr_mtime),
-      .evt_i             (cluster_event),
-      .tcdm_cfg_o        (tcdm_cfg),
-      .tcdm_ecc_i        (tcdm_ecc),
-      .tcdm_status_i     (tcdm_status),
-      .qch_timeout_o     (qch_timeout),
+      .rst_no            (rst_n),
+      .soc_rst_no        (soc_rst_n),
+      .sys_rst_no        (sys_rst_n),
+      .soc_sys_rst_no    (soc_sys_rst_n),
+      .drain_busy_i      (soc_drain_busy),
+      .dmi_req_valid_i   (dmi_req_valid_i),
+      .dmi_req_ready_o   (dmi_req_ready_o),
+      .dmi_req_i         (dmi_req_i),
+      .dmi_rsp_valid_o   (dmi_rsp_valid_o),
+      .dmi_rsp_ready_i   (dmi_rsp_ready_i),
+      .dmi_rsp_o         (dmi_rsp_o),
+      .dbg_req_o         (dbg_req),
+      .dbg_rsp_i         (dbg_rsp),
+      .hart_ctrl_o       (hart_ctrl),
+      .hart_status_i     (hart_status),
+      .hart_perf_i       (hart_perf),
+      .hart_mtie_i       (hart_mtie),
       .mtime_o           (mtime),
-      .mtimecmp_min_o    (mtimecmp_min),
-      .mtimecmp_settling_o(mtimecmp_settling),
+      .periph_req_valid_i(periph_req_valid),
+      .periph_req_i      (periph_req),
+      .periph_req_ready_o(periph_req_ready),
+      .periph_rsp_o      (periph_rsp),
+      .dma_req_valid_o   (dma_periph_req_valid),
+      .dma_req_o         (dma_periph_req),
+      .dma_req_ready_i   (dma_periph_req_ready),
+      .dma_rsp_i         (dma_periph_rsp),
+      .dma_hart_irq_i    (dma_hart_irq),
+      .host_req_i        (host_bridge_req),
+      .host_rsp_o        (host_bridge_rsp),
+      .host_mon_req_o    (mgr_req[MgrHost]),
+      .host_mon_rsp_i    (mgr_rsp[MgrHost]),
+      .soc_host_req_i    (soc_host_req_i),
+      .soc_host_rsp_i    (soc_host_rsp_o),
+      .ctrl_req_i        (sub_req[SubCtrl]),
+      .ctrl_rsp_o        (sub_rsp[SubCtrl]),
+      .refill_mon_req_i  (mgr_req[MgrRefill]),
+      .refill_mon_rsp_i  (mgr_rsp[MgrRefill]),
+      .core_mon_req_i    (mgr_req[MgrCores]),
+      .core_mon_rsp_i    (mgr_rsp[MgrCores]),
+      .ext_mon_req_i     (sub_req[SubExt]),
+      .ext_mon_rsp_i     (sub_rsp[SubExt]),
+      .l1_miss_i         (l1_miss),
+      .l1_idle_i         (l1_idle),
+      .dma_evt_rd_beats_i(dma_evt_rd_beats),
+      .dma_evt_wr_beats_i(dma_evt_wr_beats),
+      .dma_evt_busy_i    (dma_evt_busy),
+      .dma_evt_done_i    (dma_evt_done),
+      .dma_evt_err_i     (dma_evt_err),
+      .dma_idle_i        (dma_idle),
+      .dma_launch_stop_o (dma_launch_stop),
+      .tcdm_cfg_o        (tcdm_cfg),
+      .tcdm_status_i     (tcdm_status),
+      .tcdm_ecc_i        (tcdm_ecc),
+      .irq_ext_i         (irq_ext_i),
+      .rtc_i             (rtc_i),
       .irq_eoc_o         (irq_eoc_o),
       .irq_dma_o         (irq_dma_o),
-      .irq_err_o         (irq_err_o)
-  );
-
-  // ---------------------------------------------------------------------------------------
-  // Power controller: Q-channel, quiesce of the host slave, the DMA and the AXI ports
-  // ---------------------------------------------------------------------------------------
-  localparam int unsigned NumAxiMon = 4;
-
-  nj_axi_req_t     [NumAxiMon-1:0] pwr_axi_req;
-  nj_axi_rsp_t     [NumAxiMon-1:0] pwr_axi_rsp;
-  nj_hart_status_t [ NumHarts-1:0] pwr_hart_status;
-
-  // A hart is quiet for the power controller only while the shared instruction fetch is
-  // idle too: the L0s and the L1 run on the ungated clock, and a sleeping hart's L0 looks
-  // up nothing (nj_core_complex), so an idle L1 (its register: the previous cycle, which
-  // includes the L0 requests of that cycle) means no refill can start any more.
-  always_comb begin : proc_pwr_hart_status
-    for (int unsigned h = 0; h < NumHarts; h++) begin
-      pwr_hart_status[h]          = hart_status[h];
-      pwr_hart_status[h].parked   = hart_status[h].parked && l1_idle;
-      pwr_hart_status[h].sleeping = hart_status[h].sleeping && l1_idle;
-    end
-  end
-
-  // Watched ports: the host slave after the gate, the refill and core managers, and the
-  // narrow master at the cluster side of its bridge. Their monitors, and the SoC face's
-  // counters of QACTIVE, take the system resets of those ports; the channel state takes the
-  // power-on resets.
-  assign pwr_axi_req = {sub_req[SubExt], mgr_req[MgrCores], mgr_req[MgrRefill], mgr_req[MgrHost]};
-  assign pwr_axi_rsp = {sub_rsp[SubExt], mgr_rsp[MgrCores], mgr_rsp[MgrRefill], mgr_rsp[MgrHost]};
-
-  nj_power #(
-      .Cfg      (Cfg),
-      .NumAxiMon(NumAxiMon)
-  ) u_power (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_n),
-      .sys_rst_ni       (sys_rst_n),
-      .soc_clk_i        (soc_clk_i),
-      .soc_rst_ni       (soc_rst_n),
-      .soc_sys_rst_ni   (soc_sys_rst_n),
-      .qreqn_i          (qreqn_i),
-      .qacceptn_o       (qacceptn_o),
-      .qdeny_o          (qdeny_o),
-      .qactive_o        (qactive_o),
-      .hart_status_i    (pwr_hart_status),
-      .dma_idle_i       (dma_idle),
-      .soc_drain_busy_i (soc_drain_busy),
-      .axi_req_i        (pwr_axi_req),
-      .axi_rsp_i        (pwr_axi_rsp),
-      .host_closed_i    (host_closed),
-      .host_waiting_i   (host_waiting),
-      .dmi_pending_i    (dmi_pending),
-      .timeout_i        (qch_timeout),
-      .soc_host_req_i   (soc_host_req_i),
-      .soc_host_rsp_i   (soc_host_rsp_o),
-      .soc_dmi_pending_i(soc_dmi_pending),
-      .irq_ext_i        (irq_ext_i),
-      .rtc_i            (rtc_i),
-      .mtimecmp_min_i   (mtimecmp_min),
-      .mtimecmp_settling_i(mtimecmp_settling),
-      .mtime_o          (pwr_mtime),
-      .host_stop_o      (host_stop),
-      .dma_launch_stop_o(dma_launch_stop),
-      .evt_deny_o       (evt_qch_deny)
+      .irq_err_o         (irq_err_o),
+      .qreqn_i           (qreqn_i),
+      .qacceptn_o        (qacceptn_o),
+      .qdeny_o           (qdeny_o),
+      .qactive_o         (qactive_o)
   );
 
 endmodule
