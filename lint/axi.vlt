@@ -15,7 +15,3 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/axi/nj_axi_to_tcdm.sv" -match "*axi_req_
 // checker compares it with the response valid); the adapter issues no SC, so sc_fail is
 // unused.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/axi/nj_axi_to_tcdm.sv" -match "*tcdm_rsp_i*"
-// The SoC-face drain selects its mode with the SoC system reset (drain while it is
-// asserted): that net is a synchronizer flop's output in the drain's clock domain, and
-// the drain's own registers take the power-on reset.
-lint_off -rule SYNCASYNCNET -file "*rtl/axi/nj_axi_face_drain.sv"

@@ -1,7 +1,7 @@
 // nj_axi_face_drain_formal: proof harness of nj_axi_face_drain for SymbiYosys.
 //
-// Resets: rst_ni (SoC power-on) asserted in the first cycle and free later; sys_rst_ni (low:
-// drain mode) low while rst_ni is low, free otherwise, released only after a cycle with
+// Resets: rst_ni (SoC power-on) asserted in the first cycle and free later; drain_i (high:
+// drain mode) high while rst_ni is low, free otherwise, falls only after a cycle with
 // busy_o low (the cluster's held release). Manager (m_, in reset in drain mode, free there):
 // in normal mode AW, W and AR valid held until ready with a stable payload, a W beat's WLAST
 // on beat len + 1 once its AW is presented (bursts in AW order), an AW or AR
@@ -10,11 +10,13 @@
 // whose last W beat has passed, an R only while an accepted AR awaits its last R. Proved:
 // SoC-face AW, W and AR valid held with a stable payload in both modes and into drain mode;
 // a W beat only for a presented AW, len + 1 beats per burst with WLAST on the last (queue
-// of lengths, depth MaxWrOpen + 1), at most MaxWrOpen accepted AWs owe W; normal mode
-// passes every channel (AW gated only at MaxWrOpen, W only after its AW); drain mode: m_
+// of lengths, depth MaxWrOpen + 1), a W beat only once its AW was presented in an earlier
+// cycle, at most MaxWrOpen accepted AWs owe W; normal mode passes every channel (AW gated
+// only at MaxWrOpen, W only after its AW); drain mode: m_
 // valids and readies 0, no new AW or AR, owed W beats presented with WSTRB and WDATA 0, B
 // and R ready; no B or R reaches the manager for a transaction accepted before the current
-// drain; busy_o exactly drain mode with something open or owed; the unit's counts equal
+// drain; busy_o exactly drain mode with something open or owed, open_o exactly a count,
+// a held AW or AR or an accepted AW owing W; the unit's counts equal
 // the harness's (no underflow). Without FORMAL the same properties are concurrent
 // assertions (no bench instantiates the harness).
 module nj_axi_face_drain_formal #(
@@ -27,7 +29,7 @@ module nj_axi_face_drain_formal #(
 ) (
     input logic                   clk_i,
     input logic                   rst_ni,
-    input logic                   sys_rst_ni,
+    input logic                   drain_i,
     // Manager face (the bridge's SoC face).
     input logic                   m_aw_valid_i,
     input logic [    AxWidth-1:0] m_aw_i,
@@ -85,6 +87,7 @@ module nj_axi_face_drain_formal #(
   logic                 s_ar_valid;
   logic [  AxWidth-1:0] s_ar;
   logic                 s_r_ready;
+  logic                 open;
   logic                 busy;
 
   nj_axi_face_drain #(
@@ -97,7 +100,7 @@ module nj_axi_face_drain_formal #(
   ) u_dut (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .sys_rst_ni  (sys_rst_ni),
+      .drain_i     (drain_i),
       .m_aw_valid_i(m_aw_valid_i),
       .m_aw_ready_o(m_aw_ready),
       .m_aw_i      (m_aw_i),
@@ -136,6 +139,7 @@ module nj_axi_face_drain_formal #(
       .s_r_ready_o (s_r_ready),
       .s_r_i       (s_r_i),
       .s_r_last_i  (s_r_last_i),
+      .open_o      (open),
       .busy_o      (busy)
   );
 
@@ -151,7 +155,7 @@ module nj_axi_face_drain_formal #(
   logic s_r_fire;
   logic s_r_last_fire;
 
-  assign drain         = !sys_rst_ni;
+  assign drain         = drain_i;
   assign m_aw_fire     = m_aw_valid_i && m_aw_ready;
   assign m_w_fire      = m_w_valid_i && m_w_ready;
   assign m_ar_fire     = m_ar_valid_i && m_ar_ready;
@@ -174,7 +178,7 @@ module nj_axi_face_drain_formal #(
   logic m_ar_wait_q;
   logic m_b_wait_q;
   logic m_r_wait_q;
-  logic sys_q;  // sys_rst_ni at the last edge (0 after a power-on reset)
+  logic drain_q;  // drain_i at the last edge (1 after a power-on reset)
   logic busy_q;  // busy_o at the last edge
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : proc_wait
@@ -189,7 +193,7 @@ module nj_axi_face_drain_formal #(
       m_ar_wait_q <= 1'b0;
       m_b_wait_q  <= 1'b0;
       m_r_wait_q  <= 1'b0;
-      sys_q       <= 1'b0;
+      drain_q     <= 1'b1;
       busy_q      <= 1'b0;
     end else begin
       s_aw_wait_q <= s_aw_valid && !s_aw_ready_i;
@@ -197,12 +201,12 @@ module nj_axi_face_drain_formal #(
       s_ar_wait_q <= s_ar_valid && !s_ar_ready_i;
       s_b_wait_q  <= s_b_valid_i && !s_b_ready;
       s_r_wait_q  <= s_r_valid_i && !s_r_ready;
-      m_aw_wait_q <= sys_rst_ni && m_aw_valid_i && !m_aw_ready;
-      m_w_wait_q  <= sys_rst_ni && m_w_valid_i && !m_w_ready;
-      m_ar_wait_q <= sys_rst_ni && m_ar_valid_i && !m_ar_ready;
-      m_b_wait_q  <= sys_rst_ni && m_b_valid && !m_b_ready_i;
-      m_r_wait_q  <= sys_rst_ni && m_r_valid && !m_r_ready_i;
-      sys_q       <= sys_rst_ni;
+      m_aw_wait_q <= !drain_i && m_aw_valid_i && !m_aw_ready;
+      m_w_wait_q  <= !drain_i && m_w_valid_i && !m_w_ready;
+      m_ar_wait_q <= !drain_i && m_ar_valid_i && !m_ar_ready;
+      m_b_wait_q  <= !drain_i && m_b_valid && !m_b_ready_i;
+      m_r_wait_q  <= !drain_i && m_r_valid && !m_r_ready_i;
+      drain_q     <= drain_i;
       busy_q      <= busy;
     end
   end
@@ -310,10 +314,10 @@ module nj_axi_face_drain_formal #(
   logic mgr_burst_end;
   cnt_t mgr_store_idx;
 
-  assign m_aw_first    = sys_rst_ni && m_aw_valid_i && !m_aw_wait_q;
+  assign m_aw_first    = !drain_i && m_aw_valid_i && !m_aw_wait_q;
   assign mgr_cnt_all   = mgr_cnt_q + cnt_t'(m_aw_first);
   assign mgr_head_len  = (mgr_cnt_q != '0) ? mgr_len_q[0] : m_aw_len_i;
-  assign mgr_burst_end = sys_rst_ni && m_w_fire && (mgr_beat_q == mgr_head_len);
+  assign mgr_burst_end = !drain_i && m_w_fire && (mgr_beat_q == mgr_head_len);
   assign mgr_store_idx = mgr_cnt_q - cnt_t'(mgr_burst_end);
 
   always_comb begin : proc_mgr_len_d
@@ -338,7 +342,7 @@ module nj_axi_face_drain_formal #(
     if (!rst_ni) begin
       mgr_cnt_q  <= '0;
       mgr_beat_q <= '0;
-    end else if (!sys_rst_ni) begin
+    end else if (drain_i) begin
       mgr_cnt_q  <= '0;
       mgr_beat_q <= '0;
     end else begin
@@ -368,10 +372,14 @@ module nj_axi_face_drain_formal #(
     end
   end
 
-  // Something open or owed at the SoC face.
+  // Something open or owed at the SoC face; the same from registers only (an AW or AR
+  // waiting since the last edge, an accepted AW owing W).
   logic face_open;
+  logic face_open_q;
   assign face_open = (ar_open_q != '0) || (b_open_q != '0) || s_aw_valid || s_ar_valid ||
       (face_cnt_q != '0);
+  assign face_open_q = (ar_open_q != '0) || (b_open_q != '0) || s_aw_wait_q || s_ar_wait_q ||
+      (face_acc_owed != '0);
 
 `ifdef FORMAL
   // Payloads at the last edge.
@@ -423,12 +431,12 @@ module nj_axi_face_drain_formal #(
 
   always_comb begin : proc_assume
     if (init_q) assume (!rst_ni);
-    if (!rst_ni) assume (!sys_rst_ni);
+    if (!rst_ni) assume (drain_i);
     if (rst_ni) begin
       // The held release: the system reset ends only after a cycle with busy_o low.
-      if (sys_rst_ni && !sys_q) assume (!busy_q);
+      if (!drain_i && drain_q) assume (!busy_q);
       // Manager, normal mode.
-      if (sys_rst_ni) begin
+      if (!drain_i) begin
         if (m_aw_wait_q) begin
           assume (m_aw_valid_i && (m_aw_i == m_aw_q) && (m_aw_len_i == m_aw_len_q));
         end
@@ -464,6 +472,7 @@ module nj_axi_face_drain_formal #(
       if (s_ar_wait_q) assert (s_ar_valid && (s_ar == s_ar_q));
       // W bursts: only for a presented AW, WLAST exactly on beat len + 1, the queue bound.
       if (s_w_valid) assert (face_cnt_all != '0);
+      if (s_w_valid) assert (face_cnt_q != '0);
       if (s_w_valid) assert (s_w_last == (face_beat_q == face_head_len));
       assert (face_cnt_all <= QueueDepthCnt);
       assert (face_acc_owed <= MaxWrOpenCnt);
@@ -477,13 +486,14 @@ module nj_axi_face_drain_formal #(
       // The unit's counts (by hierarchical reference) are the true ones: no underflow.
       assert (cnt_t'(u_dut.ar_open_q) == ar_open_q);
       assert (cnt_t'(u_dut.b_open_q) == b_open_q);
-      assert (cnt_t'(u_dut.wr_cnt) == face_acc_owed);
+      assert (cnt_t'(u_dut.w_len_cnt) == face_acc_owed);
       assert (u_dut.w_beat_q == face_beat_q);
       // No answer to an old transaction reaches the manager.
       if (m_r_valid) assert (ar_old_q == '0);
       if (m_b_valid) assert (b_old_q == '0);
       // busy_o: drain mode with something open or owed.
       assert (busy == (drain && face_open));
+      assert (open == face_open_q);
       if (drain && !busy) begin
         assert ((ar_open_q == '0) && (b_open_q == '0) && (face_cnt_q == '0) && !s_aw_valid &&
                 !s_ar_valid && !s_w_valid);
@@ -512,7 +522,7 @@ module nj_axi_face_drain_formal #(
           assert (m_w_valid_i && (s_w_data == m_w_data_i) && (s_w_strb == m_w_strb_i) &&
                   (s_w_last == m_w_last_i));
         end
-        if (m_w_valid_i && (face_cnt_all != '0)) assert (s_w_valid);
+        if (m_w_valid_i && (face_cnt_q != '0)) assert (s_w_valid);
         if (m_b_wait_q) assert (m_b_valid && (m_b == m_b_q));
         if (m_r_wait_q) assert (m_r_valid && (m_r == m_r_q) && (m_r_last == m_r_last_q));
       end
@@ -530,7 +540,7 @@ module nj_axi_face_drain_formal #(
       cover (drain && s_w_fire && s_w_last && !s_w_wait_q && (face_beat_q != '0) &&
              (face_acc_owed != '0));
       // A W beat waiting across entry into drain mode; a held AW and AR taken in drain mode.
-      cover (drain && sys_q && s_w_wait_q && !s_w_ready_i);
+      cover (drain && !drain_q && s_w_wait_q && !s_w_ready_i);
       cover (drain && s_aw_fire && (face_cnt_all != '0));
       cover (drain && s_ar_fire);
       // The AW gate closed with an AW waiting at the manager face.
@@ -540,10 +550,10 @@ module nj_axi_face_drain_formal #(
 `else
   // Concurrent forms (the same properties; the environment rules are assertions).
   a_env_sys_release :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !sys_rst_ni |=> !sys_rst_ni || !busy_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) drain_i |=> drain_i || !busy_q);
   a_env_m_aw_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      sys_rst_ni && m_aw_valid_i && !m_aw_ready ##1 sys_rst_ni |->
+      !drain_i && m_aw_valid_i && !m_aw_ready ##1 !drain_i |->
       m_aw_valid_i && $stable(
       m_aw_i
   ) && $stable(
@@ -551,7 +561,7 @@ module nj_axi_face_drain_formal #(
   ));
   a_env_m_w_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      sys_rst_ni && m_w_valid_i && !m_w_ready ##1 sys_rst_ni |->
+      !drain_i && m_w_valid_i && !m_w_ready ##1 !drain_i |->
       m_w_valid_i && $stable(
       m_w_data_i
   ) && $stable(
@@ -561,16 +571,16 @@ module nj_axi_face_drain_formal #(
   ));
   a_env_m_ar_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      sys_rst_ni && m_ar_valid_i && !m_ar_ready ##1 sys_rst_ni |-> m_ar_valid_i && $stable(
+      !drain_i && m_ar_valid_i && !m_ar_ready ##1 !drain_i |-> m_ar_valid_i && $stable(
       m_ar_i
   ));
   a_env_m_w_last :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      sys_rst_ni && m_w_valid_i && (mgr_cnt_all != '0) |->
+      !drain_i && m_w_valid_i && (mgr_cnt_all != '0) |->
       m_w_last_i == (mgr_beat_q == mgr_head_len));
   a_env_m_max_open :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      sys_rst_ni |-> (!m_aw_valid_i || (b_open_q < MaxOpenCnt)) &&
+      !drain_i |-> (!m_aw_valid_i || (b_open_q < MaxOpenCnt)) &&
       (!m_ar_valid_i || (ar_open_q < MaxOpenCnt)));
   a_env_s_b_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -611,7 +621,8 @@ module nj_axi_face_drain_formal #(
       s_ar
   ));
   a_w_after_aw :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) s_w_valid |-> face_cnt_all != '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s_w_valid |-> face_cnt_all != '0 && face_cnt_q != '0);
   a_w_last :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       s_w_valid |-> s_w_last == (face_beat_q == face_head_len));
@@ -626,12 +637,14 @@ module nj_axi_face_drain_formal #(
   a_unit_counts :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       cnt_t'(u_dut.ar_open_q) == ar_open_q && cnt_t'(u_dut.b_open_q) == b_open_q &&
-      cnt_t'(u_dut.wr_cnt) == face_acc_owed && u_dut.w_beat_q == face_beat_q);
+      cnt_t'(u_dut.w_len_cnt) == face_acc_owed && u_dut.w_beat_q == face_beat_q);
   a_no_old_answer :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (!m_r_valid || (ar_old_q == '0)) && (!m_b_valid || (b_old_q == '0)));
   a_busy :
   assert property (@(posedge clk_i) disable iff (!rst_ni) busy == (drain && face_open));
+  a_open :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) open == face_open_q);
   a_busy_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       drain && !busy |-> ar_open_q == '0 && b_open_q == '0 && face_cnt_q == '0 &&
@@ -668,7 +681,7 @@ module nj_axi_face_drain_formal #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !drain |-> (m_w_fire == s_w_fire) && (!s_w_valid || (m_w_valid_i &&
       (s_w_data == m_w_data_i) && (s_w_strb == m_w_strb_i) && (s_w_last == m_w_last_i))) &&
-      (!m_w_valid_i || (face_cnt_all == '0) || s_w_valid));
+      (!m_w_valid_i || (face_cnt_q == '0) || s_w_valid));
   a_m_b_r_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !drain && m_b_valid && !m_b_ready_i ##1 !drain |-> m_b_valid && $stable(

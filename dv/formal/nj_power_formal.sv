@@ -10,8 +10,8 @@
 // flops, the state register, the output register). soc_clk_i is tied to clk_i: the SoC
 // domain only forms QACTIVE and counts mtime, which no property reads. The system resets are
 // the power-on reset or a free request (ndmreset), and the timer's quiet term is free
-// (mtimecmp_settling_i), rtc_i and mtimecmp_min_i constant. The SoC-face drains' busy
-// level (soc_drain_busy_i) is free.
+// (mtimecmp_settling_i), rtc_i and mtimecmp_min_i constant. The reset tree's held level
+// (sys_rst_held_i) is free.
 module nj_power_formal #(
     parameter int unsigned CfgSel = nj_cfg_pkg::CfgSelEdgeMain,
     localparam nj_cfg_pkg::nj_cfg_t Cfg = nj_cfg_pkg::cfg_select(CfgSel),
@@ -24,7 +24,7 @@ module nj_power_formal #(
     input logic                                   qreqn_i,
     input nj_pkg::nj_hart_status_t [NumHarts-1:0] hart_status_i,
     input logic                                   dma_idle_i,
-    input logic                                   soc_drain_busy_i,
+    input logic                                   sys_rst_held_i,
     input nj_pkg::nj_axi_req_t     [NumAxiMon-1:0] axi_req_i,
     input nj_pkg::nj_axi_rsp_t     [NumAxiMon-1:0] axi_rsp_i,
     input logic                                   host_closed_i,
@@ -56,7 +56,7 @@ module nj_power_formal #(
       .qactive_o        (),
       .hart_status_i    (hart_status_i),
       .dma_idle_i       (dma_idle_i),
-      .soc_drain_busy_i (soc_drain_busy_i),
+      .sys_rst_held_i   (sys_rst_held_i),
       .axi_req_i        (axi_req_i),
       .axi_rsp_i        (axi_rsp_i),
       .host_closed_i    (host_closed_i),
@@ -66,6 +66,7 @@ module nj_power_formal #(
       .soc_host_req_i   ('0),
       .soc_host_rsp_i   ('0),
       .soc_dmi_pending_i(1'b0),
+      .soc_face_hold_i  (1'b0),
       .irq_ext_i        ('0),
       .rtc_i            (1'b0),
       .mtimecmp_min_i   ('1),

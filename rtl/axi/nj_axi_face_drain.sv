@@ -1,76 +1,79 @@
 // nj_axi_face_drain: AXI4 manager face of a CDC bridge toward the SoC, drained on reset.
 //
-// Sits between the SoC side of a bridge (m_*, reset by sys_rst_ni) and the SoC (s_*).
-// sys_rst_ni high (normal): the channels pass combinationally (one mux level), except that
-// AW is held off while MaxWrOpen accepted AWs still owe W beats, and a W beat passes only
-// while its burst's AW is accepted or presented at the face (W never ahead of AWVALID).
-// sys_rst_ni low (drain, the bridge side in reset): m_* valids and readies are 0; an AW or
-// AR presented and not accepted at the assertion stays presented from its held copy until
-// accepted, and so does a W beat (data, strobes); the other W beats still owed to every
-// accepted or presented AW are sent with WSTRB and WDATA 0 and WLAST on the burst's last
-// beat; B and R are accepted and counted down.
-// busy_o: drain mode with a transaction open at the SoC (AR to last R, AW to B), an AW or
-// AR held or W beats owed. The bookkeeping takes the power-on reset rst_ni, so it survives
-// the system reset. Latency: none in normal mode; the held copy and the counters are
-// loaded from the face's handshakes of each cycle.
+// Sits between the SoC side of a bridge (m_*) and the SoC (s_*). drain_i low (normal): the
+// channels pass combinationally (one mux level), except that AW is held off while MaxWrOpen
+// accepted AWs still owe W beats, and a W beat passes only while an accepted AW owes beats
+// or an AW has been presented since an earlier cycle (W one cycle after AWVALID at the
+// earliest, never ahead of it). drain_i high (drain, a register of the reset tree; the
+// bridge side about to reset, in reset or just out of it): m_* valids and readies are 0; an
+// AW, AR or W beat presented and not accepted at the change stays presented from its held
+// copy until accepted; the other W beats owed to every accepted or presented AW are sent
+// with WSTRB and WDATA 0 and WLAST on the burst's last beat; B and R are accepted and
+// counted down. open_o (from registers): a transaction open at the SoC (AR to last R, AW to
+// B), an AW or AR held or W beats owed; busy_o = drain_i && open_o. The bookkeeping takes
+// the power-on reset rst_ni, so it survives the system reset. Latency: none in normal mode;
+// the held copies and the counters load from each cycle's handshakes.
 // Handshakes: AXI4 valid/ready on both faces. MaxOpen: most transactions per direction
 // open at the face (sizes the counters; the bound checker asserts it).
 module nj_axi_face_drain #(
-    parameter  int unsigned AxWidth     = 1,
-    parameter  int unsigned DataWidth   = 64,
-    parameter  int unsigned BWidth      = 1,
-    parameter  int unsigned RWidth      = 1,
-    parameter  int unsigned MaxOpen     = 16,
-    parameter  int unsigned MaxWrOpen   = 4,
-    localparam int unsigned StrbWidth   = DataWidth / 8,
+    parameter  int unsigned AxWidth      = 1,
+    parameter  int unsigned DataWidth    = 64,
+    parameter  int unsigned BWidth       = 1,
+    parameter  int unsigned RWidth       = 1,
+    parameter  int unsigned MaxOpen      = 16,
+    parameter  int unsigned MaxWrOpen    = 4,
+    localparam int unsigned AxiLenWidth  = 8,
+    localparam int unsigned StrbWidth    = DataWidth / 8,
     localparam int unsigned OpenCntWidth = $clog2(MaxOpen + 1),
-    localparam int unsigned WrCntWidth  = $clog2(MaxWrOpen + 1)
+    localparam int unsigned WrCntWidth   = $clog2(MaxWrOpen + 1)
 ) (
-    input  logic                 clk_i,
-    input  logic                 rst_ni,
-    input  logic                 sys_rst_ni,
+    input  logic                   clk_i,
+    input  logic                   rst_ni,
+    // mode: high = drain (a register in this clock domain)
+    input  logic                   drain_i,
     // manager side: SoC face of the bridge
-    input  logic                 m_aw_valid_i,
-    output logic                 m_aw_ready_o,
-    input  logic [  AxWidth-1:0] m_aw_i,
-    input  logic [          7:0] m_aw_len_i,
-    input  logic                 m_w_valid_i,
-    output logic                 m_w_ready_o,
-    input  logic [DataWidth-1:0] m_w_data_i,
-    input  logic [StrbWidth-1:0] m_w_strb_i,
-    input  logic                 m_w_last_i,
-    output logic                 m_b_valid_o,
-    input  logic                 m_b_ready_i,
-    output logic [   BWidth-1:0] m_b_o,
-    input  logic                 m_ar_valid_i,
-    output logic                 m_ar_ready_o,
-    input  logic [  AxWidth-1:0] m_ar_i,
-    output logic                 m_r_valid_o,
-    input  logic                 m_r_ready_i,
-    output logic [   RWidth-1:0] m_r_o,
-    output logic                 m_r_last_o,
+    input  logic                   m_aw_valid_i,
+    output logic                   m_aw_ready_o,
+    input  logic [    AxWidth-1:0] m_aw_i,
+    input  logic [AxiLenWidth-1:0] m_aw_len_i,
+    input  logic                   m_w_valid_i,
+    output logic                   m_w_ready_o,
+    input  logic [  DataWidth-1:0] m_w_data_i,
+    input  logic [  StrbWidth-1:0] m_w_strb_i,
+    input  logic                   m_w_last_i,
+    output logic                   m_b_valid_o,
+    input  logic                   m_b_ready_i,
+    output logic [     BWidth-1:0] m_b_o,
+    input  logic                   m_ar_valid_i,
+    output logic                   m_ar_ready_o,
+    input  logic [    AxWidth-1:0] m_ar_i,
+    output logic                   m_r_valid_o,
+    input  logic                   m_r_ready_i,
+    output logic [     RWidth-1:0] m_r_o,
+    output logic                   m_r_last_o,
     // SoC side
-    output logic                 s_aw_valid_o,
-    input  logic                 s_aw_ready_i,
-    output logic [  AxWidth-1:0] s_aw_o,
-    output logic [          7:0] s_aw_len_o,
-    output logic                 s_w_valid_o,
-    input  logic                 s_w_ready_i,
-    output logic [DataWidth-1:0] s_w_data_o,
-    output logic [StrbWidth-1:0] s_w_strb_o,
-    output logic                 s_w_last_o,
-    input  logic                 s_b_valid_i,
-    output logic                 s_b_ready_o,
-    input  logic [   BWidth-1:0] s_b_i,
-    output logic                 s_ar_valid_o,
-    input  logic                 s_ar_ready_i,
-    output logic [  AxWidth-1:0] s_ar_o,
-    input  logic                 s_r_valid_i,
-    output logic                 s_r_ready_o,
-    input  logic [   RWidth-1:0] s_r_i,
-    input  logic                 s_r_last_i,
+    output logic                   s_aw_valid_o,
+    input  logic                   s_aw_ready_i,
+    output logic [    AxWidth-1:0] s_aw_o,
+    output logic [AxiLenWidth-1:0] s_aw_len_o,
+    output logic                   s_w_valid_o,
+    input  logic                   s_w_ready_i,
+    output logic [  DataWidth-1:0] s_w_data_o,
+    output logic [  StrbWidth-1:0] s_w_strb_o,
+    output logic                   s_w_last_o,
+    input  logic                   s_b_valid_i,
+    output logic                   s_b_ready_o,
+    input  logic [     BWidth-1:0] s_b_i,
+    output logic                   s_ar_valid_o,
+    input  logic                   s_ar_ready_i,
+    output logic [    AxWidth-1:0] s_ar_o,
+    input  logic                   s_r_valid_i,
+    output logic                   s_r_ready_o,
+    input  logic [     RWidth-1:0] s_r_i,
+    input  logic                   s_r_last_i,
     // drain state
-    output logic                 busy_o
+    output logic                   open_o,
+    output logic                   busy_o
 );
 
   if ((AxWidth < 1) || (BWidth < 1) || (RWidth < 1)) begin : gen_width_check
@@ -83,21 +86,22 @@ module nj_axi_face_drain #(
     $error("nj_axi_face_drain: MaxOpen and MaxWrOpen must be at least 1");
   end
 
-  typedef logic [7:0] len_t;
+  typedef logic [AxiLenWidth-1:0] axi_len_t;
   typedef logic [OpenCntWidth-1:0] open_cnt_t;
 
   localparam logic [WrCntWidth-1:0] WrFull = WrCntWidth'(MaxWrOpen);
 
-  logic                  normal;
+  logic                  drain_mode;
   logic                  aw_fire;
   logic                  w_fire;
   logic                  b_fire;
   logic                  ar_fire;
   logic                  r_last_fire;
-  // Held copies of the AW and AR presented and not accepted in the last normal cycle.
+  // Held copies of the AW and AR presented and not accepted in the last normal cycle; in
+  // normal mode aw_held_valid_q also says that the presented AW was presented before.
   logic                  aw_held_valid_q;
   logic [   AxWidth-1:0] aw_held_q;
-  len_t                  aw_len_held_q;
+  axi_len_t              aw_len_held_q;
   logic                  ar_held_valid_q;
   logic [   AxWidth-1:0] ar_held_q;
   // Held copy of the W beat presented and not accepted in the last normal cycle.
@@ -108,99 +112,104 @@ module nj_axi_face_drain #(
   open_cnt_t             ar_open_q;
   open_cnt_t             b_open_q;
   // W bookkeeping: lengths of accepted AWs whose W burst is incomplete (oldest first), the
-  // beats sent of the burst in progress, and whether the presented AW's burst is complete.
-  logic [WrCntWidth-1:0] wr_cnt;
-  len_t                  wr_head_len;
-  logic                  wr_pending;
-  logic                  wr_push;
-  logic                  wr_pop;
-  len_t                  w_beat_q;
-  logic                  pres_w_done_q;
+  // beats sent of the burst in progress, and whether the held AW's burst is complete.
+  logic [WrCntWidth-1:0] w_len_cnt;
+  axi_len_t              w_head_len;
+  logic                  w_acc_owed;
+  logic                  w_len_push;
+  logic                  w_len_pop;
+  axi_len_t              w_beat_q;
+  logic                  aw_held_w_done_q;
   logic                  aw_gate_open;
   logic                  w_allowed;
-  len_t                  cur_len;
-  logic                  cur_last;
+  axi_len_t              w_burst_len;
+  logic                  w_burst_last;
 
-  // The mode select is the system reset net: it changes at a SoC clock edge, together with
-  // the reset of the bridge side, so the face never passes an output of a bridge in reset.
-  assign normal = sys_rst_ni;
+  // drain_i is a register of the reset tree (not a reset net), in this clock domain; it
+  // rises before the bridge side's reset asserts and falls no earlier than its release.
+  assign drain_mode = drain_i;
 
   // ---------------------------------------------------------------------------------------
   // AW and AR: pass-through or the held copy
   // ---------------------------------------------------------------------------------------
-  // The gate closes only on an AW handshake (wr_cnt rises only then), so a presented AW
+  // The gate closes only on an AW handshake (w_len_cnt rises only then), so a presented AW
   // keeps its valid.
-  assign aw_gate_open = (wr_cnt != WrFull);
+  assign aw_gate_open = (w_len_cnt != WrFull);
 
-  assign s_aw_valid_o = normal ? (m_aw_valid_i && aw_gate_open) : aw_held_valid_q;
-  assign s_aw_o = normal ? m_aw_i : aw_held_q;
-  assign s_aw_len_o = normal ? m_aw_len_i : aw_len_held_q;
-  assign m_aw_ready_o = normal && s_aw_ready_i && aw_gate_open;
+  assign s_aw_valid_o = drain_mode ? aw_held_valid_q : (m_aw_valid_i && aw_gate_open);
+  assign s_aw_o = drain_mode ? aw_held_q : m_aw_i;
+  assign s_aw_len_o = drain_mode ? aw_len_held_q : m_aw_len_i;
+  assign m_aw_ready_o = !drain_mode && s_aw_ready_i && aw_gate_open;
 
-  assign s_ar_valid_o = normal ? m_ar_valid_i : ar_held_valid_q;
-  assign s_ar_o = normal ? m_ar_i : ar_held_q;
-  assign m_ar_ready_o = normal && s_ar_ready_i;
+  assign s_ar_valid_o = drain_mode ? ar_held_valid_q : m_ar_valid_i;
+  assign s_ar_o = drain_mode ? ar_held_q : m_ar_i;
+  assign m_ar_ready_o = !drain_mode && s_ar_ready_i;
 
   assign aw_fire = s_aw_valid_o && s_aw_ready_i;
   assign ar_fire = s_ar_valid_o && s_ar_ready_i;
 
   // ---------------------------------------------------------------------------------------
   // W: the burst in progress belongs to the oldest accepted AW with beats owed, else to the
-  // presented AW. The gate is one AND with s_aw_valid_o and flop-derived terms.
+  // held AW. The gate and the burst length are registers only: no path from m_aw_* or
+  // s_aw_ready_i to s_w_valid_o, s_w_last_o or m_w_ready_o (a W beat goes one cycle after
+  // its AWVALID at the earliest).
   // ---------------------------------------------------------------------------------------
-  assign wr_pending = (wr_cnt != '0);
-  assign w_allowed = wr_pending || (s_aw_valid_o && !pres_w_done_q);
-  assign cur_len = wr_pending ? wr_head_len : s_aw_len_o;
-  assign cur_last = (w_beat_q == cur_len);
+  assign w_acc_owed = (w_len_cnt != '0);
+  assign w_allowed = w_acc_owed || (aw_held_valid_q && !aw_held_w_done_q);
+  assign w_burst_len = w_acc_owed ? w_head_len : aw_len_held_q;
+  assign w_burst_last = (w_beat_q == w_burst_len);
 
-  assign s_w_valid_o = normal ? (m_w_valid_i && w_allowed) : w_allowed;
+  assign s_w_valid_o = drain_mode ? w_allowed : (m_w_valid_i && w_allowed);
   // AXI holds a beat's payload until its handshake: a beat pending at the change into drain
   // mode keeps its data and strobes; the owed beats after it write nothing.
-  assign s_w_data_o = normal ? m_w_data_i : (w_held_valid_q ? w_held_data_q : '0);
-  assign s_w_strb_o = normal ? m_w_strb_i : (w_held_valid_q ? w_held_strb_q : '0);
-  assign s_w_last_o = normal ? m_w_last_i : cur_last;
-  assign m_w_ready_o = normal && s_w_ready_i && w_allowed;
+  assign s_w_data_o = !drain_mode ? m_w_data_i : (w_held_valid_q ? w_held_data_q : '0);
+  assign s_w_strb_o = !drain_mode ? m_w_strb_i : (w_held_valid_q ? w_held_strb_q : '0);
+  assign s_w_last_o = drain_mode ? w_burst_last : m_w_last_i;
+  assign m_w_ready_o = !drain_mode && s_w_ready_i && w_allowed;
 
   assign w_fire = s_w_valid_o && s_w_ready_i;
 
   // An accepted AW owes beats unless its burst completed before or with the handshake.
-  assign wr_push = aw_fire && !pres_w_done_q && !(w_fire && cur_last && !wr_pending);
-  assign wr_pop = w_fire && cur_last && wr_pending;
+  assign w_len_push = aw_fire && !aw_held_w_done_q &&
+      !(w_fire && w_burst_last && !w_acc_owed);
+  assign w_len_pop = w_fire && w_burst_last && w_acc_owed;
 
   // Room is reserved by the AW gate: a push finds the FIFO not full.
   nj_fifo #(
-      .data_t(len_t),
+      .data_t(axi_len_t),
       .Depth (MaxWrOpen)
   ) u_wr_len_fifo (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .flush_i     (1'b0),
-      .push_valid_i(wr_push),
+      .push_valid_i(w_len_push),
       .push_ready_o(),
       .push_data_i (s_aw_len_o),
       .pop_valid_o (),
-      .pop_ready_i (wr_pop),
-      .pop_data_o  (wr_head_len),
-      .count_o     (wr_cnt)
+      .pop_ready_i (w_len_pop),
+      .pop_data_o  (w_head_len),
+      .count_o     (w_len_cnt)
   );
 
   // ---------------------------------------------------------------------------------------
   // B and R: pass-through, or accepted and dropped
   // ---------------------------------------------------------------------------------------
-  assign m_b_valid_o = normal && s_b_valid_i;
+  assign m_b_valid_o = !drain_mode && s_b_valid_i;
   assign m_b_o = s_b_i;
-  assign s_b_ready_o = normal ? m_b_ready_i : 1'b1;
+  assign s_b_ready_o = drain_mode || m_b_ready_i;
 
-  assign m_r_valid_o = normal && s_r_valid_i;
+  assign m_r_valid_o = !drain_mode && s_r_valid_i;
   assign m_r_o = s_r_i;
   assign m_r_last_o = s_r_last_i;
-  assign s_r_ready_o = normal ? m_r_ready_i : 1'b1;
+  assign s_r_ready_o = drain_mode || m_r_ready_i;
 
   assign b_fire = s_b_valid_i && s_b_ready_o;
   assign r_last_fire = s_r_valid_i && s_r_ready_o && s_r_last_i;
 
-  assign busy_o = !normal && ((ar_open_q != '0) || (b_open_q != '0) || aw_held_valid_q ||
-      ar_held_valid_q || wr_pending);
+  // A W beat held implies its AW accepted (w_acc_owed) or held: no term of its own.
+  assign open_o = (ar_open_q != '0) || (b_open_q != '0) || aw_held_valid_q ||
+      ar_held_valid_q || w_acc_owed;
+  assign busy_o = drain_mode && open_o;
 
   // ---------------------------------------------------------------------------------------
   // Registers (power-on reset)
@@ -215,7 +224,7 @@ module nj_axi_face_drain #(
     end else begin
       aw_held_valid_q <= s_aw_valid_o && !s_aw_ready_i;
       ar_held_valid_q <= s_ar_valid_o && !s_ar_ready_i;
-      if (normal) begin
+      if (!drain_mode) begin
         w_held_valid_q <= s_w_valid_o && !s_w_ready_i;
       end else if (w_fire) begin
         w_held_valid_q <= 1'b0;
@@ -224,14 +233,14 @@ module nj_axi_face_drain #(
   end
 
   always_ff @(posedge clk_i) begin : proc_held_regs
-    if (normal && m_aw_valid_i) begin
+    if (!drain_mode && m_aw_valid_i) begin
       aw_held_q     <= m_aw_i;
       aw_len_held_q <= m_aw_len_i;
     end
-    if (normal && m_ar_valid_i) begin
+    if (!drain_mode && m_ar_valid_i) begin
       ar_held_q <= m_ar_i;
     end
-    if (normal && m_w_valid_i) begin
+    if (!drain_mode && m_w_valid_i) begin
       w_held_data_q <= m_w_data_i;
       w_held_strb_q <= m_w_strb_i;
     end
@@ -249,16 +258,16 @@ module nj_axi_face_drain #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : proc_w_regs
     if (!rst_ni) begin
-      w_beat_q      <= '0;
-      pres_w_done_q <= 1'b0;
+      w_beat_q         <= '0;
+      aw_held_w_done_q <= 1'b0;
     end else begin
       if (w_fire) begin
-        w_beat_q <= cur_last ? '0 : (w_beat_q + 8'd1);
+        w_beat_q <= w_burst_last ? '0 : (w_beat_q + axi_len_t'(1));
       end
       if (aw_fire) begin
-        pres_w_done_q <= 1'b0;
-      end else if (w_fire && cur_last && !wr_pending) begin
-        pres_w_done_q <= 1'b1;
+        aw_held_w_done_q <= 1'b0;
+      end else if (w_fire && w_burst_last && !w_acc_owed) begin
+        aw_held_w_done_q <= 1'b1;
       end
     end
   end

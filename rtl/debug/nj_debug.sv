@@ -5,11 +5,10 @@
 // The module and its DMI crossing are reset by the power-on resets only; ndmreset_o (a
 // register) resets the rest of the cluster. A DMI request is answered in the cycle it is
 // presented on the cluster side (register reads are combinational from registers; writes
-// take effect at the end of that cycle). sys_rst_held_i: the cluster's reset tree holds
-// the system reset after ndmreset for the SoC-face drains (a synchronized level), part of
-// ndmresetpending. Every per-hart output is a register (levels into
+// take effect at the end of that cycle). Every per-hart output is a register (levels into
 // the gated cores). dmi_pending_o (cluster domain) and soc_dmi_pending_o (SoC domain) are
-// registers for the power controller.
+// registers for the power controller. sys_rst_held_i (a register of the cluster's reset
+// tree: the system reset after ndmreset is requested or held) is part of ndmresetpending.
 module nj_debug #(
     parameter nj_cfg_pkg::nj_cfg_t Cfg = nj_cfg_pkg::NjCfgEdgeMain,
     localparam int unsigned NumHarts = Cfg.NumHarts

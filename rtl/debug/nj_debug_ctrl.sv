@@ -7,8 +7,8 @@
 // resumereq write for a halted hart and cleared when the hart is seen running, which sets
 // its resume ack bit. Reads are combinational from registers (the hart status inputs
 // are registers of the cores). ndmresetpending is 1 while ndmreset is 1, while the
-// system reset's release is held (rst_held_i, a synchronized level of the reset tree) and
-// for the two-cycle release of the reset synchronizers after both.
+// system reset is requested or held (rst_held_i, a register of the reset tree) and for
+// three cycles after both (the release of the reset synchronizers).
 module nj_debug_ctrl #(
     parameter int unsigned NumHarts = 8
 ) (

@@ -8,10 +8,11 @@
 // FP subsystems, DMA idle, watched AXI ports idle, the timer compare's SoC copy current, host
 // gate closed), or denies (DENIED, QDENY high, evt_deny_o pulse) on activity (host request
 // waiting at the closed gate, DMI request) or when the quiet condition is not met timeout_i
-// cycles after the gate closed. soc_drain_busy_i (SoC domain: the SoC-face drains have
-// transactions open at the SoC while the system reset is held) raises QACTIVE and, through
-// nj_cdc_sync, keeps the quiet condition false. A raised QREQn leads through EXIT or
-// CONTINUE back to RUN; the stops drop with EXIT or DENIED. QACCEPTn, QDENY and the stops are registers loaded from
+// cycles after the gate closed. sys_rst_held_i (a register of the reset tree: the system
+// reset after ndmreset is requested or held) keeps the quiet condition false;
+// soc_face_hold_i (a SoC-domain register of the reset tree: the SoC faces drain after
+// ndmreset) raises QACTIVE. A raised QREQn leads through EXIT or CONTINUE back to RUN; the
+// stops drop with EXIT or DENIED. QACCEPTn, QDENY and the stops are registers loaded from
 // the next state. QACTIVE is formed in the SoC domain (nj_power_qactive), mtime in the SoC
 // domain (nj_power_mtime). The channel state takes the power-on resets (rst_ni, soc_rst_ni);
 // the transaction counters and mtime take the system resets of the ports they watch
@@ -36,7 +37,7 @@ module nj_power #(
     // quiesce conditions
     input  nj_pkg::nj_hart_status_t [NumHarts-1:0] hart_status_i,
     input  logic                                   dma_idle_i,
-    input  logic                                   soc_drain_busy_i,
+    input  logic                                   sys_rst_held_i,
     input  nj_pkg::nj_axi_req_t     [NumAxiMon-1:0] axi_req_i,
     input  nj_pkg::nj_axi_rsp_t     [NumAxiMon-1:0] axi_rsp_i,
     input  logic                                   host_closed_i,
@@ -48,6 +49,7 @@ module nj_power #(
     input  nj_pkg::nj_axi_req_t                    soc_host_req_i,
     input  nj_pkg::nj_axi_rsp_t                    soc_host_rsp_i,
     input  logic                                   soc_dmi_pending_i,
+    input  logic                                   soc_face_hold_i,
     input  logic                    [NumHarts-1:0] irq_ext_i,
     // mtime (rtc_i asynchronous; the others on clk_i)
     input  logic                                   rtc_i,
@@ -100,7 +102,6 @@ module nj_power #(
   logic                          evt_deny_q;
   logic                          timer_busy;
   logic                          soc_timer_pending;
-  logic                          drain_busy_sync;
 
   // Reset value 0, the QREQn of STOPPED: a QREQn held low through reset shows no edge, a
   // QREQn high at the release rises two cycles later (STOPPED to EXIT).
@@ -112,19 +113,6 @@ module nj_power #(
       .rst_ni(rst_ni),
       .d_i   (qreqn_i),
       .q_o   (qreqn_sync)
-  );
-
-  // The drains' level is high only while the system resets are held (the cluster side in
-  // reset); it falls before the cluster domain's release, so its two-cycle lag never meets
-  // a hart status of the running cluster.
-  nj_cdc_sync #(
-      .Width     (1),
-      .ResetValue(1'b0)
-  ) u_drain_busy_sync (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .d_i   (soc_drain_busy_i),
-      .q_o   (drain_busy_sync)
   );
 
   for (genvar m = 0; m < NumAxiMon; m++) begin : gen_axi_mon
@@ -171,7 +159,7 @@ module nj_power #(
       hart_quiet[h] = (hart_status_i[h].parked || hart_status_i[h].sleeping) &&
           !hart_status_i[h].fp_busy;
     end
-    busy_d = !((&hart_quiet) && dma_idle_i && (&axi_idle)) || drain_busy_sync;
+    busy_d = !((&hart_quiet) && dma_idle_i && (&axi_idle)) || sys_rst_held_i;
   end
 
   // The drain timeout counts cycles of REQUEST after the gate has closed.
@@ -267,7 +255,7 @@ module nj_power #(
       .soc_host_rsp_i     (soc_host_rsp_i),
       .irq_ext_i          (irq_ext_i),
       .soc_dmi_pending_i  (soc_dmi_pending_i),
-      .soc_drain_busy_i   (soc_drain_busy_i),
+      .soc_face_hold_i    (soc_face_hold_i),
       .soc_timer_pending_i(soc_timer_pending),
       .cluster_busy_i     (busy_q),
       .qactive_o          (qactive_o)

@@ -4,14 +4,13 @@
 // soc_clk_i: a host request presented at the SoC face of the host bridge (AW, W or AR
 // valid) or accepted there and not yet answered (AW until B, AR until the last R, counted
 // up to MaxTxn per direction); a DMI request pending at the debug module's SoC face and a
-// pending timer interrupt (SoC-domain registers); the SoC-face drains' busy level (a
-// transaction open at the SoC while the system reset is held); any external interrupt
-// line; and the
+// pending timer interrupt (SoC-domain registers); the SoC faces draining after ndmreset
+// (soc_face_hold_i, a register of the reset tree); any external interrupt line; and the
 // cluster's busy state (a cluster-domain level, reset 0). Interrupt lines and the busy level
 // cross through nj_cdc_sync. The counters take the SoC system reset (soc_sys_rst_ni), like
 // the bridge face they watch, so a transaction the bridge drops on ndmreset is not left
 // counted; qactive_o and the synchronizers take the power-on reset. Latency: one SoC cycle
-// from the host, DMI, timer and drain terms, three from the synchronized levels. qactive_o is a
+// from the host, DMI, timer and face terms, three from the synchronized levels. qactive_o is a
 // register (reset 0).
 module nj_power_qactive #(
     parameter  int unsigned NumIrqs  = 8,
@@ -33,7 +32,7 @@ module nj_power_qactive #(
     input  logic [NumIrqs-1:0]  irq_ext_i,
     input  logic                soc_dmi_pending_i,
     input  logic                soc_timer_pending_i,
-    input  logic                soc_drain_busy_i,
+    input  logic                soc_face_hold_i,
     input  logic                cluster_busy_i,
     // Q-channel
     output logic                qactive_o
@@ -83,7 +82,7 @@ module nj_power_qactive #(
       qactive_q <= 1'b0;
     end else begin
       qactive_q <= host_pending || soc_dmi_pending_i || soc_timer_pending_i ||
-          soc_drain_busy_i || (|level_sync);
+          soc_face_hold_i || (|level_sync);
     end
   end
 

@@ -12,8 +12,8 @@
 // Debug: the debug module (with its DMI crossing) is reset by the power-on resets only;
 // its ndmreset resets everything else through a second reset synchronizer per domain,
 // except the TCDM's memory initialization and contents and the SoC-face drains
-// (nj_axi_face_drain, one each at the narrow master's and the DMA's SoC face), for which
-// the system resets stay asserted until the SoC has answered what the faces accepted.
+// (nj_axi_face_drain, one each at the narrow master's and the DMA's SoC face), which drain
+// the faces through the reset sequence of nj_cluster_resets.
 // Latency: host access to TCDM about 12 cluster cycles plus the two crossings.
 module nj_cluster_body
   import nj_pkg::*;
@@ -101,9 +101,9 @@ module nj_cluster_body
   localparam int unsigned SubExt = 3;
   localparam int unsigned NumSubs = 4;
 
-  // SoC-face drains: accepted AWs whose W burst may be incomplete at a face (the AW gate's
-  // bound; the DMA engine has no more writes outstanding), and the most transactions per
-  // direction open at the DMA's face (the engine's outstanding-burst limits).
+  // SoC-face drains. The narrow master's face: at most 4 accepted AWs with W beats owed
+  // (its AW gate's bound). The DMA's face: the engine's outstanding-burst limits, so its
+  // AW gate never closes.
   localparam int unsigned ExtFaceMaxWrOpen = 4;
   localparam int unsigned DmaFaceMaxWrOpen = Cfg.DmaMaxWrites;
   localparam int unsigned DmaFaceMaxOpen =
@@ -112,10 +112,6 @@ module nj_cluster_body
 
   if (!nj_cfg_pkg::cfg_check(Cfg)) begin : gen_cfg_check
     $error("nj_cluster_body: the configuration record fails nj_cfg_pkg::cfg_check");
-  end
-  if ((DmaFaceMaxOpen < Cfg.DmaMaxReads) || (DmaFaceMaxOpen < Cfg.DmaMaxWrites) ||
-      (DmaFaceMaxWrOpen < Cfg.DmaMaxWrites)) begin : gen_face_check
-    $error("nj_cluster_body: the DMA face's drain counts fewer than the engine may open");
   end
 
   // ---------------------------------------------------------------------------------------
@@ -129,16 +125,18 @@ module nj_cluster_body
   logic                soc_sys_rst_n;
   logic                ndmreset;
   logic                sys_rst_held;
-  logic                ext_drain_busy;
-  logic                dma_drain_busy;
-  logic                soc_drain_busy;
+  logic                soc_drain;
+  logic                soc_face_hold;
+  logic                ext_drain_open;
+  logic                dma_drain_open;
+  logic                soc_face_open;
   logic [NumHarts-1:0] irq_ext_sync;
 
-  assign soc_drain_busy = ext_drain_busy || dma_drain_busy;
+  assign soc_face_open = ext_drain_open || dma_drain_open;
 
-  // ndmreset is a register of the debug module (cluster domain): a synchronous reset request
-  // of both system resets, so every reset net is driven by a synchronizer flop. Their
-  // release waits for the drains (soc_drain_busy, SoC domain).
+  // ndmreset is a register of the debug module (cluster domain); the reset sequence puts
+  // the faces in drain mode (soc_drain, a register) before the system resets assert and
+  // releases them once the faces have nothing open (soc_face_open, from the drains' flops).
   nj_cluster_resets u_resets (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
@@ -146,12 +144,14 @@ module nj_cluster_body
       .soc_rst_ni    (soc_rst_ni),
       .test_mode_i   (test_mode_i),
       .ndmreset_i    (ndmreset),
-      .drain_busy_i  (soc_drain_busy),
-      .rst_no        (rst_n),
-      .soc_rst_no    (soc_rst_n),
-      .sys_rst_no    (sys_rst_n),
-      .soc_sys_rst_no(soc_sys_rst_n),
-      .sys_rst_held_o(sys_rst_held)
+      .face_open_i    (soc_face_open),
+      .rst_no         (rst_n),
+      .soc_rst_no     (soc_rst_n),
+      .sys_rst_no     (sys_rst_n),
+      .soc_sys_rst_no (soc_sys_rst_n),
+      .soc_drain_o    (soc_drain),
+      .soc_face_hold_o(soc_face_hold),
+      .sys_rst_held_o (sys_rst_held)
   );
 
   nj_cdc_sync #(
@@ -239,7 +239,7 @@ module nj_cluster_body
   ) u_ext_drain (
       .clk_i       (soc_clk_i),
       .rst_ni      (soc_rst_n),
-      .sys_rst_ni  (soc_sys_rst_n),
+      .drain_i     (soc_drain),
       .m_aw_valid_i(ext_bridge_req.aw_valid),
       .m_aw_ready_o(ext_bridge_rsp.aw_ready),
       .m_aw_i      (ext_bridge_req.aw),
@@ -278,7 +278,8 @@ module nj_cluster_body
       .s_r_ready_o (soc_ext_req_o.r_ready),
       .s_r_i       (soc_ext_rsp_i.r[ExtRWidth:1]),
       .s_r_last_i  (soc_ext_rsp_i.r.last),
-      .busy_o      (ext_drain_busy)
+      .open_o      (ext_drain_open),
+      .busy_o      ()
   );
 
   // ---------------------------------------------------------------------------------------
@@ -571,7 +572,7 @@ module nj_cluster_body
   ) u_dma_drain (
       .clk_i       (soc_clk_i),
       .rst_ni      (soc_rst_n),
-      .sys_rst_ni  (soc_sys_rst_n),
+      .drain_i     (soc_drain),
       .m_aw_valid_i(dma_face_aw_valid),
       .m_aw_ready_o(dma_face_aw_ready),
       .m_aw_i      (dma_face_aw),
@@ -610,7 +611,8 @@ module nj_cluster_body
       .s_r_ready_o (soc_dma_r_ready_o),
       .s_r_i       (soc_dma_r),
       .s_r_last_i  (soc_dma_r_last_i),
-      .busy_o      (dma_drain_busy)
+      .open_o      (dma_drain_open),
+      .busy_o      ()
   );
 
   for (genvar l = 0; l < Cfg.DmaLanes; l++) begin : gen_dma_lane_src
@@ -786,7 +788,7 @@ module nj_cluster_body
       .qactive_o        (qactive_o),
       .hart_status_i    (pwr_hart_status),
       .dma_idle_i       (dma_idle),
-      .soc_drain_busy_i (soc_drain_busy),
+      .sys_rst_held_i   (sys_rst_held),
       .axi_req_i        (pwr_axi_req),
       .axi_rsp_i        (pwr_axi_rsp),
       .host_closed_i    (host_closed),
@@ -796,6 +798,7 @@ module nj_cluster_body
       .soc_host_req_i   (soc_host_req_i),
       .soc_host_rsp_i   (soc_host_rsp_o),
       .soc_dmi_pending_i(soc_dmi_pending),
+      .soc_face_hold_i  (soc_face_hold),
       .irq_ext_i        (irq_ext_i),
       .rtc_i            (rtc_i),
       .mtimecmp_min_i   (mtimecmp_min),

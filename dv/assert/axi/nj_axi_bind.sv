@@ -92,11 +92,12 @@ module nj_axi_bind;
       .MaxOpen     (MaxOpen),
       .MaxWrOpen   (MaxWrOpen),
       .OpenCntWidth(OpenCntWidth),
-      .WrCntWidth  (WrCntWidth)
+      .WrCntWidth  (WrCntWidth),
+      .AxiLenWidth (AxiLenWidth)
   ) u_checker (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .sys_rst_ni  (sys_rst_ni),
+      .drain_i     (drain_i),
       .m_aw_ready_i(m_aw_ready_o),
       .m_w_valid_i (m_w_valid_i),
       .m_w_ready_i (m_w_ready_o),
@@ -123,10 +124,11 @@ module nj_axi_bind;
       .s_r_last_i  (s_r_last_i),
       .ar_open_i   (ar_open_q),
       .b_open_i    (b_open_q),
-      .wr_cnt_i    (wr_cnt),
-      .wr_push_i   (wr_push),
-      .cur_last_i  (cur_last),
-      .busy_i      (busy_o)
+      .w_len_cnt_i   (w_len_cnt),
+      .w_len_push_i  (w_len_push),
+      .w_burst_last_i(w_burst_last),
+      .open_i        (open_o),
+      .busy_i        (busy_o)
   );
 
 endmodule

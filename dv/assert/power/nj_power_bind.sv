@@ -18,7 +18,7 @@ module nj_power_bind;
       .axi_idle_i   (axi_idle),
       .hart_quiet_i (hart_quiet),
       .axi_req_i    (axi_req_i),
-      .drain_busy_i (drain_busy_sync)
+      .sys_rst_held_i(sys_rst_held_i)
   );
 
   bind nj_power_host_gate nj_power_host_gate_checker #(

@@ -11,10 +11,11 @@
 // presented, nothing outstanding: the monitors' idle flags), and later in STOPPED an AR or
 // AW is presented on a watched port only while some hart is not quiet (a hart woken by an
 // interrupt; a sleeping hart's instruction fetch must not start a refill after the accept;
-// the host gate holds a W beat with its AW, nj_power_host_gate_checker); while the
-// synchronized busy level of the SoC-face drains is high the next quiet condition is
-// false. Controller side (the SoC or the bench): QREQn changes only while QACCEPTn equals QREQn and QDENY is low (RUN,
-// STOPPED), or rises while QDENY is high (DENIED).
+// the host gate holds a W beat with its AW, nj_power_host_gate_checker); while the reset
+// tree requests or holds the system reset after ndmreset (sys_rst_held_i) the next quiet
+// condition is false. Controller side (the SoC or the bench): QREQn changes only while
+// QACCEPTn equals QREQn and QDENY is low (RUN, STOPPED), or rises while QDENY is high
+// (DENIED).
 module nj_power_checker #(
     parameter int unsigned NumAxiMon = 4,
     parameter int unsigned NumHarts  = 8
@@ -32,7 +33,7 @@ module nj_power_checker #(
     input logic [NumAxiMon-1:0] axi_idle_i,
     input logic [ NumHarts-1:0] hart_quiet_i,
     input nj_pkg::nj_axi_req_t [NumAxiMon-1:0] axi_req_i,
-    input logic                 drain_busy_i
+    input logic                 sys_rst_held_i
 );
 
   // Reset seen: the properties hold once the checker has seen its reset asserted. A reset
@@ -52,9 +53,10 @@ module nj_power_checker #(
 
   logic [NumAxiMon-1:0] axi_ax_valid;
 
-  a_drain_not_quiet :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q) drain_busy_i |=> !quiet_i)
-  else $error("nj_power: quiet while the SoC-face drains are busy");
+  a_held_not_quiet :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
+      sys_rst_held_i |=> !quiet_i)
+  else $error("nj_power: quiet while the system reset after ndmreset is requested or held");
 
   always_comb begin : proc_ax_valid
     for (int unsigned m = 0; m < NumAxiMon; m++) begin

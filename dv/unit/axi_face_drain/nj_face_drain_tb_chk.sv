@@ -3,12 +3,13 @@
 // Normal mode (sys_rst_ni high): every handshake at the manager side coincides with one at
 // the SoC side and the payloads pass unchanged (scoreboards per channel); an AW passes
 // ungated below MaxWrOpen accepted AWs with W owed, and that count never exceeds MaxWrOpen;
-// a W beat passes exactly while its burst's AW has been presented at the face.
+// a W beat passes exactly while its burst's AW has been presented at the face in an earlier
+// cycle.
 // Drain mode: no valid or ready on the manager side, R and B ready at the SoC side; only
 // the AW / AR presented and not accepted at the switch stays presented, unchanged, until
 // accepted; owed W beats carry WSTRB 0 and WDATA 0. Both modes: valid held and payload
 // stable until the handshake at the face (across the switch too), WLAST exactly on beat
-// len, no W beat before its AW was presented, busy_o equal to drain mode and (an AR open,
+// len, no W beat before the cycle after its AWVALID, busy_o equal to drain mode and (an AR open,
 // a B open, an AW / AR held, or W beats owed). Counts go to nj_face_drain_tb_pkg::stats.
 `timescale 1ns / 1ps
 module nj_face_drain_tb_chk #(
@@ -169,6 +170,9 @@ module nj_face_drain_tb_chk #(
       automatic logic s_b_hs = s_b_valid_i && s_b_ready_i;
       automatic logic s_ar_hs = s_ar_valid_i && s_ar_ready_i;
       automatic logic s_r_hs = s_r_valid_i && s_r_ready_i;
+      // W bursts known before this cycle's first AW presentation (a W beat follows its
+      // AWVALID by at least one cycle).
+      automatic int unsigned w_known = wq.size();
       automatic logic [AwBits-1:0] s_aw_val = {s_aw_i, s_aw_len_i};
       automatic logic [AwBits-1:0] m_aw_val = {m_aw_i, m_aw_len_i};
       automatic logic [WBits-1:0] s_w_val = {s_w_data_i, s_w_strb_i, s_w_last_i};
@@ -387,19 +391,19 @@ module nj_face_drain_tb_chk #(
       // ---- AW first presented at the face: its W burst becomes known (and owed).
       if (s_aw_valid_i && !aw_pend && !drain) wq.push_back('{int'(s_aw_len_i), 1'b0});
 
-      // ---- W at the face: only for a presented AW; WLAST on beat len.
+      // ---- W at the face: only for an AW presented in an earlier cycle; WLAST on beat len.
       if (!drain) begin
-        if (m_w_valid_i && (wq.size() != 0) && !s_w_valid_i) begin
+        if (m_w_valid_i && (w_known != 0) && !s_w_valid_i) begin
           err($sformatf("%m: W beat held back although its AW was presented"));
         end
-        if (m_w_valid_i && (wq.size() == 0)) stats.w_held_back++;
+        if (m_w_valid_i && (w_known == 0)) stats.w_held_back++;
         if (s_w_valid_i && (!m_w_valid_i || (s_w_val != m_w_val))) begin
           err($sformatf(
               "%m: s_w differs from m_w in normal mode (valid %b/%b)", s_w_valid_i, m_w_valid_i));
         end
       end
-      if (s_w_valid_i && (wq.size() == 0)) begin
-        err($sformatf("%m: W beat at the face before its AW was presented (%s)", md));
+      if (s_w_valid_i && (w_known == 0)) begin
+        err($sformatf("%m: W beat at the face before a cycle after its AWVALID (%s)", md));
       end
       if (drain && s_w_valid_i && !(w_pend && w_pend_normal) &&
           ((s_w_data_i != '0) || (s_w_strb_i != '0))) begin

@@ -84,7 +84,7 @@ module nj_face_drain_tb_env #(
   ) u_dut (
       .clk_i       (clk_i),
       .rst_ni      (por_n),
-      .sys_rst_ni  (sys_rst_n),
+      .drain_i     (!sys_rst_n),
       .m_aw_valid_i(m_aw_valid),
       .m_aw_ready_o(m_aw_ready),
       .m_aw_i      (m_aw),
@@ -123,6 +123,7 @@ module nj_face_drain_tb_env #(
       .s_r_ready_o (s_r_ready),
       .s_r_i       (s_r),
       .s_r_last_i  (s_r_last),
+      .open_o      (),
       .busy_o      (busy)
   );
 

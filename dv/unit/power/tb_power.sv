@@ -21,8 +21,8 @@
 // resets (sys_rst_n, soc_sys_rst_n: the bench's ndmreset request through two flops per
 // domain) reset the host bridge, the gate and the ports' bench models, as in the cluster.
 // Tests (+test=): accept_deny, gate_enables, quiet_window, reset_idle, reset_stopped,
-// ndmreset, timer (one file each). The SoC-face drains' busy input is held low (the
-// cluster's benches drive it).
+// ndmreset, timer (one file each). The reset tree's inputs (sys_rst_held_i,
+// soc_face_hold_i) are held low (the cluster's benches drive them).
 // Plusargs: +seed=, +bp= (ready percent of the subordinates), +lat= (maximum response
 // latency), +iters= (random rounds). Every random source (each bench model, the test
 // sequence) draws from a generator of its own, seeded from +seed= and its name
@@ -164,6 +164,7 @@ module tb_power;
       .qactive_o        (qactive),
       .hart_status_i    (hart_status),
       .dma_idle_i       (dma_idle),
+      .sys_rst_held_i   (1'b0),
       .axi_req_i        (mon_req),
       .axi_rsp_i        (mon_rsp),
       .host_closed_i    (host_closed),
@@ -173,7 +174,7 @@ module tb_power;
       .soc_host_req_i   (soc_host_req),
       .soc_host_rsp_i   (soc_host_rsp),
       .soc_dmi_pending_i(soc_dmi_pending),
-      .soc_drain_busy_i (1'b0),
+      .soc_face_hold_i  (1'b0),
       .irq_ext_i        (irq_ext),
       .rtc_i            (rtc),
       .mtimecmp_min_i   (mtimecmp_min),
