@@ -21,7 +21,7 @@ set_input_delay -max 750 -clock soc_clk $soc_in
 set_output_delay -max 750 -clock soc_clk $soc_out
 set_max_delay $clk_period -from [get_clocks soc_clk] -to [get_clocks clk]
 set_max_delay $clk_period -from [get_clocks clk] -to [get_clocks soc_clk]
-# sys_rst_held_i (the reset tree's synchronizer register, cluster clock) is in clk_in.
+# sys_rst_held_i (a register of the reset tree, cluster clock) is in clk_in.
 set clk_in [delete_from_list [all_inputs] [concat [get_ports {clk_i soc_clk_i}] $soc_in]]
 set_input_delay -max 500 -clock clk $clk_in
 set_output_delay -max 1500 -clock clk [delete_from_list [all_outputs] $soc_out]

@@ -25,9 +25,9 @@ set_input_delay -max 500 -clock clk $clk_in
 set_output_delay -max 1500 -clock clk [delete_from_list [all_outputs] $soc_out]
 # soc_dmi_pending_i: the debug module's SoC-clock register output (a partition), in at 600.
 set_input_delay -max 600 -clock soc_clk [get_ports {soc_dmi_pending_i}]
-# soc_drain_busy_i: the SoC-face drains' busy level, a compare and OR of their SoC-clock
-# registers and the SoC system reset in the cluster's top level, in at 1000.
-set_input_delay -max 1000 -clock soc_clk [get_ports {soc_drain_busy_i}]
+# soc_face_hold_i: the reset tree's SoC-clock register in the cluster's top level, in at 600.
+# sys_rst_held_i (the reset tree's cluster-clock register) is in clk_in.
+set_input_delay -max 600 -clock soc_clk [get_ports {soc_face_hold_i}]
 # rtc_i and irq_ext_i are asynchronous levels (the cluster's pins, false paths in the
 # cluster's SDC), each straight into the first flop of a two-flop synchronizer in the SoC
 # domain (nj_cdc_sync): no path from them is timed, so no timing repair is done on them.
@@ -47,9 +47,8 @@ set_input_delay -min $hold_early -clock soc_clk [get_ports {soc_rst_ni soc_sys_r
 set_output_delay -min 0 -clock soc_clk $soc_out
 set_input_delay -min $hold_early -clock clk $clk_in
 set_output_delay -min [expr {-$hold_early}] -clock clk [delete_from_list [all_outputs] $soc_out]
-#   soc_dmi_pending_i: the debug module's SoC-clock register output; soc_drain_busy_i:
-#   logic after the drains' SoC-clock registers.
-set_input_delay -min $hold_early -clock soc_clk [get_ports {soc_dmi_pending_i soc_drain_busy_i}]
+#   soc_dmi_pending_i and soc_face_hold_i: SoC-clock register outputs.
+set_input_delay -min $hold_early -clock soc_clk [get_ports {soc_dmi_pending_i soc_face_hold_i}]
 # Synchronizer chains (integration guide, synchronizers): every stage of an nj_tech_sync
 # chain (its flops are named <chain>/sync_q[<stage>]; synthesis keeps the chain as a module
 # of its own, the layout marks its inner nets dont_touch) reaches the next stage within sync_stage_max,
