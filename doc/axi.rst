@@ -4,9 +4,11 @@ Narrow AXI4 infrastructure
 This chapter specifies the cluster's 64-bit AXI4 infrastructure in ``rtl/axi``: the clock
 domain crossing bridge, the narrow interconnect with its internal error subordinate, the
 AXI-to-TCDM adapter, the converter from the harts' 32-bit external ports to an AXI4
-manager, and the SoC-face drain of the narrow master and the DMA manager. Types are
-``nj_axi_req_t`` and ``nj_axi_rsp_t`` from ``nj_pkg`` (interfaces chapter): 32-bit address, 64-bit data, 8-bit IDs, ``len``/``size``/``burst``, ``lock``,
-``cache``, ``prot``, ``qos``. It is the reference for the unit test benches.
+manager, and the SoC-face drain of the narrow master and the DMA manager with the face
+side of the reset sequence after ``ndmreset``. Types are ``nj_axi_req_t`` and
+``nj_axi_rsp_t`` from ``nj_pkg`` (interfaces chapter): 32-bit address, 64-bit data, 8-bit
+IDs, ``len``/``size``/``burst``, ``lock``, ``cache``, ``prot``, ``qos``. It is the
+reference for the unit test benches.
 
 .. code-block:: text
 
@@ -87,11 +89,12 @@ cycle of the slower clock needs more entries than round trip expressed in slower
 the 400 MHz side the reader is the slower side and the FIFO simply fills. The R FIFO
 carries the long read bursts of the host and the refill; it is never below 8.
 
-Reset: both resets must be asserted together (each is the output of its domain's reset
-synchronizer from the same cluster reset). Resetting one side alone while the other holds
-pointers is not supported. The narrow master's bridge leaves reset with no traffic open:
-its SoC face passes an ``nj_axi_face_drain`` (below), and the system reset is held until the
-SoC has answered every transaction accepted there.
+Reset: each side takes the system reset of its domain. Resetting one side alone while the
+other has traffic open is not supported. After ``ndmreset`` the reset sequence
+(``nj_axi_face_drain``, below) resets the cluster side first and the SoC side after it,
+and releases the SoC side first, both with no traffic open: a side out of reset may then
+push into a FIFO whose other side is still in reset (its synchronized pointers are reset
+to 0 and see the push after its release).
 
 Constraints (``syn/nj_cluster.sdc``; integration guide, timing constraints) on every
 ``nj_cdc_fifo`` instance in both bridges (``u_aw_fifo``, ``u_w_fifo``, ``u_ar_fifo``,
@@ -352,36 +355,65 @@ parameter           meaning
                     ``Cfg.DmaMaxWrites`` at the DMA
 ==================  ==========================================================================
 
-Normal mode (``sys_rst_ni``, the SoC system reset, high): every channel passes
-combinationally, one mux level after the bridge's flops, except
+Mode: ``drain_i``, high for drain mode, a register of the SoC domain in the reset tree
+(``nj_cluster_resets``, below), never the reset net itself. ``open_o`` (from registers): an
+AR accepted without its last R, an AW accepted without its B, an AW or AR presented and not
+accepted since an earlier cycle, or an accepted AW still owing W beats. ``busy_o`` is
+``drain_i`` and ``open_o``.
+
+Normal mode (``drain_i`` low): every channel passes combinationally, one mux level after
+the bridge's flops, except
 
 * AW is held off (valid and ready) while ``MaxWrOpen`` accepted AWs have an incomplete W
   burst; the gate closes only on an AW handshake, so a presented AW keeps its valid;
-* a W beat passes only while its burst's AW has been accepted or is presented at the face
-  (``s_aw_valid_o`` high): W may go ahead of the AW handshake but never ahead of AWVALID,
-  so every W beat at the face belongs to an AW the drain knows.
+* a W beat passes only while an accepted AW owes beats or an AW has been presented at the
+  face since an earlier cycle (its burst not yet complete): W may go ahead of the AW
+  handshake, never ahead of AWVALID, and at the earliest one cycle after it. The gate and
+  the burst length it compares are registers, so no path runs from ``m_aw_*`` or
+  ``s_aw_ready_i`` to ``s_w_valid_o``, ``s_w_last_o`` or ``m_w_ready_o``.
 
 The drain counts at the face, on its power-on reset ``rst_ni``: ARs accepted without their
 last R, AWs accepted without their B, the lengths of accepted AWs whose W burst is
 incomplete (a ``MaxWrOpen``-entry FIFO, oldest first), the beats of the W burst in progress
-and whether the presented AW's burst is already complete; it copies the AW and AR presented
-and not accepted in each normal cycle.
+and whether the presented AW's burst is already complete; it copies the AW, AR and W beat
+presented and not accepted in each normal cycle.
 
-Drain mode (``sys_rst_ni`` low, the bridge's SoC side in reset): the manager side sees no
-valid and no ready; an AW or AR that was presented and not accepted when the reset asserted
-stays presented from its copy until accepted; the W beats owed to every accepted or
-presented AW are sent with WDATA and WSTRB 0 and WLAST on the burst's last beat (a beat
-presented and not taken when the reset asserts is presented on with data and strobes 0);
-``s_b_ready_o`` and ``s_r_ready_o`` are 1, and every B and last R is counted off. ``busy_o``
-is high in drain mode while a count is non-zero, an AW or AR is held or W beats are owed;
-once low in drain mode it stays low (nothing new is accepted). The cluster's reset tree
-holds both system resets while either drain's ``busy_o`` is high (debug chapter, "Reset and
-ndmreset"); the power controller takes it as a QACTIVE source and keeps the quiet condition
-false (power chapter).
+Drain mode (``drain_i`` high): the manager side sees no valid and no ready; an AW, AR or W
+beat that was presented and not accepted when drain mode began stays presented from its
+copy, payload unchanged, until accepted; the other W beats owed to every accepted or
+presented AW are sent with WDATA and WSTRB 0 and WLAST on the burst's last beat;
+``s_b_ready_o`` and ``s_r_ready_o`` are 1, and every B and last R is counted off. Nothing
+new is accepted, so ``open_o``, once low in drain mode, stays low.
 
-Timing: the mode select is the SoC system reset (a synchronizer flop of the SoC domain);
-every output is one mux after the bridge's flop outputs or the SoC's inputs, the W gate one
-AND of ``s_aw_valid_o`` with flop terms.
+Reset sequence after ``ndmreset`` (``nj_cluster_resets``; every request a register, every
+crossing an ``nj_tech_sync``; debug chapter, "Reset and ndmreset", for the rest of the
+cluster):
+
+1. ``ndmreset`` sets the cluster-domain request ``cl_req_q``, held until the SoC domain's
+   acknowledge comes back, whatever the width of ``ndmreset``.
+2. The SoC domain sets ``soc_req_q`` from it: the faces enter drain mode (``drain_i``)
+   before either side of a bridge resets. ``soc_req_q`` stays while the cluster request
+   is seen, until the SoC system reset has been requested, and while either face's
+   ``open_o`` is high.
+3. ``soc_req_q``, synchronized back (the acknowledge), requests the cluster system reset:
+   the cluster side of the bridges and the cluster's managers reset while the faces
+   already block whatever the bridges' SoC sides present.
+4. The cluster system reset, synchronized into the SoC domain, requests the SoC system
+   reset (held while ``soc_req_q``): the SoC side of the bridges resets after the cluster
+   side.
+5. Once the SoC has answered everything accepted at both faces, ``soc_req_q`` falls; the
+   SoC system reset releases two SoC cycles later, drain mode ends with that release, and
+   the cluster system reset releases two cluster cycles after the acknowledge falls.
+
+So no answer to a transaction that the reset dropped reaches a manager, a count or the L1
+of the cluster, and both sides of each bridge leave reset with no traffic open. A SoC that
+never answers an accepted transaction keeps the cluster in reset (integration guide). The
+reset tree's SoC-domain request (``soc_face_hold_o``) is a QACTIVE source, and its
+cluster-domain level ``sys_rst_held_o`` (``cl_req_q`` or the acknowledge) keeps the quiet
+condition false and ``dmstatus.ndmresetpending`` at 1 (power and debug chapters).
+
+Timing: every output is one mux after the bridge's flop outputs or the SoC's inputs, its
+select a register; the W gate and the WLAST of owed beats come from registers.
 
 Checkers (``dv/assert/axi``)
 ----------------------------
@@ -420,12 +452,24 @@ lists the files. The common cells carry their own checkers (``dv/assert/common``
   count, B or R error on one of the faces. The FIFOs' own full/empty checks are in the
   common cell checker.
 * ``nj_axi_err_sub_checker``: protocol on the port; every B and R beat is DECERR.
-* ``nj_axi_face_drain_checker``: at the SoC side AW and AR keep valid and payload until
-  their handshake in either mode and across the change into drain mode, W keeps its valid
-  (its payload within one mode); no B or last R at an open count of 0; open counts within
-  ``MaxOpen``, the W length FIFO within ``MaxWrOpen``; the manager's WLAST on its AW's last
-  beat; in drain mode no manager-side valid or ready, B and R accepted, WSTRB 0, and
-  ``busy_o`` once low stays low.
+* ``nj_axi_face_drain_checker``: at the SoC side, in both modes and across the changes of
+  mode, AW, AR and W keep valid and payload until their handshake; a W beat only with or
+  after its AW's AWVALID and WLAST exactly on beat ``len`` + 1 (the checker's own queue of
+  presented AW lengths and beat count); no B or last R at the checker's own open count of
+  0, the unit's counts equal to the checker's, within ``MaxOpen``, the W length FIFO within
+  ``MaxWrOpen``; ``open_o`` exactly "open, held or owed", ``busy_o`` high whenever
+  something is open or owed in drain mode and equal to ``drain_i`` and ``open_o``; the
+  manager's WLAST on its AW's last beat; in drain mode no manager-side valid or ready, B
+  and R accepted, WSTRB 0 but for a beat kept from normal mode, and ``busy_o`` once low
+  stays low.
+* ``nj_cluster_resets_checker`` (``dv/assert/top``): the reset sequence above: the cluster
+  request held until acknowledged; the cluster system reset asserted only two cycles after
+  the acknowledge, held while it is high, released only after two cycles without it;
+  ``soc_req_q`` held until the SoC system reset is requested, that request only with the
+  cluster reset seen asserted; the SoC system reset asserted only after its request, held
+  while it is high, released only after a cycle with ``soc_req_q`` low and no face open;
+  drain mode covering ``soc_req_q`` and the SoC system reset and ending only after a cycle
+  with no face open; ``sys_rst_held_o`` high from the cycle after ``ndmreset``.
 
 What was run
 ------------

@@ -84,25 +84,18 @@ L1 instruction cache, the narrow AXI interconnect, the AXI-to-TCDM adapter, the 
 block (including ``BOOT_ADDR`` and the counters), the DMA window, the power controller's
 host gate, transaction counts and ``mtime`` (power chapter), and both sides of the AXI CDC
 bridges. The power controller's Q-channel state is on the power-on reset, like the DM. The DM's
-``ndmreset`` register is the synchronous reset request of one reset synchronizer per domain
-(``nj_rst_sync``, whose asynchronous input is the power-on reset): the system reset asserts
-two cycles of that domain's clock after ``ndmreset`` is written 1 and releases two cycles
-after the request ends, and every reset net is driven by a synchronizer flop, so the system
-reset is low whenever the power-on reset is, whatever the DM's register holds before its
-own reset. In test mode the system resets follow the reset pins alone.
+``ndmreset`` register starts the reset sequence of ``nj_cluster_resets`` (AXI chapter,
+``nj_axi_face_drain``, "Reset sequence after ndmreset"), which asserts the system reset of
+each domain through one reset synchronizer per domain (``nj_rst_sync``, whose asynchronous
+input is the power-on reset), so every reset net is driven by a synchronizer flop and the
+system reset is low whenever the power-on reset is, whatever the DM's register holds before
+its own reset. No minimum width of ``ndmreset`` = 1 is assumed. In test mode the system
+resets follow the reset pins alone.
 Transactions outstanding on the cluster's AXI ports when ``ndmreset`` is written 1 are
 dropped by the cluster. The SoC is not reset by ``ndmreset`` and answers what it accepted:
-at the narrow master's and the DMA's SoC faces an ``nj_axi_face_drain`` (AXI chapter, SoC-face
-drain; power-on reset) keeps every AW or AR that was presented presented until accepted,
-completes every W burst owed with WSTRB 0, and accepts and drops every B and R. The request
-of both system resets is ``ndmreset`` or the hold, a SoC-domain register set while the SoC
-system reset is asserted and a drain still has a transaction open at the SoC (the cluster
-domain takes it through a two-flop synchronizer). So the system resets release only after
-the SoC has answered everything accepted at the faces, no such answer reaches a manager, a
-count or the L1 of the cluster, and both sides of every bridge leave reset with no traffic
-open. The hold is set one SoC cycle after the SoC system reset asserts: ``ndmreset`` must
-stay 1 for at least three SoC cycles and six cluster cycles, which DMI writes, further
-apart, always give.
+the narrow master's and the DMA's SoC faces drain first, and the system resets are held
+until the SoC has answered everything accepted there (AXI chapter), so no such answer
+reaches a manager, a count or the L1 of the cluster.
 
 The TCDM contents are not changed by ``ndmreset``: ``nj_tcdm``'s logic (crossbar, bank
 control, scrubber) takes the system reset, but its memory initialization runs only after
@@ -113,9 +106,10 @@ control block's wake). A hart whose halt request bit is set when it leaves reset
 before executing any instruction (below: halt of a parked hart); this is how a program is
 debugged from its first instruction.
 
-``dmstatus.ndmresetpending`` is 1 while ``ndmreset`` is 1, while the release is held for the
-drains (the synchronized hold, ``nj_debug``'s ``sys_rst_held_i``), and for the three cycles
-after both are 0 (the synchronizer's release delay).
+``dmstatus.ndmresetpending`` is 1 while ``ndmreset`` is 1, while the reset tree requests or
+holds the system reset (``nj_debug``'s ``sys_rst_held_i``: from the cycle after ``ndmreset``
+rises until the SoC faces have drained and the sequence's acknowledge has fallen), and for
+the three cycles after both are 0 (the synchronizer's release delay).
 
 Debug Module registers
 ----------------------

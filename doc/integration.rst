@@ -122,7 +122,9 @@ Clocks, resets and crossings
   and B depth 8, R depth 16, data ``Cfg.DmaDataWidth``); two-flop synchronizers for
   ``irq_ext_i`` (into ``clk_i``) and ``rtc_i`` (into ``soc_clk_i``); ``mtime``'s Gray-coded
   count into ``clk_i``, one synchronizer per bit, and the least ``MTIMECMP`` into
-  ``soc_clk_i`` through a handshake crossing (power chapter, "mtime").
+  ``soc_clk_i`` through a handshake crossing (power chapter, "mtime"); the reset
+  sequence's request, acknowledge and cluster system reset, one synchronizer each (AXI
+  chapter, "Reset sequence after ndmreset").
 * Constraints (``syn/nj_cluster.sdc``, next section): the gray pointers and the FIFO storage
   read paths between the domains are bounded by ``set_max_delay`` of the shorter clock
   period; every synchronizer chain is kept whole and its stages are bounded
@@ -134,13 +136,16 @@ Clocks, resets and crossings
   reset one side alone while traffic is open.
 * ``ndmreset`` (debug chapter, "Reset and ndmreset") does not reset the SoC, and the cluster
   keeps the AXI rules at ``m_axi`` and ``d_axi`` across it: each face passes an
-  ``nj_axi_face_drain`` (AXI chapter) that keeps a presented AW or AR presented until
-  accepted, completes the W bursts owed with WSTRB 0, and accepts every B and R; the system
-  reset is held until the SoC has answered every transaction accepted at the faces
-  (``dmstatus.ndmresetpending`` stays 1 meanwhile). A SoC memory that never answers an
+  ``nj_axi_face_drain``, and the system reset is held until the SoC has answered every
+  transaction accepted at the faces (AXI chapter, "Reset sequence after ndmreset";
+  ``dmstatus.ndmresetpending`` stays 1 meanwhile). A SoC memory that never answers an
   accepted transaction therefore keeps the cluster in reset after ``ndmreset``. At both
-  faces a W beat is presented only with or after its AW's AWVALID, and ``m_axi`` presents
-  no AW while four accepted AWs still owe W beats.
+  faces a W beat is presented one cycle after its AW's AWVALID at the earliest, and
+  ``m_axi`` presents no AW while four accepted AWs still owe W beats.
+* No loopback: the SoC must not route a transaction of ``m_axi`` or ``d_axi`` back into
+  this cluster's ``s_axi``. During the reset sequence the host slave's bridge is in reset,
+  so such a transaction open at ``ndmreset`` would never be answered and the cluster would
+  stay in reset.
 
 Timing constraints
 ------------------
@@ -230,9 +235,12 @@ Synchronizers
 ~~~~~~~~~~~~~
 
 Every two-flop chain (``nj_tech_sync``: in ``nj_cdc_sync``, ``nj_cdc_fifo``'s pointer bits,
-``nj_cdc_handshake`` and ``nj_rst_sync``) is held in ``nj_power``, ``nj_debug``,
+``nj_cdc_handshake`` and ``nj_rst_sync``, and the three crossings of the reset sequence in
+``nj_cluster_resets``: the request into ``soc_clk_i``, its acknowledge into ``clk_i`` and
+the cluster system reset into ``soc_clk_i``) is held in ``nj_power``, ``nj_debug``,
 ``nj_dma_cdc_bridge`` or the top level (the AXI CDC bridges, the reset and level
-synchronizers). Its flops are named ``sync_q[<stage>]``, and the flow keeps it whole:
+synchronizers, the reset sequence). Its flops are named ``sync_q[<stage>]``, and the flow
+keeps it whole:
 
 * synthesis (``syn/part/config.mk``, every ``make synth`` and layout synthesis):
   ``syn/part/sync_keep.tcl``, the yosys hook ``SYNTH_CANONICALIZE_TCL``, puts

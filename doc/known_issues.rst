@@ -146,10 +146,10 @@ Verification not yet complete
   compositionally (``dma_cdc_bridge_em``, ``_sn``: each ``nj_cdc_fifo`` read as the contract
   the ``cdc_fifo_*`` proofs establish at depths 4 and 8, relied on for the bridge's 8- and
   16-entry instances; ``dma_cdc_bridge_flags_em``, ``_sn``: its valids and readies on the
-  RTL FIFOs), with both domains' resets asserted together (``ndmreset`` reaches the two
-  domains two cycles of their own clocks after the request; one bounded check only: a
-  one-cycle ``ndmreset`` pulse could be missed by the SoC side, which DMI writes, several
-  SoC cycles apart, never give), and its bridge-level properties have no simulation form.
+  RTL FIFOs), with both domains' resets asserted together (in the cluster the reset
+  sequence after ``ndmreset`` resets the cluster side first and the SoC side after it, with
+  the SoC face in drain mode; the window between is not proved), and its bridge-level
+  properties have no simulation form.
   ``nj_cdc_handshake`` (``cdc_handshake``) is proved with both resets asserted together, as
   the DMI crossings use it (a reset of one side alone can repeat or lose a payload), and
   ``nj_cdc_sync`` (``cdc_sync_*``) with each level held for two edges. The

@@ -32,6 +32,9 @@ port                           dir    clock       function
                                                   (parked and sleeping include the
                                                   L1's idle state, below)
 ``dma_idle_i``                 in     clk_i       DMA queue empty, nothing outstanding
+``sys_rst_held_i``             in     clk_i       the system reset after ``ndmreset`` is
+                                                  requested or held (a reset-tree
+                                                  register; not quiet)
 ``axi_req_i``/``axi_rsp_i``    in     clk_i       cluster-side AXI ports watched for
                                                   outstanding transactions (below)
 ``host_closed_i``              in     clk_i       host gate holds AW and AR (registered)
@@ -48,9 +51,8 @@ port                           dir    clock       function
                                                   hart's ``mie.MTIE``
 ``mtime_o[63:0]``              out    clk_i       ``mtime``, from a register (reset 0)
 ``soc_dmi_pending_i``          in     soc_clk_i   DMI request pending (QACTIVE only)
-``soc_drain_busy_i``           in     soc_clk_i   a SoC-face drain has a transaction open
-                                                  at the SoC while the system reset is
-                                                  held (QACTIVE, not quiet)
+``soc_face_hold_i``            in     soc_clk_i   the SoC faces drain after ``ndmreset``
+                                                  (a reset-tree register; QACTIVE only)
 ``dmi_pending_i``              in     clk_i       the debug module has a DMI request waiting
 ``timeout_i[15:0]``            in     clk_i       drain timeout in cycles (``QCH_TIMEOUT``)
 ``host_stop_o``                out    clk_i       hold new host AW and AR (register)
@@ -129,12 +131,12 @@ cluster's QACTIVE is low and a quiesce is accepted as if the transaction had nev
 (``power_ndmreset``).
 
 The SoC is not reset by ``ndmreset`` and answers what it accepted before the reset: the
-SoC-face drains of the narrow master and the DMA absorb those answers while the system
-reset is held (debug chapter, "Reset and ndmreset"), so none reaches a watched port, and
-every B and last R on a watched port decrements its count (the bound checker asserts that
-none arrives at 0). While the reset is held, ``soc_drain_busy_i`` raises QACTIVE and,
-through ``nj_cdc_sync``, keeps the quiet condition false: no quiesce is accepted while a
-transaction is open at the SoC.
+reset sequence drains the SoC faces of the narrow master and the DMA (AXI chapter,
+``nj_axi_face_drain``), so none of those answers reaches a watched port, and every B and
+last R on a watched port decrements its count (the bound checker asserts that none arrives
+at 0). ``sys_rst_held_i`` is high from the cycle after ``ndmreset`` rises, before any
+count is reset, until the faces have drained: no quiesce is accepted while a transaction
+is open at the SoC. ``soc_face_hold_i`` raises QACTIVE meanwhile.
 
 QACCEPTn = 0 together with QDENY = 1 never occurs. The
 controller expects the SoC to follow the protocol: QREQn falls only in RUN and rises only in
@@ -161,7 +163,8 @@ In REQUEST the controller evaluates, every cycle, the quiet condition (registere
   change before the accept is the one the SoC side compares while the clock is stopped (a
   hart's ``mie`` write reaches the settling flag at least one cycle before its WFI reaches
   the hart status);
-* the host gate is closed (``host_closed_i``).
+* the host gate is closed (``host_closed_i``);
+* the reset tree neither requests nor holds the system reset (``sys_rst_held_i`` low).
 
 All terms describe the same cycle: the hart status and ``dma_idle_i`` are that cycle's
 levels, and a port's idle flag is combinational from that cycle's valids and the monitor's
@@ -299,8 +302,8 @@ stopped), set while any of these holds:
   software has taken and then disabled, leaving ``MTIMECMP`` in the past, does not hold
   QACTIVE high. Setting ``mie.MTIE`` while ``MTIMECMP`` is in the past makes the term true
   as soon as the new least value has crossed;
-* a SoC-face drain has a transaction open at the SoC while the system reset is held after
-  ``ndmreset`` (``soc_drain_busy_i``, SoC domain; debug chapter, "Reset and ndmreset");
+* the SoC faces drain after ``ndmreset`` (``soc_face_hold_i``, a SoC-domain register of the
+  reset tree; AXI chapter, ``nj_axi_face_drain``);
 * the cluster is busy: the quiet condition without the host gate and timer terms is false
   (a register in the cluster domain, reset 0, through ``nj_cdc_sync``). While the cluster
   clock is stopped this level keeps its last value, which was 0 at the accept.
@@ -449,7 +452,7 @@ watched port is idle (nothing presented, nothing outstanding), and later in STOP
 watched port is busy only while some hart is not quiet (a hart woken by an interrupt may
 start transactions, see "What stops and what waits"; nothing else may); the transaction
 counters stay within the bounds of "Counter widths", and no B or last R arrives at a count
-of 0; while the drains' synchronized busy level is high the next quiet condition is false;
+of 0; while ``sys_rst_held_i`` is high the next quiet condition is false;
 the SoC changes QREQn only in RUN, STOPPED and DENIED; the SoC count of ``mtime`` steps by
 at most one per SoC cycle and its Gray register encodes it, ``mtime_o`` never decreases, and
 the SoC copy of the least ``MTIMECMP`` changes only on a transfer of the crossing. The unit
@@ -458,6 +461,7 @@ every test and check ``mtime_o`` at every cluster edge against their count of it
 ``power_timer`` stops the cluster clock for 4,000 SoC cycles after an accept (QACTIVE rises
 when the count reaches the compare value, ``mtime`` advances by the edges of the stop),
 and ``power_ndmreset`` drops an outstanding transaction on every watched port. The unit
-benches hold ``soc_drain_busy_i`` low; the top-level tests drive it through the drains.
+benches hold ``sys_rst_held_i`` and ``soc_face_hold_i`` low; the top-level tests drive them
+through the reset tree.
 The top-level Q-channel agent and its tests are written from this chapter by the
 verification team (test plan, "Power").

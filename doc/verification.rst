@@ -2170,19 +2170,21 @@ valid held, proved instead of assumed) took 92 s of CPU.
      - ``nj_axi_face_drain`` at ``AxWidth`` 8, ``DataWidth`` 8, ``BWidth`` 2, ``RWidth`` 4,
        ``MaxOpen`` 3, ``MaxWrOpen`` 2: on the SoC face AW, W and AR valid held until ready
        with a stable payload in both modes and across the entry into drain mode; a W beat
-       only for a presented AW, ``len + 1`` beats per burst with WLAST on the last (counted
-       against a harness queue of the presented AWs' lengths, depth ``MaxWrOpen + 1``), at
-       most ``MaxWrOpen`` accepted AWs owing W. Normal mode: every channel passes unchanged,
-       AW held off only while ``MaxWrOpen`` accepted AWs owe W, a W beat only once its AW is
-       presented. Drain mode: the manager face's valids and readies 0, no AW or AR but the
+       only for an AW presented in an earlier cycle, ``len + 1`` beats per burst with WLAST
+       on the last (counted against a harness queue of the presented AWs' lengths, depth
+       ``MaxWrOpen + 1``), at most ``MaxWrOpen`` accepted AWs owing W. Normal mode: every
+       channel passes unchanged, AW held off only while ``MaxWrOpen`` accepted AWs owe W, a
+       W beat whenever an AW was presented in an earlier cycle. Drain mode: the manager face's valids and readies 0, no AW or AR but the
        one waiting at the entry, owed W beats presented, each beat the unit makes with WSTRB
        and WDATA 0, B and R ready. No B or R reaches the manager while a transaction
        accepted before the current drain is open; ``busy_o`` exactly drain mode with a
-       transaction open, an AW or AR held or W beats owed; the unit's open counts, W length
+       transaction open, an AW or AR held or W beats owed, ``open_o`` exactly a transaction
+       open, an AW or AR waiting since an earlier cycle or an accepted AW owing W (from
+       registers); the unit's open counts, W length
        count and beat count equal the harness's (no underflow)
      - abc pdr, unbounded; covers ``axi_face_drain_cover`` (smtbmc yices, 20 steps)
-     - ``rst_ni`` low in the first cycle, free later; ``sys_rst_ni`` low while ``rst_ni``
-       is, otherwise free, released only after a cycle with ``busy_o`` low (the cluster's
+     - ``rst_ni`` low in the first cycle, free later; ``drain_i`` high while ``rst_ni``
+       is, otherwise free, falling only after a cycle with ``busy_o`` low (the cluster's
        held release). Manager in normal mode: AW, W and AR held until ready with a stable
        payload, WLAST on beat ``len + 1`` of its burst once the burst's AW is presented, an
        AW or AR only while fewer than ``MaxOpen`` are open in its direction; free in drain
@@ -2505,7 +2507,10 @@ the W payload stable only within one mode (its checker's ``a_w_payload_hold``), 
 holds it until the handshake, as the unit does for AW and AR. On a scratch copy that keeps
 the waiting beat's data and strobes (a valid flop and ``DataWidth + DataWidth / 8`` flops
 loaded with the manager's W in normal mode, selected in drain mode while that beat waits)
-every property holds: PASS, 103 s wall, 100 s CPU. The concurrent forms ran in Verilator
+every property holds: PASS, 103 s wall, 100 s CPU. On the unit with the registered mode
+input ``drain_i``, ``open_o`` and the W gate from registers, with the harness's added
+properties (a W beat only for an AW presented in an earlier cycle, ``open_o``): PASS, 401 s
+wall, 309 s CPU (``nice``, beside two top-level builds). The concurrent forms ran in Verilator
 5.052 in a throwaway random bench outside the repository (the environment rules kept by the
 bench, random drains released once ``busy_o`` is low, rare power-on resets): on that copy
 200,000 cycles at each of four seeds with no assertion failing (about 900 drains a run,
