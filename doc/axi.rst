@@ -405,8 +405,13 @@ cluster):
    SoC system reset releases two SoC cycles later, drain mode ends with that release, and
    the cluster system reset releases two cluster cycles after the acknowledge falls.
 
-So no answer to a transaction that the reset dropped reaches a manager, a count or the L1
-of the cluster, and both sides of each bridge leave reset with no traffic open. A SoC that
+The host slave's SoC face passes no handshake while the faces drain (its valids and readies
+are held low from ``soc_drain``): between the reset of its bridge's cluster side and that of
+its SoC side, the SoC side's synchronized pointers of the side in reset would show entries
+that are not there. A host request waits at ``s_axi`` meanwhile; one already accepted is
+dropped. So no answer to a transaction that the reset dropped reaches a manager, a count or
+the L1 of the cluster, no entry of a side in reset reaches either port, and both sides of
+each bridge leave reset with no traffic open. A SoC that
 never answers an accepted transaction keeps the cluster in reset (integration guide). The
 reset tree's SoC-domain request (``soc_face_hold_o``) is a QACTIVE source, and its
 cluster-domain level ``sys_rst_held_o`` (``cl_req_q`` or the acknowledge) keeps the quiet

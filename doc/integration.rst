@@ -141,7 +141,9 @@ Clocks, resets and crossings
   ``dmstatus.ndmresetpending`` stays 1 meanwhile). A SoC memory that never answers an
   accepted transaction therefore keeps the cluster in reset after ``ndmreset``. At both
   faces a W beat is presented one cycle after its AW's AWVALID at the earliest, and
-  ``m_axi`` presents no AW while four accepted AWs still owe W beats.
+  ``m_axi`` presents no AW while four accepted AWs still owe W beats. ``s_axi`` takes no
+  request and presents no response during the sequence (a request waits; one accepted
+  before ``ndmreset`` is dropped).
 * No loopback: the SoC must not route a transaction of ``m_axi`` or ``d_axi`` back into
   this cluster's ``s_axi``. During the reset sequence the host slave's bridge is in reset,
   so such a transaction open at ``ndmreset`` would never be answered and the cluster would

@@ -177,14 +177,36 @@ module nj_cluster_body
   logic        host_closed;
   logic        host_waiting;
 
+  // The host slave's SoC face passes no handshake in drain mode (soc_drain, a register):
+  // the reset sequence resets the bridge's cluster side before its SoC side, and between
+  // the two the SoC side's synchronized pointers of the side in reset would show entries
+  // that are not there.
+  nj_axi_req_t soc_host_req;
+  nj_axi_rsp_t soc_host_rsp;
+
+  always_comb begin : proc_host_face
+    soc_host_req            = soc_host_req_i;
+    soc_host_req.aw_valid   = soc_host_req_i.aw_valid && !soc_drain;
+    soc_host_req.w_valid    = soc_host_req_i.w_valid && !soc_drain;
+    soc_host_req.ar_valid   = soc_host_req_i.ar_valid && !soc_drain;
+    soc_host_req.b_ready    = soc_host_req_i.b_ready && !soc_drain;
+    soc_host_req.r_ready    = soc_host_req_i.r_ready && !soc_drain;
+    soc_host_rsp_o          = soc_host_rsp;
+    soc_host_rsp_o.aw_ready = soc_host_rsp.aw_ready && !soc_drain;
+    soc_host_rsp_o.w_ready  = soc_host_rsp.w_ready && !soc_drain;
+    soc_host_rsp_o.ar_ready = soc_host_rsp.ar_ready && !soc_drain;
+    soc_host_rsp_o.b_valid  = soc_host_rsp.b_valid && !soc_drain;
+    soc_host_rsp_o.r_valid  = soc_host_rsp.r_valid && !soc_drain;
+  end
+
   nj_axi_cdc_bridge #(
       .Depth (HostCdcDepth),
       .RDepth(HostCdcRDepth)
   ) u_host_bridge (
       .src_clk_i (soc_clk_i),
       .src_rst_ni(soc_sys_rst_n),
-      .src_req_i (soc_host_req_i),
-      .src_rsp_o (soc_host_rsp_o),
+      .src_req_i (soc_host_req),
+      .src_rsp_o (soc_host_rsp),
       .dst_clk_i (clk_i),
       .dst_rst_ni(sys_rst_n),
       .dst_req_o (host_bridge_req),

@@ -4,6 +4,8 @@
 // (destination clock): handshakes held, bursts legal, W counts, B and R IDs known and R
 // last placed. The crossing FIFOs only push when not full and pop when not empty by
 // construction; a lost or duplicated beat shows as a W count, B or R error on one face.
+// Each face's rules hold while both sides are out of reset (a side in reset alone shows its
+// pointers at 0 to the other side, whose face means nothing until it is reset too).
 module nj_axi_cdc_bridge_checker (
     input logic                src_clk_i,
     input logic                src_rst_ni,
@@ -19,7 +21,7 @@ module nj_axi_cdc_bridge_checker (
       .CheckIdLow(1'b0)
   ) u_src (
       .clk_i (src_clk_i),
-      .rst_ni(src_rst_ni),
+      .rst_ni(src_rst_ni && dst_rst_ni),
       .req_i (src_req_i),
       .rsp_i (src_rsp_i)
   );
@@ -28,7 +30,7 @@ module nj_axi_cdc_bridge_checker (
       .CheckIdLow(1'b0)
   ) u_dst (
       .clk_i (dst_clk_i),
-      .rst_ni(dst_rst_ni),
+      .rst_ni(dst_rst_ni && src_rst_ni),
       .req_i (dst_req_i),
       .rsp_i (dst_rsp_i)
   );

@@ -9,7 +9,11 @@
 // is the same compare of this cycle's own pointer against the synchronized pointer of the
 // previous cycle (a flop loaded with the next pointer's compare), so a stale synchronized
 // pointer only delays a flag. The data at the port equals the storage entry at the read
-// pointer while valid (the head register of DstHeadReg).
+// pointer while valid (the head register of DstHeadReg). Each side's properties hold while
+// both sides are out of reset: a side in reset alone shows its pointers at 0 to the other,
+// whose outputs mean nothing until it is reset too (the cluster's reset sequence resets
+// the two sides of a bridge one after the other, with the outputs of the later one
+// blocked).
 module nj_cdc_fifo_checker #(
     parameter type data_t = logic,
     parameter int unsigned AddrWidth = 3,
@@ -58,13 +62,17 @@ module nj_cdc_fifo_checker #(
       dst_rst_ni && !dst_rst_seen_q |=> !dst_rst_ni || dst_rst_seen_q)
   else $error("nj_cdc_fifo_checker: dst_rst_ni high at two clock edges and never asserted");
 
+  // Both sides out of reset.
+  logic both_run;
+  assign both_run = src_rst_ni && dst_rst_ni;
+
   a_src_push :
-  assert property (@(posedge src_clk_i) disable iff (!src_rst_ni || !src_rst_seen_q)
+  assert property (@(posedge src_clk_i) disable iff (!both_run || !src_rst_seen_q)
     src_push == (src_valid_i && src_ready_o))
   else $error("nj_cdc_fifo: push differs from the source handshake");
 
   a_dst_pop :
-  assert property (@(posedge dst_clk_i) disable iff (!dst_rst_ni || !dst_rst_seen_q)
+  assert property (@(posedge dst_clk_i) disable iff (!both_run || !dst_rst_seen_q)
     dst_pop == (dst_valid_o && dst_ready_i))
   else $error("nj_cdc_fifo: pop differs from the destination handshake");
 
@@ -99,48 +107,48 @@ module nj_cdc_fifo_checker #(
   assign dst_valid_exp = (dst_rd_gray_q != dst_wr_flag_ptr);
 
   a_src_ready :
-  assert property (@(posedge src_clk_i) disable iff (!src_rst_ni || !src_rst_seen_q)
+  assert property (@(posedge src_clk_i) disable iff (!both_run || !src_rst_seen_q)
       src_ready_o == src_ready_exp)
   else $error("nj_cdc_fifo: src_ready_o differs from the not-full compare");
 
   a_dst_valid :
-  assert property (@(posedge dst_clk_i) disable iff (!dst_rst_ni || !dst_rst_seen_q)
+  assert property (@(posedge dst_clk_i) disable iff (!both_run || !dst_rst_seen_q)
       dst_valid_o == dst_valid_exp)
   else $error("nj_cdc_fifo: dst_valid_o differs from the not-empty compare");
 
   a_dst_head :
-  assert property (@(posedge dst_clk_i) disable iff (!dst_rst_ni || !dst_rst_seen_q)
+  assert property (@(posedge dst_clk_i) disable iff (!both_run || !dst_rst_seen_q)
     dst_valid_o |-> (dst_data_o == dst_mem_head))
   else $error("nj_cdc_fifo: head data differs from the storage entry at the read pointer");
 
   a_src_gray_step :
-  assert property (@(posedge src_clk_i) disable iff (!src_rst_ni || !src_rst_seen_q) $onehot0(
+  assert property (@(posedge src_clk_i) disable iff (!both_run || !src_rst_seen_q) $onehot0(
       src_wr_gray_q ^ $past(src_wr_gray_q)
   ))
   else $error("nj_cdc_fifo: write pointer changed more than one gray bit");
 
   a_dst_gray_step :
-  assert property (@(posedge dst_clk_i) disable iff (!dst_rst_ni || !dst_rst_seen_q) $onehot0(
+  assert property (@(posedge dst_clk_i) disable iff (!both_run || !dst_rst_seen_q) $onehot0(
       dst_rd_gray_q ^ $past(dst_rd_gray_q)
   ))
   else $error("nj_cdc_fifo: read pointer changed more than one gray bit");
 
   a_dst_hold :
-  assert property (@(posedge dst_clk_i) disable iff (!dst_rst_ni || !dst_rst_seen_q)
+  assert property (@(posedge dst_clk_i) disable iff (!both_run || !dst_rst_seen_q)
     dst_valid_o && !dst_ready_i |=> dst_valid_o && $stable(
       dst_data_o
   ))
   else $error("nj_cdc_fifo: head element changed while waiting");
 
   a_src_full_hold :
-  assert property (@(posedge src_clk_i) disable iff (!src_rst_ni || !src_rst_seen_q)
+  assert property (@(posedge src_clk_i) disable iff (!both_run || !src_rst_seen_q)
       !src_ready_o |=> $stable(
       src_wr_gray_q
   ))
   else $error("nj_cdc_fifo: write pointer moved while full");
 
   c_src_full :
-  cover property (@(posedge src_clk_i) disable iff (!src_rst_ni || !src_rst_seen_q)
+  cover property (@(posedge src_clk_i) disable iff (!both_run || !src_rst_seen_q)
       src_valid_i && !src_ready_o);
 
 endmodule
