@@ -454,8 +454,8 @@ lists the files. The common cells carry their own checkers (``dv/assert/common``
   accepted request.
 * ``nj_axi_cdc_bridge_checker``: protocol on the subordinate face (source clock) and the
   manager face (destination clock), while both sides are out of reset; a lost or
-  duplicated beat in a crossing shows as a W count, B or R error on one of the faces. The FIFOs' own full/empty checks are in the
-  common cell checker.
+  duplicated beat in a crossing shows as a W count, B or R error on one of the faces. The
+  FIFOs' own full/empty checks are in the common cell checker.
 * ``nj_axi_err_sub_checker``: protocol on the port; every B and R beat is DECERR.
 * ``nj_axi_face_drain_checker``: at the SoC side, in both modes and across the changes of
   mode, AW, AR and W keep valid and payload until their handshake; a W beat only with or

@@ -2174,9 +2174,9 @@ valid held, proved instead of assumed) took 92 s of CPU.
        on the last (counted against a harness queue of the presented AWs' lengths, depth
        ``MaxWrOpen + 1``), at most ``MaxWrOpen`` accepted AWs owing W. Normal mode: every
        channel passes unchanged, AW held off only while ``MaxWrOpen`` accepted AWs owe W, a
-       W beat whenever an AW was presented in an earlier cycle. Drain mode: the manager face's valids and readies 0, no AW or AR but the
-       one waiting at the entry, owed W beats presented, each beat the unit makes with WSTRB
-       and WDATA 0, B and R ready. No B or R reaches the manager while a transaction
+       W beat whenever an AW was presented in an earlier cycle. Drain mode: the manager
+       face's valids and readies 0, no AW or AR but the one waiting at the entry, owed W
+       beats presented, each beat the unit makes with WSTRB and WDATA 0, B and R ready. No B or R reaches the manager while a transaction
        accepted before the current drain is open; ``busy_o`` exactly drain mode with a
        transaction open, an AW or AR held or W beats owed, ``open_o`` exactly a transaction
        open, an AW or AR waiting since an earlier cycle or an accepted AW owing W (from
