@@ -114,7 +114,8 @@ module nj_cluster_body
   logic soc_rst_n;
   logic sys_rst_n;
   logic soc_sys_rst_n;
-  logic soc_drain_busy;
+  logic soc_drain;
+  logic soc_face_open;
 
   nj_axi_req_t [NumMgrs-1:0] mgr_req;
   nj_axi_rsp_t [NumMgrs-1:0] mgr_rsp;
@@ -203,7 +204,8 @@ module nj_cluster_body
       .soc_dma_r_data_i  (soc_dma_r_data_i),
       .soc_dma_r_resp_i  (soc_dma_r_resp_i),
       .soc_dma_r_last_i  (soc_dma_r_last_i),
-      .drain_busy_o      (soc_drain_busy)
+      .drain_i           (soc_drain),
+      .face_open_o       (soc_face_open)
   );
 
   // ---------------------------------------------------------------------------------------
@@ -492,7 +494,8 @@ module nj_cluster_body
       .soc_rst_no        (soc_rst_n),
       .sys_rst_no        (sys_rst_n),
       .soc_sys_rst_no    (soc_sys_rst_n),
-      .drain_busy_i      (soc_drain_busy),
+      .soc_drain_o       (soc_drain),
+      .face_open_i       (soc_face_open),
       .dmi_req_valid_i   (dmi_req_valid_i),
       .dmi_req_ready_o   (dmi_req_ready_o),
       .dmi_req_i         (dmi_req_i),

@@ -4,12 +4,14 @@
 // master (cluster to SoC), and the SoC-face drains (nj_axi_face_drain) in the SoC domain:
 // one between the narrow master's bridge and the SoC, one between the DMA engine's SoC face
 // (nj_dma, whose own CDC bridge sits in front of it) and the SoC. The drains take the
-// power-on reset soc_rst_ni for their counts and the system reset soc_sys_rst_ni for the
-// transfer logic, so that after an ndmreset they answer what the faces had accepted and
-// keep drain_busy_o high (SoC domain, to the reset tree and the power controller) until the
-// SoC has answered it.
+// power-on reset soc_rst_ni and follow the reset sequence's drain mode (drain_i, a SoC
+// register of nj_cluster_resets): in drain mode they answer what the faces had accepted,
+// and face_open_o (from their flops) tells the sequence that the SoC still owes answers.
+// In drain mode the host slave's SoC face passes no handshake: the sequence resets its
+// bridge's cluster side before the SoC side, and between the two the SoC side's
+// synchronized pointers of the side in reset would show entries that are not there.
 // Latency: each bridge two to three cycles of the receiving clock per crossing; the drains
-// none while soc_sys_rst_ni is high (one mux level on every channel).
+// none outside drain mode (one mux level on every channel).
 // Handshakes: AXI4 valid/ready on every channel of every face.
 module nj_cluster_soc_face
   import nj_pkg::*;
@@ -75,40 +77,55 @@ module nj_cluster_soc_face
     input  logic [DmaWidth-1:0]               soc_dma_r_data_i,
     input  nj_axi_resp_e                      soc_dma_r_resp_i,
     input  logic                              soc_dma_r_last_i,
-    // SoC domain: a drain has transactions open at the SoC
-    output logic                              drain_busy_o
+    // SoC domain: drain mode (reset sequence register); a drain has anything open or owed
+    input  logic                              drain_i,
+    output logic                              face_open_o
 );
 
-  // SoC-face drains: accepted AWs whose W burst may be incomplete at a face (the AW gate's
-  // bound; the DMA engine has no more writes outstanding), and the most transactions per
-  // direction open at the DMA's face (the engine's outstanding-burst limits).
+  // SoC-face drains. The narrow master's face: at most 4 accepted AWs with W beats owed
+  // (its AW gate's bound). The DMA's face: the engine's outstanding-burst limits, so its
+  // AW gate never closes.
   localparam int unsigned ExtFaceMaxWrOpen = 4;
   localparam int unsigned DmaFaceMaxWrOpen = Cfg.DmaMaxWrites;
   localparam int unsigned DmaFaceMaxOpen =
       (Cfg.DmaMaxReads > Cfg.DmaMaxWrites) ? Cfg.DmaMaxReads : Cfg.DmaMaxWrites;
   localparam int unsigned DmaRWidth = nj_dma_pkg::DmaIdWidth + DmaWidth + 2;
 
-  if ((DmaFaceMaxOpen < Cfg.DmaMaxReads) || (DmaFaceMaxOpen < Cfg.DmaMaxWrites) ||
-      (DmaFaceMaxWrOpen < Cfg.DmaMaxWrites)) begin : gen_face_check
-    $error("nj_cluster_soc_face: the DMA face's drain counts fewer than the engine may open");
-  end
+  logic ext_drain_open;
+  logic dma_drain_open;
 
-  logic ext_drain_busy;
-  logic dma_drain_busy;
-
-  assign drain_busy_o = ext_drain_busy || dma_drain_busy;
+  assign face_open_o = ext_drain_open || dma_drain_open;
 
   // ---------------------------------------------------------------------------------------
   // CDC bridges of the host slave and the narrow master
   // ---------------------------------------------------------------------------------------
+  // The host slave's SoC face passes no handshake in drain mode (drain_i, a register).
+  nj_axi_req_t soc_host_req;
+  nj_axi_rsp_t soc_host_rsp;
+
+  always_comb begin : proc_host_face
+    soc_host_req            = soc_host_req_i;
+    soc_host_req.aw_valid   = soc_host_req_i.aw_valid && !drain_i;
+    soc_host_req.w_valid    = soc_host_req_i.w_valid && !drain_i;
+    soc_host_req.ar_valid   = soc_host_req_i.ar_valid && !drain_i;
+    soc_host_req.b_ready    = soc_host_req_i.b_ready && !drain_i;
+    soc_host_req.r_ready    = soc_host_req_i.r_ready && !drain_i;
+    soc_host_rsp_o          = soc_host_rsp;
+    soc_host_rsp_o.aw_ready = soc_host_rsp.aw_ready && !drain_i;
+    soc_host_rsp_o.w_ready  = soc_host_rsp.w_ready && !drain_i;
+    soc_host_rsp_o.ar_ready = soc_host_rsp.ar_ready && !drain_i;
+    soc_host_rsp_o.b_valid  = soc_host_rsp.b_valid && !drain_i;
+    soc_host_rsp_o.r_valid  = soc_host_rsp.r_valid && !drain_i;
+  end
+
   nj_axi_cdc_bridge #(
       .Depth (HostCdcDepth),
       .RDepth(HostCdcRDepth)
   ) u_host_bridge (
       .src_clk_i (soc_clk_i),
       .src_rst_ni(soc_sys_rst_ni),
-      .src_req_i (soc_host_req_i),
-      .src_rsp_o (soc_host_rsp_o),
+      .src_req_i (soc_host_req),
+      .src_rsp_o (soc_host_rsp),
       .dst_clk_i (clk_i),
       .dst_rst_ni(sys_rst_ni),
       .dst_req_o (host_req_o),
@@ -152,7 +169,7 @@ module nj_cluster_soc_face
   ) u_ext_drain (
       .clk_i       (soc_clk_i),
       .rst_ni      (soc_rst_ni),
-      .sys_rst_ni  (soc_sys_rst_ni),
+      .drain_i     (drain_i),
       .m_aw_valid_i(ext_bridge_req.aw_valid),
       .m_aw_ready_o(ext_bridge_rsp.aw_ready),
       .m_aw_i      (ext_bridge_req.aw),
@@ -191,7 +208,8 @@ module nj_cluster_soc_face
       .s_r_ready_o (soc_ext_req_o.r_ready),
       .s_r_i       (soc_ext_rsp_i.r[ExtRWidth:1]),
       .s_r_last_i  (soc_ext_rsp_i.r.last),
-      .busy_o      (ext_drain_busy)
+      .open_o      (ext_drain_open),
+      .busy_o      ()
   );
 
   // ---------------------------------------------------------------------------------------
@@ -214,7 +232,7 @@ module nj_cluster_soc_face
   ) u_dma_drain (
       .clk_i       (soc_clk_i),
       .rst_ni      (soc_rst_ni),
-      .sys_rst_ni  (soc_sys_rst_ni),
+      .drain_i     (drain_i),
       .m_aw_valid_i(dma_aw_valid_i),
       .m_aw_ready_o(dma_aw_ready_o),
       .m_aw_i      (dma_aw_i),
@@ -253,7 +271,8 @@ module nj_cluster_soc_face
       .s_r_ready_o (soc_dma_r_ready_o),
       .s_r_i       (soc_dma_r),
       .s_r_last_i  (soc_dma_r_last_i),
-      .busy_o      (dma_drain_busy)
+      .open_o      (dma_drain_open),
+      .busy_o      ()
   );
 
 endmodule

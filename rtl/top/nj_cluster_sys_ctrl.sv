@@ -1,8 +1,9 @@
 // nj_cluster_sys_ctrl: the cluster's system control: resets, debug, control and power.
 //
-// The reset tree (nj_cluster_resets: power-on and system resets per domain; ndmreset from
-// the debug module asserts the system resets, held while drain_busy_i, SoC domain, is
-// high), the debug module (nj_debug, DMI from the SoC domain, power-on resets only), the
+// The reset tree (nj_cluster_resets: power-on and system resets per domain; ndmreset
+// starts its sequence: SoC faces in drain mode, soc_drain_o, system resets held until the
+// faces have nothing open, face_open_i), the debug module (nj_debug, DMI from the SoC
+// domain, power-on resets only), the
 // control block (nj_ctrl: registers behind its AXI window and the harts' peripheral ports,
 // hart control, mtime for the cores, interrupts) behind one peripheral demux per hart (the
 // DMA window leaves on dma_req_*), the power controller (nj_power: Q-channel, mtime counted
@@ -34,8 +35,9 @@ module nj_cluster_sys_ctrl
     output logic                                      soc_rst_no,
     output logic                                      sys_rst_no,
     output logic                                      soc_sys_rst_no,
-    // SoC domain: the SoC-face drains have transactions open at the SoC
-    input  logic                                      drain_busy_i,
+    // SoC domain: drain mode of the SoC faces (a register); the faces have anything open
+    output logic                                      soc_drain_o,
+    input  logic                                      face_open_i,
     // debug module interface, SoC domain
     input  logic                                      dmi_req_valid_i,
     output logic                                      dmi_req_ready_o,
@@ -113,24 +115,27 @@ module nj_cluster_sys_ctrl
   // ---------------------------------------------------------------------------------------
   logic                ndmreset;
   logic                sys_rst_held;
+  logic                soc_face_hold;
   logic [NumHarts-1:0] irq_ext_sync;
 
-  // ndmreset is a register of the debug module (cluster domain): a synchronous reset request
-  // of both system resets, so every reset net is driven by a synchronizer flop. Their
-  // release waits for the drains (drain_busy_i, SoC domain).
+  // ndmreset is a register of the debug module (cluster domain); the reset sequence puts
+  // the faces in drain mode (soc_drain_o, a register) before the system resets assert and
+  // releases them once the faces have nothing open (face_open_i, from the drains' flops).
   nj_cluster_resets u_resets (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .soc_clk_i     (soc_clk_i),
-      .soc_rst_ni    (soc_rst_ni),
-      .test_mode_i   (test_mode_i),
-      .ndmreset_i    (ndmreset),
-      .drain_busy_i  (drain_busy_i),
-      .rst_no        (rst_no),
-      .soc_rst_no    (soc_rst_no),
-      .sys_rst_no    (sys_rst_no),
-      .soc_sys_rst_no(soc_sys_rst_no),
-      .sys_rst_held_o(sys_rst_held)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .soc_clk_i      (soc_clk_i),
+      .soc_rst_ni     (soc_rst_ni),
+      .test_mode_i    (test_mode_i),
+      .ndmreset_i     (ndmreset),
+      .face_open_i    (face_open_i),
+      .rst_no         (rst_no),
+      .soc_rst_no     (soc_rst_no),
+      .sys_rst_no     (sys_rst_no),
+      .soc_sys_rst_no (soc_sys_rst_no),
+      .soc_drain_o    (soc_drain_o),
+      .soc_face_hold_o(soc_face_hold),
+      .sys_rst_held_o (sys_rst_held)
   );
 
   nj_cdc_sync #(
@@ -317,7 +322,7 @@ module nj_cluster_sys_ctrl
       .qactive_o          (qactive_o),
       .hart_status_i      (pwr_hart_status),
       .dma_idle_i         (dma_idle_i),
-      .soc_drain_busy_i   (drain_busy_i),
+      .sys_rst_held_i     (sys_rst_held),
       .axi_req_i          (pwr_axi_req),
       .axi_rsp_i          (pwr_axi_rsp),
       .host_closed_i      (host_closed),
@@ -327,6 +332,7 @@ module nj_cluster_sys_ctrl
       .soc_host_req_i     (soc_host_req_i),
       .soc_host_rsp_i     (soc_host_rsp_i),
       .soc_dmi_pending_i  (soc_dmi_pending),
+      .soc_face_hold_i    (soc_face_hold),
       .irq_ext_i          (irq_ext_i),
       .rtc_i              (rtc_i),
       .mtimecmp_min_i     (mtimecmp_min),
