@@ -102,6 +102,10 @@ Departures and limitations of built units
 * Debug: transactions outstanding on the cluster's AXI ports when ``ndmreset`` rises are
   dropped (their managers and both sides of the AXI CDC bridges are reset; the SoC-face
   drains take the SoC's answers).
+* Debug: the host slave's SoC face passes no handshake while the reset sequence after
+  ``ndmreset`` runs, so a B or R that ``s_axi`` presents in the cycle the sequence starts is
+  withdrawn without its handshake (AXI4 holds a valid until ready); the host's transaction
+  is dropped with the others open at ``ndmreset``.
 * Synthesis front end: slang types a bit- or part-select of a value declared with a signed
   typedef as signed (IEEE 1800-2023 11.8.1: unsigned), so synthesis sign-extends it where
   Verilator zero-extends, and slang's lint does not report it. It made the synthesized FPU's
