@@ -648,7 +648,8 @@ class nj_axi_host_agent;
         end
         nj_tb_pkg::HostDelay: repeat (addr) @(posedge vif.clk);
         nj_tb_pkg::HostQch: begin
-          // addr: 0 request a quiesce, 1 end it; wdata: timeout in cluster cycles.
+          // addr: 0 request a quiesce, 1 end it, 2 to 7 the agent's other ops (nj_qch_agent;
+          // 7: the clk_free cycle of the last QREQn fall); wdata: timeout in cluster cycles.
           longint cycles;
           int qresp;
           if (qch == null) begin
@@ -664,6 +665,17 @@ class nj_axi_host_agent;
             qresp = 0;
           end else if (addr == 4) begin
             cycles = longint'(qch.vif.qactive === 1'b1);
+            qresp = 0;
+          end else if (addr == 5) begin
+            // size: SoC cycles before the background request starts
+            qch.request_post(size, wdata);
+            cycles = 0;
+            qresp = 0;
+          end else if (addr == 6) begin
+            cycles = longint'(qch.post_result());
+            qresp = 0;
+          end else if (addr == 7) begin
+            cycles = longint'(qch.qreqn_fall_cycle);
             qresp = 0;
           end else begin
             qch.release_stop(wdata, cycles, qresp);

@@ -23,7 +23,12 @@
 // QACTIVE seen while stopped, bit 1 the watcher ended the stop, bit 2 a host or DMI
 // response appeared while stopped, bit 3 the cluster clock was stopped, bits 63:32 the
 // cycles from the accept to QACTIVE. Op 4 (served by the host agent): QACTIVE's level now,
-// in bit 0.
+// in bit 0. Op 5 (request_post): a request as op 0, started in the background `delay` SoC
+// cycles later, so the host program can go on (e.g. with DMI writes) while QREQn is low; op
+// 6 (post_result): bit 32 the request has completed, bits 31:0 its cycles (QREQn falling to
+// QACCEPTn or QDENY), bits 47:40 its response; the host program waits for completion before
+// any other Q-channel request. qreqn_fall_cycle: the clk_free cycle (vif.cycles) of the last
+// QREQn fall (op 7).
 //
 // Reset (AMBA Low Power Interface Specification, Q-Channel interface, device reset): the
 // device leaves reset in Q_EXIT (QREQn high at the release; it raises QACCEPTn, printed as
@@ -60,6 +65,10 @@ class nj_qch_agent;
   longint unsigned min_stop = 0;
   longint unsigned last_stop = 0;
   nj_axi_mem_probe soc_mems[$];
+  bit post_done = 1;
+  int post_resp = 0;
+  longint post_cycles = 0;
+  longint unsigned qreqn_fall_cycle = 0;
 
   function new(virtual nj_qch_if vif);
     this.vif = vif;
@@ -165,6 +174,7 @@ class nj_qch_agent;
     end
     @(posedge vif.soc_clk);
     vif.qreqn <= 1'b0;
+    qreqn_fall_cycle = vif.cycles;
     wait_outputs(1'b0, 1'b1, 1'b1, timeout, cycles);
     if (cycles < 0) begin
       resp = 4;
@@ -197,6 +207,22 @@ class nj_qch_agent;
     stop_clock();
     resp = 0;
   endtask
+
+  // Op 5: request() in the background, delay SoC cycles from now; op 6 reads the outcome.
+  task automatic request_post(int unsigned delay, longint unsigned timeout);
+    post_done = 0;
+    fork
+      begin
+        repeat (delay) @(posedge vif.soc_clk);
+        request(timeout, post_cycles, post_resp);
+        post_done = 1;
+      end
+    join_none
+  endtask
+
+  function longint unsigned post_result();
+    return {16'h0, 8'(post_resp), 7'h0, post_done, 32'(post_cycles)};
+  endfunction
 
   task automatic request_auto_exit(longint unsigned timeout, output longint cycles,
                                    output int resp);

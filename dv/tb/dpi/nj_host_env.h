@@ -25,8 +25,10 @@ enum nj_host_kind {
   NJ_HOST_DELAY = 3,    /* let addr SoC clock cycles pass */
   NJ_HOST_DONE = 4,     /* the host program returned wdata (0 pass) */
   NJ_HOST_QCH = 5,      /* Q-channel: addr 0 quiesce, 1 resume (2 auto-exit, 3 status, 4
-                           QACTIVE level: nj_qch_agent); wdata timeout in cluster cycles;
-                           read data: cluster cycles to QACCEPTn or QDENY */
+                           QACTIVE level, 5 quiesce in the background after size SoC
+                           cycles, 6 its outcome, 7 cycle of the last QREQn fall:
+                           nj_qch_agent); wdata timeout in cluster cycles; read data:
+                           cluster cycles to QACCEPTn or QDENY */
   NJ_HOST_WRITE_BURST = 6, /* INCR write of size 64-bit beats at addr (8-byte aligned, at
                               most 256 beats, not crossing 4 KiB); wdata points to the data */
   NJ_HOST_RESET = 7,    /* assert the cluster's resets for addr SoC cycles, then release */
