@@ -2,6 +2,7 @@
 // settings and coverage) and the bench's reference model.
 package nj_dma_tb_pkg;
   `include "nj_axi_mem_cfg.sv"
+  `include "nj_axi_mem_probe.sv"
   `include "nj_axi_cov.sv"
   `include "nj_axi_mem_agent.sv"
   `include "nj_dma_tb_ref.sv"
