@@ -400,14 +400,14 @@ Verification and sign-off not yet run
   out and whose partition SDCs do not split the cycle (integration guide).
   Its partition SDCs have no minimum port delays; it is not timed again with them.
 * ``make synth CFG=sensor_node`` and ``make sta-cluster CFG=sensor_node`` on the RTL of
-  ``716b79d`` (every register at the clock root; integration guide): every data path meets
-  at WC (the worst +310.0 ps in synthesis, none within 300 ps in the assembled run), the
+  ``39676c4`` (every register at the clock root; integration guide): every data path meets
+  at WC (the worst +335.9 ps in synthesis, none within 300 ps in the assembled run), the
   synchronizer stages +61.3 ps; BC hold +3.1 ps in synthesis; assembled, at least +19.2 ps
   between partitions and +30.8 ps inside them, but one port path: ``dmi_req_valid_i``
   through two gates into ``nj_debug``'s SoC-side pending register, -1.2 ps at BC and
   -0.01 ps at WC with the pin's minimum input delay of 0 and ideal clocks, which the
   partition's hold repair buffers. The reset synchronizers' unbuffered trees are reported
-  apart (-32.3 ns before placement). The layout partitions' budgets were last checked on
+  apart (-32.3 ns in the assembled run, -69.1 ns in synthesis, before placement). The layout partitions' budgets were last checked on
   the assembled paths of ``fcfc2cf`` (integration guide): all hold but the stream unit's
   200 ps after ``tcdm_rsp_i`` (216.5 ps into its read-data FIFO head, 21.6 ps over on the
   assembled paths, before placement); the assembled paths through it meet with +701.3 ps.

@@ -120,8 +120,8 @@ target.
 | FP load-to-use latency (`fpss_load_use`, FP subsystem bench) | both | 4 cycles (the TCDM response enters the FP LSU's input register) | -- |
 | synthesis, ASAP7 slow corner, 2.0 ns, before placement, one partition at a time (`make synth CFG=edge_main`, WC setup / BC hold in ps) | edge_main | commit 7525a7f (the partitions whose RTL changed since a9494e5): `nj_core_complex` +108.5 / +30.8 (219,920 cells, 28,795 um2); `nj_ctrl` +718.5 / +32.9 (72,477 cells); `nj_power` +972.8 data paths, +61.3 on the synchronizer stages' 200 ps bound / +30.8 (2,858 cells, 452 um2); `nj_dma` +257.1 data paths, +61.3 on the synchronizer stages / +34.3 (222,184 cells, 31,003 um2). Commit a9494e5 (RTL unchanged since): `nj_l1_icache` +467.6 / +43.7; `nj_tcdm_xbar` +490.4 / +34.2; `nj_tcdm_bank` +407.8 / +42.2; `nj_axi_interconnect` +1100.9 / +37.0; `nj_axi_to_tcdm` +1021.5 / +39.7; `nj_debug` +1011.8 / +30.8 | 0 or more (met) |
 | assembled edge_main timing (`make sta-cluster`: 2,507,201 instances, the partition netlists of commit a9494e5 and the cluster SDC of that commit, without the minimum port delays; not run since; 8.9 / 9.0 GB, 4 min 55 s / 4 min 42 s per corner) | edge_main | WC worst data path +257.1 ps (inside `nj_dma`, as in the partition alone); between partitions, at the ports and on the clock crossings above +300 ps (the report's window); BC hold +28.8 ps; the reset synchronizers' unbuffered trees (before placement) reported apart at -121.5 ns | 0 or more (met on data paths) |
-| whole sensor_node cluster (`make synth CFG=sensor_node`, `syn/nj_cluster.sdc` with the port minimum delays and the synchronizer stages' 200 ps bound, every register at the clock root; one flat run; RTL of commit 716b79d, unchanged since but for comments) | sensor_node | WC setup +310.0 ps on data paths (hart 1's fetch PC), +61.3 ps on the synchronizer stages; BC hold +3.1 ps; 480,815 cells, 79,837 um2 | 0 or more (met) |
-| assembled sensor_node timing (`make sta-cluster CFG=sensor_node` on that RTL, 501,294 instances, 1.9 GB, 1 min 29 s to 2 min 41 s per check) | sensor_node | WC setup: no data path within 300 ps; BC hold inside every partition at least +30.8 ps, between partitions at least +19.2 ps (`nj_dma` into `nj_ctrl` +30.8, into `nj_core` +43.2), crossings over +50 ps; one cluster port path -1.2 ps BC / -0.01 ps WC (`dmi_req_valid_i` into `nj_debug`'s pending register, minimum input delay 0, before that partition's hold repair) | 0 or more (met but the port path) |
+| whole sensor_node cluster (`make synth CFG=sensor_node`, `syn/nj_cluster.sdc` with the port minimum delays and the synchronizer stages' 200 ps bound, every register at the clock root; one flat run; RTL of commit 39676c4, unchanged since) | sensor_node | WC setup +335.9 ps on data paths (hart 0's fetch PC), +61.3 ps on the synchronizer stages; the reset synchronizers' unbuffered trees into the core complexes' clock-gate enables apart (-69.1 ns before placement); BC hold +3.1 ps; 484,726 cells, 80,381 um2 | 0 or more (met) |
+| assembled sensor_node timing (`make sta-cluster CFG=sensor_node` on that RTL, 505,638 instances, 1.9 GB, 2 min 43 s to 3 min 7 s per check) | sensor_node | WC setup: no data path within 300 ps; BC hold inside every partition at least +30.8 ps, between partitions at least +19.2 ps (`nj_dma` into `nj_ctrl` +30.8, its other boundaries over +49 ps), crossings over +50 ps; one cluster port path -1.2 ps BC / -0.0 ps WC (`dmi_req_valid_i` into `nj_debug`'s pending register, minimum input delay 0, before that partition's hold repair) | 0 or more (met but the port path) |
 
 Core-complex cells (edge_main, hierarchical synthesis report of an earlier run of the same
 core complex): integer core 34,834 (register file 8,921, multiplier 8,074); FP subsystem
@@ -149,21 +149,21 @@ layout was made from; time and peak memory of the flow):
 
 | partition | commit | cells | macros | area um2 | util % | WC setup | WC hold | BC setup | BC hold | DRC | unrouted | time | peak GB |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| `nj_debug` | 39676c4 | 1,960 | 0 | 213 | 55.7 | +59 | +23 | +136 | +7 | 0 | 0 | 26:58 | 0.9 |
+| `nj_power` | 39676c4 | 4,199 | 0 | 532 | 23.1 | +44 | +19 | +130 | +14 | 0 | 0 | 43:01 | 2.3 |
 | `nj_tcdm_bank` | 0913c68 | 4,403 | 3 | 2,065 | 41.2 | +54 | +5 | +208 | +16 | 0 | 0 | 1:22:46 | 2.6 |
-| `nj_power` | 8861ff8 | 3,997 | 0 | 515 | 23.3 | +44 | +8 | +127 | +15 | 0 | 0 | 1:02:16 | 3.1 |
-| `nj_debug` (second attempt; missed) | 1f45b60 | 1,887 | 0 | 207 | 54.0 | +59 | +11 | +136 | -0.3 | 0 | 0 | 34:22 | 1.6 |
 | `nj_axi_to_tcdm` | 0913c68 | 7,290 | 0 | 1,009 | 48.3 | +79 | +25 | +272 | +25 | 0 | 0 | 1:34:11 | 2.8 |
-| `nj_dma_realign` (block of `nj_dma`) | 0913c68 | 7,189 | 0 | 999 | 37.8 | +50 | +24 | +237 | +22 | 0 | 0 | 1:43:52 | 3.1 |
+| `nj_dma_realign` (block of `nj_dma`) | c55e71a | 7,189 | 0 | 999 | 37.8 | +50 | +24 | +237 | +22 | 0 | 0 | 1:34:01 | 3.0 |
 | `nj_l0` | 1f45b60 | 10,796 | 0 | 1,370 | 48.1 | +33 | +22 | +345 | +27 | 0 | 0 | 1:17:23 | 4.0 |
 | `nj_stream` | d04e68d | 10,825 | 0 | 1,466 | 48.7 | +52 | +24 | +149 | +26 | 0 | 0 | 1:51:56 | 3.6 |
-| `nj_dma_tcdm` (block of `nj_dma`) | 0913c68 | 11,171 | 0 | 1,512 | 38.4 | +94 | +26 | +189 | +39 | 0 | 0 | 1:59:41 | 5.2 |
+| `nj_dma_tcdm` (block of `nj_dma`) | c55e71a | 11,171 | 0 | 1,512 | 38.4 | +94 | +26 | +189 | +39 | 0 | 0 | 2:09:19 | 4.7 |
 | `nj_tcdm_xbar` | d04e68d | 13,730 | 0 | 1,516 | 28.4 | +37 | +13 | +181 | +33 | 0 | 0 | 3:12:40 | 5.7 |
 | `nj_l1_icache` | d04e68d | 21,381 | 2 | 6,007 | 41.7 | +34 | +66 | +250 | +24 | 0 | 0 | 1:37:03 | 9.2 |
-| `nj_fpu` (block of `nj_fpss`) | 1f45b60 | 22,531 | 0 | 2,802 | 36.3 | +103 | +42 | +298 | +33 | 0 | 0 | 3:05:30 | 7.3 |
+| `nj_fpu` (block of `nj_fpss`) | c55e71a | 22,531 | 0 | 2,802 | 36.3 | +103 | +42 | +298 | +33 | 0 | 0 | 3:28:38 | 6.2 |
 | `nj_fpss` (the FPU a macro; SDCs of 1.0) | 606333f | 25,778 | 1 | 11,846 | 66.0 | +0.8 | +61 | +140 | +29 | 0 | 0 | 51:04 | 9.7 |
 | `nj_axi_interconnect` (SDCs of 1.0) | d2efc70 | 26,557 | 0 | 3,692 | 48.4 | +72 | +84 | +282 | +37 | 0 | 0 | 34:29 | 8.9 |
-| `nj_dma_cdc_bridge` (block of `nj_dma`) | 716b79d | 27,304 | 0 | 3,885 | 39.4 | +43 | +46 | +124 | +19 | 0 | 0 | 2:41:31 | 8.5 |
-| `nj_dma_front` (block of `nj_dma`; SDCs of 1.0) | 4e78ba3 | 29,561 | 0 | 3,472 | 35.7 | +69 | +84 | +280 | +36 | 0 | 0 | 1:43:00 | 10.9 |
+| `nj_dma_cdc_bridge` (block of `nj_dma`) | c55e71a | 27,304 | 0 | 3,885 | 39.4 | +43 | +46 | +124 | +19 | 0 | 0 | 4:00:47 | 8.2 |
+| `nj_dma_front` (block of `nj_dma`) | c55e71a | 30,723 | 0 | 3,561 | 36.6 | +57 | +45 | +260 | +38 | 0 | 0 | 4:28:05 | 8.2 |
 | `nj_ctrl` | 77a5982 | 35,171 | 0 | 4,316 | 50.5 | +71 | +48 | +279 | +30 | 0 | 0 | 4:30:15 | 9.9 |
 | `nj_core` | d04e68d | 37,701 | 0 | 4,631 | 47.6 | +40 | +60 | +161 | +27 | 0 | 0 | 5:07:46 | 12.2 |
 | `nj_dma` (the four DMA blocks as macros; clock plan and SDCs of 1.0) | 06d5b5a | 42,726 | 4 | 33,920 | 34.5 | +86 | +81 | +93 | +31 | 0 | 0 | 1:18:59 | 23.1 |
