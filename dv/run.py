@@ -181,7 +181,25 @@ def case_of(test):
     return test, None
 
 
+_KERNEL_LOCK = threading.Lock()
+_KERNEL_BUILT = {}
+
+
 def build_kernel(build, cfg, test, host=True):
+    """Builds a test's kernel and host program once per run: the model job and every seed's
+    simulation of the test share its folder, and a rebuild while another seed's simulation
+    loads host.so or the image would hand it a truncated file."""
+    with _KERNEL_LOCK:
+        entry = _KERNEL_BUILT.setdefault((build, cfg, test), [threading.Lock(), set()])
+    with entry[0]:
+        if host not in entry[1]:
+            out = _build_kernel(build, cfg, test, host)
+            entry[1].add(host)
+            return out
+    return test_dir(build, cfg, test)
+
+
+def _build_kernel(build, cfg, test, host=True):
     """Builds kernel.elf, kernel.bin, kernel_syms.h and host.so of a test."""
     if RVTEST_RE.match(test):
         return build_rvtest(build, cfg, test, host)
