@@ -161,9 +161,9 @@ layout was made from; time and peak memory of the flow):
 | `nj_l1_icache` | d04e68d | 21,381 | 2 | 6,007 | 41.7 | +34 | +66 | +250 | +24 | 0 | 0 | 1:37:03 | 9.2 |
 | `nj_fpu` (block of `nj_fpss`) | c55e71a | 22,531 | 0 | 2,802 | 36.3 | +103 | +42 | +298 | +33 | 0 | 0 | 3:28:38 | 6.2 |
 | `nj_fpss` (the FPU a macro; SDCs of 1.0) | 606333f | 25,778 | 1 | 11,846 | 66.0 | +0.8 | +61 | +140 | +29 | 0 | 0 | 51:04 | 9.7 |
-| `nj_axi_interconnect` (SDCs of 1.0) | d2efc70 | 26,557 | 0 | 3,692 | 48.4 | +72 | +84 | +282 | +37 | 0 | 0 | 34:29 | 8.9 |
 | `nj_dma_cdc_bridge` (block of `nj_dma`) | c55e71a | 27,304 | 0 | 3,885 | 39.4 | +43 | +46 | +124 | +19 | 0 | 0 | 4:00:47 | 8.2 |
 | `nj_dma_front` (block of `nj_dma`) | c55e71a | 30,723 | 0 | 3,561 | 36.6 | +57 | +45 | +260 | +38 | 0 | 0 | 4:28:05 | 8.2 |
+| `nj_axi_interconnect` | c55e71a | 31,541 | 0 | 4,056 | 53.2 | +76 | +48 | +282 | +37 | 0 | 0 | 5:39:19 | 7.8 |
 | `nj_ctrl` | 77a5982 | 35,171 | 0 | 4,316 | 50.5 | +71 | +48 | +279 | +30 | 0 | 0 | 4:30:15 | 9.9 |
 | `nj_core` | d04e68d | 37,701 | 0 | 4,631 | 47.6 | +40 | +60 | +161 | +27 | 0 | 0 | 5:07:46 | 12.2 |
 | `nj_dma` (the four DMA blocks as macros; clock plan and SDCs of 1.0) | 06d5b5a | 42,726 | 4 | 33,920 | 34.5 | +86 | +81 | +93 | +31 | 0 | 0 | 1:18:59 | 23.1 |
@@ -171,54 +171,44 @@ layout was made from; time and peak memory of the flow):
 Rows of commit 1f45b60 and later are laid out with the present SDCs: every port has a minimum
 delay (integration guide, partition budgets, hold budgets), every partition's clock pin is at
 the cluster's clock root (no clock advance), and the synchronizer chains are kept and bounded
-(integration guide, synchronizers). The three rows of 1f45b60 (`nj_l0`, `nj_fpu`, `nj_debug`)
-were made from a commit with that commit's RTL, SDCs and flow files. The rows marked "SDCs of
-1.0" were laid out with SDCs that set no minimum port delays, so hold at their ports was not
-timed; of those, the RTL of `nj_fpss` (FREP staggering) and `nj_dma` (a clock port per block; its CDC
-bridge's valid and ready flags are flops) has changed since; the others' RTL is unchanged
-apart from comments and the macros' shared simulation models.
+(integration guide, synchronizers). Each was made from its commit's RTL, SDCs and flow files;
+the RTL of every such partition is unchanged since its commit but for comments. The two rows
+marked "SDCs of 1.0" were laid out with SDCs that set no minimum port delays, so hold at their
+ports was not timed, and their RTL has changed since: `nj_fpss` (FREP staggering, the FP
+sequencer's discard counts) and `nj_dma` (a clock port per block; its CDC bridge's valid and
+ready flags are flops).
 
 Not yet laid out with the present SDCs (known issues):
-- `nj_debug` misses BC hold by 0.3 ps on `soc_dmi_pending_o` (a register output 0.3 ps inside
-  the 100 ps its budget allows) on its second attempt.
-- In detailed routing, not finished: `nj_axi_interconnect` and `nj_dma_front`, continued
-  from their global routing (their RTL and SDCs are main's). After global routing (WC setup /
-  BC hold): `nj_axi_interconnect` +40.3 / +27.6 ps (4,984 hold buffers from clock tree
-  synthesis), `nj_dma_front` +21.9 / +21.2 ps. `nj_core` and `nj_ctrl` were continued the
-  same way and closed (their times are the sums of their stages' times, the detailed routing
-  of the continued run among them). The runs were continued together with the CDC bridge's
-  layout and a new `nj_fpu` run for `nj_fpss`'s abstract (six detailed routings beside
-  syntheses, simulations and a CI run, the 24 GB of memory full and up to 31 GB in swap);
-  detailed routing took more than two hours for its first pass over each design, and
-  `nj_axi_interconnect`, `nj_dma_front` and `nj_fpu` were stopped to let the others
-  proceed.
-- `nj_dma`: its row is of the clock plan of 1.0, in which the cluster's tree delivered its
-  `clk_i` 400 ps ahead of the other partitions' pins; it now clocks each block from a port of
-  its own at the root (integration guide, block macros). The parent is laid out from its
-  blocks' abstracts of the same build, so it follows its four blocks.
-- `nj_fpss` places `nj_fpu`'s abstract, which this machine's build folder no longer holds
-  (`nj_fpu`'s row is of an earlier build); they are laid out together.
+- `nj_fpss`, on main's RTL with the FPU's abstract of the row above: in detailed routing, not
+  finished (its first pass over the design left 8,906 violations for the later passes).
+- `nj_dma`, on main's RTL with its four blocks' abstracts of the rows above, each block on a
+  clock port of its own at the root: after global routing WC setup -292.4 ps, BC hold
+  +29.5 ps. The worst path is the parent's own event register `rd_beat_q` into
+  `evt_rd_beats_o[0]`: the parent's clock tree reaches it 472 ps after the partition's clock
+  pin, and the port is due 500 ps into the cycle; a second output path misses by 147.4 ps.
+  The run was stopped in detailed routing (13 GB, beside a CI run and `nj_fpss`). It is the
+  first layout of the parent with this clock plan; closing it needs the parent's own
+  registers next to its clock pin or its event outputs driven from the blocks.
 
-The layouts of the rows above ran up to thirteen at a time beside syntheses, simulations and
-a CI run (load 25 to 45, the swap in use), so their times are two to three times those of a
-run alone.
+The layouts ran up to eight at a time beside syntheses, simulations and CI runs (load 15 to
+30, up to 15 GB of swap in use), so their times are two to three times those of a run alone;
+`nj_axi_interconnect`'s includes 1 h 29 min stopped to let the others route.
 
 Netlist smoke test (`make pnr-smoke PART=<p>`: the partition's routed netlist, the platform's
 standard-cell models and this repository's flip-flop and SRAM models in place of its RTL in
-its ports-only unit bench): every closed partition with a bench passes. On the layouts of the present SDCs: the bank
-(`tcdm_ports_sensor_node`, 1 of 1), the AXI-to-TCDM adapter (`axi_path_sensor_node`, 1 of
-1), the L0 (`fetch_sensor_node`, 1 of 1), the stream unit (`stream_ports_sensor_node`, 4 of
-4), the power controller (`power_ports`, 7 of 7, among them `power_ports_ndmreset`,
-`power_ports_ndmreset_stray` and `power_ports_timer`), the L1 (`l1_ports_sensor_node`, 2 of
-2), the FPU (`fpu_sensor_node`, 5 of 5), the debug module (`debug_ports`, 4 of 4), the
-crossbar (`tcdm_sensor_node`, 1 of 1), the control block (`ctrl_sensor_node`, 2 of 2), the
-integer core (`core_ports_sensor_node`, 96 of 96, the riscv-tests among them) and the DMA's
-realignment block, TCDM lanes and CDC bridge (`dma_sensor_node`, 14 of 14 each). On the
-layouts of 1.0: the AXI interconnect,
-the FP subsystem with the FPU's routed
-netlist beside its own (`fpss_sensor_node`), the DMA's front end (14 of 14) and the routed `nj_dma` with its four blocks' routed netlists (14 of 14). The
-assembled-cluster netlist simulation is not built; each partition's netlist runs in its unit
-bench instead.
+its ports-only unit bench): every closed partition with a bench passes. On the layouts of the
+present SDCs: the bank (`tcdm_ports_sensor_node`, 1 of 1), the AXI-to-TCDM adapter
+(`axi_path_sensor_node`, 1 of 1), the L0 (`fetch_sensor_node`, 1 of 1), the stream unit
+(`stream_ports_sensor_node`, 4 of 4), the power controller (`power_ports`, 6 of 6, among them
+`power_ports_ndmreset` and `power_ports_timer`), the L1 (`l1_ports_sensor_node`, 2 of 2), the
+FPU (`fpu_sensor_node`, 5 of 5), the debug module (`debug_ports`, 4 of 4), the crossbar
+(`tcdm_sensor_node`, 1 of 1), the control block (`ctrl_sensor_node`, 2 of 2), the integer
+core (`core_ports_sensor_node`, 96 of 96, the riscv-tests among them), the AXI interconnect
+(`axi_path_sensor_node`, INTERCONNECT_SMOKE) and the DMA's front end, realignment block, TCDM
+lanes and CDC bridge (`dma_sensor_node`, 14 of 14 each). On the layouts of 1.0: the FP
+subsystem with the FPU's routed netlist beside its own (`fpss_sensor_node`) and the routed
+`nj_dma` with its four blocks' routed netlists (14 of 14). The assembled-cluster netlist
+simulation is not built; each partition's netlist runs in its unit bench instead.
 
 ## Verification
 
@@ -241,18 +231,18 @@ previous release took 31 min 13 s.
 - Coverage (`make coverage`): line and branch coverage of `rtl/` merged over the whole
   regression, 90 % per unit folder. The exclusions and their reasons are in
   `dv/coverage/coverage.vlt`; the plan's cover points in `dv/coverage/cover_points.txt`.
-- Formal (`make formal`): 67 SymbiYosys runs, 65 unbounded proofs (k-induction or pdr)
-  and 2 cover runs, all pass: among them the TCDM arbiter and crossbar, the bank's SECDED
+- Formal (`make formal`): 69 SymbiYosys runs, 66 unbounded proofs (k-induction or pdr)
+  and 3 cover runs, all pass: among them the TCDM arbiter and crossbar, the bank's SECDED
   code and its control (response order, LR/SC, merge, scrubber), the CDC FIFOs, the
   handshake and level synchronizers under a synchronizer model with metastability, the
-  AXI CDC bridge's five channels, the DMA's CDC bridge, the AXI interconnect and its error
-  subordinate, the AXI-to-TCDM adapter, the DMA's AXI engines and lanes, the stream
-  credits, the core's scoreboard, the power controller's Q-channel and host gate, and in
-  the FP subsystem the FREP sequencer (against a reference of the FREP semantics), the FP
-  LSU, the sync path, the write tracking, the write-back, the FPU request register and the
-  CSRs. The FP issue stage and the FPU have no proofs. List and properties: verification
+  AXI CDC bridge's five channels, the DMA's CDC bridge, the SoC-face drain, the AXI
+  interconnect and its error subordinate, the AXI-to-TCDM adapter, the DMA's AXI engines
+  and lanes, the stream credits, the core's scoreboard, the power controller's Q-channel
+  and host gate, and in the FP subsystem the FREP sequencer (against a reference of the
+  FREP semantics and its discard counts), the FP LSU, the sync path, the write tracking,
+  the write-back, the FPU request register and the CSRs. The FP issue stage and the FPU have no proofs. List and properties: verification
   chapter.
-- Mutation (`make mutants`): 39 rows (`dv/mutants/mutants.tsv`), each mutant on a scratch
+- Mutation (`make mutants`): 41 rows (`dv/mutants/mutants.tsv`), each mutant on a scratch
   copy of the sources against its unit's tests; two waived with their reasons, three
   planted bugs among the rows.
 - Every bound checker enables its properties only after it has seen its reset; fixed-seed
