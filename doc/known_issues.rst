@@ -345,25 +345,20 @@ Verification and sign-off not yet run
   never wait (the bridges' full FIFOs are covered by the AXI benches, ``axi.cdc_full``).
 * ``make pnr`` of sensor_node with the present SDCs (minimum delays on every port, every
   partition's clock pin at the cluster's clock root, the synchronizer constraints): closed
-  at both corners and both clocks are ``nj_tcdm_bank``, ``nj_power``, ``nj_axi_to_tcdm``,
-  ``nj_dma_realign``, ``nj_dma_tcdm``, ``nj_dma_cdc_bridge``, ``nj_l0``, ``nj_stream``,
-  ``nj_tcdm_xbar``, ``nj_l1_icache``, ``nj_ctrl``, ``nj_core`` and ``nj_fpu`` (README). Not closed with them:
+  at both corners and both clocks are ``nj_debug``, ``nj_power``, ``nj_tcdm_bank``,
+  ``nj_axi_to_tcdm``, ``nj_dma_realign``, ``nj_l0``, ``nj_stream``, ``nj_dma_tcdm``,
+  ``nj_tcdm_xbar``, ``nj_l1_icache``, ``nj_fpu``, ``nj_dma_cdc_bridge``, ``nj_dma_front``,
+  ``nj_axi_interconnect``, ``nj_ctrl`` and ``nj_core`` (README). Not closed with them:
 
-  * ``nj_debug``: BC hold -0.3 ps on ``soc_dmi_pending_o`` on its second attempt (a
-    register output 0.3 ps inside the 100 ps its budget allows).
-  * ``nj_axi_interconnect`` and ``nj_dma_front``: their detailed routing has not finished
-    (the runs shared the machine's memory with the core's, the control block's and the CDC
-    bridge's layouts and a new ``nj_fpu`` run for ``nj_fpss``, and ``nj_axi_interconnect``,
-    ``nj_dma_front`` and ``nj_fpu`` were stopped to let the others proceed). After global
-    routing (WC setup / BC hold) ``nj_axi_interconnect`` +40.3 / +27.6 ps (4,984 hold
-    buffers from clock tree synthesis), ``nj_dma_front`` +21.9 / +21.2 ps.
-  * ``nj_dma``: its layout is of the clock plan of 1.0 (its ``clk_i`` delivered 400 ps
-    ahead of the other partitions' clock pins, as its tree reached its blocks' pins 227 to
-    290 ps after ``clk_i``), with which hold failed on every boundary it drives. Its blocks
-    now have clock ports of their own at the root (integration guide, block macros); the
-    parent is laid out after its four blocks, from their abstracts of the same build.
-  * ``nj_fpss``: laid out after ``nj_fpu``, from that build's abstract, which this
-    machine's build folder no longer holds.
+  * ``nj_fpss`` (main's RTL, the FPU's abstract of its README row): detailed routing not
+    finished.
+  * ``nj_dma`` (main's RTL, its four blocks' abstracts of their README rows, each block on
+    a clock port of its own at the root): after global routing WC setup -292.4 ps on the
+    parent's own event register ``rd_beat_q`` into ``evt_rd_beats_o[0]`` (the parent's
+    clock tree reaches it 472 ps after the clock pin; the port is due at 500 ps), a second
+    output path -147.4 ps, BC hold +29.5 ps; stopped in detailed routing. Its README row is
+    of the clock plan of 1.0. Closing it needs the parent's own registers placed next to
+    its clock pin, or its event outputs driven from the blocks.
 
   The rows laid out with the SDCs of 1.0 closed with them; those SDCs set no minimum port
   delays, so hold at their ports was not timed. The core complex's own glue, the TCDM
