@@ -204,7 +204,7 @@ present SDCs: the bank (`tcdm_ports_sensor_node`, 1 of 1), the AXI-to-TCDM adapt
 FPU (`fpu_sensor_node`, 5 of 5), the debug module (`debug_ports`, 4 of 4), the crossbar
 (`tcdm_sensor_node`, 1 of 1), the control block (`ctrl_sensor_node`, 2 of 2), the integer
 core (`core_ports_sensor_node`, 96 of 96, the riscv-tests among them), the AXI interconnect
-(`axi_path_sensor_node`, INTERCONNECT_SMOKE) and the DMA's front end, realignment block, TCDM
+(`axi_path_sensor_node`, 1 of 1) and the DMA's front end, realignment block, TCDM
 lanes and CDC bridge (`dma_sensor_node`, 14 of 14 each). On the layouts of 1.0: the FP
 subsystem with the FPU's routed netlist beside its own (`fpss_sensor_node`) and the routed
 `nj_dma` with its four blocks' routed netlists (14 of 14). The assembled-cluster netlist
