@@ -329,13 +329,12 @@ Verification not yet complete
 Verification and sign-off not yet run
 -------------------------------------
 
-* ``.ci/run`` on a clean clone of ``4caa23c`` (main's RTL and verification code) passed
-  every target: ``make test``
-  1,168 passed, 0 failed, 20 expected failures; coverage, formal (67 of 67) and mutants (37
-  of 39 killed, 2 waived) as in the README.
+* ``.ci/run`` on a clean clone of ``7d29095`` (main's RTL and verification code) passed
+  every target: ``make test`` 1,189 passed, 0 failed, 20 expected failures; coverage,
+  formal (69 of 69) and mutants (39 of 41 killed, 2 waived) as in the README.
 
 * Coverage (``make coverage``, in CI): over the whole regression every unit folder meets
-  90 % of lines and branches (README; all of ``rtl/`` 99.3 % lines and 96.3 % branches with
+  90 % of lines and branches (README; all of ``rtl/`` 99.3 % lines and 96.2 % branches with
   the generated register blocks, ``rtl/ctrl/gen`` 100.0 / 99.8 %, ``rtl/dma/gen`` 100.0 /
   100.0 %, lowest ``rtl/fpss`` branches 93.1 %). Of the test plan's 108 cover points 104 are hit
   and 4 are not collected, each with its reason in
