@@ -180,7 +180,7 @@ ready flags are flops).
 
 Not yet laid out with the present SDCs (known issues):
 - `nj_fpss`, on main's RTL with the FPU's abstract of the row above: in detailed routing, not
-  finished (its first pass over the design left 8,906 violations for the later passes).
+  finished (1,569 routing violations left after its first three passes, 8,906 after the first).
 - `nj_dma`, on main's RTL with its four blocks' abstracts of the rows above, each block on a
   clock port of its own at the root: after global routing WC setup -292.4 ps, BC hold
   +29.5 ps. The worst path is the parent's own event register `rd_beat_q` into
