@@ -346,11 +346,10 @@ Verification and sign-off not yet run
   partition's clock pin at the cluster's clock root, the synchronizer constraints): closed
   at both corners and both clocks are ``nj_debug``, ``nj_power``, ``nj_tcdm_bank``,
   ``nj_axi_to_tcdm``, ``nj_dma_realign``, ``nj_l0``, ``nj_stream``, ``nj_dma_tcdm``,
-  ``nj_tcdm_xbar``, ``nj_l1_icache``, ``nj_fpu``, ``nj_dma_cdc_bridge``, ``nj_dma_front``,
-  ``nj_axi_interconnect``, ``nj_ctrl`` and ``nj_core`` (README). Not closed with them:
+  ``nj_tcdm_xbar``, ``nj_l1_icache``, ``nj_fpu``, ``nj_fpss``, ``nj_dma_cdc_bridge``,
+  ``nj_dma_front``, ``nj_axi_interconnect``, ``nj_ctrl`` and ``nj_core`` (README). Not closed
+  with them:
 
-  * ``nj_fpss`` (main's RTL, the FPU's abstract of its README row): detailed routing not
-    finished.
   * ``nj_dma`` (main's RTL, its four blocks' abstracts of their README rows, each block on
     a clock port of its own at the root): after global routing WC setup -292.4 ps on the
     parent's own event register ``rd_beat_q`` into ``evt_rd_beats_o[0]`` (the parent's
@@ -364,10 +363,9 @@ Verification and sign-off not yet run
   control and ECC report, the AXI CDC bridges, the host gate, the peripheral
   demultiplexers, the narrow-master converter and the synchronizers are in no layout
   partition.
-* ``nj_fpss`` layout (SDCs of 1.0): WC setup +0.8 ps, the thinnest margin of any closed
-  partition, on the FP LSU's ``tcdm_req_o`` (register outputs due by 400 ps, whose
-  registers the parent's clock tree reaches about 300 ps after the root, against the 250 ps
-  the insertion-delay screen assumes).
+* ``nj_fpss`` layout: WC setup +3.7 ps, the thinnest margin of any closed partition, on the
+  FP LSU's ``tcdm_req_valid_o`` (a register output due by 400 ps, whose register the
+  parent's clock tree reaches 219 ps after the clock pin).
 * DMA: the ready chain from the CDC bridge's W FIFO flag through the write engine, the
   realignment and the read engine into the bridge's R head register crosses three blocks in
   one cycle; the block SDCs split it (the realignment's ``out_ready_i`` in at 800, its

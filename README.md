@@ -160,7 +160,7 @@ layout was made from; time and peak memory of the flow):
 | `nj_tcdm_xbar` | d04e68d | 13,730 | 0 | 1,516 | 28.4 | +37 | +13 | +181 | +33 | 0 | 0 | 3:12:40 | 5.7 |
 | `nj_l1_icache` | d04e68d | 21,381 | 2 | 6,007 | 41.7 | +34 | +66 | +250 | +24 | 0 | 0 | 1:37:03 | 9.2 |
 | `nj_fpu` (block of `nj_fpss`) | c55e71a | 22,531 | 0 | 2,802 | 36.3 | +103 | +42 | +298 | +33 | 0 | 0 | 3:28:38 | 6.2 |
-| `nj_fpss` (the FPU a macro; SDCs of 1.0) | 606333f | 25,778 | 1 | 11,846 | 66.0 | +0.8 | +61 | +140 | +29 | 0 | 0 | 51:04 | 9.7 |
+| `nj_fpss` (the FPU a macro) | 39676c4 | 26,645 | 1 | 11,904 | 66.3 | +4 | +14 | +122 | +27 | 0 | 0 | 3:23:52 | 8.1 |
 | `nj_dma_cdc_bridge` (block of `nj_dma`) | c55e71a | 27,304 | 0 | 3,885 | 39.4 | +43 | +46 | +124 | +19 | 0 | 0 | 4:00:47 | 8.2 |
 | `nj_dma_front` (block of `nj_dma`) | c55e71a | 30,723 | 0 | 3,561 | 36.6 | +57 | +45 | +260 | +38 | 0 | 0 | 4:28:05 | 8.2 |
 | `nj_axi_interconnect` | c55e71a | 31,541 | 0 | 4,056 | 53.2 | +76 | +48 | +282 | +37 | 0 | 0 | 5:39:19 | 7.8 |
@@ -172,21 +172,18 @@ Rows of commit 1f45b60 and later are laid out with the present SDCs: every port 
 delay (integration guide, partition budgets, hold budgets), every partition's clock pin is at
 the cluster's clock root (no clock advance), and the synchronizer chains are kept and bounded
 (integration guide, synchronizers). Each was made from its commit's RTL, SDCs and flow files;
-the RTL of every such partition is unchanged since its commit but for comments. The two rows
-marked "SDCs of 1.0" were laid out with SDCs that set no minimum port delays, so hold at their
-ports was not timed, and their RTL has changed since: `nj_fpss` (FREP staggering, the FP
-sequencer's discard counts) and `nj_dma` (a clock port per block; its CDC bridge's valid and
-ready flags are flops).
+the RTL of every such partition is unchanged since its commit but for comments. The row
+marked "SDCs of 1.0" was laid out with SDCs that set no minimum port delays, so hold at their
+ports was not timed, and its RTL has changed since (a clock port per block; its CDC bridge's
+valid and ready flags are flops).
 
 Not yet laid out with the present SDCs (known issues):
-- `nj_fpss`, on main's RTL with the FPU's abstract of the row above: in detailed routing, not
-  finished (1,569 routing violations left after its first three passes, 8,906 after the first).
 - `nj_dma`, on main's RTL with its four blocks' abstracts of the rows above, each block on a
   clock port of its own at the root: after global routing WC setup -292.4 ps, BC hold
   +29.5 ps. The worst path is the parent's own event register `rd_beat_q` into
   `evt_rd_beats_o[0]`: the parent's clock tree reaches it 472 ps after the partition's clock
   pin, and the port is due 500 ps into the cycle; a second output path misses by 147.4 ps.
-  The run was stopped in detailed routing (13 GB, beside a CI run and `nj_fpss`). It is the
+  The run was stopped in detailed routing (13 GB, beside a CI run and the `nj_fpss` layout). It is the
   first layout of the parent with this clock plan; closing it needs the parent's own
   registers next to its clock pin or its event outputs driven from the blocks.
 
@@ -205,9 +202,10 @@ FPU (`fpu_sensor_node`, 5 of 5), the debug module (`debug_ports`, 4 of 4), the c
 (`tcdm_sensor_node`, 1 of 1), the control block (`ctrl_sensor_node`, 2 of 2), the integer
 core (`core_ports_sensor_node`, 96 of 96, the riscv-tests among them), the AXI interconnect
 (`axi_path_sensor_node`, 1 of 1) and the DMA's front end, realignment block, TCDM
-lanes and CDC bridge (`dma_sensor_node`, 14 of 14 each). On the layouts of 1.0: the FP
-subsystem with the FPU's routed netlist beside its own (`fpss_sensor_node`) and the routed
-`nj_dma` with its four blocks' routed netlists (14 of 14). The assembled-cluster netlist
+lanes and CDC bridge (`dma_sensor_node`, 14 of 14 each), and the FP subsystem with the
+FPU's routed netlist beside its own (`fpss_sensor_node`, 12 of 12, `fpss_sn_frep_req` among
+them). On the layout of 1.0: the routed `nj_dma` with its four blocks' routed netlists (14
+of 14). The assembled-cluster netlist
 simulation is not built; each partition's netlist runs in its unit bench instead.
 
 ## Verification
