@@ -29,10 +29,14 @@ port                           dir    clock        function
 ``clk_front_i``                in     --           the cluster clock of ``clk_i``, wired only
                                                    to the front end's clock pin (one port per
                                                    block: layout partition, below; the
-                                                   integrator ties all four to that clock)
+                                                   integrator ties all six to that clock)
 ``clk_cdc_i``                  in     --           the same, for the CDC bridge's clock pin
 ``clk_tcdm_i``                 in     --           the same, for the TCDM lanes' clock pin
 ``clk_realign_i``              in     --           the same, for the realignment's clock pin
+``clk_evt_i``                  in     --           the same, for the event registers' clock
+                                                   pins (``evt_rd_beats_o``,
+                                                   ``evt_wr_beats_o``, ``evt_done_o``,
+                                                   ``evt_err_o``)
 ``soc_clk_i``, ``soc_rst_ni``  in     --           SoC clock and reset of the AXI face
 ``axi_req_i``/``axi_rsp_o``    --     clk_i        host access to the DMA window (narrow AXI4
                                                    subordinate, interconnect port SubDma)
@@ -296,7 +300,9 @@ Read engine (``nj_dma_axi_rd``)
    registers); the R consumer takes R beats in order and passes them on as source beats. A
    burst of a killed transfer is not issued: its command is marked and the consumer
    produces its beats itself (data not used), so the row structure downstream stays whole.
-   R errors record cause 5 or 6 and kill the transfer.
+   R errors record cause 5 or 6 and kill the transfer. The source beats reach the
+   realignment through a register slice (one cycle, full throughput; layout partition,
+   below).
 
 Realignment (``nj_dma_realign``)
    Per row, with source offset *a* = ``src mod B``, destination offset *d* = ``dst mod B``:
@@ -503,8 +509,15 @@ outputs are the event registers (every other port is a block's: ``idle_o``, ``ev
 and ``hart_irq_o`` are the front end's). Each block's clock pin is on a port of its own
 (``clk_front_i``, ``clk_cdc_i``, ``clk_tcdm_i``, ``clk_realign_i``; the bridge's SoC clock
 pin on ``soc_clk_i``, which has no other sink), so in the layout the pins are at the
-cluster's clock root like every partition's clock pin, and ``clk_i`` clocks the parent's
-own registers only (integration guide, block macros and the parent's clock tree). The
+cluster's clock root like every partition's clock pin. The four event registers are on
+``clk_evt_i``, a net of their four clock pins, so they too are clocked near the root and
+their outputs leave within a register output's budget; ``clk_i`` clocks the parent's other
+registers, on a tree that spans the die between the blocks (integration guide, block macros
+and the parent's clock tree). A path from a register on that tree into a block pin starts
+as late as the tree reaches the register, so the read engine's source beats pass a register
+slice (``nj_skid_buffer``) before the realignment: the slice's ready to the read engine, and
+from it the bridge's ``r_ready_i``, leaves a flop, and the ready chain from the
+destinations through the realignment ends at the slice. The
 blocks' ports that are the parent's own ports through nothing but its wire and port buffer
 have the parent's budget less 50 ps in the blocks' SDCs (integration guide, budgets through
 a block macro).

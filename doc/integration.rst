@@ -732,8 +732,13 @@ The two parents:
   ``u_realign``), each a net whose only sink is that block's clock pin; the CDC bridge's
   SoC clock pin is the only sink of ``soc_clk_i``. The pins are at the clock root and the
   blocks' registers lag it by their own insertion delay, which their SDCs' budgets
-  contain; ``clk_i`` clocks only the parent's own registers, whose tree the flow builds as
-  in any partition. ``syn/pnr/nj_dma/io_pins.tcl`` puts each block clock port, and
+  contain. ``clk_evt_i`` clocks only the four event registers, whose outputs are the
+  parent's own ports; ``clk_i`` clocks the parent's other registers, whose tree the flow
+  builds as in any partition (about 470 ps from the root at WC across the 190 um between
+  the blocks: too late for a register output due at 500 ps, so no parent register on
+  ``clk_i`` drives a port, and a parent register's path into a block pin starts that late;
+  the read engine's source beats reach the realignment through a register slice, so the
+  ready chain ends there and does not run on into the bridge). ``syn/pnr/nj_dma/io_pins.tcl`` puts each block clock port, and
   ``soc_clk_i``, on the die edge nearest its block's clock pin, at the pin's coordinate
   along that edge; it is the flow's ``POST_MACRO_PLACE_TCL``, as the macro placer chooses
   the blocks' places and ``IO_CONSTRAINTS`` runs before it. ``clk_i`` is left to the pin
@@ -744,8 +749,8 @@ The two parents:
   lacked against the classes from the root.
 
 The cluster's clock plan. Every partition's clock pin is balanced at the cluster's clock
-root, ``nj_dma``'s five cluster-clock pins (``clk_i`` and the four block clock ports)
-included: the integrator ties all five to the one cluster clock (``nj_cluster_body``
+root, ``nj_dma``'s six cluster-clock pins (``clk_i``, the four block clock ports and
+``clk_evt_i``) included: the integrator ties all six to the one cluster clock (``nj_cluster_body``
 connects them to ``clk_i``), as the core complex does ``nj_fpss``'s ``clk_fpu_i`` (behind
 the FPU's clock gate). The partition budgets and the hold budgets (above) are from that
 root at both corners, and ``syn/nj_cluster.sdc`` times the assembled cluster with every

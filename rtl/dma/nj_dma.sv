@@ -6,14 +6,18 @@
 // (nj_dma_realign), the TCDM lanes (nj_dma_tcdm) and in-order completion (nj_dma_cpl). The
 // AXI4 manager crosses into the SoC domain through nj_dma_cdc_bridge. The address generator
 // fans each row out to the realignment row FIFO and to the source and destination FIFOs of
-// its direction, so the sides of consecutive transfers overlap. See the DMA chapter.
-// Latency: launch read about 14 cycles; first AR about 6 cycles after the launch returns.
+// its direction, so the sides of consecutive transfers overlap. A register slice
+// (nj_skid_buffer) between the read engine and the realignment cuts the ready chain from the
+// destinations through the realignment into the bridge's r_ready_i. See the DMA chapter.
+// Latency: launch read about 14 cycles; first AR about 6 cycles after the launch returns;
+// an R beat reaches the realignment one cycle after the bridge hands it over.
 // Handshakes: nj_mem32 and AXI4 ports, TCDM req/gnt per lane; events are registers.
-// Clocks: clk_i clocks this module's own registers; clk_front_i, clk_cdc_i, clk_tcdm_i and
-// clk_realign_i are the same cluster clock, one port per layout block (front end, CDC
-// bridge, TCDM lanes, realignment), each wired only to that block's clock pin, so that in
-// the layout each block's pin sits at the clock root (integration guide, block macros and
-// the parent's clock tree). The integrator ties all five to the one cluster clock.
+// Clocks: clk_i clocks this module's own registers but the event registers; clk_front_i,
+// clk_cdc_i, clk_tcdm_i and clk_realign_i are the same cluster clock, one port per layout
+// block (front end, CDC bridge, TCDM lanes, realignment), each wired only to that block's
+// clock pin, and clk_evt_i, wired only to the event registers (the parent's own outputs),
+// so that in the layout those pins sit at the clock root (integration guide, block macros
+// and the parent's clock tree). The integrator ties all six to the one cluster clock.
 module nj_dma #(
     parameter nj_cfg_pkg::nj_cfg_t Cfg = nj_cfg_pkg::NjCfgEdgeMain,
     localparam int unsigned NumHarts = Cfg.NumHarts,
@@ -28,6 +32,9 @@ module nj_dma #(
     input  logic                                      clk_cdc_i,
     input  logic                                      clk_tcdm_i,
     input  logic                                      clk_realign_i,
+    // the same cluster clock, only the event registers' clock pins (the evt_* outputs but
+    // evt_busy_o, which is the front end's)
+    input  logic                                      clk_evt_i,
     input  logic                                      rst_ni,
     input  logic                                      soc_clk_i,
     input  logic                                      soc_rst_ni,
@@ -339,6 +346,9 @@ module nj_dma #(
   logic b_ready;
   nj_dma_b_t b;
 
+  logic ard_beat_valid;
+  logic ard_beat_ready;
+  logic [DataWidth-1:0] ard_beat_data;
   logic axi_src_valid;
   logic axi_src_ready;
   logic [DataWidth-1:0] axi_src_data;
@@ -375,9 +385,9 @@ module nj_dma #(
       .r_data_i     (r_data),
       .r_resp_i     (r_resp),
       .r_last_i     (r_last),
-      .beat_valid_o (axi_src_valid),
-      .beat_ready_i (axi_src_ready),
-      .beat_data_o  (axi_src_data),
+      .beat_valid_o (ard_beat_valid),
+      .beat_ready_i (ard_beat_ready),
+      .beat_data_o  (ard_beat_data),
       .err_o        (err[0]),
       .evt_rd_beat_o(rd_beat)
   );
@@ -462,6 +472,23 @@ module nj_dma #(
       .soc_r_data_i  (soc_r_data_i),
       .soc_r_resp_i  (soc_r_resp_i),
       .soc_r_last_i  (soc_r_last_i)
+  );
+
+  // The read engine's source beats reach the realignment through a register slice: its
+  // ready to the read engine (and so the bridge's r_ready_i) leaves a flop, and the
+  // realignment's axi_ready_o ends at the slice, so no ready path runs from the destinations
+  // through the realignment into the bridge. Full throughput, one cycle of latency.
+  nj_skid_buffer #(
+      .data_t(logic [DataWidth-1:0])
+  ) u_ard_slice (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (ard_beat_valid),
+      .in_ready_o (ard_beat_ready),
+      .in_data_i  (ard_beat_data),
+      .out_valid_o(axi_src_valid),
+      .out_ready_i(axi_src_ready),
+      .out_data_o (axi_src_data)
   );
 
   // ---------------------------------------------------------------------------------------
@@ -557,7 +584,9 @@ module nj_dma #(
   logic done_q;
   logic err_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin : proc_evt_regs
+  // The event registers are the parent's own outputs: clocked from clk_evt_i, at the clock
+  // root in the layout, so their outputs leave within a register output's budget.
+  always_ff @(posedge clk_evt_i or negedge rst_ni) begin : proc_evt_regs
     if (!rst_ni) begin
       rd_beat_q <= 1'b0;
       wr_beat_q <= 1'b0;

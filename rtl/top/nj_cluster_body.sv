@@ -356,6 +356,7 @@ module nj_cluster_body
       .clk_cdc_i         (clk_i),
       .clk_tcdm_i        (clk_i),
       .clk_realign_i     (clk_i),
+      .clk_evt_i         (clk_i),
       .rst_ni            (sys_rst_n),
       .soc_clk_i         (soc_clk_i),
       .soc_rst_ni        (soc_sys_rst_n),

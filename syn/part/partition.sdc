@@ -9,9 +9,10 @@ set soc_clk_period 2500
 set io_delay_frac  0.3
 
 # The cluster clock: clk_i, and in nj_dma also its block clock ports (the same clock, one
-# port per layout block, each wired only to that block's clock pin).
+# port per layout block, each wired only to that block's clock pin) and clk_evt_i (only its
+# event registers).
 create_clock -name clk -period $clk_period \
-  [get_ports -quiet {clk_i clk_front_i clk_cdc_i clk_tcdm_i clk_realign_i}]
+  [get_ports -quiet {clk_i clk_front_i clk_cdc_i clk_tcdm_i clk_realign_i clk_evt_i}]
 set clocked_inputs [all_inputs -no_clocks]
 set resets [get_ports -quiet {rst_ni init_rst_ni sys_rst_ni}]
 

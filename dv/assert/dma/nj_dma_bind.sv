@@ -98,6 +98,18 @@ module nj_dma_bind;
   );
 
   bind nj_dma nj_dma_handshake_checker #(
+      .Width    (1),
+      .CheckData(1'b0),
+      .Name     ("read engine beat")
+  ) u_ard_beat_hs (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(ard_beat_valid),
+      .ready_i(ard_beat_ready),
+      .data_i (1'b0)
+  );
+
+  bind nj_dma nj_dma_handshake_checker #(
       .Width(DataWidth),
       .Name ("TCDM source beat")
   ) u_tcdm_src_hs (

@@ -119,6 +119,7 @@ module tb_dma;
       .clk_cdc_i(clk),
       .clk_tcdm_i(clk),
       .clk_realign_i(clk),
+      .clk_evt_i(clk),
       .rst_ni(rst_n),
       .soc_clk_i(soc_clk),
       .soc_rst_ni(soc_rst_n),

@@ -29,9 +29,13 @@ export SYNTH_CANONICALIZE_TCL = $(NJ_ROOT)/syn/pnr/block_macros.tcl
 # sink that the clock tree synthesis leaves without buffers: the pins are at the clock root,
 # like every partition's clock pin, and the blocks' registers lag it by the blocks' own
 # insertion delay, which their SDCs' budgets already contain (they are from their pins).
-# clk_i clocks only this layout's own registers. The hook io_pins.tcl (after the macro
-# placement) puts each block clock port on the die edge nearest its block's clock pin; the
-# screen (make pnr-screen, syn/part/sta.tcl) places the block pins at the root.
+# clk_i clocks this layout's own registers but the four event registers, whose outputs are
+# the parent's own ports (due 500 ps into the cycle): they are on clk_evt_i, a net of four
+# sinks, as clk_i's tree reaches its 6,000 registers spread between the blocks about 470 ps
+# after the root at WC. The hook io_pins.tcl (after the macro placement) puts each block
+# clock port on the die edge nearest its block's clock pin; clk_i and clk_evt_i are left to
+# the pin placer. The screen (make pnr-screen, syn/part/sta.tcl) places the block pins at
+# the root.
 export NJ_BLOCK_CLOCK = root
 export POST_MACRO_PLACE_TCL = $(NJ_ROOT)/syn/pnr/nj_dma/io_pins.tcl
 

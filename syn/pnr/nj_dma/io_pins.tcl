@@ -5,7 +5,8 @@
 # without buffers, so each port sits on the die edge nearest its pin (the blocks have pins
 # on all four sides, where each block's pin placer put them), at the pin's coordinate along
 # that edge: left and right edges on M4, top and bottom on M5. clk_i, which clocks this
-# layout's own registers, is left to the flow's pin placer.
+# layout's own registers, and clk_evt_i (its event registers) are left to the flow's pin
+# placer.
 set block [ord::get_db_block]
 set dbu [[ord::get_db_tech] getDbUnitsPerMicron]
 set die [$block getDieArea]

@@ -1,7 +1,9 @@
 # Layout constraints of nj_dma (ASAP7, units ps): the 500 MHz cluster clock on clk_i (this
-# layout's own registers) and on clk_front_i, clk_cdc_i, clk_tcdm_i and clk_realign_i (the
+# layout's own registers), on clk_front_i, clk_cdc_i, clk_tcdm_i and clk_realign_i (the
 # same clock, each port a net whose only sink is one block macro's clock pin, so the blocks'
-# pins sit at the clock root), and the 400 MHz SoC clock. Budgets (integration guide,
+# pins sit at the clock root) and on clk_evt_i (the same clock, only the event registers,
+# the parent's own outputs, so they too are clocked near the root), and the 400 MHz SoC
+# clock. Budgets (integration guide,
 # partition budgets): delays from the clock root; the sender's output delay plus the
 # receiver's input delay of a signal between partitions is at least the period. Every port
 # not named below is a register output of its sender: in at 500, out by 500 (output delay
@@ -16,7 +18,7 @@
 # hart_irq_o, evt_busy_o and the lanes' tcdm_req_valid_o, tcdm_req_o out by 450 at the
 # block pin; the CDC bridge's SoC-side ports 50 inside the 750 below).
 set clk_period 2000
-set clk_ports [get_ports {clk_i clk_front_i clk_cdc_i clk_tcdm_i clk_realign_i}]
+set clk_ports [get_ports {clk_i clk_front_i clk_cdc_i clk_tcdm_i clk_realign_i clk_evt_i}]
 create_clock -name clk -period $clk_period $clk_ports
 # SoC-side ports (soc_*, dmi_*, qactive_o) are the cluster's own AXI, DMI and Q-channel
 # pins: 30 % of the 2500 SoC period on each side (750), as in the cluster's SDC. Crossings:
