@@ -411,15 +411,16 @@ Latencies and throughput (cluster cycles)
 
 Measured at edge_main on an idle engine, one aligned beat, TCDM always granting, an AXI
 memory answering without wait states (the DMA unit bench with its perf test's settings and
-probes at the hart port, the bridge's cluster face, the SoC port and the TCDM lanes, run
-outside the suite; the perf test prints its own ``PERF`` lines):
+probes at the hart port, the bridge's cluster face, the realignment's input, the SoC port
+and the TCDM lanes, run outside the suite; the perf test prints its own ``PERF`` lines):
 
 * Launch read on a hart port: 14 cycles from the request's handshake to the response (12
   of them the launch unit's, grant to response).
 * AXI-to-TCDM: the AR enters the CDC bridge 5 cycles after the launch response; the R beat
-  leaves the bridge 14 cycles after it, the TCDM write follows at 19, and the transfer reads
-  as done (``evt_done_o``, from the completion unit) at 25, including both crossings of the
-  CDC bridge (three to four cycles of the receiving clock each).
+  leaves the bridge 14 cycles after it and reaches the realignment at 15 (the register
+  slice), the TCDM write follows at 20, and the transfer reads as done (``evt_done_o``, from
+  the completion unit) at 26, including both crossings of the CDC bridge (three to four
+  cycles of the receiving clock each).
 * TCDM-to-AXI: the first TCDM read 5 cycles after the launch response, the W beat into the
   bridge at 12, the B out of the bridge at 21, done at 25 (after the B has crossed back).
 * Throughput, 64 KiB in one descriptor from a zero-wait memory at 400 MHz against a
@@ -504,124 +505,75 @@ Layout partition (sensor_node)
 At sensor_node ``nj_dma`` is a layout partition that places the front end, the CDC bridge,
 the TCDM lanes and the realignment as macros (integration guide, layout partitions). Its own
 logic is the descriptor queue, the address generator, the four row FIFOs, the burst
-splitters, the AXI read and write engines, completion and the event registers; its own
-outputs are the event registers (every other port is a block's: ``idle_o``, ``evt_busy_o``
-and ``hart_irq_o`` are the front end's). Each block's clock pin is on a port of its own
-(``clk_front_i``, ``clk_cdc_i``, ``clk_tcdm_i``, ``clk_realign_i``; the bridge's SoC clock
-pin on ``soc_clk_i``, which has no other sink), so in the layout the pins are at the
-cluster's clock root like every partition's clock pin. The four event registers are on
-``clk_evt_i``, a net of their four clock pins, so they too are clocked near the root and
-their outputs leave within a register output's budget; ``clk_i`` clocks the parent's other
-registers, on a tree that spans the die between the blocks (integration guide, block macros
-and the parent's clock tree). A path from a register on that tree into a block pin starts
-as late as the tree reaches the register, so the read engine's source beats pass a register
-slice (``nj_skid_buffer``) before the realignment: the slice's ready to the read engine, and
-from it the bridge's ``r_ready_i``, leaves a flop, and the ready chain from the
-destinations through the realignment ends at the slice. The
-blocks' ports that are the parent's own ports through nothing but its wire and port buffer
-have the parent's budget less 50 ps in the blocks' SDCs (integration guide, budgets through
-a block macro).
+splitters, the AXI read and write engines, the register slice between the read engine and
+the realignment, completion and the event registers; its own outputs are the event
+registers (every other port is a block's: ``idle_o``, ``evt_busy_o`` and ``hart_irq_o`` are
+the front end's). Each block's clock pin is on a port of its own (``clk_front_i``,
+``clk_cdc_i``, ``clk_tcdm_i``, ``clk_realign_i``; the bridge's SoC clock pin on
+``soc_clk_i``, which has no other sink), so in the layout the pins are at the cluster's
+clock root like every partition's clock pin. The four event registers are on ``clk_evt_i``,
+a net of their four clock pins, so they too are clocked near the root and their outputs
+leave within a register output's budget; ``clk_i`` clocks the parent's other registers, on
+a tree that spans the die between the blocks (integration guide, block macros and the
+parent's clock tree). The blocks' ports that are the parent's own ports through nothing but
+its wire and port buffer have the parent's budget less 50 ps in the blocks' SDCs
+(integration guide, budgets through a block macro).
 
-Its insertion-delay screen needs the blocks' abstracts, which come from their layouts, so
-the partition was screened synthesized flat, the blocks inside: the flow's synthesis
-through ``syn/part/config.mk`` (``NJ_TOP=nj_dma``, the sensor_node record, constraints
-``syn/pnr/nj_dma/nj_dma.sdc``; 102,550 cells with the blocks), timed by ``syn/part/sta.tcl``
-at the slow corner with 250 ps on every register clock pin. No violating endpoint: worst
-+124.4 ps on the cluster clock (``tcdm_req_o``, a lane's request register through a
-buffer), +736.3 ps on the SoC clock (``soc_w_data_o``). The parent's own outputs leave
-flops: ``evt_rd_beats_o`` and ``evt_wr_beats_o`` +132.5 ps, ``evt_done_o`` and
-``evt_err_o`` +160.9 ps. Paths wholly in the parent keep at least +1,066 ps (the kill table
-into the write splitter). Without the latency the worst path is +156.6 ps (inside a TCDM
-lane, into its request skid register), +986.3 ps on the SoC clock.
+Paths between the parent and the blocks are timed in the partition's layout through the
+blocks' models, and a path from a register on ``clk_i``'s tree into a block pin starts as
+late as the tree reaches the register. Every block input that the parent drives and the
+block uses, but for the ready chain below, leaves a register of the parent or one gate
+after registers: the realignment and TCDM source row FIFOs, the read engine's command FIFO
+and the write engine's B FIFO are ``nj_dma_head_fifo`` (address generator above: the same
+values in the same cycles as a plain FIFO, no cycle lost), the AXI engines' AW, W and AR
+registers, the B ready (the B FIFO's head and an AND), the register slice's valid and data,
+and the completion unit's done and kill registers. The blocks' SDCs take them in at 500
+(the realignment's ``axi_valid_i`` at 600), a register output at the clock root.
 
-Paths between the parent and the blocks, which the parent's layout times again through the
-blocks' models, all meet in the flat screen; the worst are the ready chain from the
-bridge's W FIFO flag through the write engine, the destination-ready select, the
-realignment and the read engine's ``r_ready_o`` into the bridge's R head register
-(+747.4 ps) and the write engine's command head through the realignment's readies and the
-lanes' ``err_o`` into the kill table (+864.5 ps); the other crossings are branches of these
-two chains (+894.9 ps and more) or keep +1,135 ps or more. With 200 ps more latency on the
-blocks' flops than on the parent's no path between them comes within 300 ps, but the ports
-driven from block flops fail (``tcdm_req_o`` -75.6 ps, ``periph_rsp_o``, ``axi_rsp_o`` and
-the front end's other outputs: 342 endpoints), so the blocks' flops may lag the clock root
-by no more than a partition's registers do: their clock pins are at the root, where the
-flops lag by the block's own insertion delay; with 200 ps less, no path between them comes
-within 300 ps either.
+The ready chain is combinational across the blocks by their interfaces. The
+destination-ready select passes the write engine's beat ready (from its W command FIFO's
+head, its W register and the bridge's ``w_ready_o`` flag) or the lanes' ``dst_ready_o``
+register to the realignment's ``out_ready_i``, and the realignment's row and beat flow
+control passes it on to its three readies: ``row_ready_o`` into the parent's realignment
+row FIFO, ``axi_ready_o`` into the register slice, and ``tcdm_ready_o`` straight to the
+lanes' ``src_ready_i``, which the lanes take through their response FIFOs' pop to
+``err_o`` and on into the parent's kill table. The chain ends at the slice and at the
+parent's registers: the read engine's beat ready is the slice's ready flop, so the bridge's
+``r_ready_i`` leaves that flop and the read engine's AND with its command head registers.
+The blocks' SDCs give the chain's pins these budgets, split by the integration guide's rule
+(partition budgets: a receiver in at its sender's budget plus the parent's part and at least
+50 ps for the parent's wires, a block's side its own part and at least 100 ps for its
+layout, rounded up) with the parts from an insertion-delay screen of the partition
+synthesized flat, its blocks inside, at 250 ps on every register clock pin. The blocks are
+laid out with these SDCs and close at both corners (README, layout table), so the budgets
+stay as they are:
 
-Block pin budgets. By the integration guide's rule the sender's output delay plus the
-receiver's input delay of a signal between partitions is at least the period; against the
-blocks' former budgets (in at 500 ps, out by 500 ps, the realignment's readies out by
-1,100 ps) seven block inputs arrived late in that screen: the bridge's ``r_ready_i`` at
-974 ps (the realignment's ``axi_ready_o`` and one AND), the lanes' ``src_ready_i`` at
-882 ps (the realignment's ``tcdm_ready_o``, direct), the realignment's ``out_ready_i`` at
-675 ps (the bridge's ``w_ready_o`` through the W path and the select), its ``row_i`` at
-637 ps (the row FIFO's read mux), its ``axi_valid_i`` at 613 ps (the read engine's command
-head), the lanes' ``row_i`` at 605 ps and the bridge's ``b_ready_i`` at 537 ps (the B
-tracker's head); and two block register outputs passed a gate of the parent into another
-block (the realignment's ``out_valid_o`` into the lanes' ``dst_valid_i``, 31 ps; the
-bridge's ``r_valid_o`` into the realignment's ``axi_valid_i``, 73 ps).
+==================================  ==========================  ==============================
+pin                                 figure                      driven by
+==================================  ==========================  ==============================
+realignment ``out_ready_i``         in at 800                   the destination-ready select:
+                                                                the write engine's beat ready
+                                                                or the lanes' ``dst_ready_o``
+realignment ``row_ready_o``,        out by 1200                 the realignment, from
+``axi_ready_o``, ``tcdm_ready_o``   (output delay 800)          ``out_ready_i`` and its valids
+bridge ``r_ready_i``                in at 1350                  the slice's ready flop and the
+                                                                read engine's AND
+lanes ``src_ready_i``               in at 1250                  the realignment's
+                                                                ``tcdm_ready_o``, direct
+lanes ``err_o``                     out by 1500                 the lanes, from
+                                    (output delay 500)          ``src_ready_i``; into the kill
+                                                                table
+lanes ``dst_valid_i``               in at 600                   the realignment's
+                                                                ``out_valid_o`` register and
+                                                                one AND of the parent
+realignment ``axi_valid_i``         in at 600                   the slice's valid flop
+==================================  ==========================  ==============================
 
-The four FIFO heads leave registers: the realignment and TCDM source row FIFOs, the read
-engine's command FIFO and the write engine's B FIFO are ``nj_dma_head_fifo`` (address
-generator above), which presents the same values in the same cycles as a plain FIFO, so
-they cost no cycle. The ready chain, combinational across three blocks by the interfaces,
-has its figures on both sides, split by that screen (a receiver in at its sender's budget
-plus the parent's part and at least 50 ps for the parent's wires, a block's side its own
-part and at least 100 ps for its layout, rounded up; integration guide, partition budgets):
-
-==================================  ==========================  ==========================
-pin                                 figure                      from the flat screen
-==================================  ==========================  ==========================
-realignment ``out_ready_i``         in at 800                   ``w_ready_o`` by 500,
-                                                                parent 209 ps
-realignment ``row_ready_o``,        out by 1200                 realignment 295 ps
-``axi_ready_o``, ``tcdm_ready_o``   (output delay 800)
-bridge ``r_ready_i``                in at 1350                  parent 66 ps, bridge 475 ps
-lanes ``src_ready_i``               in at 1250                  direct
-lanes ``err_o``                     out by 1500                 lanes 110 ps, parent 375 ps
-                                    (output delay 500)          into the kill table
-lanes ``dst_valid_i``, realignment  in at 600                   parent 31 and 73 ps
-``axi_valid_i``
-==================================  ==========================  ==========================
-
-With these SDCs, and the parent's budget less 50 ps at the ports that are the parent's own
-(layout partition, above), the blocks screen at 250 ps (``make pnr-screen``): the lanes
-clean, worst +74.4 ps (``tcdm_req_o``, out by 450; ``src_ready_i`` to ``err_o`` +158.4 ps,
-``tcdm_gnt_i`` +365.2 ps, ``tcdm_rsp_i`` +434.7 ps); the realignment clean, +100.0 ps
-(``out_ready_i`` to ``row_ready_o``; ``axi_ready_o`` and ``tcdm_ready_o`` +225.8 ps,
-``axi_valid_i`` +362.3 ps); the front end clean, +50.9 ps (``desc_o``; its outputs at 450
-+74.6 ps, its inputs at 550 +1,353 ps or more); the bridge short at one endpoint, its
-cluster-side flag ``b_valid_o`` (out by 500; CDC bridge, above). Before placement (no
-latency) the realignment keeps +100.0 ps (+300.0 with its former budgets), the lanes
-+115.2 ps (the grant into the request skid register, in at 1550) and the front end
-+287.5 ps (the bridge's has not been taken with its flag flops): the chain's total is
-fixed, and the former budgets counted its margin once per block.
-
-The lanes' layout (commit 28be3f1, laid out with the former budgets; their RTL unchanged
-since), timed routed with the ready chain's SDC (before its TCDM ports left ``nj_dma`` 50
-ps; OpenROAD, its database and extracted parasitics, propagated clocks): WC setup +77.3 ps
-(``src_ready_i`` to ``err_o``, 172.7 ps of the lanes' logic: input buffer, AND of fanout
-12, OA21, output buffer), then ``xfer_done_o``
-+94.2 ps, WC hold +85.6 ps, BC setup +171.6 ps, BC hold +37.3 ps, no negative slack at
-either corner: the layout still closes (with the former SDC +94.2, +85.6, +298.8 and
-+37.3 ps, as the layout table gives).
-
-The flat screen again with the head registers (102,456 cells with the blocks): no violating
-endpoint, the same worst paths (+124.4 ps on the cluster clock, +736.3 ps on the SoC clock,
-the parent's outputs as above, +156.6 ps without the latency). Every block pin keeps its
-budget; the nearest are the lanes' ``src_ready_i`` (``tcdm_ready_o`` due by 1,200 ps,
-direct: 50 ps under its 1,250), the realignment's ``axi_valid_i`` (545 ps of 600: the
-bridge's ``r_valid_o`` due by 500 and 45 ps of the parent), its ``out_ready_i`` (744 ps of
-800: ``w_ready_o`` due by 500 and 244 ps of the parent; 715 ps from the write engine's W
-command head), the lanes' ``dst_valid_i`` (532 ps of 600) and the bridge's ``r_ready_i``
-(``axi_ready_o`` due by 1,200 and 75 ps of the parent: 1,275 ps of 1,350); the row heads
-now reach the realignment and the lanes at 359 ps, their valids at 393 and 367 ps, the
-bridge's ``b_ready_i`` at 377 ps. The realignment's readies are needed by 1,722 ps at the
-latest (``axi_ready_o``, into the bridge's R head register) and due by 1,200, the lanes'
-``err_o`` needed by 1,829 ps and due by 1,500. The ready chain meets by +772.4 ps (now from
-the W command head through the W path into the bridge's R head register) and its branch
-into the kill table by +803.0 ps. Both flat screens are of the bridge's RTL before 716b79d
-(its flags compared from two flops); the flat screen has not been run with the flag flops.
+The bridge's ``r_ready_i`` keeps its budget, more than its drivers, the slice's ready flop
+and one AND, take. The chain's branch through ``tcdm_ready_o`` runs from the parent's
+registers through the realignment into the lanes and, through their ``err_o``, back into
+the parent's kill table in one cycle: the one path of the chain that still passes through
+two blocks.
 
 Errors
 ------
