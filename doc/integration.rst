@@ -328,10 +328,12 @@ DMA destination ready: the CDC bridge's  1500      800       500 + 300 (``nj_dma
 ``w_ready_o`` through the write engine                       1200
 and the destination select to the
 realignment's ``out_ready_i``
-DMA realignment's readies (from          800       1350      1200 + 150 (AND) + 650
-``out_ready_i``) through the read
-engine's ``r_ready_o`` to the bridge's
-``r_ready_i``
+DMA realignment's readies (from          800       --        1200 + 800 (``nj_dma``'s
+``out_ready_i``) into ``nj_dma``'s                           register slice and row
+register slice and row FIFO                                  FIFO)
+DMA read engine's ready to the bridge's  --        1350      1350 (``nj_dma``'s slice
+``r_ready_i`` (``nj_dma``'s register                         flop and an AND) + 650
+slice's ready flop and an AND)
 DMA realignment's ``tcdm_ready_o`` to    800       1250      1200 + 50 (wire) + 750
 the TCDM lanes' ``src_ready_i``
 DMA lanes' ``err_o`` (from               500       --        1500 + 500 (``nj_dma``'s
@@ -642,13 +644,13 @@ The cells, area and slack of ``nj_core``, ``nj_ctrl``, ``nj_fpu``, ``nj_dma_tcdm
 ``nj_dma_front`` and ``nj_tcdm_xbar`` (its arbiters' order matrix, TCDM chapter) are from
 this release's RTL (the layout fixes), and so are the cells and area of
 ``nj_dma_cdc_bridge`` (its CDC FIFOs' flag flops; its slack before placement has not been
-taken on that RTL, its insertion-delay screen is below); their ports and dies, and
-the other rows, are from the earlier check (``nj_fpu`` has more
-ports: the forwarding selects and the stream push strobes). The slack of ``nj_dma_realign``
-and ``nj_dma_tcdm`` is with the DMA blocks' budgets of the ready chain
-(below; with their former budgets +300 and +165), that of ``nj_dma_tcdm`` also with
-its TCDM ports' budgets through ``nj_dma`` (budgets through a block macro, below: the grant
-in at 1550). ``nj_dma``'s row predates the head registers of its FIFOs.
+taken on that RTL, its insertion-delay screen is below); their ports and dies, and the
+other rows, are from the earlier check (``nj_fpu`` has more ports: the forwarding selects
+and the stream push strobes). The slack of ``nj_dma_realign`` and ``nj_dma_tcdm`` is with
+their SDCs' budgets of the DMA ready chain (below), that of ``nj_dma_tcdm`` also with its
+TCDM ports' budgets through ``nj_dma`` (budgets through a block macro, below: the grant in
+at 1550). ``nj_dma``'s row is of its RTL without the head registers of its FIFOs and
+without the register slice before the realignment.
 
 ``nj_fpss`` and ``nj_dma`` are synthesized with their blocks' abstracts in place of the
 blocks (``syn/pnr/block_macros.tcl``, the synthesis hook: the slang front end cannot import
@@ -667,24 +669,34 @@ end (register window, descriptor staging and launch), CDC bridge, TCDM lanes and
 are partitions laid out first, and ``nj_dma`` places their abstracts. Where a block is a
 macro of its parent, the block's SDC gives the budgets at the ports it shares with the
 parent, and the parent's layout times those paths again through the block's timing model.
-The budget rule holds at every pin between ``nj_dma`` and a block and between two blocks:
-the parent's own signals reach the blocks within 500 (its row FIFOs for the realignment and
-the lanes, the read engine's command FIFO and the write engine's B FIFO present their heads
-from head registers, ``nj_dma_head_fifo``), a block's register output that passes a gate of
-the parent is in at 600 (the lanes' ``dst_valid_i``, the realignment's ``axi_valid_i``), and
-the ready chain that answers a valid in the same cycle by the interfaces has its figures on
-both sides (the DMA rows of the table above): the realignment's ``out_ready_i`` in at 800
-and its three readies out by 1200, the bridge's ``r_ready_i`` in at 1350, the lanes'
-``src_ready_i`` in at 1250 and their ``err_o`` out by 1500. The split comes from the flat
-insertion-delay screen of ``nj_dma`` (DMA chapter, layout partition): a receiver is in at
-its sender's budget plus the parent's part there and at least 50 ps for the parent's wires
-between the macros, a block's side is its own part there and at least 100 ps for its layout,
-rounded up; the margin left over went to the bridge, whose part is the longest (475 ps).
-With these budgets the realignment, the lanes and the front end screen clean at 250 ps and
-the bridge is short at one endpoint, ``b_valid_o`` (insertion-delay screen, below); the
-pre-placement slack of the realignment (+100.0 ps) and the lanes (+158.4) is what the
-chain leaves each of them, and the routed ``nj_dma_tcdm`` (laid out
-with its former budgets) still closes with them (DMA chapter).
+The budget rule holds at every pin between ``nj_dma`` and a block and between two blocks.
+The parent's own signals into the blocks leave its registers or one gate after registers
+(its row FIFOs for the realignment and the lanes, the read engine's command FIFO and the
+write engine's B FIFO present their heads from head registers, ``nj_dma_head_fifo``; the
+read engine's source beats reach the realignment through a register slice,
+``nj_skid_buffer``): the blocks take them in at 500, and in at 600 a register output that
+passes a gate of the parent (the lanes' ``dst_valid_i``) and the slice's valid (the
+realignment's ``axi_valid_i``). Those registers are on ``clk_i``, whose tree in the layout
+reaches them about 470 ps after the root at WC (block macros and the parent's clock tree,
+below), so these paths start that late; the parent's layout times them through the blocks'
+models. The ready chain, which answers a valid in the same cycle by the interfaces, has its
+figures on both sides (the DMA rows of the table above). The destination-ready select (the
+write engine's beat ready, from its registers and the bridge's ``w_ready_o`` flag, or the
+lanes' ``dst_ready_o`` register) drives the realignment's ``out_ready_i``, in at 800; its
+three readies are out by 1200, into the parent's realignment row FIFO (``row_ready_o``),
+into the register slice (``axi_ready_o``) and straight into the lanes' ``src_ready_i``
+(``tcdm_ready_o``; in at 1250), and the lanes' ``err_o``, from ``src_ready_i``, is out by
+1500 into the parent's kill table. The chain ends at the slice and the parent's registers:
+the bridge's ``r_ready_i``, in at 1350, leaves the slice's ready flop and the read engine's
+AND with its command head registers, well within that budget. The split comes from an
+insertion-delay screen of ``nj_dma`` synthesized flat, its blocks inside, at 250 ps on every
+register clock pin (DMA chapter, layout partition): a receiver is in at its sender's budget
+plus the parent's part there and at least 50 ps for the parent's wires between the macros,
+a block's side is its own part there and at least 100 ps for its layout, rounded up. With
+these budgets the realignment, the lanes and the front end screen clean at 250 ps and the
+bridge is short at one endpoint, ``b_valid_o`` (insertion-delay screen, below); the four
+blocks are laid out with them and close at both corners (README, layout table), so the
+budgets stay as they are.
 
 Block macros and the parent's clock tree. A block's abstract is written by the flow's
 ``generate_abstract`` from the finished block layout with propagated clocks: its LEF, and
@@ -737,11 +749,12 @@ The two parents:
   builds as in any partition (about 470 ps from the root at WC across the 190 um between
   the blocks: too late for a register output due at 500 ps, so no parent register on
   ``clk_i`` drives a port, and a parent register's path into a block pin starts that late;
-  the read engine's source beats reach the realignment through a register slice, so the
-  ready chain ends there and does not run on into the bridge). ``syn/pnr/nj_dma/io_pins.tcl`` puts each block clock port, and
-  ``soc_clk_i``, on the die edge nearest its block's clock pin, at the pin's coordinate
-  along that edge; it is the flow's ``POST_MACRO_PLACE_TCL``, as the macro placer chooses
-  the blocks' places and ``IO_CONSTRAINTS`` runs before it. ``clk_i`` is left to the pin
+  the read engine's source beats reach the realignment through a register slice, where the
+  ready chain from the destinations through the realignment ends).
+  ``syn/pnr/nj_dma/io_pins.tcl`` puts each block clock port, and ``soc_clk_i``, on the die
+  edge nearest its block's clock pin, at the pin's coordinate along that edge; it is the
+  flow's ``POST_MACRO_PLACE_TCL``, as the macro placer chooses the blocks' places and
+  ``IO_CONSTRAINTS`` runs before it. ``clk_i`` and ``clk_evt_i`` are left to the pin
   placer. ``NJ_BLOCK_CLOCK = root``. On a clock net shared with the parent's registers
   (the blocks balanced as above) ``nj_dma``'s layouts' trees reached the block pins 474 to
   523 ps after ``clk_i`` (a 204 um core at 40 %) and 227 to 290 ps at WC, 163 to 224 ps at

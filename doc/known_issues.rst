@@ -366,12 +366,17 @@ Verification and sign-off not yet run
 * ``nj_fpss`` layout: WC setup +3.7 ps, the thinnest margin of any closed partition, on the
   FP LSU's ``tcdm_req_valid_o`` (a register output due by 400 ps, whose register the
   parent's clock tree reaches 219 ps after the clock pin).
-* DMA: the ready chain from the CDC bridge's W FIFO flag through the write engine, the
-  realignment and the read engine into the bridge's R head register crosses three blocks in
-  one cycle; the block SDCs split it (the realignment's ``out_ready_i`` in at 800, its
-  readies out by 1200, the bridge's ``r_ready_i`` in at 1350, the lanes' ``src_ready_i`` in
-  at 1250) with 50 to 100 ps of layout margin per side, checked again through the blocks'
-  models in the ``nj_dma`` layout.
+* DMA: the ready chain's branch through the TCDM lanes crosses two blocks in one cycle:
+  from the destination-ready select (the write engine's beat ready, from its registers and
+  the CDC bridge's ``w_ready_o`` flag, or the lanes' ``dst_ready_o`` register) through the
+  realignment's ``out_ready_i`` to ``tcdm_ready_o``, into the lanes' ``src_ready_i`` and
+  through their ``err_o`` into ``nj_dma``'s kill table. The block SDCs split it
+  (``out_ready_i`` in at 800, the realignment's readies out by 1200, ``src_ready_i`` in at
+  1250, ``err_o`` out by 1500) with 50 to 100 ps of layout margin per side, from a screen
+  with 250 ps of clock latency on every register; the write engine's registers that start
+  it are on ``clk_i``, whose tree reaches them about 470 ps after the root at WC. The
+  ``nj_dma`` layout, which times the chain through the blocks' models, is not closed
+  (``make pnr``, above).
 * ``make pnr-smoke`` passes on the routed netlist of every closed partition with a bench
   (README). The L1's bench injects no
   parity error (``fetch_sensor_node`` does, through the SRAM models' ``inject_flip``, which

@@ -58,8 +58,11 @@ export PLACE_DENSITY = 0.6
 # the TCDM lanes that buffer (33 to 56 ps) was the difference between the budget and the
 # arrival (-14.5 ps WC, -14.6 ps BC after global routing). Only the outputs are buffered;
 # the flow's repair still buffers an input net that needs it. The timing repair aims at a
-# 20 ps margin, for the ready chain through three blocks into the CDC bridge (+1.6 ps
-# after global routing), before the parasitics of detailed routing.
+# 20 ps margin before the parasitics of detailed routing, for the paths it times through
+# the blocks' models: the ready chain from the destination-ready select through the
+# realignment into the register slice, the realignment row FIFO and the TCDM lanes (and
+# through their err_o into the kill table), and the parent's signals into the blocks, which
+# leave registers on clk_i's tree.
 export BUFFER_PORTS_ARGS = -outputs
 export SETUP_SLACK_MARGIN = 20
 

@@ -1,13 +1,12 @@
 # Layout constraints of nj_dma (ASAP7, units ps): the 500 MHz cluster clock on clk_i (this
-# layout's own registers), on clk_front_i, clk_cdc_i, clk_tcdm_i and clk_realign_i (the
-# same clock, each port a net whose only sink is one block macro's clock pin, so the blocks'
-# pins sit at the clock root) and on clk_evt_i (the same clock, only the event registers,
-# the parent's own outputs, so they too are clocked near the root), and the 400 MHz SoC
-# clock. Budgets (integration guide,
-# partition budgets): delays from the clock root; the sender's output delay plus the
-# receiver's input delay of a signal between partitions is at least the period. Every port
-# not named below is a register output of its sender: in at 500, out by 500 (output delay
-# 1500).
+# layout's own registers), on clk_front_i, clk_cdc_i, clk_tcdm_i and clk_realign_i (the same
+# clock, each port a net whose only sink is one block macro's clock pin, so the blocks' pins
+# sit at the clock root) and on clk_evt_i (the same clock, only the event registers, the
+# parent's own outputs, so they too are clocked near the root), and the 400 MHz SoC clock.
+# Budgets (integration guide, partition budgets): delays from the clock root; the sender's
+# output delay plus the receiver's input delay of a signal between partitions is at least
+# the period. Every port not named below is a register output of its sender: in at 500,
+# out by 500 (output delay 1500).
 #   tcdm_gnt_i: the crossbar's arbitration, in at 1500 (the request queue pops within 500);
 #   tcdm_rsp_i: the crossbar's response mux, in at 1700 into the response input register.
 # Ports that reach a block pin through nothing but this layout's wire and port buffer

@@ -28,10 +28,12 @@ set_max_delay $clk_period -from [get_clocks clk] -to [get_clocks soc_clk]
 set clk_in [delete_from_list [all_inputs] [concat [get_ports {clk_i soc_clk_i}] $soc_in]]
 set_input_delay -max 500 -clock clk $clk_in
 set_output_delay -max 1500 -clock clk [delete_from_list [all_outputs] $soc_out]
-#   r_ready_i: the read engine's ready, combinational in nj_dma from the realignment's
-#   axi_ready_o (out by 1200, its SDC) through one AND with the command head register; in
-#   at 1350 (flat screen of nj_dma at sensor_node, 250 ps on every register: the parent's
-#   part 66 ps, arrival 974 ps; the bridge's own part to its R head register 475 ps).
+#   r_ready_i: the read engine's ready, in nj_dma the ready flop of its register slice
+#   (u_ard_slice, between the read engine and the realignment) and one AND with the read
+#   engine's command head registers; in at 1350, the ready chain's budget at this pin
+#   (integration guide, partition budgets; the bridge's own part to its R head register
+#   475 ps in a flat screen of nj_dma at sensor_node, 250 ps on every register), more than
+#   the slice's flop and the AND take.
 set_input_delay -max 1350 -clock clk [get_ports {r_ready_i}]
 # Hold (integration guide, partition budgets, hold budgets): a register output changes no
 # earlier than hold_early after its partition's clock pin at the fast corner, so every input
@@ -49,10 +51,10 @@ set_input_delay -min $hold_early -clock clk $clk_in
 set_output_delay -min [expr {-$hold_early}] -clock clk [delete_from_list [all_outputs] $soc_out]
 # Synchronizer chains (integration guide, synchronizers): every stage of an nj_tech_sync
 # chain (its flops are named <chain>/sync_q[<stage>]; synthesis keeps the chain as a module
-# of its own, the layout marks its inner nets dont_touch) reaches the next stage within sync_stage_max,
-# so that at least 1800 of the 2000 cluster period (2300 of the 2500 SoC period) are left for
-# a metastable stage to resolve before the next one samples it, and the flops of a chain
-# stay next to each other (a long wire or a buffer shows as delay).
+# of its own, the layout marks its inner nets dont_touch) reaches the next stage within
+# sync_stage_max, so that at least 1800 of the 2000 cluster period (2300 of the 2500 SoC
+# period) are left for a metastable stage to resolve before the next one samples it, and
+# the flops of a chain stay next to each other (a long wire or a buffer shows as delay).
 set sync_stage_max 200
 set sync_stages [dict create]
 foreach cell [get_cells -quiet -hierarchical *sync_q*] {
