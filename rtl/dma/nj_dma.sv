@@ -1,23 +1,22 @@
 // nj_dma: the cluster's DMA engine.
 //
 // Front end (nj_dma_front: staging registers, launch, status), the descriptor queue, the
-// 3-D address generator (nj_dma_agen) and the back end: AXI read and write engines behind
-// burst splitters (nj_dma_burst, nj_dma_axi_rd, nj_dma_axi_wr), the byte realignment
-// (nj_dma_realign), the TCDM lanes (nj_dma_tcdm) and in-order completion (nj_dma_cpl). The
-// AXI4 manager crosses into the SoC domain through nj_dma_cdc_bridge. The address generator
-// fans each row out to the realignment row FIFO and to the source and destination FIFOs of
-// its direction, so the sides of consecutive transfers overlap. A register slice
-// (nj_skid_buffer) between the read engine and the realignment cuts the ready chain from the
-// destinations through the realignment into the bridge's r_ready_i. See the DMA chapter.
+// 3-D address generator (nj_dma_agen), AXI read and write engines behind burst splitters
+// (nj_dma_burst, nj_dma_axi_rd, nj_dma_axi_wr), the byte realignment (nj_dma_realign), the
+// TCDM lanes (nj_dma_tcdm), in-order completion (nj_dma_cpl) and the CDC bridge of the AXI4
+// manager (nj_dma_cdc_bridge). Each row goes to the realignment row FIFO and to the FIFOs of
+// its direction's sides. Register slices (nj_skid_buffer) before and after the realignment
+// on the AXI side end the ready chains there. See the DMA chapter.
 // Latency: launch read about 14 cycles; first AR about 6 cycles after the launch returns;
-// an R beat reaches the realignment one cycle after the bridge hands it over.
+// one slice cycle from an R beat to the realignment and one from it to the W register.
 // Handshakes: nj_mem32 and AXI4 ports, TCDM req/gnt per lane; events are registers.
-// Clocks: clk_i clocks this module's own registers but the event registers; clk_front_i,
-// clk_cdc_i, clk_tcdm_i and clk_realign_i are the same cluster clock, one port per layout
-// block (front end, CDC bridge, TCDM lanes, realignment), each wired only to that block's
-// clock pin, and clk_evt_i, wired only to the event registers (the parent's own outputs),
-// so that in the layout those pins sit at the clock root (integration guide, block macros
-// and the parent's clock tree). The integrator ties all six to the one cluster clock.
+// Clocks and resets: clk_i and rst_ni are this module's own registers' but the event
+// registers' clock (clk_evt_i); clk_front_i, clk_cdc_i, clk_tcdm_i and clk_realign_i, one
+// port per block (front end, CDC bridge, TCDM lanes, realignment), are each wired only to
+// that block's clock pin, and blk_rst_ni only to the four blocks' reset pins. The integrator
+// ties the six clocks to the one cluster clock and both resets to the one reset; in the
+// layout the block and event clock pins sit at the clock root (integration guide, block
+// macros and the parent's clock tree).
 module nj_dma #(
     parameter nj_cfg_pkg::nj_cfg_t Cfg = nj_cfg_pkg::NjCfgEdgeMain,
     localparam int unsigned NumHarts = Cfg.NumHarts,
@@ -35,7 +34,10 @@ module nj_dma #(
     // the same cluster clock, only the event registers' clock pins (the evt_* outputs but
     // evt_busy_o, which is the front end's)
     input  logic                                      clk_evt_i,
+    // reset of this module's own registers
     input  logic                                      rst_ni,
+    // the same reset, only the four blocks' reset pins
+    input  logic                                      blk_rst_ni,
     input  logic                                      soc_clk_i,
     input  logic                                      soc_rst_ni,
     // host AXI4 subordinate port (DMA window)
@@ -119,7 +121,7 @@ module nj_dma #(
       .Cfg(Cfg)
   ) u_front (
       .clk_i             (clk_front_i),
-      .rst_ni            (rst_ni),
+      .rst_ni            (blk_rst_ni),
       .axi_req_i         (axi_req_i),
       .axi_rsp_o         (axi_rsp_o),
       .periph_req_valid_i(periph_req_valid_i),
@@ -392,6 +394,39 @@ module nj_dma #(
       .evt_rd_beat_o(rd_beat)
   );
 
+  // Destination beats for the AXI side, from the realignment through a register slice: the
+  // realignment's out_ready_i for them leaves the slice's ready flop, so no ready path runs
+  // from the write engine's command and W state through the realignment into the lanes.
+  typedef struct packed {
+    logic                 end_xfer;
+    logic [StrbWidth-1:0] strb;
+    logic [DataWidth-1:0] data;
+  } axi_dst_beat_t;
+
+  logic axi_dst_valid;
+  axi_dst_beat_t axi_dst_beat;
+  logic awr_beat_valid;
+  logic awr_beat_ready;
+  axi_dst_beat_t awr_beat;
+
+  assign axi_dst_valid = dst_valid && !dst_to_tcdm;
+  assign axi_dst_beat.end_xfer = dst_end;
+  assign axi_dst_beat.strb = dst_strb;
+  assign axi_dst_beat.data = dst_data;
+
+  nj_skid_buffer #(
+      .data_t(axi_dst_beat_t)
+  ) u_awr_slice (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (axi_dst_valid),
+      .in_ready_o (axi_dst_ready),
+      .in_data_i  (axi_dst_beat),
+      .out_valid_o(awr_beat_valid),
+      .out_ready_i(awr_beat_ready),
+      .out_data_o (awr_beat)
+  );
+
   nj_dma_axi_wr #(
       .DataWidth(DataWidth),
       .MaxWrites(Cfg.DmaMaxWrites)
@@ -402,11 +437,11 @@ module nj_dma #(
       .burst_ready_o(wr_burst_ready),
       .burst_i      (wr_burst),
       .kill_i       (kill),
-      .beat_valid_i (dst_valid && !dst_to_tcdm),
-      .beat_ready_o (axi_dst_ready),
-      .beat_end_i   (dst_end),
-      .beat_data_i  (dst_data),
-      .beat_strb_i  (dst_strb),
+      .beat_valid_i (awr_beat_valid),
+      .beat_ready_o (awr_beat_ready),
+      .beat_end_i   (awr_beat.end_xfer),
+      .beat_data_i  (awr_beat.data),
+      .beat_strb_i  (awr_beat.strb),
       .aw_valid_o   (aw_valid),
       .aw_ready_i   (aw_ready),
       .aw_o         (aw),
@@ -429,7 +464,7 @@ module nj_dma #(
       .RDepth   (16)
   ) u_cdc_bridge (
       .clk_i         (clk_cdc_i),
-      .rst_ni        (rst_ni),
+      .rst_ni        (blk_rst_ni),
       .aw_valid_i    (aw_valid),
       .aw_ready_o    (aw_ready),
       .aw_i          (aw),
@@ -503,7 +538,7 @@ module nj_dma #(
       .DataWidth(DataWidth)
   ) u_realign (
       .clk_i        (clk_realign_i),
-      .rst_ni       (rst_ni),
+      .rst_ni       (blk_rst_ni),
       .row_valid_i  (ra_valid),
       .row_ready_o  (ra_ready),
       .row_i        (ra_row),
@@ -529,7 +564,7 @@ module nj_dma #(
       .Lanes(Lanes)
   ) u_tcdm (
       .clk_i           (clk_tcdm_i),
-      .rst_ni          (rst_ni),
+      .rst_ni          (blk_rst_ni),
       .row_valid_i     (trd_valid),
       .row_ready_o     (trd_ready),
       .row_i           (trd_row),

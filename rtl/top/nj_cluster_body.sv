@@ -358,6 +358,7 @@ module nj_cluster_body
       .clk_realign_i     (clk_i),
       .clk_evt_i         (clk_i),
       .rst_ni            (sys_rst_n),
+      .blk_rst_ni        (sys_rst_n),
       .soc_clk_i         (soc_clk_i),
       .soc_rst_ni        (soc_sys_rst_n),
       .axi_req_i         (sub_req[SubDma]),

@@ -14,7 +14,7 @@ set io_delay_frac  0.3
 create_clock -name clk -period $clk_period \
   [get_ports -quiet {clk_i clk_front_i clk_cdc_i clk_tcdm_i clk_realign_i clk_evt_i}]
 set clocked_inputs [all_inputs -no_clocks]
-set resets [get_ports -quiet {rst_ni init_rst_ni sys_rst_ni}]
+set resets [get_ports -quiet {rst_ni blk_rst_ni init_rst_ni sys_rst_ni}]
 
 # The resets are asynchronous at every flop and leave reset synchronizers; their trees are
 # built after placement, so synthesis does not time them.

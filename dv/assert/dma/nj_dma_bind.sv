@@ -110,6 +110,17 @@ module nj_dma_bind;
   );
 
   bind nj_dma nj_dma_handshake_checker #(
+      .Width($bits(awr_beat)),
+      .Name ("write engine beat")
+  ) u_awr_beat_hs (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(awr_beat_valid),
+      .ready_i(awr_beat_ready),
+      .data_i (awr_beat)
+  );
+
+  bind nj_dma nj_dma_handshake_checker #(
       .Width(DataWidth),
       .Name ("TCDM source beat")
   ) u_tcdm_src_hs (

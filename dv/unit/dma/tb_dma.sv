@@ -121,6 +121,7 @@ module tb_dma;
       .clk_realign_i(clk),
       .clk_evt_i(clk),
       .rst_ni(rst_n),
+      .blk_rst_ni(rst_n),
       .soc_clk_i(soc_clk),
       .soc_rst_ni(soc_rst_n),
       .axi_req_i(axi_req),

@@ -6,7 +6,8 @@
 # Budgets (integration guide, partition budgets): delays from the clock root; the sender's
 # output delay plus the receiver's input delay of a signal between partitions is at least
 # the period. Every port not named below is a register output of its sender: in at 500,
-# out by 500 (output delay 1500).
+# out by 500 (output delay 1500); so are the resets rst_ni and blk_rst_ni (the same reset
+# synchronizer's output, one port for this layout's registers and one for the blocks).
 #   tcdm_gnt_i: the crossbar's arbitration, in at 1500 (the request queue pops within 500);
 #   tcdm_rsp_i: the crossbar's response mux, in at 1700 into the response input register.
 # Ports that reach a block pin through nothing but this layout's wire and port buffer
