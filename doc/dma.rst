@@ -24,8 +24,14 @@ Parameters and ports
 =============================  =====  ===========  ===========================================
 port                           dir    clock        function
 =============================  =====  ===========  ===========================================
-``clk_i``, ``rst_ni``          in     --           cluster clock and reset (synchronized);
-                                                   ``clk_i`` clocks the engine's own registers
+``clk_i``, ``rst_ni``          in     --           cluster clock and reset (synchronized) of
+                                                   the engine's own registers, not the four
+                                                   blocks' (the event registers' clock is
+                                                   ``clk_evt_i``)
+``blk_rst_ni``                 in     --           the reset of ``rst_ni``, wired only to the
+                                                   four blocks' reset pins (layout partition,
+                                                   below; the integrator ties it to that
+                                                   reset)
 ``clk_front_i``                in     --           the cluster clock of ``clk_i``, wired only
                                                    to the front end's clock pin (one port per
                                                    block: layout partition, below; the
@@ -320,8 +326,9 @@ Write engine (``nj_dma_axi_wr``)
    Issues AW from the splitter while fewer than ``DmaMaxWrites`` write bursts are awaiting
    B (the AW register and that count: ``nj_dma_ax_issue``). Each issued burst's beat count
    enters the W command FIFO (W never precedes its AW) and a B FIFO entry
-   (``nj_dma_head_fifo``, head in registers); the W path takes destination beats, counts
-   them and sets ``wlast``.
+   (``nj_dma_head_fifo``, head in registers); the W path takes the destination beats from
+   the realignment through a register slice (one cycle, full throughput; layout partition,
+   below), counts them and sets ``wlast``.
    A killed transfer's bursts are not issued (their beats are dropped); beats of bursts
    already issued go out with strobes low. The B tracker takes B in order, records cause 7
    or 8 on an error, and at the transfer's end marker reports the transfer's AXI side done.
@@ -411,8 +418,9 @@ Latencies and throughput (cluster cycles)
 
 Measured at edge_main on an idle engine, one aligned beat, TCDM always granting, an AXI
 memory answering without wait states (the DMA unit bench with its perf test's settings and
-probes at the hart port, the bridge's cluster face, the realignment's input, the SoC port
-and the TCDM lanes, run outside the suite; the perf test prints its own ``PERF`` lines):
+probes at the hart and host ports, the bridge's cluster face, the realignment's input and
+output, the write engine's beat input and the TCDM lanes, run outside the suite; the perf
+test prints its own ``PERF`` lines):
 
 * Launch read on a hart port: 14 cycles from the request's handshake to the response (12
   of them the launch unit's, grant to response).
@@ -421,13 +429,15 @@ and the TCDM lanes, run outside the suite; the perf test prints its own ``PERF``
   slice), the TCDM write follows at 20, and the transfer reads as done (``evt_done_o``, from
   the completion unit) at 26, including both crossings of the CDC bridge (three to four
   cycles of the receiving clock each).
-* TCDM-to-AXI: the first TCDM read 5 cycles after the launch response, the W beat into the
-  bridge at 12, the B out of the bridge at 21, done at 25 (after the B has crossed back).
+* TCDM-to-AXI: the first TCDM read 5 cycles after the launch response, the beat out of the
+  realignment at 11, into the write engine at 12 (the register slice), the W beat into the
+  bridge at 13, the B out of the bridge at 22, done at 26 (after the B has crossed back).
 * Throughput, 64 KiB in one descriptor from a zero-wait memory at 400 MHz against a
-  500 MHz cluster clock: 1,024 beats in 1,043 SoC cycles from the launch response to done
-  in either direction, 0.982 R beats per SoC cycle AXI-to-TCDM and 0.982 W beats per SoC
-  cycle TCDM-to-AXI (including the first-beat latency). In steady state the realignment
-  and the lanes move one beat of B bytes per cluster cycle, 1.25 times the SoC side.
+  500 MHz cluster clock, from the launch response to done: AXI-to-TCDM 1,024 beats in
+  1,043 SoC cycles (1,304 cluster cycles), 0.982 R beats per SoC cycle; TCDM-to-AXI 1,024
+  beats in 1,044 SoC cycles (1,305 cluster cycles), 0.981 W beats per SoC cycle (both
+  including the first-beat latency). In steady state the realignment and the lanes move one
+  beat of B bytes per cluster cycle, 1.25 times the SoC side.
 
 Synthesis and area (edge_main)
 ------------------------------
@@ -505,19 +515,29 @@ Layout partition (sensor_node)
 At sensor_node ``nj_dma`` is a layout partition that places the front end, the CDC bridge,
 the TCDM lanes and the realignment as macros (integration guide, layout partitions). Its own
 logic is the descriptor queue, the address generator, the four row FIFOs, the burst
-splitters, the AXI read and write engines, the register slice between the read engine and
-the realignment, completion and the event registers; its own outputs are the event
-registers (every other port is a block's: ``idle_o``, ``evt_busy_o`` and ``hart_irq_o`` are
-the front end's). Each block's clock pin is on a port of its own (``clk_front_i``,
-``clk_cdc_i``, ``clk_tcdm_i``, ``clk_realign_i``; the bridge's SoC clock pin on
-``soc_clk_i``, which has no other sink), so in the layout the pins are at the cluster's
-clock root like every partition's clock pin. The four event registers are on ``clk_evt_i``,
-a net of their four clock pins, so they too are clocked near the root and their outputs
-leave within a register output's budget; ``clk_i`` clocks the parent's other registers, on
-a tree that spans the die between the blocks (integration guide, block macros and the
-parent's clock tree). The blocks' ports that are the parent's own ports through nothing but
-its wire and port buffer have the parent's budget less 50 ps in the blocks' SDCs
-(integration guide, budgets through a block macro).
+splitters, the AXI read and write engines, two register slices (``nj_skid_buffer``: the read
+slice ``u_ard_slice`` between the read engine and the realignment, the write slice
+``u_awr_slice`` between the realignment and the write engine, for the AXI destination's
+beats), completion and the event registers; its own outputs are the event registers (every
+other port is a block's: ``idle_o``, ``evt_busy_o`` and ``hart_irq_o`` are the front end's).
+Each block's clock pin is on a port of its own (``clk_front_i``, ``clk_cdc_i``,
+``clk_tcdm_i``, ``clk_realign_i``; the bridge's SoC clock pin on ``soc_clk_i``, which has no
+other sink), so in the layout the pins are at the cluster's clock root like every
+partition's clock pin. The four event registers are on ``clk_evt_i``, a net of their four
+clock pins, so they too are clocked near the root and their outputs leave within a register
+output's budget; ``clk_i`` clocks the parent's other registers, on a tree that spans the die
+between the blocks (integration guide, block macros and the parent's clock tree). The
+blocks' ports that are the parent's own ports through nothing but its wire and port buffer
+have the parent's budget less 50 ps in the blocks' SDCs (integration guide, budgets through
+a block macro).
+
+The four blocks' reset pins are on ``blk_rst_ni``, a net of those four pins, and ``rst_ni``
+reaches only the parent's own registers; both are the one cluster reset (the integrator ties
+them together). ``clk_i``'s tree reaches the parent's registers about 470 ps after the root
+at WC, so the reset's removal (hold) check there needs about 370 ps of delay on ``rst_ni``,
+while the blocks' reset pins, clocked at the root, need the reset's release (recovery) by
+about 1,480 ps: on one net with both, the hold repair's delay would be in front of the
+blocks' reset pins too.
 
 Paths between the parent and the blocks are timed in the partition's layout through the
 blocks' models, and a path from a register on ``clk_i``'s tree into a block pin starts as
@@ -526,38 +546,39 @@ block uses, but for the ready chain below, leaves a register of the parent or on
 after registers: the realignment and TCDM source row FIFOs, the read engine's command FIFO
 and the write engine's B FIFO are ``nj_dma_head_fifo`` (address generator above: the same
 values in the same cycles as a plain FIFO, no cycle lost), the AXI engines' AW, W and AR
-registers, the B ready (the B FIFO's head and an AND), the register slice's valid and data,
-and the completion unit's done and kill registers. The blocks' SDCs take them in at 500
-(the realignment's ``axi_valid_i`` at 600), a register output at the clock root.
+registers, the B ready (the B FIFO's head and an AND), the read slice's valid and data, and
+the completion unit's done and kill registers. The blocks' SDCs take them in at 500 (the
+realignment's ``axi_valid_i`` at 600), a register output at the clock root.
 
 The ready chain is combinational across the blocks by their interfaces. The
-destination-ready select passes the write engine's beat ready (from its W command FIFO's
-head, its W register and the bridge's ``w_ready_o`` flag) or the lanes' ``dst_ready_o``
-register to the realignment's ``out_ready_i``, and the realignment's row and beat flow
-control passes it on to its three readies: ``row_ready_o`` into the parent's realignment
-row FIFO, ``axi_ready_o`` into the register slice, and ``tcdm_ready_o`` straight to the
-lanes' ``src_ready_i``, which the lanes take through their response FIFOs' pop to
-``err_o`` and on into the parent's kill table. The chain ends at the slice and at the
-parent's registers: the read engine's beat ready is the slice's ready flop, so the bridge's
-``r_ready_i`` leaves that flop and the read engine's AND with its command head registers.
-The blocks' SDCs give the chain's pins these budgets, split by the integration guide's rule
-(partition budgets: a receiver in at its sender's budget plus the parent's part and at least
-50 ps for the parent's wires, a block's side its own part and at least 100 ps for its
-layout, rounded up) with the parts from an insertion-delay screen of the partition
-synthesized flat, its blocks inside, at 250 ps on every register clock pin. The blocks are
-laid out with these SDCs and close at both corners (README, layout table), so the budgets
-stay as they are:
+destination-ready select passes the lanes' ``dst_ready_o`` register (TCDM destination) or
+the write slice's ready flop (AXI destination) to the realignment's ``out_ready_i``, and
+the realignment's row and beat flow control passes it on to its three readies:
+``row_ready_o`` into the parent's realignment row FIFO, ``axi_ready_o`` into the read
+slice, and ``tcdm_ready_o`` straight to the lanes' ``src_ready_i``, which the lanes take
+through their response FIFOs' pop to ``err_o`` and on into the parent's kill table. The
+chain ends at the slices and at the parent's registers: the write engine's beat ready, from
+its W command FIFO's head, its W register and the bridge's ``w_ready_o`` flag, ends at the
+write slice, and the read engine's beat ready is the read slice's ready flop, so the
+bridge's ``r_ready_i`` leaves that flop and the read engine's AND with its command head
+registers. The blocks' SDCs give the chain's pins these budgets, split by the integration
+guide's rule (partition budgets: a receiver in at its sender's budget plus the parent's
+part and at least 50 ps for the parent's wires, a block's side its own part and at least
+100 ps for its layout, rounded up) with the parts from an insertion-delay screen of the
+partition synthesized flat, its blocks inside, at 250 ps on every register clock pin. The
+blocks are laid out with these SDCs and close at both corners (README, layout table), so
+the budgets stay as they are:
 
 ==================================  ==========================  ==============================
 pin                                 figure                      driven by
 ==================================  ==========================  ==============================
 realignment ``out_ready_i``         in at 800                   the destination-ready select:
-                                                                the write engine's beat ready
-                                                                or the lanes' ``dst_ready_o``
+                                                                the lanes' ``dst_ready_o`` or
+                                                                the write slice's ready flop
 realignment ``row_ready_o``,        out by 1200                 the realignment, from
 ``axi_ready_o``, ``tcdm_ready_o``   (output delay 800)          ``out_ready_i`` and its valids
-bridge ``r_ready_i``                in at 1350                  the slice's ready flop and the
-                                                                read engine's AND
+bridge ``r_ready_i``                in at 1350                  the read slice's ready flop
+                                                                and the read engine's AND
 lanes ``src_ready_i``               in at 1250                  the realignment's
                                                                 ``tcdm_ready_o``, direct
 lanes ``err_o``                     out by 1500                 the lanes, from
@@ -566,14 +587,16 @@ lanes ``err_o``                     out by 1500                 the lanes, from
 lanes ``dst_valid_i``               in at 600                   the realignment's
                                                                 ``out_valid_o`` register and
                                                                 one AND of the parent
-realignment ``axi_valid_i``         in at 600                   the slice's valid flop
+realignment ``axi_valid_i``         in at 600                   the read slice's valid flop
 ==================================  ==========================  ==============================
 
-The bridge's ``r_ready_i`` keeps its budget, more than its drivers, the slice's ready flop
-and one AND, take. The chain's branch through ``tcdm_ready_o`` runs from the parent's
-registers through the realignment into the lanes and, through their ``err_o``, back into
-the parent's kill table in one cycle: the one path of the chain that still passes through
-two blocks.
+The realignment's ``out_ready_i`` and the bridge's ``r_ready_i`` are each one gate of the
+parent after a register (the select after the lanes' ``dst_ready_o`` or the write slice's
+ready flop, the read engine's AND after the read slice's ready flop). The chain's branch
+through ``tcdm_ready_o`` runs from the select through the realignment into the lanes and,
+through their ``err_o``, back into the parent's kill table in one cycle: the one path of the
+chain that passes through two blocks. It starts at the lanes' ``dst_ready_o`` register,
+clocked at the root, or at the write slice's ready flop on ``clk_i``'s tree.
 
 Errors
 ------

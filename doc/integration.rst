@@ -199,7 +199,7 @@ Every exception in ``syn/`` has its reason beside it in its SDC; this is the com
 
 * ``set_max_delay 2000`` in both directions between ``clk`` and ``soc_clk``, in the
   partitions with ``soc_clk_i``: the crossings inside the partition, as above.
-* ``set_false_path -from rst_ni init_rst_ni sys_rst_ni`` and ``-from soc_rst_ni
+* ``set_false_path -from rst_ni blk_rst_ni init_rst_ni sys_rst_ni`` and ``-from soc_rst_ni
   soc_sys_rst_ni``: the unit's asynchronous resets leave reset synchronizers; their trees
   are unbuffered before placement, so synthesis does not time them.
 
@@ -324,16 +324,17 @@ FPU result registers through             1400      600       500 (``nj_fpu``) + 
 ``nj_fpss`` to a write stream's FIFO                         (``nj_fpss``) + 1400
 (``strm_wr_push_o``,
 ``strm_wr_data_o``)
-DMA destination ready: the CDC bridge's  1500      800       500 + 300 (``nj_dma``) +
-``w_ready_o`` through the write engine                       1200
-and the destination select to the
+DMA destination ready: the TCDM lanes'   1500      800       500 + 300 (``nj_dma``) +
+``dst_ready_o`` register or the write                        1200
+slice's ready flop (``nj_dma``) through
+the destination select to the
 realignment's ``out_ready_i``
 DMA realignment's readies (from          800       --        1200 + 800 (``nj_dma``'s
-``out_ready_i``) into ``nj_dma``'s                           register slice and row
-register slice and row FIFO                                  FIFO)
+``out_ready_i``) into ``nj_dma``'s read                      read slice and row FIFO)
+slice and row FIFO
 DMA read engine's ready to the bridge's  --        1350      1350 (``nj_dma``'s slice
-``r_ready_i`` (``nj_dma``'s register                         flop and an AND) + 650
-slice's ready flop and an AND)
+``r_ready_i`` (the read slice's ready                        flop and an AND) + 650
+flop of ``nj_dma`` and an AND)
 DMA realignment's ``tcdm_ready_o`` to    800       1250      1200 + 50 (wire) + 750
 the TCDM lanes' ``src_ready_i``
 DMA lanes' ``err_o`` (from               500       --        1500 + 500 (``nj_dma``'s
@@ -650,7 +651,7 @@ and the stream push strobes). The slack of ``nj_dma_realign`` and ``nj_dma_tcdm`
 their SDCs' budgets of the DMA ready chain (below), that of ``nj_dma_tcdm`` also with its
 TCDM ports' budgets through ``nj_dma`` (budgets through a block macro, below: the grant in
 at 1550). ``nj_dma``'s row is of its RTL without the head registers of its FIFOs and
-without the register slice before the realignment.
+without its register slices.
 
 ``nj_fpss`` and ``nj_dma`` are synthesized with their blocks' abstracts in place of the
 blocks (``syn/pnr/block_macros.tcl``, the synthesis hook: the slang front end cannot import
@@ -674,27 +675,29 @@ The parent's own signals into the blocks leave its registers or one gate after r
 (its row FIFOs for the realignment and the lanes, the read engine's command FIFO and the
 write engine's B FIFO present their heads from head registers, ``nj_dma_head_fifo``; the
 read engine's source beats reach the realignment through a register slice,
-``nj_skid_buffer``): the blocks take them in at 500, and in at 600 a register output that
-passes a gate of the parent (the lanes' ``dst_valid_i``) and the slice's valid (the
-realignment's ``axi_valid_i``). Those registers are on ``clk_i``, whose tree in the layout
-reaches them about 470 ps after the root at WC (block macros and the parent's clock tree,
-below), so these paths start that late; the parent's layout times them through the blocks'
-models. The ready chain, which answers a valid in the same cycle by the interfaces, has its
-figures on both sides (the DMA rows of the table above). The destination-ready select (the
-write engine's beat ready, from its registers and the bridge's ``w_ready_o`` flag, or the
-lanes' ``dst_ready_o`` register) drives the realignment's ``out_ready_i``, in at 800; its
+``nj_skid_buffer``, the read slice): the blocks take them in at 500, and in at 600 a
+register output that passes a gate of the parent (the lanes' ``dst_valid_i``) and the read
+slice's valid (the realignment's ``axi_valid_i``). Those registers are on ``clk_i``, whose
+tree in the layout reaches them about 470 ps after the root at WC (block macros and the
+parent's clock tree, below), so these paths start that late; the parent's layout times them
+through the blocks' models. The ready chain, which answers a valid in the same cycle by the
+interfaces, has its figures on both sides (the DMA rows of the table above). The
+destination-ready select (the lanes' ``dst_ready_o`` register for a TCDM destination, the
+ready flop of the write slice, ``nj_skid_buffer`` between the realignment and the write
+engine, for an AXI destination) drives the realignment's ``out_ready_i``, in at 800; its
 three readies are out by 1200, into the parent's realignment row FIFO (``row_ready_o``),
-into the register slice (``axi_ready_o``) and straight into the lanes' ``src_ready_i``
+into the read slice (``axi_ready_o``) and straight into the lanes' ``src_ready_i``
 (``tcdm_ready_o``; in at 1250), and the lanes' ``err_o``, from ``src_ready_i``, is out by
-1500 into the parent's kill table. The chain ends at the slice and the parent's registers:
-the bridge's ``r_ready_i``, in at 1350, leaves the slice's ready flop and the read engine's
-AND with its command head registers, well within that budget. The split comes from an
-insertion-delay screen of ``nj_dma`` synthesized flat, its blocks inside, at 250 ps on every
-register clock pin (DMA chapter, layout partition): a receiver is in at its sender's budget
-plus the parent's part there and at least 50 ps for the parent's wires between the macros,
-a block's side is its own part there and at least 100 ps for its layout, rounded up. With
-these budgets the realignment, the lanes and the front end screen clean at 250 ps and the
-bridge is short at one endpoint, ``b_valid_o`` (insertion-delay screen, below); the four
+1500 into the parent's kill table. The chain ends at the slices and the parent's registers:
+the write engine's beat ready, from its registers and the bridge's ``w_ready_o`` flag, ends
+at the write slice, and the bridge's ``r_ready_i``, in at 1350, leaves the read slice's
+ready flop and the read engine's AND with its command head registers. The split comes from
+an insertion-delay screen of ``nj_dma`` synthesized flat, its blocks inside, at 250 ps on
+every register clock pin (DMA chapter, layout partition): a receiver is in at its sender's
+budget plus the parent's part there and at least 50 ps for the parent's wires between the
+macros, a block's side is its own part there and at least 100 ps for its layout, rounded up.
+With these budgets the realignment, the lanes and the front end screen clean at 250 ps and
+the bridge is short at one endpoint, ``b_valid_o`` (insertion-delay screen, below); the four
 blocks are laid out with them and close at both corners (README, layout table), so the
 budgets stay as they are.
 
@@ -749,13 +752,17 @@ The two parents:
   builds as in any partition (about 470 ps from the root at WC across the 190 um between
   the blocks: too late for a register output due at 500 ps, so no parent register on
   ``clk_i`` drives a port, and a parent register's path into a block pin starts that late;
-  the read engine's source beats reach the realignment through a register slice, where the
-  ready chain from the destinations through the realignment ends).
+  register slices before and after the realignment on the AXI side end the ready chain
+  there). The four blocks' reset pins are on ``blk_rst_ni``, a net of their own, and
+  ``rst_ni`` reaches only the parent's registers: on that late tree the reset's removal
+  check at the parent's registers needs about 370 ps of hold delay on ``rst_ni``, which on a
+  net shared with the blocks' reset pins (clocked at the root, their recovery due by about
+  1,480 ps) the hold repair would put in front of the blocks too.
   ``syn/pnr/nj_dma/io_pins.tcl`` puts each block clock port, and ``soc_clk_i``, on the die
   edge nearest its block's clock pin, at the pin's coordinate along that edge; it is the
   flow's ``POST_MACRO_PLACE_TCL``, as the macro placer chooses the blocks' places and
-  ``IO_CONSTRAINTS`` runs before it. ``clk_i`` and ``clk_evt_i`` are left to the pin
-  placer. ``NJ_BLOCK_CLOCK = root``. On a clock net shared with the parent's registers
+  ``IO_CONSTRAINTS`` runs before it. ``clk_i``, ``clk_evt_i`` and the resets are left to
+  the pin placer. ``NJ_BLOCK_CLOCK = root``. On a clock net shared with the parent's registers
   (the blocks balanced as above) ``nj_dma``'s layouts' trees reached the block pins 474 to
   523 ps after ``clk_i`` (a 204 um core at 40 %) and 227 to 290 ps at WC, 163 to 224 ps at
   BC (18 um halos on a 318 um die at 34 %), which every block's budgets from its pin then
@@ -763,11 +770,12 @@ The two parents:
 
 The cluster's clock plan. Every partition's clock pin is balanced at the cluster's clock
 root, ``nj_dma``'s six cluster-clock pins (``clk_i``, the four block clock ports and
-``clk_evt_i``) included: the integrator ties all six to the one cluster clock (``nj_cluster_body``
-connects them to ``clk_i``), as the core complex does ``nj_fpss``'s ``clk_fpu_i`` (behind
-the FPU's clock gate). The partition budgets and the hold budgets (above) are from that
-root at both corners, and ``syn/nj_cluster.sdc`` times the assembled cluster with every
-register at the root (ideal clocks).
+``clk_evt_i``) included: the integrator ties all six to the one cluster clock
+(``nj_cluster_body`` connects them to ``clk_i``), as the core complex does ``nj_fpss``'s
+``clk_fpu_i`` (behind the FPU's clock gate), and ties ``nj_dma``'s ``blk_rst_ni`` to the
+reset of its ``rst_ni`` (``sys_rst_n``). The partition budgets and the hold budgets (above)
+are from that root at both corners, and ``syn/nj_cluster.sdc`` times the assembled cluster
+with every register at the root (ideal clocks).
 
 Budgets through a block macro. A block's SDC budgets its ports from its own clock pin, the
 parent's SDC from the parent's clock root. For a signal from a block's port through the

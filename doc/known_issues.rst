@@ -367,16 +367,15 @@ Verification and sign-off not yet run
   FP LSU's ``tcdm_req_valid_o`` (a register output due by 400 ps, whose register the
   parent's clock tree reaches 219 ps after the clock pin).
 * DMA: the ready chain's branch through the TCDM lanes crosses two blocks in one cycle:
-  from the destination-ready select (the write engine's beat ready, from its registers and
-  the CDC bridge's ``w_ready_o`` flag, or the lanes' ``dst_ready_o`` register) through the
+  from the destination-ready select (the lanes' ``dst_ready_o`` register, or the ready flop
+  of ``nj_dma``'s register slice between the realignment and the write engine) through the
   realignment's ``out_ready_i`` to ``tcdm_ready_o``, into the lanes' ``src_ready_i`` and
   through their ``err_o`` into ``nj_dma``'s kill table. The block SDCs split it
   (``out_ready_i`` in at 800, the realignment's readies out by 1200, ``src_ready_i`` in at
   1250, ``err_o`` out by 1500) with 50 to 100 ps of layout margin per side, from a screen
-  with 250 ps of clock latency on every register; the write engine's registers that start
-  it are on ``clk_i``, whose tree reaches them about 470 ps after the root at WC. The
-  ``nj_dma`` layout, which times the chain through the blocks' models, is not closed
-  (``make pnr``, above).
+  with 250 ps of clock latency on every register; the slice's ready flop is on ``clk_i``,
+  whose tree reaches it about 470 ps after the root at WC. The ``nj_dma`` layout, which
+  times the chain through the blocks' models, is not closed (``make pnr``, above).
 * ``make pnr-smoke`` passes on the routed netlist of every closed partition with a bench
   (README). The L1's bench injects no
   parity error (``fetch_sensor_node`` does, through the SRAM models' ``inject_flip``, which

@@ -13,19 +13,19 @@ set_output_delay -max 1500 -clock clk [all_outputs]
 #   parent's part there and at least 50 ps for the parent's wires between the macros,
 #   rounded up; each block's side is its own part there and at least 100 ps for its
 #   layout's buffers and wires.
-#   out_ready_i: the destination ready, combinational in nj_dma from the write engine's
-#   beat ready (its W path, from the CDC bridge's w_ready_o flag, out by 500) or the TCDM
-#   lanes' dst_ready_o register through the destination select (the parent's part 209 ps
-#   in the screen, arrival 675 ps); in at 800.
+#   out_ready_i: the destination ready, nj_dma's destination select of the TCDM lanes'
+#   dst_ready_o register (TCDM destination, out by 500) or the ready flop of nj_dma's
+#   register slice u_awr_slice between this block and the write engine (AXI destination; a
+#   register of the parent, on its clock tree about 470 ps after the root at WC); in at 800.
 set_input_delay -max 800 -clock clk [get_ports {out_ready_i}]
 #   axi_valid_i: the valid flop of nj_dma's register slice (u_ard_slice) between the read
 #   engine and this block, a register of the parent; in at 600.
 set_input_delay -max 600 -clock clk [get_ports {axi_valid_i}]
 #   row_ready_o, axi_ready_o, tcdm_ready_o: combinational from out_ready_i through the row
 #   and beat flow control (295 ps in the screen), out by 1200: into nj_dma's realignment row
-#   FIFO, into nj_dma's register slice (the chain ends there: the bridge's r_ready_i leaves
-#   the slice's ready flop and the read engine's AND) and straight to the TCDM lanes'
-#   src_ready_i (in at 1250).
+#   FIFO, into nj_dma's register slice u_ard_slice (the chain ends there: the bridge's
+#   r_ready_i leaves the slice's ready flop and the read engine's AND) and straight to the
+#   TCDM lanes' src_ready_i (in at 1250).
 set_output_delay -max 800 -clock clk [get_ports {row_ready_o axi_ready_o tcdm_ready_o}]
 # Hold (integration guide, partition budgets, hold budgets): a register output changes no
 # earlier than hold_early after its partition's clock pin at the fast corner, so every input
