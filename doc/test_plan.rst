@@ -1348,8 +1348,8 @@ assertions on).
   DECERR byte fail with cause, interrupt-state and memory mismatches, as they must.
   Measured (``dma_perf``, zero-wait memory, TCDM always granting): launch read on a hart
   port 17 cluster cycles from request to response; 0.9981 R beats per SoC cycle
-  AXI-to-TCDM and 0.9903 W beats per SoC cycle TCDM-to-AXI at edge_main (32 KiB, first AR
-  or AW to last beat), 0.9981 and 0.9884 at sensor_node (8 KiB).
+  AXI-to-TCDM and 0.9884 W beats per SoC cycle TCDM-to-AXI at edge_main (32 KiB, first AR
+  or AW to last beat), the same at sensor_node (8 KiB).
 * DMA top-level tests (``dma_copy``, ``dma_errors``, ``dma_bw``, ``dma_double_buffer``) pass
   on the stand-alone model at both configurations (``python3 dv/run.py model``); a planted
   model fault (the last byte of every row longer than 100 bytes not copied) makes

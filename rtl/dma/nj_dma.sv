@@ -7,7 +7,7 @@
 // manager (nj_dma_cdc_bridge). Each row goes to the realignment row FIFO and to the FIFOs of
 // its direction's sides. Register slices (nj_skid_buffer) before and after the realignment
 // on the AXI side end the ready chains there. See the DMA chapter.
-// Latency: launch read about 14 cycles; first AR about 6 cycles after the launch returns;
+// Latency: launch read about 14 cycles; first AR about 5 cycles after the launch returns;
 // one slice cycle from an R beat to the realignment and one from it to the W register.
 // Handshakes: nj_mem32 and AXI4 ports, TCDM req/gnt per lane; events are registers.
 // Clocks and resets: clk_i and rst_ni are this module's own registers' but the event

@@ -64,7 +64,7 @@ export PLACE_DENSITY = 0.6
 # the flow's repair still buffers an input net that needs it. The timing repair aims at a
 # 20 ps margin before the parasitics of detailed routing, for the paths it times through
 # the blocks' models: the ready chain from the destination-ready select through the
-# realignment into the register slice, the realignment row FIFO and the TCDM lanes (and
+# realignment into the read slice (u_ard_slice), the realignment row FIFO and the lanes (and
 # through their err_o into the kill table), and the parent's signals into the blocks, which
 # leave registers on clk_i's tree.
 export BUFFER_PORTS_ARGS = -outputs
