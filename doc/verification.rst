@@ -1378,9 +1378,11 @@ when the table was drawn and are not drawn (known issues). The rows ``p1`` to ``
 planted bugs (the table below and the test plan). Rows written by hand after the draw:
 ``m31`` to ``m33`` (the power controller, against ``dv/unit/power``), ``m34`` to ``m36``
 (the debug module, against the four tests of ``dv/unit/debug_ports``), ``m37`` (the SoC-face
-drain in ``rtl/axi``, against ``dv/unit/axi_face_drain``) and ``m38`` (the FP sequencer's
-discard counts, against ``fpss_frep_req`` first); a comment line of the table says so for
-each group. The table has 41 rows: 36 mutants (30 drawn, 6 by hand) and the 3 plants.
+drain in ``rtl/axi``, against ``dv/unit/axi_face_drain``), ``m38`` (the FP sequencer's
+discard counts, against ``fpss_frep_req`` first) and ``m39`` and ``m40`` (the DMA engine's
+register slices around the realignment, against ``dv/unit/dma``); a comment line of the
+table says so for each group. The table has 43 rows: 40 mutants (30 drawn, 10 by hand) and
+the 3 plants.
 Columns: id, unit, class, file, line, original statement, mutant, the unit tests run
 (``bench/test``, in order), result, the test that kills it; lines starting with ``#`` are
 comments. A row runs unit-bench tests only: a top-level test would need a cluster build per
@@ -1448,6 +1450,30 @@ R FIFO's ready flop resets to 1, so during the held system reset the mutant's pa
 ready is high and R is absorbed as the unit's constant does. The mutant shows only where the
 manager side's ready is low in drain mode, as with the unit bench's manager model in reset
 (the drain's own ready is the AXI chapter's rule, not the bridge's reset value).
+
+The DMA engine's rows, run with ``python3 dv/run.py mutants --filter '^m(39|40)$'`` (2
+jobs, niced, beside other builds, 88 s wall with a warm compiler cache), are killed by their
+one test each:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 46 46
+
+   * - row
+     - mutant
+     - killed by
+   * - ``m39``
+     - ``nj_dma`` (control): the beats for a TCDM destination also enter the AXI
+       destination slice (``assign axi_dst_valid = dst_valid;``)
+     - ``dma/dma_baddesc`` (88 s with the build), in its closing pair of transfers
+       (external to TCDM, then TCDM to external): the bench's memory compare finds the
+       external destination's bytes from ``0x8000_0003`` wrong, and the second transfer
+       does not complete within the bench's wait of 2,000,000 cycles; no checker fires
+   * - ``m40``
+     - ``nj_dma`` (control): the read engine takes its beats as accepted while the read
+       slice is full (``.beat_ready_i (1'b1),`` in ``u_axi_rd``)
+     - ``dma/dma_cross4k`` (19 s with the build): the handshake checker of the read
+       engine's beats, ``a_valid_held`` (valid withdrawn before ready), 625 ns into the run
 
 ``make mutants`` (``run.py mutants``) copies ``rtl/``, ``dv/`` and ``lint/`` once into
 ``build/mutants/src`` and runs the rows there, ``--jobs`` rows at a time (``make mutants``:

@@ -240,7 +240,7 @@ machine the run of the previous release took 31 min 13 s.
   FREP semantics and its discard counts), the FP LSU, the sync path, the write tracking,
   the write-back, the FPU request register and the CSRs. The FP issue stage and the FPU have no proofs. List and properties: verification
   chapter.
-- Mutation (`make mutants`): 41 rows (`dv/mutants/mutants.tsv`), each mutant on a scratch
+- Mutation (`make mutants`): 43 rows (`dv/mutants/mutants.tsv`), each mutant on a scratch
   copy of the sources against its unit's tests; two waived with their reasons, three
   planted bugs among the rows.
 - Every bound checker enables its properties only after it has seen its reset; fixed-seed
