@@ -10,10 +10,10 @@
 // Latency: launch read about 14 cycles; first AR about 5 cycles after the launch returns;
 // one slice cycle from an R beat to the realignment and one from it to the W register.
 // Handshakes: nj_mem32 and AXI4 ports, TCDM req/gnt per lane; events are registers.
-// Clocks and resets: clk_i and rst_ni are this module's own registers' but the event
-// registers' clock (clk_evt_i); clk_front_i, clk_cdc_i, clk_tcdm_i and clk_realign_i, one
-// port per block (front end, CDC bridge, TCDM lanes, realignment), are each wired only to
-// that block's clock pin, and blk_rst_ni only to the four blocks' reset pins. The integrator
+// Clocks and resets: clk_i and rst_ni clock and reset this module's own registers (the event
+// registers take clk_evt_i); clk_front_i, clk_cdc_i, clk_tcdm_i and clk_realign_i, one port
+// per block (front end, CDC bridge, TCDM lanes, realignment), are each wired only to that
+// block's clock pin, and blk_rst_ni only to the four blocks' reset pins. The integrator
 // ties the six clocks to the one cluster clock and both resets to the one reset; in the
 // layout the block and event clock pins sit at the clock root (integration guide, block
 // macros and the parent's clock tree).
