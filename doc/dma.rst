@@ -276,12 +276,19 @@ Queue
 Address generator (``nj_dma_agen``)
    Pops a descriptor and emits one row per cycle: source and destination start addresses
    (from additions only: row += stride1, plane += stride2), length, sequence number, set,
-   direction. It pushes each row into the realignment row FIFO and into the source-side and
-   destination-side FIFOs of the row's direction, and after the last row an *end token*
-   into the same FIFOs and into the completion-order FIFO. A transfer whose ID is killed
-   (abort, error) when it is popped or while its rows are generated emits its end token
-   next and no further rows. The generator takes the next descriptor in the cycle after an
-   end token, so rows of transfer *n+1* are generated while *n* is still moving data. The
+   direction, and after the last row an *end token*. The descriptor's sequence number
+   enters the completion-order FIFO when the generator takes it. A transfer whose ID is
+   killed (abort, error) when it is popped or while its rows are generated emits its end
+   token next and no further rows. The generator takes the next descriptor in the cycle
+   after an end token, so rows of transfer *n+1* are generated while *n* is still moving
+   data.
+
+Row fan-out (``nj_dma_rows``)
+   Pushes every row and end token into the realignment row FIFO and each row into the FIFOs
+   of the sides that move it: an AXI-to-TCDM row into the AXI read side's, a TCDM-to-AXI
+   row into the TCDM read side's and the AXI write side's. The AXI write side also takes
+   the end tokens of TCDM-to-AXI transfers, whose end markers close their B responses. A
+   row is taken when every FIFO it goes to has room, and enters them all in that cycle. The
    realignment row FIFO and the TCDM source row FIFO are ``nj_dma_head_fifo``: a flop FIFO
    whose valid and head are registers loaded with their next values (not empty after the
    cycle's push and pop; the word at the next read pointer, or the word pushed there), the
@@ -514,12 +521,13 @@ Layout partition (sensor_node)
 
 At sensor_node ``nj_dma`` is a layout partition that places the front end, the CDC bridge,
 the TCDM lanes and the realignment as macros (integration guide, layout partitions). Its own
-logic is the descriptor queue, the address generator, the four row FIFOs, the burst
-splitters, the AXI read and write engines, two register slices (``nj_skid_buffer``: the read
-slice ``u_ard_slice`` between the read engine and the realignment, the write slice
-``u_awr_slice`` between the realignment and the write engine, for the AXI destination's
-beats), completion and the event registers; its own outputs are the event registers (every
-other port is a block's: ``idle_o``, ``evt_busy_o`` and ``hart_irq_o`` are the front end's).
+logic is the descriptor queue, the address generator, the row fan-out and its four row
+FIFOs (``nj_dma_rows``), the burst splitters, the AXI read and write engines, two register
+slices (``nj_skid_buffer``: the read slice ``u_ard_slice`` between the read engine and the
+realignment, the write slice ``u_awr_slice`` between the realignment and the write engine,
+for the AXI destination's beats), completion and the event registers; its own outputs are
+the event registers (every other port is a block's: ``idle_o``, ``evt_busy_o`` and
+``hart_irq_o`` are the front end's).
 Each block's clock pin is on a port of its own (``clk_front_i``, ``clk_cdc_i``,
 ``clk_tcdm_i``, ``clk_realign_i``; the bridge's SoC clock pin on ``soc_clk_i``, which has no
 other sink), so in the layout the pins are at the cluster's clock root like every

@@ -8,6 +8,7 @@ nj_dma_front.sv
 nj_dma_agen.sv
 nj_dma_burst.sv
 nj_dma_head_fifo.sv
+nj_dma_rows.sv
 nj_dma_ax_issue.sv
 nj_dma_axi_rd.sv
 nj_dma_axi_wr.sv

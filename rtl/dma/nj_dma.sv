@@ -4,9 +4,10 @@
 // 3-D address generator (nj_dma_agen), AXI read and write engines behind burst splitters
 // (nj_dma_burst, nj_dma_axi_rd, nj_dma_axi_wr), the byte realignment (nj_dma_realign), the
 // TCDM lanes (nj_dma_tcdm), in-order completion (nj_dma_cpl) and the CDC bridge of the AXI4
-// manager (nj_dma_cdc_bridge). Each row goes to the realignment row FIFO and to the FIFOs of
-// its direction's sides. Register slices (nj_skid_buffer) before and after the realignment
-// on the AXI side end the ready chains there. See the DMA chapter.
+// manager (nj_dma_cdc_bridge). The row fan-out (nj_dma_rows) gives each row to the
+// realignment row FIFO and to the FIFOs of its direction's sides. Register slices
+// (nj_skid_buffer) before and after the realignment on the AXI side end the ready chains
+// there. See the DMA chapter.
 // Latency: launch read about 14 cycles; first AR about 5 cycles after the launch returns;
 // one slice cycle from an R beat to the realignment and one from it to the W register.
 // Handshakes: nj_mem32 and AXI4 ports, TCDM req/gnt per lane; events are registers.
@@ -195,23 +196,7 @@ module nj_dma #(
   assign cpl_start.set = queue_desc.set;
   assign cpl_start.to_tcdm = queue_desc.to_tcdm;
 
-  logic need_axi_rd;
-  logic need_tcdm_rd;
-  logic need_axi_wr;
-  logic ra_row_ready;
-  logic axi_rd_row_ready;
-  logic tcdm_rd_row_ready;
-  logic axi_wr_row_ready;
-
-  // Source rows go to the side that reads; the write splitter also takes end tokens, whose
-  // end markers close the transfer's B responses.
-  assign need_axi_rd = !row.end_xfer && row.to_tcdm;
-  assign need_tcdm_rd = !row.end_xfer && !row.to_tcdm;
-  assign need_axi_wr = !row.to_tcdm;
-  assign row_ready = ra_row_ready && (!need_axi_rd || axi_rd_row_ready) &&
-                     (!need_tcdm_rd || tcdm_rd_row_ready) && (!need_axi_wr || axi_wr_row_ready);
-
-  // Row FIFOs
+  // Row FIFOs (pop sides): realignment, AXI read, TCDM read, AXI write
   logic ra_valid;
   logic ra_ready;
   nj_dma_row_t ra_row;
@@ -225,64 +210,27 @@ module nj_dma #(
   logic awr_ready;
   nj_dma_row_t awr_row;
 
-  nj_dma_head_fifo #(
-      .data_t(nj_dma_row_t),
-      .Depth (RealignRows)
-  ) u_ra_rows (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_valid_i(row_valid && row_ready),
-      .push_ready_o(ra_row_ready),
-      .push_data_i (row),
-      .pop_valid_o (ra_valid),
-      .pop_ready_i (ra_ready),
-      .pop_data_o  (ra_row)
-  );
-
-  nj_fifo #(
-      .data_t(nj_dma_row_t),
-      .Depth (SideRows)
-  ) u_axi_rd_rows (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .flush_i     (1'b0),
-      .push_valid_i(row_valid && row_ready && need_axi_rd),
-      .push_ready_o(axi_rd_row_ready),
-      .push_data_i (row),
-      .pop_valid_o (ard_valid),
-      .pop_ready_i (ard_ready),
-      .pop_data_o  (ard_row),
-      .count_o     ()
-  );
-
-  nj_dma_head_fifo #(
-      .data_t(nj_dma_row_t),
-      .Depth (SideRows)
-  ) u_tcdm_rd_rows (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_valid_i(row_valid && row_ready && need_tcdm_rd),
-      .push_ready_o(tcdm_rd_row_ready),
-      .push_data_i (row),
-      .pop_valid_o (trd_valid),
-      .pop_ready_i (trd_ready),
-      .pop_data_o  (trd_row)
-  );
-
-  nj_fifo #(
-      .data_t(nj_dma_row_t),
-      .Depth (SideRows)
-  ) u_axi_wr_rows (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .flush_i     (1'b0),
-      .push_valid_i(row_valid && row_ready && need_axi_wr),
-      .push_ready_o(axi_wr_row_ready),
-      .push_data_i (row),
-      .pop_valid_o (awr_valid),
-      .pop_ready_i (awr_ready),
-      .pop_data_o  (awr_row),
-      .count_o     ()
+  nj_dma_rows #(
+      .RealignRows(RealignRows),
+      .SideRows   (SideRows)
+  ) u_rows (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .row_valid_i        (row_valid),
+      .row_ready_o        (row_ready),
+      .row_i              (row),
+      .realign_row_valid_o(ra_valid),
+      .realign_row_ready_i(ra_ready),
+      .realign_row_o      (ra_row),
+      .axi_rd_row_valid_o (ard_valid),
+      .axi_rd_row_ready_i (ard_ready),
+      .axi_rd_row_o       (ard_row),
+      .tcdm_rd_row_valid_o(trd_valid),
+      .tcdm_rd_row_ready_i(trd_ready),
+      .tcdm_rd_row_o      (trd_row),
+      .axi_wr_row_valid_o (awr_valid),
+      .axi_wr_row_ready_i (awr_ready),
+      .axi_wr_row_o       (awr_row)
   );
 
   // ---------------------------------------------------------------------------------------
