@@ -484,25 +484,27 @@ run time, peak memory (OpenSTA)           4 min 55 s,     4 min 42 s,
   the banks' responses at 900, and its outputs due by 1900, the grant by 1500). The assembled
   run is edge_main's check of the sum on the real paths.
 
-The whole sensor_node cluster, RTL of ``39676c4`` (every register at the clock root,
-``nj_dma``'s blocks on their own clock ports, the DMA bridge's flag flops, the SoC-face
-drains and the reset sequence), with the hold budgets and the synchronizer constraints and
-hooks above (beside layouts and simulations, the synthesis at a low priority):
+The whole sensor_node cluster, RTL of ``b36c0af`` (every register at the clock root,
+``nj_dma``'s blocks on their own clock and reset ports and its event registers on
+``clk_evt_i``, its two register slices, the DMA bridge's flag flops, the SoC-face drains and
+the reset sequence; main's RTL differs by comments and ``nj_dma``'s row fan-out moved into
+``nj_dma_rows``, proven equivalent with Yosys), with the hold budgets and the synchronizer
+constraints and hooks above (beside a layout, the synthesis at a low priority):
 
-* ``make synth CFG=sensor_node``: one flat run with ``syn/nj_cluster.sdc`` (1 h 24 min at
+* ``make synth CFG=sensor_node``: one flat run with ``syn/nj_cluster.sdc`` (32 min at
   that priority; the flow keeps every module above 1,000 gate equivalents, and every
   synchronizer chain): the synchronizers' stage bound (200 ps) +61.3 ps, the worst data
-  path +335.9 ps (hart 0's fetch PC, ``u_fetch.pc_q``); 484,726 cells, 80,381 um2; the
+  path +335.9 ps (hart 0's fetch PC, ``u_fetch.pc_q``); 488,216 cells, 80,802 um2; the
   reset synchronizers' unbuffered trees into the core complexes' clock-gate enables
   -69.1 ns (the reset group, before placement). BC hold +3.1 ps (the TCDM control's MBIST
   enable, with ideal clocks).
 * ``make sta-cluster CFG=sensor_node``: ``STA_PARTS_sensor_node`` is empty, so the top level
-  is the whole cluster synthesized once more with every module kept, 505,638 instances;
+  is the whole cluster synthesized once more with every module kept, 507,927 instances;
   ``syn/sta_cluster.tcl`` classifies paths by the layout partitions
   (``STA_GROUPS_sensor_node``; ``nj_fpss`` with ``nj_fpu``, ``nj_dma`` with its four
-  blocks). WC setup (2 min 43 s, 1.9 GB): no data path within 300 ps of failing, between
+  blocks). WC setup (1 min 15 s, 1.9 GB): no data path within 300 ps of failing, between
   partitions or inside; the synchronizers' stages +61.3 ps; the reset group -32.3 ns before
-  placement. BC hold (3 min 7 s, 1.9 GB): every boundary at least +19.2 ps (the MBIST
+  placement. BC hold (1 min 30 s, 1.8 GB): every boundary at least +19.2 ps (the MBIST
   write data into the banks' SRAMs), ``nj_dma`` into ``nj_ctrl`` +30.8 ps and its other
   boundaries over +49 ps; inside every partition at least +30.8 ps; the crossings and the
   reset group over +50 and +34.3 ps; cluster ports -1.2 ps (``dmi_req_valid_i`` through two

@@ -396,7 +396,7 @@ Verification and sign-off not yet run
   out and whose partition SDCs do not split the cycle (integration guide).
   Its partition SDCs have no minimum port delays; it is not timed again with them.
 * ``make synth CFG=sensor_node`` and ``make sta-cluster CFG=sensor_node`` on the RTL of
-  ``39676c4`` (every register at the clock root; integration guide): every data path meets
+  ``b36c0af`` (every register at the clock root; integration guide): every data path meets
   at WC (the worst +335.9 ps in synthesis, none within 300 ps in the assembled run), the
   synchronizer stages +61.3 ps; BC hold +3.1 ps in synthesis; assembled, at least +19.2 ps
   between partitions and +30.8 ps inside them, but one port path: ``dmi_req_valid_i``
