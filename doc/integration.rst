@@ -868,8 +868,8 @@ register's clock pin and ideal ports; a partition goes to layout only once it sh
 violating endpoint there (``nj_dma_cdc_bridge`` excepted, below). It reproduces the
 failures of the layouts that failed on their outputs (``nj_dma_tcdm`` at 9010e86: 139
 endpoints, ``src_data_o`` and ``xfer_done_o``).
-With this release's RTL every partition without a closed layout but ``nj_dma_cdc_bridge``
-screens clean (worst endpoint): ``nj_core`` +17.3 ps (``tcdm_req_valid_o``), ``nj_ctrl``
+Before their layouts every partition but ``nj_dma_cdc_bridge`` screened clean (worst
+endpoint): ``nj_core`` +17.3 ps (``tcdm_req_valid_o``), ``nj_ctrl``
 +77.0, ``nj_fpu`` +116.1, ``nj_dma_tcdm`` +74.4, ``nj_dma_front`` +50.9, ``nj_l1_icache``
 +111.3, ``nj_axi_interconnect`` +82.5 ps, and ``nj_fpss`` +20.5 ps with the FPU's model
 (above; flat with the FPU inside, before the FPU's layout, +6.7 ps). ``nj_dma_cdc_bridge``

@@ -308,7 +308,7 @@ Verification not yet complete
   subsystem's issue stage; the core's decoder, ``nj_core`` against ``nj_core_exec``, the FPU
   units' ports, the SRAM wrappers of ``rtl/tech``, ``nj_fifo`` against
   ``nj_dma_head_fifo``); the DMA front end, hart port and register-generation script against
-  the control block's (``rtl/ctrl``, being laid out); the port lists the DMA's top and CDC
+  the control block's (``rtl/ctrl``, whose layout is closed); the port lists the DMA's top and CDC
   bridge pass through, and those of the two AXI engines and of the macro models (one module
   per macro name).
 * Test code: runs of six or more repeated lines remain in ``dv/`` (1,019 pairs of places,

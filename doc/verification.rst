@@ -1211,8 +1211,8 @@ simulation wall time summed over the tests. In each run every test's printed cou
   ``dma_sensor_node``: 14 of 14 tests pass on each netlist; per netlist 66,859 transfers
   (65,636 of them in ``dma_sn_idwrap``; 46 ending in an error), 18,966 R and 86,098 W
   beats, 937,262 busy cycles; builds 79 s, 147 s and 115 s, simulation 26 s, 35 s and
-  41 s. The bridge with its flag flops (716b79d; 22,729 cells) has not been run on its
-  netlist, alone or in ``nj_dma``.
+  41 s. The bridge with its flag flops (716b79d; 22,729 cells) runs on its routed
+  netlist (README, netlist smoke test).
 * ``nj_ctrl`` (29,266 cells) in ``ctrl_sensor_node``: 2 of 2 tests pass (4 us each); build
   141 s, simulation 0.1 s.
 * ``nj_fpu`` (20,845 cells) in ``fpu_sensor_node``: 5 of 5 tests pass; 99,950 results
@@ -1237,11 +1237,11 @@ cut off by a reset), 6,837 responses checked (355 ``err``), 3,490 refills (1,402
 154 with an error response), 15 flush acks, 23,733 cycles. Both: L1 hit latency 2, miss
 latency 13 (``d`` = 6), ``idle_o`` high 2 cycles after the last response, flush request to
 ack 3 cycles. Build 129 s, simulation 0.9 s and 0.7 s (the RTL bench: build 19 s,
-simulation 0.2 and 0.1 s). The routed netlist has not been run (its layout has not
-finished).
+simulation 0.2 and 0.1 s). Its routed netlist passes the same
+tests (README, netlist smoke test).
 
 Runs of the block-macro parents and of ``nj_dma_realign`` on synthesized netlists, RTL at
-358cbff (no layout of these exists). The five blocks were synthesized by the layout screen
+358cbff (before their layouts). The five blocks were synthesized by the layout screen
 (``make pnr-screen``: ``nj_fpu`` 20,946 cells, ``nj_dma_front`` 28,178,
 ``nj_dma_cdc_bridge`` 23,720 with its flags compared from two flops, ``nj_dma_tcdm`` 9,788,
 ``nj_dma_realign`` 6,333; each screen 0 violating endpoints at 250 ps). The parents'
