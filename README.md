@@ -210,15 +210,15 @@ simulation is not built; each partition's netlist runs in its unit bench instead
 
 ## Verification
 
-`.ci/run` on a clean clone of 7d29095 (the RTL and verification code of main; later commits
-change documentation and the mutation table's line numbers only), on the 8-core development
-machine with two layouts and netlist smoke tests beside it (load 15 to 30, the swap in use):
-exit 0 in 57 min 26 s. `make lint elab` pass (32 min 36 s); `make test` 1,189 passed, 0
-failed, 20 expected failures (55 min 28 s, 237 CPU-minutes); `make coverage` all of `rtl/`
+`.ci/run` on a clean clone of 4265dcb (the RTL and verification code of main; later commits
+change documentation only), on the 8-core development machine with four layouts, then one,
+and netlist smoke tests beside it (load 17 to 29): exit 0 in 67 min 11 s. `make lint elab`
+pass (42 min 57 s); `make test` 1,189 passed, 0 failed, 20 expected failures (65 min 23 s,
+169 CPU-minutes); `make coverage` all of `rtl/`
 99.3 % lines / 96.2 % branches with the generated register blocks (`rtl/ctrl/gen` 100.0 /
 99.8 %, `rtl/dma/gen` 100.0 / 100.0 %), lowest `rtl/fpss` 97.7 / 93.1 %, plan cover points
-104 hit and 4 not collected (with reasons) of 108; `make formal` 69 of 69 (57 min 26 s
-wall); `make mutants` 39 of 41 rows killed, 2 waived (`m12`, `m04`; 54 min 46 s). On the idle
+104 hit and 4 not collected (with reasons) of 108; `make formal` 69 of 69 (61 min 20 s
+wall); `make mutants` 41 of 43 rows killed, 2 waived (`m12`, `m04`; 67 min 10 s). On the idle
 machine the run of the previous release took 31 min 13 s.
 
 - Regression (`make test`): the driver's host test, the unit benches of every unit, the
