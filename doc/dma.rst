@@ -541,10 +541,10 @@ a block macro).
 
 The four blocks' reset pins are on ``blk_rst_ni``, a net of those four pins, and ``rst_ni``
 reaches only the parent's own registers; both are the one cluster reset (the integrator ties
-them together). ``clk_i``'s tree reaches the parent's registers about 470 ps after the root
-at WC, so the reset's removal (hold) check there needs about 370 ps of delay on ``rst_ni``,
-while the blocks' reset pins, clocked at the root, need the reset's release (recovery) by
-about 1,480 ps: on one net with both, the hold repair's delay would be in front of the
+them together). ``clk_i``'s tree reaches the parent's registers 202 to 396 ps after the
+root at WC in the layout, so the reset's removal (hold) check there needs up to about 330 ps
+of delay on ``rst_ni``, while the blocks' reset pins, clocked at the root, need the reset's
+release (recovery) by 1,485 ps: on one net with both, the hold repair's delay would be in front of the
 blocks' reset pins too.
 
 Paths between the parent and the blocks are timed in the partition's layout through the
@@ -574,8 +574,10 @@ guide's rule (partition budgets: a receiver in at its sender's budget plus the p
 part and at least 50 ps for the parent's wires, a block's side its own part and at least
 100 ps for its layout, rounded up) with the parts from an insertion-delay screen of the
 partition synthesized flat, its blocks inside, at 250 ps on every register clock pin. The
-blocks are laid out with these SDCs and close at both corners (README, layout table), so
-the budgets stay as they are:
+blocks are laid out with these SDCs and close at both corners, and so does the partition,
+whose layout times the chain through the blocks' models (WC setup +499.1 ps through the
+lanes' ``src_ready_i`` into the kill table; README, layout table), so the budgets stay as
+they are:
 
 ==================================  ==========================  ==============================
 pin                                 figure                      driven by

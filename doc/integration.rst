@@ -680,7 +680,7 @@ read engine's source beats reach the realignment through a register slice,
 ``nj_skid_buffer``, the read slice): the blocks take them in at 500, and in at 600 a
 register output that passes a gate of the parent (the lanes' ``dst_valid_i``) and the read
 slice's valid (the realignment's ``axi_valid_i``). Those registers are on ``clk_i``, whose
-tree in the layout reaches them about 470 ps after the root at WC (block macros and the
+tree in the layout reaches them 202 to 396 ps after the root at WC (block macros and the
 parent's clock tree, below), so these paths start that late; the parent's layout times them
 through the blocks' models. The ready chain, which answers a valid in the same cycle by the
 interfaces, has its figures on both sides (the DMA rows of the table above). The
@@ -700,8 +700,10 @@ budget plus the parent's part there and at least 50 ps for the parent's wires be
 macros, a block's side is its own part there and at least 100 ps for its layout, rounded up.
 With these budgets the realignment, the lanes and the front end screen clean at 250 ps and
 the bridge is short at one endpoint, ``b_valid_o`` (insertion-delay screen, below); the four
-blocks are laid out with them and close at both corners (README, layout table), so the
-budgets stay as they are.
+blocks are laid out with them and close at both corners, and so does ``nj_dma``, whose layout
+times the chain through the blocks' models (WC setup +499.1 ps through the lanes'
+``src_ready_i`` into the kill table, +584.6 ps at the bridge's ``r_ready_i``; README, layout
+table), so the budgets stay as they are.
 
 Block macros and the parent's clock tree. A block's abstract is written by the flow's
 ``generate_abstract`` from the finished block layout with propagated clocks: its LEF, and
@@ -751,15 +753,17 @@ The two parents:
   blocks' registers lag it by their own insertion delay, which their SDCs' budgets
   contain. ``clk_evt_i`` clocks only the four event registers, whose outputs are the
   parent's own ports; ``clk_i`` clocks the parent's other registers, whose tree the flow
-  builds as in any partition (about 470 ps from the root at WC across the 190 um between
-  the blocks: too late for a register output due at 500 ps, so no parent register on
+  builds as in any partition (202 to 396 ps from the root at WC in the layout, across the
+  190 um between the blocks: with a flop's clock-to-output and the port's buffer too late for
+  a register output due at 500 ps, so no parent register on
   ``clk_i`` drives a port, and a parent register's path into a block pin starts that late;
   register slices before and after the realignment on the AXI side end the ready chain
   there). The four blocks' reset pins are on ``blk_rst_ni``, a net of their own, and
   ``rst_ni`` reaches only the parent's registers: on that late tree the reset's removal
-  check at the parent's registers needs about 370 ps of hold delay on ``rst_ni``, which on a
-  net shared with the blocks' reset pins (clocked at the root, their recovery due by about
-  1,480 ps) the hold repair would put in front of the blocks too.
+  check at the parent's registers needs up to about 330 ps of delay on ``rst_ni`` (the
+  layout's hold repair put about 650 ps of buffers on its trunk: removal +331.3 ps, recovery
+  +716.8 ps at WC), which on a net shared with the blocks' reset pins (clocked at the root,
+  their recovery due by 1,485 ps) the hold repair would put in front of the blocks too.
   ``syn/pnr/nj_dma/io_pins.tcl`` puts each block clock port, and ``soc_clk_i``, on the die
   edge nearest its block's clock pin, at the pin's coordinate along that edge; it is the
   flow's ``POST_MACRO_PLACE_TCL``, as the macro placer chooses the blocks' places and

@@ -347,35 +347,14 @@ Verification and sign-off not yet run
   at both corners and both clocks are ``nj_debug``, ``nj_power``, ``nj_tcdm_bank``,
   ``nj_axi_to_tcdm``, ``nj_dma_realign``, ``nj_l0``, ``nj_stream``, ``nj_dma_tcdm``,
   ``nj_tcdm_xbar``, ``nj_l1_icache``, ``nj_fpu``, ``nj_fpss``, ``nj_dma_cdc_bridge``,
-  ``nj_dma_front``, ``nj_axi_interconnect``, ``nj_ctrl`` and ``nj_core`` (README). Not closed
-  with them:
-
-  * ``nj_dma`` (main's RTL, its four blocks' abstracts of their README rows, each block on
-    a clock port of its own at the root): after global routing WC setup -292.4 ps on the
-    parent's own event register ``rd_beat_q`` into ``evt_rd_beats_o[0]`` (the parent's
-    clock tree reaches it 472 ps after the clock pin; the port is due at 500 ps), a second
-    output path -147.4 ps, BC hold +29.5 ps; stopped in detailed routing. Its README row is
-    of the clock plan of 1.0. Closing it needs the parent's own registers placed next to
-    its clock pin, or its event outputs driven from the blocks.
-
-  The rows laid out with the SDCs of 1.0 closed with them; those SDCs set no minimum port
-  delays, so hold at their ports was not timed. The core complex's own glue, the TCDM
+  ``nj_dma_front``, ``nj_axi_interconnect``, ``nj_ctrl``, ``nj_core`` and ``nj_dma`` (README):
+  all 18 partitions. The core complex's own glue, the TCDM
   control and ECC report, the AXI CDC bridges, the host gate, the peripheral
   demultiplexers, the narrow-master converter and the synchronizers are in no layout
   partition.
 * ``nj_fpss`` layout: WC setup +3.7 ps, the thinnest margin of any closed partition, on the
   FP LSU's ``tcdm_req_valid_o`` (a register output due by 400 ps, whose register the
   parent's clock tree reaches 219 ps after the clock pin).
-* DMA: the ready chain's branch through the TCDM lanes crosses two blocks in one cycle:
-  from the destination-ready select (the lanes' ``dst_ready_o`` register, or the ready flop
-  of ``nj_dma``'s register slice between the realignment and the write engine) through the
-  realignment's ``out_ready_i`` to ``tcdm_ready_o``, into the lanes' ``src_ready_i`` and
-  through their ``err_o`` into ``nj_dma``'s kill table. The block SDCs split it
-  (``out_ready_i`` in at 800, the realignment's readies out by 1200, ``src_ready_i`` in at
-  1250, ``err_o`` out by 1500) with 50 to 100 ps of layout margin per side, from a screen
-  with 250 ps of clock latency on every register; the slice's ready flop is on ``clk_i``,
-  whose tree reaches it about 470 ps after the root at WC. The ``nj_dma`` layout, which
-  times the chain through the blocks' models, is not closed (``make pnr``, above).
 * ``make pnr-smoke`` passes on the routed netlist of every closed partition with a bench
   (README). The L1's bench injects no
   parity error (``fetch_sensor_node`` does, through the SRAM models' ``inject_flip``, which

@@ -393,11 +393,11 @@ A summary; :doc:`known_issues` gives each issue with its reason, and
 * ``make pnr``: all 18 of sensor_node's partitions closed at both corners with the SDCs of
   1.0, which set no minimum port delays. With the present SDCs (minimum delays on every
   port, every partition's clock pin at the clock root, ``nj_dma``'s blocks on clock ports
-  of their own) every partition but ``nj_dma`` is laid out again and closed (known
-  issues). The core complex's own logic, the TCDM control and ECC report, the AXI CDC
-  bridges, the host gate, the peripheral demultiplexers, the narrow-master converter and
-  the synchronizers are in no layout partition, and no simulation of the assembled-cluster
-  netlist is built.
+  of their own) every partition is laid out again and closed (README). The core
+  complex's own logic, the TCDM control and ECC report, the AXI CDC bridges, the host
+  gate, the peripheral demultiplexers, the narrow-master converter and the synchronizers
+  are in no layout partition, and no simulation of the assembled-cluster netlist is
+  built.
 * Missed targets: the wake latency on the first wake after a program start (24 cycles to
   the handler's first instruction, whose fetch misses both instruction caches; 6 with the
   handler in the L0, target 10).

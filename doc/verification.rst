@@ -1197,6 +1197,15 @@ time summed over the tests):
   random stalls: 14,155 cycles in both) and differ by up to 7 % in the others, as the bench
   models' shared ``$urandom`` draws run in another order in the netlist build (known
   issues, core bench).
+* ``nj_dma`` (layout at b36c0af, RTL unchanged since but for comments and the row fan-out
+  moved into ``nj_dma_rows``; 48,111 cells) with its four blocks' routed netlists
+  (``nj_dma_front``, ``nj_dma_cdc_bridge``, ``nj_dma_tcdm``, ``nj_dma_realign``, layouts at
+  c55e71a) in ``dma_sensor_node``: 14 of 14 tests pass; 66,860 transfers (65,636 of them in
+  ``dma_sn_idwrap``; 46 ending in an error), 19,476 R and 87,073 W beats, 945,861 busy
+  cycles; read and write beats per SoC cycle 0.9981 and 0.9884, launch 17 cycles, one beat
+  launch response to done 25 cycles; build 215 s with three jobs (1.8 GB), simulation
+  178 s. Every count, ``PERF`` figure and end time equals the RTL run's (``dv/run.py
+  test``, same seeds). Each block's routed netlist alone passes the same 14 tests.
 
 Runs on the synthesized netlists (``PNR_SMOKE_NETLIST``, the layout screen's synthesis of
 each partition's ``config.mk``, ``1_2_yosys.v``, not routed), RTL at 19c9bc6, of every

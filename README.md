@@ -153,43 +153,36 @@ layout was made from; time and peak memory of the flow):
 | `nj_power` | 39676c4 | 4,199 | 0 | 532 | 23.1 | +44 | +19 | +130 | +14 | 0 | 0 | 43:01 | 2.3 |
 | `nj_tcdm_bank` | 0913c68 | 4,403 | 3 | 2,065 | 41.2 | +54 | +5 | +208 | +16 | 0 | 0 | 1:22:46 | 2.6 |
 | `nj_axi_to_tcdm` | 0913c68 | 7,290 | 0 | 1,009 | 48.3 | +79 | +25 | +272 | +25 | 0 | 0 | 1:34:11 | 2.8 |
-| `nj_dma_realign` (block of `nj_dma`) | c55e71a | 7,189 | 0 | 999 | 37.8 | +50 | +24 | +237 | +22 | 0 | 0 | 1:34:01 | 3.0 |
+| `nj_dma_realign` (block of `nj_dma`) | c55e71a | 7,189 | 0 | 999 | 37.8 | +50 | +24 | +237 | +22 | 0 | 0 | 23:25 | 3.0 |
 | `nj_l0` | 1f45b60 | 10,796 | 0 | 1,370 | 48.1 | +33 | +22 | +345 | +27 | 0 | 0 | 1:17:23 | 4.0 |
 | `nj_stream` | d04e68d | 10,825 | 0 | 1,466 | 48.7 | +52 | +24 | +149 | +26 | 0 | 0 | 1:51:56 | 3.6 |
-| `nj_dma_tcdm` (block of `nj_dma`) | c55e71a | 11,171 | 0 | 1,512 | 38.4 | +94 | +26 | +189 | +39 | 0 | 0 | 2:09:19 | 4.7 |
+| `nj_dma_tcdm` (block of `nj_dma`) | c55e71a | 11,171 | 0 | 1,512 | 38.4 | +94 | +26 | +189 | +39 | 0 | 0 | 30:02 | 4.8 |
 | `nj_tcdm_xbar` | d04e68d | 13,730 | 0 | 1,516 | 28.4 | +37 | +13 | +181 | +33 | 0 | 0 | 3:12:40 | 5.7 |
 | `nj_l1_icache` | d04e68d | 21,381 | 2 | 6,007 | 41.7 | +34 | +66 | +250 | +24 | 0 | 0 | 1:37:03 | 9.2 |
 | `nj_fpu` (block of `nj_fpss`) | c55e71a | 22,531 | 0 | 2,802 | 36.3 | +103 | +42 | +298 | +33 | 0 | 0 | 3:28:38 | 6.2 |
 | `nj_fpss` (the FPU a macro) | 39676c4 | 26,645 | 1 | 11,904 | 66.3 | +4 | +14 | +122 | +27 | 0 | 0 | 3:23:52 | 8.1 |
-| `nj_dma_cdc_bridge` (block of `nj_dma`) | c55e71a | 27,304 | 0 | 3,885 | 39.4 | +43 | +46 | +124 | +19 | 0 | 0 | 4:00:47 | 8.2 |
-| `nj_dma_front` (block of `nj_dma`) | c55e71a | 30,723 | 0 | 3,561 | 36.6 | +57 | +45 | +260 | +38 | 0 | 0 | 4:28:05 | 8.2 |
+| `nj_dma_cdc_bridge` (block of `nj_dma`) | c55e71a | 27,304 | 0 | 3,885 | 39.4 | +43 | +46 | +124 | +19 | 0 | 0 | 47:02 | 8.6 |
+| `nj_dma_front` (block of `nj_dma`) | c55e71a | 30,723 | 0 | 3,561 | 36.6 | +57 | +45 | +260 | +38 | 0 | 0 | 53:45 | 8.9 |
 | `nj_axi_interconnect` | c55e71a | 31,541 | 0 | 4,056 | 53.2 | +76 | +48 | +282 | +37 | 0 | 0 | 5:39:19 | 7.8 |
 | `nj_ctrl` | 77a5982 | 35,171 | 0 | 4,316 | 50.5 | +71 | +48 | +279 | +30 | 0 | 0 | 4:30:15 | 9.9 |
 | `nj_core` | d04e68d | 37,701 | 0 | 4,631 | 47.6 | +40 | +60 | +161 | +27 | 0 | 0 | 5:07:46 | 12.2 |
-| `nj_dma` (the four DMA blocks as macros; clock plan and SDCs of 1.0) | 06d5b5a | 42,726 | 4 | 33,920 | 34.5 | +86 | +81 | +93 | +31 | 0 | 0 | 1:18:59 | 23.1 |
+| `nj_dma` (the four DMA blocks as macros) | b36c0af | 48,111 | 4 | 34,634 | 34.8 | +76 | +28 | +116 | +30 | 0 | 0 | 58:14 | 23.1 |
 
-Rows of commit 1f45b60 and later are laid out with the present SDCs: every port has a minimum
-delay (integration guide, partition budgets, hold budgets), every partition's clock pin is at
-the cluster's clock root (no clock advance), and the synchronizer chains are kept and bounded
-(integration guide, synchronizers). Each was made from its commit's RTL, SDCs and flow files;
-the RTL of every such partition is unchanged since its commit but for comments. The row
-marked "SDCs of 1.0" was laid out with SDCs that set no minimum port delays, so hold at their
-ports was not timed, and its RTL has changed since (a clock port per block; its CDC bridge's
-valid and ready flags are flops).
-
-Not yet laid out with the present SDCs (known issues):
-- `nj_dma`, on main's RTL with its four blocks' abstracts of the rows above, each block on a
-  clock port of its own at the root: after global routing WC setup -292.4 ps, BC hold
-  +29.5 ps. The worst path is the parent's own event register `rd_beat_q` into
-  `evt_rd_beats_o[0]`: the parent's clock tree reaches it 472 ps after the partition's clock
-  pin, and the port is due 500 ps into the cycle; a second output path misses by 147.4 ps.
-  The run was stopped in detailed routing (13 GB, beside a CI run and the `nj_fpss` layout). It is the
-  first layout of the parent with this clock plan; closing it needs the parent's own
-  registers next to its clock pin or its event outputs driven from the blocks.
+Every row is laid out with the present SDCs: every port has a minimum delay (integration
+guide, partition budgets, hold budgets), every partition's clock pin is at the cluster's
+clock root (no clock advance), and the synchronizer chains are kept and bounded (integration
+guide, synchronizers). Each was made from its commit's RTL, SDCs and flow files; the RTL of
+every partition is unchanged since its commit but for comments, and in `nj_dma` but for its
+row fan-out moved into `nj_dma_rows` (Yosys equivalence, both configurations). `nj_dma`'s
+worst WC setup path is the TCDM lanes' request into `tcdm_req_o` (+75.8 ps), its ready
+chain through the blocks' models meets WC setup by +499.1 ps (through the lanes'
+`src_ready_i` into the kill table), and its worst WC hold path is the crossbar's response
+into the lanes' `tcdm_rsp_i` (+27.5 ps).
 
 The layouts ran up to eight at a time beside syntheses, simulations and CI runs (load 15 to
 30, up to 15 GB of swap in use), so their times are two to three times those of a run alone;
-`nj_axi_interconnect`'s includes 1 h 29 min stopped to let the others route.
+`nj_axi_interconnect`'s includes 1 h 29 min stopped to let the others route. The four DMA
+blocks ran together beside a CI run, `nj_dma` after them.
 
 Netlist smoke test (`make pnr-smoke PART=<p>`: the partition's routed netlist, the platform's
 standard-cell models and this repository's flip-flop and SRAM models in place of its RTL in
@@ -204,8 +197,8 @@ core (`core_ports_sensor_node`, 96 of 96, the riscv-tests among them), the AXI i
 (`axi_path_sensor_node`, 1 of 1) and the DMA's front end, realignment block, TCDM
 lanes and CDC bridge (`dma_sensor_node`, 14 of 14 each), and the FP subsystem with the
 FPU's routed netlist beside its own (`fpss_sensor_node`, 12 of 12, `fpss_sn_frep_req` among
-them). On the layout of 1.0: the routed `nj_dma` with its four blocks' routed netlists (14
-of 14). The assembled-cluster netlist
+them). `nj_dma`'s routed netlist with its four blocks' routed netlists
+(`dma_sensor_node`, 14 of 14). The assembled-cluster netlist
 simulation is not built; each partition's netlist runs in its unit bench instead.
 
 ## Verification
