@@ -459,8 +459,11 @@ launch unit's descriptor register ``desc_o`` into its extent products
 ``prod_lo_q``/``prod_hi_q``), +986.3 ps on the SoC clock (``soc_w_data_o`` from the W FIFO's
 storage), no violating endpoint; worst hold slack +30.8 ps (into the second stage of the CDC
 FIFOs' pointer synchronizers, in both clocks). 223,302 cells, 30,974 um2, 38,943 flops (46 %
-of the area sequential), the CDC bridge's R and B head registers included. Where the cells go
-(hierarchical ``synth_stat.txt``):
+of the area sequential), the CDC bridge's R and B head registers included. With main's RTL (the bridge's flag flops,
+the blocks' clock ports, the event registers on ``clk_evt_i`` and the two register slices;
+``make synth CFG=edge_main SYN_PART=nj_dma``): +283.8 ps on the cluster clock (the same
+product registers), +61.3 ps on the synchronizer stages' 200 ps bound, hold +32.3 ps,
+230,192 cells, 32,862 um2. Where the cells go at fcfc2cf (hierarchical ``synth_stat.txt``):
 
 ==========================================  ========  =====  ======  ========================
 part                                        cells     share  flops   largest array

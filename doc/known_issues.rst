@@ -34,8 +34,8 @@ Departures and limitations of built units
   very long rows takes time proportional to its remaining length before the queue moves on.
 * DMA: a TCDM write answered with ``err`` (partial write to an uncorrectable word) does not
   fail the transfer; the TCDM's own ECC reporting records it.
-* DMA: the synthesized ``nj_dma`` (edge_main) meets 2.0 ns (+257.1 ps) but takes 223,302
-  cells and 30,974 um2, more than a core complex: a
+* DMA: the synthesized ``nj_dma`` (edge_main) meets 2.0 ns (+283.8 ps) but takes 230,192
+  cells and 32,862 um2, more than a core complex: a
   third of it is the 512-bit R and W CDC FIFOs in flops. The platform's 1R1W register-file
   macros (separate read and write clocks) could hold them and the realignment row FIFO
   (DMA chapter, synthesis and area); that needs a dual-clock 1R1W technology wrapper and
