@@ -449,21 +449,17 @@ test prints its own ``PERF`` lines):
 Synthesis and area (edge_main)
 ------------------------------
 
-``nj_dma`` synthesized alone as a partition by ``make synth CFG=edge_main`` at commit
-fcfc2cf (without the flag flops of the CDC bridge's FIFOs, 716b79d, and the blocks' clock
-ports, 6deebac; OpenROAD flow synthesis with the slang front end, ``syn/part/config.mk``,
-hierarchical, constraints ``syn/part/partition.sdc``) and timed with
-OpenSTA (``syn/part/sta.tcl``: ASAP7 slow corner for setup and fast corner for hold, ideal
-clocks, no wires, data pins only): worst setup slack +257.1 ps on the cluster clock (the
-launch unit's descriptor register ``desc_o`` into its extent products
-``prod_lo_q``/``prod_hi_q``), +986.3 ps on the SoC clock (``soc_w_data_o`` from the W FIFO's
-storage), no violating endpoint; worst hold slack +30.8 ps (into the second stage of the CDC
-FIFOs' pointer synchronizers, in both clocks). 223,302 cells, 30,974 um2, 38,943 flops (46 %
-of the area sequential), the CDC bridge's R and B head registers included. With main's RTL (the bridge's flag flops,
-the blocks' clock ports, the event registers on ``clk_evt_i`` and the two register slices;
-``make synth CFG=edge_main SYN_PART=nj_dma``): +283.8 ps on the cluster clock (the same
-product registers), +61.3 ps on the synchronizer stages' 200 ps bound, hold +32.3 ps,
-230,192 cells, 32,862 um2. Where the cells go at fcfc2cf (hierarchical ``synth_stat.txt``):
+``nj_dma`` synthesized alone as a partition (``make synth CFG=edge_main SYN_PART=nj_dma``:
+OpenROAD flow synthesis with the slang front end, ``syn/part/config.mk``, hierarchical,
+constraints ``syn/part/partition.sdc``) and timed with OpenSTA (``syn/part/sta.tcl``: ASAP7
+slow corner for setup and fast corner for hold, ideal clocks, no wires, data pins only):
+worst setup slack on data paths +283.8 ps on the cluster clock (into the launch unit's
+extent products ``prod_lo_q``/``prod_hi_q``), +986.3 ps on the SoC clock (``soc_ar_o``),
++61.3 ps on the synchronizer stages' 200 ps bound, no violating endpoint; worst hold slack
++32.3 ps; 230,192 cells, 32,862 um2. Where the cells go, from the hierarchical
+``synth_stat.txt`` of the run at fcfc2cf (before the bridge's flag flops, the blocks' clock
+and reset ports, the event registers and the register slices: 223,302 cells, 30,974 um2,
+38,943 flops, 46 % of the area sequential):
 
 ==========================================  ========  =====  ======  ========================
 part                                        cells     share  flops   largest array
@@ -545,10 +541,10 @@ a block macro).
 The four blocks' reset pins are on ``blk_rst_ni``, a net of those four pins, and ``rst_ni``
 reaches only the parent's own registers; both are the one cluster reset (the integrator ties
 them together). ``clk_i``'s tree reaches the parent's registers 202 to 396 ps after the
-root at WC in the layout, so the reset's removal (hold) check there needs up to about 330 ps
+root at WC in the layout, so the reset's removal (hold) check there needs about 325 ps
 of delay on ``rst_ni``, while the blocks' reset pins, clocked at the root, need the reset's
-release (recovery) by 1,485 ps: on one net with both, the hold repair's delay would be in front of the
-blocks' reset pins too.
+release (recovery) by 1,485 ps: on one net with both, the hold repair's delay would be in
+front of the blocks' reset pins too.
 
 Paths between the parent and the blocks are timed in the partition's layout through the
 blocks' models, and a path from a register on ``clk_i``'s tree into a block pin starts as

@@ -754,13 +754,13 @@ The two parents:
   contain. ``clk_evt_i`` clocks only the four event registers, whose outputs are the
   parent's own ports; ``clk_i`` clocks the parent's other registers, whose tree the flow
   builds as in any partition (202 to 396 ps from the root at WC in the layout, across the
-  190 um between the blocks: with a flop's clock-to-output and the port's buffer too late for
-  a register output due at 500 ps, so no parent register on
+  190 um between the blocks, while a register output's 500 ps budget assumes a register at
+  the root, so no parent register on
   ``clk_i`` drives a port, and a parent register's path into a block pin starts that late;
   register slices before and after the realignment on the AXI side end the ready chain
   there). The four blocks' reset pins are on ``blk_rst_ni``, a net of their own, and
   ``rst_ni`` reaches only the parent's registers: on that late tree the reset's removal
-  check at the parent's registers needs up to about 330 ps of delay on ``rst_ni`` (the
+  check at the parent's registers needs about 325 ps of delay on ``rst_ni`` (the
   layout's hold repair put about 650 ps of buffers on its trunk: removal +331.3 ps, recovery
   +716.8 ps at WC), which on a net shared with the blocks' reset pins (clocked at the root,
   their recovery due by 1,485 ps) the hold repair would put in front of the blocks too.
@@ -769,10 +769,9 @@ The two parents:
   flow's ``POST_MACRO_PLACE_TCL``, as the macro placer chooses the blocks' places and
   ``IO_CONSTRAINTS`` runs before it. ``clk_i``, ``clk_evt_i`` and the resets are left to
   the pin placer. ``NJ_BLOCK_CLOCK = root``. On a clock net shared with the parent's registers
-  (the blocks balanced as above) ``nj_dma``'s layouts' trees reached the block pins 474 to
-  523 ps after ``clk_i`` (a 204 um core at 40 %) and 227 to 290 ps at WC, 163 to 224 ps at
-  BC (18 um halos on a 318 um die at 34 %), which every block's budgets from its pin then
-  lacked against the classes from the root.
+  (the blocks balanced as above) the tree reaches the block pins 227 to 523 ps after
+  ``clk_i``, which every block's budgets from its pin lack against the classes from
+  the root.
 
 The cluster's clock plan. Every partition's clock pin is balanced at the cluster's clock
 root, ``nj_dma``'s six cluster-clock pins (``clk_i``, the four block clock ports and
@@ -858,8 +857,8 @@ registers the tree reaches about 306 ps after the root (clock to output 110 ps, 
 buffer 23 ps; the screen's 250 ps leaves them +20.5 ps). Paths through the FPU meet
 (``strm_wr_reserve_o`` +1.6 ps, ``strm_wr_data_o`` +4.4 ps in the fourth run: the repair
 stops at zero). The fourth run took 13 min 14 s and 0.76 GB. The clock wires' placement
-estimate was 40 to 50 ps above the routed figures in the FPU's layout; whether the routed
-``nj_fpss`` closes ``tcdm_req_o`` has not been run.
+estimate was 40 to 50 ps above the routed figures in the FPU's layout; the routed
+``nj_fpss`` closes with ``tcdm_req_valid_o`` at WC +3.7 ps (README, layout table).
 
 Insertion-delay screen (``make pnr-screen PART=<partition>``, outside CI, a few minutes): the
 layouts showed that after clock-tree synthesis the clock reaches a partition's flops 170 to

@@ -1208,8 +1208,8 @@ time summed over the tests):
   test``, same seeds). Each block's routed netlist alone passes the same 14 tests.
 
 Runs on the synthesized netlists (``PNR_SMOKE_NETLIST``, the layout screen's synthesis of
-each partition's ``config.mk``, ``1_2_yosys.v``, not routed), RTL at 19c9bc6, of every
-partition with a smoke bench and no closed layout of its current RTL. Figures: cells of the
+each partition's ``config.mk``, ``1_2_yosys.v``, not routed), RTL at 19c9bc6, of the
+partitions with a smoke bench before their layouts. Figures: cells of the
 synthesized netlist, Verilator build wall time with two jobs on the loaded machine,
 simulation wall time summed over the tests. In each run every test's printed counts, its
 ``PERF`` figures and its end time equal those of the same bench on the RTL

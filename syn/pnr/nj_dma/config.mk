@@ -33,13 +33,13 @@ export SYNTH_CANONICALIZE_TCL = $(NJ_ROOT)/syn/pnr/block_macros.tcl
 # the parent's own ports (due 500 ps into the cycle): they are on clk_evt_i, a net of four
 # sinks, as clk_i's tree reaches its 6,000 registers spread between the blocks 202 to
 # 396 ps after the root at WC. The same tree makes the reset's removal check at those
-# registers ask for up to about 330 ps of delay on rst_ni, which on a net shared with the
+# registers ask for about 325 ps of delay on rst_ni, which on a net shared with the
 # block reset pins (clocked at the root, their recovery check due by 1,485 ps) the hold
 # repair would put in front of the blocks too: the blocks take blk_rst_ni, a net of their
-# four reset pins. The hook io_pins.tcl (after the macro placement) puts each block clock port on the
-# die edge nearest its block's clock pin; clk_i, clk_evt_i and the resets are left to the
-# pin placer. The screen (make pnr-screen, syn/part/sta.tcl) places the block pins at the
-# root.
+# four reset pins. The hook io_pins.tcl (after the macro placement) puts each block clock
+# port on the die edge nearest its block's clock pin; clk_i, clk_evt_i and the resets are
+# left to the pin placer. The screen (make pnr-screen, syn/part/sta.tcl) places the block
+# pins at the root.
 export NJ_BLOCK_CLOCK = root
 export POST_MACRO_PLACE_TCL = $(NJ_ROOT)/syn/pnr/nj_dma/io_pins.tcl
 

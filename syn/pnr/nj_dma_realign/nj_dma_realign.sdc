@@ -16,7 +16,7 @@ set_output_delay -max 1500 -clock clk [all_outputs]
 #   out_ready_i: the destination ready, nj_dma's destination select of the TCDM lanes'
 #   dst_ready_o register (TCDM destination, out by 500) or the ready flop of nj_dma's
 #   register slice u_awr_slice between this block and the write engine (AXI destination; a
-#   register of the parent, on its clock tree about 470 ps after the root at WC); in at 800.
+#   register of the parent, on its clock tree 202 to 396 ps after the root at WC); in at 800.
 set_input_delay -max 800 -clock clk [get_ports {out_ready_i}]
 #   axi_valid_i: the valid flop of nj_dma's register slice (u_ard_slice) between the read
 #   engine and this block, a register of the parent; in at 600.

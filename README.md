@@ -209,8 +209,8 @@ and netlist smoke tests beside it (load 17 to 29): exit 0 in 67 min 11 s. `make 
 pass (42 min 57 s); `make test` 1,189 passed, 0 failed, 20 expected failures (65 min 23 s,
 169 CPU-minutes); `make coverage` all of `rtl/`
 99.3 % lines / 96.2 % branches with the generated register blocks (`rtl/ctrl/gen` 100.0 /
-99.8 %, `rtl/dma/gen` 100.0 / 100.0 %), lowest `rtl/fpss` 97.7 / 93.1 %, plan cover points
-104 hit and 4 not collected (with reasons) of 108; `make formal` 69 of 69 (61 min 20 s
+99.8 %, `rtl/dma/gen` 100.0 / 100.0 %), lowest lines `rtl/axi` 97.1 %, lowest branches
+`rtl/fpss` 93.1 %, plan cover points 104 hit and 4 not collected (with reasons) of 108; `make formal` 69 of 69 (61 min 20 s
 wall); `make mutants` 41 of 43 rows killed, 2 waived (`m12`, `m04`; 67 min 10 s). On the idle
 machine the run of the previous release took 31 min 13 s.
 
