@@ -275,7 +275,7 @@ Verification not yet complete
   an error range are tested by ``ext_load_error`` (imprecise bus-error interrupt and the
   ``nj_memerr`` log), instruction refill errors by ``ext_traffic``.
 * Mutation table (``make mutants``, in CI): 41 of its 43 rows are killed in the CI run of
-  ``4265dcb`` (43 rows, 4 jobs, at a lower priority beside the regression, 67 min 10 s
+  ``4092ec7`` (43 rows, 4 jobs, at a lower priority beside the regression, 13 min 7 s
   wall). ``m12`` (the L1's pseudo-LRU victim choice: every way is a legal victim, only the
   hit rate changes) and ``m04`` (``nj_fpss_issue``: the stream sequence counter counting
   down keeps the at most seven tags of write-stream results in flight unique, and
@@ -329,7 +329,7 @@ Verification not yet complete
 Verification and sign-off not yet run
 -------------------------------------
 
-* ``.ci/run`` on a clean clone of ``4265dcb`` (main's RTL and verification code) passed
+* ``.ci/run`` on a clean clone of ``4092ec7`` (main's RTL and verification code) passed
   every target: ``make test`` 1,189 passed, 0 failed, 20 expected failures; coverage,
   formal (69 of 69) and mutants (41 of 43 killed, 2 waived) as in the README.
 
