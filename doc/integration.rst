@@ -383,100 +383,120 @@ Timing results
 
 Before placement (ideal clocks, no wires), OpenSTA on the yosys netlists, data pins only;
 setup at the slow corner (WC), hold at the fast corner (BC); slack in ps. Run times are wall
-clock on the shared 8-core machine (load average about 45 during these runs), peak memory
+clock on the shared 8-core machine, beside the other jobs named with each run; peak memory
 is the largest process.
 
 ``make synth CFG=edge_main``, one partition at a time with ``syn/part/partition.sdc``
 (``syn/part/nj_tcdm_xbar.sdc`` for the crossbar, ``syn/part/nj_core_complex.sdc`` for the
-core complex), all ten in one run on the RTL and scripts of commit ``a9494e5`` (load average
-about 7 to 11 during the run):
+core complex), all ten in one run on the RTL and scripts of commit ``4092ec7`` (main's RTL),
+beside a CI run. WC setup is the worst data path; the synchronizer stages (``sync``: each
+stage-to-stage path of an ``nj_tech_sync`` chain, bounded to 200 ps) are given apart; BC
+hold is the worst endpoint of any kind. The yosys run is the flow's two yosys steps
+(canonicalization and synthesis) together, with the larger peak:
 
-=======================  ========  ========  ========  ==========  =====================
-partition                WC setup  BC hold   cells     area (um2)  yosys run, peak
-=======================  ========  ========  ========  ==========  =====================
-``nj_core_complex``      +108.5    +30.8     219,989   28,808      11 min 13 s, 0.8 GB
-``nj_l1_icache``         +467.6    +43.7     61,335    14,569      1 min 55 s, 0.2 GB
-``nj_tcdm_xbar``         +490.4    +34.2     189,476   23,001      9 min 6 s, 0.7 GB
-``nj_tcdm_bank``         +407.8    +42.2     3,644     2,024       11 s, 0.2 GB
-``nj_axi_interconnect``  +1100.9   +37.0     24,151    3,449       43 s, 0.2 GB
-``nj_axi_to_tcdm``       +1021.5   +39.7     6,650     947         10 s, 0.2 GB
-``nj_ctrl``              +750.7    +32.9     68,941    9,649       2 min 46 s, 0.4 GB
-``nj_dma``               +257.1    +30.8     223,302   30,974      5 min 11 s, 0.5 GB
-``nj_power``             +1066.7   +30.8     594       92          4 s, 0.2 GB
-``nj_debug``             +1011.8   +30.8     2,441     286         8 s, 0.2 GB
-=======================  ========  ========  ========  ==========  =====================
+=======================  ========  =====  ========  ========  ==========  ===================
+partition                WC setup  sync   BC hold   cells     area (um2)  yosys run, peak
+=======================  ========  =====  ========  ========  ==========  ===================
+``nj_core_complex``      +108.5    --     +30.8     220,624   28,827      14 min 24 s, 0.8 GB
+``nj_l1_icache``         +467.6    --     +43.7     61,335    14,569      1 min 16 s, 0.2 GB
+``nj_tcdm_xbar``         +490.4    --     +34.2     189,476   23,001      5 min 7 s, 0.7 GB
+``nj_tcdm_bank``         +407.8    --     +42.2     3,644     2,024       8 s, 0.2 GB
+``nj_axi_interconnect``  +1100.9   --     +37.0     24,151    3,449       25 s, 0.2 GB
+``nj_axi_to_tcdm``       +1021.5   --     +39.7     6,650     947         6 s, 0.2 GB
+``nj_ctrl``              +718.5    --     +32.9     72,477    10,112      1 min 43 s, 0.4 GB
+``nj_dma``               +283.8    +61.3  +32.3     230,192   32,862      3 min 4 s, 0.5 GB
+``nj_power``             +972.8    +61.3  +30.8     2,863     453         10 s, 0.2 GB
+``nj_debug``             +1006.5   +61.3  +32.0     2,399     287         6 s, 0.2 GB
+=======================  ========  =====  ========  ========  ==========  ===================
 
-The ten took 38 min 39 s in one ``make synth`` (peak 0.8 GB). Against the run on ``fcfc2cf``,
-whose RTL differs in the stream unit (index path, request valids) and the power controller
-(Q-channel reset state), only the core complex moves: +108.5 ps (+108.6), 219,989 cells
-(220,064), 28,808 um2 (28,747). ``nj_power`` keeps +1066.7 ps and 594 cells: the reset state
-changes the reset values of its state flops, not their number (the netlist's ``qacceptn_o``
-flop now resets to 0). The other eight have the RTL of that run and repeat its figures. Worst
-setup endpoints: the core complex's stream read-data FIFO storage
-(``gen_stream[0].u_stream/u_rdata/u_fifo.store_q``) from the TCDM response port (in at 1700);
-the L1's prefetch-address register (``u_repl/pf_q``), the crossbar's grant output, the bank's
-response output, the interconnect's manager AR skid buffer, the AXI-to-TCDM response output,
-the control block's AXI port beat counter, the DMA launch unit's extent product
-(``u_front/u_launch/prod_lo_q``, from the descriptor register), the power controller's quiet
-register (``quiet_q``, from the host request through the host gate and the drain monitors) and
-the debug module's abstract data register; the SoC-clock sides (``nj_power`` +1370.0,
-``nj_debug`` +1150.7, ``nj_dma`` +986.3) and the crossings meet with more slack. At BC the
-worst hold endpoints are arbiter masks, synchronizer second stages (``nj_dma``, ``nj_power``,
-``nj_debug``) and the stream unit's request stage (``u_own_req``, core complex): +30.8 ps is a
-flop-to-flop path with no logic.
+The ten took about 30 minutes in one ``make synth`` (11:23 to 11:53; peak 0.8 GB). Worst
+setup endpoints on the cluster clock: the core complex's stream read-data FIFO storage
+(``gen_stream[0].u_stream/u_rdata/u_fifo.store_q``) from the TCDM response port
+(``tcdm_rsp_i``, in at 1700); the L1's prefetch-address register (``u_repl/pf_q``), the
+crossbar's grant output (``port_gnt_o``, from ``hold_i``), the bank's response output from
+its SRAM macro, the interconnect's manager AR skid buffer, the AXI-to-TCDM response output
+(from its R FIFO's read pointer), the control block's AXI port beat counter
+(``u_axi_port/beats_left_q``, from the register arbiter's write flag), the DMA launch unit's
+extent product (``u_front/u_launch/prod_lo_q``), the power controller's copy of the
+MTIMECMP value last sent to the SoC domain (``u_mtime/cmp_sent_q``) and the debug module's
+abstract data register (``u_abstract/data0_o``, from ``dbg_rsp_i``). The SoC-clock sides meet
+with more slack: ``nj_power`` +1370.0 (``rtc_i`` into the first flop of its synchronizer,
+``u_mtime/u_rtc_sync``), ``nj_debug`` +1150.9 (``dmi_rsp_o``), ``nj_dma`` +986.3
+(``soc_ar_o``). Every synchronizer stage, on either clock, has +61.3 ps: 165.0 ps required
+(the 200 ps bound less the setup time), 103.8 ps from the first flop's clock through its
+output to the second flop. At BC the worst hold endpoints are the stream unit's request stage
+(``u_own_req``, core complex) and the power controller's busy flag into the first flop of
+the QACTIVE level synchronizer, both +30.8 ps (a flop's output through one inverter into the
+next flop); then the debug module's ``ndmreset`` delay register (+32.0), the first flops of
+``nj_dma``'s synchronizers (+32.3), the control block's timer interrupt register (+32.9) and
+the crossbar's out-of-range response stage (+34.2).
 
 The whole sensor_node cluster (``make synth CFG=sensor_node`` and ``make sta-cluster
-CFG=sensor_node``), on the RTL of ``fcfc2cf``: after the assembled edge_main timing below.
+CFG=sensor_node``): after the assembled edge_main timing below.
 
 ``make sta-cluster CFG=edge_main`` (assembled) on the partition netlists of the table above:
-the top level synthesized with the ten partition modules as black boxes (1 min 38 s, 0.3 GB)
+the top level synthesized with the ten partition modules as black boxes (1 min 9 s, 0.3 GB)
 and linked with the partition netlists (each partition once with its default parameters: the
-eight core complexes use hart 0's, the 32 banks one bank's), 2,507,201 instances, 48 partition
-instances; ``syn/nj_cluster.sdc``; ``syn/sta_cluster.tcl`` classifies every endpoint within
-300 ps (WC) or 50 ps (BC) of failing by its path's start and end. RTL and scripts of commit
-``a9494e5``; 11 min 18 s for the target, started with 21 GB of the machine's memory
-available beside a layout:
+eight core complexes use hart 0's, the 32 banks one bank's), 2,531,144 instances, 48
+partition instances of 10 modules, 4 reset synchronizers; ``syn/nj_cluster.sdc`` (minimum
+delays 0 at the cluster pins, no hold check across the two clocks, the synchronizer stages'
+200 ps bound); ``syn/sta_cluster.tcl`` classifies every endpoint within 300 ps (WC setup) or
+50 ps (hold) of failing by its path's start and end, and times the synchronizer chains'
+stage-to-stage paths apart. RTL and scripts of commit ``4092ec7``; one OpenSTA run per
+check:
 
-========================================  ==============  ==============
-group                                     WC setup        BC hold
-========================================  ==============  ==============
-clock ``clk``                             -121,483        +28.8
-clock ``soc_clk``                         > +300          +30.8
-inside one partition (start and end)      +257.1          +30.8
-between partitions or with the top level  > +300          +28.8
-clock-domain crossings (max delay 2000)   > +300          +30.8
-cluster ports                             > +300          > +50
-from the reset synchronizers              -121,483        +34.3
-run time, peak memory (OpenSTA)           4 min 55 s,     4 min 42 s,
-                                          8.9 GB          9.0 GB
-========================================  ==============  ==============
+========================================  ===========  ===========  ===========
+group                                     WC setup     BC hold      WC hold
+========================================  ===========  ===========  ===========
+clock ``clk``                             -124,638.8   +3.1         +10.4
+clock ``soc_clk``                         -112,245.6   +4.4         +14.6
+inside one partition (start and end)      +61.3        +30.8        > +50
+between partitions or with the top level  > +300       +28.8        > +50
+clock-domain crossings (max delay 2000)   > +300       > +50        > +50
+cluster ports                             > +300       +3.1         +10.4
+from the reset synchronizers              -124,638.8   +34.3        > +50
+synchronizer stages (218 paths)           +61.3        +34.3        +74.3
+endpoints within the window               245          24,474       1,705
+run time, peak memory (OpenSTA)           3 min 3 s,   3 min 10 s,  3 min 1 s,
+                                          9.0 GB       9.1 GB       9.0 GB
+========================================  ===========  ===========  ===========
 
-* Setup meets on every data path at WC. Of the 31 endpoints within 300 ps, all but the reset
-  group's are inside ``nj_dma``: the worst, +257.1 ps, is the launch unit's descriptor
-  register (``u_front/u_launch/desc_o``) into its extent product (``prod_lo_q``), the path and
-  slack of the partition alone. No path between partitions, with the top level, through a
-  cluster port or across the clocks is within 300 ps, so the run gives those groups as a bound
-  (a second WC run with an 800 ps window, for their figures, was killed by the kernel's
-  out-of-memory killer when the layout beside it grew to 22.6 GB). The assembled run on the
-  partition netlists of ``37f52c7`` (before the layout fixes of the core, the FP subsystem and
-  the FPU; 2,505,703 instances) gave +139.9 ps between partitions and +153.0 ps inside them.
-* Hold meets everywhere at BC (13,090 endpoints within 50 ps); the worst, +28.8 ps, is the
-  TCDM control's MBIST write-data register (``u_tcdm/u_ctrl/bank_mbist_wdata_o``) into the
-  banks' SRAM macro data pins, between the top level and the banks; inside every partition at
-  least +30.8 ps, as each partition alone; the crossings +30.8 ps (the power controller's busy
-  flag into the QACTIVE level synchronizer).
+* Setup meets on every data path at WC. No path between partitions, with the top level,
+  through a cluster port or across the clocks is within 300 ps, so the run gives those groups
+  as a bound. Inside the partitions the worst is the synchronizer stages' +61.3 ps (in
+  ``nj_dma``, ``nj_power``, ``nj_debug`` and the top level), the figure of each partition
+  alone; the report gives only each group's worst, so the data paths inside a partition
+  have no figure of their own here (alone: the table above).
+* Hold meets everywhere at BC. The worst, +3.1 ps, is a cluster port: ``mbist_en_i``
+  through one AND2 into the TCDM control's MBIST enable register
+  (``u_body/u_tcdm/u_ctrl/bank_mbist_en_o``), with the pin's minimum input delay of 0 and
+  ideal clocks; ``soc_clk``'s worst (+4.4 ps) is a port path too (every other group's worst
+  is above it). Between partitions the worst is +28.8 ps, the TCDM control's MBIST
+  write-data register (``u_body/u_tcdm/u_ctrl/bank_mbist_wdata_o``) into the banks' SRAM
+  macro data pins (top level to ``nj_tcdm_bank``); the boundaries into ``nj_ctrl`` (from
+  ``nj_dma``, ``nj_core_complex``, ``nj_power``, ``nj_l1_icache`` and the top level) +30.8,
+  ``nj_ctrl`` to ``nj_core_complex`` +32.1, ``nj_debug`` to ``nj_core_complex`` +33.6,
+  ``nj_core_complex`` to ``nj_l1_icache`` +44.7, ``nj_debug`` to ``nj_power`` +44.9, the top
+  level to ``nj_debug`` +48.1, every other boundary over +50. Inside: ``nj_core_complex``
+  +30.8 (the stream unit's request stage, as alone), ``nj_debug`` +32.0, ``nj_ctrl`` and
+  ``nj_power`` +32.9, ``nj_tcdm_xbar`` +34.2, ``nj_dma`` and the top level +34.3,
+  ``nj_axi_interconnect`` +37.0, ``nj_axi_to_tcdm`` +39.7, ``nj_tcdm_bank`` +42.2,
+  ``nj_l1_icache`` +43.7. ``nj_dma`` and ``nj_power`` have more than alone (+32.3, +30.8):
+  their worst alone are crossings into a synchronizer's first flop, whose hold the cluster
+  SDC does not check. The reset group's +34.3 ps is a reset synchronizer's own
+  stage-to-stage path (``u_body/u_sys_ctrl/u_resets/u_rst_sync``). At WC the same port path
+  is the worst hold (+10.4 ps; ``soc_clk`` +14.6), every other group over +50 ps.
 * Reset group: ``u_sys_rst_sync`` drives every flop's reset of the cluster domain through one
-  AO21x2 (the test-mode bypass), 95.7 ns before placement, and from there reaches data pins
-  too: the core complexes' clock-gate enables (``u_core_clk_gate``), -121.5 ns (-117.4 in the
-  earlier runs). The tree is built after placement; the partitions do not time it either
-  (their reset ports are false paths). Not a design failure before placement.
-* The run before the stream units' request queues (RTL of ``6f82626``, 2,471,261 instances)
-  failed by -590 ps between partitions and -578 ps inside the core complex: a core's LSU
-  request register through the crossbar's arbitration into the grant of a stream unit, whose
-  address generator used the grant for its whole counter update. ``make synth`` had not seen
-  it because ``partition.sdc`` gave the core complex's grant the generic 600 ps input delay;
-  ``syn/part/nj_core_complex.sdc`` gives its TCDM ports their classes since (grant in at 1500,
-  response in at 1700, request out by 500).
+  AO21x2 (the test-mode bypass), 98.2 ns before placement, and from there reaches data pins
+  too: the core complexes' clock-gate enables (``u_core_clk_gate``), -124,638.8 ps. The SoC
+  clock's worst, -112,245.6 ps, is in the same group (no other group's worst is that low).
+  The trees are built after placement; the partitions do not time them either (their reset
+  ports are false paths). Not a design failure before placement.
+* ``syn/part/nj_core_complex.sdc`` gives the core complex's TCDM ports their classes
+  (grant in at 1500, response in at 1700, request out by 500): the grant comes through the
+  crossbar's arbitration from the requests of the same cycle (a core's LSU request register
+  into the grant of a stream unit), which ``partition.sdc``'s generic input delay of 600
+  would time 900 ps early.
 * The layout partitions' budget check (below, for sensor_node) does not apply to edge_main:
   edge_main is not laid out, and its ``make synth`` SDCs do not split the cycle between sender
   and receiver (``partition.sdc`` has every input in at 600 and every output due by 1400, so

@@ -132,8 +132,9 @@ formal suite as its critical path.)
 0.9, the idle Q-channel accept 7 cycles against 20, and the 2.0 ns clock at the ASAP7 slow
 corner before placement: every edge_main partition meets its budgets, ``nj_core_complex``
 at +108.5 ps after it missed by 362, 106 and 37.3 ps in the earlier attempts, the assembled
-edge_main netlist at +257.1 ps (hold +28.8 ps), the whole
-sensor_node cluster at +279.8 ps (hold +15.3 ps): all met.)
+edge_main netlist at +61.3 ps (the synchronizer stages; between partitions over +300 ps;
+hold +3.1 ps at a cluster port, +28.8 ps between partitions), the whole sensor_node cluster
+at +335.9 ps (hold +3.1 ps): all met.)
 
 Verification not yet complete
 -----------------------------
@@ -360,20 +361,26 @@ Verification and sign-off not yet run
   parity error (``fetch_sensor_node`` does, through the SRAM models' ``inject_flip``, which
   a netlist does not have). The assembled-cluster netlist simulation is not built: each
   partition's routed netlist replaces its RTL in its unit bench instead.
-* ``make sta-cluster`` (assembled edge_main timing) on this release's RTL (``a9494e5``, the
-  ten partitions synthesized again in one ``make synth CFG=edge_main``, all met, integration
-  guide; 2,507,201 instances, 8.9 and 9.0 GB, 4 min 55 s and 4 min 42 s per corner): every
-  data path meets 2.0 ns at WC, the worst +257.1 ps inside ``nj_dma`` (the launch unit's
-  extent product, as in the partition alone); no path between partitions, with the top
-  level, through a cluster port or across the clocks is within the report's 300 ps window,
-  so those groups are known to have more than +300 ps, not their figures (a wider run was
-  killed by the out-of-memory killer beside a layout). BC hold +28.8 ps (the MBIST write
-  data into the banks' SRAMs). The reset synchronizers' unbuffered trees are reported as
-  their own group (-121.5 ns before placement; a placed design buffers them). The eight core
+* ``make sta-cluster`` (assembled edge_main timing) on main's RTL (``4092ec7``, the ten
+  partitions synthesized in one ``make synth CFG=edge_main``, all met, integration guide;
+  2,531,144 instances; ``syn/nj_cluster.sdc`` with minimum delays 0 at the cluster pins and
+  the synchronizer stages' 200 ps bound; 9.0, 9.1 and 9.0 GB, 3 min 3 s, 3 min 10 s and
+  3 min 1 s for WC setup, BC hold and WC hold): every data path meets 2.0 ns at WC; no path
+  between partitions, with the top level, through a cluster port or across the clocks is
+  within the report's 300 ps window, so those groups are known to have more than +300 ps,
+  not their figures; inside the partitions the worst is the synchronizer stages' +61.3 ps,
+  and the report, which gives each group's worst only, has no figure for the data paths
+  inside. BC hold +3.1 ps at a cluster port (``mbist_en_i`` through one gate into the TCDM
+  control's MBIST enable register, minimum input delay 0, ideal clocks; +10.4 ps at WC),
+  +28.8 ps between partitions (the MBIST write data into the banks' SRAMs), at least
+  +30.8 ps inside them. The reset synchronizers' unbuffered trees are reported as their own
+  group (-124,638.8 ps into the core complexes' clock-gate enables before placement, the SoC
+  clock's worst, -112,245.6 ps, in it too; a placed design buffers them). The eight core
   complexes of the assembled run share one partition netlist (hart 0's), the 32 banks one
   bank's. The layout partitions' budget check does not apply to edge_main, which is not laid
-  out and whose partition SDCs do not split the cycle (integration guide).
-  Its partition SDCs have no minimum port delays; it is not timed again with them.
+  out and whose partition SDCs do not split the cycle (integration guide); those SDCs set no
+  separate minimum port delays, so the assembled run is where hold across edge_main's
+  partition boundaries is checked on the real paths.
 * ``make synth CFG=sensor_node`` and ``make sta-cluster CFG=sensor_node`` on the RTL of
   ``b36c0af`` (every register at the clock root; integration guide): every data path meets
   at WC (the worst +335.9 ps in synthesis, none within 300 ps in the assembled run), the
