@@ -122,10 +122,11 @@ Missed targets
   56; 26 before the fetch forwards a response in its arrival cycle), whose fetch misses the
   L0 and the L1 (6 cycles with the handler in the L0, target 10).
 
-(``.ci/run`` from a clean clone of ``4caa23c`` passed in 43 min 36 s on the 8-core
-development machine with layouts and an assembled timing run beside it, which says nothing
-of the aim of 30 minutes; the previous release's run, alone on that machine, took 31 min 13 s with the
-formal suite as its critical path.)
+(``.ci/run`` from a clean clone of ``4092ec7`` passed in 18 min 42 s on the 8-core
+development machine with a synthesis beside it and the compile cache warm from an earlier
+run; on a cold cache beside four layouts it took 67 min 11 s. Neither is a run on an idle
+machine from a cold cache, so the aim of 30 minutes is not measured; the previous release's
+run, alone on that machine, took 31 min 13 s with the formal suite as its critical path.)
 
 (The one-core FP64 dot product with FREP measures 0.996 FPU operations per cycle against
 0.9, the eight-core GEMM 95.7 % against 85 %, the DMA 0.999 read beats per SoC cycle against
