@@ -122,11 +122,9 @@ Missed targets
   56; 26 before the fetch forwards a response in its arrival cycle), whose fetch misses the
   L0 and the L1 (6 cycles with the handler in the L0, target 10).
 
-(``.ci/run`` from a clean clone of ``4092ec7`` passed in 18 min 42 s on the 8-core
-development machine with a synthesis beside it and the compile cache warm from an earlier
-run; on a cold cache beside four layouts it took 67 min 11 s. Neither is a run on an idle
-machine from a cold cache, so the aim of 30 minutes is not measured; the previous release's
-run, alone on that machine, took 31 min 13 s with the formal suite as its critical path.)
+(``.ci/run`` from a clean clone of ``bc7ff6c`` passed in 25 min 39 s alone on the 8-core
+development machine with an empty compile cache, the mutation table and the regression its
+critical path; a fresh machine that is slower, or has fewer cores, takes longer.)
 
 (The one-core FP64 dot product with FREP measures 0.996 FPU operations per cycle against
 0.9, the eight-core GEMM 95.7 % against 85 %, the DMA 0.999 read beats per SoC cycle against
@@ -277,7 +275,7 @@ Verification not yet complete
   an error range are tested by ``ext_load_error`` (imprecise bus-error interrupt and the
   ``nj_memerr`` log), instruction refill errors by ``ext_traffic``.
 * Mutation table (``make mutants``, in CI): 41 of its 43 rows are killed in the CI run of
-  ``4092ec7`` (43 rows, 4 jobs, at a lower priority beside the regression, 13 min 7 s
+  ``bc7ff6c`` (43 rows, 4 jobs, at a lower priority beside the regression, 25 min 39 s
   wall). ``m12`` (the L1's pseudo-LRU victim choice: every way is a legal victim, only the
   hit rate changes) and ``m04`` (``nj_fpss_issue``: the stream sequence counter counting
   down keeps the at most seven tags of write-stream results in flight unique, and
@@ -331,7 +329,7 @@ Verification not yet complete
 Verification and sign-off not yet run
 -------------------------------------
 
-* ``.ci/run`` on a clean clone of ``4092ec7`` (main's RTL and verification code) passed
+* ``.ci/run`` on a clean clone of ``bc7ff6c`` (main's RTL and verification code) passed
   every target: ``make test`` 1,189 passed, 0 failed, 20 expected failures; coverage,
   formal (69 of 69) and mutants (41 of 43 killed, 2 waived) as in the README.
 

@@ -203,18 +203,14 @@ simulation is not built; each partition's netlist runs in its unit bench instead
 
 ## Verification
 
-`.ci/run` on a clean clone of 4092ec7 (the RTL and verification code of main; later commits
-change documentation and comments only), on the 8-core development machine with a
-synthesis beside it and ccache warm from an earlier run (63 % of the C++ compiles hit):
-exit 0 in 18 min 42 s. `make lint elab` pass (11 min 27 s); `make test` 1,189 passed, 0
-failed, 20 expected failures (12 min 11 s, 73 CPU-minutes); `make coverage` all of `rtl/`
-99.3 % lines / 96.2 % branches with the generated register blocks (`rtl/ctrl/gen` 100.0 /
-99.8 %, `rtl/dma/gen` 100.0 / 100.0 %), lowest lines `rtl/axi` 97.1 %, lowest branches
-`rtl/fpss` 93.1 %, plan cover points 104 hit and 4 not collected (with reasons) of 108;
-`make formal` 69 of 69 (18 min 42 s wall); `make mutants` 41 of 43 rows killed, 2 waived
-(`m12`, `m04`; 13 min 7 s). The same run on a cold cache (clean clone of 4265dcb, the same
-RTL and verification code) beside four layouts, then one, took 67 min 11 s with the same
-results.
+`.ci/run` on a clean clone of bc7ff6c (later commits change documentation only), alone on
+the 8-core development machine with an empty compile cache: exit 0 in 25 min 39 s. `make lint
+elab` pass (11 min 28 s); `make test` 1,189 passed, 0 failed, 20 expected failures (24 min
+12 s, 149 CPU-minutes); `make coverage` all of `rtl/` 99.3 % lines / 96.2 % branches with
+the generated register blocks (`rtl/ctrl/gen` 100.0 / 99.8 %, `rtl/dma/gen` 100.0 /
+100.0 %), lowest lines `rtl/axi` 97.1 %, lowest branches `rtl/fpss` 93.1 %, plan cover
+points 104 hit and 4 not collected (with reasons) of 108; `make formal` 69 of 69 (22 min
+13 s wall); `make mutants` 41 of 43 rows killed, 2 waived (`m12`, `m04`; 25 min 39 s).
 
 - Regression (`make test`): the driver's host test, the unit benches of every unit, the
   top-level tests of both configurations against the C++ cluster model in lock step, the
