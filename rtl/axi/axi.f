@@ -6,3 +6,4 @@ nj_axi_interconnect.sv
 nj_axi_to_tcdm.sv
 nj_axi_from_mem32.sv
 nj_axi_face_drain.sv
+nj_axi_sub_face_drain.sv

@@ -1,17 +1,19 @@
 // nj_cluster_soc_face: the cluster's AXI faces toward the SoC.
 //
 // The AXI CDC bridges of the 64-bit host slave (SoC to cluster) and of the 64-bit narrow
-// master (cluster to SoC), and the SoC-face drains (nj_axi_face_drain) in the SoC domain:
-// one between the narrow master's bridge and the SoC, one between the DMA engine's SoC face
-// (nj_dma, whose own CDC bridge sits in front of it) and the SoC. The drains take the
-// power-on reset soc_rst_ni and follow the reset sequence's drain mode (drain_i, a SoC
-// register of nj_cluster_resets): in drain mode they answer what the faces had accepted,
-// and face_open_o (from their flops) tells the sequence that the SoC still owes answers.
-// In drain mode the host slave's SoC face passes no handshake: the sequence resets its
-// bridge's cluster side before the SoC side, and between the two the SoC side's
-// synchronized pointers of the side in reset would show entries that are not there.
+// master (cluster to SoC), and the SoC-face drains in the SoC domain: the host slave's
+// (nj_axi_sub_face_drain) between the SoC and its bridge, the narrow master's
+// (nj_axi_face_drain) between its bridge and the SoC, and the DMA manager's
+// (nj_axi_face_drain) between the DMA engine's SoC face (nj_dma, whose own CDC bridge sits
+// in front of it) and the SoC. The drains take the power-on reset soc_rst_ni and follow the
+// reset sequence's drain mode (drain_i, a SoC register of nj_cluster_resets): in drain mode
+// the bridges' SoC sides see no handshake, the host slave's drain answers every transaction
+// accepted at s_axi (SLVERR where the reset cut it), the managers' drains finish what the
+// faces had accepted, and face_open_o (from their flops) keeps the sequence's release
+// waiting while anything accepted at a face is unanswered.
 // Latency: each bridge two to three cycles of the receiving clock per crossing; the drains
-// none outside drain mode (one mux level on every channel).
+// none outside drain mode (one mux level on every channel; a host W beat at the earliest
+// one cycle after its AW handshake).
 // Handshakes: AXI4 valid/ready on every channel of every face.
 module nj_cluster_soc_face
   import nj_pkg::*;
@@ -82,41 +84,45 @@ module nj_cluster_soc_face
     output logic                              face_open_o
 );
 
-  // SoC-face drains. The narrow master's face: at most 4 accepted AWs with W beats owed
-  // (its AW gate's bound). The DMA's face: the engine's outstanding-burst limits, so its
-  // AW gate never closes.
+  // SoC-face drains. The host slave's face: up to 16 reads and 16 writes open (twice its
+  // bridge's AR and AW FIFO depth). The narrow master's face: at most 4 accepted AWs with W
+  // beats owed (its AW gate's bound). The DMA's face: the engine's outstanding-burst
+  // limits, so its AW gate never closes.
+  localparam int unsigned HostFaceMaxRdOpen = 16;
+  localparam int unsigned HostFaceMaxWrOpen = 16;
   localparam int unsigned ExtFaceMaxWrOpen = 4;
   localparam int unsigned DmaFaceMaxWrOpen = Cfg.DmaMaxWrites;
   localparam int unsigned DmaFaceMaxOpen =
       (Cfg.DmaMaxReads > Cfg.DmaMaxWrites) ? Cfg.DmaMaxReads : Cfg.DmaMaxWrites;
   localparam int unsigned DmaRWidth = nj_dma_pkg::DmaIdWidth + DmaWidth + 2;
 
+  logic host_drain_open;
   logic ext_drain_open;
   logic dma_drain_open;
 
-  assign face_open_o = ext_drain_open || dma_drain_open;
+  assign face_open_o = host_drain_open || ext_drain_open || dma_drain_open;
 
   // ---------------------------------------------------------------------------------------
-  // CDC bridges of the host slave and the narrow master
+  // The host slave: its SoC-face drain and CDC bridge
   // ---------------------------------------------------------------------------------------
-  // The host slave's SoC face passes no handshake in drain mode (drain_i, a register).
   nj_axi_req_t soc_host_req;
   nj_axi_rsp_t soc_host_rsp;
 
-  always_comb begin : proc_host_face
-    soc_host_req            = soc_host_req_i;
-    soc_host_req.aw_valid   = soc_host_req_i.aw_valid && !drain_i;
-    soc_host_req.w_valid    = soc_host_req_i.w_valid && !drain_i;
-    soc_host_req.ar_valid   = soc_host_req_i.ar_valid && !drain_i;
-    soc_host_req.b_ready    = soc_host_req_i.b_ready && !drain_i;
-    soc_host_req.r_ready    = soc_host_req_i.r_ready && !drain_i;
-    soc_host_rsp_o          = soc_host_rsp;
-    soc_host_rsp_o.aw_ready = soc_host_rsp.aw_ready && !drain_i;
-    soc_host_rsp_o.w_ready  = soc_host_rsp.w_ready && !drain_i;
-    soc_host_rsp_o.ar_ready = soc_host_rsp.ar_ready && !drain_i;
-    soc_host_rsp_o.b_valid  = soc_host_rsp.b_valid && !drain_i;
-    soc_host_rsp_o.r_valid  = soc_host_rsp.r_valid && !drain_i;
-  end
+  nj_axi_sub_face_drain #(
+      .IdWidth  (AxiSlvIdWidth),
+      .MaxRdOpen(HostFaceMaxRdOpen),
+      .MaxWrOpen(HostFaceMaxWrOpen)
+  ) u_host_drain (
+      .clk_i       (soc_clk_i),
+      .rst_ni      (soc_rst_ni),
+      .drain_i     (drain_i),
+      .soc_req_i   (soc_host_req_i),
+      .soc_rsp_o   (soc_host_rsp_o),
+      .bridge_req_o(soc_host_req),
+      .bridge_rsp_i(soc_host_rsp),
+      .open_o      (host_drain_open),
+      .busy_o      ()
+  );
 
   nj_axi_cdc_bridge #(
       .Depth (HostCdcDepth),
@@ -132,6 +138,9 @@ module nj_cluster_soc_face
       .dst_rsp_i (host_rsp_i)
   );
 
+  // ---------------------------------------------------------------------------------------
+  // The narrow master's CDC bridge
+  // ---------------------------------------------------------------------------------------
   nj_axi_req_t ext_bridge_req;
   nj_axi_rsp_t ext_bridge_rsp;
 
