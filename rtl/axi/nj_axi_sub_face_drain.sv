@@ -1,39 +1,30 @@
 // nj_axi_sub_face_drain: AXI4 subordinate face of a CDC bridge toward the SoC, drained on reset.
 //
-// Sits between the SoC's manager (soc_*) and the SoC side of the host slave's CDC bridge
-// (bridge_*), in the SoC clock domain, on the power-on reset rst_ni, so that its
-// bookkeeping survives the system reset of the bridge. It keeps, oldest first, the ID and
-// length of every AR accepted without its last R beat, the ID of every AW accepted without
-// its B and the length of every accepted AW whose W burst is incomplete; it counts the beats
-// of the R burst and of the W burst in progress and copies the B and the R beat presented
-// and not taken in each normal cycle.
-// drain_i low (normal): every channel passes, one mux level after the bridge's flops or the
-// SoC's inputs, except that AR (AW) is held off, valid and ready, while MaxRdOpen ARs
-// (MaxWrOpen AWs) are open, and a W beat passes only while an accepted AW owes beats (so a
-// W beat never enters the bridge ahead of its AW; at the earliest one cycle after the AW
-// handshake).
-// drain_i high (drain, a register of the reset tree; the bridge about to reset, in reset or
-// just out of it): the bridge side sees no valid and no ready; AW and AR wait (ready 0);
-// the W beats owed to every accepted AW are taken (WREADY 1) and dropped; each accepted AW
-// whose W burst is complete gets one B, each accepted AR its remaining beats of ARLEN + 1,
-// in acceptance order: a B or R beat that was presented and not taken at the change keeps
-// its payload until its handshake, every other one is SLVERR (R data 0, RLAST on the
-// burst's last beat). open_o (from registers): an accepted AR without its last R or an
-// accepted AW without its B; busy_o = drain_i && open_o. The reset sequence keeps drain
-// mode until open_o is low, so every transaction accepted at the face is answered whole.
-// Ordering: the cluster answers the face's reads, and its writes, each in acceptance
-// order (the interconnect keeps a manager's outstanding transactions of one direction at
-// one subordinate, which answers in order); B and R IDs are the SoC's (IdWidth bits, the
-// bits above zero).
-// Latency: none in normal mode but the W rule; the tables load from each cycle's
-// handshakes. Handshakes: AXI4 valid/ready on both faces.
+// Between the SoC's manager (soc_*) and the SoC side of the host slave's bridge (bridge_*),
+// on the power-on reset rst_ni. Tables, oldest first: ID and length of each AR without its
+// last R, ID of each AW without its B, length of each AW with its W burst incomplete; W
+// beats enter a one-beat register and go on only while an accepted AW owes beats.
+// drain_i low (normal): channels pass, one mux after the bridge's flops or the SoC's inputs;
+// AR (AW) is held off, valid and ready, while MaxRdOpen ARs (MaxWrOpen AWs) are open.
+// drain_i high (a register of the reset tree: the bridge about to reset, in reset or just
+// out of it): no valid or ready on the bridge side; AW and AR wait; owed W beats are taken
+// and dropped; each accepted AW with its W burst complete gets one B and each accepted AR
+// its remaining beats of ARLEN + 1, in acceptance order: a B or R beat presented and not
+// taken at the change keeps its payload until its handshake, any other is SLVERR (R data 0,
+// RLAST on the last beat). open_o (registers): an AR or AW accepted and not answered; the
+// reset sequence keeps drain mode while it is high. busy_o = drain_i && open_o.
+// Ordering: the cluster answers the face's reads, and its writes, in acceptance order; IDs
+// are the SoC's IdWidth bits (the bits above zero).
+// Latency: W one cycle (the register, full rate; a beat after its AW handshake at the
+// earliest); none on the other channels. No path from a soc_* input to a soc_* output.
+// Handshakes: AXI4 valid/ready on both faces.
 module nj_axi_sub_face_drain #(
-    parameter  int unsigned IdWidth    = nj_pkg::AxiSlvIdWidth,
-    parameter  int unsigned MaxRdOpen  = 16,
-    parameter  int unsigned MaxWrOpen  = 16,
+    parameter  int unsigned IdWidth     = nj_pkg::AxiSlvIdWidth,
+    parameter  int unsigned MaxRdOpen   = 16,
+    parameter  int unsigned MaxWrOpen   = 16,
     localparam int unsigned AxiLenWidth = 8,
-    localparam int unsigned RdCntWidth = $clog2(MaxRdOpen + 1),
-    localparam int unsigned WrCntWidth = $clog2(MaxWrOpen + 1)
+    localparam int unsigned RdCntWidth  = $clog2(MaxRdOpen + 1),
+    localparam int unsigned WrCntWidth  = $clog2(MaxWrOpen + 1)
 ) (
     input  logic                clk_i,
     input  logic                rst_ni,
@@ -77,6 +68,7 @@ module nj_axi_sub_face_drain #(
   logic [WrCntWidth-1:0] b_cnt;
   logic [WrCntWidth-1:0] w_cnt;
   rd_entry_t             rd_head;
+  rd_entry_t             rd_push;
   id_t                   b_head_id;
   axi_len_t              w_head_len;
   logic                  rd_room;
@@ -84,11 +76,15 @@ module nj_axi_sub_face_drain #(
   logic                  w_owed;
   logic                  b_due;
   logic                  r_due;
-  // Beats sent of the R burst and taken of the W burst in progress.
+  // Beats sent of the R burst and forwarded or dropped of the W burst in progress.
   axi_len_t              r_beat_q;
   axi_len_t              w_beat_q;
   logic                  r_burst_last;
   logic                  w_burst_last;
+  // W register: a beat taken from the SoC, not yet forwarded to the bridge or dropped.
+  logic                  w_reg_valid_q;
+  nj_axi_w_t             w_reg_q;
+  logic                  w_reg_pop;
   // SoC-side handshakes.
   logic                  aw_fire;
   logic                  w_fire;
@@ -111,12 +107,16 @@ module nj_axi_sub_face_drain #(
   assign rd_room = (rd_cnt != RdFull);
   assign wr_room = (b_cnt != WrFull);
   assign w_owed = (w_cnt != '0);
-  // W bursts complete in AW order, so the oldest AW without its B has its W burst complete
+  // W bursts complete in AW order: the oldest AW without its B has its W burst complete
   // when fewer AWs owe W beats than wait for a B.
   assign b_due = (b_cnt > w_cnt);
   assign r_due = (rd_cnt != '0);
   assign r_burst_last = (r_beat_q == rd_head.len);
   assign w_burst_last = (w_beat_q == w_head_len);
+
+  // The registered beat leaves while an accepted AW owes beats: to the bridge in normal
+  // mode, dropped in drain mode. A beat whose AW is not yet accepted waits, in either mode.
+  assign w_reg_pop = w_reg_valid_q && w_owed && (drain_mode || bridge_rsp_i.w_ready);
 
   // ---------------------------------------------------------------------------------------
   // Answers of drain mode: the copy of a presented B or R beat, else SLVERR.
@@ -143,13 +143,14 @@ module nj_axi_sub_face_drain #(
   always_comb begin : proc_channels
     bridge_req_o          = soc_req_i;
     bridge_req_o.aw_valid = soc_req_i.aw_valid && !drain_mode && wr_room;
-    bridge_req_o.w_valid  = soc_req_i.w_valid && !drain_mode && w_owed;
+    bridge_req_o.w_valid  = w_reg_valid_q && w_owed && !drain_mode;
+    bridge_req_o.w        = w_reg_q;
     bridge_req_o.ar_valid = soc_req_i.ar_valid && !drain_mode && rd_room;
     bridge_req_o.b_ready  = soc_req_i.b_ready && !drain_mode;
     bridge_req_o.r_ready  = soc_req_i.r_ready && !drain_mode;
 
     soc_rsp_o.aw_ready = bridge_rsp_i.aw_ready && !drain_mode && wr_room;
-    soc_rsp_o.w_ready  = w_owed && (drain_mode || bridge_rsp_i.w_ready);
+    soc_rsp_o.w_ready  = !w_reg_valid_q || w_reg_pop;
     soc_rsp_o.ar_ready = bridge_rsp_i.ar_ready && !drain_mode && rd_room;
     soc_rsp_o.b_valid  = drain_mode ? b_due : bridge_rsp_i.b_valid;
     soc_rsp_o.b        = drain_mode ? b_drain : bridge_rsp_i.b;
@@ -170,8 +171,6 @@ module nj_axi_sub_face_drain #(
   // Tables (power-on reset). Room is reserved by the gates: a push finds its FIFO not full;
   // a pop finds its head, pushed in an earlier cycle.
   // ---------------------------------------------------------------------------------------
-  rd_entry_t rd_push;
-
   assign rd_push = '{id: id_t'(soc_req_i.ar.id), len: soc_req_i.ar.len};
 
   nj_fifo #(
@@ -217,14 +216,28 @@ module nj_axi_sub_face_drain #(
       .push_ready_o(),
       .push_data_i (soc_req_i.aw.len),
       .pop_valid_o (),
-      .pop_ready_i (w_fire && w_burst_last),
+      .pop_ready_i (w_reg_pop && w_burst_last),
       .pop_data_o  (w_head_len),
       .count_o     (w_cnt)
   );
 
   // ---------------------------------------------------------------------------------------
-  // Beat counts and held answers (power-on reset)
+  // W register, beat counts and held answers (power-on reset)
   // ---------------------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin : proc_w_reg_valid
+    if (!rst_ni) begin
+      w_reg_valid_q <= 1'b0;
+    end else if (w_fire || w_reg_pop) begin
+      w_reg_valid_q <= w_fire;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin : proc_w_reg
+    if (w_fire) begin
+      w_reg_q <= soc_req_i.w;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin : proc_beat_regs
     if (!rst_ni) begin
       r_beat_q <= '0;
@@ -233,7 +246,7 @@ module nj_axi_sub_face_drain #(
       if (r_fire) begin
         r_beat_q <= r_burst_last ? '0 : (r_beat_q + axi_len_t'(1));
       end
-      if (w_fire) begin
+      if (w_reg_pop) begin
         w_beat_q <= w_burst_last ? '0 : (w_beat_q + axi_len_t'(1));
       end
     end

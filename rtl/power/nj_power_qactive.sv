@@ -7,9 +7,9 @@
 // pending timer interrupt (SoC-domain registers); the SoC faces draining after ndmreset
 // (soc_face_hold_i, a register of the reset tree); any external interrupt line; and the
 // cluster's busy state (a cluster-domain level, reset 0). Interrupt lines and the busy level
-// cross through nj_cdc_sync. The counters take the SoC system reset (soc_sys_rst_ni), like
-// the bridge face they watch, so a transaction the bridge drops on ndmreset is not left
-// counted; qactive_o and the synchronizers take the power-on reset. Latency: one SoC cycle
+// cross through nj_cdc_sync. The counters take the SoC system reset (soc_sys_rst_ni): after
+// ndmreset it releases only once every host transaction is answered, so they restart with
+// nothing open; qactive_o and the synchronizers take the power-on reset. Latency: one SoC cycle
 // from the host, DMI, timer and face terms, three from the synchronized levels. qactive_o is a
 // register (reset 0).
 module nj_power_qactive #(

@@ -4,7 +4,7 @@
 // TCDM (crossbar and SECDED banks), the narrow AXI interconnect with the AXI-to-TCDM
 // adapter and the DMA engine. The SoC faces (nj_cluster_soc_face): the AXI CDC bridges of
 // the 64-bit host slave and the 64-bit narrow master, as nj_axi_req_t and nj_axi_rsp_t, and
-// the SoC-face drains of the narrow master and the DMA manager (Cfg.DmaDataWidth data).
+// the SoC-face drains of the host slave, the narrow master and the DMA manager.
 // System control (nj_cluster_sys_ctrl): the reset tree (a reset synchronizer per domain,
 // a second one per domain for the system resets), the debug module with its DMI crossing,
 // the control block, the power controller with the host gate (Q-channel, mtime counted in
@@ -12,8 +12,8 @@
 // irq_ext_i. nj_cluster maps the flat SoC ports onto these.
 // Debug: the debug module is reset by the power-on resets only; its ndmreset resets
 // everything else, except the TCDM's memory initialization and contents and the SoC-face
-// drains, for which the system resets stay asserted until the SoC has answered what the
-// faces accepted.
+// drains, for which the system resets stay asserted until every transaction accepted at a
+// SoC face is answered and every owed W beat has been taken.
 // Latency: host access to TCDM about 12 cluster cycles plus the two crossings.
 module nj_cluster_body
   import nj_pkg::*;

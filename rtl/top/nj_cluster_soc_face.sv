@@ -12,8 +12,8 @@
 // faces had accepted, and face_open_o (from their flops) keeps the sequence's release
 // waiting while anything accepted at a face is unanswered.
 // Latency: each bridge two to three cycles of the receiving clock per crossing; the drains
-// none outside drain mode (one mux level on every channel; a host W beat at the earliest
-// one cycle after its AW handshake).
+// none outside drain mode (one mux level on every channel; the host slave's W beats one
+// register).
 // Handshakes: AXI4 valid/ready on every channel of every face.
 module nj_cluster_soc_face
   import nj_pkg::*;
@@ -84,12 +84,12 @@ module nj_cluster_soc_face
     output logic                              face_open_o
 );
 
-  // SoC-face drains. The host slave's face: up to 16 reads and 16 writes open (twice its
-  // bridge's AR and AW FIFO depth). The narrow master's face: at most 4 accepted AWs with W
-  // beats owed (its AW gate's bound). The DMA's face: the engine's outstanding-burst
-  // limits, so its AW gate never closes.
-  localparam int unsigned HostFaceMaxRdOpen = 16;
-  localparam int unsigned HostFaceMaxWrOpen = 16;
+  // SoC-face drains. The host slave's face: as many reads (writes) open as the path behind
+  // it holds: the bridge's AR (AW) FIFO, the interconnect's host manager port and the
+  // bridge's R (B) FIFO, each with at least one beat of its own. The narrow master's face:
+  // at most 4 accepted AWs with W beats owed (its AW gate's bound). The DMA's face: the
+  // engine's outstanding-burst limits, so its AW gate never closes.
+  localparam int unsigned HostFaceMaxOpen = HostCdcDepth + AxiIcMgrPortMaxTxn + HostCdcRDepth;
   localparam int unsigned ExtFaceMaxWrOpen = 4;
   localparam int unsigned DmaFaceMaxWrOpen = Cfg.DmaMaxWrites;
   localparam int unsigned DmaFaceMaxOpen =
@@ -110,8 +110,8 @@ module nj_cluster_soc_face
 
   nj_axi_sub_face_drain #(
       .IdWidth  (AxiSlvIdWidth),
-      .MaxRdOpen(HostFaceMaxRdOpen),
-      .MaxWrOpen(HostFaceMaxWrOpen)
+      .MaxRdOpen(HostFaceMaxOpen),
+      .MaxWrOpen(HostFaceMaxOpen)
   ) u_host_drain (
       .clk_i       (soc_clk_i),
       .rst_ni      (soc_rst_ni),
