@@ -4,19 +4,26 @@ Narrow AXI4 infrastructure
 This chapter specifies the cluster's 64-bit AXI4 infrastructure in ``rtl/axi``: the clock
 domain crossing bridge, the narrow interconnect with its internal error subordinate, the
 AXI-to-TCDM adapter, the converter from the harts' 32-bit external ports to an AXI4
-manager, and the SoC-face drain of the narrow master and the DMA manager with the face
-side of the reset sequence after ``ndmreset``. Types are ``nj_axi_req_t`` and
-``nj_axi_rsp_t`` from ``nj_pkg`` (interfaces chapter): 32-bit address, 64-bit data, 8-bit
-IDs, ``len``/``size``/``burst``, ``lock``, ``cache``, ``prot``, ``qos``. It is the
-reference for the unit test benches.
+manager, and the SoC-face drains (of the narrow master and the DMA manager, and of the
+host slave) with the face side of the reset sequence after ``ndmreset``. Types are
+``nj_axi_req_t`` and ``nj_axi_rsp_t`` from ``nj_pkg`` (interfaces chapter): 32-bit address,
+64-bit data, 8-bit IDs, ``len``/``size``/``burst``, ``lock``, ``cache``, ``prot``,
+``qos``. It is the reference for the unit test benches.
 
 .. code-block:: text
 
-   s_axi --> cdc_bridge --> mgr 0 +------------------+ sub 0 --> axi_to_tcdm --> TCDM port
-   L1 refill -------------> mgr 1 | axi_interconnect | sub 1 --> control block
-   axi_from_mem32 --------> mgr 2 |   (+ err_sub)    | sub 2 --> DMA front end
-                                  +------------------+ sub 3 --> cdc_bridge --> face_drain
-                                                                                   --> m_axi
+   s_axi --> sub_face_drain --> cdc_bridge --+
+                                             |
+                                             v
+                                           mgr 0 +------------------+ sub 0 --> axi_to_tcdm
+   L1 refill ----------------------------> mgr 1 | axi_interconnect | sub 1 --> control block
+   axi_from_mem32 -----------------------> mgr 2 |   (+ err_sub)    | sub 2 --> DMA front end
+                                                 +------------------+ sub 3 --> cdc_bridge
+                                                                                    |
+                                                                                    v
+                                                            m_axi <-- face_drain <--+
+
+   (axi_to_tcdm drives a TCDM port; sub_face_drain and face_drain are in the SoC domain)
 
 Common rules
 ------------
@@ -71,10 +78,10 @@ bridge does not reorder anything (each channel is a FIFO, channels are independe
 allows). Outstanding transactions are limited only by the managers and subordinates on
 either side. Error responses pass through unchanged; the bridge creates none.
 
-Uses: the host slave (``src`` = SoC clock, ``dst`` = cluster clock, manager 0 of the
-interconnect) and the narrow master (``src`` = cluster clock, from subordinate 3 of the
-interconnect, ``dst`` = SoC clock, ``m_axi``). The host's 4-bit ID is zero-extended to 8 bits
-by the top level before the bridge.
+Uses: the host slave (``src`` = SoC clock, behind ``nj_axi_sub_face_drain``, ``dst`` =
+cluster clock, manager 0 of the interconnect) and the narrow master (``src`` = cluster
+clock, from subordinate 3 of the interconnect, ``dst`` = SoC clock, ``m_axi``). The host's
+4-bit ID is zero-extended to 8 bits by the top level before the bridge.
 
 Latency: a beat pushed on one side is visible on the other two to three destination cycles
 later (two-flop pointer synchronizer plus the pointer register).
@@ -340,10 +347,11 @@ The SoC face of a manager's CDC bridge toward the SoC: one instance at the narro
 (``u_ext_drain``, between ``u_ext_bridge`` and the ``m_axi`` port) and one at the DMA
 manager (``u_dma_drain``, between ``u_dma``'s SoC face and the ``d_axi`` port), in the SoC
 clock domain; both sit in ``nj_cluster_soc_face`` (instance ``u_soc_face`` of
-``nj_cluster_body``) with the CDC bridges of the host slave and the narrow master. The
-payloads are opaque: AW and AR records of ``AxWidth`` bits (the whole ``nj_axi_ax_t`` or
-``nj_dma_ax_t``; the AW length also on ``m_aw_len_i``), W data and strobes, B records of
-``BWidth`` bits, R records without ``last`` of ``RWidth`` bits.
+``nj_cluster_body``) with the CDC bridges of the host slave and the narrow master and the
+host slave's drain (``nj_axi_sub_face_drain``, below). The payloads are opaque: AW and AR
+records of ``AxWidth`` bits (the whole ``nj_axi_ax_t`` or ``nj_dma_ax_t``; the AW length
+also on ``m_aw_len_i``), W data and strobes, B records of ``BWidth`` bits, R records
+without ``last`` of ``RWidth`` bits.
 
 ==================  ==========================================================================
 parameter           meaning
@@ -393,34 +401,116 @@ cluster):
 
 1. ``ndmreset`` sets the cluster-domain request ``cl_req_q``, held until the SoC domain's
    acknowledge comes back, whatever the width of ``ndmreset``.
-2. The SoC domain sets ``soc_req_q`` from it: the faces enter drain mode (``drain_i``)
-   before either side of a bridge resets. ``soc_req_q`` stays while the cluster request
-   is seen, until the SoC system reset has been requested, and while either face's
-   ``open_o`` is high.
+2. The SoC domain sets ``soc_req_q`` from it: every face (``m_axi``, ``d_axi`` and
+   ``s_axi``) enters drain mode (``drain_i``) before either side of a bridge resets.
+   ``soc_req_q`` stays while the cluster request is seen, until the SoC system reset has
+   been requested, and while any face's ``open_o`` is high (``face_open_o`` of
+   ``nj_cluster_soc_face``, the OR of the three drains').
 3. ``soc_req_q``, synchronized back (the acknowledge), requests the cluster system reset:
    the cluster side of the bridges and the cluster's managers reset while the faces
    already block whatever the bridges' SoC sides present.
 4. The cluster system reset, synchronized into the SoC domain, requests the SoC system
    reset (held while ``soc_req_q``): the SoC side of the bridges resets after the cluster
    side.
-5. Once the SoC has answered everything accepted at both faces, ``soc_req_q`` falls; the
-   SoC system reset releases two SoC cycles later, drain mode ends with that release, and
-   the cluster system reset releases two cluster cycles after the acknowledge falls.
+5. Once every face has nothing open (the SoC has answered everything accepted at
+   ``m_axi`` and ``d_axi``; at ``s_axi`` the host has sent the W beats it owed and taken
+   every answer), ``soc_req_q`` falls; the SoC system reset releases two SoC cycles later,
+   drain mode ends with that release, and the cluster system reset releases two cluster
+   cycles after the acknowledge falls.
 
-The host slave's SoC face passes no handshake while the faces drain (its valids and readies
-are held low from ``soc_drain``): between the reset of its bridge's cluster side and that of
-its SoC side, the SoC side's synchronized pointers of the side in reset would show entries
-that are not there. A host request waits at ``s_axi`` meanwhile; one already accepted is
-dropped. So no answer to a transaction that the reset dropped reaches a manager, a count or
-the L1 of the cluster, no entry of a side in reset reaches either port, and both sides of
-each bridge leave reset with no traffic open. A SoC that
-never answers an accepted transaction keeps the cluster in reset (integration guide). The
-reset tree's SoC-domain request (``soc_face_hold_o``) is a QACTIVE source, and its
-cluster-domain level ``sys_rst_held_o`` (``cl_req_q`` or the acknowledge) keeps the quiet
-condition false and ``dmstatus.ndmresetpending`` at 1 (power and debug chapters).
+In drain mode no bridge's SoC side sees a valid or a ready: between the reset of a bridge's
+cluster side and that of its SoC side, the SoC side's synchronized pointers of the side in
+reset would show entries that are not there. At ``m_axi`` and ``d_axi`` the drains finish
+what the faces had accepted and take the SoC's answers; at ``s_axi`` the host slave's drain
+(``nj_axi_sub_face_drain``, below) answers every transaction accepted there whole, takes the
+W beats still owed, and holds new AWs and ARs until drain mode ends. So no answer to a
+transaction that the reset dropped reaches a manager, a count or the L1 of the cluster, no
+entry of a side in reset reaches any port, and both sides of each bridge leave reset with
+no traffic open. A SoC that never answers a transaction accepted at ``m_axi`` or ``d_axi``,
+and a host that never takes its answers at ``s_axi`` or never sends the W beats it owes
+there, keep the cluster in reset (integration guide). The reset tree's SoC-domain request
+(``soc_face_hold_o``) is a QACTIVE source, and its cluster-domain level ``sys_rst_held_o``
+(``cl_req_q`` or the acknowledge) keeps the quiet condition false and
+``dmstatus.ndmresetpending`` at 1 (power and debug chapters).
 
 Timing: every output is one mux after the bridge's flop outputs or the SoC's inputs, its
 select a register; the W gate and the WLAST of owed beats come from registers.
+
+nj_axi_sub_face_drain
+---------------------
+
+The SoC face of the host slave: one instance (``u_host_drain`` in ``nj_cluster_soc_face``)
+between the ``s_axi`` port (``soc_req_i``, ``soc_rsp_o``: the SoC's manager) and the SoC
+side of the host slave's CDC bridge ``u_host_bridge`` (``bridge_req_o``,
+``bridge_rsp_i``), in the SoC clock domain on the SoC power-on reset ``rst_ni``
+(``soc_rst_ni``), so that its tables survive the system reset of the bridge. Types
+``nj_axi_req_t`` and ``nj_axi_rsp_t`` on both sides.
+
+==================  ==========================================================================
+parameter           meaning
+==================  ==========================================================================
+``IdWidth``         ID bits kept per transaction: ``AxiSlvIdWidth`` (4), the ``s_axi`` ID;
+                    the B and R IDs of drain mode are these bits, the bits above zero (1 to
+                    ``AxiIdWidth``, checked at elaboration)
+``MaxRdOpen``       most ARs open at the face (accepted without their last R): 16 at the host
+                    slave, twice the bridge's AR FIFO depth (``HostCdcDepth`` = 8)
+``MaxWrOpen``       most AWs open at the face (accepted without their B): 16 at the host
+                    slave, twice the bridge's AW FIFO depth
+==================  ==========================================================================
+
+``MaxRdOpen`` and ``MaxWrOpen`` are at least 1, checked at elaboration.
+
+Mode: ``drain_i``, high for drain mode, the same register of the reset tree as the other
+drains' (``nj_cluster_resets``, above), never the reset net itself. ``open_o`` (from
+registers): an AR accepted without its last R, or an AW accepted without its B (which
+covers an AW whose W beats are still owed). ``busy_o`` is ``drain_i`` and ``open_o``; the
+cluster uses ``open_o`` alone (``face_open_o``).
+
+The drain keeps, on ``rst_ni``, oldest first (one ``nj_fifo`` each): the ID and length of
+every AR accepted without its last R (``MaxRdOpen`` entries), the ID of every AW accepted
+without its B and the length of every accepted AW whose W burst is incomplete
+(``MaxWrOpen`` entries each). It counts the beats of the R burst and of the W burst in
+progress, and copies the B and the R beat presented and not taken in each normal cycle
+(data registers with enables). The gates reserve the room: a push never finds its table
+full, and a pop finds its head pushed in an earlier cycle.
+
+Normal mode (``drain_i`` low): every channel passes, one mux level after the bridge's flops
+or the SoC's inputs, except
+
+* AR (AW) is held off, valid toward the bridge and ready toward the host, while
+  ``MaxRdOpen`` ARs (``MaxWrOpen`` AWs) are open; the gate opens on a last R (a B) taken
+  at ``s_axi``;
+* a W beat passes only while an accepted AW owes beats, so a W beat never enters the
+  bridge ahead of its AW: at the earliest one cycle after the AW handshake (the owed count
+  is a register loaded by the handshake; AXI4 lets a subordinate wait for the AW). A W
+  burst whose AW was accepted in an earlier cycle passes without a gap.
+
+Drain mode (``drain_i`` high: the bridge about to reset, in reset or just out of it): the
+bridge side sees no valid and no ready. AW and AR wait at ``s_axi`` (ready 0) and are
+accepted in normal mode after the release. The W beats still owed to every accepted AW are
+taken (WREADY 1) and dropped; a W beat of no accepted AW waits. Each accepted AW whose W
+burst is complete gets one B, and each accepted AR its remaining beats of ``ARLEN`` + 1, in
+acceptance order: a B or R beat that was presented and not taken when drain mode began
+keeps its payload until its handshake; every other one is SLVERR with its AW's or AR's ID,
+R data 0 and RLAST on the burst's last beat. An R burst in progress continues from its next
+beat. So every transaction accepted at ``s_axi`` is answered whole: one B per AW after its
+last W beat, ``ARLEN`` + 1 R beats with RLAST on the last. SLVERR tells the host only that
+the reset cut the transaction: a write answered SLVERR may have taken effect in part or in
+whole, and an answer that the cluster had given but the bridge had not yet presented at
+``s_axi`` is replaced by SLVERR. Nothing new is accepted, so ``open_o``, once low in drain
+mode, stays low; the reset sequence keeps drain mode until then (above).
+
+Ordering: the drain answers in acceptance order and counts the bridge's B and R beats
+against its table heads, so it relies on the cluster answering the face's reads, and its
+writes, each in acceptance order whatever their IDs. The interconnect keeps all of a
+manager's outstanding transactions of one direction at one subordinate
+(``nj_axi_interconnect``, ordering and outstanding limits), which answers them in order. The
+bound checker asserts it.
+
+Timing: every output is one AND or mux level after the bridge's flop outputs, the SoC's
+inputs or the drain's registers; the mode, the gates and the due answers are registers or
+compares of registers, so no path runs from an ``s_axi`` input to an ``s_axi`` output.
+Latency: none in normal mode but the W rule; the tables load from each cycle's handshakes.
 
 Checkers (``dv/assert/axi``)
 ----------------------------
@@ -469,6 +559,14 @@ lists the files. The common cells carry their own checkers (``dv/assert/common``
   manager's WLAST on its AW's last beat; in drain mode no manager-side valid or ready, B
   and R accepted, WSTRB 0 but for a beat kept from normal mode, and ``busy_o`` once low
   stays low.
+* ``nj_axi_sub_face_drain_checker``: the protocol checker at the SoC side on the power-on
+  reset, in both modes and across the changes of mode and the bridge's reset; in drain
+  mode no bridge-side valid or ready and every accepted transaction answered whole (one B
+  per AW after its last W beat, ``ARLEN`` + 1 R beats with RLAST on the last, SLVERR and R
+  data 0 but for a B or R beat kept from normal mode, which keeps its payload); the
+  bridge's B and R in acceptance order; the AR and AW gates at ``MaxRdOpen`` and
+  ``MaxWrOpen`` and no W beat into the bridge without an accepted AW owing beats;
+  ``open_o`` and ``busy_o`` against their definitions.
 * ``nj_cluster_resets_checker`` (``dv/assert/top``): the reset sequence above: the cluster
   request held until acknowledged; the cluster system reset asserted only two cycles after
   the acknowledge, held while it is high, released only after two cycles without it;

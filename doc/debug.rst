@@ -91,11 +91,15 @@ input is the power-on reset), so every reset net is driven by a synchronizer flo
 system reset is low whenever the power-on reset is, whatever the DM's register holds before
 its own reset. No minimum width of ``ndmreset`` = 1 is assumed. In test mode the system
 resets follow the reset pins alone.
-Transactions outstanding on the cluster's AXI ports when ``ndmreset`` is written 1 are
-dropped by the cluster. The SoC is not reset by ``ndmreset`` and answers what it accepted:
-the narrow master's and the DMA's SoC faces drain first, and the system resets are held
-until the SoC has answered everything accepted there (AXI chapter), so no such answer
-reaches a manager, a count or the L1 of the cluster.
+Transactions that the cluster's own managers (instruction refill, the cores' external
+accesses, the DMA engine) have outstanding when ``ndmreset`` is written 1 are dropped with
+the managers. The SoC is not reset by ``ndmreset`` and answers what it accepted: the narrow
+master's and the DMA's SoC faces drain first, and the system resets are held until the SoC
+has answered everything accepted there (AXI chapter), so no such answer reaches a manager,
+a count or the L1 of the cluster. Every host transaction accepted at ``s_axi`` is answered
+whole across the reset, SLVERR where the reset cut it; new host requests wait at ``s_axi``
+until the SoC system reset is released, and the release waits until the host has sent the
+W beats it owes and taken every answer (AXI chapter, ``nj_axi_sub_face_drain``).
 
 The TCDM contents are not changed by ``ndmreset``: ``nj_tcdm``'s logic (crossbar, bank
 control, scrubber) takes the system reset, but its memory initialization runs only after

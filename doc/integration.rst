@@ -32,7 +32,10 @@ port                       dir    clock         function
                                                 every flop without it)
 ``hart_id_base_i[31:0]``   in     static        ``mhartid`` of hart 0; hart h reads base + h
 ``s_axi_*``                --     soc_clk_i     AXI4 subordinate, 64-bit data, 32-bit address,
-                                                4-bit ID, INCR/FIXED/WRAP, narrow transfers
+                                                4-bit ID, INCR/FIXED/WRAP, narrow transfers;
+                                                up to 16 reads and 16 writes open, each
+                                                direction answered in acceptance order; a W
+                                                beat taken only after its AW
 ``m_axi_*``                --     soc_clk_i     AXI4 manager, 64-bit, 8-bit ID: instruction
                                                 refills outside the window and the cores'
                                                 external loads and stores
@@ -135,19 +138,25 @@ Clocks, resets and crossings
   inside. AXI transactions in flight across a power-on reset are lost; the host must not
   reset one side alone while traffic is open.
 * ``ndmreset`` (debug chapter, "Reset and ndmreset") does not reset the SoC, and the cluster
-  keeps the AXI rules at ``m_axi`` and ``d_axi`` across it: each face passes an
-  ``nj_axi_face_drain``, and the system reset is held until the SoC has answered every
-  transaction accepted at the faces (AXI chapter, "Reset sequence after ndmreset";
-  ``dmstatus.ndmresetpending`` stays 1 meanwhile). A SoC memory that never answers an
-  accepted transaction therefore keeps the cluster in reset after ``ndmreset``. At both
-  faces a W beat is presented one cycle after its AW's AWVALID at the earliest, and
-  ``m_axi`` presents no AW while four accepted AWs still owe W beats. ``s_axi`` takes no
-  request and presents no response during the sequence (a request waits; one accepted
-  before ``ndmreset`` is dropped).
+  keeps the AXI rules at ``s_axi``, ``m_axi`` and ``d_axi`` across it: ``m_axi`` and
+  ``d_axi`` each pass an ``nj_axi_face_drain`` and ``s_axi`` an ``nj_axi_sub_face_drain``,
+  and the system reset is held until the SoC has answered every transaction accepted at
+  ``m_axi`` and ``d_axi`` and the host has taken every answer owed at ``s_axi`` (AXI
+  chapter, "Reset sequence after ndmreset"; ``dmstatus.ndmresetpending`` stays 1
+  meanwhile). A SoC memory that never answers an accepted transaction, or a host that never
+  takes an answer at ``s_axi`` or never sends the W beats it owes there, therefore keeps
+  the cluster in reset after ``ndmreset``. At ``m_axi`` and ``d_axi`` a W beat is presented
+  one cycle after its AW's AWVALID at the earliest, and ``m_axi`` presents no AW while four
+  accepted AWs still owe W beats. During the sequence ``s_axi`` accepts no AW or AR (they
+  wait for the release), takes the W beats still owed and drops them, and answers every
+  transaction accepted before it whole: one B per AW after its last W beat, ARLEN + 1 R
+  beats with RLAST on the last; a B or R presented when the sequence starts keeps its
+  payload until taken, and every other answer is SLVERR (R data 0). A write answered
+  SLVERR may have taken effect in part or in whole.
 * No loopback: the SoC must not route a transaction of ``m_axi`` or ``d_axi`` back into
-  this cluster's ``s_axi``. During the reset sequence the host slave's bridge is in reset,
-  so such a transaction open at ``ndmreset`` would never be answered and the cluster would
-  stay in reset.
+  this cluster's ``s_axi``. During the reset sequence ``s_axi`` accepts no AW or AR, so such
+  a transaction not yet accepted there when the sequence starts would never be answered at
+  ``m_axi`` or ``d_axi`` and the cluster would stay in reset.
 
 Timing constraints
 ------------------

@@ -99,13 +99,12 @@ Departures and limitations of built units
   Access and no Access Memory command, so the module does not meet that document's
   minimum of one memory access mechanism; a debugger reaches memory through the host AXI
   slave. No triggers, hart array mask, halt groups, halt on reset or hart reset.
-* Debug: transactions outstanding on the cluster's AXI ports when ``ndmreset`` rises are
-  dropped (their managers and both sides of the AXI CDC bridges are reset; the SoC-face
-  drains take the SoC's answers).
-* Debug: the host slave's SoC face passes no handshake while the reset sequence after
-  ``ndmreset`` runs, so a B or R that ``s_axi`` presents in the cycle the sequence starts is
-  withdrawn without its handshake (AXI4 holds a valid until ready); the host's transaction
-  is dropped with the others open at ``ndmreset``.
+* Debug: transactions that the cluster's managers have outstanding on ``m_axi`` and
+  ``d_axi`` when ``ndmreset`` rises are dropped (the managers and both sides of the AXI CDC
+  bridges are reset; the SoC-face drains take the SoC's answers), and a host transaction
+  that the reset cuts is answered SLVERR at ``s_axi`` whatever part of it the cluster had
+  done (a write may have taken effect in part or in whole; answers inside the cluster are
+  lost with the bridge).
 * Synthesis front end: slang types a bit- or part-select of a value declared with a signed
   typedef as signed (IEEE 1800-2023 11.8.1: unsigned), so synthesis sign-extends it where
   Verilator zero-extends, and slang's lint does not report it. It made the synthesized FPU's

@@ -40,7 +40,7 @@ port                           dir    clock       function
 ``host_closed_i``              in     clk_i       host gate holds AW and AR (registered)
 ``host_waiting_i``             in     clk_i       a host AW or AR waits at the closed gate,
                                                   or below the closing gate (below)
-``soc_host_req_i``/``_rsp_i``  in     soc_clk_i   SoC face of the host slave's bridge
+``soc_host_req_i``/``_rsp_i``  in     soc_clk_i   the host slave's SoC face, ``s_axi``
 ``irq_ext_i[N]``               in     async       external interrupts (QACTIVE only)
 ``rtc_i``                      in     async       real-time clock (``mtime`` counts its
                                                   rising edges)
@@ -125,10 +125,13 @@ state machine, the quiet condition and the drain count, QACTIVE) is reset by the
 power-on resets, not by the debug module's ``ndmreset``. What watches a port takes that
 port's reset, the system reset of its domain: ``ndmreset`` resets the host gate (closed; it
 opens one cycle later in RUN), the drain monitors (``nj_power_axi_mon``), QACTIVE's counts
-at the SoC face of the host bridge and ``mtime``. A transaction outstanding at ``ndmreset``
-is dropped with its port (debug chapter), and its count goes with it: afterwards an idle
-cluster's QACTIVE is low and a quiesce is accepted as if the transaction had never been
-(``power_ndmreset``).
+at ``s_axi`` and ``mtime``. A transaction outstanding at ``ndmreset`` on a watched port of
+the cluster domain is dropped with its port (debug chapter), and its count goes with it
+(``power_ndmreset``). A host transaction accepted at ``s_axi`` is answered there by the
+host slave's SoC-face drain before the SoC system reset is released (AXI chapter,
+``nj_axi_sub_face_drain``); QACTIVE's count of it falls with that answer or is reset with
+the SoC system reset. Afterwards an idle cluster's QACTIVE is low and a quiesce is accepted
+as if the transaction had never been.
 
 The SoC is not reset by ``ndmreset`` and answers what it accepted before the reset: the
 reset sequence drains the SoC faces of the narrow master and the DMA (AXI chapter,
@@ -136,7 +139,7 @@ reset sequence drains the SoC faces of the narrow master and the DMA (AXI chapte
 last R on a watched port decrements its count (the bound checker asserts that none arrives
 at 0). ``sys_rst_held_i`` is high from the cycle after ``ndmreset`` rises, before any
 count is reset, until the faces have drained: no quiesce is accepted while a transaction
-is open at the SoC. ``soc_face_hold_i`` raises QACTIVE meanwhile.
+is open at a SoC face. ``soc_face_hold_i`` raises QACTIVE meanwhile.
 
 QACCEPTn = 0 together with QDENY = 1 never occurs. The
 controller expects the SoC to follow the protocol: QREQn falls only in RUN and rises only in
@@ -286,9 +289,9 @@ QACTIVE
 ``qactive_o`` is a register in the SoC clock domain (it must work while the cluster clock is
 stopped), set while any of these holds:
 
-* a host request is pending at the SoC face of the host bridge: AW, W or AR presented, or
-  transactions accepted by the bridge and not yet answered (``nj_power_qactive`` counts AW
-  and AR handshakes against B and last-R handshakes on ``soc_host_req_i``/``soc_host_rsp_i``);
+* a host request is pending at ``s_axi``: AW, W or AR presented, or transactions accepted
+  there and not yet answered (``nj_power_qactive`` counts AW and AR handshakes against B
+  and last-R handshakes on ``soc_host_req_i``/``soc_host_rsp_i``);
 * an external interrupt line is high (``irq_ext_i``, each line through ``nj_cdc_sync`` into
   the SoC domain);
 * the debug module has a DMI request pending at its SoC face (``soc_dmi_pending_i``, a
@@ -329,8 +332,9 @@ depths ``HostCdcDepth`` and ``HostCdcRDepth`` = 8); the bound checkers assert th
   slice, the 16 it counts and the responses in its output slice (``AxiIcMgrPortMaxTxn`` =
   20); at a subordinate port, at most every manager's 16 (``AxiIcSubPortMaxTxn`` = 48). The
   monitors hold the larger, 48: 6 bits.
-* ``nj_power_qactive``, per direction at the SoC face of the host bridge: a full request
-  FIFO, a full host manager port and a full response FIFO, 8 + 20 + 8 = 36: 6 bits.
+* ``nj_power_qactive``, per direction at ``s_axi``: a full request FIFO, a full host
+  manager port and a full response FIFO, 8 + 20 + 8 = 36: 6 bits (the host slave's
+  SoC-face drain keeps at most 16 open).
 * ``nj_power_host_gate``, AWs presented downstream whose last W beat has not passed: one
   presented and not accepted, two in the interconnect's input slice and the 16 it counts
   (an AW stays counted until its B, which follows its last W beat), 19: 5 bits.

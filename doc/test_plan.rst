@@ -279,10 +279,13 @@ frep_stagger_fields          both                staggering changes operand fiel
                                                  while QACCEPTn is low; then load, hart 0 to its
                                                  EOC (result against the model), an accept with
                                                  the hart in WFI, denial counter 0
-qch_ndmreset_drain           both                a host write's AW accepted with its W beats
+``qch_ndmreset_drain``       both                a host write's AW accepted with its W beats
                                                  held (the bench's held write), then an
-                                                 ``ndmreset`` pulse drops it; 200 SoC cycles
-                                                 after ``ndmresetpending`` clears QACTIVE is 0
+                                                 ``ndmreset`` pulse; the host sends the owed W
+                                                 beats after the pulse and expects one B for
+                                                 the write (``ndmresetpending`` clears only
+                                                 after it); 200 SoC cycles after
+                                                 ``ndmresetpending`` clears QACTIVE is 0
                                                  and a quiesce is accepted in 6 to 7 cycles
                                                  (``PERF qch_ndmreset_accept_cycles``), as
                                                  after an idle start and a completed 4-beat
@@ -332,8 +335,9 @@ qch_ndmreset_drain           both                a host write's AW accepted with
 ``dbg_ndmreset``             both                ``ndmreset`` while every hart runs stream and
                                                  FREP dot products, a DMA transfer from a slow
                                                  memory is outstanding and the host keeps
-                                                 accessing the TCDM (accesses in flight
-                                                 dropped); ``ndmresetpending``, have-reset and
+                                                 accessing the TCDM (the host agent expects
+                                                 every answer AXI owes for the accesses in
+                                                 flight); ``ndmresetpending``, have-reset and
                                                  its acknowledge, EOC cleared; reload and rerun:
                                                  exact results against the host and the model, a
                                                  new DMA transfer
@@ -370,6 +374,22 @@ qch_ndmreset_drain           both                a host write's AW accepted with
                                                  answered, then the write rerun (OK). Debug and
                                                  power chapters, as ``ndm_stray_ext``; seeds 183
                                                  (edge_main) and 184
+``ndm_host_rburst``          both                a 256-beat host read (ARLEN 255) cut by an
+                                                 ``ndmreset`` pulse: the host gets all 256 R
+                                                 beats with RLAST on the last (SLVERR with
+                                                 data 0 where the reset cut the burst). Debug
+                                                 chapter (Reset and ``ndmreset``), AXI chapter
+                                                 (``nj_axi_sub_face_drain``)
+``ndm_host_rwait``           both                a host R presented at ``s_axi`` and not taken
+                                                 (RREADY withheld) when an ``ndmreset`` pulse
+                                                 comes: the beat stays presented with its
+                                                 payload until the host takes it. Chapters as
+                                                 ``ndm_host_rburst``
+``ndm_host_wowed``           both                a host write's AW accepted with its W beats
+                                                 owed when an ``ndmreset`` pulse comes: the
+                                                 write is answered with one B after its W
+                                                 beats, and the next write lands at its own
+                                                 address. Chapters as ``ndm_host_rburst``
 ``dbg_abstract_fp``          both                Access Register on ``fflags``, ``frm`` and
                                                  ``fcsr`` (reads after an inexact division,
                                                  writes read back through the other two, the
@@ -1058,7 +1078,10 @@ subordinates, ID prefixing, DECERR region), AXI-to-TCDM (INCR, FIXED, WRAP, narr
 strobes, SLVERR on uncorrectable data), AXI from 32-bit memory ports (ID per hart, in order),
 error subordinate, SoC-face drain (pass-through, the AW gate at ``MaxWrOpen``, W never ahead
 of AWVALID; while the system reset is held: the waiting AW or AR kept presented, owed W
-beats with WSTRB 0, B and R absorbed, ``busy_o``).
+beats with WSTRB 0, B and R absorbed, ``busy_o``), the host slave's SoC-face drain
+(pass-through, the AR and AW gates at ``MaxRdOpen`` and ``MaxWrOpen``, W only after its AW's
+handshake; in drain mode AW and AR waiting, owed W beats taken, every accepted transaction
+answered whole, a presented B or R kept with its payload, ``open_o`` and ``busy_o``).
 
 Tests: ``axi_cdc_random``, ``axi_xbar_random``, ``axi_to_tcdm_bursts``,
 ``axi_err_sub``; top level every test (host loads), ``host_backpressure`` (host DECERR and
@@ -1113,6 +1136,16 @@ the SoC-side AXI4 rules in both modes and across the entry into drain mode, norm
 pass-through, drain-mode behaviour, no answer to a transaction accepted before the drain at
 the manager, ``busy_o`` exactly its definition, the unit's counts equal to the harness's.
 
+Unit bench ``dv/unit/axi_sub_face_drain`` (``nj_axi_sub_face_drain``, written from the AXI
+chapter's host slave SoC-face drain by someone other than the designer), with the bound
+checker ``nj_axi_sub_face_drain_checker`` throughout (AXI chapter, checkers: the protocol at
+the SoC side on the power-on reset, the drain-mode answers, the bridge's answers in
+acceptance order, the gates, ``open_o`` and ``busy_o``); its tests and results:
+verification chapter. Top level: ``ndm_host_rburst``, ``ndm_host_rwait`` and
+``ndm_host_wowed`` (table above), ``qch_ndmreset_drain`` and ``dbg_ndmreset``. Formal proof
+``axi_sub_face_drain`` (``dv/formal/axi_sub_face_drain.sby``; verification chapter, formal
+proofs).
+
 Cover points: ``axi.burst_each_type``, ``axi.narrow_size``, ``axi.wrap``,
 ``axi.decerr_region``, ``axi.cdc_full``.
 
@@ -1142,10 +1175,11 @@ Tests (top level, written from the power and debug chapters by someone other tha
 designers): ``dbg_halt_resume``, ``dbg_ebreak_step``, ``dbg_halt_frep``,
 ``dbg_step_spike``, ``dbg_ndmreset``, ``dbg_abstract_fp``, ``dbg_ebreak_halt``,
 ``dbg_halt_fp_wait_frep``, ``dbg_halt_fp_wait_credit``, ``dbg_halt_fp_wait_stream``,
-``dbg_step_frep``, ``dbg_halt_frep_body_trap``, ``ndm_stray_ext``, ``ndm_stray_dma``
-(table above; the SoC memory agents keep their requests across the ``ndmreset`` and answer
-them, as the SoC does, and the Q-channel agent fails any accept while one holds an
-unanswered request),
+``dbg_step_frep``, ``dbg_halt_frep_body_trap``, ``ndm_stray_ext``, ``ndm_stray_dma``,
+``ndm_host_rburst``, ``ndm_host_rwait``, ``ndm_host_wowed`` (table above; the SoC memory
+agents keep their requests across the ``ndmreset`` and answer them, as the SoC does, the
+host agent keeps its accesses in flight across it and expects every answer AXI owes, and
+the Q-channel agent fails any accept while one holds an unanswered request),
 ``wake_latency``, ``irq_gate_close``, ``qch_host_stopped``, ``qch_dma_drain``,
 ``qch_irq_stopped`` (table above), ``qch_ext_store_wfi`` (an external store held behind an
 outstanding external load, then WFI: the accept waits for the store's response; it failed
@@ -1575,8 +1609,8 @@ assertions on).
   abort (``dbg_halt_frep``: 30 of 6000 repetitions issued, the model dropped the other
   5970; with this release's RTL 14 cycles and 21 repetitions at sensor_node, 15 and 20 at
   edge_main), 13 for the ``ebreak`` and halt request meeting with the core's fix;
-  ``dbg_step_spike``: 54 single steps equal to Spike's commit log; ``dbg_ndmreset``: 1 of
-  40 host accesses in flight dropped, rerun exact; ``dbg_abstract_fp``: 0 of 4
+  ``dbg_step_spike``: 54 single steps equal to Spike's commit log; ``dbg_ndmreset``: rerun
+  exact; ``dbg_abstract_fp``: 0 of 4
   back-to-back accesses reached the debug module while ``busy`` (known issues).
 * Power unit benches (``dv/unit/power`` at edge_main, ``dv/unit/power_sensor_node`` at
   sensor_node; coverage instrumentation on and off, bound checkers of ``dv/assert/power``,

@@ -110,7 +110,7 @@ target.
 | interrupt raised -4 to +4 cycles from the fall of a core's clock-gate enable (`irq_gate_close`) | both | never lost; 3 cycles to the trap at every offset | -- |
 | three interrupt sources raised together, three rounds (`irq_priority`) | both | all 9 taken in the core chapter's priority order, checked by the lock-step model | -- |
 | Q-channel idle accept, QREQn falling to QACCEPTn falling (`power_quiesce`, `qch_*`), with the cluster clock stopped by the Q-channel agent | both | 6 to 7 cycles (7 with a hart in WFI: a hart reads asleep once its accesses have completed) | 20 (met) |
-| Q-channel idle accept after an `ndmreset` that dropped a host write with only its AW done (`qch_ndmreset_drain`) | edge_main / sensor_node | 7 / 6 cycles (QACTIVE 0 200 SoC cycles after the reset) | -- |
+| Q-channel idle accept after an `ndmreset` that cut a host write with only its AW done, its owed W beats sent after the pulse and its B taken (`qch_ndmreset_drain`) | edge_main / sensor_node | not yet measured | -- |
 | `mtime` across 4,000 SoC cycles with `clk_i` stopped by the Q-channel agent, `rtc_i` at 8 to 20 cluster periods (`qch_mtime_stopped`) | edge_main / sensor_node | advanced 358 for 356 to 359 `rtc_i` edges / 362 for 360 to 363; a timer due while stopped raises QACTIVE at its edge and the hart takes the interrupt | -- |
 | a timer left pending with `mie.MTIE` 0, hart in WFI, 4,000 SoC cycles with `clk_i` stopped (`qch_timer_mtie_off`) | edge_main / sensor_node | QACTIVE high in 0 of 500 samples, the clock stopped 6,252 cycles; with MTIE 1 QACTIVE rises at the `rtc_i` edge where `mtime` reaches `MTIMECMP` (1006 for 1005 to 1007 / 1017 for 1016 to 1018) and the hart takes the interrupt | -- |
 | Q-channel out of reset: QACCEPTn rising after the reset release with QREQn high, or after QREQn rises from a reset held in Q_STOPPED (`qch_reset_stopped`, power benches) | both | 4 cycles either way | -- |
@@ -203,14 +203,14 @@ simulation is not built; each partition's netlist runs in its unit bench instead
 
 ## Verification
 
-`.ci/run` on a clean clone of bc7ff6c (later commits change documentation only), alone on
-the 8-core development machine with an empty compile cache: exit 0 in 25 min 39 s. `make lint
-elab` pass (11 min 28 s); `make test` 1,189 passed, 0 failed, 20 expected failures (24 min
-12 s, 149 CPU-minutes); `make coverage` all of `rtl/` 99.3 % lines / 96.2 % branches with
-the generated register blocks (`rtl/ctrl/gen` 100.0 / 99.8 %, `rtl/dma/gen` 100.0 /
-100.0 %), lowest lines `rtl/axi` 97.1 %, lowest branches `rtl/fpss` 93.1 %, plan cover
-points 104 hit and 4 not collected (with reasons) of 108; `make formal` 69 of 69 (22 min
-13 s wall); `make mutants` 41 of 43 rows killed, 2 waived (`m12`, `m04`; 25 min 39 s).
+`.ci/run` on a clean clone of bc7ff6c, alone on the 8-core development machine with an empty
+compile cache: exit 0 in 25 min 39 s. `make lint elab` pass (11 min 28 s); `make test` 1,189
+passed, 0 failed, 20 expected failures (24 min 12 s, 149 CPU-minutes); `make coverage` all
+of `rtl/` 99.3 % lines / 96.2 % branches with the generated register blocks (`rtl/ctrl/gen`
+100.0 / 99.8 %, `rtl/dma/gen` 100.0 / 100.0 %), lowest lines `rtl/axi` 97.1 %, lowest
+branches `rtl/fpss` 93.1 %, plan cover points 104 hit and 4 not collected (with reasons) of
+108; `make formal` 69 of 69 (22 min 13 s wall); `make mutants` 41 of 43 rows killed, 2
+waived (`m12`, `m04`; 25 min 39 s).
 
 - Regression (`make test`): the driver's host test, the unit benches of every unit, the
   top-level tests of both configurations against the C++ cluster model in lock step, the
