@@ -452,10 +452,13 @@ parameter           meaning
 ``IdWidth``         ID bits kept per transaction: ``AxiSlvIdWidth`` (4), the ``s_axi`` ID;
                     the B and R IDs of drain mode are these bits, the bits above zero (1 to
                     ``AxiIdWidth``, checked at elaboration)
-``MaxRdOpen``       most ARs open at the face (accepted without their last R): 16 at the host
-                    slave, twice the bridge's AR FIFO depth (``HostCdcDepth`` = 8)
-``MaxWrOpen``       most AWs open at the face (accepted without their B): 16 at the host
-                    slave, twice the bridge's AW FIFO depth
+``MaxRdOpen``       most ARs open at the face (accepted without their last R): 36 at the host
+                    slave, as many as the path behind it holds (the bridge's AR FIFO,
+                    ``HostCdcDepth`` = 8, the interconnect's host manager port,
+                    ``AxiIcMgrPortMaxTxn`` = 20, and the bridge's R FIFO, 8), so the gate
+                    never closes before the path does; default 16
+``MaxWrOpen``       most AWs open at the face (accepted without their B): 36 at the host
+                    slave, likewise (AW FIFO, manager port, B FIFO); default 16
 ==================  ==========================================================================
 
 ``MaxRdOpen`` and ``MaxWrOpen`` are at least 1, checked at elaboration.
@@ -470,8 +473,9 @@ The drain keeps, on ``rst_ni``, oldest first (one ``nj_fifo`` each): the ID and 
 every AR accepted without its last R (``MaxRdOpen`` entries), the ID of every AW accepted
 without its B and the length of every accepted AW whose W burst is incomplete
 (``MaxWrOpen`` entries each). It counts the beats of the R burst and of the W burst in
-progress, and copies the B and the R beat presented and not taken in each normal cycle
-(data registers with enables). The gates reserve the room: a push never finds its table
+progress, holds one W beat taken from the SoC and not yet forwarded (the W register), and
+copies the B and the R beat presented and not taken in each normal cycle (data registers
+with enables). The gates reserve the room: a push never finds its table
 full, and a pop finds its head pushed in an earlier cycle.
 
 Normal mode (``drain_i`` low): every channel passes, one mux level after the bridge's flops
@@ -480,15 +484,19 @@ or the SoC's inputs, except
 * AR (AW) is held off, valid toward the bridge and ready toward the host, while
   ``MaxRdOpen`` ARs (``MaxWrOpen`` AWs) are open; the gate opens on a last R (a B) taken
   at ``s_axi``;
-* a W beat passes only while an accepted AW owes beats, so a W beat never enters the
-  bridge ahead of its AW: at the earliest one cycle after the AW handshake (the owed count
-  is a register loaded by the handshake; AXI4 lets a subordinate wait for the AW). A W
-  burst whose AW was accepted in an earlier cycle passes without a gap.
+* W beats pass through the W register: WREADY at ``s_axi`` is high while the register is
+  empty or its beat leaves in that cycle, and the registered beat goes to the bridge only
+  while an accepted AW owes beats. So one W beat may be taken ahead of its AW, none enters
+  the bridge ahead of it (at the earliest one cycle after the AW handshake: the owed count
+  is a register loaded by the handshake), and W runs at one beat per cycle, also for a host
+  that presents AW and W together and waits for both handshakes.
 
 Drain mode (``drain_i`` high: the bridge about to reset, in reset or just out of it): the
 bridge side sees no valid and no ready. AW and AR wait at ``s_axi`` (ready 0) and are
 accepted in normal mode after the release. The W beats still owed to every accepted AW are
-taken (WREADY 1) and dropped; a W beat of no accepted AW waits. Each accepted AW whose W
+taken and dropped (through the W register, one per cycle); a W beat of no accepted AW
+waits in the register and goes to the bridge after the release, once its AW is
+accepted. Each accepted AW whose W
 burst is complete gets one B, and each accepted AR its remaining beats of ``ARLEN`` + 1, in
 acceptance order: a B or R beat that was presented and not taken when drain mode began
 keeps its payload until its handshake; every other one is SLVERR with its AW's or AR's ID,
@@ -510,7 +518,8 @@ bound checker asserts it.
 Timing: every output is one AND or mux level after the bridge's flop outputs, the SoC's
 inputs or the drain's registers; the mode, the gates and the due answers are registers or
 compares of registers, so no path runs from an ``s_axi`` input to an ``s_axi`` output.
-Latency: none in normal mode but the W rule; the tables load from each cycle's handshakes.
+Latency: one cycle on W (the register), none on the other channels in normal mode; the
+tables load from each cycle's handshakes.
 
 Checkers (``dv/assert/axi``)
 ----------------------------

@@ -33,9 +33,9 @@ port                       dir    clock         function
 ``hart_id_base_i[31:0]``   in     static        ``mhartid`` of hart 0; hart h reads base + h
 ``s_axi_*``                --     soc_clk_i     AXI4 subordinate, 64-bit data, 32-bit address,
                                                 4-bit ID, INCR/FIXED/WRAP, narrow transfers;
-                                                up to 16 reads and 16 writes open, each
-                                                direction answered in acceptance order; a W
-                                                beat taken only after its AW
+                                                up to 36 reads and 36 writes open, each
+                                                direction answered in acceptance order; one
+                                                W beat taken ahead of its AW at most
 ``m_axi_*``                --     soc_clk_i     AXI4 manager, 64-bit, 8-bit ID: instruction
                                                 refills outside the window and the cores'
                                                 external loads and stores

@@ -337,9 +337,10 @@ Verification and sign-off not yet run
   the generated register blocks, ``rtl/ctrl/gen`` 100.0 / 99.8 %, ``rtl/dma/gen`` 100.0 /
   100.0 %, lowest ``rtl/fpss`` branches 93.1 %). Of the test plan's 108 cover points 104 are hit
   and 4 are not collected, each with its reason in
-  ``cover_points.txt``. At the top level the host slave withholds its W ready only, from
-  an image load's first burst while the banks initialize after a reset: its readies are the
-  flags of 8-entry CDC FIFOs and the host agent has one access in flight, so AW and AR
+  ``cover_points.txt``. At the top level the host slave withholds its W ready only while
+  its SoC-face drain's W register holds a beat (one presented ahead of its AW, or an image
+  load's first burst while the banks initialize after a reset): its AW and AR readies are
+  the flags of 8-entry CDC FIFOs and the host agent has one access in flight, so AW and AR
   never wait (the bridges' full FIFOs are covered by the AXI benches, ``axi.cdc_full``).
 * ``make pnr`` of sensor_node with the present SDCs (minimum delays on every port, every
   partition's clock pin at the cluster's clock root, the synchronizer constraints): closed

@@ -334,7 +334,7 @@ depths ``HostCdcDepth`` and ``HostCdcRDepth`` = 8); the bound checkers assert th
   monitors hold the larger, 48: 6 bits.
 * ``nj_power_qactive``, per direction at ``s_axi``: a full request FIFO, a full host
   manager port and a full response FIFO, 8 + 20 + 8 = 36: 6 bits (the host slave's
-  SoC-face drain keeps at most 16 open).
+  SoC-face drain keeps at most as many open).
 * ``nj_power_host_gate``, AWs presented downstream whose last W beat has not passed: one
   presented and not accepted, two in the interconnect's input slice and the 16 it counts
   (an AW stays counted until its B, which follows its last W beat), 19: 5 bits.

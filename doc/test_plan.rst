@@ -1079,8 +1079,8 @@ strobes, SLVERR on uncorrectable data), AXI from 32-bit memory ports (ID per har
 error subordinate, SoC-face drain (pass-through, the AW gate at ``MaxWrOpen``, W never ahead
 of AWVALID; while the system reset is held: the waiting AW or AR kept presented, owed W
 beats with WSTRB 0, B and R absorbed, ``busy_o``), the host slave's SoC-face drain
-(pass-through, the AR and AW gates at ``MaxRdOpen`` and ``MaxWrOpen``, W only after its AW's
-handshake; in drain mode AW and AR waiting, owed W beats taken, every accepted transaction
+(pass-through, the AR and AW gates at ``MaxRdOpen`` and ``MaxWrOpen``, W through its one-beat
+register and to the bridge only after its AW's handshake; in drain mode AW and AR waiting, owed W beats taken, every accepted transaction
 answered whole, a presented B or R kept with its payload, ``open_o`` and ``busy_o``).
 
 Tests: ``axi_cdc_random``, ``axi_xbar_random``, ``axi_to_tcdm_bursts``,
