@@ -1,19 +1,23 @@
 // nj_sub_drain_tb_chk: reference model and checker of nj_axi_sub_face_drain, from its
 // specification; it watches both faces at every rising edge (values before the edge). Its
 // tables, from the SoC-side handshakes: every accepted AR (ID, ARLEN, R beats taken) until
-// its last R, every accepted AW (ID, AWLEN, W beats taken) until its B.
+// its last R, every accepted AW (ID, AWLEN, W beats forwarded or dropped) until its B; and
+// the one-beat W register (a beat taken at the SoC side, its payload, until it leaves).
+// W, both modes: the registered beat leaves while an AW accepted in an earlier cycle owes
+// beats (to the bridge in normal mode when WREADY there, dropped in drain mode), else waits;
+// the SoC side's WREADY is exactly "register empty or leaving" (one beat may be taken ahead
+// of its AW, never a second one); the bridge's W beat is the registered one, unchanged.
 // Normal mode (drain_i low): AR (AW) held off, valid and ready, while MaxRdOpen ARs
-// (MaxWrOpen AWs) are open, else passed unchanged; a W beat passes exactly while an AW
-// accepted in an earlier cycle owes beats, else neither valid nor ready; B and R pass
-// unchanged; every handshake at one face is one at the other.
-// Drain mode: no valid or ready at the bridge side, AW and AR ready 0, an owed W beat taken
-// and a W beat not owed refused; each B for the oldest open AW once its W burst is complete,
-// each R beat for the oldest open AR with RLAST on beat ARLEN; SLVERR (R data 0) except a B
-// or R beat presented in the last normal cycle, which keeps its payload until taken.
+// (MaxWrOpen AWs) are open, else passed unchanged; B and R pass unchanged; every AW, AR, B
+// and R handshake at one face is one at the other.
+// Drain mode: no valid or ready at the bridge side, AW and AR ready 0; each B for the oldest
+// open AW once its W burst is complete, each R beat for the oldest open AR with RLAST on beat
+// ARLEN; SLVERR (R data 0) except a B or R beat presented in the last normal cycle, which
+// keeps its payload until taken.
 // Both modes: B and R valid held and payload stable until the handshake, their IDs the
-// oldest open transaction's (the bits above IdWidth zero), no B before the last W beat,
-// the open counts within the limits, open_o and busy_o as specified, no drain longer than
-// DrainBound cycles and no normal-mode stall of HangCycles. Counts go to stats.
+// oldest open transaction's (the bits above IdWidth zero), no B before the last W beat, the
+// open counts within the limits, open_o and busy_o as specified, no drain over DrainBound
+// cycles, no normal-mode stall of HangCycles. Counts to stats (while perf_on, throughput).
 `timescale 1ns / 1ps
 module nj_sub_drain_tb_chk #(
     parameter int unsigned IdWidth = 4,
@@ -43,7 +47,8 @@ module nj_sub_drain_tb_chk #(
   typedef struct {
     logic [AxiIdWidth-1:0] id;
     int unsigned           len;
-    int unsigned           beats;  // W beats taken (writes), R beats taken (reads)
+    longint unsigned       word;   // word address of beat 0
+    int unsigned           beats;  // W beats forwarded or dropped (writes), R beats taken
   } entry_t;
 
   entry_t          rd_q[$];
@@ -57,11 +62,49 @@ module nj_sub_drain_tb_chk #(
   nj_axi_b_t       prev_b;
   nj_axi_r_t       prev_r;
   longint unsigned drain_len;
+  // The model of the W register: valid, payload, and kept from a drain into normal mode.
+  logic            wreg_valid;
+  nj_axi_w_t       wreg;
+  logic            wreg_carried;
   longint unsigned stall;
   logic            ended;
 
   function automatic logic owed();
     return w_done < wr_q.size();
+  endfunction
+
+  // The registered beat leaves in this cycle.
+  function automatic logic wreg_pop();
+    return wreg_valid && owed() && (drain_i || bridge_rsp_i.w_ready);
+  endfunction
+
+  // W, both modes: the register's beat to the bridge (normal) and the SoC side's WREADY.
+  function automatic void check_w();
+    logic  exp_ready;
+    logic  exp_valid;
+    string state;
+    exp_ready = !wreg_valid || wreg_pop();
+    exp_valid = wreg_valid && owed() && !drain_i;
+    if (!wreg_valid) state = "empty";
+    else if (wreg_pop()) state = "full and leaving";
+    else state = "full and staying";
+    if (soc_rsp_i.w_ready != exp_ready) begin
+      err($sformatf(
+          "%m: %s mode: SoC WREADY %b, register %s, W beats owed %b",
+          drain_i ? "drain" : "normal",
+          soc_rsp_i.w_ready,
+          state,
+          owed()
+          ));
+    end
+    if (!drain_i && (bridge_req_i.w_valid != exp_valid)) begin
+      err($sformatf(
+          "%m: bridge WVALID %b, register %s, W beats owed %b", bridge_req_i.w_valid, state, owed()
+          ));
+    end
+    if (!drain_i && bridge_req_i.w_valid && exp_valid && (bridge_req_i.w != wreg)) begin
+      err($sformatf("%m: W %h at the bridge, %h taken from the SoC", bridge_req_i.w, wreg));
+    end
   endfunction
 
   // Normal mode: the gates and the pass-through of every channel.
@@ -110,24 +153,7 @@ module nj_sub_drain_tb_chk #(
             "%m: AW payload %h at the bridge, %h at the SoC", bridge_req_i.aw, soc_req_i.aw));
       end
     end
-    if (!owed()) begin
-      if (bridge_req_i.w_valid) begin
-        err($sformatf("%m: W beat at the bridge with no accepted AW owing beats"));
-      end
-      if (soc_req_i.w_valid && soc_rsp_i.w_ready) begin
-        err($sformatf("%m: W beat taken with no accepted AW owing beats"));
-      end
-      if (soc_req_i.w_valid) stats.w_wait++;
-    end else begin
-      if (bridge_req_i.w_valid != soc_req_i.w_valid) err($sformatf("%m: WVALID not passed"));
-      if (soc_req_i.w_valid && (soc_rsp_i.w_ready != bridge_rsp_i.w_ready)) begin
-        err($sformatf("%m: WREADY not passed"));
-      end
-      if (bridge_req_i.w_valid && (bridge_req_i.w != soc_req_i.w)) begin
-        err($sformatf("%m: W payload %h at the bridge, %h at the SoC", bridge_req_i.w, soc_req_i.w
-            ));
-      end
-    end
+    if (wreg_valid && !owed()) stats.w_wait++;
     if (soc_rsp_i.b_valid != bridge_rsp_i.b_valid) begin
       err($sformatf(
           "%m: BVALID %b at the SoC, %b at the bridge", soc_rsp_i.b_valid, bridge_rsp_i.b_valid));
@@ -166,9 +192,6 @@ module nj_sub_drain_tb_chk #(
     if (soc_rsp_i.aw_ready || soc_rsp_i.ar_ready) begin
       err($sformatf("%m: drain mode: AWREADY %b ARREADY %b", soc_rsp_i.aw_ready, soc_rsp_i.ar_ready
           ));
-    end
-    if (soc_req_i.w_valid && (soc_rsp_i.w_ready != owed())) begin
-      err($sformatf("%m: drain mode: WREADY %b with W beats owed %b", soc_rsp_i.w_ready, owed()));
     end
     if (soc_rsp_i.b_valid && !b_held && (soc_rsp_i.b.resp != AxiRespSlverr)) begin
       err($sformatf("%m: drain mode: B response %0d, expected SLVERR", soc_rsp_i.b.resp));
@@ -236,6 +259,7 @@ module nj_sub_drain_tb_chk #(
     if (wr_q.size() != 0) stats.drains_wr_open++;
     if (owed()) stats.drains_w_owed++;
     if (owed() && (wr_q[w_done].beats != 0)) stats.drains_w_part++;
+    if (wreg_valid && !owed()) stats.drains_w_reg_wait++;
     if ((rd_q.size() != 0) && (rd_q[0].beats != 0)) stats.drains_r_part++;
     if (b_held) stats.drains_b_held++;
     if (r_held) stats.drains_r_held++;
@@ -255,6 +279,9 @@ module nj_sub_drain_tb_chk #(
     prev_b = '0;
     prev_r = '0;
     drain_len = 0;
+    wreg_valid = 1'b0;
+    wreg = '0;
+    wreg_carried = 1'b0;
     stall = 0;
     ended = 1'b0;
   endfunction
@@ -304,23 +331,28 @@ module nj_sub_drain_tb_chk #(
 
       if (drain_i) check_drain();
       else check_normal();
+      check_w();
       check_answers();
-      if (!drain_i && ((soc_aw_hs != br_aw_hs) || (soc_w_hs != br_w_hs) ||
-                       (soc_ar_hs != br_ar_hs) || (soc_b_hs != br_b_hs) ||
-                       (soc_r_hs != br_r_hs))) begin
+      if (!drain_i && ((soc_aw_hs != br_aw_hs) || (soc_ar_hs != br_ar_hs) ||
+                       (soc_b_hs != br_b_hs) || (soc_r_hs != br_r_hs))) begin
         err($sformatf(
-            "%m: handshakes SoC AW%b W%b AR%b B%b R%b, bridge AW%b W%b AR%b B%b R%b",
+            "%m: handshakes SoC AW%b AR%b B%b R%b, bridge AW%b AR%b B%b R%b",
             soc_aw_hs,
-            soc_w_hs,
             soc_ar_hs,
             soc_b_hs,
             soc_r_hs,
             br_aw_hs,
-            br_w_hs,
             br_ar_hs,
             br_b_hs,
             br_r_hs
             ));
+      end
+      if (perf_on) begin
+        stats.perf_cycles++;
+        if (soc_aw_hs) stats.perf_aw++;
+        if (soc_w_hs) stats.perf_w++;
+        if (br_w_hs) stats.perf_bridge_w++;
+        if (soc_b_hs) stats.perf_b++;
       end
 
       // Counts.
@@ -329,10 +361,10 @@ module nj_sub_drain_tb_chk #(
         if (soc_b_hs && !b_held) stats.drain_b_err++;
         if (soc_r_hs) stats.drain_r++;
         if (soc_r_hs && !r_held) stats.drain_r_err++;
-        if (soc_w_hs) stats.drain_w++;
+        if (wreg_pop()) stats.drain_w++;
       end else begin
         if (soc_aw_hs) stats.aw++;
-        if (soc_w_hs) stats.w_beats++;
+        if (br_w_hs) stats.w_beats++;
         if (soc_ar_hs) stats.ar++;
         if (soc_b_hs) stats.b++;
         if (soc_r_hs) stats.r_beats++;
@@ -340,10 +372,32 @@ module nj_sub_drain_tb_chk #(
         if (soc_r_hs && (soc_rsp_i.r.resp != AxiRespOkay)) stats.r_err_pass++;
       end
 
-      // Table updates: W against the AWs accepted before this cycle, then B, R, AW, AR.
-      if (soc_w_hs && owed()) begin
+      // A beat in the register as a drain ends is carried over into normal mode.
+      if (!drain_i && prev_drain && wreg_valid) begin
+        wreg_carried = 1'b1;
+        stats.w_reg_after_drain++;
+      end
+      // Table updates: the registered beat leaves against the AWs accepted before this
+      // cycle, a beat taken at the SoC side enters the register; then B, R, AW, AR.
+      if (wreg_pop()) begin
+        if (!drain_i && wreg_carried) begin
+          stats.w_carried++;
+          carried_words[wr_q[w_done].word+longint'(wr_q[w_done].beats)] = 1'b1;
+        end
+        wreg_valid = 1'b0;
+        wreg_carried = 1'b0;
         wr_q[w_done].beats++;
         if (wr_q[w_done].beats == wr_q[w_done].len + 1) w_done++;
+      end
+      if (soc_w_hs) begin
+        if (wreg_valid) err($sformatf("%m: W beat taken with the register full and staying"));
+        // Ahead of its AW: no accepted AW owes a beat that has not yet been taken.
+        if (!owed() && drain_i) stats.w_ahead_drain++;
+        else if (!owed() && soc_aw_hs) stats.w_with_aw++;
+        else if (!owed()) stats.w_ahead++;
+        wreg_valid = 1'b1;
+        wreg = soc_req_i.w;
+        wreg_carried = 1'b0;
       end
       if (soc_b_hs && (wr_q.size() != 0) && (w_done != 0)) begin
         void'(wr_q.pop_front());
@@ -355,11 +409,13 @@ module nj_sub_drain_tb_chk #(
       end
       if (soc_aw_hs) begin
         if (soc_req_i.aw.id >= (1 << IdWidth)) err($sformatf("%m: bench AW ID too wide"));
-        wr_q.push_back('{id: soc_req_i.aw.id, len: soc_req_i.aw.len, beats: 0});
+        wr_q.push_back('{id: soc_req_i.aw.id, len: soc_req_i.aw.len, beats: 0,
+                       word: longint'(soc_req_i.aw.addr / BeatBytes)});
         if (wr_q.size() > MaxWrOpen) err($sformatf("%m: %0d AWs open", wr_q.size()));
       end
       if (soc_ar_hs) begin
-        rd_q.push_back('{id: soc_req_i.ar.id, len: soc_req_i.ar.len, beats: 0});
+        rd_q.push_back('{id: soc_req_i.ar.id, len: soc_req_i.ar.len, beats: 0,
+                       word: longint'(soc_req_i.ar.addr / BeatBytes)});
         if (rd_q.size() > MaxRdOpen) err($sformatf("%m: %0d ARs open", rd_q.size()));
       end
 

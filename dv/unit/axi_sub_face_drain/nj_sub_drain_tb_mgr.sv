@@ -2,13 +2,16 @@
 // Creates INCR bursts of 1 to 256 64-bit beats with random IDs of IdWidth bits (the bits
 // above zero) while enable_i, at most MaxRd reads and MaxWr writes open; presents AW, W and
 // AR with random gaps, valid and payload held until the handshake; W bursts follow the AW
-// order, and with knobs_i.w_lead a burst may be presented before its AW. B and R ready are
-// random. Every burst owns a region of the address space while it is open (a write alone,
-// reads shared), so each R beat has one expected value: the manager's own memory, updated
-// from the write data on an OKAY B; words of a write answered otherwise, or dropped by a
-// power-on reset, are unknown until rewritten with all strobes. Checks every B and R taken:
-// one per open transaction, in order per direction, its ID, RLAST on beat ARLEN only, a B
-// only after the last W beat, OKAY R data equal to the memory. rst_ni is the power-on reset.
+// order, and with knobs_i.w_lead a burst may be presented before its AW; with
+// knobs_i.coupled every write is one beat, its AW and W presented together, the next write
+// once both have had their handshake. B and R ready are random. Every burst owns a region
+// of the address space while it is open (a write alone, reads shared), so each R beat has
+// one expected value: the manager's own memory, updated from the write data on an OKAY B;
+// words of a write answered otherwise, or dropped by a power-on reset, are unknown until
+// rewritten with all strobes (words of a W beat carried over a drain are counted when read).
+// Checks every B and R taken: one per open transaction, in order per direction, its ID,
+// RLAST on beat ARLEN only, a B only after the last W beat, OKAY R data equal to the
+// memory. rst_ni is the power-on reset.
 `timescale 1ns / 1ps
 module nj_sub_drain_tb_mgr #(
     parameter int unsigned IdWidth = 4,
@@ -55,6 +58,8 @@ module nj_sub_drain_tb_mgr #(
   // The manager's memory: words written with an OKAY B; unknown words are not compared.
   logic [63:0] mem[longint unsigned];
   bit          unknown[longint unsigned];
+  // Words whose value is a beat carried over a drain in the face's W register.
+  bit          carried_live[longint unsigned];
 
   function automatic longint unsigned word_of(nj_axi_ax_t ax, int unsigned beat);
     return longint'(ax.addr / BeatBytes) + longint'(beat);
@@ -107,6 +112,9 @@ module nj_sub_drain_tb_mgr #(
     for (int unsigned b = 0; b <= t.ax.len; b++) begin
       automatic longint unsigned w = word_of(t.ax, b);
       automatic logic [7:0] strb = wr_strb(t.seed, b, t.full);
+      if (okay && carried_words.exists(w)) carried_live[w] = 1'b1;
+      else carried_live.delete(w);
+      carried_words.delete(w);
       if (!okay) begin
         unknown[w] = 1'b1;
       end else if (strb == 8'hff) begin
@@ -166,6 +174,10 @@ module nj_sub_drain_tb_mgr #(
             ));
       end
       stats.r_data_checked++;
+      if (carried_live.exists(w)) begin
+        stats.r_carried_checked++;
+        carried_live.delete(w);
+      end
     end
     if (exp_last) begin
       void'(r_wait.pop_front());
@@ -229,12 +241,15 @@ module nj_sub_drain_tb_mgr #(
       end
       if (ar_hs) r_wait.push_back(ar_todo.pop_front());
 
-      // New transactions.
+      // New transactions (coupled: single beats, two queued ahead).
       if (enable_i) begin
-        if (((aw_todo.size() + b_wait.size()) < MaxWr) && rng.chance(knobs_i.aw_pct)) begin
+        automatic logic wr_room = (aw_todo.size() + b_wait.size()) < MaxWr;
+        automatic logic wr_more = knobs_i.coupled && (aw_todo.size() < 2);
+        if (wr_room && (wr_more || (!knobs_i.coupled && rng.chance(knobs_i.aw_pct)))) begin
           automatic int r = pick_region(1'b1);
           if (r >= 0) begin
             automatic txn_t t = new_txn(r, wr_created);
+            if (knobs_i.coupled) t.ax.len = '0;
             wr_busy[r] = 1'b1;
             aw_todo.push_back(t);
             w_todo.push_back(t);
@@ -252,7 +267,37 @@ module nj_sub_drain_tb_mgr #(
       end
 
       // AW and AR: held until the handshake.
-      if (!(req_o.aw_valid && !aw_hs)) begin
+      if (knobs_i.coupled) begin
+        // AW with its W beat, once the previous AW and W have both had their handshake.
+        automatic logic aw_pend = req_o.aw_valid && !aw_hs;
+        automatic logic w_pend = req_o.w_valid && !w_hs;
+        if (!aw_pend && !w_pend) begin
+          if ((aw_todo.size() != 0) && (w_todo.size() != 0) && (w_beat == 0) &&
+              (w_todo[0].num == aw_todo[0].num) && (aw_todo[0].ax.len == 0)) begin
+            req_o.aw_valid <= 1'b1;
+            req_o.aw <= aw_todo[0].ax;
+            aw_shown = aw_todo[0].num + 1;
+            req_o.w_valid <= 1'b1;
+            req_o.w.data <= wr_data(w_todo[0].seed, 0);
+            req_o.w.strb <= wr_strb(w_todo[0].seed, 0, w_todo[0].full);
+            req_o.w.last <= 1'b1;
+          end else begin
+            req_o.aw_valid <= 1'b0;
+            req_o.aw <= '0;
+            req_o.w_valid <= 1'b0;
+            req_o.w <= '0;
+          end
+        end else begin
+          if (!aw_pend) begin
+            req_o.aw_valid <= 1'b0;
+            req_o.aw <= '0;
+          end
+          if (!w_pend) begin
+            req_o.w_valid <= 1'b0;
+            req_o.w <= '0;
+          end
+        end
+      end else if (!(req_o.aw_valid && !aw_hs)) begin
         if ((aw_todo.size() != 0) && rng.chance(knobs_i.aw_pct)) begin
           req_o.aw_valid <= 1'b1;
           req_o.aw <= aw_todo[0].ax;
@@ -272,7 +317,7 @@ module nj_sub_drain_tb_mgr #(
         end
       end
       // W: the front burst, once its AW is presented unless W may lead.
-      if (!(req_o.w_valid && !w_hs)) begin
+      if (!knobs_i.coupled && !(req_o.w_valid && !w_hs)) begin
         if ((w_todo.size() != 0) && (knobs_i.w_lead || (w_todo[0].num < aw_shown)) && rng.chance(
                 knobs_i.w_pct
             )) begin

@@ -23,6 +23,8 @@ package nj_sub_drain_tb_pkg;
     logic [7:0] b_ready_pct;
     logic [7:0] r_ready_pct;
     logic       w_lead;       // a W burst may be presented before its AW
+    logic       coupled;      // single-beat writes, AW and W presented together, the next
+                              // write once both have their handshake
     logic [7:0] long_pct;     // bursts of 64 to 256 beats
   } mgr_knobs_t;
 
@@ -63,6 +65,7 @@ package nj_sub_drain_tb_pkg;
     longint unsigned drains_wr_open;  // with an AW open
     longint unsigned drains_w_owed;   // with W beats owed
     longint unsigned drains_w_part;   // with a W burst begun
+    longint unsigned drains_w_reg_wait;  // with a W beat in the register waiting for its AW
     longint unsigned drains_r_part;   // with an R burst begun
     longint unsigned drains_b_held;   // with a B presented and not taken
     longint unsigned drains_r_held;   // with an R beat presented and not taken
@@ -76,7 +79,18 @@ package nj_sub_drain_tb_pkg;
     longint unsigned max_drain;       // longest drain, cycles
     longint unsigned ar_gate;         // cycles an AR waited at MaxRdOpen
     longint unsigned aw_gate;         // cycles an AW waited at MaxWrOpen
-    longint unsigned w_wait;          // normal cycles a W beat waited for its AW handshake
+    longint unsigned w_wait;          // normal cycles the registered W beat waited for its AW
+    longint unsigned w_ahead;         // W beats taken in normal mode before their AW handshake
+    longint unsigned w_with_aw;       // W beats taken in the cycle of their AW handshake
+    longint unsigned w_ahead_drain;   // W beats taken in drain mode before their AW handshake
+    longint unsigned w_reg_after_drain;  // drains ended with a W beat in the register
+    longint unsigned w_carried;       // of them forwarded to the bridge after the release
+    longint unsigned r_carried_checked;  // R beats data-checked on words of such beats
+    longint unsigned perf_cycles;     // throughput phase: cycles measured
+    longint unsigned perf_aw;         // and in them AW, SoC W, bridge W and B handshakes
+    longint unsigned perf_w;
+    longint unsigned perf_bridge_w;
+    longint unsigned perf_b;
     longint unsigned mgr_w_first;     // cycles the manager showed W before its AW handshake
     longint unsigned por_resets;
     longint unsigned por_traffic;     // power-on resets with something open
@@ -86,6 +100,11 @@ package nj_sub_drain_tb_pkg;
 
   stats_t stats;
   int unsigned errors;
+  // The throughput phase's measurement window (the checker counts while it is set).
+  bit perf_on;
+  // Words of W beats carried over a drain in the register and forwarded after the release
+  // (marked by the checker, taken over by the manager at the write's B).
+  bit carried_words[longint unsigned];
 
   function automatic void err(string msg);
     $display("ERROR t=%0t: %s", $time, msg);

@@ -4,9 +4,12 @@
 // random time under traffic (at times with the traffic stopped and answered first), held
 // 1 to 80 cycles and at times repeated right after the drain ends; drain mode ends through
 // the reset-tree model once open_o has been low. Some events (at least one of each) are
-// power-on resets instead: under traffic, or in a drain with transactions open. Then
-// traffic until everything has completed, the checker's end check, the counts, and checks
-// that the run reached every scenario. Without active_i the set stays in power-on reset.
+// power-on resets instead: under traffic, or in a drain with transactions open. Then a
+// throughput phase (the coupled manager: single-beat writes with AW and W together, no
+// backpressure, a bridge model with ready always high and B at once) measured over
+// PerfCycles cycles, which must reach PerfMin writes per cycle (PERF line); then traffic
+// until everything has completed, the checker's end check, the counts, and checks that the
+// run reached every scenario. Without active_i the set stays in power-on reset.
 // Plusargs: +drains=N events (default 24).
 `timescale 1ns / 1ps
 module nj_sub_drain_tb_seq #(
@@ -36,6 +39,10 @@ module nj_sub_drain_tb_seq #(
 );
   import nj_sub_drain_tb_pkg::*;
 
+  localparam int unsigned PerfWarmup = 50;
+  localparam int unsigned PerfCycles = 600;
+  localparam real PerfMin = 0.95;
+
   nj_tb_rand_pkg::nj_tb_rand rng;
   int unsigned               n_req;   // drain requests issued
   logic                      drain_q;
@@ -51,6 +58,7 @@ module nj_sub_drain_tb_seq #(
     m.b_ready_pct = 8'(rng.chance(30) ? 100 : rng.urange(100, 10));
     m.r_ready_pct = 8'(rng.chance(30) ? 100 : rng.urange(100, 10));
     m.w_lead = rng.chance(50);
+    m.coupled = 1'b0;
     m.long_pct = 8'(rng.chance(50) ? rng.urange(8, 1) : 0);
     s.aw_pct = 8'(rng.urange(100, 20));
     s.w_pct = 8'(rng.urange(100, 30));
@@ -168,6 +176,67 @@ module nj_sub_drain_tb_seq #(
     power_on_reset();
   endtask
 
+  // Stops the traffic and waits until everything is answered.
+  task automatic quiesce(string what);
+    int unsigned n;
+    enable_o <= 1'b0;
+    n = 0;
+    while (!mgr_idle_i || !sub_idle_i || open_i || drain_i) begin
+      @(posedge clk_i);
+      n++;
+      if (n == 4 * DrainBound) stop($sformatf("%m: hang: traffic not complete before %s", what));
+    end
+    repeat (2) @(posedge clk_i);
+  endtask
+
+  // Throughput: the coupled manager, no backpressure on either side, B at once.
+  task automatic perf_phase();
+    mgr_knobs_t m;
+    sub_knobs_t s;
+    real wr_rate;
+    real w_rate;
+    real br_rate;
+    real b_rate;
+    real rate;
+    quiesce("the throughput phase");
+    m = '0;
+    m.aw_pct = 100;
+    m.w_pct = 100;
+    m.b_ready_pct = 100;
+    m.r_ready_pct = 100;
+    m.coupled = 1'b1;
+    s = '0;
+    s.aw_pct = 100;
+    s.w_pct = 100;
+    s.ar_pct = 100;
+    s.max_out = 8'hff;
+    mgr_knobs_o <= m;
+    sub_knobs_o <= s;
+    @(posedge clk_i);
+    enable_o <= 1'b1;
+    repeat (PerfWarmup) @(posedge clk_i);
+    @(negedge clk_i);
+    perf_on = 1'b1;
+    repeat (PerfCycles) @(posedge clk_i);
+    @(negedge clk_i);
+    perf_on = 1'b0;
+    quiesce("the end of the throughput phase");
+    wr_rate = real'(stats.perf_aw) / real'(stats.perf_cycles);
+    w_rate = real'(stats.perf_w) / real'(stats.perf_cycles);
+    br_rate = real'(stats.perf_bridge_w) / real'(stats.perf_cycles);
+    b_rate = real'(stats.perf_b) / real'(stats.perf_cycles);
+    rate = wr_rate;
+    if (w_rate < rate) rate = w_rate;
+    if (br_rate < rate) rate = br_rate;
+    if (b_rate < rate) rate = b_rate;
+    $display("PERF axi_sub_face_drain %s: %.3f writes/cycle over %0d cycles (AW %.3f, ", Name,
+             rate, stats.perf_cycles, wr_rate, "SoC W %.3f, bridge W %.3f, B %.3f; min %.2f)",
+             w_rate, br_rate, b_rate, PerfMin);
+    if (rate < PerfMin) begin
+      err($sformatf("%m: %.3f writes per cycle with a coupled manager, below %.2f", rate, PerfMin));
+    end
+  endtask
+
   task automatic require(longint unsigned count, string what);
     if (count == 0) err($sformatf("%m: %s: never happened in this run", what));
   endtask
@@ -184,7 +253,8 @@ module nj_sub_drain_tb_seq #(
              stats.junk_drains, "longest %0d cycles (bound %0d)", stats.max_drain, DrainBound);
     $display("axi_sub_face_drain %s: drains entered with: reads open %0d, writes open %0d, ", Name,
              stats.drains_rd_open, stats.drains_wr_open, "W owed %0d, W burst begun %0d, ",
-             stats.drains_w_owed, stats.drains_w_part, "R burst begun %0d, ", stats.drains_r_part,
+             stats.drains_w_owed, stats.drains_w_part, "W beat waiting for its AW %0d, ",
+             stats.drains_w_reg_wait, "R burst begun %0d, ", stats.drains_r_part,
              "held B %0d, held R %0d", stats.drains_b_held, stats.drains_r_held,
              ", at an open limit %0d", stats.drains_limit);
     $display("axi_sub_face_drain %s: drain answers: B %0d (SLVERR %0d), R beats %0d ", Name,
@@ -193,6 +263,11 @@ module nj_sub_drain_tb_seq #(
     $display("axi_sub_face_drain %s: gates: AR at MaxRdOpen %0d cycles, AW at MaxWrOpen %0d ",
              Name, stats.ar_gate, stats.aw_gate, "cycles, W waiting for its AW %0d cycles, ",
              stats.w_wait, "manager W before its AW handshake %0d cycles", stats.mgr_w_first);
+    $display("axi_sub_face_drain %s: W register: beats taken before their AW handshake %0d ", Name,
+             stats.w_ahead, "(in drain mode %0d), in its cycle %0d; ", stats.w_ahead_drain,
+             stats.w_with_aw, "drains ended with a beat in it %0d, forwarded after the release %0d",
+             stats.w_reg_after_drain, stats.w_carried, ", of their words read back %0d",
+             stats.r_carried_checked);
     $display("axi_sub_face_drain %s: power-on resets %0d (under traffic %0d, in drain %0d)", Name,
              stats.por_resets, stats.por_traffic, stats.por_in_drain);
   endtask
@@ -206,6 +281,7 @@ module nj_sub_drain_tb_seq #(
     rng = new($sformatf("%m"));
     if (!$value$plusargs("drains=%d", n_events)) n_events = 24;
     stats = '{default: 0};
+    perf_on = 1'b0;
     errors = 0;
     n_req = 0;
     $display("axi_sub_face_drain %s: IdWidth %0d MaxRdOpen %0d MaxWrOpen %0d, seed %0d", Name,
@@ -225,8 +301,10 @@ module nj_sub_drain_tb_seq #(
       else if ((ev == por_drain_ev) || rng.chance(3)) power_on_reset_in_drain();
       else drain();
     end
+    perf_phase();
     // Traffic after the last drain, then everything completes.
     set_knobs();
+    enable_o <= 1'b1;
     repeat (500) @(posedge clk_i);
     enable_o <= 1'b0;
     idle = 0;
@@ -250,6 +328,11 @@ module nj_sub_drain_tb_seq #(
     require(stats.drains_wr_open, "a drain entered with a write open");
     require(stats.drains_w_owed, "a drain entered with W beats owed");
     require(stats.drains_w_part, "a drain entered with a W burst begun");
+    require(stats.drains_w_reg_wait, "a drain entered with a W beat waiting for its AW");
+    require(stats.w_ahead, "a W beat taken before its AW handshake");
+    require(stats.w_ahead_drain, "a W beat taken in drain mode before its AW handshake");
+    require(stats.w_carried, "a W beat carried over a drain, forwarded after the release");
+    require(stats.r_carried_checked, "a word of a carried-over W beat read back and compared");
     require(stats.drains_r_part, "a drain entered with an R burst begun");
     require(stats.drains_b_held, "a drain entered with a B held");
     require(stats.drains_r_held, "a drain entered with an R beat held");

@@ -6,7 +6,7 @@
 // the last, each direction in acceptance order, after a random latency, with gaps and some
 // SLVERR / DECERR (a B, or any beats of a read; error beats carry random data). Valid and
 // payload are held until the handshake. Checks at this port: a W beat only while an AW
-// accepted in an earlier cycle owes beats, WLAST on its beat ARLEN, and, across two cycles
+// accepted in an earlier cycle owes beats, WLAST on its beat AWLEN, and, across two cycles
 // in normal mode, AW, W and AR valid held with a stable payload. rst_ni is the bridge's
 // reset (the reset tree asserts it during each drain, and the power-on reset): all state
 // but the memory is lost. In drain mode with knobs_i.junk every response signal is random.

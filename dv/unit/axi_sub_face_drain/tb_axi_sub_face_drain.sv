@@ -1,15 +1,17 @@
 // tb_axi_sub_face_drain: self-checking unit bench of nj_axi_sub_face_drain, written from
 // its specification (the host slave's SoC-face drain across the reset sequence after
-// ndmreset). Two parameter sets, one active per run: +set=dflt (IdWidth 4, MaxRdOpen 16,
-// MaxWrOpen 16, the unit's defaults) and +set=small (IdWidth 3, MaxRdOpen 2, MaxWrOpen 3,
-// so the open limits close often): random reads and writes of 1 to 256 beats with
-// backpressure on both sides, drains at random points of the traffic, power-on resets
-// under traffic. Plusargs: +set=NAME, +seed=N, +drains=N, +max_cycles=N (time-out,
-// default 3,000,000).
+// ndmreset). Three parameter sets, one active per run: +set=dflt (IdWidth 4, MaxRdOpen 16,
+// MaxWrOpen 16, the unit's defaults), +set=cluster (IdWidth 4, MaxRdOpen 36, MaxWrOpen 36,
+// as the cluster's host slave instance) and +set=small (IdWidth 3, MaxRdOpen 2, MaxWrOpen
+// 3, so the open limits close often): random reads and writes of 1 to 256 beats with
+// backpressure on both sides, W beats before their AW, drains at random points of the
+// traffic, power-on resets under traffic, and a throughput phase of single-beat writes
+// (PERF line). Plusargs: +set=NAME, +seed=N, +drains=N, +max_cycles=N (time-out, default
+// 3,000,000).
 `timescale 1ns / 1ps
 module tb_axi_sub_face_drain;
 
-  localparam int unsigned NumSets = 2;
+  localparam int unsigned NumSets = 3;
 
   logic               clk;
   logic [NumSets-1:0] active;
@@ -21,7 +23,7 @@ module tb_axi_sub_face_drain;
 
   initial begin : proc_select
     if (!$value$plusargs("set=%s", set)) set = "dflt";
-    active = {set == "small", set == "dflt"};
+    active = {set == "cluster", set == "small", set == "dflt"};
     if (active == '0) begin
       $display("TEST FAILED: unknown parameter set %s", set);
       $fatal(1);
@@ -48,6 +50,17 @@ module tb_axi_sub_face_drain;
       .clk_i   (clk),
       .active_i(active[1]),
       .done_o  (done[1])
+  );
+
+  nj_sub_drain_tb_env #(
+      .Name     ("cluster"),
+      .IdWidth  (4),
+      .MaxRdOpen(36),
+      .MaxWrOpen(36)
+  ) u_cluster (
+      .clk_i   (clk),
+      .active_i(active[2]),
+      .done_o  (done[2])
   );
 
   initial begin : proc_end
