@@ -3,6 +3,8 @@
 // +test_dir=<dir>), serves it until it returns, then drains the traces, compares the final
 // memory, checks every scoreboard and agent, writes the cover counts and ends the test with
 // TEST PASSED or TEST FAILED. A watchdog (+timeout_us=<n>, default 20000) fails a hung test.
+// The host agent's port checker (host.port) checks every answer of the host slave, across an
+// ndmreset too; its errors fail the test.
 class nj_env #(
     int unsigned DmaDW = 512,
     int unsigned NumHarts = 8
@@ -66,7 +68,7 @@ class nj_env #(
     irq.dump(fd);
     if (host.dmi != null) host.dmi.dump(fd);
     if (host.qch != null) host.qch.dump(fd);
-    $fdisplay(fd, "env.ndmreset_dropped_host %0d", host.dropped_by_reset);
+    $fdisplay(fd, "env.ndmreset_host_spanned %0d", host.ndm_spanned);
     $fdisplay(fd, "trace.fp_ooo_wb %0d", nj_sb_cover(0));
     $fdisplay(fd, "trace.int_late_wb %0d", nj_sb_cover(1));
     $fdisplay(fd, "trace.irq_taken %0d", nj_sb_cover(2));
@@ -216,6 +218,9 @@ class nj_env #(
       reasons = {reasons, $sformatf(" host program returned %0d;", host.host_rc)};
     if (nj_host_fail_reason_sv() != "") reasons = {reasons, " ", nj_host_fail_reason_sv(), ";"};
     if (host.errors) reasons = {reasons, $sformatf(" %0d host agent errors;", host.errors)};
+    if (host.port.errors) begin
+      reasons = {reasons, $sformatf(" %0d host-port answer errors;", host.port.errors)};
+    end
     if (narrow.errors) reasons = {reasons, $sformatf(" %0d axi_m protocol errors;", narrow.errors)};
     if (dma.errors) reasons = {reasons, $sformatf(" %0d axi_d protocol errors;", dma.errors)};
     if (host.qch != null && host.qch.all_errors())

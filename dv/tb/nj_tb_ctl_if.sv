@@ -2,7 +2,8 @@
 // reset request (asserts both cluster resets at once; each is released at an edge of its
 // own clock), the external interrupt lines and the cluster cycle count (clk: the cluster
 // clock at its source, which runs while the SoC has stopped the cluster's clock). sys_rst_n
-// and soc_sys_rst_n are the cluster's system resets (power-on reset or ndmreset), observed.
+// and soc_sys_rst_n are the cluster's system resets (power-on reset or ndmreset), observed;
+// soc_drain is the reset sequence's drain mode (SoC domain), observed.
 // rtc_edges counts the rising edges of the cluster's rtc_i input (rtc, driven by the bench).
 interface nj_tb_ctl_if (
     input logic clk
@@ -12,6 +13,7 @@ interface nj_tb_ctl_if (
   longint unsigned cycles;
   logic sys_rst_n;
   logic soc_sys_rst_n;
+  logic soc_drain;
   logic rtc;
   longint unsigned rtc_edges;
 

@@ -28,7 +28,12 @@ package nj_tb_pkg;
     HostDmiPostAr = 21,
     HostArWatch = 22,
     HostMemQuery = 23,
-    HostMemWait = 24
+    HostMemWait = 24,
+    HostWriteWOwed = 25,
+    HostReadBurstNdm = 26,
+    HostReadHoldNdm = 27,
+    HostRandom = 28,
+    HostNdmSpan = 29
   } nj_host_kind_e;
 
   // Counts of the TCDM bank shadow-memory scoreboard (nj_tcdm_bank_sb, bound in every bank).
@@ -55,6 +60,11 @@ package nj_tb_pkg;
   );
   import "DPI-C" function void nj_host_join();
   import "DPI-C" function longint unsigned nj_host_burst_word(input int i);
+  import "DPI-C" function longint unsigned nj_host_blk_word(input int i);
+  import "DPI-C" function void nj_host_blk_store(
+    input int i,
+    input longint unsigned v
+  );
   import "DPI-C" function string nj_host_fail_reason_sv();
 
   // Model and scoreboards (dv/model/nj_model_dpi.cc).
@@ -166,6 +176,7 @@ package nj_tb_pkg;
   `include "nj_qch_monitor.sv"
   `include "nj_qch_agent.sv"
   `include "nj_dmi_agent.sv"
+  `include "nj_host_port_check.sv"
   `include "nj_axi_host_agent.sv"
   `include "nj_trace_monitor.sv"
   `include "nj_mem_sb.sv"

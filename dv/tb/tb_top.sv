@@ -149,6 +149,9 @@ module tb_top;
   assign hart_rst_n = dut_rst_n && (sys_rst_n !== 1'b0);
   assign u_ctl_if.sys_rst_n = sys_rst_n;
   assign u_ctl_if.soc_sys_rst_n = soc_sys_rst_n;
+  // The reset sequence's drain mode (SoC domain, high from the start of an ndmreset's
+  // sequence to its release): the host agent counts the sequences from its rise.
+  assign u_ctl_if.soc_drain = u_cluster.u_body.soc_drain;
   assign u_ctl_if.rtc = rtc;
 
   // Shadow-memory checker in every TCDM bank: each read returns the last word written.

@@ -11,16 +11,35 @@
 // model at its W handshake. A reset request asserts both cluster resets through the
 // test-bench control interface (the model resets with the design); an external-interrupt
 // request drives irq_ext_i (and the model's lines). burst_read serves the final-memory
-// scoreboard. A transaction in flight when the cluster's system reset asserts (an ndmreset
-// of the debug module resets both sides of the AXI bridges, debug chapter) is dropped: the
-// agent withdraws it and completes the request with the timeout code 4, counted in
-// dropped_by_reset; the test expects it.
+// scoreboard.
 //
-// A held write (mailbox kind NJ_HOST_WRITE_AW_ONLY) presents the AW of an INCR burst of 64-bit
-// beats and never its W beats: the request completes with OKAY once AW has been accepted
-// and the agent serves the mailbox on (reads only: a write requested while one is held
-// fails the test). The write stays outstanding until the cluster's system reset drops it,
-// counted in dropped_by_reset; one still held when the host program returns fails the test.
+// Every transaction the cluster accepted is answered, across an ndmreset too (the SoC is
+// not reset by it; AXI chapter, the host slave's SoC-face drain): an access in flight at an
+// ndmreset completes with its B or R (OKAY, or SLVERR where the reset cut it), and a
+// request presented meanwhile waits for its ready. A missing answer is a time-out: an agent
+// error (the test fails), and the request completes with code 4. The port checker
+// (nj_host_port_check, run beside the agent) fails the test on an answer without an
+// outstanding request of its ID, a B before its last W beat, RLAST off the burst's last
+// beat, and a presented RVALID or BVALID withdrawn before its handshake or changing its
+// payload meanwhile. Accesses presented before an ndmreset's sequence began (its drain
+// mode rising) and answered after are counted (ndm_spanned, mailbox NJ_HOST_NDM_SPAN). A
+// write cut by the reset (SLVERR) may have written part of its data: the model saw every
+// beat at its W handshake, so the test writes those words again with known data.
+//
+// A held write (mailbox kind NJ_HOST_WRITE_AW_ONLY, the ID random or given) presents the AW
+// of an INCR burst of 64-bit beats and none of its W beats: the request completes with OKAY
+// once AW has been accepted and the agent serves the mailbox on (no other write may start:
+// a write requested while one is held fails the test). NJ_HOST_WRITE_W_OWED then sends the
+// beats the held write owes and waits for its one B; a write still held when the host
+// program returns fails the test.
+//
+// ndmreset under a host access (the DMI writes dmcontrol.ndmreset = 1 and, gap SoC cycles
+// after its completion, 0, issued by the agent): NJ_HOST_READ_BURST_NDM reads an INCR burst
+// with RREADY always 1 and starts the pulse once a given number of R beats has been taken;
+// NJ_HOST_READ_HOLD_NDM reads one word with RREADY low, starts the pulse a given number of
+// SoC cycles after RVALID rises and raises RREADY once the write of 0 has completed. Both
+// return every beat's data and response and the cycles of the pulse in the host's block
+// (NJ_NDM_* words of nj_host_env.h); the test waits for ndmresetpending itself.
 //
 // Valid-gap mode (+host_valid_gap=<pct>, default 0: off): once the agent has a transaction,
 // each of its AW, W and AR valids, and each later W beat of a burst, is held low with
@@ -53,6 +72,7 @@
 // write's completion and of the burst's last R beat (0 while not yet seen).
 // Memory queries (NJ_HOST_MEM_QUERY, NJ_HOST_MEM_WAIT) are answered from the SoC memory
 // models' probes (soc_mem: 0 the narrow master's, 1 the DMA port's; set by the environment).
+// NJ_HOST_RANDOM returns a number from the run's seeded generator (a test's own choices).
 //
 // Timing convention as the memory agent: handshakes are evaluated at the falling edge and
 // take effect at the next rising edge.
@@ -79,11 +99,48 @@ class nj_axi_host_agent;
   string bp_require = "";
   int unsigned errors = 0;
   int unsigned accesses = 0;
-  int unsigned dropped_by_reset = 0;
-  bit dropped = 0;
+  nj_host_port_check port;
+  // SoC cycles an ndmreset access waits for a beat or a B before it times out.
+  int unsigned ndm_wait = 20000;
+  // ndmreset sequences seen (the sequence's drain mode rising: from then on the cluster's
+  // answers to what it had accepted may be SLVERR) and accesses presented before one began
+  // and answered after.
+  int unsigned ndm_resets = 0;
+  int unsigned ndm_spanned = 0;
+  // The last access found no answer (completed with code 4).
+  bit timed_out = 0;
+  // The held write (NJ_HOST_WRITE_AW_ONLY): AW accepted, W beats owed.
   bit held_w = 0;
+  bit [31:0] held_addr;
+  int unsigned held_beats;
+  bit [3:0] held_id;
+  int unsigned held_ndm;
   bit done = 0;
   longint host_rc = 0;
+
+  // DMI register and bits of the ndmreset pulse (debug chapter).
+  localparam bit [6:0] DmiDmcontrol = 7'h10;
+  localparam bit [6:0] DmiDmstatus = 7'h11;
+  localparam int unsigned DmsNdmresetpending = 24;
+  localparam bit [31:0] DmcDmactive = 32'h1;
+  localparam bit [31:0] DmcNdmreset = 32'h2;
+  // Words of the host's block of the ndmreset reads (NJ_NDM_* of nj_host_env.h).
+  localparam int NdmId = 0;
+  localparam int NdmTrigger = 1;
+  localparam int NdmGap = 2;
+  localparam int NdmBeats = 3;
+  localparam int NdmSlverr = 4;
+  localparam int NdmRlastBad = 5;
+  localparam int NdmTSet = 6;
+  localparam int NdmTClear = 7;
+  localparam int NdmTLast = 8;
+  localparam int NdmRvalidWait = 9;
+  localparam int NdmWithdrawn = 10;
+  localparam int NdmTRvalid = 11;
+  localparam int NdmPendingBefore = 12;
+  localparam int NdmData = 16;
+  localparam int NdmResp = 272;
+  localparam int NdmMaxBeats = 256;
 
   function new(
   virtual nj_axi_if #(
@@ -97,6 +154,7 @@ class nj_axi_host_agent;
     this.ctl = ctl;
     this.irq = irq;
     cov = new("axi_s");
+    port = new(vif);
     if ($value$plusargs("host_delay=%d", v)) max_delay = v;
     if ($value$plusargs("host_timeout=%d", v)) timeout = v;
     if ($value$plusargs("host_valid_gap=%d", v)) valid_gap_pct = (v > 100) ? 100 : v;
@@ -153,21 +211,27 @@ class nj_axi_host_agent;
     vif.arqos <= '0;
   endtask
 
-  // The cluster's SoC-side system reset is asserted (ndmreset): the transaction in flight is
-  // dropped by the design.
-  function bit sys_reset();
-    if (ctl.soc_sys_rst_n === 1'b0 && ctl.rst_req !== 1'b1) dropped = 1;
-    return dropped;
+  // Counts the ndmreset sequences: the drain mode of the reset sequence rising while the
+  // reset pins are released.
+  task automatic count_ndmresets();
+    forever begin
+      @(posedge ctl.soc_drain);
+      if (ctl.rst_req !== 1'b1 && vif.rst_n === 1'b1) ndm_resets++;
+    end
+  endtask
+
+  // An access presented at ndm_start (ndm_resets then) is answered now.
+  function void note_answer(int unsigned ndm_start);
+    if (ndm_resets != ndm_start) ndm_spanned++;
   endfunction
 
-  task automatic drop(string what, bit [31:0] addr);
-    dropped_by_reset++;
-    $display("HOST AGENT: %s 0x%08h dropped by the cluster's system reset", what, addr);
-    idle();
-    // Let the system reset end before the next access.
-    while (ctl.soc_sys_rst_n !== 1'b1) @(posedge vif.clk);
-    repeat (4) @(posedge vif.clk);
-  endtask
+  // A missing answer: an error, the request removed from the port checker's tables.
+  function void answer_timeout(string what, bit write, bit [3:0] id);
+    error(what);
+    timed_out = 1;
+    if (write) port.abandon_write(id);
+    else port.abandon_read(id);
+  endfunction
 
   // AXI size code of an access of 1, 2, 4 or 8 bytes.
   function bit [2:0] size_code(int unsigned size);
@@ -233,20 +297,25 @@ class nj_axi_host_agent;
   task automatic write(bit [31:0] addr, int unsigned size, bit [63:0] data, output bit [1:0] resp);
     bit [7:0] strb;
     bit [63:0] wd;
+    bit [3:0] id;
     int unsigned aw_waited = 0;
     int unsigned w_waited = 0;
     int unsigned b_waited = 0;
     int unsigned n = 0;
     int unsigned aw_gap;
     int unsigned w_gap;
+    int unsigned ndm_start;
+    resp = 2'b00;
     if (held_w) error($sformatf("write 0x%08h while a write's W beats are held", addr));
     random_delay();
     strb = 8'((16'(1) << size) - 1) << addr[2:0];
     wd = data << (8 * addr[2:0]);
     aw_gap = valid_gap(0);
     w_gap = valid_gap(1);
+    id = 4'($urandom);
     @(posedge vif.clk);
-    vif.awid <= 4'($urandom);
+    ndm_start = ndm_resets;
+    vif.awid <= id;
     vif.awaddr <= addr;
     vif.awlen <= 8'd0;
     vif.awsize <= size_code(size);
@@ -265,7 +334,6 @@ class nj_axi_host_agent;
         do begin
           @(negedge vif.clk);
           if (!vif.awready) aw_waited++;
-          if (sys_reset()) break;
         end while (!vif.awready && aw_waited < timeout);
         @(posedge vif.clk);
         vif.awvalid <= 1'b0;
@@ -278,19 +346,18 @@ class nj_axi_host_agent;
         do begin
           @(negedge vif.clk);
           if (!vif.wready) w_waited++;
-          if (sys_reset()) break;
         end while (!vif.wready && w_waited < timeout);
         // The write reaches the design at this edge: the model sees it now.
-        if (!dropped) nj_tb_pkg::nj_sb_host_write(int'(addr), int'(size), longint'(data));
+        if (vif.wready) nj_tb_pkg::nj_sb_host_write(int'(addr), int'(size), longint'(data));
         @(posedge vif.clk);
         vif.wvalid <= 1'b0;
       end
     join
-    if (dropped) begin
-      drop("write", addr);
+    if (aw_waited >= timeout || w_waited >= timeout) begin
+      answer_timeout($sformatf("write 0x%08h: AW or W ready timeout", addr), 1'b1, id);
+      idle();
       return;
     end
-    if (aw_waited >= timeout || w_waited >= timeout) error($sformatf("write 0x%08h timeout", addr));
     cov.burst(1, 0, size_code(size), 1);
     cov.stall(0, aw_waited);
     cov.stall(1, w_waited);
@@ -299,18 +366,19 @@ class nj_axi_host_agent;
     do begin
       @(negedge vif.clk);
       n++;
-      if (sys_reset()) break;
       if (vif.bvalid && vif.bready) break;
       if (vif.bvalid) b_waited++;
       @(posedge vif.clk);
       vif.bready <= resp_ready(bp_b);
     end while (n < timeout);
-    if (dropped) begin
-      drop("write", addr);
+    if (n >= timeout) begin
+      answer_timeout($sformatf("B timeout for write 0x%08h", addr), 1'b1, id);
+      idle();
       return;
     end
-    if (n >= timeout) error($sformatf("B timeout for write 0x%08h", addr));
+    if (vif.bid != id) error($sformatf("write 0x%08h: BID %0d for AWID %0d", addr, vif.bid, id));
     resp = vif.bresp;
+    note_answer(ndm_start);
     cov.resp(1, resp);
     cov.stall(4, b_waited);
     @(posedge vif.clk);
@@ -319,14 +387,20 @@ class nj_axi_host_agent;
 
   task automatic read(bit [31:0] addr, int unsigned size, output bit [63:0] data,
                       output bit [1:0] resp);
+    bit [3:0] id;
     int unsigned waited = 0;
     int unsigned r_waited = 0;
     int unsigned n = 0;
     int unsigned ar_gap;
+    int unsigned ndm_start;
+    data = '0;
+    resp = 2'b00;
     random_delay();
     ar_gap = valid_gap(2);
+    id = 4'($urandom);
     @(posedge vif.clk);
-    vif.arid <= 4'($urandom);
+    ndm_start = ndm_resets;
+    vif.arid <= id;
     vif.araddr <= addr;
     vif.arlen <= 8'd0;
     vif.arsize <= size_code(size);
@@ -339,12 +413,12 @@ class nj_axi_host_agent;
     do begin
       @(negedge vif.clk);
       if (!vif.arready) waited++;
-      if (sys_reset()) break;
     end while (!vif.arready && waited < timeout);
     @(posedge vif.clk);
     vif.arvalid <= 1'b0;
-    if (dropped) begin
-      drop("read", addr);
+    if (waited >= timeout) begin
+      answer_timeout($sformatf("read 0x%08h: AR ready timeout", addr), 1'b0, id);
+      idle();
       return;
     end
     cov.burst(0, 0, size_code(size), 1);
@@ -354,21 +428,21 @@ class nj_axi_host_agent;
     do begin
       @(negedge vif.clk);
       n++;
-      if (sys_reset()) break;
       if (vif.rvalid && vif.rready) break;
       if (vif.rvalid) r_waited++;
       @(posedge vif.clk);
       vif.rready <= resp_ready(bp_r);
     end while (n < timeout);
-    if (dropped) begin
-      drop("read", addr);
+    if (n >= timeout) begin
+      answer_timeout($sformatf("R timeout for read 0x%08h", addr), 1'b0, id);
+      idle();
       return;
     end
-    if (n >= timeout || waited >= timeout) error($sformatf("read 0x%08h timeout", addr));
+    if (vif.rid != id) error($sformatf("read 0x%08h: RID %0d for ARID %0d", addr, vif.rid, id));
     data = vif.rdata >> (8 * addr[2:0]);
     if (size < 8) data = data & ((64'(1) << (8 * size)) - 1);
     resp = vif.rresp;
-    if (!vif.rlast) error("single-beat read without rlast");
+    note_answer(ndm_start);
     cov.resp(0, resp);
     cov.stall(3, r_waited);
     // Reads of the DMA window have side effects (LAUNCH): the model sees them in host order.
@@ -387,20 +461,25 @@ class nj_axi_host_agent;
   endfunction
 
   // INCR write of beats 64-bit words (at most 256, not crossing 4 KiB) from the pending
-  // burst request's buffer; random gaps in W valid.
-  task automatic burst_write(bit [31:0] addr, int unsigned beats, output bit [1:0] resp);
+  // burst request's buffer; random gaps in W valid. ID id when id_given, else random.
+  task automatic burst_write(bit [31:0] addr, int unsigned beats, bit id_given, bit [3:0] id,
+                             output bit [1:0] resp);
     int unsigned n = 0;
     int unsigned sent = 0;
     int unsigned aw_gap;
     int unsigned aw_waited = 0;
     int unsigned b_waited = 0;
     int unsigned w_hold;
+    int unsigned ndm_start;
+    resp = 2'b00;
     if (held_w) error($sformatf("burst write 0x%08h while a write's W beats are held", addr));
     random_delay();
     aw_gap = valid_gap(0);
     w_hold = valid_gap(1);
+    if (!id_given) id = 4'($urandom);
     @(posedge vif.clk);
-    vif.awid <= 4'($urandom);
+    ndm_start = ndm_resets;
+    vif.awid <= id;
     vif.awaddr <= addr;
     vif.awlen <= 8'(beats - 1);
     vif.awsize <= 3'd3;
@@ -478,8 +557,16 @@ class nj_axi_host_agent;
       @(posedge vif.clk);
       vif.bready <= resp_ready(bp_b);
     end while (n < timeout);
-    if (n >= timeout) error($sformatf("B timeout for burst write 0x%08h", addr));
+    if (n >= timeout) begin
+      answer_timeout($sformatf("B timeout for burst write 0x%08h", addr), 1'b1, id);
+      idle();
+      return;
+    end
+    if (vif.bid != id) begin
+      error($sformatf("burst write 0x%08h: BID %0d for AWID %0d", addr, vif.bid, id));
+    end
     resp = vif.bresp;
+    note_answer(ndm_start);
     cov.resp(1, resp);
     cov.stall(4, b_waited);
     bursts_written++;
@@ -488,15 +575,17 @@ class nj_axi_host_agent;
   endtask
 
   // The AW of an INCR write of beats 64-bit words with its W beats held (W valid stays low):
-  // returns once AW has been accepted; a watcher then waits for the cluster's system reset,
-  // which drops the write.
-  task automatic write_aw_only(bit [31:0] addr, int unsigned beats, output bit [1:0] resp);
+  // returns once AW has been accepted. ID id when id_given, else random.
+  task automatic write_aw_only(bit [31:0] addr, int unsigned beats, bit id_given, bit [3:0] id,
+                               output bit [1:0] resp);
     int unsigned n = 0;
     if (held_w) error($sformatf("held write 0x%08h while one is held", addr));
     resp = 2'b00;
+    if (!id_given) id = 4'($urandom);
     random_delay();
     @(posedge vif.clk);
-    vif.awid <= 4'($urandom);
+    held_ndm = ndm_resets;
+    vif.awid <= id;
     vif.awaddr <= addr;
     vif.awlen <= 8'(beats - 1);
     vif.awsize <= 3'd3;
@@ -511,20 +600,303 @@ class nj_axi_host_agent;
     vif.awvalid <= 1'b0;
     if (n >= timeout) begin
       error($sformatf("held write 0x%08h: AW timeout", addr));
-      resp = 2'b10;
+      timed_out = 1;
       return;
     end
     cov.stall(0, n - 1);
     held_w = 1;
-    $display("HOST AGENT: write 0x%08h of %0d beats: AW accepted, W beats held", addr, beats);
+    held_addr = addr;
+    held_beats = beats;
+    held_id = id;
+    $display("HOST AGENT: write 0x%08h of %0d beats (ID %0d): AW accepted, W beats held", addr,
+             beats, id);
+  endtask
+
+  // The W beats the held write owes, back to back from the pending request's buffer (beats
+  // must be the held write's), each reported to the model at its W handshake; then its B
+  // (bready 1). cycles: SoC cycles from the last W handshake to the B.
+  task automatic write_w_owed(int unsigned beats, output bit [1:0] resp,
+                              output longint unsigned cycles);
+    int unsigned sent = 0;
+    int unsigned n = 0;
+    resp = 2'b00;
+    cycles = 0;
+    if (!held_w) begin
+      error("W beats owed requested without a held write");
+      timed_out = 1;
+      return;
+    end
+    if (beats != held_beats) begin
+      error($sformatf("W beats owed: %0d requested, the held write owes %0d", beats, held_beats));
+    end
+    held_w = 0;
+    @(posedge vif.clk);
+    vif.bready <= 1'b1;
+    vif.wdata <= nj_tb_pkg::nj_host_burst_word(0);
+    vif.wstrb <= 8'hff;
+    vif.wlast <= (held_beats == 1);
+    vif.wvalid <= 1'b1;
+    while (sent < held_beats && n < ndm_wait) begin
+      @(negedge vif.clk);
+      n++;
+      if (vif.wready) begin
+        // The beat reaches the design at this edge: the model sees it now.
+        nj_tb_pkg::nj_sb_host_write(int'(held_addr + 8 * sent), 8,
+                                    longint'(nj_tb_pkg::nj_host_burst_word(int'(sent))));
+        sent++;
+        n = 0;
+      end
+      @(posedge vif.clk);
+      if (sent == held_beats) begin
+        vif.wvalid <= 1'b0;
+        vif.wlast <= 1'b0;
+      end else begin
+        vif.wdata <= nj_tb_pkg::nj_host_burst_word(int'(sent));
+        vif.wlast <= (sent == held_beats - 1);
+      end
+    end
+    if (sent < held_beats) begin
+      answer_timeout($sformatf(
+                     "held write 0x%08h: %0d of %0d owed W beats taken", held_addr, sent, held_beats
+                     ), 1'b1, held_id);
+      idle();
+      return;
+    end
+    cov.burst(1, held_beats - 1, 3, 1);
+    n = 0;
+    do begin
+      @(negedge vif.clk);
+      n++;
+    end while (!vif.bvalid && n < ndm_wait);
+    if (!vif.bvalid) begin
+      answer_timeout($sformatf(
+                     "held write 0x%08h (ID %0d): no B %0d SoC cycles %s",
+                     held_addr,
+                     held_id,
+                     ndm_wait,
+                     "after its last W beat"
+                     ), 1'b1, held_id);
+      return;
+    end
+    cycles = n;
+    resp = vif.bresp;
+    if (vif.bid != held_id) begin
+      error($sformatf("held write 0x%08h: BID %0d for AWID %0d", held_addr, vif.bid, held_id));
+    end
+    note_answer(held_ndm);
+    cov.resp(1, resp);
+    $display("HOST AGENT: held write 0x%08h (ID %0d): %s %0d SoC cycles after its last W beat",
+             held_addr, held_id, (resp == 2'b00) ? "B OKAY" : "B SLVERR", cycles);
+    @(posedge vif.clk);
+  endtask
+
+  // dmcontrol.ndmreset = 1, then, gap SoC cycles after that write completed, 0; the cluster
+  // cycles at which each write completed.
+  task automatic ndmreset_pulse(int unsigned gap, output longint unsigned t_set,
+                                output longint unsigned t_clear);
+    bit [31:0] rd;
+    bit [1:0] rs;
+    t_set = 0;
+    t_clear = 0;
+    if (dmi == null) begin
+      error("ndmreset pulse without a DMI agent");
+      return;
+    end
+    dmi.access(DmiDmcontrol, 2'd2, DmcDmactive | DmcNdmreset, rd, rs);
+    t_set = ctl.cycles;
+    if (rs != 0) error($sformatf("DMI write of ndmreset = 1: response %0d", rs));
+    repeat (gap) @(posedge vif.clk);
+    dmi.access(DmiDmcontrol, 2'd2, DmcDmactive, rd, rs);
+    t_clear = ctl.cycles;
+    if (rs != 0) error($sformatf("DMI write of ndmreset = 0: response %0d", rs));
+  endtask
+
+  // INCR read of beats 64-bit words with RREADY always 1 (ID, trigger and gap from the
+  // host's block); the ndmreset pulse starts once trigger R beats have been taken. Every
+  // beat's data and response go to the block; a pause of ndm_wait SoC cycles without a beat
+  // ends the read (an error).
+  task automatic read_burst_ndm(bit [31:0] addr, int unsigned beats);
+    bit [3:0] id;
+    int unsigned trigger;
+    int unsigned gap;
+    int unsigned got = 0;
+    int unsigned slverr = 0;
+    int unsigned rlast_bad = 0;
+    int unsigned n = 0;
+    int unsigned ndm_start;
+    bit finished = 0;
+    longint unsigned t_set = 0;
+    longint unsigned t_clear = 0;
+    longint unsigned t_last = 0;
+    if (beats < 1 || beats > NdmMaxBeats) begin
+      error($sformatf("ndmreset burst read of %0d beats", beats));
+      return;
+    end
+    id = 4'(nj_tb_pkg::nj_host_blk_word(NdmId));
+    trigger = int'(nj_tb_pkg::nj_host_blk_word(NdmTrigger));
+    gap = int'(nj_tb_pkg::nj_host_blk_word(NdmGap));
+    @(posedge vif.clk);
+    ndm_start = ndm_resets;
+    vif.rready <= 1'b1;
+    vif.arid <= id;
+    vif.araddr <= addr;
+    vif.arlen <= 8'(beats - 1);
+    vif.arsize <= 3'd3;
+    vif.arburst <= 2'b01;
+    vif.arvalid <= 1'b1;
+    do begin
+      @(negedge vif.clk);
+      n++;
+    end while (!vif.arready && n < timeout);
+    @(posedge vif.clk);
+    vif.arvalid <= 1'b0;
+    if (n >= timeout) begin
+      answer_timeout($sformatf("ndmreset burst read 0x%08h: AR timeout", addr), 1'b0, id);
+      return;
+    end
+    cov.burst(0, beats - 1, 3, 1);
+    n = 0;
     fork
       begin
-        while (ctl.soc_sys_rst_n !== 1'b0) @(posedge vif.clk);
-        held_w = 0;
-        dropped_by_reset++;
-        $display("HOST AGENT: held write 0x%08h dropped by the cluster's system reset", addr);
+        while (got < beats && n < ndm_wait) begin
+          @(negedge vif.clk);
+          n++;
+          if (vif.rvalid) begin
+            nj_tb_pkg::nj_host_blk_store(NdmData + int'(got), longint'(vif.rdata));
+            nj_tb_pkg::nj_host_blk_store(NdmResp + int'(got), longint'(vif.rresp));
+            if (vif.rresp == 2'b10) slverr++;
+            if (vif.rlast !== (got == beats - 1)) rlast_bad++;
+            cov.resp(0, vif.rresp);
+            got++;
+            n = 0;
+            t_last = ctl.cycles;
+          end
+        end
+        finished = 1;
       end
-    join_none
+      begin
+        while (got < trigger && !finished) @(posedge vif.clk);
+        if (!finished) ndmreset_pulse(gap, t_set, t_clear);
+      end
+    join
+    if (got < beats) begin
+      answer_timeout($sformatf(
+                     "ndmreset burst read 0x%08h: %0d of %0d beats, %s %0d SoC cycles",
+                     addr,
+                     got,
+                     beats,
+                     "then none for",
+                     ndm_wait
+                     ), 1'b0, id);
+    end else begin
+      note_answer(ndm_start);
+    end
+    nj_tb_pkg::nj_host_blk_store(NdmBeats, longint'(got));
+    nj_tb_pkg::nj_host_blk_store(NdmSlverr, longint'(slverr));
+    nj_tb_pkg::nj_host_blk_store(NdmRlastBad, longint'(rlast_bad));
+    nj_tb_pkg::nj_host_blk_store(NdmTSet, longint'(t_set));
+    nj_tb_pkg::nj_host_blk_store(NdmTClear, longint'(t_clear));
+    nj_tb_pkg::nj_host_blk_store(NdmTLast, longint'(t_last));
+    $display("HOST AGENT: ndmreset burst read 0x%08h (ID %0d): %0d of %0d beats, %0d SLVERR, %s%0d",
+             addr, id, got, beats, slverr, "pulse after beat ", trigger);
+  endtask
+
+  // Read of one 64-bit word with RREADY low (ID, trigger and gap from the host's block):
+  // trigger SoC cycles after RVALID rises the ndmreset pulse starts; after its write of 0
+  // has completed, dmstatus is read, then RREADY rises. The beat's data and response go to
+  // the block with the SoC cycles RVALID was presented, the withdrawals the port checker
+  // saw meanwhile and ndmresetpending as read before RREADY rose.
+  task automatic read_hold_ndm(bit [31:0] addr);
+    bit [3:0] id;
+    int unsigned trigger;
+    int unsigned gap;
+    int unsigned n = 0;
+    int unsigned ndm_start;
+    int unsigned withdrawn;
+    longint unsigned rise;
+    longint unsigned t_set = 0;
+    longint unsigned t_clear = 0;
+    longint unsigned t_rvalid = 0;
+    id = 4'(nj_tb_pkg::nj_host_blk_word(NdmId));
+    trigger = int'(nj_tb_pkg::nj_host_blk_word(NdmTrigger));
+    gap = int'(nj_tb_pkg::nj_host_blk_word(NdmGap));
+    nj_tb_pkg::nj_host_blk_store(NdmBeats, 0);
+    @(posedge vif.clk);
+    ndm_start = ndm_resets;
+    withdrawn = port.r_withdrawn;
+    vif.rready <= 1'b0;
+    vif.arid <= id;
+    vif.araddr <= addr;
+    vif.arlen <= 8'd0;
+    vif.arsize <= 3'd3;
+    vif.arburst <= 2'b01;
+    vif.arvalid <= 1'b1;
+    do begin
+      @(negedge vif.clk);
+      n++;
+    end while (!vif.arready && n < timeout);
+    @(posedge vif.clk);
+    vif.arvalid <= 1'b0;
+    if (n >= timeout) begin
+      answer_timeout($sformatf("held-ready read 0x%08h: AR timeout", addr), 1'b0, id);
+      idle();
+      return;
+    end
+    cov.burst(0, 0, 3, 1);
+    n = 0;
+    do begin
+      @(negedge vif.clk);
+      n++;
+    end while (!vif.rvalid && n < ndm_wait);
+    if (!vif.rvalid) begin
+      answer_timeout($sformatf("held-ready read 0x%08h: no RVALID", addr), 1'b0, id);
+      idle();
+      return;
+    end
+    rise = port.cycle;
+    t_rvalid = ctl.cycles;
+    repeat (trigger) @(posedge vif.clk);
+    ndmreset_pulse(gap, t_set, t_clear);
+    if (dmi != null) begin
+      bit [31:0] status;
+      bit [1:0] rs;
+      dmi.access(DmiDmstatus, 2'd1, 32'h0, status, rs);
+      nj_tb_pkg::nj_host_blk_store(NdmPendingBefore, longint'(status[DmsNdmresetpending]));
+    end
+    @(posedge vif.clk);
+    vif.rready <= 1'b1;
+    n = 0;
+    do begin
+      @(negedge vif.clk);
+      n++;
+    end while (!vif.rvalid && n < ndm_wait);
+    nj_tb_pkg::nj_host_blk_store(NdmTSet, longint'(t_set));
+    nj_tb_pkg::nj_host_blk_store(NdmTClear, longint'(t_clear));
+    nj_tb_pkg::nj_host_blk_store(NdmTRvalid, longint'(t_rvalid));
+    nj_tb_pkg::nj_host_blk_store(NdmWithdrawn, longint'(port.r_withdrawn - withdrawn));
+    // Up to the handshake, or up to the first withdrawal.
+    nj_tb_pkg::nj_host_blk_store(NdmRvalidWait,
+                                 longint'((port.r_withdrawn != withdrawn) ?
+                                                         (port.r_withdrawn_cycle - rise) :
+                                                         (port.cycle - rise)));
+    if (!vif.rvalid) begin
+      answer_timeout(
+          $sformatf(
+          "held-ready read 0x%08h: no R beat %0d SoC cycles after RREADY rose", addr, ndm_wait),
+          1'b0, id);
+      return;
+    end
+    nj_tb_pkg::nj_host_blk_store(NdmBeats, 1);
+    nj_tb_pkg::nj_host_blk_store(NdmData, longint'(vif.rdata));
+    nj_tb_pkg::nj_host_blk_store(NdmResp, longint'(vif.rresp));
+    nj_tb_pkg::nj_host_blk_store(NdmSlverr, longint'(vif.rresp == 2'b10));
+    nj_tb_pkg::nj_host_blk_store(NdmRlastBad, longint'(vif.rlast !== 1'b1));
+    nj_tb_pkg::nj_host_blk_store(NdmTLast, longint'(ctl.cycles));
+    note_answer(ndm_start);
+    cov.resp(0, vif.rresp);
+    $display("HOST AGENT: held-ready read 0x%08h (ID %0d): RRESP %0d, RVALID %0d SoC cycles, %s%0d",
+             addr, id, vif.rresp, port.cycle - rise, "withdrawals ", port.r_withdrawn - withdrawn);
+    @(posedge vif.clk);
   endtask
 
   // Both cluster resets asserted for cycles SoC cycles; the model resets with them.
@@ -616,23 +988,21 @@ class nj_axi_host_agent;
     bit [1:0] resp;
     int unsigned n;
     idle();
+    fork
+      port.run();
+      count_ndmresets();
+    join_none
     forever begin
       @(posedge vif.clk);
       if (!vif.rst_n) continue;
       if (nj_tb_pkg::nj_host_poll(kind, addr, size, wdata) == 0) continue;
       rdata = '0;
       resp = 2'b00;
-      dropped = 0;
+      timed_out = 0;
       accesses++;
       case (kind)
-        nj_tb_pkg::HostRead, nj_tb_pkg::HostWrite: begin
-          if (kind == nj_tb_pkg::HostRead) read(addr, size, rdata, resp);
-          else write(addr, size, wdata, resp);
-          if (dropped) begin
-            nj_tb_pkg::nj_host_complete(64'h0, 4);
-            continue;
-          end
-        end
+        nj_tb_pkg::HostRead: read(addr, size, rdata, resp);
+        nj_tb_pkg::HostWrite: write(addr, size, wdata, resp);
         nj_tb_pkg::HostWaitIrq: begin
           // wdata: timeout in cluster cycles (all ones: none; the watchdog ends a hang).
           longint unsigned waited = 0;
@@ -683,8 +1053,17 @@ class nj_axi_host_agent;
           nj_tb_pkg::nj_host_complete(64'(cycles), qresp);
           continue;
         end
-        nj_tb_pkg::HostWriteBurst: burst_write(addr, size, resp);
-        nj_tb_pkg::HostWriteAwOnly: write_aw_only(addr, size, resp);
+        // size: beats (bits 8:0); bit 16 set: the ID in bits 15:12.
+        nj_tb_pkg::HostWriteBurst: begin
+          burst_write(addr, size & 'h1ff, size[16], 4'(size >> 12), resp);
+        end
+        // wdata bit 8 set: the ID in bits 3:0.
+        nj_tb_pkg::HostWriteAwOnly: write_aw_only(addr, size, wdata[8], wdata[3:0], resp);
+        nj_tb_pkg::HostWriteWOwed: write_w_owed(size, resp, rdata);
+        nj_tb_pkg::HostReadBurstNdm: read_burst_ndm(addr, size);
+        nj_tb_pkg::HostReadHoldNdm: read_hold_ndm(addr);
+        nj_tb_pkg::HostRandom: rdata = 64'($urandom);
+        nj_tb_pkg::HostNdmSpan: rdata = 64'(ndm_spanned);
         nj_tb_pkg::HostRtcEdges: rdata = 64'(ctl.rtc_edges);
         nj_tb_pkg::HostReset: reset_cluster(addr);
         nj_tb_pkg::HostExtIrq: begin
@@ -789,6 +1168,7 @@ class nj_axi_host_agent;
         nj_tb_pkg::HostArWatch: rdata = (addr < 3) ? 64'(watch_cycles[addr]) : 64'h0;
         nj_tb_pkg::HostDone: begin
           if (held_w) error("a write's W beats are still held at the end of the host program");
+          port.final_check();
           valid_gap_report();
           backpressure_report();
           host_rc = longint'(wdata);
@@ -798,6 +1178,10 @@ class nj_axi_host_agent;
         end
         default: error($sformatf("unknown host request %0d", kind));
       endcase
+      if (timed_out) begin
+        nj_tb_pkg::nj_host_complete(rdata, 4);
+        continue;
+      end
       nj_tb_pkg::nj_host_complete(rdata, int'(resp));
     end
   endtask

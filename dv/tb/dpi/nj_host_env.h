@@ -30,7 +30,8 @@ enum nj_host_kind {
                            nj_qch_agent); wdata timeout in cluster cycles; read data:
                            cluster cycles to QACCEPTn or QDENY */
   NJ_HOST_WRITE_BURST = 6, /* INCR write of size 64-bit beats at addr (8-byte aligned, at
-                              most 256 beats, not crossing 4 KiB); wdata points to the data */
+                              most 256 beats, not crossing 4 KiB); wdata points to the data;
+                              size | NJ_HOST_BURST_ID(id): AWID id (else random) */
   NJ_HOST_RESET = 7,    /* assert the cluster's resets for addr SoC cycles, then release */
   NJ_HOST_EXT_IRQ = 8,  /* drive irq_ext_i to the hart mask addr */
   NJ_HOST_NOW = 9,      /* read data: cluster clock cycles since the start of simulation */
@@ -49,8 +50,9 @@ enum nj_host_kind {
   NJ_HOST_MODEL_HALT = 18, /* model debug following: hart addr halted (FREP abort); read
                               data: FP instructions the halt discarded */
   NJ_HOST_WRITE_AW_ONLY = 19, /* the AW of an INCR write of size 64-bit beats at addr, its W
-                                 beats held: completes once AW is accepted; the write stays
-                                 outstanding until the cluster's system reset drops it */
+                                 beats held: completes once AW is accepted; the write owes
+                                 its W beats (NJ_HOST_WRITE_W_OWED); wdata
+                                 NJ_HOST_AW_ID(id): AWID id (else random) */
   NJ_HOST_RTC_EDGES = 20, /* read data: rising edges of rtc_i since the start of simulation */
   NJ_HOST_DMI_POST_AR = 21, /* DMI write of wdata[31:0] to register wdata[38:32], size SoC
                                cycles after the narrow master's next AR handshake at addr, in
@@ -59,10 +61,52 @@ enum nj_host_kind {
                            write's completion (1), of the burst's last R beat (2); 0: not yet */
   NJ_HOST_MEM_QUERY = 23, /* SoC memory model size & 1 (NJ_MEM_NARROW, NJ_MEM_DMA): item
                              size >> 1 (NJ_MEM_Q_*) at byte address addr; read data */
-  NJ_HOST_MEM_WAIT = 24   /* waits for an AR (size bit 1 clear) or AW (set) handshake at byte
+  NJ_HOST_MEM_WAIT = 24,  /* waits for an AR (size bit 1 clear) or AW (set) handshake at byte
                              address addr in memory size & 1, at most wdata SoC cycles;
                              read data: its cycle (response 4 on the limit) */
+  NJ_HOST_WRITE_W_OWED = 25, /* the size W beats the held write owes (wdata points to the
+                                data, as NJ_HOST_WRITE_BURST), then its B: response BRESP,
+                                read data SoC cycles from the last W beat to the B */
+  NJ_HOST_READ_BURST_NDM = 26, /* INCR read of size 64-bit beats at addr, RREADY always 1;
+                                  the bench writes dmcontrol.ndmreset = 1 once
+                                  NJ_NDM_TRIGGER R beats are taken and 0 NJ_NDM_GAP SoC
+                                  cycles after that write; wdata points to the block */
+  NJ_HOST_READ_HOLD_NDM = 27, /* read of the 64-bit word at addr with RREADY low; the pulse
+                                 above NJ_NDM_TRIGGER SoC cycles after RVALID rises; RREADY
+                                 rises after the write of 0; wdata points to the block */
+  NJ_HOST_RANDOM = 28,    /* read data: a number from the run's seeded random generator */
+  NJ_HOST_NDM_SPAN = 29   /* read data: host accesses presented before an ndmreset's reset
+                             sequence began (its drain mode rising) and answered after */
 };
+
+/* ID fields of NJ_HOST_WRITE_BURST (in size) and NJ_HOST_WRITE_AW_ONLY (in wdata). */
+#define NJ_HOST_BURST_ID(id) ((1u << 16) | (((unsigned)(id) & 0xfu) << 12))
+#define NJ_HOST_AW_ID(id) ((1u << 8) | ((unsigned)(id) & 0xfu))
+
+/* Block of NJ_HOST_READ_BURST_NDM and NJ_HOST_READ_HOLD_NDM: NJ_NDM_WORDS 64-bit words, the
+ * host's, at wdata. In: NJ_NDM_ID (ARID), NJ_NDM_TRIGGER, NJ_NDM_GAP. Out: R beats taken,
+ * SLVERR beats, beats with RLAST wrong, the cluster cycles at which the writes of
+ * ndmreset = 1 and 0 completed (0: not written) and of the last beat, the SoC cycles RVALID
+ * was presented before its handshake (or its first withdrawal) and the withdrawals the
+ * bench saw (held-ready read),
+ * the cluster cycle RVALID rose, dmstatus.ndmresetpending read after the write of 0 and
+ * before RREADY rose (held-ready read), and each beat's RDATA and RRESP. */
+#define NJ_NDM_ID 0u
+#define NJ_NDM_TRIGGER 1u
+#define NJ_NDM_GAP 2u
+#define NJ_NDM_BEATS 3u
+#define NJ_NDM_SLVERR 4u
+#define NJ_NDM_RLAST_BAD 5u
+#define NJ_NDM_T_SET 6u
+#define NJ_NDM_T_CLEAR 7u
+#define NJ_NDM_T_LAST 8u
+#define NJ_NDM_RVALID_WAIT 9u
+#define NJ_NDM_WITHDRAWN 10u
+#define NJ_NDM_T_RVALID 11u
+#define NJ_NDM_PENDING_BEFORE 12u
+#define NJ_NDM_DATA 16u
+#define NJ_NDM_RESP 272u
+#define NJ_NDM_WORDS 528u
 
 /* SoC memory models (the test bench's) and the items of NJ_HOST_MEM_QUERY. Cycles are the
  * memory's SoC cycles; NJ_MEM_NO_CYCLE: none yet, or still unanswered. The mark is the last

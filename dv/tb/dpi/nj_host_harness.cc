@@ -220,17 +220,43 @@ void nj_host_complete(uint64_t rdata, int resp) {
   pthread_mutex_unlock(&g_mb.mu);
 }
 
-// Beat i (64 bits, little endian) of the pending NJ_HOST_WRITE_BURST request: wdata holds
-// the host program's buffer address, valid while the host thread waits for completion.
+// Beat i (64 bits, little endian) of the pending NJ_HOST_WRITE_BURST or NJ_HOST_WRITE_W_OWED
+// request: wdata holds the host program's buffer address, valid while the host thread waits
+// for completion; size holds the beats (bits 8:0).
 uint64_t nj_host_burst_word(int i) {
   pthread_mutex_lock(&g_mb.mu);
   const uint8_t *p = reinterpret_cast<const uint8_t *>(static_cast<uintptr_t>(g_mb.wdata));
   uint64_t v = 0;
-  if (g_mb.req_taken && g_mb.kind == NJ_HOST_WRITE_BURST && i >= 0 && i < g_mb.size) {
+  const bool burst = g_mb.kind == NJ_HOST_WRITE_BURST || g_mb.kind == NJ_HOST_WRITE_W_OWED;
+  if (g_mb.req_taken && burst && i >= 0 && i < (g_mb.size & 0x1ff)) {
     for (unsigned k = 0; k < 8; k++) v |= static_cast<uint64_t>(p[8 * i + k]) << (8 * k);
   }
   pthread_mutex_unlock(&g_mb.mu);
   return v;
+}
+
+// Word i of the pending ndmreset read's block (NJ_HOST_READ_BURST_NDM,
+// NJ_HOST_READ_HOLD_NDM; NJ_NDM_WORDS 64-bit words at wdata), read and written by the agent
+// while the host thread waits for completion; 0 and no store outside such a request.
+static uint64_t *ndm_block(int i) {
+  const bool ndm = g_mb.kind == NJ_HOST_READ_BURST_NDM || g_mb.kind == NJ_HOST_READ_HOLD_NDM;
+  if (!g_mb.req_taken || !ndm || i < 0 || i >= static_cast<int>(NJ_NDM_WORDS)) return nullptr;
+  return reinterpret_cast<uint64_t *>(static_cast<uintptr_t>(g_mb.wdata)) + i;
+}
+
+uint64_t nj_host_blk_word(int i) {
+  pthread_mutex_lock(&g_mb.mu);
+  const uint64_t *w = ndm_block(i);
+  const uint64_t v = w ? *w : 0;
+  pthread_mutex_unlock(&g_mb.mu);
+  return v;
+}
+
+void nj_host_blk_store(int i, uint64_t v) {
+  pthread_mutex_lock(&g_mb.mu);
+  uint64_t *w = ndm_block(i);
+  if (w) *w = v;
+  pthread_mutex_unlock(&g_mb.mu);
 }
 
 const char *nj_host_fail_reason(void) { return g_fail.empty() ? nullptr : g_fail.c_str(); }

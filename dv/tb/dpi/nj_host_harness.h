@@ -17,8 +17,11 @@ int nj_host_start(const char *so_path, const char *image_path, const char *test_
 int nj_host_poll(int *kind, uint32_t *addr, int *size, uint64_t *wdata);
 /* Blocking variant for the stand-alone runner. */
 int nj_host_poll_wait(int *kind, uint32_t *addr, int *size, uint64_t *wdata);
-/* Beat i of the pending NJ_HOST_WRITE_BURST request. */
+/* Beat i of the pending NJ_HOST_WRITE_BURST or NJ_HOST_WRITE_W_OWED request. */
 uint64_t nj_host_burst_word(int i);
+/* Word i of the pending ndmreset read's block (NJ_NDM_* of nj_host_env.h): read, store. */
+uint64_t nj_host_blk_word(int i);
+void nj_host_blk_store(int i, uint64_t v);
 /* Completes the pending request and wakes the host thread. */
 void nj_host_complete(uint64_t rdata, int resp);
 /* Failure reasons recorded through env->fail; NULL when none. */

@@ -7,9 +7,13 @@
  *     (streams and loops in flight on every hart, DMA bursts outstanding), the debugger
  *     writes dmcontrol.ndmreset = 1 and, 360 SoC cycles later, 0, both issued in the
  *     background by the DMI agent while the host keeps reading and writing the TCDM.
- *  2. Host accesses in flight when the system reset asserts are dropped (the debug chapter:
- *     the SoC must not rely on their responses; the bench completes them with code 4); at
- *     least one access must have been dropped and the others must have completed.
+ *  2. Every host access is answered (AXI chapter, the host slave's SoC-face drain: every
+ *     transaction accepted at s_axi is answered across ndmreset, SLVERR where the reset cut
+ *     it; requests presented during the sequence wait): each completes OKAY, or SLVERR
+ *     only if it was presented before the reset sequence began (its drain mode rising) and
+ *     answered after (the bench's count, NJ_HOST_NDM_SPAN); at least one access must have
+ *     spanned the sequence's start. A cut write may have written its word or not: the
+ *     reload of step 4 rewrites ndm_host_scratch.
  *  3. After the release: dmstatus has allhavereset (ndmreset sets it) and no
  *     ndmresetpending; ackhavereset clears it; every hart is parked (EOC registers clear);
  *     the debug module kept dmactive.
@@ -99,8 +103,10 @@ int nj_host_main(const nj_host_env_t *env)
     uint32_t v = 0;
     unsigned harts;
     unsigned resp = 0;
-    unsigned dropped = 0;
-    unsigned completed = 0;
+    unsigned spanned = 0;
+    unsigned slverr = 0;
+    unsigned span0;
+    unsigned span1;
     unsigned n;
     char m[160];
     dbg_env = env;
@@ -142,23 +148,29 @@ int nj_host_main(const nj_host_env_t *env)
     for (n = 0; n < 40; n++) {
         uint32_t off = (n & 1) ? NJ_SYM_ndm_host_scratch - NJ_SYM__start + 4u * (n & 15u)
                                : NJ_SYM_ndm_iters - NJ_SYM__start + 4u * (n % harts);
+        unsigned span_resp = 0;
+        span0 = (unsigned)env->access(NJ_HOST_NDM_SPAN, 0, 0, 0, &span_resp);
         if (n & 1) {
             env->access(NJ_HOST_WRITE, env->cluster_base + off, 4, 0x5a000000u | n, &resp);
         } else {
             env->access(NJ_HOST_READ, env->cluster_base + off, 4, 0, &resp);
         }
-        if (resp == NJ_HOST_TIMEOUT) {
-            dropped++;
-        } else {
-            snprintf(m, sizeof(m), "host access %u during the reset: response %u", n, resp);
-            dbg_check(resp == NJ_HOST_OKAY, m);
-            completed++;
+        span1 = (unsigned)env->access(NJ_HOST_NDM_SPAN, 0, 0, 0, &span_resp);
+        if (span1 != span0) {
+            spanned++;
         }
+        if (resp == NJ_HOST_SLVERR) {
+            slverr++;
+        }
+        snprintf(m, sizeof(m), "host access %u during the reset: response %u%s", n, resp,
+                 resp == NJ_HOST_SLVERR ? " without spanning the reset" : "");
+        dbg_check(resp == NJ_HOST_OKAY || (resp == NJ_HOST_SLVERR && span1 != span0), m);
     }
-    printf("HOST: %u host accesses completed, %u dropped by the ndmreset\n", completed,
-           dropped);
-    printf("PERF dbg_ndmreset_host_dropped %u\n", dropped);
-    dbg_check(dropped >= 1, "no host access was in flight at the ndmreset");
+    printf("HOST: 40 host accesses answered, %u across the ndmreset's system reset, %u "
+           "SLVERR\n", spanned, slverr);
+    printf("PERF dbg_ndmreset_host_spanned %u\n", spanned);
+    printf("PERF dbg_ndmreset_host_slverr %u\n", slverr);
+    dbg_check(spanned >= 1, "no host access was in flight across the ndmreset");
     dbg_delay(600);
     v = dmi_rd(NJ_DM_DMSTATUS);
     dbg_checkv((v & NJ_DMS_NDMRESETPENDING) == 0, "dmstatus.ndmresetpending after the release",

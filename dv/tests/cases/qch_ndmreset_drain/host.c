@@ -1,7 +1,9 @@
 /*
- * qch_ndmreset_drain: after an ndmreset that drops a host write whose AW was accepted, the
- * power controller's counts start again from the reset ports (debug chapter: transactions
- * outstanding at ndmreset are dropped, the power controller keeps its Q-channel state;
+ * qch_ndmreset_drain: after an ndmreset under a host write whose AW was accepted and whose W
+ * beats were still owed, the power controller's counts start again from the reset ports
+ * (AXI chapter, the host slave's SoC-face drain: every AW accepted at s_axi is answered with
+ * one B after its last W beat, owed W beats taken during the sequence are dropped, the
+ * release waits for them; debug chapter: the power controller keeps its Q-channel state;
  * power chapter: QACTIVE sources, quiet condition, an idle cluster accepts 6 cycles after
  * QREQn is sampled low, 6 to 7 as the bench counts).
  *
@@ -12,17 +14,20 @@
  *  3. The host starts a 4-beat INCR write to held_buf and holds its W beats (mailbox
  *     NJ_HOST_WRITE_AW_ONLY): only the AW handshake completes. 50 SoC cycles later QACTIVE
  *     is 1 (an accepted host transaction without its B).
- *  4. The debugger writes dmcontrol.ndmreset = 1 and, 20 SoC cycles later, 0;
- *     dmstatus.ndmresetpending must clear (polled) and allhavereset is acknowledged. The
- *     bench's host agent drops the held write at the system reset (it fails the test if
- *     the write is still held at the end).
+ *  4. The debugger writes dmcontrol.ndmreset = 1 and, 20 SoC cycles later, 0. The host
+ *     then sends the four W beats it owes (NJ_HOST_WRITE_W_OWED, words held_data) and
+ *     waits for the write's one B, OKAY or SLVERR (the bench's port checker fails the test
+ *     on a B before the last W beat or without an outstanding AW of its ID);
+ *     dmstatus.ndmresetpending must then clear (polled) and allhavereset is acknowledged.
  *  5. 200 SoC cycles later, nothing offered at the SoC face: QACTIVE must be 0, and a
  *     quiesce must be accepted in 6 to 7 cycles (PERF qch_ndmreset_accept_cycles); a
  *     denial (QDENY after the 256-cycle drain timeout) or a timeout fails. The quiesce is
  *     ended.
- *  6. The host port works: a 4-beat burst into done_buf; hart 0 is woken, sums the four
- *     words (done_sum against the host's sum and the model) and returns EOC code 0;
- *     held_buf still holds its initial words (the dropped write wrote nothing).
+ *  6. Every word of held_buf holds its initial value or its held_data word (the reset may
+ *     have cut the write anywhere); the model saw held_data at the W handshakes, so the
+ *     host writes held_buf again with its initial words (final-memory scoreboard exact).
+ *     The host port works: a 4-beat burst into done_buf; hart 0 is woken, sums the four
+ *     words (done_sum against the host's sum and the model) and returns EOC code 0.
  * Without a design (stand-alone model run) steps 1 to 5 are skipped.
  */
 #include <stdint.h>
@@ -77,6 +82,8 @@ int nj_host_main(const nj_host_env_t *env)
     nj_t *c = host_open_load(env);
     const int standalone = !design_runs();
     uint64_t words[4];
+    uint64_t held_data[4];
+    uint64_t held_init[4];
     uint64_t v64 = 0;
     uint32_t v = 0;
     unsigned resp = 0;
@@ -84,6 +91,10 @@ int nj_host_main(const nj_host_env_t *env)
     char msg[160];
     if (c == NULL) {
         return 1;
+    }
+    for (unsigned i = 0; i < 4; i++) {
+        held_init[i] = 0x1111ull * (i + 1u);
+        held_data[i] = 0x4d00000000000000ull | (0x10u * (i + 1u));
     }
     if (!standalone) {
         /* 1. idle quiesce */
@@ -110,10 +121,17 @@ int nj_host_main(const nj_host_env_t *env)
         delay(50);
         check(qactive() == 1, "QACTIVE with a host write's AW accepted and its W beats held");
 
-        /* 4. ndmreset pulse: 1, then 0 twenty SoC cycles later */
+        /* 4. ndmreset pulse: 1, then 0 twenty SoC cycles later; the owed W beats and the B */
         dmi_write_checked(NJ_DM_DMCONTROL, NJ_DMC_DMACTIVE | NJ_DMC_NDMRESET, "ndmreset = 1");
         delay(20);
         dmi_write_checked(NJ_DM_DMCONTROL, NJ_DMC_DMACTIVE, "ndmreset = 0");
+        v64 = env->access(NJ_HOST_WRITE_W_OWED, NJ_SYM_held_buf, 4,
+                          (uint64_t)(uintptr_t)held_data, &resp);
+        printf("HOST: the held write's B: response %u, %llu SoC cycles after its last W beat\n",
+               resp, (unsigned long long)v64);
+        snprintf(msg, sizeof(msg), "the held write's B: response %u, expected OKAY or SLVERR",
+                 resp);
+        check(resp == NJ_HOST_OKAY || resp == NJ_HOST_SLVERR, msg);
         for (n = 0; n < 100; n++) {
             check(nj_tb_dmi_read(NJ_DM_DMSTATUS, &v) == 0, "dmstatus read");
             if ((v & NJ_DMS_NDMRESETPENDING) == 0) {
@@ -135,7 +153,18 @@ int nj_host_main(const nj_host_env_t *env)
         quiesce_checked("200 SoC cycles after the ndmreset", "qch_ndmreset_accept_cycles");
     }
 
-    /* 6. the host port and hart 0 after the reset */
+    /* 6. held_buf: its initial words or the held write's; then written again */
+    for (unsigned i = 0; i < 4 && !standalone; i++) {
+        check(nj_read_block(c, NJ_SYM_held_buf - env->cluster_base + 8u * i, &v64, 8) ==
+                  NJ_OK, "held_buf read");
+        snprintf(msg, sizeof(msg), "held_buf word %u 0x%016llx: neither its initial word nor "
+                 "the held write's", i, (unsigned long long)v64);
+        check(v64 == held_init[i] || v64 == held_data[i], msg);
+    }
+    env->access(NJ_HOST_WRITE_BURST, NJ_SYM_held_buf, 4, (uint64_t)(uintptr_t)held_init, &resp);
+    check(resp == NJ_HOST_OKAY, "held_buf written again with its initial words");
+
+    /* the host port and hart 0 after the reset */
     for (unsigned i = 0; i < 4; i++) {
         words[i] = 0x100u * (i + 1u) + 7u;
     }
@@ -146,10 +175,6 @@ int nj_host_main(const nj_host_env_t *env)
     snprintf(msg, sizeof(msg), "done_sum 0x%llx, expected 0x%llx", (unsigned long long)v64,
              (unsigned long long)(words[0] + words[1] + words[2] + words[3]));
     check(v64 == words[0] + words[1] + words[2] + words[3], msg);
-    for (unsigned i = 0; i < 4; i++) {
-        check(nj_read_block(c, NJ_SYM_held_buf - env->cluster_base + 8u * i, &v64, 8) ==
-                  NJ_OK && v64 == 0x1111ull * (i + 1u), "held_buf changed by the dropped write");
-    }
     nj_close(c);
     return g_failed;
 }

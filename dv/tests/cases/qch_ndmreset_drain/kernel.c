@@ -1,12 +1,13 @@
-/* qch_ndmreset_drain: kernel of the Q-channel test after an ndmreset that dropped a host
- * write.
+/* qch_ndmreset_drain: kernel of the Q-channel test after an ndmreset under a host write
+ * that owed its W beats.
  *
  * The harts stay parked while the host runs the Q-channel and ndmreset steps. At the end
  * hart 0 is woken: it adds the four words the host wrote into done_buf (a 4-beat burst
  * after the ndmreset), stores the sum in done_sum and returns 0. Other harts return at
  * once. burst_buf is the target of the host's completed 4-beat burst before the ndmreset,
- * held_buf the target of the write whose W beats the host holds (dropped by the ndmreset:
- * it keeps its initial words). */
+ * held_buf the target of the write whose W beats the host owes across the ndmreset (each
+ * word keeps its initial value or takes the write's; the host then writes the initial
+ * words again). */
 #include <stdint.h>
 
 volatile uint64_t burst_buf[4] __attribute__((aligned(32))) = {1u, 2u, 3u, 4u};
