@@ -245,9 +245,17 @@ each cycle with that probability, drawn from the run's seeded random numbers. At
 stay high and no random number is drawn, so the tests without the setting (every performance
 test among them) keep their cycle counts. ``ext_traffic``, ``dma_copy``, ``dma_errors``,
 ``rnd_multi.*`` and ``reset_rerun.*`` run with 30 %, ``host_backpressure`` with 50 %. Mailbox
-kind ``NJ_HOST_WRITE_AW_ONLY`` sends only the AW of a burst write and holds its W beats (a
-held write is dropped at the cluster's system reset; a write issued while one is held, or one
-still held at the end, fails the test). Every
+kind ``NJ_HOST_WRITE_AW_ONLY`` sends only the AW of a burst write and holds its W beats;
+``NJ_HOST_WRITE_W_OWED`` later sends the beats the held write owes and waits for its B (a
+write issued while one is held, or one still held at the end, fails the test).
+``NJ_HOST_READ_BURST_NDM`` reads a burst with RREADY always 1 and has the bench write
+``dmcontrol.ndmreset`` = 1 once a given number of R beats are taken, and 0 a given number of
+SoC cycles later; ``NJ_HOST_READ_HOLD_NDM`` reads one word with RREADY low, writes the same
+pulse a given number of SoC cycles after RVALID rises and raises RREADY after the write of
+0. ``nj_host_port_check`` watches ``s_axi`` on every SoC cycle, whichever task drives it: an
+R or B without an outstanding request of its ID, RLAST off beat ``ARLEN`` + 1, a B before its
+write's last W beat, a presented RVALID or BVALID withdrawn, or its payload changed while it
+waits, fails the test; its tables clear only with the port's own reset. Every
 handshake of the host port that waited for its ready is counted as
 ``axi_s.backpressure.<aw|w|ar|r|b>``: on AW, W and AR the cluster's host slave withheld the
 ready, on R and B the agent. The slave's readies are the flags of its CDC FIFOs (8 entries):
@@ -630,9 +638,12 @@ The debug module's ``ndmreset`` resets the cluster but not its reset pins: the b
 watches the cluster's system resets (``sys_rst_n``, ``soc_sys_rst_n``). When the system
 reset asserts with the pins released, the model resets its harts, control block and DMA
 engine (memory kept, ``nj_sb_reset``), the trace and interrupt monitors drop their state
-(their interfaces take the system reset), and a host access in flight is withdrawn and
-completed with the timeout code 4 (counted as ``env.ndmreset_dropped_host``): the debug
-chapter lets outstanding transactions be dropped. The narrow and DMA memory agents are the
+(their interfaces take the system reset). The host agent keeps its access in flight: the
+cluster owes it every answer (AXI chapter, ``nj_axi_sub_face_drain``), a request presented
+during the reset sequence waits for its ready, and a missing answer is a time-out error.
+Accesses presented before the sequence began (the drain mode's rise) and answered after it
+are counted as ``env.ndmreset_host_spanned`` (``dbg_ndmreset`` accepts SLVERR for them
+only). The narrow and DMA memory agents are the
 SoC's and take only the SoC power-on reset: they keep every request they accepted before the
 ``ndmreset`` and answer it after their latency, as an SoC does; the environment marks their
 records at the assertion.
