@@ -152,7 +152,10 @@ Clocks, resets and crossings
   transaction accepted before it whole: one B per AW after its last W beat, ARLEN + 1 R
   beats with RLAST on the last; a B or R presented when the sequence starts keeps its
   payload until taken, and every other answer is SLVERR (R data 0). A write answered
-  SLVERR may have taken effect in part or in whole.
+  SLVERR may have taken effect in part or in whole. The host's W beats and its taking of
+  answers must therefore not depend on a new ``s_axi`` transaction during the sequence
+  (an SoC DMA that issues a write's AW before it reads the write's data from this cluster
+  would wait for ever, and the cluster with it).
 * No loopback: the SoC must not route a transaction of ``m_axi`` or ``d_axi`` back into
   this cluster's ``s_axi``. During the reset sequence ``s_axi`` accepts no AW or AR, so such
   a transaction not yet accepted there when the sequence starts would never be answered at

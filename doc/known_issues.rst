@@ -105,6 +105,15 @@ Departures and limitations of built units
   that the reset cuts is answered SLVERR at ``s_axi`` whatever part of it the cluster had
   done (a write may have taken effect in part or in whole; answers inside the cluster are
   lost with the bridge).
+* Debug: the reset sequence after ``ndmreset`` waits for the host at ``s_axi`` to take
+  every answer it is owed and to send every W beat it owes, while new ARs and AWs wait. A
+  host whose W beats or whose taking of an answer depend on a new ``s_axi`` transaction
+  (for example an SoC DMA that issues a write's AW before reading its data from the
+  cluster) keeps the cluster in reset (integration guide).
+* Debug: with ``test_mode_i`` high, ``ndmreset`` starts the reset sequence but the
+  bypassed reset synchronizers never assert the system resets, so the sequence does not
+  finish and the SoC faces stay in drain mode until a power-on reset (no test; test mode
+  is 0 in functional operation).
 * Synthesis front end: slang types a bit- or part-select of a value declared with a signed
   typedef as signed (IEEE 1800-2023 11.8.1: unsigned), so synthesis sign-extends it where
   Verilator zero-extends, and slang's lint does not report it. It made the synthesized FPU's
