@@ -4,8 +4,11 @@
 // (destination clock): handshakes held, bursts legal, W counts, B and R IDs known and R
 // last placed. The crossing FIFOs only push when not full and pop when not empty by
 // construction; a lost or duplicated beat shows as a W count, B or R error on one face.
-// Each face's rules hold while both sides are out of reset (a side in reset alone shows its
-// pointers at 0 to the other side, whose face means nothing until it is reset too).
+// A face's rules hold while its side is out of reset, except from the other side's reset
+// assertion up to this side's own reset: a side in reset alone shows its pointers at 0 to
+// the other side, whose face means nothing until it is reset too. A side released before
+// the other (both reset) is meaningful at once: the reset sequence after ndmreset releases
+// the host slave's SoC side first, and the SoC-face drain may pass a handshake then.
 module nj_axi_cdc_bridge_checker (
     input logic                src_clk_i,
     input logic                src_rst_ni,
@@ -17,11 +20,26 @@ module nj_axi_cdc_bridge_checker (
     input nj_pkg::nj_axi_rsp_t dst_rsp_i
 );
 
+  // A face is stale from the other side's reset assertion (while its own side is out of
+  // reset) until its own side's reset asserts.
+  logic src_stale;
+  logic dst_stale;
+  initial src_stale = 1'b0;
+  initial dst_stale = 1'b0;
+
+  always @(negedge dst_rst_ni or negedge src_rst_ni) begin : proc_src_stale
+    src_stale <= src_rst_ni && !dst_rst_ni;
+  end
+
+  always @(negedge src_rst_ni or negedge dst_rst_ni) begin : proc_dst_stale
+    dst_stale <= dst_rst_ni && !src_rst_ni;
+  end
+
   nj_axi_protocol_checker #(
       .CheckIdLow(1'b0)
   ) u_src (
       .clk_i (src_clk_i),
-      .rst_ni(src_rst_ni && dst_rst_ni),
+      .rst_ni(src_rst_ni && !src_stale),
       .req_i (src_req_i),
       .rsp_i (src_rsp_i)
   );
@@ -30,7 +48,7 @@ module nj_axi_cdc_bridge_checker (
       .CheckIdLow(1'b0)
   ) u_dst (
       .clk_i (dst_clk_i),
-      .rst_ni(dst_rst_ni && src_rst_ni),
+      .rst_ni(dst_rst_ni && !dst_stale),
       .req_i (dst_req_i),
       .rsp_i (dst_rsp_i)
   );
