@@ -110,7 +110,11 @@ target.
 | interrupt raised -4 to +4 cycles from the fall of a core's clock-gate enable (`irq_gate_close`) | both | never lost; 3 cycles to the trap at every offset | -- |
 | three interrupt sources raised together, three rounds (`irq_priority`) | both | all 9 taken in the core chapter's priority order, checked by the lock-step model | -- |
 | Q-channel idle accept, QREQn falling to QACCEPTn falling (`power_quiesce`, `qch_*`), with the cluster clock stopped by the Q-channel agent | both | 6 to 7 cycles (7 with a hart in WFI: a hart reads asleep once its accesses have completed) | 20 (met) |
-| Q-channel idle accept after an `ndmreset` that cut a host write with only its AW done, its owed W beats sent after the pulse and its B taken (`qch_ndmreset_drain`) | edge_main / sensor_node | not yet measured | -- |
+| Q-channel idle accept after an `ndmreset` that cut a host write with only its AW done, its owed W beats sent after the pulse and its B taken (`qch_ndmreset_drain`) | edge_main / sensor_node | B SLVERR 2 SoC cycles after the last owed W beat; QACTIVE 0 and the quiesce accepted in 7 / 6 cycles 200 SoC cycles after the `ndmreset` | 20 (met) |
+| host slave read of 256 beats (RREADY always 1) cut by `ndmreset` after k R beats, k from 5 to 37, four per run (`ndm_host_rburst`) | edge_main / sensor_node | all 256 beats with RLAST on the last only: k + 8 to k + 10 OKAY beats with the memory's data, the rest SLVERR; last beat 264 to 303 cluster cycles after the write of `ndmreset` = 1, `ndmresetpending` clear after 277 to 317 / 273 to 303, 308 to 319 | every beat owed (met) |
+| host slave R presented with RREADY low, `ndmreset` 0 to 20 SoC cycles after RVALID rose, RREADY raised after the write of `ndmreset` = 0 (`ndm_host_rwait`, three per run) | edge_main / sensor_node | RVALID never withdrawn, payload unchanged, OKAY with the memory's word; RVALID held 46 to 58 / 46 to 65 SoC cycles; `ndmresetpending` 1 until the handshake, clear 60 to 76 / 62 to 78 cluster cycles after the write of 1 | held until taken (met) |
+| host slave AW accepted with its 8 W beats owed, `ndmreset` 5 to 50 SoC cycles later, the beats sent after the write of 0, then an 8-beat write to A + 4 KiB (`ndm_host_wowed`, three per run) | edge_main / sensor_node | one B (SLVERR) 2 SoC cycles after the last owed beat; A unchanged (the beats taken during the sequence are dropped); A + 4 KiB holds the second write's data; `ndmresetpending` clear 95 to 97 / 95 to 98 cluster cycles after the write of 1 | one B, W beats to their own AW (met) |
+| host slave's SoC-face drain, single-beat writes with AW and W presented together, each write after both handshakes (unit bench `axi_sub_face_drain`, fast bridge model) | the cluster's limits (36) and two others | 1.000 writes per SoC cycle over 600 cycles | -- |
 | `mtime` across 4,000 SoC cycles with `clk_i` stopped by the Q-channel agent, `rtc_i` at 8 to 20 cluster periods (`qch_mtime_stopped`) | edge_main / sensor_node | advanced 358 for 356 to 359 `rtc_i` edges / 362 for 360 to 363; a timer due while stopped raises QACTIVE at its edge and the hart takes the interrupt | -- |
 | a timer left pending with `mie.MTIE` 0, hart in WFI, 4,000 SoC cycles with `clk_i` stopped (`qch_timer_mtie_off`) | edge_main / sensor_node | QACTIVE high in 0 of 500 samples, the clock stopped 6,252 cycles; with MTIE 1 QACTIVE rises at the `rtc_i` edge where `mtime` reaches `MTIMECMP` (1006 for 1005 to 1007 / 1017 for 1016 to 1018) and the hart takes the interrupt | -- |
 | Q-channel out of reset: QACCEPTn rising after the reset release with QREQn high, or after QREQn rises from a reset held in Q_STOPPED (`qch_reset_stopped`, power benches) | both | 4 cycles either way | -- |
