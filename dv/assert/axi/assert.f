@@ -5,6 +5,7 @@ nj_axi_interconnect_checker.sv
 nj_axi_to_tcdm_checker.sv
 nj_axi_from_mem32_checker.sv
 nj_axi_face_drain_checker.sv
+nj_axi_sub_face_drain_checker.sv
 nj_axi_bind.sv
 nj_axi_to_tcdm_formal_props.sv
 nj_axi_to_tcdm_formal_lemmas.sv

@@ -131,4 +131,27 @@ module nj_axi_bind;
       .busy_i        (busy_o)
   );
 
+  bind nj_axi_sub_face_drain nj_axi_sub_face_drain_checker #(
+      .IdWidth   (IdWidth),
+      .MaxRdOpen (MaxRdOpen),
+      .MaxWrOpen (MaxWrOpen),
+      .RdCntWidth(RdCntWidth),
+      .WrCntWidth(WrCntWidth)
+  ) u_checker (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .drain_i     (drain_i),
+      .soc_req_i   (soc_req_i),
+      .soc_rsp_i   (soc_rsp_o),
+      .bridge_req_i(bridge_req_o),
+      .bridge_rsp_i(bridge_rsp_i),
+      .open_i      (open_o),
+      .busy_i      (busy_o),
+      .rd_cnt_i    (rd_cnt),
+      .b_cnt_i     (b_cnt),
+      .w_cnt_i     (w_cnt),
+      .r_beat_i    (r_beat_q),
+      .w_beat_i    (w_beat_q)
+  );
+
 endmodule
