@@ -138,20 +138,21 @@ module nj_axi_bind;
       .RdCntWidth(RdCntWidth),
       .WrCntWidth(WrCntWidth)
   ) u_checker (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .drain_i     (drain_i),
-      .soc_req_i   (soc_req_i),
-      .soc_rsp_i   (soc_rsp_o),
-      .bridge_req_i(bridge_req_o),
-      .bridge_rsp_i(bridge_rsp_i),
-      .open_i      (open_o),
-      .busy_i      (busy_o),
-      .rd_cnt_i    (rd_cnt),
-      .b_cnt_i     (b_cnt),
-      .w_cnt_i     (w_cnt),
-      .r_beat_i    (r_beat_q),
-      .w_beat_i    (w_beat_q)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .drain_i      (drain_i),
+      .soc_req_i    (soc_req_i),
+      .soc_rsp_i    (soc_rsp_o),
+      .bridge_req_i (bridge_req_o),
+      .bridge_rsp_i (bridge_rsp_i),
+      .open_i       (open_o),
+      .busy_i       (busy_o),
+      .rd_cnt_i     (rd_cnt),
+      .b_cnt_i      (b_cnt),
+      .w_cnt_i      (w_cnt),
+      .r_beat_i     (r_beat_q),
+      .w_beat_i     (w_beat_q),
+      .w_reg_valid_i(w_reg_valid_q)
   );
 
 endmodule

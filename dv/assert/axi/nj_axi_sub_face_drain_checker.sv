@@ -3,17 +3,21 @@
 // SoC side (power-on reset rst_ni, all modes and mode changes): nj_axi_protocol_checker, ID
 // bits above IdWidth zero. The checker's own model from the SoC-side handshakes: accepted
 // ARs (ID, length) without their last R and the beat count of the oldest; accepted AWs (ID)
-// without their B; lengths of accepted AWs owing W beats and the beat count of the oldest.
-// Drain mode: no bridge-side valid or ready, AW and AR ready 0, WREADY exactly while W is
-// owed, BVALID exactly while the oldest AW has its W burst complete, RVALID exactly while an
-// AR is open; an answer is the kept copy of the B or R beat presented and not taken in the
-// last normal cycle, else SLVERR with the oldest transaction's ID (R data 0, RLAST on beat
-// ARLEN + 1). Normal mode: channels pass unchanged but for the gates; the bridge's B has
-// the oldest open AW's ID after its W burst, its R the oldest open AR's ID with RLAST
-// exactly on beat ARLEN + 1 (in-order answers of the cluster); a W at the bridge only
-// while an accepted AW owes beats. Never more than MaxRdOpen (MaxWrOpen) open; the unit's
-// counts equal the model's; open_o exactly "an AR or AW open"; busy_o = drain_i && open_o;
-// in drain mode open_o once low stays low.
+// without their B; lengths of accepted AWs owing W beats and the beats of the oldest that
+// left the W register; the W register (a beat taken at the SoC side until it leaves: while
+// an AW owes beats, in drain mode at once, in normal mode on the bridge's WREADY).
+// W, all modes: SoC-side WREADY exactly "register empty or its beat leaving", so at most one
+// beat is taken ahead of its AW; the bridge's W valid exactly "register full and owed" in
+// normal mode, its payload the registered SoC beat. Drain mode: no bridge-side valid or
+// ready, AW and AR ready 0, BVALID exactly while the oldest AW has its W burst complete,
+// RVALID exactly while an AR is open; an answer is the kept copy of the B or R beat
+// presented and not taken in the last normal cycle, else SLVERR with the oldest
+// transaction's ID (R data 0, RLAST on beat ARLEN + 1). Normal mode: AW, AR, B and R pass
+// unchanged but for the gates; the bridge's B has the oldest open AW's ID after its W burst
+// left the register, its R the oldest open AR's ID with RLAST on beat ARLEN + 1. Never more
+// than MaxRdOpen (MaxWrOpen) open; the unit's counts and W register valid equal the model's;
+// open_o exactly "an AR or AW open"; busy_o = drain_i && open_o; in drain mode open_o once
+// low stays low.
 module nj_axi_sub_face_drain_checker #(
     parameter int unsigned IdWidth    = 4,
     parameter int unsigned MaxRdOpen  = 16,
@@ -37,7 +41,8 @@ module nj_axi_sub_face_drain_checker #(
     input logic [WrCntWidth-1:0] b_cnt_i,
     input logic [WrCntWidth-1:0] w_cnt_i,
     input logic [           7:0] r_beat_i,
-    input logic [           7:0] w_beat_i
+    input logic [           7:0] w_beat_i,
+    input logic                  w_reg_valid_i
 );
 
   import nj_pkg::*;
@@ -93,6 +98,9 @@ module nj_axi_sub_face_drain_checker #(
   axi_len_t    wl_len_q  [MaxWrOpen+1];
   int unsigned wl_cnt_q;
   axi_len_t    w_beat_q;
+  // The W register: a beat taken at the SoC side and not yet forwarded or dropped.
+  logic        w_reg_valid_q;
+  nj_axi_w_t   w_reg_q;
   // The B and R beat presented and not taken in the last normal cycle, kept in drain mode
   // until their handshake.
   logic        kept_b_valid_q;
@@ -105,10 +113,16 @@ module nj_axi_sub_face_drain_checker #(
   logic        aw_pop;
   logic        wl_pop;
   logic        b_head_done;
+  logic        w_owed;
+  logic        w_leave;
+  assign w_owed      = (wl_cnt_q != 0);
+  // The registered beat leaves while an accepted AW owes beats: dropped in drain mode, in
+  // normal mode forwarded when the bridge's WREADY is high.
+  assign w_leave     = w_reg_valid_q && w_owed && (drain_i || bridge_rsp_i.w_ready);
   assign r_last_beat = (r_beat_q == ar_len_q[0]);
   assign ar_pop      = r_fire && r_last_beat && (ar_cnt_q != 0);
   assign aw_pop      = b_fire && (aw_cnt_q != 0);
-  assign wl_pop      = w_fire && (w_beat_q == wl_len_q[0]) && (wl_cnt_q != 0);
+  assign wl_pop      = w_leave && (w_beat_q == wl_len_q[0]);
   // W bursts complete in AW order: the oldest AW without its B has its W burst complete
   // when fewer AWs owe W beats than wait for a B.
   assign b_head_done = (aw_cnt_q > wl_cnt_q);
@@ -120,6 +134,7 @@ module nj_axi_sub_face_drain_checker #(
       aw_cnt_q       <= 0;
       wl_cnt_q       <= 0;
       w_beat_q       <= '0;
+      w_reg_valid_q  <= 1'b0;
       kept_b_valid_q <= 1'b0;
       kept_r_valid_q <= 1'b0;
     end else begin
@@ -151,7 +166,8 @@ module nj_axi_sub_face_drain_checker #(
       aw_cnt_q <= aw_idx + int'(aw_fire);
       wl_cnt_q <= wl_idx + int'(aw_fire);
       if (r_fire) r_beat_q <= r_last_beat ? '0 : (r_beat_q + 8'd1);
-      if (w_fire) w_beat_q <= (w_beat_q == wl_len_q[0]) ? '0 : (w_beat_q + 8'd1);
+      if (w_leave) w_beat_q <= (w_beat_q == wl_len_q[0]) ? '0 : (w_beat_q + 8'd1);
+      if (w_fire || w_leave) w_reg_valid_q <= w_fire;
       if (!drain_i) begin
         kept_b_valid_q <= soc_rsp_i.b_valid && !soc_req_i.b_ready;
         kept_r_valid_q <= soc_rsp_i.r_valid && !soc_req_i.r_ready;
@@ -160,6 +176,10 @@ module nj_axi_sub_face_drain_checker #(
         if (r_fire) kept_r_valid_q <= 1'b0;
       end
     end
+  end
+
+  always_ff @(posedge clk_i) begin : proc_w_reg
+    if (w_fire) w_reg_q <= soc_req_i.w;
   end
 
   always_ff @(posedge clk_i) begin : proc_kept
@@ -196,10 +216,12 @@ module nj_axi_sub_face_drain_checker #(
       drain_i |-> !soc_rsp_i.aw_ready && !soc_rsp_i.ar_ready)
   else $error("nj_axi_sub_face_drain: AW or AR accepted in drain mode");
 
-  a_drain_w_owed :
+  // Owed beats go through the register and are dropped, one per cycle; a beat whose AW is
+  // not accepted stays in the register across drain mode.
+  a_drain_w_drop :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
-      drain_i |-> soc_rsp_i.w_ready == (wl_cnt_q != 0))
-  else $error("nj_axi_sub_face_drain: drain mode does not take exactly the owed W beats");
+      drain_i && w_reg_valid_q |-> soc_rsp_i.w_ready == w_owed)
+  else $error("nj_axi_sub_face_drain: drain mode W register neither drops owed nor keeps unowed");
 
   a_drain_b_due :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
@@ -233,9 +255,8 @@ module nj_axi_sub_face_drain_checker #(
   // ---------------------------------------------------------------------------------------
   a_pass_request :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
-      !drain_i |-> (bridge_req_i.aw == soc_req_i.aw) && (bridge_req_i.w == soc_req_i.w) &&
-      (bridge_req_i.ar == soc_req_i.ar) && (bridge_req_i.b_ready == soc_req_i.b_ready) &&
-      (bridge_req_i.r_ready == soc_req_i.r_ready))
+      !drain_i |-> (bridge_req_i.aw == soc_req_i.aw) && (bridge_req_i.ar == soc_req_i.ar) &&
+      (bridge_req_i.b_ready == soc_req_i.b_ready) && (bridge_req_i.r_ready == soc_req_i.r_ready))
   else $error("nj_axi_sub_face_drain: normal-mode request not passed to the bridge");
 
   a_pass_gates :
@@ -244,10 +265,13 @@ module nj_axi_sub_face_drain_checker #(
       (bridge_req_i.aw_valid == (soc_req_i.aw_valid && (aw_cnt_q < MaxWrOpen))) &&
       (soc_rsp_i.aw_ready == (bridge_rsp_i.aw_ready && (aw_cnt_q < MaxWrOpen))) &&
       (bridge_req_i.ar_valid == (soc_req_i.ar_valid && (ar_cnt_q < MaxRdOpen))) &&
-      (soc_rsp_i.ar_ready == (bridge_rsp_i.ar_ready && (ar_cnt_q < MaxRdOpen))) &&
-      (bridge_req_i.w_valid == (soc_req_i.w_valid && (wl_cnt_q != 0))) &&
-      (soc_rsp_i.w_ready == (bridge_rsp_i.w_ready && (wl_cnt_q != 0))))
-  else $error("nj_axi_sub_face_drain: normal-mode AW, AR or W gate wrong");
+      (soc_rsp_i.ar_ready == (bridge_rsp_i.ar_ready && (ar_cnt_q < MaxRdOpen))))
+  else $error("nj_axi_sub_face_drain: normal-mode AW or AR gate wrong");
+
+  a_pass_w :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
+      !drain_i |-> (bridge_req_i.w_valid == (w_reg_valid_q && w_owed)))
+  else $error("nj_axi_sub_face_drain: bridge W valid not exactly a registered beat owed");
 
   a_pass_response :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
@@ -270,8 +294,26 @@ module nj_axi_sub_face_drain_checker #(
 
   a_bridge_w_owed :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
-      bridge_req_i.w_valid |-> (wl_cnt_q != 0))
+      bridge_req_i.w_valid |-> w_owed && w_reg_valid_q)
   else $error("nj_axi_sub_face_drain: W beat at the bridge with no accepted AW owing beats");
+
+  a_bridge_w_payload :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
+      bridge_req_i.w_valid |-> (bridge_req_i.w == w_reg_q))
+  else $error("nj_axi_sub_face_drain: bridge W beat not the registered SoC-side beat");
+
+  // ---------------------------------------------------------------------------------------
+  // W register, all modes
+  // ---------------------------------------------------------------------------------------
+  a_w_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
+      soc_rsp_i.w_ready == (!w_reg_valid_q || w_leave))
+  else $error("nj_axi_sub_face_drain: WREADY is not exactly register empty or leaving");
+
+  a_w_one_ahead :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
+      w_fire && w_reg_valid_q |-> w_owed)
+  else $error("nj_axi_sub_face_drain: a second W beat taken ahead of its AW");
 
   // ---------------------------------------------------------------------------------------
   // Gates, counts and state outputs
@@ -282,14 +324,11 @@ module nj_axi_sub_face_drain_checker #(
       !(ar_fire && (ar_cnt_q >= MaxRdOpen)) && !(aw_fire && (aw_cnt_q >= MaxWrOpen)))
   else $error("nj_axi_sub_face_drain: more than MaxRdOpen ARs or MaxWrOpen AWs open");
 
-  a_w_taken_owed :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q) w_fire |-> (wl_cnt_q != 0))
-  else $error("nj_axi_sub_face_drain: W beat taken with no accepted AW owing beats");
-
   a_unit_counts :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
       (int'(rd_cnt_i) == ar_cnt_q) && (int'(b_cnt_i) == aw_cnt_q) &&
-      (int'(w_cnt_i) == wl_cnt_q) && (r_beat_i == r_beat_q) && (w_beat_i == w_beat_q))
+      (int'(w_cnt_i) == wl_cnt_q) && (r_beat_i == r_beat_q) && (w_beat_i == w_beat_q) &&
+      (w_reg_valid_i == w_reg_valid_q))
   else $error("nj_axi_sub_face_drain: the unit's counts differ from the SoC-side handshakes");
 
   a_open :
