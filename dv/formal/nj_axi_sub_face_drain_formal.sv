@@ -2,21 +2,23 @@
 //
 // Environment: rst_ni low in the first cycle, free later; drain_i high while rst_ni is low,
 // else free, falling only after a cycle with open_o low. SoC manager (every mode): AW, AR
-// and W held until ready (ID, length, WLAST stable), IDs within IdWidth, WLAST on beat
-// len + 1 of the oldest AW owing beats. Bridge side in normal mode: an in-order AXI4
-// subordinate (B, R held with a stable payload; a B only with the oldest open AW's ID after
-// its W burst, an R only with the oldest open AR's ID and RLAST on its beat len + 1; R data
+// and W held until ready (payload stable), IDs within IdWidth; WLAST free (the unit counts
+// beats by AWLEN). Bridge side in normal mode: an in-order AXI4 subordinate (B, R held
+// with a stable payload; a B only with the oldest open AW's ID after its W burst left the
+// W register, an R only with the oldest open AR's ID and RLAST on its beat len + 1; R data
 // above DataBits 0); free in drain mode (state lost), clean when drain_i falls. Proved:
-// SoC-side B and R held with a stable payload in both modes and across changes, each with
-// the oldest open transaction's ID (B after its W burst, RLAST exactly on beat len + 1),
-// none without one; W taken only while owed; at most MaxRdOpen/MaxWrOpen open; drain mode:
-// no bridge-side valid or ready, AW/AR ready 0, WREADY/BVALID/RVALID exactly while owed,
-// due or open, every answer not kept from normal mode SLVERR (R data 0); normal mode: pass
-// but for the gates, bridge-side valids held; the unit's counts and tables equal the
-// harness's; open_o, busy_o exact, open_o once low stays low in drain mode; with RREADY,
-// BREADY high and owed W beats presented, open_o low LiveBound cycles into a drain.
-// Lemmas for k-induction: FIFO pointers, held answers, the work left. The bound checker
-// nj_axi_sub_face_drain_checker holds the concurrent forms of the properties.
+// SoC-side B and R held, each with the oldest open transaction's ID (B after its W burst,
+// RLAST exactly on beat len + 1), none without one; WREADY exactly "W register empty or its
+// beat leaving" (leaving while an AW owes beats: dropped in drain mode, on the bridge's
+// WREADY in normal mode), so one beat at most ahead of its AW; at most MaxRdOpen/MaxWrOpen
+// open; drain mode: no bridge-side valid or ready, AW/AR ready 0, BVALID/RVALID exactly
+// while due or open, every answer not kept from normal mode SLVERR (R data 0); normal mode:
+// AW, AR, B, R pass but for the gates, bridge W valid exactly "registered beat owed" with
+// the registered SoC beat as payload, bridge-side valids and W held; the unit's counts,
+// tables and W register equal the harness's; open_o, busy_o exact, open_o once low stays
+// low in drain mode; with RREADY, BREADY high and the owed W beats not yet taken presented,
+// open_o low LiveBound cycles into a drain. Lemmas for k-induction: FIFO pointers, held
+// answers, the work left. nj_axi_sub_face_drain_checker holds the concurrent forms.
 module nj_axi_sub_face_drain_formal #(
     parameter int unsigned IdWidth   = 2,
     parameter int unsigned MaxRdOpen = 3,
@@ -37,10 +39,12 @@ module nj_axi_sub_face_drain_formal #(
   localparam int unsigned MaxOpen = (MaxRdOpen > MaxWrOpen) ? MaxRdOpen : MaxWrOpen;
   localparam int unsigned CntWidth = $clog2(MaxOpen + 2);
   // Bounded response: every drain cycle with a fair manager takes one R beat while an AR
-  // is open and one W beat or B while an AW is open.
+  // is open; while an AW is open it drops the registered owed beat, takes an owed beat into
+  // the empty register, or gives a B. The register adds one cycle per drain (the first
+  // owed beat's), not one per beat: a leaving beat makes room for the next in its cycle.
   localparam int unsigned MaxBeats = 256;
   localparam int unsigned RdWork = MaxRdOpen * MaxBeats;
-  localparam int unsigned WrWork = MaxWrOpen * (MaxBeats + 1);
+  localparam int unsigned WrWork = MaxWrOpen * (MaxBeats + 1) + 1;
   localparam int unsigned LiveBound = (RdWork > WrWork) ? RdWork : WrWork;
   localparam int unsigned WorkWidth = $clog2(LiveBound + 2) + 1;
 
@@ -90,7 +94,8 @@ module nj_axi_sub_face_drain_formal #(
   // ---------------------------------------------------------------------------------------
   // The harness's model of the SoC side, oldest first at index 0: accepted ARs without
   // their last R (ID, length) and the beats sent of the oldest; accepted AWs without their
-  // B (ID); lengths of accepted AWs owing W beats and the beats taken of the oldest.
+  // B (ID); lengths of accepted AWs owing W beats and the beats of the oldest that left the
+  // W register; the W register (a beat taken at the SoC side, until it leaves).
   // ---------------------------------------------------------------------------------------
   id_t  ar_id_q [MaxRdOpen];
   id_t  ar_id_d [MaxRdOpen];
@@ -114,12 +119,21 @@ module nj_axi_sub_face_drain_formal #(
   cnt_t ar_idx;
   cnt_t aw_idx;
   cnt_t wl_idx;
+  // W register.
+  logic      w_reg_valid_q;
+  nj_axi_w_t w_reg_q;
+  logic      w_owed;
+  logic      w_leave;
 
   assign r_last_beat = (r_beat_q == ar_len_q[0]);
   assign w_last_beat = (w_beat_q == wl_len_q[0]);
   assign ar_pop      = r_fire && r_last_beat && (ar_cnt_q != '0);
   assign aw_pop      = b_fire && (aw_cnt_q != '0);
-  assign wl_pop      = w_fire && w_last_beat && (wl_cnt_q != '0);
+  assign w_owed      = (wl_cnt_q != '0);
+  // The registered beat leaves while an accepted AW owes beats: dropped in drain mode, in
+  // normal mode forwarded when the bridge's WREADY is high.
+  assign w_leave     = w_reg_valid_q && w_owed && (drain || bridge_rsp_i.w_ready);
+  assign wl_pop      = w_leave && w_last_beat;
   // W bursts complete in AW order: the oldest AW without its B has its W burst complete
   // when fewer AWs owe W beats than wait for a B.
   assign b_head_done = (aw_cnt_q > wl_cnt_q);
@@ -157,6 +171,7 @@ module nj_axi_sub_face_drain_formal #(
   end
 
   always_ff @(posedge clk_i) begin : proc_model_data
+    if (w_fire) w_reg_q <= soc_req_i.w;
     ar_id_q  <= ar_id_d;
     ar_len_q <= ar_len_d;
     aw_id_q  <= aw_id_d;
@@ -175,6 +190,7 @@ module nj_axi_sub_face_drain_formal #(
       aw_cnt_q <= '0;
       wl_cnt_q <= '0;
       w_beat_q <= '0;
+      w_reg_valid_q <= 1'b0;
       kept_b_q <= 1'b0;
       kept_r_q <= 1'b0;
     end else begin
@@ -182,7 +198,8 @@ module nj_axi_sub_face_drain_formal #(
       aw_cnt_q <= aw_idx + cnt_t'(aw_fire);
       wl_cnt_q <= wl_idx + cnt_t'(aw_fire);
       if (r_fire) r_beat_q <= r_last_beat ? '0 : (r_beat_q + 8'd1);
-      if (w_fire) w_beat_q <= w_last_beat ? '0 : (w_beat_q + 8'd1);
+      if (w_leave) w_beat_q <= w_last_beat ? '0 : (w_beat_q + 8'd1);
+      if (w_fire || w_leave) w_reg_valid_q <= w_fire;
       if (!drain) begin
         kept_b_q <= soc_rsp.b_valid && !soc_req_i.b_ready;
         kept_r_q <= soc_rsp.r_valid && !soc_req_i.r_ready;
@@ -241,17 +258,20 @@ module nj_axi_sub_face_drain_formal #(
 
   // ---------------------------------------------------------------------------------------
   // Bounded response: drain cycles so far (saturating) and whether each of them had RREADY
-  // and BREADY high and an owed W beat presented. The work left: R beats of the open ARs,
-  // W beats owed plus the AWs without their B.
+  // and BREADY high and a W beat presented while owed beats are not yet taken. The work
+  // left: R beats of the open ARs; the AWs without their B, the owed beats not yet left
+  // the register and one while beats are owed and the register is empty.
   // ---------------------------------------------------------------------------------------
   work_t live_cnt_q;
   logic  live_fair_q;
   logic  live_fair;
   work_t rd_work;
   work_t wr_work;
+  work_t w_owed_beats;
+  logic  w_untaken;
 
-  assign live_fair = soc_req_i.r_ready && soc_req_i.b_ready &&
-      ((wl_cnt_q == '0) || soc_req_i.w_valid);
+  assign w_untaken = (w_owed_beats > work_t'(w_reg_valid_q && w_owed));
+  assign live_fair = soc_req_i.r_ready && soc_req_i.b_ready && (!w_untaken || soc_req_i.w_valid);
 
   always_comb begin : proc_work
     rd_work = '0;
@@ -259,11 +279,12 @@ module nj_axi_sub_face_drain_formal #(
       if (cnt_t'(i) < ar_cnt_q) rd_work = rd_work + work_t'(ar_len_q[i]) + work_t'(1);
     end
     rd_work = rd_work - work_t'(r_beat_q);
-    wr_work = work_t'(aw_cnt_q);
+    w_owed_beats = '0;
     for (int unsigned i = 0; i < MaxWrOpen; i++) begin
-      if (cnt_t'(i) < wl_cnt_q) wr_work = wr_work + work_t'(wl_len_q[i]) + work_t'(1);
+      if (cnt_t'(i) < wl_cnt_q) w_owed_beats = w_owed_beats + work_t'(wl_len_q[i]) + work_t'(1);
     end
-    wr_work = wr_work - work_t'(w_beat_q);
+    w_owed_beats = w_owed_beats - work_t'(w_beat_q);
+    wr_work = work_t'(aw_cnt_q) + w_owed_beats + work_t'(w_owed && !w_reg_valid_q);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : proc_live
@@ -283,12 +304,20 @@ module nj_axi_sub_face_drain_formal #(
   // a partial read burst; a drain with all four done.
   logic cov_entry_q;
   logic cov_drained_q;
+  // The beat that waited in the W register for its AW when the drain began is still there.
+  logic cov_w_wait_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : proc_cov
     if (!rst_ni) begin
       cov_entry_q   <= 1'b0;
       cov_drained_q <= 1'b0;
+      cov_w_wait_q  <= 1'b0;
     end else begin
+      if (drain && !drain_q && w_reg_valid_q && !w_owed) begin
+        cov_w_wait_q <= 1'b1;
+      end else if (w_leave) begin
+        cov_w_wait_q <= 1'b0;
+      end
       if (!drain) begin
         cov_entry_q <= 1'b0;
       end else if (!drain_q && kept_r_q && kept_b_q && (wl_cnt_q != '0) && (r_beat_q != '0)) begin
@@ -302,7 +331,8 @@ module nj_axi_sub_face_drain_formal #(
   // Payloads at the last edge.
   logic [AxiIdWidth-1:0] soc_aw_id_q;
   len_t                  soc_aw_len_q;
-  logic                  soc_w_last_q;
+  nj_axi_w_t             soc_w_q;
+  nj_axi_w_t             br_w_q;
   logic [AxiIdWidth-1:0] soc_ar_id_q;
   len_t                  soc_ar_len_q;
   nj_axi_b_t             soc_b_q;
@@ -313,7 +343,8 @@ module nj_axi_sub_face_drain_formal #(
   always_ff @(posedge clk_i) begin : proc_prev
     soc_aw_id_q  <= soc_req_i.aw.id;
     soc_aw_len_q <= soc_req_i.aw.len;
-    soc_w_last_q <= soc_req_i.w.last;
+    soc_w_q      <= soc_req_i.w;
+    br_w_q       <= bridge_req.w;
     soc_ar_id_q  <= soc_req_i.ar.id;
     soc_ar_len_q <= soc_req_i.ar.len;
     soc_b_q      <= soc_rsp.b;
@@ -387,8 +418,7 @@ module nj_axi_sub_face_drain_formal #(
         assume (soc_req_i.ar_valid && (soc_req_i.ar.id == soc_ar_id_q) &&
                 (soc_req_i.ar.len == soc_ar_len_q));
       end
-      if (soc_w_wait_q) assume (soc_req_i.w_valid && (soc_req_i.w.last == soc_w_last_q));
-      if (soc_req_i.w_valid && (wl_cnt_q != '0)) assume (soc_req_i.w.last == w_last_beat);
+      if (soc_w_wait_q) assume (soc_req_i.w_valid && (soc_req_i.w == soc_w_q));
       if (soc_req_i.aw_valid) assume ((soc_req_i.aw.id >> IdWidth) == '0);
       if (soc_req_i.ar_valid) assume ((soc_req_i.ar.id >> IdWidth) == '0);
       // Bridge side, normal mode: an in-order AXI4 subordinate.
@@ -423,8 +453,10 @@ module nj_axi_sub_face_drain_formal #(
         assert ((ar_cnt_q != '0) && (soc_rsp.r.id == AxiIdWidth'(ar_id_q[0])) &&
                 (soc_rsp.r.last == r_last_beat));
       end
-      // W only while an accepted AW owes beats; the gates.
-      if (soc_rsp.w_ready) assert (wl_cnt_q != '0);
+      // W: taken while the register is empty or its beat leaves, so a beat taken while
+      // the register holds one is owed (at most one beat ahead of its AW); the gates.
+      assert (soc_rsp.w_ready == (!w_reg_valid_q || w_leave));
+      if (w_fire && w_reg_valid_q) assert (w_owed);
       if (soc_rsp.aw_ready) assert (aw_cnt_q < MaxWrCnt);
       if (soc_rsp.ar_ready) assert (ar_cnt_q < MaxRdCnt);
       assert ((ar_cnt_q <= MaxRdCnt) && (aw_cnt_q <= MaxWrCnt) && (wl_cnt_q <= aw_cnt_q));
@@ -436,6 +468,8 @@ module nj_axi_sub_face_drain_formal #(
       assert (cnt_t'(u_dut.b_cnt) == aw_cnt_q);
       assert (cnt_t'(u_dut.w_cnt) == wl_cnt_q);
       assert ((u_dut.r_beat_q == r_beat_q) && (u_dut.w_beat_q == w_beat_q));
+      assert (u_dut.w_reg_valid_q == w_reg_valid_q);
+      if (w_reg_valid_q) assert (u_dut.w_reg_q == w_reg_q);
       if (ar_cnt_q != '0) begin
         assert ((u_dut.rd_head.id == ar_id_q[0]) && (u_dut.rd_head.len == ar_len_q[0]));
       end
@@ -446,13 +480,14 @@ module nj_axi_sub_face_drain_formal #(
       assert (busy == (drain && open));
       if (drain && drain_q && !open_q) assert (!open);
       if (drain) begin
-        // Drain mode: the bridge side sees no handshake; nothing new is accepted; owed W
-        // beats are taken, due B and open R answered; an answer not kept from normal mode
-        // is SLVERR (R data 0), a kept one is held from normal mode (the hold above).
+        // Drain mode: the bridge side sees no handshake; nothing new is accepted; an owed
+        // registered beat is dropped (and the next taken), one not owed is kept; due B and
+        // open R answered; an answer not kept from normal mode is SLVERR (R data 0), a kept
+        // one is held from normal mode (the hold above).
         assert (!bridge_req.aw_valid && !bridge_req.w_valid && !bridge_req.ar_valid &&
                 !bridge_req.b_ready && !bridge_req.r_ready);
         assert (!soc_rsp.aw_ready && !soc_rsp.ar_ready);
-        assert (soc_rsp.w_ready == (wl_cnt_q != '0));
+        if (w_reg_valid_q) assert (soc_rsp.w_ready == w_owed);
         assert (soc_rsp.b_valid == b_head_done);
         assert (soc_rsp.r_valid == (ar_cnt_q != '0));
         if (soc_rsp.b_valid && !kept_b_q) assert (soc_rsp.b.resp == AxiRespSlverr);
@@ -462,9 +497,9 @@ module nj_axi_sub_face_drain_formal #(
         if (kept_b_q) assert (soc_b_wait_q);
         if (kept_r_q) assert (soc_r_wait_q);
       end else begin
-        // Normal mode: every channel passes but for the gates; bridge-side valids held.
-        assert ((bridge_req.aw == soc_req_i.aw) && (bridge_req.w == soc_req_i.w) &&
-                (bridge_req.ar == soc_req_i.ar));
+        // Normal mode: AW, AR, B and R pass but for the gates; W from the register while
+        // owed, its payload the beat the SoC sent; bridge-side valids and W held.
+        assert ((bridge_req.aw == soc_req_i.aw) && (bridge_req.ar == soc_req_i.ar));
         assert ((bridge_req.b_ready == soc_req_i.b_ready) &&
                 (bridge_req.r_ready == soc_req_i.r_ready));
         assert ((soc_rsp.b_valid == bridge_rsp_i.b_valid) && (soc_rsp.b == bridge_rsp_i.b));
@@ -473,11 +508,11 @@ module nj_axi_sub_face_drain_formal #(
         assert (soc_rsp.aw_ready == (bridge_rsp_i.aw_ready && (aw_cnt_q < MaxWrCnt)));
         assert (bridge_req.ar_valid == (soc_req_i.ar_valid && (ar_cnt_q < MaxRdCnt)));
         assert (soc_rsp.ar_ready == (bridge_rsp_i.ar_ready && (ar_cnt_q < MaxRdCnt)));
-        assert (bridge_req.w_valid == (soc_req_i.w_valid && (wl_cnt_q != '0)));
-        assert (soc_rsp.w_ready == (bridge_rsp_i.w_ready && (wl_cnt_q != '0)));
+        assert (bridge_req.w_valid == (w_reg_valid_q && w_owed));
+        if (bridge_req.w_valid) assert (bridge_req.w == w_reg_q);
         if (!drain_q) begin
           if (br_aw_wait_q) assert (bridge_req.aw_valid);
-          if (br_w_wait_q) assert (bridge_req.w_valid);
+          if (br_w_wait_q) assert (bridge_req.w_valid && (bridge_req.w == br_w_q));
           if (br_ar_wait_q) assert (bridge_req.ar_valid);
         end
       end
@@ -515,6 +550,11 @@ module nj_axi_sub_face_drain_formal #(
       cover (drain && !drain_q && kept_b_q);
       cover (drain && !drain_q && (wl_cnt_q != '0) && (w_beat_q != '0));
       cover (drain && !drain_q && (ar_cnt_q != '0) && (r_beat_q != '0));
+      // A W beat taken ahead of its AW in normal mode; drain entered with such a beat
+      // waiting in the register; that beat forwarded to the bridge after the release.
+      cover (!drain && w_fire && !w_owed && !aw_fire);
+      cover (drain && !drain_q && w_reg_valid_q && !w_owed);
+      cover (cov_w_wait_q && !drain && bridge_req.w_valid && bridge_rsp_i.w_ready);
       // A drain entered with all four, answered whole: open_o falls.
       cover (cov_entry_q && drain && open_q && !open);
       // After it, normal mode again and a read answered by the bridge.
