@@ -351,7 +351,7 @@ pnr-smoke:
 # time; each prints PASS or FAILED with its wall time, logs in $(BUILD)/formal/<proof>.log.
 # TMPDIR is short because yosys-abc can hang under a long one.
 # The longest proofs start first, so the others fill the remaining slots.
-FORMAL_LONG := $(addprefix dv/formal/,axi_face_drain.sby axi_sub_face_drain.sby \
+FORMAL_LONG := $(addprefix dv/formal/,axi_face_drain.sby \
                  axi_cdc_bridge_r.sby \
                  axi_cdc_bridge_w.sby \
                  axi_cdc_bridge_aw.sby axi_cdc_bridge_ar.sby axi_cdc_bridge_b.sby \
