@@ -122,7 +122,7 @@ target.
 | same, execute waiting behind the FP subsystem: a `fence` behind an FREP loop, an offload waiting for a credit behind one, an FP instruction waiting for stream elements (the 1024-cycle time-out) (`dbg_halt_fp_wait_*`, PERF `dbg_halt_latency_hart0_cycles`) | edge_main / sensor_node | 13 / 15, 22 / 22, 1034 / 1034 cycles | -- |
 | L0 miss with L1 hit; L1 miss (memory's first beat after d = 6 cycles) | both | 3 stall cycles; 14 | -- |
 | FP load-to-use latency (`fpss_load_use`, FP subsystem bench) | both | 4 cycles (the TCDM response enters the FP LSU's input register) | -- |
-| synthesis, ASAP7 slow corner, 2.0 ns, before placement, one partition at a time (`make synth CFG=edge_main`, all ten in one run at commit 4092ec7, main's RTL; WC setup / BC hold in ps) | edge_main | `nj_core_complex` +108.5 / +30.8 (220,624 cells, 28,827 um2); `nj_l1_icache` +467.6 / +43.7; `nj_tcdm_xbar` +490.4 / +34.2; `nj_tcdm_bank` +407.8 / +42.2; `nj_axi_interconnect` +1100.9 / +37.0; `nj_axi_to_tcdm` +1021.5 / +39.7; `nj_ctrl` +718.5 / +32.9 (72,477 cells); `nj_dma` +283.8 data paths (the launch unit's product register) / +32.3 (230,192 cells, 32,862 um2); `nj_power` +972.8 data paths / +30.8 (2,863 cells); `nj_debug` +1006.5 data paths / +32.0; the synchronizer stages of `nj_dma`, `nj_power` and `nj_debug` +61.3 on their 200 ps bound | 0 or more (met) |
+| synthesis, ASAP7 slow corner, 2.0 ns, before placement, one partition at a time (`make synth CFG=edge_main`, all ten in one run, RTL of commit 476956a, which main's partitions differ from by one comment in `nj_power`; WC setup / BC hold in ps) | edge_main | `nj_core_complex` +108.5 / +30.8 (220,624 cells, 28,827 um2); `nj_l1_icache` +467.6 / +43.7; `nj_tcdm_xbar` +490.4 / +34.2; `nj_tcdm_bank` +407.8 / +42.2; `nj_axi_interconnect` +1100.9 / +37.0; `nj_axi_to_tcdm` +1021.5 / +39.7; `nj_ctrl` +718.5 / +32.9 (72,477 cells); `nj_dma` +283.8 data paths (the launch unit's product register) / +32.3 (230,192 cells, 32,862 um2); `nj_power` +972.8 data paths / +30.8 (2,863 cells); `nj_debug` +1006.5 data paths / +32.0; the synchronizer stages of `nj_dma`, `nj_power` and `nj_debug` +61.3 on their 200 ps bound | 0 or more (met) |
 | assembled edge_main timing (`make sta-cluster` on those netlists: 2,531,144 instances, `syn/nj_cluster.sdc` with the minimum port delays (0 at the cluster pins) and the synchronizer stages' 200 ps bound; 9.0 / 9.1 / 9.0 GB, 3 min 3 s / 3 min 10 s / 3 min 1 s for WC setup / BC hold / WC hold) | edge_main | WC setup: between partitions, at the ports and on the clock crossings above +300 ps (the report's window), inside the partitions +61.3 ps (the synchronizer stages); BC hold +3.1 ps (`mbist_en_i` into the TCDM control's MBIST enable register, minimum input delay 0), between partitions +28.8 ps, inside at least +30.8 ps; WC hold +10.4 ps (the same port path); the reset synchronizers' unbuffered trees (before placement) reported apart at -124,638.8 ps | 0 or more (met on data paths) |
 | whole sensor_node cluster (`make synth CFG=sensor_node`, `syn/nj_cluster.sdc` with the port minimum delays and the synchronizer stages' 200 ps bound, every register at the clock root; one flat run; RTL of commit b36c0af, unchanged since but for comments and `nj_dma`'s row fan-out moved into `nj_dma_rows`, proven equivalent) | sensor_node | WC setup +335.9 ps on data paths (hart 0's fetch PC), +61.3 ps on the synchronizer stages; the reset synchronizers' unbuffered trees into the core complexes' clock-gate enables apart (-69.1 ns before placement); BC hold +3.1 ps; 488,216 cells, 80,802 um2 | 0 or more (met) |
 | assembled sensor_node timing (`make sta-cluster CFG=sensor_node` on that RTL, 507,927 instances, 1.9 GB, 1 min 15 s to 1 min 30 s per check) | sensor_node | WC setup: no data path within 300 ps; BC hold inside every partition at least +30.8 ps, between partitions at least +19.2 ps (`nj_dma` into `nj_ctrl` +30.8, its other boundaries over +49 ps), crossings over +50 ps; one cluster port path -1.2 ps BC / -0.0 ps WC (`dmi_req_valid_i` into `nj_debug`'s pending register, minimum input delay 0, before that partition's hold repair) | 0 or more (met but the port path) |
@@ -154,7 +154,7 @@ layout was made from; time and peak memory of the flow):
 | partition | commit | cells | macros | area um2 | util % | WC setup | WC hold | BC setup | BC hold | DRC | unrouted | time | peak GB |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|
 | `nj_debug` | 39676c4 | 1,960 | 0 | 213 | 55.7 | +59 | +23 | +136 | +7 | 0 | 0 | 26:58 | 0.9 |
-| `nj_power` | 39676c4 | 4,199 | 0 | 532 | 23.1 | +44 | +19 | +130 | +14 | 0 | 0 | 43:01 | 2.3 |
+| `nj_power` | 7a70f66 | 4,199 | 0 | 532 | 23.1 | +44 | +19 | +130 | +14 | 0 | 0 | 9:23 | 2.7 |
 | `nj_tcdm_bank` | 0913c68 | 4,403 | 3 | 2,065 | 41.2 | +54 | +5 | +208 | +16 | 0 | 0 | 1:22:46 | 2.6 |
 | `nj_axi_to_tcdm` | 0913c68 | 7,290 | 0 | 1,009 | 48.3 | +79 | +25 | +272 | +25 | 0 | 0 | 1:34:11 | 2.8 |
 | `nj_dma_realign` (block of `nj_dma`) | c55e71a | 7,189 | 0 | 999 | 37.8 | +50 | +24 | +237 | +22 | 0 | 0 | 23:25 | 3.0 |
