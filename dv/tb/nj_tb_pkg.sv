@@ -177,6 +177,8 @@ package nj_tb_pkg;
   `include "nj_qch_agent.sv"
   `include "nj_dmi_agent.sv"
   `include "nj_host_port_check.sv"
+  `include "nj_axi_host_base.sv"
+  `include "nj_axi_host_ndm_ops.sv"
   `include "nj_axi_host_agent.sv"
   `include "nj_trace_monitor.sv"
   `include "nj_mem_sb.sv"

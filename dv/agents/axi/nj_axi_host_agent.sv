@@ -1,5 +1,8 @@
 // nj_axi_host_agent: AXI4 manager on the cluster's host slave (s_axi_*, 64 bits, 4-bit ID),
-// driven by the host program through the host mailbox.
+// driven by the host program through the host mailbox. The port, settings, counters and
+// channel tasks it shares with its ndmreset-timed operations come from its base class
+// (nj_axi_host_base); the held write and the reads timed against an ndmreset are served by
+// those operations (nj_axi_host_ndm_ops, member ndm).
 //
 // Every SoC clock cycle the agent polls the mailbox (nj_host_poll). A read or write of 1, 2,
 // 4 or 8 bytes becomes a single-beat INCR transaction with a random ID and a random delay before
@@ -26,20 +29,9 @@
 // write cut by the reset (SLVERR) may have written part of its data: the model saw every
 // beat at its W handshake, so the test writes those words again with known data.
 //
-// A held write (mailbox kind NJ_HOST_WRITE_AW_ONLY, the ID random or given) presents the AW
-// of an INCR burst of 64-bit beats and none of its W beats: the request completes with OKAY
-// once AW has been accepted and the agent serves the mailbox on (no other write may start:
-// a write requested while one is held fails the test). NJ_HOST_WRITE_W_OWED then sends the
-// beats the held write owes and waits for its one B; a write still held when the host
-// program returns fails the test.
 //
-// ndmreset under a host access (the DMI writes dmcontrol.ndmreset = 1 and, gap SoC cycles
-// after its completion, 0, issued by the agent): NJ_HOST_READ_BURST_NDM reads an INCR burst
-// with RREADY always 1 and starts the pulse once a given number of R beats has been taken;
-// NJ_HOST_READ_HOLD_NDM reads one word with RREADY low, starts the pulse a given number of
-// SoC cycles after RVALID rises and raises RREADY once the write of 0 has completed. Both
-// return every beat's data and response and the cycles of the pulse in the host's block
-// (NJ_NDM_* words of nj_host_env.h); the test waits for ndmresetpending itself.
+// Held write and ndmreset under a host access (NJ_HOST_WRITE_AW_ONLY, NJ_HOST_WRITE_W_OWED,
+// NJ_HOST_READ_BURST_NDM, NJ_HOST_READ_HOLD_NDM): see nj_axi_host_ndm_ops.
 //
 // Valid-gap mode (+host_valid_gap=<pct>, default 0: off): once the agent has a transaction,
 // each of its AW, W and AR valids, and each later W beat of a burst, is held low with
@@ -76,71 +68,21 @@
 //
 // Timing convention as the memory agent: handshakes are evaluated at the falling edge and
 // take effect at the next rising edge.
-class nj_axi_host_agent;
-  virtual nj_axi_if #(.DW(64), .IW(4)) vif;
-  virtual nj_tb_ctl_if ctl;
+class nj_axi_host_agent extends nj_axi_host_base;
   nj_irq_monitor irq;
   int unsigned wvalid_gap = 10;
   int unsigned resets = 0;
   int unsigned bursts_written = 0;
-  nj_axi_cov cov;
   nj_qch_agent qch;  // Q-channel requests of the host program (set by the test bench)
-  nj_dmi_agent dmi;  // DMI accesses of the host program (set by the test bench)
   nj_axi_mem_agent #(.DW(64), .IW(8)) narrow;  // narrow master's memory (set by nj_env)
   longint unsigned watch_cycles[3] = '{0, 0, 0};  // AR, posted write done, last R beat
   nj_axi_mem_probe soc_mem[2];  // the SoC memory models (set by the environment)
-  int unsigned max_delay = 3;
-  int unsigned valid_gap_pct = 0;
-  int unsigned gap_turn[3] = '{0, 0, 0};
-  int unsigned timeout = 200000;
   int unsigned rready_bp = 10;
-  int unsigned bp_b = 0;
-  int unsigned bp_r = 0;
   string bp_require = "";
-  int unsigned errors = 0;
   int unsigned accesses = 0;
-  nj_host_port_check port;
-  // SoC cycles an ndmreset access waits for a beat or a B before it times out.
-  int unsigned ndm_wait = 20000;
-  // ndmreset sequences seen (the sequence's drain mode rising: from then on the cluster's
-  // answers to what it had accepted may be SLVERR) and accesses presented before one began
-  // and answered after.
-  int unsigned ndm_resets = 0;
-  int unsigned ndm_spanned = 0;
-  // The last access found no answer (completed with code 4).
-  bit timed_out = 0;
-  // The held write (NJ_HOST_WRITE_AW_ONLY): AW accepted, W beats owed.
-  bit held_w = 0;
-  bit [31:0] held_addr;
-  int unsigned held_beats;
-  bit [3:0] held_id;
-  int unsigned held_ndm;
+  nj_axi_host_ndm_ops ndm;
   bit done = 0;
   longint host_rc = 0;
-
-  // DMI register and bits of the ndmreset pulse (debug chapter).
-  localparam bit [6:0] DmiDmcontrol = 7'h10;
-  localparam bit [6:0] DmiDmstatus = 7'h11;
-  localparam int unsigned DmsNdmresetpending = 24;
-  localparam bit [31:0] DmcDmactive = 32'h1;
-  localparam bit [31:0] DmcNdmreset = 32'h2;
-  // Words of the host's block of the ndmreset reads (NJ_NDM_* of nj_host_env.h).
-  localparam int NdmId = 0;
-  localparam int NdmTrigger = 1;
-  localparam int NdmGap = 2;
-  localparam int NdmBeats = 3;
-  localparam int NdmSlverr = 4;
-  localparam int NdmRlastBad = 5;
-  localparam int NdmTSet = 6;
-  localparam int NdmTClear = 7;
-  localparam int NdmTLast = 8;
-  localparam int NdmRvalidWait = 9;
-  localparam int NdmWithdrawn = 10;
-  localparam int NdmTRvalid = 11;
-  localparam int NdmPendingBefore = 12;
-  localparam int NdmData = 16;
-  localparam int NdmResp = 272;
-  localparam int NdmMaxBeats = 256;
 
   function new(
   virtual nj_axi_if #(
@@ -149,109 +91,10 @@ class nj_axi_host_agent;
   ) vif,
   nj_irq_monitor irq,
                virtual nj_tb_ctl_if ctl);
-    int unsigned v;
-    this.vif = vif;
-    this.ctl = ctl;
+    super.new(vif, ctl);
     this.irq = irq;
-    cov = new("axi_s");
-    port = new(vif);
-    if ($value$plusargs("host_delay=%d", v)) max_delay = v;
-    if ($value$plusargs("host_timeout=%d", v)) timeout = v;
-    if ($value$plusargs("host_valid_gap=%d", v)) valid_gap_pct = (v > 100) ? 100 : v;
-    if ($value$plusargs("host_bp=%d", v)) begin
-      bp_b = v;
-      bp_r = v;
-    end
-    if ($value$plusargs("host_bp_b=%d", v)) bp_b = v;
-    if ($value$plusargs("host_bp_r=%d", v)) bp_r = v;
     void'($value$plusargs("host_bp_require=%s", bp_require));
-    // A ready that is never high would hang the port.
-    if (bp_b > 90) bp_b = 90;
-    if (bp_r > 90) bp_r = 90;
-  endfunction
-
-  // Ready of a response channel for the next cycle: low with probability pct percent; at 0
-  // high without drawing a random number.
-  function bit resp_ready(int unsigned pct);
-    if (pct == 0) return 1'b1;
-    return ($urandom_range(99) >= pct);
-  endfunction
-
-  function void error(string msg);
-    errors++;
-    if (errors <= 10) $display("HOST AGENT ERROR: %s", msg);
-  endfunction
-
-  task automatic idle();
-    vif.awvalid <= 1'b0;
-    vif.wvalid <= 1'b0;
-    vif.arvalid <= 1'b0;
-    vif.bready <= 1'b1;
-    vif.rready <= 1'b1;
-    vif.awid <= '0;
-    vif.awaddr <= '0;
-    vif.awlen <= '0;
-    vif.awsize <= 3'd3;
-    vif.awburst <= 2'b01;
-    vif.awlock <= 1'b0;
-    vif.awcache <= '0;
-    vif.awprot <= '0;
-    vif.awqos <= '0;
-    vif.wdata <= '0;
-    vif.wstrb <= '0;
-    vif.wlast <= 1'b0;
-    vif.arid <= '0;
-    vif.araddr <= '0;
-    vif.arlen <= '0;
-    vif.arsize <= 3'd3;
-    vif.arburst <= 2'b01;
-    vif.arlock <= 1'b0;
-    vif.arcache <= '0;
-    vif.arprot <= '0;
-    vif.arqos <= '0;
-  endtask
-
-  // Counts the ndmreset sequences: the drain mode of the reset sequence rising while the
-  // reset pins are released.
-  task automatic count_ndmresets();
-    forever begin
-      @(posedge ctl.soc_drain);
-      if (ctl.rst_req !== 1'b1 && vif.rst_n === 1'b1) ndm_resets++;
-    end
-  endtask
-
-  // An access presented at ndm_start (ndm_resets then) is answered now.
-  function void note_answer(int unsigned ndm_start);
-    if (ndm_resets != ndm_start) ndm_spanned++;
-  endfunction
-
-  // A missing answer: an error, the request removed from the port checker's tables.
-  function void answer_timeout(string what, bit write, bit [3:0] id);
-    error(what);
-    timed_out = 1;
-    if (write) port.abandon_write(id);
-    else port.abandon_read(id);
-  endfunction
-
-  // AXI size code of an access of 1, 2, 4 or 8 bytes.
-  function bit [2:0] size_code(int unsigned size);
-    return (size >= 8) ? 3'd3 : (size >= 4) ? 3'd2 : (size >= 2) ? 3'd1 : 3'd0;
-  endfunction
-
-  task automatic random_delay();
-    repeat ($urandom_range(max_delay)) @(posedge vif.clk);
-  endtask
-
-  // Valid-gap mode: cycles channel's valid (0 AW, 1 W, 2 AR) is held low, 0 for none.
-  function int unsigned valid_gap(int unsigned channel);
-    int unsigned cls;
-    int unsigned cycles;
-    if (valid_gap_pct == 0 || $urandom_range(99) >= valid_gap_pct) return 0;
-    cls = gap_turn[channel];
-    gap_turn[channel] = (cls == 2) ? 0 : cls + 1;
-    cycles = (cls == 0) ? 1 : (cls == 1) ? $urandom_range(7, 2) : $urandom_range(15, 8);
-    cov.valid_gap(channel, cycles);
-    return cycles;
+    ndm = new(this);
   endfunction
 
   // Valid-gap mode: prints the gap counts and fails when a class of a channel is missing.
@@ -294,63 +137,66 @@ class nj_axi_host_agent;
     end
   endfunction
 
+  // The B of a write (what names it in the messages) with bready withheld at random (bp_b),
+  // the cycles B valid waited counted; answered clear after a B time-out (its error).
+  task automatic take_b(string what, bit [31:0] addr, bit [3:0] id, int unsigned ndm_start,
+                        output bit [1:0] resp, output bit answered);
+    int unsigned b_waited;
+    resp = 2'b00;
+    await_response(ChB, bp_b, b_waited, answered);
+    if (!answered) begin
+      answer_timeout($sformatf("B timeout for %s 0x%08h", what, addr), 1'b1, id);
+      idle();
+      return;
+    end
+    if (vif.bid != id) begin
+      error($sformatf("%s 0x%08h: BID %0d for AWID %0d", what, addr, vif.bid, id));
+    end
+    resp = vif.bresp;
+    note_answer(ndm_start);
+    cov.resp(1, resp);
+    cov.stall(ChB, b_waited);
+    @(posedge vif.clk);
+    vif.bready <= 1'b1;
+  endtask
+
   task automatic write(bit [31:0] addr, int unsigned size, bit [63:0] data, output bit [1:0] resp);
     bit [7:0] strb;
     bit [63:0] wd;
     bit [3:0] id;
-    int unsigned aw_waited = 0;
-    int unsigned w_waited = 0;
-    int unsigned b_waited = 0;
-    int unsigned n = 0;
+    int unsigned aw_cycles;
+    int unsigned aw_waited;
+    int unsigned w_cycles;
+    int unsigned w_waited;
     int unsigned aw_gap;
     int unsigned w_gap;
     int unsigned ndm_start;
+    bit answered;
     resp = 2'b00;
-    if (held_w) error($sformatf("write 0x%08h while a write's W beats are held", addr));
+    if (ndm.held_w) error($sformatf("write 0x%08h while a write's W beats are held", addr));
     random_delay();
     strb = 8'((16'(1) << size) - 1) << addr[2:0];
     wd = data << (8 * addr[2:0]);
-    aw_gap = valid_gap(0);
-    w_gap = valid_gap(1);
+    aw_gap = valid_gap(ChAw);
+    w_gap = valid_gap(ChW);
     id = 4'($urandom);
     @(posedge vif.clk);
     ndm_start = ndm_resets;
-    vif.awid <= id;
-    vif.awaddr <= addr;
-    vif.awlen <= 8'd0;
-    vif.awsize <= size_code(size);
-    vif.awburst <= 2'b01;
-    vif.awvalid <= (aw_gap == 0);
+    present_aw(id, addr, 1, size_code(size), aw_gap == 0);
     vif.wdata <= wd;
     vif.wstrb <= strb;
     vif.wlast <= 1'b1;
     vif.wvalid <= (w_gap == 0);
     fork
       begin
-        if (aw_gap > 0) begin
-          repeat (aw_gap) @(posedge vif.clk);
-          vif.awvalid <= 1'b1;
-        end
-        do begin
-          @(negedge vif.clk);
-          if (!vif.awready) aw_waited++;
-        end while (!vif.awready && aw_waited < timeout);
-        @(posedge vif.clk);
-        vif.awvalid <= 1'b0;
+        await_handshake(ChAw, aw_gap, aw_cycles, aw_waited);
+        drop_valid(ChAw);
       end
       begin
-        if (w_gap > 0) begin
-          repeat (w_gap) @(posedge vif.clk);
-          vif.wvalid <= 1'b1;
-        end
-        do begin
-          @(negedge vif.clk);
-          if (!vif.wready) w_waited++;
-        end while (!vif.wready && w_waited < timeout);
+        await_handshake(ChW, w_gap, w_cycles, w_waited);
         // The write reaches the design at this edge: the model sees it now.
         if (vif.wready) nj_tb_pkg::nj_sb_host_write(int'(addr), int'(size), longint'(data));
-        @(posedge vif.clk);
-        vif.wvalid <= 1'b0;
+        drop_valid(ChW);
       end
     join
     if (aw_waited >= timeout || w_waited >= timeout) begin
@@ -359,81 +205,40 @@ class nj_axi_host_agent;
       return;
     end
     cov.burst(1, 0, size_code(size), 1);
-    cov.stall(0, aw_waited);
-    cov.stall(1, w_waited);
-    // B, with bready withheld at random (bp_b); b_waited counts the cycles B valid waited.
-    vif.bready <= resp_ready(bp_b);
-    do begin
-      @(negedge vif.clk);
-      n++;
-      if (vif.bvalid && vif.bready) break;
-      if (vif.bvalid) b_waited++;
-      @(posedge vif.clk);
-      vif.bready <= resp_ready(bp_b);
-    end while (n < timeout);
-    if (n >= timeout) begin
-      answer_timeout($sformatf("B timeout for write 0x%08h", addr), 1'b1, id);
-      idle();
-      return;
-    end
-    if (vif.bid != id) error($sformatf("write 0x%08h: BID %0d for AWID %0d", addr, vif.bid, id));
-    resp = vif.bresp;
-    note_answer(ndm_start);
-    cov.resp(1, resp);
-    cov.stall(4, b_waited);
-    @(posedge vif.clk);
-    vif.bready <= 1'b1;
+    cov.stall(ChAw, aw_waited);
+    cov.stall(ChW, w_waited);
+    take_b("write", addr, id, ndm_start, resp, answered);
   endtask
 
   task automatic read(bit [31:0] addr, int unsigned size, output bit [63:0] data,
                       output bit [1:0] resp);
     bit [3:0] id;
-    int unsigned waited = 0;
-    int unsigned r_waited = 0;
-    int unsigned n = 0;
+    int unsigned cycles;
+    int unsigned waited;
+    int unsigned r_waited;
     int unsigned ar_gap;
     int unsigned ndm_start;
+    bit answered;
     data = '0;
     resp = 2'b00;
     random_delay();
-    ar_gap = valid_gap(2);
+    ar_gap = valid_gap(ChAr);
     id = 4'($urandom);
     @(posedge vif.clk);
     ndm_start = ndm_resets;
-    vif.arid <= id;
-    vif.araddr <= addr;
-    vif.arlen <= 8'd0;
-    vif.arsize <= size_code(size);
-    vif.arburst <= 2'b01;
-    vif.arvalid <= (ar_gap == 0);
-    if (ar_gap > 0) begin
-      repeat (ar_gap) @(posedge vif.clk);
-      vif.arvalid <= 1'b1;
-    end
-    do begin
-      @(negedge vif.clk);
-      if (!vif.arready) waited++;
-    end while (!vif.arready && waited < timeout);
-    @(posedge vif.clk);
-    vif.arvalid <= 1'b0;
+    present_ar(id, addr, 1, size_code(size), ar_gap == 0);
+    await_handshake(ChAr, ar_gap, cycles, waited);
+    drop_valid(ChAr);
     if (waited >= timeout) begin
       answer_timeout($sformatf("read 0x%08h: AR ready timeout", addr), 1'b0, id);
       idle();
       return;
     end
     cov.burst(0, 0, size_code(size), 1);
-    cov.stall(2, waited);
+    cov.stall(ChAr, waited);
     // R, with rready withheld at random (bp_r); r_waited counts the cycles R valid waited.
-    vif.rready <= resp_ready(bp_r);
-    do begin
-      @(negedge vif.clk);
-      n++;
-      if (vif.rvalid && vif.rready) break;
-      if (vif.rvalid) r_waited++;
-      @(posedge vif.clk);
-      vif.rready <= resp_ready(bp_r);
-    end while (n < timeout);
-    if (n >= timeout) begin
+    await_response(ChR, bp_r, r_waited, answered);
+    if (!answered) begin
       answer_timeout($sformatf("R timeout for read 0x%08h", addr), 1'b0, id);
       idle();
       return;
@@ -444,7 +249,7 @@ class nj_axi_host_agent;
     resp = vif.rresp;
     note_answer(ndm_start);
     cov.resp(0, resp);
-    cov.stall(3, r_waited);
+    cov.stall(ChR, r_waited);
     // Reads of the DMA window have side effects (LAUNCH): the model sees them in host order.
     if (resp == 2'b00 && addr[19:12] == 8'h81) nj_tb_pkg::nj_sb_host_read(int'(addr), int'(size));
     @(posedge vif.clk);
@@ -454,9 +259,9 @@ class nj_axi_host_agent;
   // W gap after a burst beat: the valid-gap mode's, or outside it 1 cycle with probability
   // wvalid_gap percent.
   function int unsigned burst_w_gap();
-    if (valid_gap_pct > 0) return valid_gap(1);
+    if (valid_gap_pct > 0) return valid_gap(ChW);
     if ($urandom_range(99) >= wvalid_gap) return 0;
-    cov.valid_gap(1, 1);
+    cov.valid_gap(ChW, 1);
     return 1;
   endfunction
 
@@ -464,46 +269,29 @@ class nj_axi_host_agent;
   // burst request's buffer; random gaps in W valid. ID id when id_given, else random.
   task automatic burst_write(bit [31:0] addr, int unsigned beats, bit id_given, bit [3:0] id,
                              output bit [1:0] resp);
-    int unsigned n = 0;
     int unsigned sent = 0;
     int unsigned aw_gap;
-    int unsigned aw_waited = 0;
-    int unsigned b_waited = 0;
     int unsigned w_hold;
     int unsigned ndm_start;
+    bit answered;
     resp = 2'b00;
-    if (held_w) error($sformatf("burst write 0x%08h while a write's W beats are held", addr));
+    if (ndm.held_w) error($sformatf("burst write 0x%08h while a write's W beats are held", addr));
     random_delay();
-    aw_gap = valid_gap(0);
-    w_hold = valid_gap(1);
+    aw_gap = valid_gap(ChAw);
+    w_hold = valid_gap(ChW);
     if (!id_given) id = 4'($urandom);
     @(posedge vif.clk);
     ndm_start = ndm_resets;
-    vif.awid <= id;
-    vif.awaddr <= addr;
-    vif.awlen <= 8'(beats - 1);
-    vif.awsize <= 3'd3;
-    vif.awburst <= 2'b01;
-    vif.awvalid <= (aw_gap == 0);
-    vif.wdata <= nj_tb_pkg::nj_host_burst_word(0);
-    vif.wstrb <= 8'hff;
-    vif.wlast <= (beats == 1);
-    vif.wvalid <= (w_hold == 0);
+    present_aw(id, addr, beats, 3'd3, aw_gap == 0);
+    present_burst_beat(0, beats, w_hold == 0);
     fork
       begin
-        if (aw_gap > 0) begin
-          repeat (aw_gap) @(posedge vif.clk);
-          vif.awvalid <= 1'b1;
-        end
-        do begin
-          @(negedge vif.clk);
-          n++;
-          if (!vif.awready) aw_waited++;
-        end while (!vif.awready && n < timeout);
-        @(posedge vif.clk);
-        vif.awvalid <= 1'b0;
-        if (n >= timeout) error($sformatf("burst write 0x%08h: AW timeout", addr));
-        cov.stall(0, aw_waited);
+        int unsigned aw_cycles;
+        int unsigned aw_waited;
+        await_handshake(ChAw, aw_gap, aw_cycles, aw_waited);
+        drop_valid(ChAw);
+        if (aw_cycles >= timeout) error($sformatf("burst write 0x%08h: AW timeout", addr));
+        cov.stall(ChAw, aw_waited);
       end
       begin
         int unsigned w = 0;
@@ -511,21 +299,15 @@ class nj_axi_host_agent;
         while (sent < beats && w < timeout) begin
           @(negedge vif.clk);
           if (vif.wvalid && vif.wready) begin
-            cov.stall(1, w_waited);
+            cov.stall(ChW, w_waited);
             w_waited = 0;
-            // The beat reaches the design at this edge: the model sees it now.
-            nj_tb_pkg::nj_sb_host_write(int'(addr + 8 * sent), 8,
-                                        longint'(nj_tb_pkg::nj_host_burst_word(int'(sent))));
+            report_burst_beat(addr, sent);
             sent++;
             w = 0;
             w_hold = (sent == beats) ? 0 : burst_w_gap();
             @(posedge vif.clk);
-            if (sent == beats || w_hold > 0) begin
-              vif.wvalid <= 1'b0;
-            end else begin
-              vif.wdata <= nj_tb_pkg::nj_host_burst_word(int'(sent));
-              vif.wlast <= (sent == beats - 1);
-            end
+            if (sent == beats || w_hold > 0) vif.wvalid <= 1'b0;
+            else present_burst_beat(sent, beats, 1'b1);
           end else begin
             w++;
             if (vif.wvalid) w_waited++;
@@ -533,11 +315,7 @@ class nj_axi_host_agent;
             // w_hold-th edge.
             if (!vif.wvalid && w_hold > 0) w_hold--;
             @(posedge vif.clk);
-            if (!vif.wvalid && w_hold == 0) begin
-              vif.wdata <= nj_tb_pkg::nj_host_burst_word(int'(sent));
-              vif.wlast <= (sent == beats - 1);
-              vif.wvalid <= 1'b1;
-            end
+            if (!vif.wvalid && w_hold == 0) present_burst_beat(sent, beats, 1'b1);
           end
         end
         vif.wvalid <= 1'b0;
@@ -547,356 +325,8 @@ class nj_axi_host_agent;
       end
     join
     cov.burst(1, beats - 1, 3, 1);
-    n = 0;
-    vif.bready <= resp_ready(bp_b);
-    do begin
-      @(negedge vif.clk);
-      n++;
-      if (vif.bvalid && vif.bready) break;
-      if (vif.bvalid) b_waited++;
-      @(posedge vif.clk);
-      vif.bready <= resp_ready(bp_b);
-    end while (n < timeout);
-    if (n >= timeout) begin
-      answer_timeout($sformatf("B timeout for burst write 0x%08h", addr), 1'b1, id);
-      idle();
-      return;
-    end
-    if (vif.bid != id) begin
-      error($sformatf("burst write 0x%08h: BID %0d for AWID %0d", addr, vif.bid, id));
-    end
-    resp = vif.bresp;
-    note_answer(ndm_start);
-    cov.resp(1, resp);
-    cov.stall(4, b_waited);
-    bursts_written++;
-    @(posedge vif.clk);
-    vif.bready <= 1'b1;
-  endtask
-
-  // The AW of an INCR write of beats 64-bit words with its W beats held (W valid stays low):
-  // returns once AW has been accepted. ID id when id_given, else random.
-  task automatic write_aw_only(bit [31:0] addr, int unsigned beats, bit id_given, bit [3:0] id,
-                               output bit [1:0] resp);
-    int unsigned n = 0;
-    if (held_w) error($sformatf("held write 0x%08h while one is held", addr));
-    resp = 2'b00;
-    if (!id_given) id = 4'($urandom);
-    random_delay();
-    @(posedge vif.clk);
-    held_ndm = ndm_resets;
-    vif.awid <= id;
-    vif.awaddr <= addr;
-    vif.awlen <= 8'(beats - 1);
-    vif.awsize <= 3'd3;
-    vif.awburst <= 2'b01;
-    vif.awvalid <= 1'b1;
-    vif.wvalid <= 1'b0;
-    do begin
-      @(negedge vif.clk);
-      n++;
-    end while (!vif.awready && n < timeout);
-    @(posedge vif.clk);
-    vif.awvalid <= 1'b0;
-    if (n >= timeout) begin
-      error($sformatf("held write 0x%08h: AW timeout", addr));
-      timed_out = 1;
-      return;
-    end
-    cov.stall(0, n - 1);
-    held_w = 1;
-    held_addr = addr;
-    held_beats = beats;
-    held_id = id;
-    $display("HOST AGENT: write 0x%08h of %0d beats (ID %0d): AW accepted, W beats held", addr,
-             beats, id);
-  endtask
-
-  // The W beats the held write owes, back to back from the pending request's buffer (beats
-  // must be the held write's), each reported to the model at its W handshake; then its B
-  // (bready 1). cycles: SoC cycles from the last W handshake to the B.
-  task automatic write_w_owed(int unsigned beats, output bit [1:0] resp,
-                              output longint unsigned cycles);
-    int unsigned sent = 0;
-    int unsigned n = 0;
-    resp = 2'b00;
-    cycles = 0;
-    if (!held_w) begin
-      error("W beats owed requested without a held write");
-      timed_out = 1;
-      return;
-    end
-    if (beats != held_beats) begin
-      error($sformatf("W beats owed: %0d requested, the held write owes %0d", beats, held_beats));
-    end
-    held_w = 0;
-    @(posedge vif.clk);
-    vif.bready <= 1'b1;
-    vif.wdata <= nj_tb_pkg::nj_host_burst_word(0);
-    vif.wstrb <= 8'hff;
-    vif.wlast <= (held_beats == 1);
-    vif.wvalid <= 1'b1;
-    while (sent < held_beats && n < ndm_wait) begin
-      @(negedge vif.clk);
-      n++;
-      if (vif.wready) begin
-        // The beat reaches the design at this edge: the model sees it now.
-        nj_tb_pkg::nj_sb_host_write(int'(held_addr + 8 * sent), 8,
-                                    longint'(nj_tb_pkg::nj_host_burst_word(int'(sent))));
-        sent++;
-        n = 0;
-      end
-      @(posedge vif.clk);
-      if (sent == held_beats) begin
-        vif.wvalid <= 1'b0;
-        vif.wlast <= 1'b0;
-      end else begin
-        vif.wdata <= nj_tb_pkg::nj_host_burst_word(int'(sent));
-        vif.wlast <= (sent == held_beats - 1);
-      end
-    end
-    if (sent < held_beats) begin
-      answer_timeout($sformatf(
-                     "held write 0x%08h: %0d of %0d owed W beats taken", held_addr, sent, held_beats
-                     ), 1'b1, held_id);
-      idle();
-      return;
-    end
-    cov.burst(1, held_beats - 1, 3, 1);
-    n = 0;
-    do begin
-      @(negedge vif.clk);
-      n++;
-    end while (!vif.bvalid && n < ndm_wait);
-    if (!vif.bvalid) begin
-      answer_timeout($sformatf(
-                     "held write 0x%08h (ID %0d): no B %0d SoC cycles %s",
-                     held_addr,
-                     held_id,
-                     ndm_wait,
-                     "after its last W beat"
-                     ), 1'b1, held_id);
-      return;
-    end
-    cycles = n;
-    resp = vif.bresp;
-    if (vif.bid != held_id) begin
-      error($sformatf("held write 0x%08h: BID %0d for AWID %0d", held_addr, vif.bid, held_id));
-    end
-    note_answer(held_ndm);
-    cov.resp(1, resp);
-    $display("HOST AGENT: held write 0x%08h (ID %0d): %s %0d SoC cycles after its last W beat",
-             held_addr, held_id, (resp == 2'b00) ? "B OKAY" : "B SLVERR", cycles);
-    @(posedge vif.clk);
-  endtask
-
-  // dmcontrol.ndmreset = 1, then, gap SoC cycles after that write completed, 0; the cluster
-  // cycles at which each write completed.
-  task automatic ndmreset_pulse(int unsigned gap, output longint unsigned t_set,
-                                output longint unsigned t_clear);
-    bit [31:0] rd;
-    bit [1:0] rs;
-    t_set = 0;
-    t_clear = 0;
-    if (dmi == null) begin
-      error("ndmreset pulse without a DMI agent");
-      return;
-    end
-    dmi.access(DmiDmcontrol, 2'd2, DmcDmactive | DmcNdmreset, rd, rs);
-    t_set = ctl.cycles;
-    if (rs != 0) error($sformatf("DMI write of ndmreset = 1: response %0d", rs));
-    repeat (gap) @(posedge vif.clk);
-    dmi.access(DmiDmcontrol, 2'd2, DmcDmactive, rd, rs);
-    t_clear = ctl.cycles;
-    if (rs != 0) error($sformatf("DMI write of ndmreset = 0: response %0d", rs));
-  endtask
-
-  // INCR read of beats 64-bit words with RREADY always 1 (ID, trigger and gap from the
-  // host's block); the ndmreset pulse starts once trigger R beats have been taken. Every
-  // beat's data and response go to the block; a pause of ndm_wait SoC cycles without a beat
-  // ends the read (an error).
-  task automatic read_burst_ndm(bit [31:0] addr, int unsigned beats);
-    bit [3:0] id;
-    int unsigned trigger;
-    int unsigned gap;
-    int unsigned got = 0;
-    int unsigned slverr = 0;
-    int unsigned rlast_bad = 0;
-    int unsigned n = 0;
-    int unsigned ndm_start;
-    bit finished = 0;
-    longint unsigned t_set = 0;
-    longint unsigned t_clear = 0;
-    longint unsigned t_last = 0;
-    if (beats < 1 || beats > NdmMaxBeats) begin
-      error($sformatf("ndmreset burst read of %0d beats", beats));
-      return;
-    end
-    id = 4'(nj_tb_pkg::nj_host_blk_word(NdmId));
-    trigger = int'(nj_tb_pkg::nj_host_blk_word(NdmTrigger));
-    gap = int'(nj_tb_pkg::nj_host_blk_word(NdmGap));
-    @(posedge vif.clk);
-    ndm_start = ndm_resets;
-    vif.rready <= 1'b1;
-    vif.arid <= id;
-    vif.araddr <= addr;
-    vif.arlen <= 8'(beats - 1);
-    vif.arsize <= 3'd3;
-    vif.arburst <= 2'b01;
-    vif.arvalid <= 1'b1;
-    do begin
-      @(negedge vif.clk);
-      n++;
-    end while (!vif.arready && n < timeout);
-    @(posedge vif.clk);
-    vif.arvalid <= 1'b0;
-    if (n >= timeout) begin
-      answer_timeout($sformatf("ndmreset burst read 0x%08h: AR timeout", addr), 1'b0, id);
-      return;
-    end
-    cov.burst(0, beats - 1, 3, 1);
-    n = 0;
-    fork
-      begin
-        while (got < beats && n < ndm_wait) begin
-          @(negedge vif.clk);
-          n++;
-          if (vif.rvalid) begin
-            nj_tb_pkg::nj_host_blk_store(NdmData + int'(got), longint'(vif.rdata));
-            nj_tb_pkg::nj_host_blk_store(NdmResp + int'(got), longint'(vif.rresp));
-            if (vif.rresp == 2'b10) slverr++;
-            if (vif.rlast !== (got == beats - 1)) rlast_bad++;
-            cov.resp(0, vif.rresp);
-            got++;
-            n = 0;
-            t_last = ctl.cycles;
-          end
-        end
-        finished = 1;
-      end
-      begin
-        while (got < trigger && !finished) @(posedge vif.clk);
-        if (!finished) ndmreset_pulse(gap, t_set, t_clear);
-      end
-    join
-    if (got < beats) begin
-      answer_timeout($sformatf(
-                     "ndmreset burst read 0x%08h: %0d of %0d beats, %s %0d SoC cycles",
-                     addr,
-                     got,
-                     beats,
-                     "then none for",
-                     ndm_wait
-                     ), 1'b0, id);
-    end else begin
-      note_answer(ndm_start);
-    end
-    nj_tb_pkg::nj_host_blk_store(NdmBeats, longint'(got));
-    nj_tb_pkg::nj_host_blk_store(NdmSlverr, longint'(slverr));
-    nj_tb_pkg::nj_host_blk_store(NdmRlastBad, longint'(rlast_bad));
-    nj_tb_pkg::nj_host_blk_store(NdmTSet, longint'(t_set));
-    nj_tb_pkg::nj_host_blk_store(NdmTClear, longint'(t_clear));
-    nj_tb_pkg::nj_host_blk_store(NdmTLast, longint'(t_last));
-    $display("HOST AGENT: ndmreset burst read 0x%08h (ID %0d): %0d of %0d beats, %0d SLVERR, %s%0d",
-             addr, id, got, beats, slverr, "pulse after beat ", trigger);
-  endtask
-
-  // Read of one 64-bit word with RREADY low (ID, trigger and gap from the host's block):
-  // trigger SoC cycles after RVALID rises the ndmreset pulse starts; after its write of 0
-  // has completed, dmstatus is read, then RREADY rises. The beat's data and response go to
-  // the block with the SoC cycles RVALID was presented, the withdrawals the port checker
-  // saw meanwhile and ndmresetpending as read before RREADY rose.
-  task automatic read_hold_ndm(bit [31:0] addr);
-    bit [3:0] id;
-    int unsigned trigger;
-    int unsigned gap;
-    int unsigned n = 0;
-    int unsigned ndm_start;
-    int unsigned withdrawn;
-    longint unsigned rise;
-    longint unsigned t_set = 0;
-    longint unsigned t_clear = 0;
-    longint unsigned t_rvalid = 0;
-    id = 4'(nj_tb_pkg::nj_host_blk_word(NdmId));
-    trigger = int'(nj_tb_pkg::nj_host_blk_word(NdmTrigger));
-    gap = int'(nj_tb_pkg::nj_host_blk_word(NdmGap));
-    nj_tb_pkg::nj_host_blk_store(NdmBeats, 0);
-    @(posedge vif.clk);
-    ndm_start = ndm_resets;
-    withdrawn = port.r_withdrawn;
-    vif.rready <= 1'b0;
-    vif.arid <= id;
-    vif.araddr <= addr;
-    vif.arlen <= 8'd0;
-    vif.arsize <= 3'd3;
-    vif.arburst <= 2'b01;
-    vif.arvalid <= 1'b1;
-    do begin
-      @(negedge vif.clk);
-      n++;
-    end while (!vif.arready && n < timeout);
-    @(posedge vif.clk);
-    vif.arvalid <= 1'b0;
-    if (n >= timeout) begin
-      answer_timeout($sformatf("held-ready read 0x%08h: AR timeout", addr), 1'b0, id);
-      idle();
-      return;
-    end
-    cov.burst(0, 0, 3, 1);
-    n = 0;
-    do begin
-      @(negedge vif.clk);
-      n++;
-    end while (!vif.rvalid && n < ndm_wait);
-    if (!vif.rvalid) begin
-      answer_timeout($sformatf("held-ready read 0x%08h: no RVALID", addr), 1'b0, id);
-      idle();
-      return;
-    end
-    rise = port.cycle;
-    t_rvalid = ctl.cycles;
-    repeat (trigger) @(posedge vif.clk);
-    ndmreset_pulse(gap, t_set, t_clear);
-    if (dmi != null) begin
-      bit [31:0] status;
-      bit [1:0] rs;
-      dmi.access(DmiDmstatus, 2'd1, 32'h0, status, rs);
-      nj_tb_pkg::nj_host_blk_store(NdmPendingBefore, longint'(status[DmsNdmresetpending]));
-    end
-    @(posedge vif.clk);
-    vif.rready <= 1'b1;
-    n = 0;
-    do begin
-      @(negedge vif.clk);
-      n++;
-    end while (!vif.rvalid && n < ndm_wait);
-    nj_tb_pkg::nj_host_blk_store(NdmTSet, longint'(t_set));
-    nj_tb_pkg::nj_host_blk_store(NdmTClear, longint'(t_clear));
-    nj_tb_pkg::nj_host_blk_store(NdmTRvalid, longint'(t_rvalid));
-    nj_tb_pkg::nj_host_blk_store(NdmWithdrawn, longint'(port.r_withdrawn - withdrawn));
-    // Up to the handshake, or up to the first withdrawal.
-    nj_tb_pkg::nj_host_blk_store(NdmRvalidWait,
-                                 longint'((port.r_withdrawn != withdrawn) ?
-                                                         (port.r_withdrawn_cycle - rise) :
-                                                         (port.cycle - rise)));
-    if (!vif.rvalid) begin
-      answer_timeout(
-          $sformatf(
-          "held-ready read 0x%08h: no R beat %0d SoC cycles after RREADY rose", addr, ndm_wait),
-          1'b0, id);
-      return;
-    end
-    nj_tb_pkg::nj_host_blk_store(NdmBeats, 1);
-    nj_tb_pkg::nj_host_blk_store(NdmData, longint'(vif.rdata));
-    nj_tb_pkg::nj_host_blk_store(NdmResp, longint'(vif.rresp));
-    nj_tb_pkg::nj_host_blk_store(NdmSlverr, longint'(vif.rresp == 2'b10));
-    nj_tb_pkg::nj_host_blk_store(NdmRlastBad, longint'(vif.rlast !== 1'b1));
-    nj_tb_pkg::nj_host_blk_store(NdmTLast, longint'(ctl.cycles));
-    note_answer(ndm_start);
-    cov.resp(0, vif.rresp);
-    $display("HOST AGENT: held-ready read 0x%08h (ID %0d): RRESP %0d, RVALID %0d SoC cycles, %s%0d",
-             addr, id, vif.rresp, port.cycle - rise, "withdrawals ", port.r_withdrawn - withdrawn);
-    @(posedge vif.clk);
+    take_b("burst write", addr, id, ndm_start, resp, answered);
+    if (answered) bursts_written++;
   endtask
 
   // Both cluster resets asserted for cycles SoC cycles; the model resets with them.
@@ -917,32 +347,22 @@ class nj_axi_host_agent;
                             output bit [1:0] resp);
     int unsigned n = 0;
     int unsigned got = 0;
-    int unsigned ar_waited = 0;
+    int unsigned ar_cycles;
+    int unsigned ar_waited;
     int unsigned r_waited = 0;
     resp = 2'b00;
     @(posedge vif.clk);
-    vif.arid <= 4'($urandom);
-    vif.araddr <= addr;
-    vif.arlen <= 8'(beats - 1);
-    vif.arsize <= 3'd3;
-    vif.arburst <= 2'b01;
-    vif.arvalid <= 1'b1;
-    do begin
-      @(negedge vif.clk);
-      n++;
-      if (!vif.arready) ar_waited++;
-    end while (!vif.arready && n < timeout);
-    @(posedge vif.clk);
-    vif.arvalid <= 1'b0;
+    present_ar(4'($urandom), addr, beats, 3'd3, 1'b1);
+    await_handshake(ChAr, 0, ar_cycles, ar_waited);
+    drop_valid(ChAr);
     cov.burst(0, beats - 1, 3, 1);
-    cov.stall(2, ar_waited);
-    n = 0;
+    cov.stall(ChAr, ar_waited);
     while (got < beats && n < timeout) begin
       @(negedge vif.clk);
       n++;
       if (vif.rvalid && !vif.rready) r_waited++;
       if (vif.rvalid && vif.rready) begin
-        cov.stall(3, r_waited);
+        cov.stall(ChR, r_waited);
         r_waited = 0;
         data.push_back(vif.rdata);
         if (vif.rresp != 2'b00) resp = vif.rresp;
@@ -1058,10 +478,10 @@ class nj_axi_host_agent;
           burst_write(addr, size & 'h1ff, size[16], 4'(size >> 12), resp);
         end
         // wdata bit 8 set: the ID in bits 3:0.
-        nj_tb_pkg::HostWriteAwOnly: write_aw_only(addr, size, wdata[8], wdata[3:0], resp);
-        nj_tb_pkg::HostWriteWOwed: write_w_owed(size, resp, rdata);
-        nj_tb_pkg::HostReadBurstNdm: read_burst_ndm(addr, size);
-        nj_tb_pkg::HostReadHoldNdm: read_hold_ndm(addr);
+        nj_tb_pkg::HostWriteAwOnly: ndm.write_aw_only(addr, size, wdata[8], wdata[3:0], resp);
+        nj_tb_pkg::HostWriteWOwed: ndm.write_w_owed(size, resp, rdata);
+        nj_tb_pkg::HostReadBurstNdm: ndm.read_burst_ndm(addr, size);
+        nj_tb_pkg::HostReadHoldNdm: ndm.read_hold_ndm(addr);
         nj_tb_pkg::HostRandom: rdata = 64'($urandom);
         nj_tb_pkg::HostNdmSpan: rdata = 64'(ndm_spanned);
         nj_tb_pkg::HostRtcEdges: rdata = 64'(ctl.rtc_edges);
@@ -1167,7 +587,7 @@ class nj_axi_host_agent;
         end
         nj_tb_pkg::HostArWatch: rdata = (addr < 3) ? 64'(watch_cycles[addr]) : 64'h0;
         nj_tb_pkg::HostDone: begin
-          if (held_w) error("a write's W beats are still held at the end of the host program");
+          if (ndm.held_w) error("a write's W beats are still held at the end of the host program");
           port.final_check();
           valid_gap_report();
           backpressure_report();
