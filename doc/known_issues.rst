@@ -369,18 +369,21 @@ Verification and sign-off not yet run
   parity error (``fetch_sensor_node`` does, through the SRAM models' ``inject_flip``, which
   a netlist does not have). The assembled-cluster netlist simulation is not built: each
   partition's routed netlist replaces its RTL in its unit bench instead.
-* ``make sta-cluster`` (assembled edge_main timing) on main's RTL (``4092ec7``, the ten
-  partitions synthesized in one ``make synth CFG=edge_main``, all met, integration guide;
-  2,531,144 instances; ``syn/nj_cluster.sdc`` with minimum delays 0 at the cluster pins and
-  the synchronizer stages' 200 ps bound; 9.0, 9.1 and 9.0 GB, 3 min 3 s, 3 min 10 s and
-  3 min 1 s for WC setup, BC hold and WC hold): every data path meets 2.0 ns at WC; no path
+* ``make sta-cluster`` (assembled edge_main timing) on main's RTL (the top level of
+  ``13ea8fd``; the ten partitions synthesized in one ``make synth CFG=edge_main``, all met,
+  integration guide; 2,537,482 instances; ``syn/nj_cluster.sdc`` with minimum delays 0 at
+  the cluster pins and the synchronizer stages' 200 ps bound; 9.0, 9.1 and 9.0 GB, 3 min
+  32 s, 3 min 39 s and 3 min 24 s for WC setup, BC hold and WC hold): every data path meets 2.0 ns at WC; no path
   between partitions, with the top level, through a cluster port or across the clocks is
   within the report's 300 ps window, so those groups are known to have more than +300 ps,
   not their figures; inside the partitions the worst is the synchronizer stages' +61.3 ps,
   and the report, which gives each group's worst only, has no figure for the data paths
-  inside. BC hold +3.1 ps at a cluster port (``mbist_en_i`` through one gate into the TCDM
-  control's MBIST enable register, minimum input delay 0, ideal clocks; +10.4 ps at WC),
-  +28.8 ps between partitions (the MBIST write data into the banks' SRAMs), at least
+  inside. BC hold -4.8 ps at one cluster port path (``s_axi_bready`` through one gate into
+  the host slave's SoC-face drain's held-B flag ``u_host_drain/b_held_valid_q``, minimum
+  input delay 0, ideal clocks; -8.3 ps at WC), a path of the top level, which no layout
+  partition holds, so its hold repair falls to the SoC's top-level layout; the cluster
+  clock's worst +3.1 ps (``mbist_en_i`` into the TCDM control's MBIST enable register; +10.4
+  ps at WC), +28.8 ps between partitions (the MBIST write data into the banks' SRAMs), at least
   +30.8 ps inside them. The reset synchronizers' unbuffered trees are reported as their own
   group (-124,638.8 ps into the core complexes' clock-gate enables before placement, the SoC
   clock's worst, -112,245.6 ps, in it too; a placed design buffers them). The eight core
@@ -389,14 +392,13 @@ Verification and sign-off not yet run
   out and whose partition SDCs do not split the cycle (integration guide); those SDCs set no
   separate minimum port delays, so the assembled run is where hold across edge_main's
   partition boundaries is checked on the real paths.
-* ``make synth CFG=sensor_node`` and ``make sta-cluster CFG=sensor_node`` on the RTL of
-  ``b36c0af`` (every register at the clock root; integration guide): every data path meets
-  at WC (the worst +335.9 ps in synthesis, none within 300 ps in the assembled run), the
-  synchronizer stages +61.3 ps; BC hold +3.1 ps in synthesis; assembled, at least +19.2 ps
-  between partitions and +30.8 ps inside them, but one port path: ``dmi_req_valid_i``
-  through two gates into ``nj_debug``'s SoC-side pending register, -1.2 ps at BC and
-  -0.01 ps at WC with the pin's minimum input delay of 0 and ideal clocks, which the
-  partition's hold repair buffers. The reset synchronizers' unbuffered trees are reported
+* ``make synth CFG=sensor_node`` and ``make sta-cluster CFG=sensor_node`` on main's RTL
+  (``13ea8fd``; every register at the clock root; integration guide): every data path meets
+  at WC (the worst +344.2 ps in synthesis, none within 300 ps in the assembled run), the
+  synchronizer stages +61.3 ps; assembled, at least +19.2 ps between partitions and
+  +30.8 ps inside them at BC, but one port path, in synthesis and assembled alike: the
+  ``s_axi_bready`` path above, -4.8 ps at BC and -8.3 ps at WC with the pin's minimum input
+  delay of 0 and ideal clocks (the top level's hold repair falls to the SoC's layout). The reset synchronizers' unbuffered trees are reported
   apart (-32.3 ns in the assembled run, -69.1 ns in synthesis, before placement). The layout partitions' budgets were last checked on
   the assembled paths of ``fcfc2cf`` (integration guide): all hold but the stream unit's
   200 ps after ``tcdm_rsp_i`` (216.5 ps into its read-data FIFO head, 21.6 ps over on the

@@ -123,9 +123,9 @@ target.
 | L0 miss with L1 hit; L1 miss (memory's first beat after d = 6 cycles) | both | 3 stall cycles; 14 | -- |
 | FP load-to-use latency (`fpss_load_use`, FP subsystem bench) | both | 4 cycles (the TCDM response enters the FP LSU's input register) | -- |
 | synthesis, ASAP7 slow corner, 2.0 ns, before placement, one partition at a time (`make synth CFG=edge_main`, all ten in one run, RTL of commit 476956a, which main's partitions differ from by one comment in `nj_power`; WC setup / BC hold in ps) | edge_main | `nj_core_complex` +108.5 / +30.8 (220,624 cells, 28,827 um2); `nj_l1_icache` +467.6 / +43.7; `nj_tcdm_xbar` +490.4 / +34.2; `nj_tcdm_bank` +407.8 / +42.2; `nj_axi_interconnect` +1100.9 / +37.0; `nj_axi_to_tcdm` +1021.5 / +39.7; `nj_ctrl` +718.5 / +32.9 (72,477 cells); `nj_dma` +283.8 data paths (the launch unit's product register) / +32.3 (230,192 cells, 32,862 um2); `nj_power` +972.8 data paths / +30.8 (2,863 cells); `nj_debug` +1006.5 data paths / +32.0; the synchronizer stages of `nj_dma`, `nj_power` and `nj_debug` +61.3 on their 200 ps bound | 0 or more (met) |
-| assembled edge_main timing (`make sta-cluster` on those netlists: 2,531,144 instances, `syn/nj_cluster.sdc` with the minimum port delays (0 at the cluster pins) and the synchronizer stages' 200 ps bound; 9.0 / 9.1 / 9.0 GB, 3 min 3 s / 3 min 10 s / 3 min 1 s for WC setup / BC hold / WC hold) | edge_main | WC setup: between partitions, at the ports and on the clock crossings above +300 ps (the report's window), inside the partitions +61.3 ps (the synchronizer stages); BC hold +3.1 ps (`mbist_en_i` into the TCDM control's MBIST enable register, minimum input delay 0), between partitions +28.8 ps, inside at least +30.8 ps; WC hold +10.4 ps (the same port path); the reset synchronizers' unbuffered trees (before placement) reported apart at -124,638.8 ps | 0 or more (met on data paths) |
-| whole sensor_node cluster (`make synth CFG=sensor_node`, `syn/nj_cluster.sdc` with the port minimum delays and the synchronizer stages' 200 ps bound, every register at the clock root; one flat run; RTL of commit b36c0af, unchanged since but for comments and `nj_dma`'s row fan-out moved into `nj_dma_rows`, proven equivalent) | sensor_node | WC setup +335.9 ps on data paths (hart 0's fetch PC), +61.3 ps on the synchronizer stages; the reset synchronizers' unbuffered trees into the core complexes' clock-gate enables apart (-69.1 ns before placement); BC hold +3.1 ps; 488,216 cells, 80,802 um2 | 0 or more (met) |
-| assembled sensor_node timing (`make sta-cluster CFG=sensor_node` on that RTL, 507,927 instances, 1.9 GB, 1 min 15 s to 1 min 30 s per check) | sensor_node | WC setup: no data path within 300 ps; BC hold inside every partition at least +30.8 ps, between partitions at least +19.2 ps (`nj_dma` into `nj_ctrl` +30.8, its other boundaries over +49 ps), crossings over +50 ps; one cluster port path -1.2 ps BC / -0.0 ps WC (`dmi_req_valid_i` into `nj_debug`'s pending register, minimum input delay 0, before that partition's hold repair) | 0 or more (met but the port path) |
+| assembled edge_main timing (`make sta-cluster` on those netlists and the top level of commit 13ea8fd, main's RTL: 2,537,482 instances, `syn/nj_cluster.sdc` with the minimum port delays (0 at the cluster pins) and the synchronizer stages' 200 ps bound; 9.0 / 9.1 / 9.0 GB, 3 min 32 s / 3 min 39 s / 3 min 24 s for WC setup / BC hold / WC hold) | edge_main | WC setup: between partitions, at the ports and on the clock crossings above +300 ps (the report's window), inside the partitions +61.3 ps (the synchronizer stages); BC hold: one cluster port path -4.8 ps (`s_axi_bready` through one gate into the host slave's SoC-face drain's held-B flag, minimum input delay 0, ideal clocks, before placement), the cluster clock's worst +3.1 ps (`mbist_en_i` into the TCDM control's MBIST enable register), between partitions +28.8 ps, inside at least +30.8 ps; WC hold -8.3 ps (the same `s_axi_bready` path; the cluster clock +10.4 ps); the reset synchronizers' unbuffered trees (before placement) reported apart at -124,638.8 ps | 0 or more (met on data paths; one port hold path before placement) |
+| whole sensor_node cluster (`make synth CFG=sensor_node`, `syn/nj_cluster.sdc` with the port minimum delays and the synchronizer stages' 200 ps bound, every register at the clock root; one flat run, 14 min; RTL of commit 13ea8fd, main's RTL) | sensor_node | WC setup +344.2 ps on data paths (the DMA launch unit's product register), +61.3 ps on the synchronizer stages; the reset synchronizers' unbuffered trees into the core complexes' clock-gate enables apart (-69.1 ns before placement); BC hold -4.8 ps at one port path (`s_axi_bready` into the host slave's SoC-face drain's held-B flag, minimum input delay 0, before placement), +3.1 ps elsewhere; 491,967 cells, 81,608 um2 | 0 or more (met on data paths; one port hold path before placement) |
+| assembled sensor_node timing (`make sta-cluster CFG=sensor_node` on that RTL, 512,632 instances, 2.0 GB, 43 s to 44 s per check after the top level's 13 min synthesis) | sensor_node | WC setup: no data path within 300 ps; BC hold inside every partition at least +30.8 ps, between partitions at least +19.2 ps, crossings over +50 ps; one cluster port path -4.8 ps BC / -8.3 ps WC (`s_axi_bready` into the host slave's SoC-face drain's held-B flag, one gate from the pin at minimum input delay 0; the top level is in no layout partition, so its hold repair falls to the SoC's top-level layout) | 0 or more (met but the port path) |
 
 Core-complex cells (edge_main, hierarchical synthesis report of an earlier run of the same
 core complex): integer core 34,834 (register file 8,921, multiplier 8,074); FP subsystem
