@@ -90,7 +90,8 @@ each domain through one reset synchronizer per domain (``nj_rst_sync``, whose as
 input is the power-on reset), so every reset net is driven by a synchronizer flop and the
 system reset is low whenever the power-on reset is, whatever the DM's register holds before
 its own reset. No minimum width of ``ndmreset`` = 1 is assumed. In test mode the system
-resets follow the reset pins alone.
+resets follow the reset pins alone (an ``ndmreset`` then leaves the SoC faces in drain mode
+until a power-on reset: known issues).
 Transactions that the cluster's own managers (instruction refill, the cores' external
 accesses, the DMA engine) have outstanding when ``ndmreset`` is written 1 are dropped with
 the managers. The SoC is not reset by ``ndmreset`` and answers what it accepted: the narrow
