@@ -279,18 +279,18 @@ frep_stagger_fields          both                staggering changes operand fiel
                                                  while QACCEPTn is low; then load, hart 0 to its
                                                  EOC (result against the model), an accept with
                                                  the hart in WFI, denial counter 0
-``qch_ndmreset_drain``       both                a host write's AW accepted with its W beats
-                                                 held (the bench's held write), then an
-                                                 ``ndmreset`` pulse; the host sends the owed W
-                                                 beats after the pulse and expects one B for
-                                                 the write (``ndmresetpending`` clears only
-                                                 after it); 200 SoC cycles after
-                                                 ``ndmresetpending`` clears QACTIVE is 0
-                                                 and a quiesce is accepted in 6 to 7 cycles
-                                                 (``PERF qch_ndmreset_accept_cycles``), as
+``qch_ndmreset_drain``       both                a 4-beat host write's AW accepted with its W
+                                                 beats held (the bench's held write, QACTIVE 1),
+                                                 then an ``ndmreset`` pulse; after the pulse the
+                                                 host sends the owed W beats and expects one B
+                                                 for the write, OKAY or SLVERR, then
+                                                 ``ndmresetpending`` clears; 200 SoC cycles later
+                                                 QACTIVE is 0 and a quiesce is accepted in 6 to 7
+                                                 cycles (``PERF qch_ndmreset_accept_cycles``), as
                                                  after an idle start and a completed 4-beat
-                                                 write; the held buffer unchanged, the host
-                                                 port and hart 0 work after it
+                                                 write; every word of the held buffer its initial
+                                                 word or the write's, the host port and hart 0
+                                                 work after it; seeds 173 (edge_main) and 174
 ``qch_mtime_stopped``        both                ``rtc_i`` of 8 to 20 cluster periods
                                                  (``+rtc_half_ps``, ``+rtc_half_ps_max``):
                                                  across an accepted quiesce with the clock
@@ -335,12 +335,14 @@ frep_stagger_fields          both                staggering changes operand fiel
 ``dbg_ndmreset``             both                ``ndmreset`` while every hart runs stream and
                                                  FREP dot products, a DMA transfer from a slow
                                                  memory is outstanding and the host keeps
-                                                 accessing the TCDM (the host agent expects
-                                                 every answer AXI owes for the accesses in
-                                                 flight); ``ndmresetpending``, have-reset and
-                                                 its acknowledge, EOC cleared; reload and rerun:
-                                                 exact results against the host and the model, a
-                                                 new DMA transfer
+                                                 accessing the TCDM: every host access answered,
+                                                 OKAY, or SLVERR only if presented before the
+                                                 reset sequence began and answered after (at
+                                                 least one such access); ``ndmresetpending``,
+                                                 have-reset and its acknowledge, EOC cleared;
+                                                 reload and rerun: exact results against the host
+                                                 and the model, a new DMA transfer; seeds 73
+                                                 (edge_main) and 74
 ``ndm_stray_ext``            both                hart 0's load from ``0x3000_0000`` on the narrow
                                                  master (SoC memory answering 2,500 to 4,000 SoC
                                                  cycles after the AR) cut by an ``ndmreset``
@@ -374,22 +376,38 @@ frep_stagger_fields          both                staggering changes operand fiel
                                                  answered, then the write rerun (OK). Debug and
                                                  power chapters, as ``ndm_stray_ext``; seeds 183
                                                  (edge_main) and 184
-``ndm_host_rburst``          both                a 256-beat host read (ARLEN 255) cut by an
-                                                 ``ndmreset`` pulse: the host gets all 256 R
-                                                 beats with RLAST on the last (SLVERR with
-                                                 data 0 where the reset cut the burst). Debug
+``ndm_host_rburst``          both                four 256-beat host reads (ARLEN 255, RREADY
+                                                 always 1), each cut by an ``ndmreset`` pulse
+                                                 after k R beats (k from 5 to 37, a quarter of
+                                                 the range per read): all 256 beats with RLAST on
+                                                 the last only, each OKAY or SLVERR, the OKAY
+                                                 beats first and equal to the words written
+                                                 before; ``ndmresetpending`` clears. Debug
                                                  chapter (Reset and ``ndmreset``), AXI chapter
-                                                 (``nj_axi_sub_face_drain``)
-``ndm_host_rwait``           both                a host R presented at ``s_axi`` and not taken
-                                                 (RREADY withheld) when an ``ndmreset`` pulse
-                                                 comes: the beat stays presented with its
-                                                 payload until the host takes it. Chapters as
-                                                 ``ndm_host_rburst``
-``ndm_host_wowed``           both                a host write's AW accepted with its W beats
-                                                 owed when an ``ndmreset`` pulse comes: the
-                                                 write is answered with one B after its W
-                                                 beats, and the next write lands at its own
-                                                 address. Chapters as ``ndm_host_rburst``
+                                                 (``nj_axi_sub_face_drain``); seeds 187
+                                                 (edge_main) and 188
+``ndm_host_rwait``           both                three one-beat host reads whose R is presented
+                                                 and not taken (RREADY low) when an ``ndmreset``
+                                                 pulse comes 0 to 20 SoC cycles after RVALID
+                                                 rose; RREADY rises after the write of
+                                                 ``ndmreset`` = 0: RVALID never withdrawn and its
+                                                 payload unchanged until the handshake, the beat
+                                                 OKAY with the word written before or SLVERR,
+                                                 with RLAST; ``ndmresetpending`` still 1 before
+                                                 RREADY rises, clear after. Chapters as
+                                                 ``ndm_host_rburst``; seeds 189 (edge_main) and
+                                                 190
+``ndm_host_wowed``           both                three 8-beat host writes (ID 3) to A whose AW is
+                                                 accepted with its W beats owed when an
+                                                 ``ndmreset`` pulse comes 5 to 50 SoC cycles
+                                                 later; the host sends the beats after the pulse:
+                                                 exactly one B, after the last W beat, OKAY or
+                                                 SLVERR; every word of A its old value or the
+                                                 write's; a following 8-beat write (ID 4) to A +
+                                                 4 KiB OKAY and holding its own data;
+                                                 ``ndmresetpending`` clears. Chapters as
+                                                 ``ndm_host_rburst``; seeds 191 (edge_main) and
+                                                 192
 ``dbg_abstract_fp``          both                Access Register on ``fflags``, ``frm`` and
                                                  ``fcsr`` (reads after an inexact division,
                                                  writes read back through the other two, the
@@ -697,8 +715,9 @@ cover point                     meaning
 ``axi_s.stall_aw_w_ar``         host slave: AW, W and AR valid held low by the host agent for
                                 1, 2 to 7, 8+ cycles (valid-gap mode, ``host_valid_gap``)
 ``axi_s.backpressure.w``        host slave: W ready withheld by the cluster (the host bridge's
-                                W FIFO full: an image load while the banks initialize after a
-                                reset; ``host_backpressure`` fails without it)
+                                W FIFO full and the drain's W register holding a beat: an
+                                image load while the banks initialize after a reset;
+                                ``host_backpressure`` fails without it)
 ``axi_s.backpressure.r``,       host slave: R and B ready withheld by the host agent
 ``axi_s.backpressure.b``        (``+host_bp``, final-memory reads)
 ``axi_m.burst_len``             narrow master: 1 beat, 4 beats (refill), other
@@ -1076,12 +1095,15 @@ AXI (``rtl/axi``)
 Features: CDC bridges (both directions, full FIFOs), interconnect (three managers, four
 subordinates, ID prefixing, DECERR region), AXI-to-TCDM (INCR, FIXED, WRAP, narrow sizes,
 strobes, SLVERR on uncorrectable data), AXI from 32-bit memory ports (ID per hart, in order),
-error subordinate, SoC-face drain (pass-through, the AW gate at ``MaxWrOpen``, W never ahead
-of AWVALID; while the system reset is held: the waiting AW or AR kept presented, owed W
-beats with WSTRB 0, B and R absorbed, ``busy_o``), the host slave's SoC-face drain
-(pass-through, the AR and AW gates at ``MaxRdOpen`` and ``MaxWrOpen``, W through its one-beat
-register and to the bridge only after its AW's handshake; in drain mode AW and AR waiting, owed W beats taken, every accepted transaction
-answered whole, a presented B or R kept with its payload, ``open_o`` and ``busy_o``).
+error subordinate, the narrow master's and DMA manager's SoC-face drain (pass-through, the AW
+gate at ``MaxWrOpen``, W never ahead of AWVALID; while the system reset is held: the waiting
+AW or AR kept presented, owed W beats with WSTRB 0, B and R absorbed, ``busy_o``), the host
+slave's SoC-face drain (pass-through, the AR and AW gates at ``MaxRdOpen`` and
+``MaxWrOpen``, W through its one-beat register at one beat per cycle, one beat at most ahead
+of its AW and to the bridge only after its AW's handshake; in drain mode AW and AR waiting,
+owed W beats taken and dropped, a beat owed to no AW kept for after the release, every
+accepted transaction answered whole, a presented B or R kept with its payload, ``open_o``
+and ``busy_o``).
 
 Tests: ``axi_cdc_random``, ``axi_xbar_random``, ``axi_to_tcdm_bursts``,
 ``axi_err_sub``; top level every test (host loads), ``host_backpressure`` (host DECERR and
@@ -1139,12 +1161,19 @@ the manager, ``busy_o`` exactly its definition, the unit's counts equal to the h
 Unit bench ``dv/unit/axi_sub_face_drain`` (``nj_axi_sub_face_drain``, written from the AXI
 chapter's host slave SoC-face drain by someone other than the designer), with the bound
 checker ``nj_axi_sub_face_drain_checker`` throughout (AXI chapter, checkers: the protocol at
-the SoC side on the power-on reset, the drain-mode answers, the bridge's answers in
-acceptance order, the gates, ``open_o`` and ``busy_o``); its tests and results:
-verification chapter. Top level: ``ndm_host_rburst``, ``ndm_host_rwait`` and
+the SoC side on the power-on reset, the W register, the drain-mode answers, the bridge's
+answers in acceptance order, the gates, ``open_o`` and ``busy_o``): a random SoC manager
+(bursts of 1 to 256 beats, W before its AW), a bridge model reset inside every drain (random
+response values in some), random drains and power-on resets under traffic and inside
+drains, every transaction answered exactly once, OKAY R data against the manager's memory,
+and a write-throughput phase (at least 0.95 single-beat writes per cycle). Tests:
+``dflt_s1`` to ``_s3`` (``IdWidth`` 4, ``MaxRdOpen`` and ``MaxWrOpen`` 16), ``cluster_s1``
+to ``_s3`` (4, 36 and 36, as at the host slave) and ``small_s1`` to ``_s3`` (3, 2 and 3),
+seeds 1 to 3; checks, scenario counts and results: verification chapter (Host slave
+SoC-face drain unit bench). Top level: ``ndm_host_rburst``, ``ndm_host_rwait`` and
 ``ndm_host_wowed`` (table above), ``qch_ndmreset_drain`` and ``dbg_ndmreset``. Formal proof
 ``axi_sub_face_drain`` (``dv/formal/axi_sub_face_drain.sby``; verification chapter, formal
-proofs).
+proofs). Mutants ``m41`` to ``m49``, each killed by ``small_s1``.
 
 Cover points: ``axi.burst_each_type``, ``axi.narrow_size``, ``axi.wrap``,
 ``axi.decerr_region``, ``axi.cdc_full``.
@@ -1483,9 +1512,20 @@ assertions on).
   module's rows ``m34`` to ``m36``, written by hand (a command started while ``cmderr`` is
   set, ``dmcontrol``'s hart fields written while busy, the abstract command's register
   number select inverted), are each killed by ``debug_ports_directed``. Rows ``m37`` (the
-  SoC-face drain's R ready passed from the manager in drain mode) and ``m38`` (the FP
-  sequencer's body part not ended by the core's abort request), written by hand, are
-  killed by ``axi_face_drain`` ``narrow_s1`` and ``fpss_frep_req``.
+  narrow master's and DMA manager's SoC-face drain's R ready passed from the manager in
+  drain mode) and ``m38`` (the FP sequencer's body part not ended by the core's abort
+  request), written by hand, are killed by ``axi_face_drain`` ``narrow_s1`` and
+  ``fpss_frep_req``. Rows ``m41`` to ``m49`` (the host slave's SoC-face drain: the W
+  register, the kept B and R, the drain-mode response, the R table, the AW and AR gates,
+  the drain-mode B condition), written by hand, are each killed by
+  ``axi_sub_face_drain`` ``small_s1`` (``python3 dv/run.py mutants --filter 'm4[1-9]'``:
+  9 killed, 0 survived, 25 s wall).
+* Host slave SoC-face drain: the nine tests of ``dv/unit/axi_sub_face_drain`` pass (1.000
+  writes per cycle in each throughput phase; verification chapter, Host slave SoC-face drain
+  unit bench), the proof ``axi_sub_face_drain`` and its cover run pass (verification chapter,
+  formal proofs), and ``ndm_host_rburst``, ``ndm_host_rwait`` and ``ndm_host_wowed`` pass at
+  both configurations, seeds 187 to 192 (figures: README, results); on the RTL without the
+  drain each of the three fails (verification chapter, Reset under traffic).
 * Write-stream reservation while S1 is not free: row ``p3`` of the mutation table removes
   the "S1 free" term of the reservation strobe. It passes ``fpss_sn_prog1`` to ``4``,
   ``fpss_sn_dot_perf`` and ``fpss_sn_frep_cut`` and is killed by ``fpss_sn_s1_busy_wr``

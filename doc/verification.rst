@@ -247,22 +247,30 @@ test among them) keep their cycle counts. ``ext_traffic``, ``dma_copy``, ``dma_e
 ``rnd_multi.*`` and ``reset_rerun.*`` run with 30 %, ``host_backpressure`` with 50 %. Mailbox
 kind ``NJ_HOST_WRITE_AW_ONLY`` sends only the AW of a burst write and holds its W beats;
 ``NJ_HOST_WRITE_W_OWED`` later sends the beats the held write owes and waits for its B (a
-write issued while one is held, or one still held at the end, fails the test).
+write issued while one is held, or one still held at the end, fails the test); it and the
+burst write ``NJ_HOST_WRITE_BURST`` take an optional ID.
 ``NJ_HOST_READ_BURST_NDM`` reads a burst with RREADY always 1 and has the bench write
 ``dmcontrol.ndmreset`` = 1 once a given number of R beats are taken, and 0 a given number of
 SoC cycles later; ``NJ_HOST_READ_HOLD_NDM`` reads one word with RREADY low, writes the same
 pulse a given number of SoC cycles after RVALID rises and raises RREADY after the write of
-0. ``nj_host_port_check`` watches ``s_axi`` on every SoC cycle, whichever task drives it: an
-R or B without an outstanding request of its ID, RLAST off beat ``ARLEN`` + 1, a B before its
-write's last W beat, a presented RVALID or BVALID withdrawn, or its payload changed while it
-waits, fails the test; its tables clear only with the port's own reset. Every
-handshake of the host port that waited for its ready is counted as
-``axi_s.backpressure.<aw|w|ar|r|b>``: on AW, W and AR the cluster's host slave withheld the
-ready, on R and B the agent. The slave's readies are the flags of its CDC FIFOs (8 entries):
+0; both return every beat's data and response. ``NJ_HOST_RANDOM`` returns a number from the
+run's seeded random generator, so a host program's own choices follow the seed, and
+``NJ_HOST_NDM_SPAN`` the count of host accesses that spanned the start of an ``ndmreset``'s
+reset sequence (section "Reset under traffic"). ``nj_host_port_check`` watches ``s_axi`` on
+every SoC cycle, whichever task drives it: an R or B without an outstanding request of its
+ID, RLAST off beat ``ARLEN`` + 1, a B before its write's last W beat, a presented RVALID or
+BVALID withdrawn, or its payload changed while it waits, fails the test; its tables clear
+only with the port's own reset. Every handshake of the host port that waited for its ready
+is counted as ``axi_s.backpressure.<aw|w|ar|r|b>``: on AW, W and AR the cluster's host slave
+withheld the ready, on R and B the agent. The slave's AW and AR readies are the flags of its
+CDC FIFOs (8 entries), passed by its SoC-face drain (AXI chapter, ``nj_axi_sub_face_drain``),
+whose gates at 36 open reads and 36 open writes one host access never reaches; its W ready
+is the drain's one-beat W register's, high while the register is empty or its beat leaves
+into the W FIFO. Outside an ``ndmreset``'s reset sequence (drain mode holds AW and AR),
 with one host access in flight AW and AR never wait, and W waits when a burst's beats fill
-the FIFO while the banks initialize after a reset, which the first burst of an image load
-right after reset does (one W handshake waits in most tests, two in ``reset_rerun.*`` and
-``host_backpressure``, which load again right after their reset).
+the FIFO and the register while the banks initialize after a reset, which the first burst of
+an image load right after reset does (one W handshake waits in most tests, two in
+``reset_rerun.*`` and ``host_backpressure``, which load again right after their reset).
 ``+host_bp_require=<channels>`` (for example ``w,r,b``) prints these counts as ``PERF
 host_backpressure_<channel>`` when the host program returns and fails the test if one of the
 named channels never waited. With ``+host_valid_gap=<percent>`` it holds
@@ -642,11 +650,36 @@ engine (memory kept, ``nj_sb_reset``), the trace and interrupt monitors drop the
 cluster owes it every answer (AXI chapter, ``nj_axi_sub_face_drain``), a request presented
 during the reset sequence waits for its ready, and a missing answer is a time-out error.
 Accesses presented before the sequence began (the drain mode's rise) and answered after it
-are counted as ``env.ndmreset_host_spanned`` (``dbg_ndmreset`` accepts SLVERR for them
-only). The narrow and DMA memory agents are the
+are counted as ``env.ndmreset_host_spanned`` (mailbox kind ``NJ_HOST_NDM_SPAN``;
+``dbg_ndmreset`` accepts SLVERR for them only). The narrow and DMA memory agents are the
 SoC's and take only the SoC power-on reset: they keep every request they accepted before the
 ``ndmreset`` and answer it after their latency, as an SoC does; the environment marks their
 records at the assertion.
+
+Three tests put ``ndmreset`` pulses under single host accesses, one test per rule of the host
+slave's drain (test plan, top-level tests; measured figures: README, results):
+``ndm_host_rburst`` under 256-beat reads taken with RREADY high (``NJ_HOST_READ_BURST_NDM``),
+``ndm_host_rwait`` under R beats presented while RREADY is low (``NJ_HOST_READ_HOLD_NDM``)
+and ``ndm_host_wowed`` under writes whose AW was accepted with the W beats owed
+(``NJ_HOST_WRITE_AW_ONLY``, the beats sent after the pulse with ``NJ_HOST_WRITE_W_OWED``);
+``nj_host_port_check`` watches the port throughout. Run on the RTL of ``476956a``, which has
+no ``nj_axi_sub_face_drain`` (its host slave's SoC face holds its valids and readies at 0 in
+drain mode), with the current ``dv/``, each fails at both configurations:
+``ndm_host_rburst`` gets 18 of its 256 beats and then none for 20,000 SoC cycles at
+edge_main (pulse after k = 11 beats), 14 of 256 at sensor_node (k = 6); in
+``ndm_host_rwait`` RVALID is withdrawn 12 SoC cycles after it rose at edge_main (d = 3) and
+9 at sensor_node (d = 2), and no beat comes after RREADY rises; in ``ndm_host_wowed`` the B
+of ID 3 never comes and A + 4 KiB holds D1 at edge_main, and at sensor_node the host
+bridge's checker fires ``a_w_len``.
+
+The CDC bridge checker (``nj_axi_cdc_bridge_checker``) checks each face's protocol while its
+side is out of reset, except from the other side's reset assertion up to its own side's
+reset: a side in reset alone shows its pointers at 0 to the other, whose face means nothing
+until it is reset too. A side released before the other, both having been reset, is checked
+at once: the reset sequence after ``ndmreset`` releases the host slave's SoC side first, and
+its SoC-face drain may pass an AW in the cycles before the cluster side's release. A check
+held in reset until both sides are released misses that AW and then fails its B
+(``a_b_known``: ``ndm_host_wowed`` at sensor_node, seed 192).
 
 Covergroups
 ~~~~~~~~~~~
@@ -842,6 +875,130 @@ against the next ID's tag and sequence number fails ``abort_ids`` (and ``abort``
 configurations (the target completes, the transfer after it fails with cause 10). The
 designer's bound checkers (``dv/assert/dma``) are added to the bench's file
 lists when they exist.
+
+Host slave SoC-face drain unit bench
+------------------------------------
+
+``dv/unit/axi_sub_face_drain`` tests ``nj_axi_sub_face_drain`` alone, written from its
+specification (its header, the AXI chapter's ``nj_axi_sub_face_drain``) by someone other
+than its designer:
+
+* the SoC's manager (``nj_sub_drain_tb_mgr``) makes INCR bursts of 1 to 256 64-bit beats
+  with random IDs of ``IdWidth`` bits, presents AW, W and AR with random gaps, at times a W
+  burst before its AW, and withholds B and R ready at random. Each burst owns an address
+  region while it is open, so every OKAY R beat is compared with the manager's memory;
+  the words of a write answered other than OKAY, or cut by a power-on reset, are unknown
+  until written again;
+* the bridge model (``nj_sub_drain_tb_sub``) plays the host slave's CDC bridge and the
+  cluster behind it: an in-order subordinate with a memory, random registered readies,
+  random latency and gaps, some SLVERR and DECERR. It is reset inside every drain (its state
+  lost, its memory kept) and in about 40 % of the drains drives random values on every
+  response signal;
+* the reset-tree model (``nj_sub_drain_tb_rst``) raises ``drain_i`` at a random point of the
+  traffic, asserts the bridge model's reset inside the drain and lowers ``drain_i`` only
+  after ``open_o`` has been low; power-on resets come under traffic and inside drains;
+* the checker (``nj_sub_drain_tb_chk``) models the specification from the SoC-side
+  handshakes; the bound checker ``nj_axi_sub_face_drain_checker`` runs beside it.
+
+Checked in every cycle:
+
+* W at the SoC side: WREADY exactly "W register empty or its beat leaving", so one beat at
+  most ahead of its AW; the registered beat leaves only while an AW accepted in an earlier
+  cycle owes beats, to the bridge in normal mode and dropped in drain mode; a beat owed to
+  no AW is kept across drain mode and forwarded after the release;
+* normal mode: AR and AW held off, valid and ready, at the open limits; B and R passed
+  unchanged; every handshake on one side a handshake on the other;
+* drain mode: no valid or ready on the bridge side, AW and AR ready 0, a B only for the
+  oldest open AW with its W burst complete, R beats only for the oldest open AR with RLAST
+  on beat ``ARLEN`` + 1 alone, SLVERR with R data 0, except a B or R beat presented in the
+  last normal cycle, which keeps its payload;
+* both modes: B and R valid and payload stable until the handshake, across the changes of
+  mode too; the IDs those of the oldest open transaction, the bits above ``IdWidth`` zero;
+  the open limits; ``open_o`` and ``busy_o``; no drain longer than 30,000 cycles (the
+  longest is printed) and no 20,000 normal-mode cycles without a handshake.
+
+At the end every transaction must have been answered exactly once, and a run fails if a
+scenario of the table below was never reached. A throughput phase then runs single-beat
+writes, AW and W presented together, each write after both handshakes, against a bridge
+model with its readies high and B at once, for 600 cycles; it must reach 0.95 writes per
+cycle (``PERF axi_sub_face_drain``).
+
+Tests (``tests.txt``; seeds 1 to 3 per set, ``+drains=800``):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 12 24 18 18
+
+   * - tests
+     - ``IdWidth``
+     - ``MaxRdOpen``, ``MaxWrOpen``
+     - run time (s)
+     - writes per cycle
+   * - ``dflt_s1`` to ``_s3``
+     - 4
+     - 16, 16 (the unit's defaults)
+     - 6.9 to 7.1
+     - 1.000
+   * - ``cluster_s1`` to ``_s3``
+     - 4
+     - 36, 36 (the host slave's)
+     - 9.4 to 10.1
+     - 1.000
+   * - ``small_s1`` to ``_s3``
+     - 3
+     - 2, 3
+     - 5.1 to 5.3
+     - 1.000
+
+The nine tests pass, 41 s wall at two jobs. Scenario counts at seed 1:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 16 16 16
+
+   * - scenario
+     - ``dflt``
+     - ``cluster``
+     - ``small``
+   * - drains
+     - 908
+     - 899
+     - 897
+   * - drain entered with a W beat waiting for its AW
+     - 95
+     - 57
+     - 268
+   * - drain entered with W beats owed
+     - 708
+     - 768
+     - 550
+   * - drain entered at an open limit
+     - 494
+     - 507
+     - 769
+   * - W beat taken before its AW, normal mode
+     - 4,526
+     - 1,659
+     - 12,545
+   * - W beat taken before its AW, drain mode
+     - 698
+     - 746
+     - 529
+   * - beats carried over a drain, forwarded after the release
+     - 758
+     - 765
+     - 759
+   * - W beats dropped in drain mode
+     - 98,317
+     - 224,467
+     - 24,217
+   * - power-on resets (of them inside a drain)
+     - 38 (9)
+     - 48 (21)
+     - 47 (21)
+
+The longest drain took 19,438 cycles (``cluster``). The mutation table's rows ``m41`` to
+``m49`` run against this bench (section "Mutation testing").
 
 Independent checks
 ------------------
@@ -1397,12 +1554,14 @@ tested by the common bench; ``rtl/power``, ``rtl/debug`` and ``rtl/top`` had no 
 when the table was drawn and are not drawn (known issues). The rows ``p1`` to ``p3`` are
 planted bugs (the table below and the test plan). Rows written by hand after the draw:
 ``m31`` to ``m33`` (the power controller, against ``dv/unit/power``), ``m34`` to ``m36``
-(the debug module, against the four tests of ``dv/unit/debug_ports``), ``m37`` (the SoC-face
-drain in ``rtl/axi``, against ``dv/unit/axi_face_drain``), ``m38`` (the FP sequencer's
-discard counts, against ``fpss_frep_req`` first) and ``m39`` and ``m40`` (the DMA engine's
-register slices around the realignment, against ``dv/unit/dma``); a comment line of the
-table says so for each group. The table has 43 rows: 40 mutants (30 drawn, 10 by hand) and
-the 3 plants.
+(the debug module, against the four tests of ``dv/unit/debug_ports``), ``m37`` (the narrow
+master's and DMA manager's SoC-face drain ``nj_axi_face_drain`` in ``rtl/axi``, against
+``dv/unit/axi_face_drain``), ``m38`` (the FP sequencer's discard counts, against
+``fpss_frep_req`` first), ``m39`` and ``m40`` (the DMA engine's register slices around the
+realignment, against ``dv/unit/dma``) and ``m41`` to ``m49`` (the host slave's SoC-face
+drain ``nj_axi_sub_face_drain`` in ``rtl/axi``, against ``dv/unit/axi_sub_face_drain``); a
+comment line of the table says so for each group. The table has 52 rows: 49 mutants (30
+drawn, 19 by hand) and the 3 plants.
 Columns: id, unit, class, file, line, original statement, mutant, the unit tests run
 (``bench/test``, in order), result, the test that kills it; lines starting with ``#`` are
 comments. A row runs unit-bench tests only: a top-level test would need a cluster build per
@@ -1435,7 +1594,7 @@ jobs, 240 s wall), are all killed by ``debug_ports_directed``:
      - the first abstract FPR write reached hart 1 with regno ``0x023`` where the model
        sends ``0x003`` (FPR 3)
 
-The SoC-face drain's and the FP sequencer's rows, run with ``python3 dv/run.py mutants
+The rows of ``nj_axi_face_drain`` and of the FP sequencer, run with ``python3 dv/run.py mutants
 --filter '^m3[78]$'`` (2 jobs, niced, beside other builds: 51 s wall with a cold compiler
 cache, 14 s with a warm one), are killed by the first test of each row:
 
@@ -1494,6 +1653,62 @@ one test each:
        slice is full (``.beat_ready_i (1'b1),`` in ``u_axi_rd``)
      - ``dma/dma_cross4k`` (19 s with the build): the handshake checker of the read
        engine's beats, ``a_valid_held`` (valid withdrawn before ready), 625 ns into the run
+
+The host slave's SoC-face drain's rows, run with ``python3 dv/run.py mutants --filter
+'m4[1-9]'`` (9 killed, 0 survived, 25 s wall), are each killed by the first of their six
+tests, ``axi_sub_face_drain/small_s1``, and each also by ``axi_sub_face_drain/dflt_s1`` run
+alone (the checks that kill ``m45`` and ``m48`` are from a run of those two rows, 27 s wall at
+two jobs):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 46 46
+
+   * - row
+     - mutant
+     - killed by
+   * - ``m41``
+     - ``nj_axi_sub_face_drain`` (control): the W register's beat goes to the bridge with no
+       AW owing beats (``bridge_req_o.w_valid = w_reg_valid_q && !drain_mode;``, the
+       ``w_owed`` term dropped)
+     - the bridge model's check: a W beat at the bridge with no AW accepted in an earlier
+       cycle
+   * - ``m42``
+     - ``nj_axi_sub_face_drain`` (control): an R beat presented in the last normal cycle is
+       not kept in drain mode (``if (r_held_valid_q) begin`` made ``if (1'b0) begin``)
+     - an R beat changed before its handshake
+   * - ``m43``
+     - ``nj_axi_sub_face_drain`` (data): drain-mode B responses OKAY
+       (``b_drain.resp = AxiRespSlverr;`` made ``AxiRespOkay``)
+     - a drain-mode B OKAY where SLVERR is due
+   * - ``m44``
+     - ``nj_axi_sub_face_drain`` (control): the R table popped on every R beat
+       (``.pop_ready_i (r_fire && r_burst_last),`` made ``.pop_ready_i (r_fire),``)
+     - an AR not held off at the open limit
+   * - ``m45``
+     - ``nj_axi_sub_face_drain`` (control): the AW gate counts the AWs owing W beats instead
+       of the open AWs (``assign wr_room = (b_cnt != WrFull);`` made ``(w_cnt !=
+       WrFull)``)
+     - the bound checker's ``a_pass_gates`` (normal-mode AW gate wrong)
+   * - ``m46``
+     - ``nj_axi_sub_face_drain`` (control): a drain-mode B due with any AW open
+       (``assign b_due = (b_cnt > w_cnt);`` made ``(b_cnt != '0)``)
+     - a B before its write's last W beat
+   * - ``m47``
+     - ``nj_axi_sub_face_drain`` (control): the B copy held also in a cycle its B is taken
+       (``b_held_valid_q <= bridge_rsp_i.b_valid && !soc_req_i.b_ready;``, the ready term
+       dropped)
+     - a B with the wrong ID and response, about 87,000 cycles into ``small_s1`` (the
+       latest kill of the nine)
+   * - ``m48``
+     - ``nj_axi_sub_face_drain`` (control): the AR gate never closes (``assign rd_room =
+       (rd_cnt != RdFull);`` made ``1'b1``)
+     - the bound checker's ``a_gate_bound`` (more than ``MaxRdOpen`` ARs open)
+   * - ``m49``
+     - ``nj_axi_sub_face_drain`` (control): WREADY follows the bridge's W ready while the
+       registered beat waits (``soc_rsp_o.w_ready = !w_reg_valid_q || w_reg_pop;`` made
+       ``!w_reg_valid_q || bridge_rsp_i.w_ready``)
+     - the exact-WREADY check ("W register empty or its beat leaving")
 
 ``make mutants`` (``run.py mutants``) copies ``rtl/``, ``dv/`` and ``lint/`` once into
 ``build/mutants/src`` and runs the rows there, ``--jobs`` rows at a time (``make mutants``:
@@ -1606,10 +1821,17 @@ or cluster build instantiates them (the environment rules they assume are partly
 by ``nj_fpss_checker``, below). The write-back, FPU request register and FP CSR harnesses
 (``nj_fpss_wb_formal``, ``nj_fpss_fpu_req_formal``, ``nj_fpss_csr_formal``) are written the
 same way; the CSR harness compares the block with a reference model of its registers
-written from the chapters. The SoC-face drain's harness (``nj_axi_face_drain_formal``) keeps
-its properties inline too, concurrent forms beside the immediate ones; no unit bench or
-cluster build instantiates it (the drain's bound checker ``nj_axi_face_drain_checker``
-asserts a part of them in every simulation). The power host gate's
+written from the chapters. The harness of the narrow master's and DMA manager's SoC-face
+drain (``nj_axi_face_drain_formal``) keeps its properties inline too, concurrent forms beside
+the immediate ones; no unit bench or cluster build instantiates it (the drain's bound checker
+``nj_axi_face_drain_checker`` asserts a part of them in every simulation). The host slave's
+SoC-face drain's harness (``nj_axi_sub_face_drain_formal``) keeps its properties and lemmas
+inline as immediate assertions only, on its own model of the unit's tables, W register and
+kept answers from the handshakes; the concurrent forms of the properties are the bound
+checker's (``nj_axi_sub_face_drain_checker``, bound by ``nj_axi_bind``), written with the
+checker's own model, and run in the unit bench and both cluster builds; the lemmas (FIFO
+pointers, kept answers, the work left of a drain) have no simulation form. The power host
+gate's
 properties are its bound checker's (``nj_power_host_gate_checker``, bound by
 ``nj_power_bind``), which holds both forms; its harness instantiates the checker on the
 gate's ports and its two channel block registers (by hierarchical reference). The bank's
@@ -2277,6 +2499,35 @@ valid held, proved instead of assumed) took 92 s of CPU.
        mode (in reset). Subordinate: readies free, B and R held until ready with a stable
        payload, a B only for an accepted AW whose last W beat has passed, an R only while an
        accepted AR awaits its last R. Opaque payloads of 2 to 8 bits, the full 8-bit length
+   * - ``axi_sub_face_drain``
+     - ``nj_axi_sub_face_drain`` at ``IdWidth`` 2, ``MaxRdOpen`` and ``MaxWrOpen`` 3: on the
+       SoC side B and R valid held until ready with a stable payload in both modes and across
+       the changes of mode; one B per accepted AW after its W burst has left the W register,
+       ``len + 1`` R beats per accepted AR with RLAST on the last, in acceptance order, with
+       the oldest open transaction's ID, no answer without an accepted transaction; WREADY
+       exactly "W register empty or its beat leaving", so one beat at most ahead of its AW;
+       at most ``MaxRdOpen`` ARs and ``MaxWrOpen`` AWs open. Drain mode: no valid or ready on
+       the bridge side, AW and AR ready 0, owed beats dropped from the register one per
+       cycle and a beat owed to no AW kept, BVALID exactly while the oldest AW's W burst is
+       complete, RVALID exactly while an AR is open, every answer not kept from normal mode
+       SLVERR with R data 0. Normal mode: AW, AR, B and R passed but for the gates, the
+       bridge's W valid exactly "registered beat owed", with the registered SoC beat; AW, W
+       and AR valid held until ready at the bridge side. The unit's counts, table heads, beat
+       counts and W register equal the harness's; ``open_o`` and ``busy_o`` exact, ``open_o``
+       once low stays low in drain mode; with RREADY and BREADY high and the owed W beats not
+       yet taken presented, ``open_o`` low within max(256 ``MaxRdOpen``, 257 ``MaxWrOpen`` +
+       1) = 772 drain cycles
+     - k-induction (smtbmc yices, depth 3, 57 assertions), unbounded; covers
+       ``axi_sub_face_drain_cover`` (smtbmc yices, 24 steps)
+     - ``rst_ni`` low in the first cycle, free later; ``drain_i`` high while ``rst_ni`` is,
+       otherwise free, falling only after a cycle with ``open_o`` low. SoC manager, every
+       mode: AXI4 (AW, W and AR held until ready with a stable payload, IDs within
+       ``IdWidth``; WLAST free, the unit counts beats by ``AWLEN``). Bridge side in normal
+       mode: an in-order subordinate (B and R held with a stable payload, a B only with the
+       oldest open AW's ID after its W burst left the register, an R only with the oldest
+       open AR's ID and RLAST on beat ``len + 1``); free in drain mode. The full 8-bit
+       lengths; R data cut to 2 bits by assumption. Lemmas: FIFO pointers, kept answers, the
+       work left
 
 Run times: one ``make formal`` (four jobs) on the shared 8-core machine while other builds
 kept its load at 40 to 50: 16 min 35 s wall for the target, 4 min 29 s CPU in all. Wall
@@ -2603,6 +2854,17 @@ bench, random drains released once ``busy_o`` is low, rare power-on resets): on 
 1,800 to 2,000 R and as many B absorbed, 630 to 660 W bursts ended by the drain); on the
 committed unit ``a_s_w_hold`` fails at cycle 446, on the early-WLAST fault below
 ``a_w_last``.
+
+``axi_sub_face_drain`` and ``axi_sub_face_drain_cover``, run by sby one at a time: the proof
+passes, k-induction at depth 3 with the harness's lemmas, 10 s wall; abc pdr did not
+converge on the 8-bit beat counters. The cover run passes (about 2 s) and reaches all nine
+covers: drain mode entered with a kept R (step 3), with a kept B (step 4), with owed W beats
+of a burst already begun (step 3) and with a partial read burst (step 3); such a drain
+answered whole, ``open_o`` falling (step 6); normal mode after it with an R from the bridge
+(step 8); a W beat taken before its AW (step 1); drain mode entered with such a beat waiting
+in the W register (step 2), and that beat forwarded to the bridge after the release (step
+4). The planted faults below were run on scratch copies of the unit (never committed),
+four of them on a copy without the W register.
 
 Simulation. With the properties modules bound, these unit benches passed: ``common`` (2 of
 2 tests, with ``tb_common`` also running the FIFO harness), ``tcdm`` (2 of 2), ``core``
@@ -3141,6 +3403,32 @@ Planted faults. Each proof was run once on a scratch copy of its block with one 
      - the same copy: ``busy_o`` leaves out the open B count
      - ``busy_o`` exactly drain mode with something open; nothing open once ``busy_o`` is
        low (step 3)
+   * - ``axi_sub_face_drain``
+     - the bridge's W valid without the owed condition (the registered beat goes on with no
+       AW owing beats)
+     - bridge W valid exactly "registered beat owed" (base case, step 2); in simulation the
+       bound checker's ``a_bridge_w_owed``
+   * - ``axi_sub_face_drain``
+     - WREADY = ``!w_reg_valid_q`` only (no beat taken in the cycle the registered one
+       leaves)
+     - WREADY exactly "W register empty or its beat leaving" (base case, step 2); in
+       simulation the bound checker's ``a_w_ready``
+   * - ``axi_sub_face_drain``
+     - the W table popped on the SoC-side W handshake instead of the register's leaving
+     - depth-3 induction ``UNKNOWN``; a 12-step bounded run: a B before its W burst left the
+       register (step 3); in simulation the bound checker's ``a_unit_counts``
+   * - ``axi_sub_face_drain`` (copy without the W register)
+     - drain-mode B due with any AW open (``b_due = (b_cnt != 0)``)
+     - step 2
+   * - ``axi_sub_face_drain`` (copy without the W register)
+     - the bridge's RREADY not gated in drain mode
+     - step 1
+   * - ``axi_sub_face_drain`` (copy without the W register)
+     - the kept R beat lost in drain mode
+     - 14-step bounded run, step 3
+   * - ``axi_sub_face_drain`` (copy without the W register)
+     - the AW gate on the count of AWs owing W (``w_cnt``) instead of the open AWs
+     - 14-step bounded run, step 4
 
 The sequencer's plants were run bounded (smtbmc bitwuzla, 14 steps) with the harness's
 ``Lemmas`` at 0, so the failing assertion is a property, not a lemma; the ``m13`` row's
