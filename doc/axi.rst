@@ -554,8 +554,10 @@ lists the files. The common cells carry their own checkers (``dv/assert/common``
   writes (reads); no B and R for one hart in one cycle; no hart response without an
   accepted request.
 * ``nj_axi_cdc_bridge_checker``: protocol on the subordinate face (source clock) and the
-  manager face (destination clock), while both sides are out of reset; a lost or
-  duplicated beat in a crossing shows as a W count, B or R error on one of the faces. The
+  manager face (destination clock), each while its side is out of reset, except from the
+  other side's reset assertion to its own side's (a side in reset alone shows its pointers
+  at 0 to the other, whose face means nothing until it is reset too; a side released first
+  after both were reset is checked at once); a lost or duplicated beat in a crossing shows as a W count, B or R error on one of the faces. The
   FIFOs' own full/empty checks are in the common cell checker.
 * ``nj_axi_err_sub_checker``: protocol on the port; every B and R beat is DECERR.
 * ``nj_axi_face_drain_checker``: at the SoC side, in both modes and across the changes of
@@ -574,8 +576,11 @@ lists the files. The common cells carry their own checkers (``dv/assert/common``
   per AW after its last W beat, ``ARLEN`` + 1 R beats with RLAST on the last, SLVERR and R
   data 0 but for a B or R beat kept from normal mode, which keeps its payload); the
   bridge's B and R in acceptance order; the AR and AW gates at ``MaxRdOpen`` and
-  ``MaxWrOpen`` and no W beat into the bridge without an accepted AW owing beats;
-  ``open_o`` and ``busy_o`` against their definitions.
+  ``MaxWrOpen``; the W register: WREADY exactly while it is empty or its beat leaves, at
+  most one beat taken ahead of its AW, a beat to the bridge only while an accepted AW owes
+  beats and with the SoC's payload, in drain mode an owed beat dropped and one not owed
+  kept; the unit's counts and W register equal to the checker's; ``open_o`` and
+  ``busy_o`` against their definitions.
 * ``nj_cluster_resets_checker`` (``dv/assert/top``): the reset sequence above: the cluster
   request held until acknowledged; the cluster system reset asserted only two cycles after
   the acknowledge, held while it is high, released only after two cycles without it;
