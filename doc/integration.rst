@@ -400,29 +400,31 @@ is the largest process.
 
 ``make synth CFG=edge_main``, one partition at a time with ``syn/part/partition.sdc``
 (``syn/part/nj_tcdm_xbar.sdc`` for the crossbar, ``syn/part/nj_core_complex.sdc`` for the
-core complex), all ten in one run on the RTL and scripts of commit ``4092ec7`` (main's RTL),
-beside a CI run. WC setup is the worst data path; the synchronizer stages (``sync``: each
-stage-to-stage path of an ``nj_tech_sync`` chain, bounded to 200 ps) are given apart; BC
-hold is the worst endpoint of any kind. The yosys run is the flow's two yosys steps
-(canonicalization and synthesis) together, with the larger peak:
+core complex), all ten in one run on the RTL of commit ``476956a`` (main's partitions differ
+from it by one comment in ``nj_power``), beside simulations. WC setup is the worst data
+path; the synchronizer stages (``sync``: each stage-to-stage path of an ``nj_tech_sync``
+chain, bounded to 200 ps) are given apart; BC hold is the worst endpoint of any kind. The
+yosys run is the flow's two yosys steps (canonicalization and synthesis) together, with the
+larger peak:
 
 =======================  ========  =====  ========  ========  ==========  ===================
 partition                WC setup  sync   BC hold   cells     area (um2)  yosys run, peak
 =======================  ========  =====  ========  ========  ==========  ===================
-``nj_core_complex``      +108.5    --     +30.8     220,624   28,827      14 min 24 s, 0.8 GB
+``nj_core_complex``      +108.5    --     +30.8     220,624   28,827      20 min 0 s, 0.8 GB
 ``nj_l1_icache``         +467.6    --     +43.7     61,335    14,569      1 min 16 s, 0.2 GB
-``nj_tcdm_xbar``         +490.4    --     +34.2     189,476   23,001      5 min 7 s, 0.7 GB
+``nj_tcdm_xbar``         +490.4    --     +34.2     189,476   23,001      5 min 24 s, 0.7 GB
 ``nj_tcdm_bank``         +407.8    --     +42.2     3,644     2,024       8 s, 0.2 GB
-``nj_axi_interconnect``  +1100.9   --     +37.0     24,151    3,449       25 s, 0.2 GB
+``nj_axi_interconnect``  +1100.9   --     +37.0     24,151    3,449       27 s, 0.2 GB
 ``nj_axi_to_tcdm``       +1021.5   --     +39.7     6,650     947         6 s, 0.2 GB
-``nj_ctrl``              +718.5    --     +32.9     72,477    10,112      1 min 43 s, 0.4 GB
-``nj_dma``               +283.8    +61.3  +32.3     230,192   32,862      3 min 4 s, 0.5 GB
-``nj_power``             +972.8    +61.3  +30.8     2,863     453         10 s, 0.2 GB
+``nj_ctrl``              +718.5    --     +32.9     72,477    10,112      1 min 50 s, 0.4 GB
+``nj_dma``               +283.8    +61.3  +32.3     230,192   32,862      3 min 58 s, 0.5 GB
+``nj_power``             +972.8    +61.3  +30.8     2,863     453         11 s, 0.2 GB
 ``nj_debug``             +1006.5   +61.3  +32.0     2,399     287         6 s, 0.2 GB
 =======================  ========  =====  ========  ========  ==========  ===================
 
-The ten took about 30 minutes in one ``make synth`` (11:23 to 11:53; peak 0.8 GB). Worst
-setup endpoints on the cluster clock: the core complex's stream read-data FIFO storage
+The ten took about 38 minutes in one ``make synth`` (13:40 to 14:18, from 14:04 beside the
+sensor_node synthesis too; largest yosys step 0.8 GB). Worst setup endpoints on the cluster
+clock: the core complex's stream read-data FIFO storage
 (``gen_stream[0].u_stream/u_rdata/u_fifo.store_q``) from the TCDM response port
 (``tcdm_rsp_i``, in at 1700); the L1's prefetch-address register (``u_repl/pf_q``), the
 crossbar's grant output (``port_gnt_o``, from ``hold_i``), the bank's response output from
@@ -447,29 +449,29 @@ The whole sensor_node cluster (``make synth CFG=sensor_node`` and ``make sta-clu
 CFG=sensor_node``): after the assembled edge_main timing below.
 
 ``make sta-cluster CFG=edge_main`` (assembled) on the partition netlists of the table above:
-the top level synthesized with the ten partition modules as black boxes (1 min 9 s, 0.3 GB)
+the top level synthesized with the ten partition modules as black boxes (1 min 28 s, 0.4 GB)
 and linked with the partition netlists (each partition once with its default parameters: the
-eight core complexes use hart 0's, the 32 banks one bank's), 2,531,144 instances, 48
+eight core complexes use hart 0's, the 32 banks one bank's), 2,537,482 instances, 48
 partition instances of 10 modules, 4 reset synchronizers; ``syn/nj_cluster.sdc`` (minimum
 delays 0 at the cluster pins, no hold check across the two clocks, the synchronizer stages'
 200 ps bound); ``syn/sta_cluster.tcl`` classifies every endpoint within 300 ps (WC setup) or
 50 ps (hold) of failing by its path's start and end, and times the synchronizer chains'
-stage-to-stage paths apart. RTL and scripts of commit ``4092ec7``; one OpenSTA run per
-check:
+stage-to-stage paths apart. The top level of commit ``13ea8fd`` (main's RTL, the host
+slave's SoC-face drain included); one OpenSTA run per check:
 
 ========================================  ===========  ===========  ===========
 group                                     WC setup     BC hold      WC hold
 ========================================  ===========  ===========  ===========
 clock ``clk``                             -124,638.8   +3.1         +10.4
-clock ``soc_clk``                         -112,245.6   +4.4         +14.6
+clock ``soc_clk``                         -112,245.6   -4.8         -8.3
 inside one partition (start and end)      +61.3        +30.8        > +50
 between partitions or with the top level  > +300       +28.8        > +50
 clock-domain crossings (max delay 2000)   > +300       > +50        > +50
-cluster ports                             > +300       +3.1         +10.4
+cluster ports                             > +300       -4.8         -8.3
 from the reset synchronizers              -124,638.8   +34.3        > +50
 synchronizer stages (218 paths)           +61.3        +34.3        +74.3
-endpoints within the window               245          24,474       1,705
-run time, peak memory (OpenSTA)           3 min 3 s,   3 min 10 s,  3 min 1 s,
+endpoints within the window               245          24,164       225
+run time, peak memory (OpenSTA)           3 min 32 s,  3 min 39 s,  3 min 24 s,
                                           9.0 GB       9.1 GB       9.0 GB
 ========================================  ===========  ===========  ===========
 
@@ -479,25 +481,32 @@ run time, peak memory (OpenSTA)           3 min 3 s,   3 min 10 s,  3 min 1 s,
   ``nj_dma``, ``nj_power``, ``nj_debug`` and the top level), the figure of each partition
   alone; the report gives only each group's worst, so the data paths inside a partition
   have no figure of their own here (alone: the table above).
-* Hold meets everywhere at BC. The worst, +3.1 ps, is a cluster port: ``mbist_en_i``
-  through one AND2 into the TCDM control's MBIST enable register
+* Hold meets at BC everywhere but at one cluster port: -4.8 ps, ``s_axi_bready`` (minimum
+  input delay 0) through one AOI21 into the host slave's SoC-face drain, its flag of a B
+  presented and not taken (``u_body/u_soc_face/u_host_drain/b_held_valid_q``, an
+  asynchronous-reset flop with a hold time of 9.4 ps), with ideal clocks before placement. The
+  path is in the top level, which no layout partition holds, so its hold buffering falls to
+  the SoC's top-level layout. The cluster clock's worst, +3.1 ps, is a cluster port too:
+  ``mbist_en_i`` through one AND2 into the TCDM control's MBIST enable register
   (``u_body/u_tcdm/u_ctrl/bank_mbist_en_o``), with the pin's minimum input delay of 0 and
-  ideal clocks; ``soc_clk``'s worst (+4.4 ps) is a port path too (every other group's worst
-  is above it). Between partitions the worst is +28.8 ps, the TCDM control's MBIST
-  write-data register (``u_body/u_tcdm/u_ctrl/bank_mbist_wdata_o``) into the banks' SRAM
-  macro data pins (top level to ``nj_tcdm_bank``); the boundaries into ``nj_ctrl`` (from
-  ``nj_dma``, ``nj_core_complex``, ``nj_power``, ``nj_l1_icache`` and the top level) +30.8,
-  ``nj_ctrl`` to ``nj_core_complex`` +32.1, ``nj_debug`` to ``nj_core_complex`` +33.6,
-  ``nj_core_complex`` to ``nj_l1_icache`` +44.7, ``nj_debug`` to ``nj_power`` +44.9, the top
-  level to ``nj_debug`` +48.1, every other boundary over +50. Inside: ``nj_core_complex``
-  +30.8 (the stream unit's request stage, as alone), ``nj_debug`` +32.0, ``nj_ctrl`` and
-  ``nj_power`` +32.9, ``nj_tcdm_xbar`` +34.2, ``nj_dma`` and the top level +34.3,
-  ``nj_axi_interconnect`` +37.0, ``nj_axi_to_tcdm`` +39.7, ``nj_tcdm_bank`` +42.2,
+  ideal clocks (every other group's worst on that clock is above it). Between partitions the
+  worst is +28.8 ps, the TCDM control's MBIST write-data register
+  (``u_body/u_tcdm/u_ctrl/bank_mbist_wdata_o``) into the banks' SRAM macro data pins (top
+  level to ``nj_tcdm_bank``); the boundaries into ``nj_ctrl`` (from ``nj_dma``,
+  ``nj_core_complex``, ``nj_power``, ``nj_l1_icache`` and the top level) +30.8, ``nj_ctrl`` to
+  ``nj_core_complex`` +32.1, ``nj_debug`` to ``nj_core_complex`` +33.6, ``nj_core_complex`` to
+  ``nj_l1_icache`` +44.7, ``nj_debug`` to ``nj_power`` +44.9, the top level to ``nj_debug``
+  +48.1, ``nj_tcdm_bank`` to the top level +48.7 (a bank's ECC syndrome into the TCDM's ECC
+  report register, ``u_body/u_tcdm/u_ecc_report``), every other boundary over +50. Inside:
+  ``nj_core_complex`` +30.8 (the stream unit's request stage, as alone), ``nj_debug`` +32.0,
+  ``nj_ctrl`` and ``nj_power`` +32.9, ``nj_tcdm_xbar`` +34.2, ``nj_dma`` and the top level
+  +34.3, ``nj_axi_interconnect`` +37.0, ``nj_axi_to_tcdm`` +39.7, ``nj_tcdm_bank`` +42.2,
   ``nj_l1_icache`` +43.7. ``nj_dma`` and ``nj_power`` have more than alone (+32.3, +30.8):
-  their worst alone are crossings into a synchronizer's first flop, whose hold the cluster
-  SDC does not check. The reset group's +34.3 ps is a reset synchronizer's own
-  stage-to-stage path (``u_body/u_sys_ctrl/u_resets/u_rst_sync``). At WC the same port path
-  is the worst hold (+10.4 ps; ``soc_clk`` +14.6), every other group over +50 ps.
+  their worst alone are crossings into a synchronizer's first flop, whose hold the cluster SDC
+  does not check. The reset group's +34.3 ps is a reset synchronizer's own stage-to-stage path
+  (``u_body/u_sys_ctrl/u_resets/u_rst_sync``). At WC the same ``s_axi_bready`` path is the
+  worst hold (-8.3 ps; the flop's hold time 16.5 ps there), the cluster clock's worst +10.4 ps
+  (a port path too), every other group over +50 ps.
 * Reset group: ``u_sys_rst_sync`` drives every flop's reset of the cluster domain through one
   AO21x2 (the test-mode bypass), 98.2 ns before placement, and from there reaches data pins
   too: the core complexes' clock-gate enables (``u_core_clk_gate``), -124,638.8 ps. The SoC
@@ -516,35 +525,40 @@ run time, peak memory (OpenSTA)           3 min 3 s,   3 min 10 s,  3 min 1 s,
   the banks' responses at 900, and its outputs due by 1900, the grant by 1500). The assembled
   run is edge_main's check of the sum on the real paths.
 
-The whole sensor_node cluster, RTL of ``b36c0af`` (every register at the clock root,
-``nj_dma``'s blocks on their own clock and reset ports and its event registers on
-``clk_evt_i``, its two register slices, the DMA bridge's flag flops, the SoC-face drains and
-the reset sequence; main's RTL differs by comments and ``nj_dma``'s row fan-out moved into
-``nj_dma_rows``, proven equivalent with Yosys), with the hold budgets and the synchronizer
-constraints and hooks above (beside a layout, the synthesis at a low priority):
+The whole sensor_node cluster on main's RTL (commit ``13ea8fd``: every register at the clock
+root, ``nj_dma``'s blocks on their own clock and reset ports and its event registers on
+``clk_evt_i``, its two register slices, the DMA bridge's flag flops, the SoC-face drains of
+``m_axi``, ``d_axi`` and ``s_axi`` and the reset sequence), with the hold budgets and the
+synchronizer constraints and hooks above:
 
-* ``make synth CFG=sensor_node``: one flat run with ``syn/nj_cluster.sdc`` (32 min at
-  that priority; the flow keeps every module above 1,000 gate equivalents, and every
-  synchronizer chain): the synchronizers' stage bound (200 ps) +61.3 ps, the worst data
-  path +335.9 ps (hart 0's fetch PC, ``u_fetch.pc_q``); 488,216 cells, 80,802 um2; the
-  reset synchronizers' unbuffered trees into the core complexes' clock-gate enables
-  -69.1 ns (the reset group, before placement). BC hold +3.1 ps (the TCDM control's MBIST
-  enable, with ideal clocks).
+* ``make synth CFG=sensor_node``: one flat run with ``syn/nj_cluster.sdc`` (about 15 min,
+  14:04 to 14:19, beside the edge_main synthesis; the flow keeps every module above 1,000
+  gate equivalents, and every synchronizer chain): the synchronizers' stage bound (200 ps)
+  +61.3 ps, the worst data path +344.2 ps (the DMA launch unit's extent product,
+  ``u_body/u_dma/u_front/u_launch/prod_hi_q``); 491,967 cells, 81,608 um2; the reset
+  synchronizers' unbuffered trees into the core complexes' clock-gate enables -69.1 ns (the
+  reset group, before placement). BC hold -4.8 ps, the ``s_axi_bready`` path into the host
+  slave's SoC-face drain (as at edge_main, above); then +3.1 ps (the TCDM control's MBIST
+  enable) and, on ``soc_clk``, +4.4 ps (``dmi_rsp_ready_i`` and ``dmi_req_valid_i`` into
+  ``nj_debug``'s DMI crossing registers); all with ideal clocks.
 * ``make sta-cluster CFG=sensor_node``: ``STA_PARTS_sensor_node`` is empty, so the top level
-  is the whole cluster synthesized once more with every module kept, 507,927 instances;
+  is the whole cluster synthesized once more with every module kept (13 min 6 s, 1.1 GB),
+  512,632 instances, 26 partition instances of 13 modules, 4 reset synchronizers;
   ``syn/sta_cluster.tcl`` classifies paths by the layout partitions
   (``STA_GROUPS_sensor_node``; ``nj_fpss`` with ``nj_fpu``, ``nj_dma`` with its four
-  blocks). WC setup (1 min 15 s, 1.9 GB): no data path within 300 ps of failing, between
-  partitions or inside; the synchronizers' stages +61.3 ps; the reset group -32.3 ns before
-  placement. BC hold (1 min 30 s, 1.8 GB): every boundary at least +19.2 ps (the MBIST
-  write data into the banks' SRAMs), ``nj_dma`` into ``nj_ctrl`` +30.8 ps and its other
-  boundaries over +49 ps; inside every partition at least +30.8 ps; the crossings and the
-  reset group over +50 and +34.3 ps; cluster ports -1.2 ps (``dmi_req_valid_i`` through two
-  gates into ``nj_debug``'s SoC-side pending register, minimum input delay 0, before the
-  hold repair of that partition's layout). WC hold: every group over +50 ps but the same
-  port path (-0.0 ps).
-* Each layout partition cut from the same run's netlist on the RTL of ``548b103`` (before
-  ``nj_dma``'s block clock ports) and timed with its layout SDC at BC
+  blocks). WC setup (43 s, 2.0 GB; 213 endpoints within 300 ps): no data path within
+  300 ps of failing, between partitions or inside; the synchronizers' stages +61.3 ps (206
+  paths); the reset group -32.3 ns before placement (``soc_clk`` -28.8 ns). BC hold (44 s,
+  2.0 GB; 8,837 endpoints within 50 ps): every boundary at least +19.2 ps (the MBIST write
+  data into the banks' SRAMs), ``nj_dma`` into ``nj_ctrl`` +30.8 ps and its other
+  boundaries over +50 ps; inside every partition at least +30.8 ps; the crossings and the
+  reset group over +50 and +34.3 ps; cluster ports -4.8 ps (the ``s_axi_bready`` path,
+  before placement, as at edge_main; the cluster clock's worst +3.1 ps, the MBIST enable).
+  WC hold (44 s, 2.0 GB; 227 endpoints within 50 ps): every group over +50 ps but the
+  ports, -8.3 ps (the same path; the cluster clock's worst +10.4 ps); the synchronizers'
+  stages +74.3 ps.
+* Each layout partition cut from the ``make sta-cluster`` netlist of the RTL of ``548b103``
+  (before ``nj_dma``'s block clock ports) and timed with its layout SDC at BC
   (``syn/part/sta.tcl``, before placement): with ideal clocks every register output
   misses its minimum output delay by 61.5 ps, the 65 ps of clock tree the rule counts; with
   65 ps of latency on the registers every output meets (at least +1.8 ps), and the inputs
