@@ -130,9 +130,10 @@ Missed targets
   56; 26 before the fetch forwards a response in its arrival cycle), whose fetch misses the
   L0 and the L1 (6 cycles with the handler in the L0, target 10).
 
-(``.ci/run`` from a clean clone of ``bc7ff6c`` passed in 25 min 39 s alone on the 8-core
-development machine with an empty compile cache, the mutation table and the regression its
-critical path; a fresh machine that is slower, or has fewer cores, takes longer.)
+(``.ci/run`` from a clean clone of ``7b01b4c`` passed in 27 min 43 s alone on the 8-core
+development machine with the compile cache of earlier runs, the mutation table its critical
+path; a fresh machine that is slower, or has fewer cores, or has an empty compile cache
+(25 min 39 s for the run of ``bc7ff6c`` with an empty one), takes longer.)
 
 (The one-core FP64 dot product with FREP measures 0.996 FPU operations per cycle against
 0.9, the eight-core GEMM 95.7 % against 85 %, the DMA 0.999 read beats per SoC cycle against
@@ -282,8 +283,8 @@ Verification not yet complete
 * Narrow master: FP loads and stores reach the TCDM only; core data loads and stores from
   an error range are tested by ``ext_load_error`` (imprecise bus-error interrupt and the
   ``nj_memerr`` log), instruction refill errors by ``ext_traffic``.
-* Mutation table (``make mutants``, in CI): 41 of its 43 rows are killed in the CI run of
-  ``bc7ff6c`` (43 rows, 4 jobs, at a lower priority beside the regression, 25 min 39 s
+* Mutation table (``make mutants``, in CI): 50 of its 52 rows are killed in the CI run of
+  ``7b01b4c`` (52 rows, 4 jobs, at a lower priority beside the regression, 27 min 43 s
   wall). ``m12`` (the L1's pseudo-LRU victim choice: every way is a legal victim, only the
   hit rate changes) and ``m04`` (``nj_fpss_issue``: the stream sequence counter counting
   down keeps the at most seven tags of write-stream results in flight unique, and
@@ -337,12 +338,12 @@ Verification not yet complete
 Verification and sign-off not yet run
 -------------------------------------
 
-* ``.ci/run`` on a clean clone of ``bc7ff6c`` (main's RTL and verification code) passed
-  every target: ``make test`` 1,189 passed, 0 failed, 20 expected failures; coverage,
-  formal (69 of 69) and mutants (41 of 43 killed, 2 waived) as in the README.
+* ``.ci/run`` on a clean clone of ``7b01b4c`` (main's RTL and verification code) passed
+  every target: ``make test`` 1,210 passed, 0 failed, 20 expected failures; coverage,
+  formal (71 of 71) and mutants (50 of 52 killed, 2 waived) as in the README.
 
 * Coverage (``make coverage``, in CI): over the whole regression every unit folder meets
-  90 % of lines and branches (README; all of ``rtl/`` 99.3 % lines and 96.2 % branches with
+  90 % of lines and branches (README; all of ``rtl/`` 99.3 % lines and 96.1 % branches with
   the generated register blocks, ``rtl/ctrl/gen`` 100.0 / 99.8 %, ``rtl/dma/gen`` 100.0 /
   100.0 %, lowest ``rtl/fpss`` branches 93.1 %). Of the test plan's 108 cover points 104 are hit
   and 4 are not collected, each with its reason in

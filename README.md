@@ -207,14 +207,15 @@ simulation is not built; each partition's netlist runs in its unit bench instead
 
 ## Verification
 
-`.ci/run` on a clean clone of bc7ff6c, alone on the 8-core development machine with an empty
-compile cache: exit 0 in 25 min 39 s. `make lint elab` pass (11 min 28 s); `make test` 1,189
-passed, 0 failed, 20 expected failures (24 min 12 s, 149 CPU-minutes); `make coverage` all
-of `rtl/` 99.3 % lines / 96.2 % branches with the generated register blocks (`rtl/ctrl/gen`
-100.0 / 99.8 %, `rtl/dma/gen` 100.0 / 100.0 %), lowest lines `rtl/axi` 97.1 %, lowest
-branches `rtl/fpss` 93.1 %, plan cover points 104 hit and 4 not collected (with reasons) of
-108; `make formal` 69 of 69 (22 min 13 s wall); `make mutants` 41 of 43 rows killed, 2
-waived (`m12`, `m04`; 25 min 39 s).
+`.ci/run` on a clean clone of 7b01b4c, alone on the 8-core development machine with the
+compile cache of earlier runs: exit 0 in 27 min 43 s. `make lint elab` pass (15 min 17 s);
+`make test` 1,210 passed, 0 failed, 20 expected failures (16 min 2 s, 107 CPU-minutes);
+`make coverage` all of `rtl/` 99.3 % lines / 96.1 % branches with the generated register
+blocks (`rtl/ctrl/gen` 100.0 / 99.8 %, `rtl/dma/gen` 100.0 / 100.0 %), lowest lines
+`rtl/axi` 97.5 %, lowest branches `rtl/fpss` 93.1 %, plan cover points 104 hit and 4 not
+collected (with reasons) of 108; `make formal` 71 of 71 (25 min 9 s wall); `make mutants`
+50 of 52 rows killed, 2 waived (`m12`, `m04`; 27 min 43 s). `make sim CFG=edge_main
+TEST=dot_fp64 SEED=7` on the same clone: PASS (4112 cycles).
 
 - Regression (`make test`): the driver's host test, the unit benches of every unit, the
   top-level tests of both configurations against the C++ cluster model in lock step, the
@@ -224,18 +225,18 @@ waived (`m12`, `m04`; 25 min 39 s).
 - Coverage (`make coverage`): line and branch coverage of `rtl/` merged over the whole
   regression, 90 % per unit folder. The exclusions and their reasons are in
   `dv/coverage/coverage.vlt`; the plan's cover points in `dv/coverage/cover_points.txt`.
-- Formal (`make formal`): 69 SymbiYosys runs, 66 unbounded proofs (k-induction or pdr)
-  and 3 cover runs, all pass: among them the TCDM arbiter and crossbar, the bank's SECDED
+- Formal (`make formal`): 71 SymbiYosys runs, 67 unbounded proofs (k-induction or pdr)
+  and 4 cover runs, all pass: among them the TCDM arbiter and crossbar, the bank's SECDED
   code and its control (response order, LR/SC, merge, scrubber), the CDC FIFOs, the
   handshake and level synchronizers under a synchronizer model with metastability, the
-  AXI CDC bridge's five channels, the DMA's CDC bridge, the SoC-face drain, the AXI
+  AXI CDC bridge's five channels, the DMA's CDC bridge, the SoC-face drains of the managers and of the host slave, the AXI
   interconnect and its error subordinate, the AXI-to-TCDM adapter, the DMA's AXI engines
   and lanes, the stream credits, the core's scoreboard, the power controller's Q-channel
   and host gate, and in the FP subsystem the FREP sequencer (against a reference of the
   FREP semantics and its discard counts), the FP LSU, the sync path, the write tracking,
   the write-back, the FPU request register and the CSRs. The FP issue stage and the FPU have no proofs. List and properties: verification
   chapter.
-- Mutation (`make mutants`): 43 rows (`dv/mutants/mutants.tsv`), each mutant on a scratch
+- Mutation (`make mutants`): 52 rows (`dv/mutants/mutants.tsv`), each mutant on a scratch
   copy of the sources against its unit's tests; two waived with their reasons, three
   planted bugs among the rows.
 - Every bound checker enables its properties only after it has seen its reset; fixed-seed
