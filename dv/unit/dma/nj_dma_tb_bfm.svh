@@ -181,6 +181,7 @@ task automatic reset_dut(int unsigned n);
   soc_rst_n = 1'b0;
   bfm_idle();
   repeat (n) @(negedge clk);
+  check_in_reset();
   rst_n = 1'b1;
   @(negedge soc_clk);
   soc_rst_n = 1'b1;
@@ -201,8 +202,57 @@ task automatic reset_dut(int unsigned n);
   agent.w_beats = 0;
 endtask
 
-// Reset values of the DMA chapter.
-task automatic check_reset_state();
+// Staging set s has storage: a set of one of the configuration's harts, or the host's set.
+function automatic bit set_present(int unsigned s);
+  return (s < NumHarts) || (s == HostSet);
+endfunction
+
+function automatic string stage_reg_name(logic [11:0] off);
+  case (off)
+    RSrc: return "SRC";
+    RDst: return "DST";
+    RLen: return "LEN";
+    RReps1: return "REPS1";
+    RSs1: return "SRC_STRIDE1";
+    RDs1: return "DST_STRIDE1";
+    RReps2: return "REPS2";
+    RSs2: return "SRC_STRIDE2";
+    RDs2: return "DST_STRIDE2";
+    RIrqEn: return "IRQ_ENABLE";
+    RIrqSt: return "IRQ_STATUS";
+    RIrqClr: return "IRQ_CLEAR";
+    RLaunch: return "LAUNCH";
+    RLastId: return "LAST_ID";
+    default: return $sformatf("offset 0x%02h", off);
+  endcase
+endfunction
+
+// Reset value of a staging register of a present set (DMA chapter, register map): REPS1 and
+// REPS2 are 1, every other register 0 (IRQ_STATUS: no transfer has completed since the
+// reset; IRQ_CLEAR reads as zero). A set without storage reads 0 throughout.
+function automatic logic [31:0] stage_reset_value(logic [11:0] off);
+  return (off == RReps1 || off == RReps2) ? 32'h1 : 32'h0;
+endfunction
+
+// Bits of a written value that a present set holds (field widths of the register map).
+function automatic logic [31:0] stage_field_mask(logic [11:0] off);
+  case (off)
+    RReps1, RReps2: return 32'h0000_ffff;
+    RIrqEn: return 32'h0000_0003;
+    default: return 32'hffff_ffff;
+  endcase
+endfunction
+
+// Both resets asserted: the registered interrupt levels are low (asynchronous reset).
+task automatic check_in_reset();
+  if (hart_irq != '0) fail($sformatf("hart_irq_o 0x%0h while reset is asserted", hart_irq));
+endtask
+
+// Reset values of the DMA chapter: the global registers, every register but LAUNCH (a read
+// launches) of all nine staging sets, and every XFER_STATUS entry. With every_set low (the
+// power-on check of the tests other than reset) only REPS1, REPS2 and IRQ_STATUS of sets 0,
+// 4 and 8 and XFER_STATUS[0] are read, which keeps those tests' cycles and random sequences.
+task automatic check_reset_state(bit every_set = 1'b1);
   logic [31:0] v;
   if (!idle) fail("idle_o low after reset");
   if (hart_irq != '0) fail("hart_irq_o high after reset");
@@ -219,17 +269,23 @@ task automatic check_reset_state();
   end
   reg_rd(HostSet, RWidth, v);
   if (v[15:0] != DW) fail($sformatf("DATA_WIDTH %0d, configuration %0d", v[15:0], DW));
-  for (int s = 0; s < 9; s += 4) begin
-    // A set of a hart the configuration lacks has no storage and reads 0.
-    logic [31:0] reps;
-    reps = ((s < NumHarts) || (s == HostSet)) ? 32'h1 : 32'h0;
-    reg_rd(HostSet, set_reg(s, RReps1), v);
-    if (v != reps) fail($sformatf("set %0d REPS1 %0d after reset", s, v));
-    reg_rd(HostSet, set_reg(s, RReps2), v);
-    if (v != reps) fail($sformatf("set %0d REPS2 %0d after reset", s, v));
-    reg_rd(HostSet, set_reg(s, RIrqSt), v);
-    if (v[1:0] != 2'b00) fail($sformatf("set %0d IRQ_STATUS %0d after reset", s, v));
+  for (int unsigned s = 0; s < 9; s++) begin
+    if (!every_set && s % 4 != 0) continue;
+    for (int unsigned off = 0; off <= RLastId; off += 4) begin
+      logic [31:0] want;
+      if (off == RLaunch) continue;
+      if (!every_set && off != RReps1 && off != RReps2 && off != RIrqSt) continue;
+      // A set of a hart the configuration lacks has no storage and reads 0.
+      want = set_present(s) ? stage_reset_value(12'(off)) : 32'h0;
+      reg_rd(HostSet, set_reg(s, 12'(off)), v);
+      if (v !== want) begin
+        fail($sformatf("set %0d %s 0x%08h after reset, expected 0x%08h", s,
+                       stage_reg_name(12'(off)), v, want));
+      end
+    end
   end
-  reg_rd(HostSet, RXfer, v);
-  if (v[17:16] != 2'd0) fail($sformatf("XFER_STATUS[0] state %0d after reset", v[17:16]));
+  for (int unsigned e = 0; e < (every_set ? 16 : 1); e++) begin
+    reg_rd(HostSet, RXfer + 12'(4 * e), v);
+    if (v !== 32'h0) fail($sformatf("XFER_STATUS[%0d] 0x%08h after reset", e, v));
+  end
 endtask

@@ -362,7 +362,7 @@ module tb_dma;
       agent.run();
     join_none
     reset_dut(20);
-    check_reset_state();
+    check_reset_state(test_name == "reset");
     case (test_name)
       "align": test_align();
       "cross4k": test_cross4k();
