@@ -159,6 +159,33 @@ frep_stagger_fields          both                staggering changes operand fiel
                                                  NumPy bit for bit and the model; results copied
                                                  out and compared with the model; ``PERF
                                                  dma_double_buffer_cycles``
+``dma_regs_reset``           both                reset values of the DMA register block (DMA
+                                                 chapter, register map; debug chapter, Reset and
+                                                 ``ndmreset``): the 139 registers a read does not
+                                                 change (22 global: ``INFO`` to ``ABORT`` and the
+                                                 16 ``XFER_STATUS`` entries; 13 in each of the
+                                                 nine staging sets, ``LAUNCH`` not read; absent
+                                                 sets read 0) against the register table's reset
+                                                 values and the configuration table, at power-on,
+                                                 after the cluster reset (16 SoC cycles) and
+                                                 after ``ndmreset`` (``ndmresetpending`` polled
+                                                 until clear); before each reset the registers
+                                                 moved off their reset values: a transfer from
+                                                 every present set with ``IRQ_ENABLE`` set (the
+                                                 host set's into an SLVERR range, cause 7),
+                                                 seeded random values in the ten writable words
+                                                 of all nine sets read back (field widths; absent
+                                                 sets read 0 and refuse a launch as zero length),
+                                                 and two host transfers in flight with DMA-port
+                                                 requests open when the reset comes; after the
+                                                 resets a 2-D transfer from hart 0's set and the
+                                                 two cut transfers complete, IDs from 0 again,
+                                                 data against the DMA port's fill bytes and the
+                                                 source pattern, TCDM and DMA-port memory against
+                                                 the model; each mismatch named by set and
+                                                 register and marked when it is the value held
+                                                 before the reset; host B and R readies withheld
+                                                 (30 %); seeds 193 (edge_main) and 194
 ``riscv-tests:*``            edge_main (rv32ui,  the official ISA suite in the project's
                              um, ua, uf, ud,     environment, one entry per test: model
                              mi),
@@ -1070,11 +1097,19 @@ lanes, abort on SLVERR, DECERR or an uncorrectable TCDM word with drain, softwar
 completion status, per-set and host interrupts, events, ``launch_stop_i``, ``idle_o``.
 
 Unit bench ``dv/unit/dma`` and ``dv/unit/dma_sensor_node`` (verification chapter, "DMA unit
-bench"): ``align``, ``cross4k``, ``shapes``, ``queue``, ``idwrap``, ``baddesc``,
-``errors``, ``abort``, ``reset``, ``contention``, ``perf``, ``random``. Top level:
-``dma_copy``, ``dma_errors``, ``dma_bw``, ``dma_double_buffer``, ``dma_irq_host`` (the host
-waits on ``irq_dma_o`` through the driver, checks the copied data and that the clear drops
-the line); planned ``qchannel_dma_busy``. Proved (verification chapter, formal proofs): the
+bench"): ``align``, ``cross4k``, ``shapes``, ``queue``, ``idwrap``, ``baddesc``, ``errors``,
+``abort``, ``reset``, ``contention``, ``perf``, ``random``, ``overlap``, ``abort_ids``.
+``reset`` puts both resets under traffic three times, each time with the staging registers
+moved off their reset values (a transfer from every present set with interrupts enabled, a
+third of them failing on an SLVERR B; random values in every writable word of all nine sets;
+the running transfers' sets written again under traffic), and checks every register but
+``LAUNCH`` of all nine sets (present sets at their reset values, absent sets 0), the 16
+``XFER_STATUS`` entries and the global registers at power-on and after each reset, and
+``hart_irq_o`` low while reset is held. Top level: ``dma_copy``, ``dma_errors``, ``dma_bw``,
+``dma_double_buffer``, ``dma_regs_reset`` (table above), ``dma_irq_host`` (the host waits on
+``irq_dma_o`` through the driver, checks the copied data and that the clear drops the line);
+planned ``qchannel_dma_busy``. Mutant ``m50`` (the staging sets' descriptor words left out
+of the reset), killed by ``dma_reset``. Proved (verification chapter, formal proofs): the
 CDC bridge (``dma_cdc_bridge_em``, ``_sn``: at both data widths, with each CDC FIFO read as
 its proved contract, every channel's beats neither created nor lost, in order with their
 payload, flags back within four edges; ``dma_cdc_bridge_flags_em``, ``_flags_sn``: on the
@@ -1427,6 +1462,33 @@ assertions on).
   equal NumPy bit for bit, ``PERF dma_double_buffer_cycles = 3803 cycles`` for eight
   chunks on eight harts) The sensor_node runs were not made on the design (its
   Verilator build did not fit in the time available on the loaded machine).
+* DMA register reset values: ``dma_regs_reset`` passes on the design at both configurations
+  (seeds 193 and 194 of ``dv/tests/top.list``) and on the stand-alone model (step 4, the
+  ``ndmreset``, skipped without a design). Registers checked in steps 1 to 5: 139, 291, 139,
+  430 and 139 at both; words written in each of steps 2 and 4: 210 at edge_main, 150 at
+  sensor_node. At each reset ``STATUS`` reads 0x102 with 6 (edge_main) and 4 (sensor_node)
+  DMA-port requests open; the cluster reset request takes 34 and 33 cluster cycles (16 SoC
+  cycles asserted), and ``ndmresetpending`` reads clear 240 and 71 cluster cycles after the
+  write of 1. 193 us and 164 us simulated, 47 to 58 s and 12 to 13 s wall. With ``stage_q <=
+  '0;`` dropped from the reset of ``rtl/dma/nj_dma_stage.sv`` (``SRC``, ``DST``, ``LEN`` and
+  the four strides of every present set not reset) it fails at both configurations in every
+  checking step: at edge_main 63 of 139 registers differ at step 1 (random initial state),
+  63 at step 3, 63 at step 4 and 49 at step 5, at sensor_node 21, 21, 21 and 7; after a
+  reset each mismatch is the value written before it (``step 3 (after the cluster reset):
+  set 0 SRC read 0x7e8c55d1, expected 0x00000000 (its value before the reset)``). It also
+  fails at both configurations with ``irq_enable_q``, ``irq_status_q`` or ``last_id_q`` left
+  out of the reset (each run once, the file restored). DMA unit bench: 28 of 28 tests pass;
+  ``dma_reset`` runs in 0.76 s, ``dma_sn_reset`` in 0.24 s. With the same ``stage_q`` fault
+  ``dma_reset`` fails with 252 errors and ``dma_sn_reset`` with 84, the first at the
+  power-on check from the random initial state (``set 0 SRC 0x7ef6e1cc after reset, expected
+  0x00000000``, cycle 89); with zero initial state the first reset under traffic catches it
+  (``set 0 SRC 0x53893d51 after reset``, cycle 4395). ``dma_reset`` also fails, with random
+  and with zero initial state, with ``irq_enable_q`` (``set 0 IRQ_ENABLE 0x00000003 after
+  reset``), ``irq_status_q`` (``set 0 IRQ_STATUS 0x00000003 after reset``) or ``last_id_q``
+  (``set 0 LAST_ID 0x0000000a after reset``) left out of the reset, and with ``hart_irq_q``
+  left out of it (``hart_irq_o 0xed while reset is asserted``: only the check while reset is
+  held sees it, the level is 0 one cycle after the release). The other 13 tests of each
+  bench read at power-on what they read before, so their cycles and figures are unchanged.
 * System-level tests (``riscv-tests:*``, ``rnd_multi.*``, ``irq_lockstep``, ``ext_traffic``,
   ``reset_rerun.*``, ``host_load_64k``), on the branch with main merged, sensor_node build:
   every new test passes (``rnd_multi.1`` to ``.3``, ``irq_lockstep`` with 4 interrupts per
@@ -1519,7 +1581,10 @@ assertions on).
   register, the kept B and R, the drain-mode response, the R table, the AW and AR gates,
   the drain-mode B condition), written by hand, are each killed by
   ``axi_sub_face_drain`` ``small_s1`` (``python3 dv/run.py mutants --filter 'm4[1-9]'``:
-  9 killed, 0 survived, 25 s wall).
+  9 killed, 0 survived, 25 s wall). Row ``m50`` (the DMA staging sets' reset: ``SRC``,
+  ``DST``, ``LEN`` and the four strides of every present set left out of it), written by
+  hand, is killed by ``dma_reset`` (``python3 dv/run.py mutants --filter '^m50$'``: 88 s
+  wall with the bench build on 1 job).
 * Host slave SoC-face drain: the nine tests of ``dv/unit/axi_sub_face_drain`` pass (1.000
   writes per cycle in each throughput phase; verification chapter, Host slave SoC-face drain
   unit bench), the proof ``axi_sub_face_drain`` and its cover run pass (verification chapter,

@@ -244,7 +244,8 @@ The host agent itself applies random delays before valid (``+host_delay=<cycles>
 each cycle with that probability, drawn from the run's seeded random numbers. At 0 the readies
 stay high and no random number is drawn, so the tests without the setting (every performance
 test among them) keep their cycle counts. ``ext_traffic``, ``dma_copy``, ``dma_errors``,
-``rnd_multi.*`` and ``reset_rerun.*`` run with 30 %, ``host_backpressure`` with 50 %. Mailbox
+``dma_regs_reset``, ``rnd_multi.*`` and ``reset_rerun.*`` run with 30 %, ``host_backpressure``
+with 50 %. Mailbox
 kind ``NJ_HOST_WRITE_AW_ONLY`` sends only the AW of a burst write and holds its W beats;
 ``NJ_HOST_WRITE_W_OWED`` later sends the beats the held write owes and waits for its B (a
 write issued while one is held, or one still held at the end, fails the test); it and the
@@ -638,9 +639,10 @@ Reset under traffic
 middle of whatever the harts, the narrow master and the memory agents are doing; each reset is
 released at an edge of its own clock, and the host agent then waits for the synchronizers.
 The memory agents and the trace monitors drop their state while reset is low. The model resets
-its harts and control block and keeps the TCDM contents (``Cluster::reset_keep_memory``); the
-scoreboard drops every pending comparison but keeps the errors found so far. The host program
-then reopens the driver, reloads the image and reruns the kernel, which must pass.
+its harts, control block and DMA engine and keeps the TCDM contents
+(``Cluster::reset_keep_memory``); the scoreboard drops every pending comparison but keeps the
+errors found so far. The host program then reopens the driver, reloads the image and reruns
+the kernel, which must pass.
 
 The debug module's ``ndmreset`` resets the cluster but not its reset pins: the bench
 watches the cluster's system resets (``sys_rst_n``, ``soc_sys_rst_n``). When the system
@@ -848,9 +850,41 @@ absent harts 2 to 7 read 0 after writes and refuse a launch as zero length), ``e
 (SLVERR and DECERR on
 R and B at the first, a middle and the last beat of a burst; uncorrectable TCDM words at the
 first, a middle and the last word), ``abort`` (running, queued, completed and unknown IDs),
-``reset`` (both resets under traffic), ``contention`` (low TCDM grant rates), ``perf``
-(zero-wait memory: launch latency, read and write beats per SoC cycle, PERF lines),
-``overlap``, ``abort_ids`` and ``random``.
+``reset`` (both resets under traffic, every staging register's reset value; below),
+``contention`` (low TCDM grant rates), ``perf`` (zero-wait memory: launch latency, read and
+write beats per SoC cycle, PERF lines), ``overlap``, ``abort_ids`` and ``random``.
+
+``reset`` asserts both resets three times while transfers of both directions run (AXI bursts
+and TCDM requests outstanding); the round fails if no transfer is running or hart 0's
+interrupt level is low when the reset comes. Before each reset the staging registers are
+moved off their reset values: a transfer launched from every present set completes with
+``IRQ_ENABLE`` random and not zero, those of a third of the sets into an SLVERR range (B
+error, cause 7, ``IRQ_STATUS.err``), which sets ``IRQ_STATUS``, ``LAST_ID`` and
+``hart_irq_o``; random values other than the reset values go into every writable word of all
+nine sets (the descriptor words and ``IRQ_ENABLE``; the read-only words are written too and
+must not change) and are read back, a present set holding them within its field widths and
+an absent set reading 0; and the sets the running transfers were launched from are written
+again through their own ports once their launch reads have returned, and read back.
+``reset_dut`` checks that ``hart_irq_o`` is low while reset is held. ``check_reset_state``,
+run at power-on and after each reset, checks ``idle_o`` high, ``hart_irq_o`` low,
+``NEXT_ID``, ``DONE_ID``, ``STATUS``, ``INFO`` and ``DATA_WIDTH``, every register but
+``LAUNCH`` (a read launches) of all nine staging sets, a present set against the register
+map's reset values (``REPS1`` and ``REPS2`` 1, every other register 0) and an absent set
+against 0, and all 16 ``XFER_STATUS`` entries against 0; then a new batch runs normally. The
+other tests' power-on check reads what it read before (``REPS1``, ``REPS2`` and
+``IRQ_STATUS`` of sets 0, 4 and 8 and ``XFER_STATUS[0]`` besides the global registers), so
+their cycles and random sequences stay as they were. Planted bugs (scratch edits, reverted):
+``stage_q <= '0;`` dropped from the reset of ``nj_dma_stage`` (``SRC``, ``DST``, ``LEN`` and
+the four strides of every present set not reset) fails ``reset`` at both configurations (252
+errors at edge_main, 84 at sensor_node), first at the power-on check from the random initial
+state (``set 0 SRC 0x7ef6e1cc after reset, expected 0x00000000``, cycle 89) and, with zero
+initial state, after the first reset under traffic (cycle 4395); ``irq_enable_q``,
+``irq_status_q`` or ``last_id_q`` left out of the reset fails it at edge_main with random
+and with zero initial state (set 0's ``IRQ_ENABLE`` 3, ``IRQ_STATUS`` 3 or ``LAST_ID`` 10
+after the reset); ``hart_irq_q`` left out of it is seen only by the check while reset is
+held (``hart_irq_o 0xed while reset is asserted``), the level being 0 one cycle after the
+release. The first of these is the mutation table's row ``m50`` (section "Mutation
+testing").
 
 ``overlap`` launches a transfer whose source overlaps the destination of the transfer
 launched just before it, in both directions, with the source starting before, inside or
@@ -1558,14 +1592,15 @@ planted bugs (the table below and the test plan). Rows written by hand after the
 master's and DMA manager's SoC-face drain ``nj_axi_face_drain`` in ``rtl/axi``, against
 ``dv/unit/axi_face_drain``), ``m38`` (the FP sequencer's discard counts, against
 ``fpss_frep_req`` first), ``m39`` and ``m40`` (the DMA engine's register slices around the
-realignment, against ``dv/unit/dma``) and ``m41`` to ``m49`` (the host slave's SoC-face
-drain ``nj_axi_sub_face_drain`` in ``rtl/axi``, against ``dv/unit/axi_sub_face_drain``); a
-comment line of the table says so for each group. The table has 52 rows: 49 mutants (30
-drawn, 19 by hand) and the 3 plants.
+realignment, against ``dv/unit/dma``), ``m41`` to ``m49`` (the host slave's SoC-face drain
+``nj_axi_sub_face_drain`` in ``rtl/axi``, against ``dv/unit/axi_sub_face_drain``) and
+``m50`` (the DMA staging sets' reset, against the reset test of ``dv/unit/dma`` and
+``dv/unit/dma_sensor_node``); a comment line of the table says so for each group. The table
+has 53 rows: 50 mutants (30 drawn, 20 by hand) and the 3 plants.
 Columns: id, unit, class, file, line, original statement, mutant, the unit tests run
 (``bench/test``, in order), result, the test that kills it; lines starting with ``#`` are
 comments. A row runs unit-bench tests only: a top-level test would need a cluster build per
-mutant (below, for ``m37`` and ``m38``, run once by hand).
+mutant (below, for ``m37``, ``m38`` and ``m50``, run once by hand).
 
 The debug module's rows, run with ``python3 dv/run.py mutants --filter '^m3[456]$'`` (3
 jobs, 240 s wall), are all killed by ``debug_ports_directed``:
@@ -1631,8 +1666,9 @@ manager side's ready is low in drain mode, as with the unit bench's manager mode
 (the drain's own ready is the AXI chapter's rule, not the bridge's reset value).
 
 The DMA engine's rows, run with ``python3 dv/run.py mutants --filter '^m(39|40)$'`` (2
-jobs, niced, beside other builds, 88 s wall with a warm compiler cache), are killed by their
-one test each:
+jobs, niced, beside other builds, 88 s wall with a warm compiler cache) and ``python3
+dv/run.py mutants --filter '^m50$'`` (88 s wall with the bench build on 1 job), are each
+killed by the first test of their row:
 
 .. list-table::
    :header-rows: 1
@@ -1653,6 +1689,18 @@ one test each:
        slice is full (``.beat_ready_i (1'b1),`` in ``u_axi_rd``)
      - ``dma/dma_cross4k`` (19 s with the build): the handshake checker of the read
        engine's beats, ``a_valid_held`` (valid withdrawn before ready), 625 ns into the run
+   * - ``m50``
+     - ``nj_dma_stage`` (control): ``SRC``, ``DST``, ``LEN`` and the four strides of every
+       present staging set left out of the reset, ``REPS1`` and ``REPS2`` still reset
+       (``stage_q       <= '0;`` made ``;``)
+     - ``dma/dma_reset``: ``check_reset_state`` finds the descriptor words of the present
+       sets off their reset value 0 (the same edit applied by hand:
+       252 errors, the first ``set 0 SRC 0x7ef6e1cc after reset, expected 0x00000000`` at
+       the power-on check from the random initial state, cycle 89)
+
+The same edit, applied by hand, fails the top-level ``dma_regs_reset`` at both
+configurations in every checking step, each mismatch after a reset being the value written
+before it (test plan, Status).
 
 The host slave's SoC-face drain's rows, run with ``python3 dv/run.py mutants --filter
 'm4[1-9]'`` (9 killed, 0 survived, 25 s wall), are each killed by the first of their six
