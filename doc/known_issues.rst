@@ -130,9 +130,9 @@ Missed targets
   56; 26 before the fetch forwards a response in its arrival cycle), whose fetch misses the
   L0 and the L1 (6 cycles with the handler in the L0, target 10).
 
-(``.ci/run`` from a clean clone of ``7b01b4c`` passed in 27 min 43 s alone on the 8-core
-development machine with the compile cache of earlier runs, the mutation table its critical
-path; a fresh machine that is slower, or has fewer cores, or has an empty compile cache
+(``.ci/run`` from a clean clone of ``c2fa821`` passed in 32 min 58 s alone on the 8-core
+development machine with a compile cache holding only a few unit-bench and cluster builds,
+the mutation table its critical path; a fresh machine that is slower, or has fewer cores, or has an empty compile cache
 (25 min 39 s for the run of ``bc7ff6c`` with an empty one), takes longer.)
 
 (The one-core FP64 dot product with FREP measures 0.996 FPU operations per cycle against
@@ -283,8 +283,8 @@ Verification not yet complete
 * Narrow master: FP loads and stores reach the TCDM only; core data loads and stores from
   an error range are tested by ``ext_load_error`` (imprecise bus-error interrupt and the
   ``nj_memerr`` log), instruction refill errors by ``ext_traffic``.
-* Mutation table (``make mutants``, in CI): 50 of its 52 rows are killed in the CI run of
-  ``7b01b4c`` (52 rows, 4 jobs, at a lower priority beside the regression, 27 min 43 s
+* Mutation table (``make mutants``, in CI): 51 of its 53 rows are killed in the CI run of
+  ``c2fa821`` (53 rows, 4 jobs, at a lower priority beside the regression, 32 min 58 s
   wall). ``m12`` (the L1's pseudo-LRU victim choice: every way is a legal victim, only the
   hit rate changes) and ``m04`` (``nj_fpss_issue``: the stream sequence counter counting
   down keeps the at most seven tags of write-stream results in flight unique, and
@@ -338,9 +338,9 @@ Verification not yet complete
 Verification and sign-off not yet run
 -------------------------------------
 
-* ``.ci/run`` on a clean clone of ``7b01b4c`` (main's RTL and verification code) passed
-  every target: ``make test`` 1,210 passed, 0 failed, 20 expected failures; coverage,
-  formal (71 of 71) and mutants (50 of 52 killed, 2 waived) as in the README.
+* ``.ci/run`` on a clean clone of ``c2fa821`` (main's RTL and verification code) passed
+  every target: ``make test`` 1,214 passed, 0 failed, 20 expected failures; coverage,
+  formal (71 of 71) and mutants (51 of 53 killed, 2 waived) as in the README.
 
 * Coverage (``make coverage``, in CI): over the whole regression every unit folder meets
   90 % of lines and branches (README; all of ``rtl/`` 99.3 % lines and 96.1 % branches with

@@ -207,15 +207,16 @@ simulation is not built; each partition's netlist runs in its unit bench instead
 
 ## Verification
 
-`.ci/run` on a clean clone of 7b01b4c, alone on the 8-core development machine with the
-compile cache of earlier runs: exit 0 in 27 min 43 s. `make lint elab` pass (15 min 17 s);
-`make test` 1,210 passed, 0 failed, 20 expected failures (16 min 2 s, 107 CPU-minutes);
-`make coverage` all of `rtl/` 99.3 % lines / 96.1 % branches with the generated register
-blocks (`rtl/ctrl/gen` 100.0 / 99.8 %, `rtl/dma/gen` 100.0 / 100.0 %), lowest lines
-`rtl/axi` 97.5 %, lowest branches `rtl/fpss` 93.1 %, plan cover points 104 hit and 4 not
-collected (with reasons) of 108; `make formal` 71 of 71 (25 min 9 s wall); `make mutants`
-50 of 52 rows killed, 2 waived (`m12`, `m04`; 27 min 43 s). `make sim CFG=edge_main
-TEST=dot_fp64 SEED=7` on the same clone: PASS (4112 cycles).
+`.ci/run` on a clean clone of c2fa821, alone on the 8-core development machine with a
+compile cache holding only a few unit-bench and cluster builds: exit 0 in 32 min 58 s.
+`make lint elab` pass (15 min 22 s); `make test` 1,214 passed, 0 failed, 20 expected
+failures (31 min 14 s, 189 CPU-minutes); `make coverage` all of `rtl/` 99.3 % lines /
+96.1 % branches with the generated register blocks (`rtl/ctrl/gen` 100.0 / 99.8 %,
+`rtl/dma/gen` 100.0 / 100.0 %), lowest lines `rtl/axi` 97.5 %, lowest branches `rtl/fpss`
+93.1 %, plan cover points 104 hit and 4 not collected (with reasons) of 108; `make formal`
+71 of 71 (28 min 57 s wall); `make mutants` 51 of 53 rows killed, 2 waived (`m12`, `m04`;
+32 min 58 s). `make sim CFG=edge_main TEST=dot_fp64 SEED=7` on the same clone: PASS
+(4112 cycles).
 
 - Regression (`make test`): the driver's host test, the unit benches of every unit, the
   top-level tests of both configurations against the C++ cluster model in lock step, the
@@ -236,7 +237,7 @@ TEST=dot_fp64 SEED=7` on the same clone: PASS (4112 cycles).
   FREP semantics and its discard counts), the FP LSU, the sync path, the write tracking,
   the write-back, the FPU request register and the CSRs. The FP issue stage and the FPU have no proofs. List and properties: verification
   chapter.
-- Mutation (`make mutants`): 52 rows (`dv/mutants/mutants.tsv`), each mutant on a scratch
+- Mutation (`make mutants`): 53 rows (`dv/mutants/mutants.tsv`), each mutant on a scratch
   copy of the sources against its unit's tests; two waived with their reasons, three
   planted bugs among the rows.
 - Every bound checker enables its properties only after it has seen its reset; fixed-seed
