@@ -141,8 +141,10 @@ the mutation table its critical path; a fresh machine that is slower, or has few
 corner before placement: every edge_main partition meets its budgets, ``nj_core_complex``
 at +108.5 ps after it missed by 362, 106 and 37.3 ps in the earlier attempts, the assembled
 edge_main netlist at +61.3 ps (the synchronizer stages; between partitions over +300 ps;
-hold +3.1 ps at a cluster port, +28.8 ps between partitions), the whole sensor_node cluster
-at +335.9 ps (hold +3.1 ps): all met.)
+hold -4.8 ps BC / -8.3 ps WC at one port path (``s_axi_bready``, before placement), the
+cluster clock's worst +3.1 ps, +28.8 ps between partitions), the whole sensor_node cluster
+at +344.2 ps (hold -4.8 ps at that port path, +3.1 ps elsewhere): met but that port path
+(below).)
 
 Verification not yet complete
 -----------------------------
