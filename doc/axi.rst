@@ -525,7 +525,11 @@ Checkers (``dv/assert/axi``)
 ----------------------------
 
 ``nj_axi_bind.sv`` (a module holding ``bind`` statements; a bench instantiates it, or
-lists it as a top) attaches one checker to every instance of each module; ``assert.f``
+lists it as a top) attaches one checker to every instance of each module, except the CDC
+bridge's: its checker needs the drain mode of the drains around the bridge, which the bridge
+does not see, so it is bound per bridge into ``nj_cluster_soc_face``
+(``u_host_bridge_checker`` and ``u_ext_bridge_checker``, with the drains' ``drain_i``), and a
+bench that instantiates a bridge instantiates its checker beside it (drains 0). ``assert.f``
 lists the files. The common cells carry their own checkers (``dv/assert/common``).
 
 * ``nj_axi_protocol_checker`` (used by all of the following, on every AXI port): each
@@ -535,7 +539,11 @@ lists the files. The common cells carry their own checkers (``dv/assert/common``
   order, so ``last`` on the wrong beat fails); every B has an outstanding AW of its ID and
   follows a completed W burst; every R has an outstanding AR of its ID, with ``last``
   exactly on beat ``len`` + 1 (per ID, in order); optionally ID bits above ``[4:0]`` zero
-  on AW and AR (manager ports of the interconnect, the converter's port).
+  on AW and AR (manager ports of the interconnect, the converter's port). Inputs
+  ``req_drain_i`` and ``rsp_drain_i`` (default 0): high in a cycle in which a drain in front
+  of the port holds the AW, W and AR valids (the B and R valids) low; a valid presented
+  without ready may fall in such a cycle, while a payload change with the valid still high,
+  and every other rule, still fail.
 * ``nj_axi_interconnect_checker``: protocol on the three manager ports and the five
   subordinate ports (including the error subordinate); no AW (AR) granted while a
   manager's counter is at ``MaxTxn``; no B (last R) returned to a manager whose counter is
@@ -557,8 +565,13 @@ lists the files. The common cells carry their own checkers (``dv/assert/common``
   manager face (destination clock), each while its side is out of reset, except from the
   other side's reset assertion to its own side's (a side in reset alone shows its pointers
   at 0 to the other, whose face means nothing until it is reset too; a side released first
-  after both were reset is checked at once); a lost or duplicated beat in a crossing shows as a W count, B or R error on one of the faces. The
-  FIFOs' own full/empty checks are in the common cell checker.
+  after both were reset is checked at once). From the start of drain mode a valid that a
+  drain withdraws from a face is not flagged (``src_drain_i``: the host slave's drain
+  withdraws AW, W and AR at ``u_host_bridge``'s subordinate face; ``dst_drain_i``: the
+  narrow master's drain withdraws B and R at ``u_ext_bridge``'s manager face); the
+  properties otherwise stay on. A lost or duplicated beat in a crossing shows as a W count,
+  B or R error on one of the faces. The FIFOs' own full/empty checks are in the common cell
+  checker.
 * ``nj_axi_err_sub_checker``: protocol on the port; every B and R beat is DECERR.
 * ``nj_axi_face_drain_checker``: at the SoC side, in both modes and across the changes of
   mode, AW, AR and W keep valid and payload until their handshake; a W beat only with or

@@ -1,15 +1,37 @@
-// nj_axi_bind: attaches the AXI unit's checkers to every instance of its modules.
+// nj_axi_bind: attaches the AXI unit's checkers to every instance of its modules. The CDC
+// bridge's checker needs the drain mode of the drains around the bridge, which the bridge
+// does not see: it is bound per bridge into nj_cluster_soc_face, and a bench that
+// instantiates a bridge instantiates its checker beside it.
 module nj_axi_bind;
 
-  bind nj_axi_cdc_bridge nj_axi_cdc_bridge_checker u_checker (
-      .src_clk_i (src_clk_i),
-      .src_rst_ni(src_rst_ni),
-      .src_req_i (src_req_i),
-      .src_rsp_i (src_rsp_o),
-      .dst_clk_i (dst_clk_i),
-      .dst_rst_ni(dst_rst_ni),
-      .dst_req_i (dst_req_o),
-      .dst_rsp_i (dst_rsp_i)
+  // The host slave's bridge: its subordinate face behind the host slave's drain (AW, W and
+  // AR withdrawn in drain mode), its manager face at the interconnect.
+  bind nj_cluster_soc_face nj_axi_cdc_bridge_checker u_host_bridge_checker (
+      .src_clk_i  (soc_clk_i),
+      .src_rst_ni (soc_sys_rst_ni),
+      .src_req_i  (soc_host_req),
+      .src_rsp_i  (soc_host_rsp),
+      .src_drain_i(drain_i),
+      .dst_clk_i  (clk_i),
+      .dst_rst_ni (sys_rst_ni),
+      .dst_req_i  (host_req_o),
+      .dst_rsp_i  (host_rsp_i),
+      .dst_drain_i(1'b0)
+  );
+
+  // The narrow master's bridge: its subordinate face at the interconnect, its manager face
+  // in front of the narrow master's drain (B and R withdrawn in drain mode).
+  bind nj_cluster_soc_face nj_axi_cdc_bridge_checker u_ext_bridge_checker (
+      .src_clk_i  (clk_i),
+      .src_rst_ni (sys_rst_ni),
+      .src_req_i  (ext_req_i),
+      .src_rsp_i  (ext_rsp_o),
+      .src_drain_i(1'b0),
+      .dst_clk_i  (soc_clk_i),
+      .dst_rst_ni (soc_sys_rst_ni),
+      .dst_req_i  (ext_bridge_req),
+      .dst_rsp_i  (ext_bridge_rsp),
+      .dst_drain_i(drain_i)
   );
 
   bind nj_axi_err_sub nj_axi_err_sub_checker u_checker (

@@ -7,6 +7,10 @@
 // outstanding AW of its ID and a completed W burst; every R has an outstanding AR of its
 // ID and last exactly on beat len + 1 (bursts of one ID answered in order); optionally the
 // manager ID bits above IdLowWidth are zero on AW and AR.
+// Drain inputs (default 0): req_drain_i (rsp_drain_i) is high in a cycle in which a drain
+// in front of this port holds the AW, W and AR valids (the B and R valids) low. A valid
+// presented without ready may then fall in that cycle; a payload change while the valid
+// stays high, and every other rule, still fail.
 module nj_axi_protocol_checker #(
     parameter bit          CheckIdLow = 1'b0,
     parameter int unsigned IdLowWidth = 5
@@ -14,7 +18,10 @@ module nj_axi_protocol_checker #(
     input logic                clk_i,
     input logic                rst_ni,
     input nj_pkg::nj_axi_req_t req_i,
-    input nj_pkg::nj_axi_rsp_t rsp_i
+    input nj_pkg::nj_axi_rsp_t rsp_i,
+    // a drain holds the AW, W and AR valids low (req), the B and R valids low (rsp)
+    input logic                req_drain_i = 1'b0,
+    input logic                rsp_drain_i = 1'b0
 );
 
   import nj_pkg::*;
@@ -37,37 +44,43 @@ module nj_axi_protocol_checker #(
   localparam int unsigned NumIds = 1 << AxiIdWidth;
 
   // ---------------------------------------------------------------------------------------
-  // Handshake stability
+  // Handshake stability: a valid without ready stays high with its payload, unless a drain
+  // withdraws it (falls in a drained cycle)
   // ---------------------------------------------------------------------------------------
   a_aw_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
-    req_i.aw_valid && !rsp_i.aw_ready |=> req_i.aw_valid && $stable(
+    req_i.aw_valid && !rsp_i.aw_ready |=>
+      (req_i.aw_valid && $stable(
       req_i.aw
-  ))
+  )) || (!req_i.aw_valid && req_drain_i))
   else $error("AXI: AW dropped or changed before ready");
   a_w_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
-    req_i.w_valid && !rsp_i.w_ready |=> req_i.w_valid && $stable(
+    req_i.w_valid && !rsp_i.w_ready |=>
+      (req_i.w_valid && $stable(
       req_i.w
-  ))
+  )) || (!req_i.w_valid && req_drain_i))
   else $error("AXI: W dropped or changed before ready");
   a_ar_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
-    req_i.ar_valid && !rsp_i.ar_ready |=> req_i.ar_valid && $stable(
+    req_i.ar_valid && !rsp_i.ar_ready |=>
+      (req_i.ar_valid && $stable(
       req_i.ar
-  ))
+  )) || (!req_i.ar_valid && req_drain_i))
   else $error("AXI: AR dropped or changed before ready");
   a_b_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
-    rsp_i.b_valid && !req_i.b_ready |=> rsp_i.b_valid && $stable(
+    rsp_i.b_valid && !req_i.b_ready |=>
+      (rsp_i.b_valid && $stable(
       rsp_i.b
-  ))
+  )) || (!rsp_i.b_valid && rsp_drain_i))
   else $error("AXI: B dropped or changed before ready");
   a_r_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen_q)
-    rsp_i.r_valid && !req_i.r_ready |=> rsp_i.r_valid && $stable(
+    rsp_i.r_valid && !req_i.r_ready |=>
+      (rsp_i.r_valid && $stable(
       rsp_i.r
-  ))
+  )) || (!rsp_i.r_valid && rsp_drain_i))
   else $error("AXI: R dropped or changed before ready");
 
   // ---------------------------------------------------------------------------------------

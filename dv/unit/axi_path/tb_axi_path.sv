@@ -119,6 +119,20 @@ module tb_axi_path;
       .dst_rsp_i (mgr_rsp[0])
   );
 
+  // The bridges' checkers (no drain on either face).
+  nj_axi_cdc_bridge_checker u_host_bridge_checker (
+      .src_clk_i  (soc_clk),
+      .src_rst_ni (soc_rst_n),
+      .src_req_i  (host_req),
+      .src_rsp_i  (host_rsp),
+      .src_drain_i(1'b0),
+      .dst_clk_i  (clk),
+      .dst_rst_ni (rst_n),
+      .dst_req_i  (mgr_req[0]),
+      .dst_rsp_i  (mgr_rsp[0]),
+      .dst_drain_i(1'b0)
+  );
+
   nj_axi_interconnect #(
       .Cfg(Cfg)
   ) u_interconnect (
@@ -189,6 +203,19 @@ module tb_axi_path;
       .dst_rst_ni(soc_rst_n),
       .dst_req_o (ext_req),
       .dst_rsp_i (ext_rsp)
+  );
+
+  nj_axi_cdc_bridge_checker u_ext_bridge_checker (
+      .src_clk_i  (clk),
+      .src_rst_ni (rst_n),
+      .src_req_i  (sub_req[3]),
+      .src_rsp_i  (sub_rsp[3]),
+      .src_drain_i(1'b0),
+      .dst_clk_i  (soc_clk),
+      .dst_rst_ni (soc_rst_n),
+      .dst_req_i  (ext_req),
+      .dst_rsp_i  (ext_rsp),
+      .dst_drain_i(1'b0)
   );
 
   assign mgr_req[2] = '0;

@@ -14,6 +14,7 @@ power_cov_scope.vlt
 -F ../../../rtl/top/core_complex.f
 -F ../../../dv/assert/common/assert.f
 ../../../dv/assert/axi/nj_axi_protocol_checker.sv
+../../../dv/assert/axi/nj_axi_cdc_bridge_checker.sv
 -F ../../../dv/assert/power/assert.f
 -F ../../../dv/assert/fetch/assert.f
 -F ../../../dv/assert/core/assert.f

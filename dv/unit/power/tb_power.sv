@@ -14,7 +14,8 @@
 // from the edge at which the synchronizer samples QREQn as cycle 1); QACTIVE rules in the
 // SoC domain; no
 // watched transaction outstanding at an accept; host data after held accesses; the
-// Q-channel monitor of dv/agents/qch; the bound checkers of dv/assert/power.
+// Q-channel monitor of dv/agents/qch; the bound checkers of dv/assert/power; the host
+// bridge's checker (nj_axi_cdc_bridge_checker).
 // mtime: rtc_i toggles with random half periods of 8 to 20 ns in every test; mtime_o is
 // checked against the bench's count of rising edges (within the chapter's latency) and the
 // timer term of QACTIVE against that count and the bench's mtimecmp_min_i. The system
@@ -209,6 +210,20 @@ module tb_power;
       .dst_rst_ni(sys_rst_n),
       .dst_req_o (host_up_req),
       .dst_rsp_i (host_up_rsp)
+  );
+
+  // The bridge's checker (no drain on either face).
+  nj_axi_cdc_bridge_checker u_host_bridge_checker (
+      .src_clk_i  (soc_clk),
+      .src_rst_ni (soc_sys_rst_n),
+      .src_req_i  (soc_host_req),
+      .src_rsp_i  (soc_host_rsp),
+      .src_drain_i(1'b0),
+      .dst_clk_i  (clk),
+      .dst_rst_ni (sys_rst_n),
+      .dst_req_i  (host_up_req),
+      .dst_rsp_i  (host_up_rsp),
+      .dst_drain_i(1'b0)
   );
 
   // Host manager (SoC domain) and the memory behind the gate.

@@ -8,6 +8,7 @@
 -F ../../../rtl/power/power.f
 -F ../../../dv/assert/common/assert.f
 ../../../dv/assert/axi/nj_axi_protocol_checker.sv
+../../../dv/assert/axi/nj_axi_cdc_bridge_checker.sv
 -F ../../../dv/assert/power/assert.f
 ../../agents/qch/nj_qch_if.sv
 ../../agents/qch/nj_qch_cov.sv
