@@ -435,6 +435,30 @@ frep_stagger_fields          both                staggering changes operand fiel
                                                  ``ndmresetpending`` clears. Chapters as
                                                  ``ndm_host_rburst``; seeds 191 (edge_main) and
                                                  192
+``ndm_host_full``            both                an ``ndmreset`` pulse (``dmcontrol`` 0x3, 20
+                                                 cluster cycles later 0x1) while the path behind
+                                                 the host slave is full, in two phases: 40
+                                                 single-beat writes (IDs 0 to 15 in turn) with
+                                                 every W beat held, the pulse 200 SoC cycles
+                                                 after the last AW handshake (an AW presented to
+                                                 the host bridge's full AW FIFO); 32 writes of 8
+                                                 beats with BREADY held, the pulse once no W
+                                                 handshake has happened for 200 SoC cycles (a W
+                                                 beat owed to an accepted AW presented to the
+                                                 full W FIFO). The bench's probe must see that
+                                                 AW (W) with valid and no ready in the cycle
+                                                 before drain mode rises, else the test fails;
+                                                 then the held channel is released and every B
+                                                 taken (30 % backpressure): one B per write, OKAY
+                                                 or SLVERR, an OKAY write's words its data, an
+                                                 SLVERR write's its data or the old content,
+                                                 the words after each phase's unchanged,
+                                                 ``ndmresetpending`` 0 within 1,000 cluster
+                                                 cycles of the write of 1; a plain write and
+                                                 read after both phases; every bound checker on
+                                                 (``+host_arg=a`` or ``b``: one phase). Chapters
+                                                 as ``ndm_host_rburst``; seeds 195 (edge_main)
+                                                 and 196
 ``dbg_abstract_fp``          both                Access Register on ``fflags``, ``frm`` and
                                                  ``fcsr`` (reads after an inexact division,
                                                  writes read back through the other two, the
@@ -1205,10 +1229,10 @@ and a write-throughput phase (at least 0.95 single-beat writes per cycle). Tests
 ``dflt_s1`` to ``_s3`` (``IdWidth`` 4, ``MaxRdOpen`` and ``MaxWrOpen`` 16), ``cluster_s1``
 to ``_s3`` (4, 36 and 36, as at the host slave) and ``small_s1`` to ``_s3`` (3, 2 and 3),
 seeds 1 to 3; checks, scenario counts and results: verification chapter (Host slave
-SoC-face drain unit bench). Top level: ``ndm_host_rburst``, ``ndm_host_rwait`` and
-``ndm_host_wowed`` (table above), ``qch_ndmreset_drain`` and ``dbg_ndmreset``. Formal proof
-``axi_sub_face_drain`` (``dv/formal/axi_sub_face_drain.sby``; verification chapter, formal
-proofs). Mutants ``m41`` to ``m49``, each killed by ``small_s1``.
+SoC-face drain unit bench). Top level: ``ndm_host_rburst``, ``ndm_host_rwait``,
+``ndm_host_wowed`` and ``ndm_host_full`` (table above), ``qch_ndmreset_drain`` and
+``dbg_ndmreset``. Formal proof ``axi_sub_face_drain`` (``dv/formal/axi_sub_face_drain.sby``;
+verification chapter, formal proofs). Mutants ``m41`` to ``m49``, each killed by ``small_s1``.
 
 Cover points: ``axi.burst_each_type``, ``axi.narrow_size``, ``axi.wrap``,
 ``axi.decerr_region``, ``axi.cdc_full``.
@@ -1240,10 +1264,10 @@ designers): ``dbg_halt_resume``, ``dbg_ebreak_step``, ``dbg_halt_frep``,
 ``dbg_step_spike``, ``dbg_ndmreset``, ``dbg_abstract_fp``, ``dbg_ebreak_halt``,
 ``dbg_halt_fp_wait_frep``, ``dbg_halt_fp_wait_credit``, ``dbg_halt_fp_wait_stream``,
 ``dbg_step_frep``, ``dbg_halt_frep_body_trap``, ``ndm_stray_ext``, ``ndm_stray_dma``,
-``ndm_host_rburst``, ``ndm_host_rwait``, ``ndm_host_wowed`` (table above; the SoC memory
-agents keep their requests across the ``ndmreset`` and answer them, as the SoC does, the
-host agent keeps its accesses in flight across it and expects every answer AXI owes, and
-the Q-channel agent fails any accept while one holds an unanswered request),
+``ndm_host_rburst``, ``ndm_host_rwait``, ``ndm_host_wowed``, ``ndm_host_full`` (table
+above; the SoC memory agents keep their requests across the ``ndmreset`` and answer them, as
+the SoC does, the host agent keeps its accesses in flight across it and expects every answer
+AXI owes, and the Q-channel agent fails any accept while one holds an unanswered request),
 ``wake_latency``, ``irq_gate_close``, ``qch_host_stopped``, ``qch_dma_drain``,
 ``qch_irq_stopped`` (table above), ``qch_ext_store_wfi`` (an external store held behind an
 outstanding external load, then WFI: the accept waits for the store's response; it failed

@@ -254,7 +254,16 @@ burst write ``NJ_HOST_WRITE_BURST`` take an optional ID.
 ``dmcontrol.ndmreset`` = 1 once a given number of R beats are taken, and 0 a given number of
 SoC cycles later; ``NJ_HOST_READ_HOLD_NDM`` reads one word with RREADY low, writes the same
 pulse a given number of SoC cycles after RVALID rises and raises RREADY after the write of
-0; both return every beat's data and response. ``NJ_HOST_RANDOM`` returns a number from the
+0; both return every beat's data and response. ``NJ_HOST_WRITE_RUN_NDM`` runs INCR writes
+at consecutive addresses (IDs in turn, AWs back to back, a write's W beats once its AW is
+presented) with the W beats or BREADY held; once the AW channel (W held) or the W channel
+(BREADY held) has had no handshake for a given number of SoC cycles, it writes
+``dmcontrol.ndmreset`` = 1 and, a given number of cluster cycles later, 0, releases the held
+channel, takes every B (``+host_bp_b``) and matches it to the oldest open write of its ID,
+polls ``dmstatus`` every 5 SoC cycles until ``ndmresetpending`` is 0, and returns each
+write's BRESP, the handshakes before the pulse, the cycle of that poll and the host bridge
+probe's record (below). ``NJ_HOST_ARG`` returns the text of ``+host_arg=<text>``, a run
+option of the host program's own. ``NJ_HOST_RANDOM`` returns a number from the
 run's seeded random generator, so a host program's own choices follow the seed, and
 ``NJ_HOST_NDM_SPAN`` the count of host accesses that spanned the start of an ``ndmreset``'s
 reset sequence (section "Reset under traffic"). ``nj_host_port_check`` watches ``s_axi`` on
@@ -410,6 +419,16 @@ Halt-latency monitor
 ``nj_tb_dbg_mon`` (``dv/tb``, one per hart, always on) counts the cluster cycles from a
 hart's halt request (the debug module's register) to the hart reporting halted, prints each
 halt and, at the end, ``PERF dbg_halt_latency_hart<h>_cycles`` (the largest).
+
+Host bridge probe
+~~~~~~~~~~~~~~~~~
+
+``nj_tb_host_bridge_probe`` (``dv/tb``, always on) watches the SoC face of the host slave's
+CDC bridge (``u_soc_face.u_host_bridge``: the drain's request and the bridge's response) and
+the reset sequence's drain mode. At each rise of drain mode it keeps which of AW, W and AR
+had valid without ready in the cycle before, and counts the rises; the host agent reads both
+through the test-bench control interface (``NJ_HOST_WRITE_RUN_NDM``). It only records; no
+expected value comes from it.
 
 Scoreboards
 ~~~~~~~~~~~
@@ -673,6 +692,22 @@ edge_main (pulse after k = 11 beats), 14 of 256 at sensor_node (k = 6); in
 9 at sensor_node (d = 2), and no beat comes after RREADY rises; in ``ndm_host_wowed`` the B
 of ID 3 never comes and A + 4 KiB holds D1 at edge_main, and at sensor_node the host
 bridge's checker fires ``a_w_len``.
+
+``ndm_host_full`` puts the pulse (``dmcontrol`` = 0x3, 20 cluster cycles later 0x1) under a
+full host path, where the host slave's drain presents to the host bridge what the bridge
+cannot take when drain mode begins (``NJ_HOST_WRITE_RUN_NDM``, 200 quiet SoC cycles, B
+backpressure 30 %): 40 single-beat writes with every W beat held leave an AW presented at
+the bridge's full AW FIFO; 32 writes of 8 beats with BREADY held fill the B path and then
+the W path, and leave a beat of the drain's W register, owed to an accepted AW, presented at
+the full W FIFO. The test fails ("scenario not reached") unless the host bridge probe saw
+that AW (first phase) or W (second phase) when drain mode rose. Then every write must get
+one B, OKAY or SLVERR, the words of OKAY writes hold their data, those of SLVERR writes
+their data or their old content, the guard words after each phase's words are unchanged,
+``ndmresetpending`` is 0 within 1,000 cluster cycles of the write of 1, and a plain write
+and read work after both phases; the phases' words are written again with known data for
+the final-memory scoreboard (the model saw the dropped beats at their W handshakes). Every
+bound checker stays on, the host bridge checker's subordinate face among them;
+``+host_arg=a`` or ``b`` runs one phase.
 
 The CDC bridge checker (``nj_axi_cdc_bridge_checker``) checks each face's protocol while its
 side is out of reset, except from the other side's reset assertion up to its own side's

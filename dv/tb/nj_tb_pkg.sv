@@ -33,7 +33,9 @@ package nj_tb_pkg;
     HostReadBurstNdm = 26,
     HostReadHoldNdm = 27,
     HostRandom = 28,
-    HostNdmSpan = 29
+    HostNdmSpan = 29,
+    HostWriteRunNdm = 30,
+    HostArg = 31
   } nj_host_kind_e;
 
   // Counts of the TCDM bank shadow-memory scoreboard (nj_tcdm_bank_sb, bound in every bank).

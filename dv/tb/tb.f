@@ -14,4 +14,5 @@ nj_tcdm_bank_sb.sv
 nj_tb_wake_mon.sv
 nj_tb_irq_gate_src.sv
 nj_tb_dbg_mon.sv
+nj_tb_host_bridge_probe.sv
 tb_top.sv

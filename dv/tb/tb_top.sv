@@ -10,7 +10,8 @@
 // (u_cluster.u_body.gen_hart[h].u_core_complex.trace_*) to the environment nj_tb_pkg::nj_env.
 // The test-bench control interface lets the host program assert the cluster's resets in the
 // middle of a run and drive the external interrupt lines; a shadow-memory checker is bound
-// into every TCDM bank (nj_tcdm_bank_sb). An ndmreset of the debug module resets the model
+// into every TCDM bank (nj_tcdm_bank_sb), and a probe keeps the host bridge's SoC face at each
+// rise of drain mode (nj_tb_host_bridge_probe). An ndmreset of the debug module resets the model
 // with the cluster's system reset; the SoC memory models are the SoC's (SoC reset only).
 // The configuration comes from the macro NJ_CFG_SEL (0 edge_main, 1 sensor_node).
 `ifndef NJ_CFG_SEL
@@ -422,6 +423,17 @@ module tb_top;
       .trace_trap_i (u_cluster.u_body.gen_hart[0].u_core_complex.trace_int_o.trap),
       .mcause_i     (u_cluster.u_body.gen_hart[0].u_core_complex.u_core.u_csr.mcause_q),
       .irq_o        (gate_src_irq)
+  );
+
+  // The host bridge's SoC face when drain mode rises (the host agent reads it, u_ctl_if).
+  nj_tb_host_bridge_probe u_host_bridge_probe (
+      .clk_i        (soc_clk),
+      .rst_ni       (soc_rst_n),
+      .drain_i      (u_cluster.u_body.soc_drain),
+      .bridge_req_i (u_cluster.u_body.u_soc_face.soc_host_req),
+      .bridge_rsp_i (u_cluster.u_body.u_soc_face.soc_host_rsp),
+      .waiting_o    (u_ctl_if.host_bridge_waiting),
+      .drain_rises_o(u_ctl_if.drain_rises)
   );
 
   // Halt latency of every hart (debug request to halted; printed per halt).

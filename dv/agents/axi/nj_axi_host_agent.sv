@@ -30,8 +30,9 @@
 // beat at its W handshake, so the test writes those words again with known data.
 //
 //
-// Held write and ndmreset under a host access (NJ_HOST_WRITE_AW_ONLY, NJ_HOST_WRITE_W_OWED,
-// NJ_HOST_READ_BURST_NDM, NJ_HOST_READ_HOLD_NDM): see nj_axi_host_ndm_ops.
+// Held write and ndmreset under host accesses (NJ_HOST_WRITE_AW_ONLY, NJ_HOST_WRITE_W_OWED,
+// NJ_HOST_READ_BURST_NDM, NJ_HOST_READ_HOLD_NDM, NJ_HOST_WRITE_RUN_NDM): see
+// nj_axi_host_ndm_ops.
 //
 // Valid-gap mode (+host_valid_gap=<pct>, default 0: off): once the agent has a transaction,
 // each of its AW, W and AR valids, and each later W beat of a burst, is held low with
@@ -64,7 +65,8 @@
 // write's completion and of the burst's last R beat (0 while not yet seen).
 // Memory queries (NJ_HOST_MEM_QUERY, NJ_HOST_MEM_WAIT) are answered from the SoC memory
 // models' probes (soc_mem: 0 the narrow master's, 1 the DMA port's; set by the environment).
-// NJ_HOST_RANDOM returns a number from the run's seeded generator (a test's own choices).
+// NJ_HOST_RANDOM returns a number from the run's seeded generator (a test's own choices),
+// NJ_HOST_ARG the text of +host_arg (a test's own run option).
 //
 // Timing convention as the memory agent: handshakes are evaluated at the falling edge and
 // take effect at the next rising edge.
@@ -482,7 +484,9 @@ class nj_axi_host_agent extends nj_axi_host_base;
         nj_tb_pkg::HostWriteWOwed: ndm.write_w_owed(size, resp, rdata);
         nj_tb_pkg::HostReadBurstNdm: ndm.read_burst_ndm(addr, size);
         nj_tb_pkg::HostReadHoldNdm: ndm.read_hold_ndm(addr);
+        nj_tb_pkg::HostWriteRunNdm: ndm.write_run_ndm(addr);
         nj_tb_pkg::HostRandom: rdata = 64'($urandom);
+        nj_tb_pkg::HostArg: rdata = host_arg;
         nj_tb_pkg::HostNdmSpan: rdata = 64'(ndm_spanned);
         nj_tb_pkg::HostRtcEdges: rdata = 64'(ctl.rtc_edges);
         nj_tb_pkg::HostReset: reset_cluster(addr);

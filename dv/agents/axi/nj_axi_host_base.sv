@@ -24,6 +24,8 @@ class nj_axi_host_base;
   int unsigned timeout = 200000;
   int unsigned bp_b = 0;
   int unsigned bp_r = 0;
+  // +host_arg=<text>: its first 8 characters, the first in bits 7:0 (a test's run option).
+  bit [63:0] host_arg = '0;
   int unsigned errors = 0;
   // ndmreset sequences seen (the sequence's drain mode rising: from then on the cluster's
   // answers to what it had accepted may be SLVERR) and accesses presented before one began
@@ -47,6 +49,7 @@ class nj_axi_host_base;
   ) vif,
   virtual nj_tb_ctl_if ctl);
     int unsigned v;
+    string arg;
     this.vif = vif;
     this.ctl = ctl;
     cov = new("axi_s");
@@ -60,6 +63,9 @@ class nj_axi_host_base;
     end
     if ($value$plusargs("host_bp_b=%d", v)) bp_b = v;
     if ($value$plusargs("host_bp_r=%d", v)) bp_r = v;
+    if ($value$plusargs("host_arg=%s", arg)) begin
+      for (int i = 0; i < 8 && i < arg.len(); i++) host_arg[8*i+:8] = arg[i];
+    end
     // A ready that is never high would hang the port.
     if (bp_b > 90) bp_b = 90;
     if (bp_r > 90) bp_r = 90;

@@ -17,6 +17,16 @@
 // return every beat's data and response and the cycles of the pulse in the host's block
 // (NJ_NDM_* words of nj_host_env.h); the test waits for ndmresetpending itself. Answers
 // after the AW or AR handshake are awaited ndm_wait SoC cycles, without backpressure.
+//
+// A write run (NJ_HOST_WRITE_RUN_NDM) fills the path behind the host slave: INCR writes at
+// consecutive addresses, IDs in turn, AWs back to back, a write's W beats once its AW is
+// presented, with its W beats (HoldW) or BREADY (HoldB) held. Once the other channel (AW, or
+// W) has had no handshake for a given number of SoC cycles, the pulse (its gap in cluster
+// cycles); the held channel is released after the write of 0, every B is taken (bp_b) and
+// matched to the oldest open write of its ID, and dmstatus is polled until ndmresetpending
+// is 0. The block returns each write's BRESP, the handshakes before the pulse and the host
+// bridge's SoC face at the rise of drain mode (the bench's probe, ctl.host_bridge_waiting).
+// Each W beat reaches the model at its handshake, also one the drain then drops.
 class nj_axi_host_ndm_ops;
   nj_axi_host_base host;
   virtual nj_axi_if #(.DW(64), .IW(4)) vif;
@@ -28,6 +38,22 @@ class nj_axi_host_ndm_ops;
   int unsigned held_beats;
   bit [3:0] held_id;
   int unsigned held_ndm;
+  // The write run (NJ_HOST_WRITE_RUN_NDM) in progress: its shape, the AWs presented, the
+  // AW, W (beats) and B handshakes, the write of ndmreset = 0 done, a channel timed out.
+  bit [31:0] run_addr;
+  int unsigned run_writes;
+  int unsigned run_beats;
+  int unsigned run_hold;
+  bit [3:0] run_id0;
+  int unsigned run_aw_shown;
+  int unsigned run_aw_taken;
+  int unsigned run_w_taken;
+  int unsigned run_b_taken;
+  int unsigned run_slverr;
+  bit run_released;
+  bit run_abort;
+  bit run_answered[];
+  int unsigned run_ndm[];  // ndm_resets when write k's AW was presented
 
   // DMI register and bits of the ndmreset pulse (debug chapter).
   localparam bit [6:0] DmiDmcontrol = 7'h10;
@@ -52,6 +78,19 @@ class nj_axi_host_ndm_ops;
   localparam int NdmData = 16;
   localparam int NdmResp = 272;
   localparam int NdmMaxBeats = 256;
+  localparam int NdmWrites = 528;
+  localparam int NdmWriteBeats = 529;
+  localparam int NdmHold = 530;
+  localparam int NdmAwBefore = 531;
+  localparam int NdmWBefore = 532;
+  localparam int NdmFace = 533;
+  localparam int NdmTRelease = 534;
+  localparam int NdmBTaken = 535;
+  // The write run's held channel (NJ_NDM_HOLD_*), the block's drain-rose bit, the polls.
+  localparam int unsigned HoldW = 0;
+  localparam int unsigned HoldB = 1;
+  localparam longint unsigned FaceRose = 'h100;
+  localparam int unsigned ReleasePolls = 2000;
 
   function new(nj_axi_host_base host);
     this.host = host;
@@ -158,10 +197,10 @@ class nj_axi_host_ndm_ops;
     @(posedge vif.clk);
   endtask
 
-  // dmcontrol.ndmreset = 1, then, gap SoC cycles after that write completed, 0; the cluster
-  // cycles at which each write completed.
+  // dmcontrol.ndmreset = 1, then, gap SoC cycles (cluster cycles with gap_cluster) after
+  // that write completed, 0; the cluster cycles at which each write completed.
   task automatic ndmreset_pulse(int unsigned gap, output longint unsigned t_set,
-                                output longint unsigned t_clear);
+                                output longint unsigned t_clear, input bit gap_cluster = 1'b0);
     bit [31:0] rd;
     bit [1:0] rs;
     t_set = 0;
@@ -173,7 +212,8 @@ class nj_axi_host_ndm_ops;
     host.dmi.access(DmiDmcontrol, 2'd2, DmcDmactive | DmcNdmreset, rd, rs);
     t_set = host.ctl.cycles;
     if (rs != 0) host.error($sformatf("DMI write of ndmreset = 1: response %0d", rs));
-    repeat (gap) @(posedge vif.clk);
+    if (gap_cluster) repeat (gap) @(posedge host.ctl.clk);
+    else repeat (gap) @(posedge vif.clk);
     host.dmi.access(DmiDmcontrol, 2'd2, DmcDmactive, rd, rs);
     t_clear = host.ctl.cycles;
     if (rs != 0) host.error($sformatf("DMI write of ndmreset = 0: response %0d", rs));
@@ -345,5 +385,216 @@ class nj_axi_host_ndm_ops;
              addr, id, vif.rresp, host.port.cycle - rise, "withdrawals ",
              host.port.r_withdrawn - withdrawn);
     @(posedge vif.clk);
+  endtask
+
+  // A write run's ID of write k: IDs in turn from the first.
+  function bit [3:0] run_id(int unsigned k);
+    return run_id0 + 4'(k);
+  endfunction
+
+  // The oldest write of the run with AWID id accepted and not yet answered, -1 for none.
+  function int run_oldest(bit [3:0] id);
+    for (int unsigned k = 0; k < run_aw_taken; k++) begin
+      if (!run_answered[k] && run_id(k) == id) return int'(k);
+    end
+    return -1;
+  endfunction
+
+  // The run's AWs in order, back to back, each held until its handshake.
+  task automatic run_aw();
+    int unsigned n;
+    for (int unsigned k = 0; k < run_writes && !run_abort; k++) begin
+      run_ndm[k] = host.ndm_resets;
+      host.present_aw(run_id(k), run_addr + 8 * run_beats * k, run_beats, 3'd3, 1'b1);
+      run_aw_shown = k + 1;
+      n = 0;
+      do begin
+        @(negedge vif.clk);
+        n++;
+      end while (!vif.awready && n < ndm_wait && !run_abort);
+      if (!vif.awready) begin
+        if (!run_abort) host.error($sformatf("write run: AW %0d not accepted", k));
+        run_abort = 1;
+        break;
+      end
+      run_aw_taken++;
+      host.cov.burst(1, run_beats - 1, 3, 1);
+      @(posedge vif.clk);
+    end
+    vif.awvalid <= 1'b0;
+  endtask
+
+  // The run's W beats in order, back to back, a write's beats once its AW is presented; with
+  // W held, only after the write of ndmreset = 0. Each beat reaches the model at its
+  // handshake.
+  task automatic run_w();
+    int unsigned n;
+    longint d;
+    while (run_hold == HoldW && !run_released && !run_abort) @(posedge vif.clk);
+    for (int unsigned i = 0; i < run_writes * run_beats && !run_abort; i++) begin
+      if (run_aw_shown <= i / run_beats) begin
+        vif.wvalid <= 1'b0;
+        while (run_aw_shown <= i / run_beats && !run_abort) @(posedge vif.clk);
+      end
+      d = longint'(nj_tb_pkg::nj_host_blk_word(NdmData + int'(i)));
+      vif.wdata <= d;
+      vif.wstrb <= 8'hff;
+      vif.wlast <= (i % run_beats == run_beats - 1);
+      vif.wvalid <= 1'b1;
+      n = 0;
+      do begin
+        @(negedge vif.clk);
+        n++;
+      end while (!vif.wready && n < ndm_wait && !run_abort);
+      if (!vif.wready) begin
+        if (!run_abort) host.error($sformatf("write run: W beat %0d not accepted", i));
+        run_abort = 1;
+        break;
+      end
+      nj_tb_pkg::nj_sb_host_write(int'(run_addr + 8 * i), 8, d);
+      run_w_taken++;
+      @(posedge vif.clk);
+    end
+    vif.wvalid <= 1'b0;
+    vif.wlast <= 1'b0;
+  endtask
+
+  // Every B of the run, BREADY low while held and at random (bp_b) otherwise; each B is
+  // matched to the oldest open write of its ID and its response stored in the block.
+  task automatic run_b();
+    int unsigned n = 0;
+    int k;
+    vif.bready <= (run_hold == HoldB) ? 1'b0 : host.resp_ready(host.bp_b);
+    while (run_b_taken < run_writes && !run_abort) begin
+      @(negedge vif.clk);
+      n = run_released ? n + 1 : 0;
+      if (vif.bvalid && vif.bready) begin
+        k = run_oldest(vif.bid);
+        if (k < 0) begin
+          host.error($sformatf("write run: B with BID %0d without an open write", vif.bid));
+        end else begin
+          run_answered[k] = 1'b1;
+          nj_tb_pkg::nj_host_blk_store(NdmResp + k, longint'(vif.bresp));
+          if (vif.bresp == 2'b10) run_slverr++;
+          host.note_answer(run_ndm[k]);
+          host.cov.resp(1, vif.bresp);
+        end
+        run_b_taken++;
+        n = 0;
+      end else if (n >= ndm_wait) begin
+        host.error($sformatf("write run: %0d of %0d B, then none", run_b_taken, run_writes));
+        run_abort = 1;
+      end
+      @(posedge vif.clk);
+      vif.bready <= (run_hold == HoldB && !run_released) ? 1'b0 : host.resp_ready(host.bp_b);
+    end
+    vif.bready <= 1'b1;
+  endtask
+
+  // Once the held channel's other side (AW with W held, W with BREADY held) has had no
+  // handshake for trigger SoC cycles: the ndmreset pulse (gap cluster cycles), then the
+  // release of the held channel, the host bridge's probe at the rise of drain mode and the
+  // dmstatus polls (every 5 SoC cycles) until ndmresetpending is 0.
+  task automatic run_pulse(int unsigned trigger, int unsigned gap);
+    int unsigned quiet = 0;
+    int unsigned last;
+    int unsigned now;
+    int unsigned rises;
+    int unsigned n = 0;
+    bit [31:0] status;
+    bit [1:0] rs;
+    longint unsigned face;
+    longint unsigned t_set;
+    longint unsigned t_clear;
+    last = (run_hold == HoldW) ? run_aw_taken : run_w_taken;
+    while (quiet < trigger && !run_abort) begin
+      @(posedge vif.clk);
+      now = (run_hold == HoldW) ? run_aw_taken : run_w_taken;
+      quiet = (now == last) ? quiet + 1 : 0;
+      last = now;
+    end
+    nj_tb_pkg::nj_host_blk_store(NdmAwBefore, longint'(run_aw_taken));
+    nj_tb_pkg::nj_host_blk_store(NdmWBefore, longint'(run_w_taken));
+    rises = host.ctl.drain_rises;
+    ndmreset_pulse(gap, t_set, t_clear, 1'b1);
+    run_released = 1;
+    nj_tb_pkg::nj_host_blk_store(NdmTSet, longint'(t_set));
+    nj_tb_pkg::nj_host_blk_store(NdmTClear, longint'(t_clear));
+    while (host.ctl.drain_rises == rises && n < ndm_wait) begin
+      @(posedge vif.clk);
+      n++;
+    end
+    face = longint'(host.ctl.host_bridge_waiting);
+    if (host.ctl.drain_rises != rises) face |= FaceRose;
+    nj_tb_pkg::nj_host_blk_store(NdmFace, face);
+    if (host.dmi == null) return;
+    for (int unsigned p = 0; p < ReleasePolls; p++) begin
+      host.dmi.access(DmiDmstatus, 2'd1, 32'h0, status, rs);
+      if (rs == 0 && !status[DmsNdmresetpending]) begin
+        nj_tb_pkg::nj_host_blk_store(NdmTRelease, longint'(host.ctl.cycles));
+        break;
+      end
+      repeat (5) @(posedge vif.clk);
+    end
+  endtask
+
+  // A run of INCR writes with its W beats or BREADY held until the path behind the host
+  // slave is full, cut by an ndmreset (mailbox kind NJ_HOST_WRITE_RUN_NDM; the writes, the
+  // held channel, the trigger, the gap and the data from the host's block). AW, W and B run
+  // as three threads; the pulse as a fourth. Every write's BRESP goes to the block.
+  task automatic write_run_ndm(bit [31:0] addr);
+    int unsigned trigger;
+    int unsigned gap;
+    bit [31:0] first;
+    bit [31:0] last;
+    if (held_w) host.error($sformatf("write run 0x%08h while a write's W beats are held", addr));
+    run_addr = addr;
+    run_writes = int'(nj_tb_pkg::nj_host_blk_word(NdmWrites));
+    run_beats = int'(nj_tb_pkg::nj_host_blk_word(NdmWriteBeats));
+    run_hold = int'(nj_tb_pkg::nj_host_blk_word(NdmHold));
+    run_id0 = 4'(nj_tb_pkg::nj_host_blk_word(NdmId));
+    trigger = int'(nj_tb_pkg::nj_host_blk_word(NdmTrigger));
+    gap = int'(nj_tb_pkg::nj_host_blk_word(NdmGap));
+    if (run_writes < 1 || run_beats < 1 || run_writes * run_beats > NdmMaxBeats ||
+        run_hold > HoldB) begin
+      host.error($sformatf("write run: %0d writes of %0d beats", run_writes, run_beats));
+      host.timed_out = 1;
+      return;
+    end
+    for (int unsigned k = 0; k < run_writes; k++) begin
+      first = addr + 8 * run_beats * k;
+      last = first + 8 * run_beats - 1;
+      if (first[31:12] != last[31:12]) host.error($sformatf("write run: %0d crosses 4 KiB", k));
+      nj_tb_pkg::nj_host_blk_store(NdmResp + int'(k), 64'd4);
+    end
+    run_aw_shown = 0;
+    run_aw_taken = 0;
+    run_w_taken = 0;
+    run_b_taken = 0;
+    run_slverr = 0;
+    run_released = 0;
+    run_abort = 0;
+    run_answered = new[run_writes];
+    run_ndm = new[run_writes];
+    nj_tb_pkg::nj_host_blk_store(NdmTRelease, 0);
+    @(posedge vif.clk);
+    fork
+      run_aw();
+      run_w();
+      run_b();
+      run_pulse(trigger, gap);
+    join
+    nj_tb_pkg::nj_host_blk_store(NdmBTaken, longint'(run_b_taken));
+    nj_tb_pkg::nj_host_blk_store(NdmSlverr, longint'(run_slverr));
+    if (run_b_taken < run_writes) begin
+      host.timed_out = 1;
+      for (int unsigned k = 0; k < run_writes; k++) begin
+        if (!run_answered[k]) host.port.abandon_write(run_id(k));
+      end
+    end
+    $display("HOST AGENT: write run 0x%08h: %0d writes of %0d beats (hold %0d), %0d B, %0d SLVERR",
+             addr, run_writes, run_beats, run_hold, run_b_taken, run_slverr);
+    @(posedge vif.clk);
+    host.idle();
   endtask
 endclass

@@ -75,16 +75,26 @@ enum nj_host_kind {
                                  above NJ_NDM_TRIGGER SoC cycles after RVALID rises; RREADY
                                  rises after the write of 0; wdata points to the block */
   NJ_HOST_RANDOM = 28,    /* read data: a number from the run's seeded random generator */
-  NJ_HOST_NDM_SPAN = 29   /* read data: host accesses presented before an ndmreset's reset
+  NJ_HOST_NDM_SPAN = 29,  /* read data: host accesses presented before an ndmreset's reset
                              sequence began (its drain mode rising) and answered after */
+  NJ_HOST_WRITE_RUN_NDM = 30, /* NJ_NDM_WRITES INCR writes of NJ_NDM_WRITE_BEATS 64-bit beats
+                                 from addr on, back to back, IDs in turn from NJ_NDM_ID, their
+                                 W beats or BREADY held (NJ_NDM_HOLD); once that channel (AW
+                                 or W) has had no handshake for NJ_NDM_TRIGGER SoC cycles the
+                                 bench writes dmcontrol.ndmreset = 1 and, NJ_NDM_GAP cluster
+                                 cycles after that write, 0; then the rest is sent and every
+                                 B taken (+host_bp_b); wdata points to the block */
+  NJ_HOST_ARG = 31        /* read data: the first 8 characters of +host_arg=<text> (the
+                             first in bits 7:0; 0 without it), a run option of the test */
 };
 
 /* ID fields of NJ_HOST_WRITE_BURST (in size) and NJ_HOST_WRITE_AW_ONLY (in wdata). */
 #define NJ_HOST_BURST_ID(id) ((1u << 16) | (((unsigned)(id) & 0xfu) << 12))
 #define NJ_HOST_AW_ID(id) ((1u << 8) | ((unsigned)(id) & 0xfu))
 
-/* Block of NJ_HOST_READ_BURST_NDM and NJ_HOST_READ_HOLD_NDM: NJ_NDM_WORDS 64-bit words, the
- * host's, at wdata. In: NJ_NDM_ID (ARID), NJ_NDM_TRIGGER, NJ_NDM_GAP. Out: R beats taken,
+/* Block of NJ_HOST_READ_BURST_NDM, NJ_HOST_READ_HOLD_NDM and NJ_HOST_WRITE_RUN_NDM (below):
+ * NJ_NDM_WORDS 64-bit words, the host's, at wdata. For the reads, in: NJ_NDM_ID (ARID),
+ * NJ_NDM_TRIGGER, NJ_NDM_GAP. Out: R beats taken,
  * SLVERR beats, beats with RLAST wrong, the cluster cycles at which the writes of
  * ndmreset = 1 and 0 completed (0: not written) and of the last beat, the SoC cycles RVALID
  * was presented before its handshake (or its first withdrawal) and the withdrawals the
@@ -106,7 +116,30 @@ enum nj_host_kind {
 #define NJ_NDM_PENDING_BEFORE 12u
 #define NJ_NDM_DATA 16u
 #define NJ_NDM_RESP 272u
-#define NJ_NDM_WORDS 528u
+/* The write run (NJ_HOST_WRITE_RUN_NDM). In: NJ_NDM_ID (first AWID), NJ_NDM_TRIGGER,
+ * NJ_NDM_GAP (cluster cycles), the writes and beats of each (writes times beats at most 256,
+ * no write across 4 KiB), the held channel, and beat i's data at NJ_NDM_DATA + i (write k
+ * beat j at i = k * beats + j, address addr + 8 i). Out: NJ_NDM_T_SET, NJ_NDM_T_CLEAR, the
+ * AW and W handshakes before the write of ndmreset = 1, the host bridge's SoC face when
+ * drain mode rose (bits 2:0 AW, W, AR valid without ready in the cycle before; bit 8: drain
+ * mode rose after the write), the cluster cycle of the dmstatus poll (every 5 SoC cycles
+ * from the write of 0) that saw ndmresetpending 0 (0: none), the B responses taken, the
+ * SLVERR ones (NJ_NDM_SLVERR) and write k's BRESP at NJ_NDM_RESP + k (NJ_HOST_TIMEOUT: no B). */
+#define NJ_NDM_WRITES 528u
+#define NJ_NDM_WRITE_BEATS 529u
+#define NJ_NDM_HOLD 530u
+#define NJ_NDM_AW_BEFORE 531u
+#define NJ_NDM_W_BEFORE 532u
+#define NJ_NDM_FACE 533u
+#define NJ_NDM_T_RELEASE 534u
+#define NJ_NDM_B_TAKEN 535u
+#define NJ_NDM_WORDS 536u
+#define NJ_NDM_HOLD_W 0u /* W beats held: AWs only, until the write of ndmreset = 0 */
+#define NJ_NDM_HOLD_B 1u /* BREADY held low until the write of ndmreset = 0 */
+#define NJ_NDM_FACE_AW 0x1u
+#define NJ_NDM_FACE_W 0x2u
+#define NJ_NDM_FACE_AR 0x4u
+#define NJ_NDM_FACE_ROSE 0x100u
 
 /* SoC memory models (the test bench's) and the items of NJ_HOST_MEM_QUERY. Cycles are the
  * memory's SoC cycles; NJ_MEM_NO_CYCLE: none yet, or still unanswered. The mark is the last

@@ -235,11 +235,13 @@ uint64_t nj_host_burst_word(int i) {
   return v;
 }
 
-// Word i of the pending ndmreset read's block (NJ_HOST_READ_BURST_NDM,
-// NJ_HOST_READ_HOLD_NDM; NJ_NDM_WORDS 64-bit words at wdata), read and written by the agent
-// while the host thread waits for completion; 0 and no store outside such a request.
+// Word i of the pending ndmreset request's block (NJ_HOST_READ_BURST_NDM,
+// NJ_HOST_READ_HOLD_NDM, NJ_HOST_WRITE_RUN_NDM; NJ_NDM_WORDS 64-bit words at wdata), read and
+// written by the agent while the host thread waits for completion; 0 and no store outside
+// such a request.
 static uint64_t *ndm_block(int i) {
-  const bool ndm = g_mb.kind == NJ_HOST_READ_BURST_NDM || g_mb.kind == NJ_HOST_READ_HOLD_NDM;
+  const bool ndm = g_mb.kind == NJ_HOST_READ_BURST_NDM || g_mb.kind == NJ_HOST_READ_HOLD_NDM ||
+                   g_mb.kind == NJ_HOST_WRITE_RUN_NDM;
   if (!g_mb.req_taken || !ndm || i < 0 || i >= static_cast<int>(NJ_NDM_WORDS)) return nullptr;
   return reinterpret_cast<uint64_t *>(static_cast<uintptr_t>(g_mb.wdata)) + i;
 }
