@@ -1615,6 +1615,9 @@ assertions on).
   formal proofs), and ``ndm_host_rburst``, ``ndm_host_rwait`` and ``ndm_host_wowed`` pass at
   both configurations, seeds 187 to 192 (figures: README, results); on the RTL without the
   drain each of the three fails (verification chapter, Reset under traffic).
+  ``ndm_host_full`` passes at both configurations, seeds 195 and 196, with every bound
+  checker on; with the host bridge checker's drain input tied to 0 it fails in both
+  (verification chapter, Reset under traffic).
 * Write-stream reservation while S1 is not free: row ``p3`` of the mutation table removes
   the "S1 free" term of the reservation strobe. It passes ``fpss_sn_prog1`` to ``4``,
   ``fpss_sn_dot_perf`` and ``fpss_sn_frep_cut`` and is killed by ``fpss_sn_s1_busy_wr``

@@ -709,14 +709,17 @@ the final-memory scoreboard (the model saw the dropped beats at their W handshak
 bound checker stays on, the host bridge checker's subordinate face among them;
 ``+host_arg=a`` or ``b`` runs one phase.
 
-The CDC bridge checker (``nj_axi_cdc_bridge_checker``) checks each face's protocol while its
-side is out of reset, except from the other side's reset assertion up to its own side's
-reset: a side in reset alone shows its pointers at 0 to the other, whose face means nothing
-until it is reset too. A side released before the other, both having been reset, is checked
-at once: the reset sequence after ``ndmreset`` releases the host slave's SoC side first, and
-its SoC-face drain may pass an AW in the cycles before the cluster side's release. A check
-held in reset until both sides are released misses that AW and then fails its B
-(``a_b_known``: ``ndm_host_wowed`` at sensor_node, seed 192).
+The CDC bridge checker's rules across the reset sequence, its reset rule and its drain
+rule, are those of the AXI chapter's checker list (``nj_axi_cdc_bridge_checker``), and two
+tests reach their edges. In ``ndm_host_wowed`` the host slave's SoC side is released first
+and its drain may pass an AW before the cluster side's release; the checker checks that
+face at once, and a check held in reset until both sides are released misses that AW and
+then fails its B (``a_b_known``, sensor_node seed 192). In ``ndm_host_full`` the drain
+withdraws, when drain mode begins, the AW (first phase) and the W beat (second phase) it had
+presented to the full host bridge; with the host bridge checker's ``src_drain_i`` tied to 0
+the test stops on ``u_host_bridge_checker.u_src.a_aw_stable`` ("AXI: AW dropped or changed
+before ready") at 3,159 cluster cycles at edge_main (seed 195) and 3,204 at sensor_node
+(196), and with ``+host_arg=b`` on ``a_w_stable`` at 3,751 and 3,791.
 
 Covergroups
 ~~~~~~~~~~~

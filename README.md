@@ -114,6 +114,7 @@ target.
 | host slave read of 256 beats (RREADY always 1) cut by `ndmreset` after k R beats, k from 5 to 37, four per run (`ndm_host_rburst`) | edge_main / sensor_node | all 256 beats with RLAST on the last only: k + 8 to k + 10 OKAY beats with the memory's data, the rest SLVERR; last beat 264 to 303 cluster cycles after the write of `ndmreset` = 1, `ndmresetpending` clear after 277 to 317 / 273 to 303, 308 to 319 | every beat owed (met) |
 | host slave R presented with RREADY low, `ndmreset` 0 to 20 SoC cycles after RVALID rose, RREADY raised after the write of `ndmreset` = 0 (`ndm_host_rwait`, three per run) | edge_main / sensor_node | RVALID never withdrawn, payload unchanged, OKAY with the memory's word; RVALID held 46 to 58 / 46 to 65 SoC cycles; `ndmresetpending` 1 until the handshake, clear 60 to 76 / 62 to 78 cluster cycles after the write of 1 | held until taken (met) |
 | host slave AW accepted with its 8 W beats owed, `ndmreset` 5 to 50 SoC cycles later, the beats sent after the write of 0, then an 8-beat write to A + 4 KiB (`ndm_host_wowed`, three per run) | edge_main / sensor_node | one B (SLVERR) 2 SoC cycles after the last owed beat; A unchanged (the beats taken during the sequence are dropped); A + 4 KiB holds the second write's data; `ndmresetpending` clear 95 to 97 / 95 to 98 cluster cycles after the write of 1 | one B, W beats to their own AW (met) |
+| host slave path full at `ndmreset`: 40 single-beat writes with every W beat held (an AW presented to the host bridge's full AW FIFO when drain mode begins), then 32 writes of 8 beats with BREADY held (a W beat owed to an accepted AW presented to the full W FIFO), the pulse 200 SoC cycles after the last handshake (`ndm_host_full`) | edge_main / sensor_node | AW phase: 15 AWs accepted before the pulse, 25 OKAY / 15 SLVERR, `ndmresetpending` clear 75 / 86 cluster cycles after the write of 1; W phase: 32 AWs, 1 OKAY / 31 SLVERR, 120 / 106 cycles; every write one B, OKAY words their data, SLVERR words old or new; no bound checker fires | one B per write, every checker on (met) |
 | host slave's SoC-face drain, single-beat writes with AW and W presented together, each write after both handshakes (unit bench `axi_sub_face_drain`, fast bridge model) | the cluster's limits (36) and two others | 1.000 writes per SoC cycle over 600 cycles | -- |
 | `mtime` across 4,000 SoC cycles with `clk_i` stopped by the Q-channel agent, `rtc_i` at 8 to 20 cluster periods (`qch_mtime_stopped`) | edge_main / sensor_node | advanced 358 for 356 to 359 `rtc_i` edges / 362 for 360 to 363; a timer due while stopped raises QACTIVE at its edge and the hart takes the interrupt | -- |
 | a timer left pending with `mie.MTIE` 0, hart in WFI, 4,000 SoC cycles with `clk_i` stopped (`qch_timer_mtie_off`) | edge_main / sensor_node | QACTIVE high in 0 of 500 samples, the clock stopped 6,252 cycles; with MTIE 1 QACTIVE rises at the `rtc_i` edge where `mtime` reaches `MTIMECMP` (1006 for 1005 to 1007 / 1017 for 1016 to 1018) and the hart takes the interrupt | -- |
