@@ -130,7 +130,7 @@ Missed targets
   56; 26 before the fetch forwards a response in its arrival cycle), whose fetch misses the
   L0 and the L1 (6 cycles with the handler in the L0, target 10).
 
-(``.ci/run`` from a clean clone of ``c2fa821`` passed in 32 min 58 s alone on the 8-core
+(``.ci/run`` from a clean clone of ``920fb8e`` passed in 34 min 2 s alone on the 8-core
 development machine with a compile cache holding only a few unit-bench and cluster builds,
 the mutation table its critical path; a fresh machine that is slower, or has fewer cores, or has an empty compile cache
 (25 min 39 s for the run of ``bc7ff6c`` with an empty one), takes longer.)
@@ -286,7 +286,7 @@ Verification not yet complete
   an error range are tested by ``ext_load_error`` (imprecise bus-error interrupt and the
   ``nj_memerr`` log), instruction refill errors by ``ext_traffic``.
 * Mutation table (``make mutants``, in CI): 51 of its 53 rows are killed in the CI run of
-  ``c2fa821`` (53 rows, 4 jobs, at a lower priority beside the regression, 32 min 58 s
+  ``920fb8e`` (53 rows, 4 jobs, at a lower priority beside the regression, 34 min 2 s
   wall). ``m12`` (the L1's pseudo-LRU victim choice: every way is a legal victim, only the
   hit rate changes) and ``m04`` (``nj_fpss_issue``: the stream sequence counter counting
   down keeps the at most seven tags of write-stream results in flight unique, and
@@ -340,8 +340,8 @@ Verification not yet complete
 Verification and sign-off not yet run
 -------------------------------------
 
-* ``.ci/run`` on a clean clone of ``c2fa821`` (main's RTL and verification code) passed
-  every target: ``make test`` 1,214 passed, 0 failed, 20 expected failures; coverage,
+* ``.ci/run`` on a clean clone of ``920fb8e`` (main's RTL and verification code) passed
+  every target: ``make test`` 1,218 passed, 0 failed, 20 expected failures; coverage,
   formal (71 of 71) and mutants (51 of 53 killed, 2 waived) as in the README.
 
 * Coverage (``make coverage``, in CI): over the whole regression every unit folder meets

@@ -208,15 +208,15 @@ simulation is not built; each partition's netlist runs in its unit bench instead
 
 ## Verification
 
-`.ci/run` on a clean clone of c2fa821, alone on the 8-core development machine with a
-compile cache holding only a few unit-bench and cluster builds: exit 0 in 32 min 58 s.
-`make lint elab` pass (15 min 22 s); `make test` 1,214 passed, 0 failed, 20 expected
-failures (31 min 14 s, 189 CPU-minutes); `make coverage` all of `rtl/` 99.3 % lines /
+`.ci/run` on a clean clone of 920fb8e, alone on the 8-core development machine with a
+compile cache holding only a few unit-bench and cluster builds: exit 0 in 34 min 2 s.
+`make lint elab` pass (16 min 11 s); `make test` 1,218 passed, 0 failed, 20 expected
+failures (30 min 47 s, 187 CPU-minutes); `make coverage` all of `rtl/` 99.3 % lines /
 96.1 % branches with the generated register blocks (`rtl/ctrl/gen` 100.0 / 99.8 %,
 `rtl/dma/gen` 100.0 / 100.0 %), lowest lines `rtl/axi` 97.5 %, lowest branches `rtl/fpss`
 93.1 %, plan cover points 104 hit and 4 not collected (with reasons) of 108; `make formal`
-71 of 71 (28 min 57 s wall); `make mutants` 51 of 53 rows killed, 2 waived (`m12`, `m04`;
-32 min 58 s). `make sim CFG=edge_main TEST=dot_fp64 SEED=7` on the same clone: PASS
+71 of 71 (30 min 19 s wall); `make mutants` 51 of 53 rows killed, 2 waived (`m12`, `m04`;
+34 min 2 s). `make sim CFG=edge_main TEST=dot_fp64 SEED=7` on the same clone: PASS
 (4112 cycles).
 
 - Regression (`make test`): the driver's host test, the unit benches of every unit, the
